@@ -1,0 +1,106 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := ci
+
+BUILD_DIR ?= build
+RTL_DIR ?= rtl
+TEST_BUILD ?= $(BUILD_DIR)/test
+RESULTS := $(BUILD_DIR)/results
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+BUILDS ?= small large
+LIST_small ?= $(RTL_DIR)/lnh_small.f
+TOP_small ?= lnh_hub_small
+LIST_large ?= $(RTL_DIR)/lnh_large.f
+TOP_large ?= lnh_hub_large
+
+VERILATOR_LINT := $(VERILATOR) -Wall --lint-only lint/verilator.vlt
+SLANG_LINT := $(SLANG) --error-limit=50 -Werror
+SLANG_DRIVERS := $(SLANG) --error-limit=50 -DLNH_NO_SVA -DSYNTHESIS \
+	-Werror=unassigned-variable -Werror=undriven-port -Werror=empty-input-connection
+
+VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -j 1 -Wno-fatal lint/verilator.vlt
+
+# $(call lnh_verilator_test,name,top module,sources,extra verilator flags,run arguments)
+define lnh_verilator_test
+$(TEST_BUILD)/$(1)/sim: $(3) lint/verilator.vlt
+	@mkdir -p $(TEST_BUILD)/$(1)
+	@$(VERILATOR_TEST) $(4) --top-module $(2) --Mdir $(TEST_BUILD)/$(1) -o sim $(3) \
+		> $(TEST_BUILD)/$(1)/build.log 2>&1 \
+		|| { echo "FAIL $(1): build error, see $(TEST_BUILD)/$(1)/build.log"; exit 1; }
+
+.PHONY: test-$(1)
+test-$(1): $(TEST_BUILD)/$(1)/sim
+	@$(TEST_BUILD)/$(1)/sim +name=$(1) +verilator+quiet $(5)
+endef
+
+TESTS :=
+-include dv/*/rules.mk
+
+.PHONY: ci lint test elab model coverage formal mutants synth pnr
+
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory lint || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory elab || status=1; \
+	exit $$status
+
+# lint
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@test -f "$(LIST_$*)" || { echo "FAIL lint-$*: file list $(LIST_$*) is missing"; exit 1; }
+	$(VERILATOR_LINT) -F $(LIST_$*) --top-module $(TOP_$*)
+	$(SLANG_LINT) -F $(LIST_$*) --top $(TOP_$*)
+	@echo "PASS lint-$*"
+
+# elaboration checks
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@test -f "$(LIST_$*)" || { echo "FAIL elab-$*: file list $(LIST_$*) is missing"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/elab
+	$(SLANG_DRIVERS) -F $(LIST_$*) --top $(TOP_$*)
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
+		-p "read_slang -DLNH_NO_SVA -DSYNTHESIS -F $(LIST_$*) --top $(TOP_$*); hierarchy -top $(TOP_$*); script lint/elab.ys"
+	@echo "PASS elab-$*"
+
+# tests
+test:
+	@test -n "$(strip $(TESTS))" || { echo "FAIL test: no tests registered"; exit 1; }
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)
+	-@$(MAKE) --no-print-directory -k $(addprefix $(RESULTS)/,$(addsuffix .rc,$(TESTS)))
+	@dv/summarize.sh $(RESULTS) dv/known_failing.txt $(TESTS)
+
+$(RESULTS)/%.rc:
+	@$(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; echo $$? > $@
+
+# Rumur models, outside CI
+model:
+	@command -v rumur > /dev/null || { echo "FAIL model: rumur is not installed (apt-get install -y rumur)"; exit 1; }
+	@models="$$(ls dv/rumur/*.m 2> /dev/null)"; \
+	test -n "$$models" || { echo "FAIL model: no models in dv/rumur"; exit 1; }; \
+	mkdir -p $(BUILD_DIR)/model; status=0; \
+	for model in $$models; do \
+		name=$$(basename $$model .m); \
+		rumur --output $(BUILD_DIR)/model/$$name.c $$model \
+		&& cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread \
+		&& timeout 300 $(BUILD_DIR)/model/$$name > $(BUILD_DIR)/model/$$name.log 2>&1 \
+		&& grep -q "No error found" $(BUILD_DIR)/model/$$name.log \
+		&& echo "PASS model-$$name" \
+		|| { echo "FAIL model-$$name: see $(BUILD_DIR)/model/$$name.log"; status=1; }; \
+	done; exit $$status
+
+mutants:
+	@dv/mutants/run.sh
+
+coverage formal synth pnr:
+	@echo "FAIL $@: not built yet"; exit 1
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD_DIR)

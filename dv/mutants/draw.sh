@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/draw.sh UNIT COUNT TEST
+# Draws COUNT lines of rtl/*/lnh_UNIT*.sv and appends one mutant per line to
+# dv/mutants/mutants.tsv, checked by make test-TEST.
+# seed_bytes was made with: yes "lanin-hub mutant draw, fixed seed text for shuf" | head -c 16384
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+unit=$1
+count=$2
+test=$3
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+files=$(ls rtl/*/lnh_"$unit".sv rtl/*/lnh_"$unit"_*.sv 2> /dev/null || true)
+[[ -n $files ]] || { echo "draw: no RTL files for unit $unit" >&2; exit 1; }
+
+# candidate lines: logic only, no comments, declarations or assertion blocks
+candidates=$(for file in $files; do
+  awk -v file="$file" '
+    /^`ifndef LNH_NO_SVA/ { sva = 1 }
+    sva && /^`endif/ { sva = 0; next }
+    sva { next }
+    { text = $0; sub(/\/\/.*/, "", text); gsub(/^[ \t]+|[ \t]+$/, "", text) }
+    text == "" || text ~ /^(for \(genvar|module|endmodule|input|output|logic|parameter|localparam|typedef|import|package|endpackage|function|endfunction|task|endtask|genvar|`|\)|end|begin|else begin|end else begin|always|assign [a-z_]+ = [a-z_]+;$)/ { next }
+    text ~ /( == | != | && | \|\| | [+-] |1'\''b[01]|'\''0|if \(| \? | >= | < )/ { print file "\t" NR "\t" text }
+  ' "$file"
+done | shuf --random-source=dv/mutants/seed_bytes -n "$count")
+
+next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+
+# the first operator of this fixed list that applies to the line is used
+while IFS=$'\t' read -r file line text; do
+  [[ -n $file ]] || continue
+  new=$(perl -e '
+    $_ = $ARGV[0];
+    s/ == / != / and print and exit;
+    s/ != / == / and print and exit;
+    s/ && / || / and print and exit;
+    s/ \|\| / && / and print and exit;
+    s/ \+ / - / and print and exit;
+    s/ - / + / and print and exit;
+    s/if \((.*)\) begin/if (!($1)) begin/ and print and exit;
+    s/ \? ([^:]+) : ([^;]+);/ ? $2 : $1;/ and print and exit;
+    s/1\x27b1/1\x27b0/ and print and exit;
+    s/1\x27b0/1\x27b1/ and print and exit;
+    s/\x270/\x271/ and print and exit;
+    s/ >= / > / and print and exit;
+    s/ < / <= / and print and exit;
+  ' "$text")
+  if [[ -z $new || $new == "$text" ]]; then
+    echo "draw: no operator fits $file:$line, skipped" >&2
+    continue
+  fi
+  class=data
+  if [[ $text =~ (valid|ready|state|count|ptr|pointer|req|grant|take|start|stop|flush|running|expired|rst|_en|en_i|we_i|re_i|if\ \() ]]; then
+    class=control
+  fi
+  printf 'M%03d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$class" "$text" "$new" "$test" >> "$table"
+  echo "M$(printf %03d "$next_id") $file:$line $class"
+  next_id=$((next_id + 1))
+done <<< "$candidates"

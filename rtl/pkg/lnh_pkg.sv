@@ -1,0 +1,483 @@
+package lnh_pkg;
+
+  // build configuration
+
+  typedef struct packed {
+    logic [3:0] num_ds;
+    logic [3:0] pool_banks;
+  } lnh_cfg_t;
+
+  localparam lnh_cfg_t LNH_CFG_SMALL = '{num_ds: 4'd4, pool_banks: 4'd2};
+  localparam lnh_cfg_t LNH_CFG_LARGE = '{num_ds: 4'd7, pool_banks: 4'd4};
+
+  // every (port, class) pair owns fixed slots, see lnh_slot_of()
+  localparam int unsigned LNH_SLOTS_PER_PORT = 3;
+  localparam int unsigned LNH_BANK_LINES = 256;
+  localparam int unsigned LNH_LINE_BYTES = 32;
+  localparam int unsigned LNH_SLOT_LINES = 32;
+  localparam int unsigned LNH_MAX_DPP = 1024;
+  localparam int unsigned LNH_MAX_CREDITS = 4;
+
+  // fixed widths sized for the large build
+  localparam int unsigned LNH_MAX_PORTS = 8;
+  localparam int unsigned LNH_PORT_W = 3;
+  localparam int unsigned LNH_EP_W = 4;
+  localparam int unsigned LNH_SLOT_W = 5;
+  localparam int unsigned LNH_DESC_W = 6;
+  localparam int unsigned LNH_LEN_W = 11;
+  localparam int unsigned LNH_TAG_W = 2;
+
+  function automatic int unsigned lnh_num_ports(lnh_cfg_t cfg);
+    return int'(cfg.num_ds) + 1;
+  endfunction
+
+  // the controller endpoint follows the last port
+  function automatic int unsigned lnh_ctl_ep(lnh_cfg_t cfg);
+    return int'(cfg.num_ds) + 1;
+  endfunction
+
+  function automatic int unsigned lnh_num_slots(lnh_cfg_t cfg);
+    return LNH_SLOTS_PER_PORT * (int'(cfg.num_ds) + 1) + 1;
+  endfunction
+
+  function automatic int unsigned lnh_num_desc(lnh_cfg_t cfg);
+    return 2 * lnh_num_slots(cfg);
+  endfunction
+
+  function automatic int unsigned lnh_pool_lines(lnh_cfg_t cfg);
+    return LNH_BANK_LINES * int'(cfg.pool_banks);
+  endfunction
+
+  // symbols
+
+  typedef enum logic [3:0] {
+    LNH_K_DATA = 4'd0,
+    LNH_K_SHP  = 4'd1,
+    LNH_K_DPHP = 4'd2,
+    LNH_K_SDP  = 4'd3,
+    LNH_K_END  = 4'd4,
+    LNH_K_EDB  = 4'd5,
+    LNH_K_SLC  = 4'd6,
+    LNH_K_EPF  = 4'd7,
+    LNH_K_SKP  = 4'd8
+  } lnh_kind_e;
+
+  localparam int unsigned LNH_LANES = 4;
+
+  typedef struct packed {
+    logic      [LNH_LANES-1:0][7:0] data;
+    lnh_kind_e [LNH_LANES-1:0]      kind;
+  } lnh_sym_word_t;
+
+  // receive: every lane carries a symbol, unused lanes carry SKP
+  typedef struct packed {
+    lnh_sym_word_t word;
+    logic          valid;
+  } lnh_rx_sym_t;
+
+  // transmit: lanes 0 to count-1 carry symbols, the rest is logical idle
+  typedef struct packed {
+    lnh_sym_word_t word;
+    logic [2:0]    count;
+    logic          valid;
+  } lnh_tx_sym_t;
+
+  // link status and requests
+
+  typedef enum logic [2:0] {
+    LNH_LS_DOWN     = 3'd0,
+    LNH_LS_POLLING  = 3'd1,
+    LNH_LS_U0       = 3'd2,
+    LNH_LS_U1       = 3'd3,
+    LNH_LS_U2       = 3'd4,
+    LNH_LS_U3       = 3'd5,
+    LNH_LS_RECOVERY = 3'd6
+  } lnh_link_state_e;
+
+  typedef enum logic {
+    LNH_GEN1 = 1'b0,
+    LNH_GEN2 = 1'b1
+  } lnh_speed_e;
+
+  typedef struct packed {
+    lnh_link_state_e state;
+    lnh_speed_e      speed;
+  } lnh_link_status_t;
+
+  typedef enum logic [2:0] {
+    LNH_REQ_NONE     = 3'd0,
+    LNH_REQ_U1       = 3'd1,
+    LNH_REQ_U2       = 3'd2,
+    LNH_REQ_U3       = 3'd3,
+    LNH_REQ_U0       = 3'd4,
+    LNH_REQ_RECOVERY = 3'd5,
+    LNH_REQ_RETRAIN  = 3'd6
+  } lnh_link_req_e;
+
+  function automatic logic lnh_link_up(lnh_link_state_e state);
+    return state inside {LNH_LS_U0, LNH_LS_U1, LNH_LS_U2, LNH_LS_U3, LNH_LS_RECOVERY};
+  endfunction
+
+  // header packet: dw[0] is sent first, byte 0 of a doubleword in bits 7:0
+
+  typedef logic [3:0][31:0] lnh_hdr_t;
+
+  localparam int unsigned LNH_TYPE_LSB = 0;
+  localparam int unsigned LNH_TYPE_W = 5;
+  localparam int unsigned LNH_ROUTE_LSB = 5;
+  localparam int unsigned LNH_ROUTE_W = 20;
+  localparam int unsigned LNH_ADDR_LSB = 25;
+  localparam int unsigned LNH_ADDR_W = 7;
+  localparam int unsigned LNH_TP_SUB_LSB = 0;
+  localparam int unsigned LNH_LMP_SUB_LSB = 5;
+  localparam int unsigned LNH_SUB_W = 4;
+  localparam int unsigned LNH_TT_LSB = 12;
+  localparam int unsigned LNH_TT_W = 3;
+  localparam int unsigned LNH_CORR_LSB = 8;
+  localparam int unsigned LNH_CORR_W = 13;
+  localparam int unsigned LNH_MAX_DEPTH = 4;
+
+  // link control word, bits 31:16 of dw[3]
+  typedef struct packed {
+    logic [4:0] crc5;
+    logic       df;
+    logic       dl;
+    logic [2:0] depth;
+    logic [1:0] rsvd;
+    logic [3:0] seq;
+  } lnh_lcw_t;
+
+  typedef enum logic [4:0] {
+    LNH_TYPE_LMP = 5'b00000,
+    LNH_TYPE_TP  = 5'b00100,
+    LNH_TYPE_DPH = 5'b01000,
+    LNH_TYPE_ITP = 5'b01100
+  } lnh_type_e;
+
+  typedef enum logic [3:0] {
+    LNH_TP_ACK       = 4'd1,
+    LNH_TP_NRDY      = 4'd2,
+    LNH_TP_ERDY      = 4'd3,
+    LNH_TP_STATUS    = 4'd4,
+    LNH_TP_STALL     = 4'd5,
+    LNH_TP_DEV_NOTE  = 4'd6,
+    LNH_TP_PING      = 4'd7,
+    LNH_TP_PING_RESP = 4'd8
+  } lnh_tp_sub_e;
+
+  typedef enum logic [3:0] {
+    LNH_LMP_SET_LINK_FUNC = 4'd1,
+    LNH_LMP_U2_INACT      = 4'd2,
+    LNH_LMP_VENDOR_TEST   = 4'd3,
+    LNH_LMP_PORT_CAP      = 4'd4,
+    LNH_LMP_PORT_CFG      = 4'd5,
+    LNH_LMP_PORT_CFG_RSP  = 4'd6,
+    LNH_LMP_PTM           = 4'd7
+  } lnh_lmp_sub_e;
+
+  function automatic lnh_lcw_t lnh_lcw(lnh_hdr_t hdr);
+    return lnh_lcw_t'(hdr[3][31:16]);
+  endfunction
+
+  function automatic logic [4:0] lnh_hdr_type(lnh_hdr_t hdr);
+    return hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W];
+  endfunction
+
+  // link command word: class b10:9, type b8:7, subtype b6:0, crc-5 b15:11
+
+  typedef logic [10:0] lnh_lc_info_t;
+
+  localparam lnh_lc_info_t LNH_LC_LGOOD = 11'b00_00_0000000;
+  localparam lnh_lc_info_t LNH_LC_LCRD = 11'b00_01_0000000;
+  localparam lnh_lc_info_t LNH_LC_LRTY = 11'b00_10_0000000;
+  localparam lnh_lc_info_t LNH_LC_LBAD = 11'b00_11_0000000;
+  localparam lnh_lc_info_t LNH_LC_LGO_U1 = 11'b01_00_0000001;
+  localparam lnh_lc_info_t LNH_LC_LGO_U2 = 11'b01_00_0000010;
+  localparam lnh_lc_info_t LNH_LC_LGO_U3 = 11'b01_00_0000011;
+  localparam lnh_lc_info_t LNH_LC_LAU = 11'b01_01_0000000;
+  localparam lnh_lc_info_t LNH_LC_LXU = 11'b01_10_0000000;
+  localparam lnh_lc_info_t LNH_LC_LPMA = 11'b01_11_0000000;
+  localparam lnh_lc_info_t LNH_LC_LUP = 11'b10_00_0000000;
+  localparam lnh_lc_info_t LNH_LC_LDN = 11'b10_11_0000000;
+
+  typedef enum logic [3:0] {
+    LNH_LC_K_LGOOD,
+    LNH_LC_K_LCRD,
+    LNH_LC_K_LRTY,
+    LNH_LC_K_LBAD,
+    LNH_LC_K_LGO_U1,
+    LNH_LC_K_LGO_U2,
+    LNH_LC_K_LGO_U3,
+    LNH_LC_K_LAU,
+    LNH_LC_K_LXU,
+    LNH_LC_K_LPMA,
+    LNH_LC_K_LUP,
+    LNH_LC_K_LDN,
+    LNH_LC_K_UNKNOWN
+  } lnh_lc_kind_e;
+
+  function automatic lnh_lc_info_t lnh_lc_lgood(logic [3:0] seq);
+    return LNH_LC_LGOOD | lnh_lc_info_t'(seq);
+  endfunction
+
+  // type2 selects LCRD2_x on a Gen 2 link, letter A is 0
+  function automatic lnh_lc_info_t lnh_lc_lcrd(logic type2, logic [1:0] letter);
+    return LNH_LC_LCRD | {7'd0, type2, 1'b0, letter};
+  endfunction
+
+  function automatic lnh_lc_kind_e lnh_lc_kind(lnh_lc_info_t info);
+    unique casez (info)
+      11'b00_00_000????: return LNH_LC_K_LGOOD;
+      11'b00_01_000?0??: return LNH_LC_K_LCRD;
+      11'b00_10_0000000: return LNH_LC_K_LRTY;
+      11'b00_11_0000000: return LNH_LC_K_LBAD;
+      11'b01_00_0000001: return LNH_LC_K_LGO_U1;
+      11'b01_00_0000010: return LNH_LC_K_LGO_U2;
+      11'b01_00_0000011: return LNH_LC_K_LGO_U3;
+      11'b01_01_0000000: return LNH_LC_K_LAU;
+      11'b01_10_0000000: return LNH_LC_K_LXU;
+      11'b01_11_0000000: return LNH_LC_K_LPMA;
+      11'b10_00_0000000: return LNH_LC_K_LUP;
+      11'b10_11_0000000: return LNH_LC_K_LDN;
+      default: return LNH_LC_K_UNKNOWN;
+    endcase
+  endfunction
+
+  // crc functions
+  //
+  // Data bits enter least significant bit of each byte first. The remainder is inverted and stored bit
+  // reversed, so its most significant bit is sent first and a check over data and field leaves the
+  // fixed residual (f6aah, 01100b, c704dd7bh).
+
+  localparam logic [15:0] LNH_CRC16_POLY = 16'h100b;
+  localparam logic [15:0] LNH_CRC16_SEED = 16'hffff;
+  localparam logic [4:0] LNH_CRC5_POLY = 5'b00101;
+  localparam logic [4:0] LNH_CRC5_SEED = 5'b11111;
+  localparam logic [31:0] LNH_CRC32_POLY = 32'h04c11db7;
+  localparam logic [31:0] LNH_CRC32_SEED = 32'hffffffff;
+
+  function automatic logic [15:0] lnh_crc16(logic [95:0] data);
+    logic [15:0] crc;
+    logic [15:0] field;
+    crc = LNH_CRC16_SEED;
+    for (int i = 0; i < 96; i++) begin
+      crc = {crc[14:0], 1'b0} ^ ((crc[15] ^ data[i]) ? LNH_CRC16_POLY : 16'h0000);
+    end
+    for (int i = 0; i < 16; i++) field[i] = ~crc[15-i];
+    return field;
+  endfunction
+
+  function automatic logic [4:0] lnh_crc5(logic [10:0] data);
+    logic [4:0] crc;
+    logic [4:0] field;
+    crc = LNH_CRC5_SEED;
+    for (int i = 0; i < 11; i++) begin
+      crc = {crc[3:0], 1'b0} ^ ((crc[4] ^ data[i]) ? LNH_CRC5_POLY : 5'b00000);
+    end
+    for (int i = 0; i < 5; i++) field[i] = ~crc[4-i];
+    return field;
+  endfunction
+
+  // bytes 0 to count-1 of data enter, in lane order
+  function automatic logic [31:0] lnh_crc32_step(logic [31:0] crc, logic [31:0] data, logic [2:0] count);
+    logic [31:0] next;
+    next = crc;
+    for (int i = 0; i < 32; i++) begin
+      if (i < 8 * int'(count)) begin
+        next = {next[30:0], 1'b0} ^ ((next[31] ^ data[i]) ? LNH_CRC32_POLY : 32'h0);
+      end
+    end
+    return next;
+  endfunction
+
+  // the four crc bytes as they follow the data, byte 0 in bits 7:0
+  function automatic logic [31:0] lnh_crc32_field(logic [31:0] crc);
+    logic [31:0] field;
+    for (int i = 0; i < 32; i++) field[i] = ~crc[31-i];
+    return field;
+  endfunction
+
+  function automatic logic [15:0] lnh_lc_word(lnh_lc_info_t info);
+    return {lnh_crc5(info), info};
+  endfunction
+
+  function automatic logic lnh_lc_word_ok(logic [15:0] word);
+    return word[15:11] == lnh_crc5(word[10:0]);
+  endfunction
+
+  // gen 2 length replica copy: data length in b10:0, crc-5 in b15:11
+  function automatic logic [15:0] lnh_replica_word(logic [LNH_LEN_W-1:0] len);
+    return {lnh_crc5(len), len};
+  endfunction
+
+  // credit classes
+
+  typedef enum logic {
+    LNH_CLS_T1 = 1'b0,
+    LNH_CLS_T2 = 1'b1
+  } lnh_class_e;
+
+  // deframer to rx_ack, one record per framed header
+
+  typedef struct packed {
+    lnh_hdr_t                 hdr;
+    logic                     dph;
+    logic                     k_err;
+    logic                     crc16_ok;
+    logic                     crc5_ok;
+    logic                     dph_start;
+    logic                     replica_ok;
+    logic [LNH_LEN_W-1:0]     replica_len;
+    logic [LNH_TAG_W-1:0]     tag;
+  } lnh_rx_hdr_t;
+
+  // deframer to the pool writer, one stream per dph record, crc-32 stripped
+  typedef struct packed {
+    logic [LNH_LANES-1:0][7:0] data;
+    logic [2:0]                count;
+    logic                      first;
+    logic                      last;
+    logic                      bad;
+    logic [LNH_TAG_W-1:0]      tag;
+  } lnh_dpp_beat_t;
+
+  // rx_ack to the pool writer, one per dph record and one per accepted header
+  typedef struct packed {
+    logic [LNH_SLOT_W-1:0] slot;
+    logic                  accept;
+    logic                  has_dpp;
+    logic [LNH_TAG_W-1:0]  tag;
+  } lnh_bind_t;
+
+  // header store entry, also the record that travels from rx_ack to the router and on to tx_replay
+  typedef struct packed {
+    logic [2:0][31:0]     hdr;
+    logic                 dl;
+    logic                 df;
+    logic [2:0]           depth;
+    logic                 has_dpp;
+    logic                 len_ok;
+    logic [LNH_LEN_W-1:0] len;
+    lnh_class_e           cls;
+    logic [LNH_EP_W-1:0]  src;
+  } lnh_hentry_t;
+
+  typedef struct packed {
+    lnh_hentry_t           entry;
+    logic [LNH_SLOT_W-1:0] slot;
+  } lnh_rx_pkt_t;
+
+  // router to a scheduler queue
+  typedef struct packed {
+    logic [LNH_DESC_W-1:0] desc;
+    lnh_class_e            cls;
+    logic [LNH_EP_W-1:0]   src;
+    logic                  deferred;
+    logic                  has_dpp;
+    logic                  len_ok;
+  } lnh_enq_t;
+
+  // scheduler to tx_replay, len is final
+  typedef struct packed {
+    lnh_hentry_t           entry;
+    logic [LNH_DESC_W-1:0] desc;
+  } lnh_tx_pkt_t;
+
+  // tx_replay to framer: dw[3] holds the link control word without crc, the framer adds both crcs
+  typedef struct packed {
+    lnh_hdr_t              hdr;
+    logic                  has_dpp;
+    logic                  dph_start;
+    logic [LNH_LEN_W-1:0]  len;
+    logic [LNH_SLOT_W-1:0] slot;
+    logic                  resend;
+  } lnh_tx_hdr_t;
+
+  // framer to the pool reader and back
+  typedef struct packed {
+    logic [LNH_SLOT_W-1:0] slot;
+    logic [LNH_LEN_W-1:0]  len;
+  } lnh_rd_req_t;
+
+  typedef struct packed {
+    logic [LNH_LANES-1:0][7:0] data;
+    logic [2:0]                count;
+    logic                      last;
+    logic                      bad;
+  } lnh_rd_beat_t;
+
+  typedef struct packed {
+    lnh_hentry_t entry;
+    logic        bad;
+  } lnh_hs_rsp_t;
+
+  // the header store is indexed by slot; copy also makes the slot's second descriptor live
+  typedef struct packed {
+    logic [LNH_SLOT_W-1:0] slot;
+    logic                  copy;
+    lnh_hentry_t           entry;
+  } lnh_hs_wr_t;
+
+  // pool slot status, per slot
+  typedef struct packed {
+    logic                 closed;
+    logic                 bad;
+    logic                 cut_ready;
+    logic [LNH_LEN_W-1:0] len;
+  } lnh_slot_stat_t;
+
+  // per-port events counted by the register block, one-cycle pulses
+  typedef struct packed {
+    logic hdr_err;
+    logic seq_err;
+    logic lbad_sent;
+    logic replay;
+    logic recovery;
+    logic no_credit;
+    logic lcmd_drop;
+    logic dpp_bad;
+    logic tx_edb;
+    logic ecc_corr;
+    logic ecc_uncorr;
+  } lnh_port_evt_t;
+
+  // apb4
+
+  localparam int unsigned LNH_APB_ADDR_W = 12;
+
+  typedef struct packed {
+    logic [LNH_APB_ADDR_W-1:0] paddr;
+    logic                      psel;
+    logic                      penable;
+    logic                      pwrite;
+    logic [31:0]               pwdata;
+    logic [3:0]                pstrb;
+    logic [2:0]                pprot;
+  } lnh_apb_req_t;
+
+  typedef struct packed {
+    logic        pready;
+    logic [31:0] prdata;
+    logic        pslverr;
+  } lnh_apb_rsp_t;
+
+  // static configuration from the register block
+  typedef struct packed {
+    logic [2:0]           hub_depth;
+    logic                 depth_valid;
+    logic [6:0]           hub_addr;
+    logic [7:0]           periodic_tt;
+    logic [7:0]           type2_wait;
+    logic [2:0]           cut_lines;
+    logic [15:0]          idle_us;
+  } lnh_core_cfg_t;
+
+  localparam int unsigned LNH_HS_LATENCY = 3;
+
+  // link-layer timers in microseconds
+  localparam int unsigned LNH_PENDING_HP_US = 10;
+  localparam int unsigned LNH_CREDIT_HP_US = 5000;
+  localparam int unsigned LNH_PM_LC_US = 4;
+  localparam int unsigned LNH_PM_ENTRY_US = 8;
+
+endpackage
