@@ -80,25 +80,12 @@ $(RESULTS)/%.rc:
 	@$(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; echo $$? > $@
 
 # Rumur models, outside CI
-model:
-	@command -v rumur > /dev/null || { echo "FAIL model: rumur is not installed (apt-get install -y rumur)"; exit 1; }
-	@models="$$(ls dv/rumur/*.m 2> /dev/null)"; \
-	test -n "$$models" || { echo "FAIL model: no models in dv/rumur"; exit 1; }; \
-	mkdir -p $(BUILD_DIR)/model; status=0; \
-	for model in $$models; do \
-		name=$$(basename $$model .m); \
-		rumur --output $(BUILD_DIR)/model/$$name.c $$model \
-		&& cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread \
-		&& timeout 300 $(BUILD_DIR)/model/$$name > $(BUILD_DIR)/model/$$name.log 2>&1 \
-		&& grep -q "No error found" $(BUILD_DIR)/model/$$name.log \
-		&& echo "PASS model-$$name" \
-		|| { echo "FAIL model-$$name: see $(BUILD_DIR)/model/$$name.log"; status=1; }; \
-	done; exit $$status
+# model: dv/rumur/rules.mk
 
 mutants:
 	@dv/mutants/run.sh
 
-coverage formal synth pnr:
+coverage formal:
 	@echo "FAIL $@: not built yet"; exit 1
 
 .PHONY: clean

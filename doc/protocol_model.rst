@@ -1,0 +1,273 @@
+==============
+Protocol model
+==============
+
+The header replay and credit protocol of one link is checked in Rumur by two models in ``dv/rumur``. The message
+model (``lnh_link.m``) runs the link-layer rules on both ends of one link at the level of whole messages. The
+pipeline model (``lnh_replay_pipe.m``) follows ``lnh_tx_replay`` cycle by cycle, with its pointers, tables and
+registers, against a partner that receives headers and returns link commands. Both are run by ``make model``,
+which is outside CI. Each model is run twice, once with Gen 1 constants and once with Gen 2 constants.
+
+Message model
+=============
+
+Each end has a transmitter and a receiver that run the same rules. Each direction of the link is a queue of
+messages: headers, LGOOD_n, LBAD, LRTY and LCRD_x. A header carries its sequence number, class and DL. A link
+command carries a valid flag for each of its two copies. Every send and receive is one atomic step, and the
+steps of the two ends interleave freely. Headers are sent in order of an identity number, which the checks use
+and the protocol never reads.
+
+The receiver applies the acknowledgment rules in this order: the ignore-until-LRTY state, the CRC result, the
+sequence number, then the free buffer. A good header in sequence with a free buffer is delivered and draws
+LGOOD_n. A bad or out-of-sequence header draws LBAD and sets the ignore state, and the third failure in a row
+requests Recovery instead. Buffers are freed at any time and each free returns LCRD_x with the next letter of
+its class.
+
+The transmitter sends a new header when it has a credit of the header's class. On LBAD it sends LRTY at once and
+resends every unacknowledged header from the oldest, with DL set. A resend consumes a credit only if the header
+has not yet consumed one since the last entry to U0. An LGOOD_n that is not for the oldest unacknowledged
+header, an LCRD_x out of letter order and an LCRD_x that would raise the count above four request Recovery.
+
+Recovery empties both queues and is followed by entry to U0 on both ends in one step. Each receiver clears its
+ignore state and failure count and sends LGOOD_n for the last header it received, then LCRD_x for each free
+buffer from A. Each transmitter restarts its credits at zero and its letter at A, waits for the partner's
+LGOOD_n, drops the headers it acknowledges within the unacknowledged window and resends the rest with DL set.
+
+The channel may lose any message, corrupt a header (its CRC fails at the receiver) and hit one copy of a link
+command. A command with one hit copy is accepted from the other copy, and a command with both copies hit is
+ignored. PENDING_HP_TIMER and CREDIT_HP_TIMER can expire whenever they run, which requests Recovery.
+
+Pipeline model
+==============
+
+One rule firing is one clock cycle of ``lnh_tx_replay``. The model holds the Tx header buffer (eight entries
+with read latency 1), the descriptor and class tables, the pointers ``oldest``, ``started``, ``cursor``,
+``paid``, ``replay_end`` and ``write``, both sequence counters, the credit and letter of each class, the state
+(OFF, ADV_WAIT, ADV_DROP, NORMAL, FINISH, LRTY, REPLAY), the captured link command, the read and output
+registers, the LRTY offer, the ready flags and the Recovery request. Every decision reads the registered values
+and this cycle's inputs, as the design states, and the register values for the next cycle are written at the
+end of the firing. The stalls and bypasses are those of the design and no others.
+
+The inputs chosen freely in each cycle are a new header offer, the framer starting the header it holds, the
+LRTY handshake, the arrival of the next link command and the partner freeing a buffer. The framer takes a
+header when it holds none. The partner checks each started header with the receiver rules of the message model
+and queues its LGOOD_n, LBAD and LCRD_x toward the transmitter. The link leaves U0 the cycle after a Recovery
+request, stays out for one cycle and then delivers ``u0_entry_i``, when the partner sends its advertisement.
+Faults are a lost link command, a corrupted header and an early timer expiry.
+
+The run starts in U0 entry with every pointer at 14 and both sequence counters at the modulus minus one, so that
+the 4-bit pointers and the sequence numbers both wrap within the run.
+
+Sizes
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Run
+     - Modulus
+     - Classes
+     - Receive buffers
+     - Headers
+     - Faults
+     - Window
+   * - ``lnh_link_gen1``
+     - 8
+     - 1
+     - 3
+     - 2 each way
+     - 2
+     - not limited
+   * - ``lnh_link_gen2``
+     - 16
+     - 2
+     - 1 (Type 1), 2 (Type 2)
+     - 3 each way
+     - 2
+     - not limited
+   * - ``lnh_replay_pipe_gen1``
+     - 8
+     - 1
+     - 3
+     - 3
+     - 2
+     - 7
+   * - ``lnh_replay_pipe_gen2``
+     - 16
+     - 2
+     - 1 (Type 1), 2 (Type 2)
+     - 3
+     - 2
+     - 8
+
+Headers alternate between Type 1 and Type 2 on Gen 2, so the third header waits for a returned Type 1 credit
+whenever the partner still holds the first. The message model starts its sequence numbers so that the last header carries sequence
+number 0, which puts the wrap from the modulus minus one to 0 inside every run. Each direction of the message
+model holds up to 12 messages, and the link-command queue of the pipeline model holds up to 6. An overflow is
+reported as an error, so the bound never hides a behavior.
+
+Checks
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Check
+     - Model
+     - Form
+   * - Each header delivered exactly once and in order
+     - both
+     - assertion at every delivery on the identity number
+   * - Remote credits within zero and the advertised buffers
+     - both
+     - invariant: credits held plus buffers occupied at the partner never exceed the buffers of the class. The
+       credit counter's range (message model) or an assertion (pipeline model) catches a count below zero.
+   * - Acknowledged headers are never lost, across Recovery too
+     - both
+     - assertion at every release that the partner holds the header. The message model also has an invariant
+       that the oldest unacknowledged header is never beyond the partner's received count.
+   * - Progress
+     - both
+     - liveness: from every reachable state a state is reachable in which every header is delivered and
+       acknowledged (released)
+   * - No exit from ignore-until-LRTY except through LRTY or the U0-entry clear (review finding R7)
+     - message
+     - invariant: the ignore state is set only after an LBAD sent in the same U0 session
+   * - DL on every resend
+     - pipeline
+     - assertion at the partner that a header already started carries DL
+   * - Sequence number written with the header
+     - pipeline
+     - assertion at the partner on every started header
+   * - Pointer order
+     - pipeline
+     - invariant on offsets from ``oldest``: started, cursor, paid and write in that order, write at most the
+       window, cursor at most replay_end at most write
+   * - Unexpected messages
+     - both
+     - error on LBAD before the advertisement or in FINISH, LRTY and ADV_DROP, LRTY while the receiver is not
+       ignoring, an advertisement outside the window and a header without a credit
+
+Each run must also reach these scenarios (Rumur ``cover``, which fails the run when never reached):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Scenario
+     - Model
+   * - LGOOD lost at the sequence wrap, followed by full delivery (review finding R8)
+     - message
+   * - A good header with a sequence mismatch at the wrap draws LBAD (review finding R8)
+     - message
+   * - A link command with one hit copy is accepted, followed by full delivery
+     - message
+   * - LBAD during a replay, followed by full delivery
+     - both
+   * - LBAD acts in the cycle a new header is accepted
+     - pipeline
+   * - LGOOD acts in the cycle a new header is accepted
+     - pipeline
+   * - Recovery during a replay, followed by full release
+     - pipeline
+
+Results
+=======
+
+Every run below passed with no error, every liveness property proved and every scenario reached. The figures
+are those printed by ``make model`` on two threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - States
+     - Time (s)
+   * - ``lnh_link_gen1``
+     - 561,029
+     - 20
+   * - ``lnh_link_gen2``
+     - 3,578,631
+     - 163
+   * - ``lnh_replay_pipe_gen1``
+     - 46,034
+     - 28
+   * - ``lnh_replay_pipe_gen2``
+     - 25,816
+     - 38
+
+No counterexample to the protocol rules was found at these sizes. Three faults applied to copies of the models
+show that the checks can fail. These are deliberate test faults and are not part of any run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Fault
+     - Run
+     - Result
+   * - U0-entry clear of the ignore state removed
+     - ``lnh_link_gen1``
+     - The R7 invariant fails after a corrupted header and an early PENDING_HP_TIMER expiry. With that invariant
+       taken out, progress fails: a corrupted header draws LBAD, the LBAD is lost, and every later Recovery
+       leaves the receiver ignoring the resends.
+   * - Good header with a wrong sequence number requests Recovery instead of drawing LBAD
+     - ``lnh_link_gen1``
+     - The scenario of a sequence mismatch at the wrap is never reached.
+   * - ``replay_end`` set from ``cursor`` when LBAD acts in REPLAY
+     - ``lnh_replay_pipe_gen1``
+     - The pointer-order invariant fails when the LBAD acts in the cycle of a read issue, because ``cursor``
+       moves past ``replay_end``.
+
+Rules decided for the models
+============================
+
+The models needed these rules, which the architecture does not state. The RTL must follow them.
+
+* The receiver checks the CRC results and K symbols first, then the sequence number, then the free buffer. A
+  resent copy of a header already received therefore draws LBAD and is never taken as a header without a
+  credit.
+* Headers dropped in the ignore state do not count toward the three failures and are not checked for credit.
+* The transmitter takes the first LGOOD_n after entry to U0 as the advertisement. LCRD_x is accepted before it.
+* An advertised number that is neither inside the unacknowledged window nor the number just before the oldest
+  unacknowledged header cannot come from a conforming partner. The models treat it as an error and never reach it.
+* After the advertisement the receiver's next letter is the number of buffers advertised, modulo four. A buffer
+  freed while the link is out of U0 is covered by the advertisement and sends no LCRD_x of its own.
+* A link command that reaches the act stage of ``lnh_tx_replay`` in a cycle in which the link is not in U0 is
+  discarded, as it is in the cycle of ``u0_entry_i``.
+* LBAD that arrives in ADV_WAIT, ADV_DROP, FINISH or LRTY, and LRTY that arrives while the receiver is not
+  ignoring, cannot come from a conforming partner, because the receiver sends nothing between its LBAD and the
+  LRTY and every queue is emptied by Recovery. The models treat them as errors and never reach them. The RTL
+  ignores them.
+* The bypass for LGOOD acting in the cycle of the LRTY handshake cannot be reached with a conforming partner,
+  because the LGOOD_n for every header before the failed one precedes the LBAD on the link. The RTL keeps the
+  bypass, and only a unit test that drives the two inputs together reaches it.
+* A header accepted in the cycle of ``u0_entry_i`` would lie after ``replay_end``, which is set from ``write``
+  before the accept. This cannot happen, because the LTSSM reports a state other than U0 for at least one cycle
+  before every entry to U0, and the ready flags are cleared in that cycle.
+
+Limits
+======
+
+The models leave out the following. They are not cut down for run time except where stated.
+
+* The Gen 1 message model carries two headers in each direction instead of three. With three it reached
+  16.6 million states in 247 s before the liveness check began, which is past the five-minute limit.
+* Both models allow at most two faults per run. The Gen 2 pipeline model with three faults took 142 s, which
+  leaves too little room for the Gen 1 run.
+* The sequence window never holds more than three headers, so a window near the modulus (the Gen 1 window of
+  seven) is not exercised.
+* DPPs, the Length replica, framing, SKP, the deframer and the framer's ordering of link commands at packet
+  boundaries are not modeled. In the message model a receiver's LGOOD_n or LBAD may follow or precede its own
+  transmitter's next header in any order.
+* Both ends enter Recovery and U0 together, and Recovery loses every message in flight. The link going down
+  (DRAIN in ``lnh_tx_replay``), Polling with a reset partner, and the low-power states are not modeled.
+* A link command whose copies are both valid and differ needs an undetected CRC-5 error, which the channel does
+  not produce. The copy rule for that case is in the model and never used.
+* Timers are events, not counts. A timer expiry before the link is quiet costs a fault, so the models do not
+  show that 10 µs and 5,000 µs are long enough.
+* In the pipeline model the partner's link commands can be lost, while headers can only be corrupted and the
+  LRTY is never lost. The partner is a protocol model, not ``lnh_rx_ack``.
