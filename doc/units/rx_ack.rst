@@ -1,0 +1,263 @@
+Receive acknowledgment
+======================
+
+``lnh_rx_ack`` is the receive half of one port's link layer. It takes the header records and link commands that
+``lnh_rx_deframer`` delivers, checks every header against the expected sequence number and the credits the port
+has handed out, answers with LGOOD_n or LBAD, and passes accepted headers to the router through the Rx header
+buffer. It also owns the port's three receive slots and returns their credits with LCRD_x. Parameter ``PORT``
+selects the slots 3·PORT to 3·PORT+2.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Use
+   * - ``link_reset_i``
+     - in
+     - level, the link is down
+   * - ``u0_entry_i``
+     - in
+     - one-cycle pulse on entry to U0
+   * - ``speed_i``
+     - in
+     - Gen 1 or Gen 2, sampled only while the link is up
+   * - ``tick_i``
+     - in
+     - not used, because nothing here waits on a timer
+   * - ``hdr_i``, ``hdr_valid_i``
+     - in
+     - header record from the deframer
+   * - ``lc_i``, ``lc_valid_i``
+     - in
+     - accepted link command from the deframer
+   * - ``slot_free_i[2:0]``
+     - in
+     - pulse from ``lnh_buf``, slot 3·PORT+k is free again
+   * - ``periodic_tt_i[7:0]``
+     - in
+     - TT values that count as periodic
+   * - ``bind_o``, ``bind_valid_o``
+     - out
+     - slot binding to the pool writer
+   * - ``pkt_o``, ``pkt_valid_o``, ``pkt_ready_i``
+     - out
+     - head of the Rx header buffer, to the router
+   * - ``ack_lc_o``, ``ack_valid_o``, ``ack_ready_i``
+     - out
+     - LGOOD_n and LBAD to the framer
+   * - ``crd_lc_o``, ``crd_valid_o``, ``crd_ready_i``
+     - out
+     - LCRD_x to the framer
+   * - ``rx_lc_o``, ``rx_lc_valid_o``
+     - out
+     - received link commands for the transmit side
+   * - ``recovery_o``, ``hdr_err_o``, ``seq_err_o``, ``lbad_sent_o``, ``no_credit_o``
+     - out
+     - one-cycle event pulses
+
+Pipeline
+--------
+
+A header record passes three registered stages. Every output is registered except that ``ack_valid_o`` and
+``crd_valid_o`` are gated by ``u0_entry_i`` (see Entry to U0).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 0
+     - ``hdr_i`` captured. Link commands are decoded, and every known command except LRTY is registered onto
+       ``rx_lc_o``, so it appears in cycle 1.
+   * - 1
+     - CRC and K results combined, class and eligible slots derived from the type and TT, the Rx buffer entry
+       assembled from the header, the LCW and the replica.
+   * - 2
+     - sequence and credit checks, slot choice and decision. The Rx header buffer, the acknowledgment queue and the
+       slot state are written at the end of the cycle.
+   * - 3
+     - ``bind_o``, the event pulses, ``ack_valid_o`` and ``pkt_valid_o`` can be asserted.
+
+The bind of a header is valid in the first cycle in which its entry can appear on ``pkt_o``. An LRTY travels
+through the same stages as the headers, so it ends the ignore state exactly between the headers that arrived
+before it and those that arrived after it.
+
+State
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - Content
+   * - ``expected_q``
+     - next expected sequence number, modulo 8 on Gen 1 and 16 on Gen 2
+   * - ``ignore_q``
+     - headers are ignored until LRTY
+   * - ``fail_q``
+     - consecutive failures, 0 to 2
+   * - ``held_q``
+     - per slot, the slot holds an accepted packet
+   * - ``advertised_q``
+     - per slot, the framer has taken its LCRD_x and the partner holds the credit
+   * - ``letter_q``
+     - next letter per class
+   * - ``active_q``
+     - the link has entered U0 since it last went down
+
+A slot that is neither held nor advertised is owed to the partner while ``active_q`` is set. On a Gen 2 link slot
+0 is Type 1 and slots 1 and 2 are Type 2. On a Gen 1 link all three form one class, which sends LCRD_x with the
+Type 1 encoding.
+
+Header decision
+---------------
+
+Each header record is decided in cycle 2 by the first row that applies. A good header is one with
+``crc16_ok``, ``crc5_ok`` and no ``k_err``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Outcome
+   * - link down, or ignore state set
+     - discarded
+   * - ``u0_entry_i`` in the same cycle
+     - dropped, ``no_credit_o``, Recovery
+   * - not good, Gen 2 DPHSTART, replica not valid
+     - ``hdr_err_o``, Recovery
+   * - not good, or sequence number not the expected one
+     - ``hdr_err_o`` or ``seq_err_o``. LBAD, ignore state set, failure count raised. The third failure in a row
+       requests Recovery instead of LBAD.
+   * - no advertised slot of its class
+     - dropped, ``no_credit_o``, Recovery
+   * - acknowledgment queue full
+     - dropped, Recovery
+   * - otherwise
+     - accepted. LGOOD_n, slot held, entry into the Rx header buffer, expected number and failure count updated.
+
+Every record with ``dph`` set receives exactly one bind, with ``accept`` set only when the header is accepted. An
+accepted header without a DPP receives a bind with ``has_dpp`` clear. A rejected bind carries slot 3·PORT, which
+the pool writer does not use.
+
+Class and buffer entry
+----------------------
+
+On Gen 2 a DPH whose TT (DW1 bits 14:12) is not set in ``periodic_tt_i`` is Type 2, and every other header is
+Type 1. On Gen 1 the entry class is Type 2 for a DPH and Type 1 otherwise, because Gen 1 data packets carry no TT
+and the class matters again at a Gen 2 egress. The credit check on Gen 1 uses the one class. The accepted header
+takes the lowest-numbered advertised slot of its class.
+
+The entry carries DW0 to DW2, DL, DF and Hub Depth from the LCW, ``has_dpp`` from the record's ``dph``, and
+``len_ok`` and ``len`` from the replica (``len`` is zero when the replica is not valid).
+
+Buffers
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Buffer
+     - Entries
+     - Bound
+   * - Rx header buffer
+     - 3
+     - every entry holds a slot
+   * - acknowledgment queue
+     - 4
+     - three LGOOD_n and one LBAD per framer packet
+   * - credit output
+     - 1
+     - the owed slots form the queue
+
+The acknowledgment queue only fills while the framer is inside a packet. During that time the partner can use at
+most the three credits it already holds, and after an LBAD every header is ignored until the LRTY that the LBAD has
+not yet drawn. A partner that sends LRTY unprompted can exceed this, so a header that needs an entry in a full
+queue is dropped and the port requests Recovery. The header was not acknowledged, so the partner resends it.
+
+Link commands
+-------------
+
+Every accepted link command except LRTY is passed on ``rx_lc_o`` one cycle after it arrives. LRTY clears the
+ignore state. Commands with unknown codes are dropped. Link commands are still processed while headers are
+ignored.
+
+Credit return
+-------------
+
+While the link is up and has entered U0, the lowest-numbered owed slot is offered on ``crd_lc_o`` with the next
+letter of its class. The slot becomes advertised when the framer takes the command, and the letter advances. The
+offered command stays unchanged until it is taken. A slot freed by ``slot_free_i`` becomes owed and is offered in
+turn, so its LCRD_x follows in letter order.
+
+Entry to U0
+-----------
+
+On ``u0_entry_i`` the ignore state and the failure count are cleared. The acknowledgment queue is emptied and
+loaded with LGOOD_n for n one below the expected number (modulus minus one after Polling). Every slot that is not
+held becomes owed, and the letters of both classes restart at A. Commands queued before the entry are discarded,
+because a late LGOOD_n or LCRD_x would be taken as part of the new advertisement.
+
+The framer may already see U0 in the cycle of ``u0_entry_i``. ``ack_valid_o`` and ``crd_valid_o`` are therefore
+held low in that cycle by a direct gate, the only path from an input to an output of this unit.
+
+Recovery and link reset
+-----------------------
+
+Every Recovery request sets the ignore state, so headers that arrive before the link leaves U0 draw no further
+LBAD. The next entry to U0 clears it. Events count only headers that were checked, so headers ignored while
+waiting for LRTY or for Recovery are not counted.
+
+While ``link_reset_i`` is high the expected number, the ignore state, the failure count, the letters and the
+advertised slots are cleared, the acknowledgment queue is emptied and nothing is offered. Records in the pipeline
+are discarded, and a discarded DPH still receives its reject bind. Held slots stay held until ``slot_free_i``,
+and the Rx header buffer keeps draining to the router, because its headers were acknowledged and their packets are
+in the pool.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Property
+   * - ``a_rx_buffer_room``
+     - an accepted header always finds room in the Rx header buffer
+   * - ``a_ack_no_overflow``, ``a_ack_bound``
+     - the acknowledgment queue never overflows
+   * - ``a_held_not_advertised``
+     - no slot is held and advertised at once
+   * - ``a_free_only_held``
+     - ``slot_free_i`` names only held slots
+   * - ``a_credit_type1``, ``a_credit_type2``
+     - credits outstanding per class, counted from the handshakes, stay within the slots of the class and match
+       the advertised slots
+   * - ``a_letter_order``
+     - every LCRD_x taken carries the next letter of its class, from A after each entry to U0
+   * - ``a_lgood_only_good``
+     - LGOOD_n is queued only for a good header with the expected number and a credit
+   * - ``a_dph_bind_has_record``, ``a_dph_bind_tag``
+     - exactly one bind with ``has_dpp`` per DPH record, three cycles after it, with its tag
+   * - ``a_ack_stable``, ``a_crd_stable``
+     - an offered command is held until taken
+
+Verification
+------------
+
+``make test-rx_ack_smoke`` runs a short directed test (``dv/rx_ack_smoke``) on PORT 1 with random ready patterns
+and the assertions on. Its expected values are written out from the rules above. It covers the advertisement after
+Polling at both speeds, accepted TPs and DPHs of both classes, LBAD and the ignore state until LRTY, a reject bind
+while ignoring, the link command pass-through, credit return in letter order, a header without credit, the
+advertisement after Recovery with one slot held, three failures in a row and a bad DPHSTART without a replica.
+The full unit testbench is separate. No formal run has been made on this unit yet.

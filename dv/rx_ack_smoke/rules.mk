@@ -1,0 +1,17 @@
+TESTS += rx_ack_smoke
+
+RX_ACK_SMOKE_DIR := build/rx_ack_smoke
+RX_ACK_SMOKE_SRC := rtl/pkg/lnh_pkg.sv rtl/common/lnh_fifo.sv rtl/link/lnh_rx_ack.sv \
+	dv/rx_ack_smoke/lnh_rx_ack_smoke_tb.sv
+
+.PHONY: test-rx_ack_smoke
+test-rx_ack_smoke:
+	@mkdir -p $(RX_ACK_SMOKE_DIR)
+	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		--top-module lnh_rx_ack_smoke_tb --Mdir $(RX_ACK_SMOKE_DIR) \
+		$(RX_ACK_SMOKE_SRC) > $(RX_ACK_SMOKE_DIR)/build.log 2>&1 \
+		|| { echo "FAIL rx_ack_smoke: build failed, see $(RX_ACK_SMOKE_DIR)/build.log"; exit 1; }
+	@$(RX_ACK_SMOKE_DIR)/Vlnh_rx_ack_smoke_tb > $(RX_ACK_SMOKE_DIR)/run.log 2>&1; status=$$?; \
+		grep -E '^(PASS|FAIL) rx_ack_smoke' $(RX_ACK_SMOKE_DIR)/run.log \
+		|| echo "FAIL rx_ack_smoke: simulation stopped without a result (exit $$status)"; \
+		grep -q '^PASS rx_ack_smoke' $(RX_ACK_SMOKE_DIR)/run.log && [ $$status -eq 0 ]
