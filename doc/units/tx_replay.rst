@@ -1,0 +1,273 @@
+Transmit replay
+===============
+
+``lnh_tx_replay`` is the transmit half of one port's link layer. It takes headers from ``lnh_sched``, gives each
+a sequence number, keeps it in the Tx header buffer until the partner acknowledges it, and hands headers to
+``lnh_tx_framer``. It counts the partner's credits per class, resends unacknowledged headers after LBAD and after
+Recovery, runs PENDING_HP_TIMER and CREDIT_HP_TIMER, and releases each descriptor to ``lnh_buf`` once its header
+is acknowledged. Parameter ``PORT`` only names the port in assertion messages.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Use
+   * - ``link_reset_i``
+     - in
+     - level, the link is down. The buffer is emptied and every other state is held cleared.
+   * - ``u0_entry_i``
+     - in
+     - one-cycle pulse when the link enters U0
+   * - ``speed_i``, ``link_state_i``, ``tick_i``
+     - in
+     - link speed, link state and the microsecond tick
+   * - ``pkt_i``, ``pkt_valid_i``, ``pkt_ready_o``
+     - in, in, out
+     - new header and its descriptor from ``lnh_sched`` (``lnh_tx_pkt_t``)
+   * - ``rx_lc_i``, ``rx_lc_valid_i``
+     - in
+     - link commands received on the port. LGOOD_n, LBAD and LCRD_x are used, every other code is ignored.
+   * - ``wait_credit_i[1:0]``
+     - in
+     - a header of that class waits in ``lnh_sched`` for a credit
+   * - ``hdr_start_i``
+     - in
+     - pulse, the framer starts sending a header it has taken
+   * - ``credit_o[1:0]``
+     - out
+     - remote credits per class, 0 to 4. On Gen 1 both report the one class.
+   * - ``hdr_o``, ``hdr_valid_o``, ``hdr_ready_i``
+     - out, out, in
+     - header to the framer (``lnh_tx_hdr_t``)
+   * - ``rty_lc_o``, ``rty_valid_o``, ``rty_ready_i``
+     - out, out, in
+     - LRTY to the framer
+   * - ``release_o``, ``release_valid_o``
+     - out
+     - descriptor released to ``lnh_buf``, at most one per cycle
+   * - ``recovery_o``, ``replay_o``
+     - out
+     - event pulses. ``recovery_o`` requests Recovery, ``replay_o`` marks each LRTY sent.
+   * - ``idle_o``
+     - out
+     - nothing buffered, nothing read out and no LRTY pending
+
+Every output is registered except ``pkt_ready_o``, which selects one of two registered per-class flags by the class
+of ``pkt_i``.
+
+Buffer and pointers
+-------------------
+
+The Tx header buffer holds up to eight headers in transmission order in an ``lnh_ram_1r1w`` of eight words. A word
+holds the ``lnh_hentry_t`` and the sequence number. The descriptor and the class of each entry are kept in flops,
+because the release reads the oldest entry and the credit check reads the cursor entry in the same cycle as the
+buffer read. Six pointers of four bits (three index bits and a wrap bit) divide the buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Pointer
+     - Meaning
+   * - oldest (O)
+     - oldest unacknowledged entry
+   * - started (S)
+     - entries from O up to S have been started by the framer (``hdr_start_i``)
+   * - cursor (C)
+     - next entry to read out. Entries from S up to C are read out and not yet started.
+   * - paid (P)
+     - entries from P up to W have not consumed a credit since the last entry to U0
+   * - replay end (E)
+     - entries from C up to E are resends and go out with DL set
+   * - write (W)
+     - next free entry
+
+Measured from O, the pointers always satisfy S ≤ C ≤ P ≤ W and C ≤ E ≤ W. The buffer accepts at most eight
+headers on Gen 2 and seven on Gen 1. Seven keeps the sequence number before the oldest entry outside the buffered
+window when the modulus is eight, which the advertisement after Recovery relies on.
+
+Further state is the sequence number of the oldest entry, the next sequence number, a credit count (0 to 4) and
+an expected letter per class, and the state below. Gen 1 uses class 0 for every header and every LCRD_x.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning
+   * - OFF
+     - link not in U0 (reset state). No header is read out.
+   * - DRAIN
+     - link reset. One descriptor is released per cycle until the buffer is empty.
+   * - ADV_WAIT
+     - entered at U0 entry, waiting for the partner's LGOOD_n
+   * - ADV_DROP
+     - releasing the entries the advertisement acknowledged, one per cycle
+   * - NORMAL
+     - new headers are accepted and sent
+   * - FINISH
+     - after LBAD, waiting until every header read out has been started
+   * - LRTY
+     - LRTY offered to the framer
+   * - REPLAY
+     - resending from O, no new header accepted
+
+Transmission
+------------
+
+A new header is accepted when ``pkt_valid_i`` and ``pkt_ready_o`` are high. ``pkt_ready_o`` is high only in NORMAL,
+in U0, with room in the buffer and a credit of the header's class. The header is written at W with the next
+sequence number, and one credit of its class is consumed in the same cycle.
+
+The read-out issues one buffer read at C when the state is NORMAL or REPLAY, C is not W, no read is in flight and
+the output register is empty. The next cycle formats the header into the output register, so ``hdr_valid_o``
+rises three cycles after the handshake on ``pkt_i``, and a header can leave every three cycles. The link control
+word carries the sequence number, DF and depth from the entry, and DL from the entry or set when the read was a
+resend. ``dph_start`` is set for a DPH that is not deferred on a Gen 2 link, and the slot is the descriptor divided
+by two. Every header read out is counted in C, and every ``hdr_start_i`` advances S.
+
+While the link is out of U0, at U0 entry and during link reset, ``hdr_valid_o`` and ``rty_valid_o`` are withdrawn
+and the read in flight is discarded. In U0 an offered header is always held until the framer takes it.
+
+Acknowledgment and credits
+--------------------------
+
+Received link commands are registered, and act in the following cycle.
+
+An LGOOD_n is valid when a started header is unacknowledged (S is not O) and n is the sequence number of O. The
+descriptor of O is released and O advances. Any other LGOOD_n pulses ``recovery_o`` and changes nothing. Because
+an LGOOD can only acknowledge a started entry and C is never behind S, the entry at the cursor is never released.
+
+An LCRD_x is valid when x is the expected letter of its class and the count is below four. The count and the
+letter then advance. Otherwise ``recovery_o`` pulses and nothing changes. The check uses the count at the start of
+the cycle, so an LCRD_x that arrives at four is an error even when a credit is consumed in the same cycle. A credit
+received and one consumed in the same cycle leave the count unchanged.
+
+LGOOD_n and LCRD_x are also processed while the link is out of U0, so a command received just before Recovery is
+not lost.
+
+Replay
+------
+
+An LBAD in NORMAL or REPLAY moves the state to FINISH. No further header is read out. The header in the output
+register and the one read in that cycle are still offered, and FINISH lasts until both are gone and every header
+read out has been started. LRTY is then offered, so it can never overtake a header the framer holds. When the
+framer takes LRTY, C and S return to O and ``replay_o`` pulses. The entries from O to E are resent with DL set and
+without consuming credits. Entries behind E, including a header accepted in the cycle of the LBAD, follow as
+first transmissions after the replay, and new headers are accepted again once C reaches E.
+
+In NORMAL, E follows C, so E marks every header that has been read out. An LBAD during REPLAY keeps E, so the new
+replay again covers every header sent before. An LBAD in FINISH or LRTY is ignored, because the coming LRTY already
+restarts the replay from O. An LBAD with nothing unacknowledged draws one LRTY and no resend.
+
+Entry to U0
+-----------
+
+At U0 entry the credit counts return to zero and the letters to A, any replay ends, C, S and P return to O and E
+is set to W. The state becomes ADV_WAIT, where nothing is sent. The partner's LGOOD_n is then taken as its
+advertisement. Its distance d from the sequence number of O is taken modulo 8 or 16. When d is below the number of
+buffered entries, the d+1 oldest entries are released in ADV_DROP, one per cycle. A number outside the window
+acknowledges nothing. The remaining entries are resent in REPLAY with DL set, and each consumes a credit of its
+class from the new advertisement in order, so a resend that waits for a credit holds back the entries behind it.
+An LBAD while the advertisement is awaited or applied is ignored, because nothing has been sent in this U0 period.
+
+If the link goes down while entries are buffered, ``link_reset_i`` releases them one per cycle from O. Sequence
+numbers restart at 0. A U0 entry that arrives before the release is complete is held until it is.
+
+Timers
+------
+
+Both timers count ``tick_i`` in ``lnh_tick_timer`` instances and fire on the T+1-th tick after they start.
+
+PENDING_HP_TIMER (10 µs) starts at U0 entry and stops when the advertisement arrives. In NORMAL and REPLAY it
+starts with the first ``hdr_start_i`` while it is stopped. A valid LGOOD_n restarts it when started headers remain
+unacknowledged and stops it otherwise. An LBAD stops it, and it stays stopped through FINISH and LRTY until the
+first resend starts. It is stopped whenever the link is not in U0.
+
+CREDIT_HP_TIMER (5,000 µs) runs per class while the class has no credit and either ``wait_credit_i`` is set for it
+or a resend after U0 entry waits for a credit of that class. It starts when this condition rises and stops when it
+falls. On Gen 1 either bit of ``wait_credit_i`` counts for the one class.
+
+Expiry of either timer pulses ``recovery_o``.
+
+Cycle interactions
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Events in one cycle
+     - Outcome
+   * - LBAD and a new header
+     - the header is buffered behind E and sent after the replay without DL
+   * - LBAD and a buffer read
+     - the read header is offered, started, and then resent by the replay
+   * - LGOOD_n and the LRTY handshake
+     - C and S restart at O after the release
+   * - LGOOD_n and ``hdr_start_i``
+     - the restart decision counts the newly started header
+   * - LBAD and ``hdr_start_i``
+     - PENDING_HP_TIMER stops
+   * - LCRD_x and a consumed credit
+     - count unchanged, over-four check on the old count
+   * - U0 entry and a received link command
+     - the command acting in that cycle and the one arriving are discarded
+   * - link reset and a new header
+     - the header is buffered and released by the drain
+
+Only one link command arrives per cycle, so LGOOD and LBAD never act together. The three release sources (LGOOD,
+ADV_DROP and link reset) belong to different states.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Property
+     - Checks
+   * - ``a_buffer_bound``, ``a_capacity``
+     - at most eight entries, and none accepted when full
+   * - ``a_pointer_order``, ``a_replay_end_order``
+     - pointer order from O
+   * - ``a_credit_bound_t1``, ``a_credit_bound_t2``
+     - credit counts stay at or below four
+   * - ``a_consume_with_credit_t1``, ``a_consume_with_credit_t2``
+     - a credit is only consumed when the count is above zero
+   * - ``a_gen1_one_class``
+     - class 1 stays at zero on Gen 1
+   * - ``a_no_new_header_in_replay``
+     - a header is accepted only in NORMAL
+   * - ``a_sequence_order``
+     - headers leave in sequence order, starting at the oldest entry after each restart
+   * - ``a_buffered_once``, ``a_release_live``, ``a_empty_none_live``
+     - each buffered descriptor is released exactly once
+   * - ``a_hdr_held``, ``a_rty_held``
+     - an offered header or LRTY is held until taken while in U0
+   * - ``a_cursor_after_oldest``, ``a_one_release_source``, ``a_started_has_header``
+     - the cursor entry is never released, one release source per cycle, ``hdr_start_i`` only for a header read out
+
+Verification
+------------
+
+``make test-tx_replay_smoke`` runs a directed test (``dv/tx_replay_smoke``) with the assertions on, followed by
+30,000 cycles of random traffic against a partner model at each speed. The directed part checks the advertisement
+after Polling, sequence numbers and slots of first transmissions, refusal without credit, in-order and out-of-order
+LGOOD_n, LBAD with one and with no header outstanding, an LBAD during a replay, LCRD_x letter order and the
+four-credit limit, the Type 2 class, the advertisement after Recovery across the 15 to 0 wrap, resends held for
+credit, both timers at full length, the PENDING_HP_TIMER restart, link reset, a one-cycle link reset followed at
+once by U0 entry, and the Gen 1 sequence wrap. The partner model corrupts 4 % of headers, loses 2 % of link
+commands and takes the link down now and then. It follows the LBAD, LRTY, three-failure and U0-entry rules, and
+checks that every descriptor arrives once, in the order accepted, and is released only after it arrived or by a
+link reset. Its expected values come from these rules, not from the design. The random part passed with seeds 1
+to 12 (``+verilator+seed+N``). An LGOOD_n in the same cycle as the LRTY handshake and an LBAD while the
+advertisement is awaited only happen with a partner that breaks the rules, and neither is exercised. The full unit
+testbench, the Rumur model of this pipeline and the formal runs are separate, and none of them had been run on
+this unit when this page was written.

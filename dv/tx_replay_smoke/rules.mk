@@ -1,0 +1,17 @@
+TESTS += tx_replay_smoke
+
+TX_REPLAY_SMOKE_DIR := build/tx_replay_smoke
+TX_REPLAY_SMOKE_SRC := rtl/pkg/lnh_pkg.sv rtl/common/lnh_ram_1r1w.sv rtl/common/lnh_tick_timer.sv \
+	rtl/link/lnh_tx_replay.sv dv/tx_replay_smoke/lnh_tx_replay_smoke_tb.sv
+
+.PHONY: test-tx_replay_smoke
+test-tx_replay_smoke:
+	@mkdir -p $(TX_REPLAY_SMOKE_DIR)
+	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		--top-module lnh_tx_replay_smoke_tb --Mdir $(TX_REPLAY_SMOKE_DIR) \
+		$(TX_REPLAY_SMOKE_SRC) > $(TX_REPLAY_SMOKE_DIR)/build.log 2>&1 \
+		|| { echo "FAIL tx_replay_smoke: build failed, see $(TX_REPLAY_SMOKE_DIR)/build.log"; exit 1; }
+	@$(TX_REPLAY_SMOKE_DIR)/Vlnh_tx_replay_smoke_tb > $(TX_REPLAY_SMOKE_DIR)/run.log 2>&1; status=$$?; \
+		grep -E '^(PASS|FAIL) tx_replay_smoke' $(TX_REPLAY_SMOKE_DIR)/run.log \
+		|| echo "FAIL tx_replay_smoke: simulation stopped without a result (exit $$status)"; \
+		grep -q '^PASS tx_replay_smoke' $(TX_REPLAY_SMOKE_DIR)/run.log && [ $$status -eq 0 ]

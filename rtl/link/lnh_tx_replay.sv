@@ -1,0 +1,726 @@
+module lnh_tx_replay
+  import lnh_pkg::*;
+#(
+    // only assertion messages name the port, so it is unused with LNH_NO_SVA
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned PORT = 0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  link_reset_i,
+    input  logic                                  u0_entry_i,
+    input  lnh_speed_e                            speed_i,
+    input  lnh_link_state_e                       link_state_i,
+    input  logic                                  tick_i,
+    input  lnh_tx_pkt_t                           pkt_i,
+    input  logic                                  pkt_valid_i,
+    output logic                                  pkt_ready_o,
+    input  lnh_lc_info_t                          rx_lc_i,
+    input  logic                                  rx_lc_valid_i,
+    input  logic            [           1:0]      wait_credit_i,
+    input  logic                                  hdr_start_i,
+    output logic            [           1:0][2:0] credit_o,
+    output lnh_tx_hdr_t                           hdr_o,
+    output logic                                  hdr_valid_o,
+    input  logic                                  hdr_ready_i,
+    output lnh_lc_info_t                          rty_lc_o,
+    output logic                                  rty_valid_o,
+    input  logic                                  rty_ready_i,
+    output logic            [LNH_DESC_W-1:0]      release_o,
+    output logic                                  release_valid_o,
+    output logic                                  recovery_o,
+    output logic                                  replay_o,
+    output logic                                  idle_o
+);
+
+  localparam int unsigned Depth = 8;
+  localparam int unsigned IndexW = $clog2(Depth);
+  localparam int unsigned PtrW = IndexW + 1;
+  localparam int unsigned SeqW = 4;
+  localparam int unsigned CreditW = 3;
+  localparam int unsigned LetterW = 2;
+  localparam int unsigned Classes = 2;
+  localparam int unsigned PendingW = $clog2(LNH_PENDING_HP_US + 2);
+  localparam int unsigned CreditTimerW = $clog2(LNH_CREDIT_HP_US + 2);
+  localparam logic [CreditW-1:0] MaxCredit = CreditW'(LNH_MAX_CREDITS);
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [SeqW-1:0] seq_t;
+  typedef logic [CreditW-1:0] credit_t;
+
+  typedef struct packed {
+    lnh_hentry_t entry;
+    seq_t        seq;
+  } entry_t;
+
+  localparam int unsigned EntryW = $bits(entry_t);
+
+  typedef enum logic [2:0] {
+    StateDrain,
+    StateOff,
+    StateAdvWait,
+    StateAdvDrop,
+    StateNormal,
+    StateFinish,
+    StateLrty,
+    StateReplay
+  } state_e;
+
+  // link mode
+
+  logic gen2;
+  logic in_u0;
+  seq_t seq_mask;
+  ptr_t capacity;
+  logic drain_mode;
+  logic flush;
+  logic table_enable;
+  logic act_enable;
+
+  assign gen2 = (speed_i == LNH_GEN2);
+  assign in_u0 = (link_state_i == LNH_LS_U0);
+  assign seq_mask = gen2 ? seq_t'(4'hf) : seq_t'(4'h7);
+  // one entry short of the gen 1 sequence space, so the number before the oldest stays outside the window
+  assign capacity = gen2 ? ptr_t'(Depth) : ptr_t'(Depth - 1);
+
+  state_e state_q;
+  state_e state_d;
+
+  assign drain_mode = link_reset_i || (state_q == StateDrain);
+  assign flush = drain_mode || !in_u0 || u0_entry_i;
+  assign act_enable = !drain_mode && !u0_entry_i;
+  assign table_enable = act_enable && in_u0;
+
+  // buffer pointers and side arrays
+
+  ptr_t oldest_q;
+  ptr_t started_q;
+  ptr_t cursor_q;
+  ptr_t paid_q;
+  ptr_t replay_end_q;
+  ptr_t write_q;
+  ptr_t drop_end_q;
+  ptr_t oldest_d;
+  ptr_t started_d;
+  ptr_t cursor_d;
+  ptr_t paid_d;
+  ptr_t replay_end_d;
+  ptr_t write_d;
+  ptr_t drop_end_d;
+  seq_t oldest_seq_q;
+  seq_t next_seq_q;
+  seq_t oldest_seq_d;
+  seq_t next_seq_d;
+
+  logic [LNH_DESC_W-1:0] desc_q[Depth];
+  logic [Depth-1:0] class_q;
+
+  logic [IndexW-1:0] oldest_index;
+  logic [IndexW-1:0] cursor_index;
+  logic [IndexW-1:0] write_index;
+  ptr_t used;
+  ptr_t cursor_offset;
+  ptr_t end_offset;
+
+  assign oldest_index = oldest_q[IndexW-1:0];
+  assign cursor_index = cursor_q[IndexW-1:0];
+  assign write_index = write_q[IndexW-1:0];
+  assign used = write_q - oldest_q;
+  assign cursor_offset = cursor_q - oldest_q;
+  assign end_offset = replay_end_q - oldest_q;
+
+  // credits
+
+  credit_t [Classes-1:0] credit_q;
+  credit_t [Classes-1:0] credit_d;
+  logic [Classes-1:0][LetterW-1:0] letter_q;
+  logic [Classes-1:0][LetterW-1:0] letter_d;
+  logic [Classes-1:0] ready_q;
+  logic [Classes-1:0] ready_d;
+  logic [Classes-1:0] consume;
+  logic [Classes-1:0] credit_gain;
+
+  // new header
+
+  lnh_class_e pkt_class;
+  logic accept;
+
+  assign pkt_class = gen2 ? pkt_i.entry.cls : LNH_CLS_T1;
+  assign pkt_ready_o = ready_q[pkt_class];
+  assign accept = pkt_valid_i && pkt_ready_o;
+
+  // link command capture
+
+  logic lc_lgood_q;
+  logic lc_lbad_q;
+  logic lc_lcrd_q;
+  logic [SeqW-1:0] lc_low_q;
+  lnh_lc_kind_e rx_kind;
+
+  assign rx_kind = lnh_lc_kind(rx_lc_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lc_lgood_q <= 1'b0;
+      lc_lbad_q  <= 1'b0;
+      lc_lcrd_q  <= 1'b0;
+      lc_low_q   <= '0;
+    end else begin
+      lc_lgood_q <= rx_lc_valid_i && !drain_mode && !u0_entry_i && (rx_kind == LNH_LC_K_LGOOD);
+      lc_lbad_q  <= rx_lc_valid_i && !drain_mode && !u0_entry_i && (rx_kind == LNH_LC_K_LBAD);
+      lc_lcrd_q  <= rx_lc_valid_i && !drain_mode && !u0_entry_i && (rx_kind == LNH_LC_K_LCRD);
+      if (rx_lc_valid_i) begin
+        lc_low_q <= rx_lc_i[SeqW-1:0];
+      end
+    end
+  end
+
+  // link command act
+
+  seq_t lc_seq;
+  logic lgood_act;
+  logic advert;
+  logic lgood_ok;
+  logic lgood_bad;
+  logic lbad_act;
+  logic lcrd_class;
+  logic lcrd_ok;
+  logic lcrd_bad;
+  seq_t advert_distance;
+  logic advert_drops;
+
+  assign lc_seq = lc_low_q;
+  assign lgood_act = lc_lgood_q && act_enable;
+  assign advert = lgood_act && (state_q == StateAdvWait);
+  assign lgood_ok = lgood_act && !advert && (started_q != oldest_q) && (lc_seq == oldest_seq_q);
+  assign lgood_bad = lgood_act && !advert && !lgood_ok;
+  assign lbad_act = lc_lbad_q && table_enable &&
+      ((state_q == StateNormal) || (state_q == StateReplay));
+
+  assign lcrd_class = gen2 ? lc_low_q[3] : 1'b0;
+  assign lcrd_ok = lc_lcrd_q && act_enable && (lc_low_q[LetterW-1:0] == letter_q[lcrd_class]) &&
+      (credit_q[lcrd_class] != MaxCredit);
+  assign lcrd_bad = lc_lcrd_q && act_enable && !lcrd_ok;
+
+  assign advert_distance = (lc_seq - oldest_seq_q) & seq_mask;
+  assign advert_drops = (ptr_t'(advert_distance) < used);
+
+  // read-out
+
+  logic need_credit;
+  logic cursor_class;
+  logic read_issue;
+  logic read_resend;
+  logic rd_pending_q;
+  logic rd_resend_q;
+  logic [LNH_SLOT_W-1:0] rd_slot_q;
+  entry_t rd_entry;
+  logic hdr_valid_q;
+  lnh_tx_hdr_t hdr_q;
+  logic hdr_take;
+
+  assign need_credit = (cursor_q == paid_q) && (paid_q != write_q);
+  assign cursor_class = class_q[cursor_index];
+  assign read_issue = ((state_q == StateNormal) || (state_q == StateReplay)) && in_u0 &&
+      act_enable && (cursor_q != write_q) && !rd_pending_q && !hdr_valid_q &&
+      (!need_credit || (credit_q[cursor_class] != '0));
+  assign read_resend = (cursor_offset < end_offset);
+  assign hdr_take = hdr_valid_q && hdr_ready_i;
+
+  logic hdr_valid_d;
+
+  assign hdr_valid_d = !flush && (rd_pending_q || (hdr_valid_q && !hdr_take));
+
+  // retry and drop steps
+
+  logic rty_valid_q;
+  logic retry_done;
+  logic finish_done;
+  logic drop_step;
+  logic drain_step;
+  logic advance;
+  logic started_step;
+
+  // lrty waits until every header read out has started, so it never overtakes one the framer holds
+  assign finish_done = (state_q == StateFinish) && table_enable && !rd_pending_q && !hdr_valid_q &&
+      (started_q == cursor_q);
+  assign retry_done = (state_q == StateLrty) && table_enable && rty_valid_q && rty_ready_i;
+  assign drop_step = (state_q == StateAdvDrop) && table_enable;
+  assign drain_step = drain_mode && (oldest_q != write_q);
+  assign advance = lgood_ok || drop_step || drain_step;
+  assign started_step = hdr_start_i && (started_q != cursor_q);
+
+  // pointer next state
+
+  always_comb begin
+    oldest_d = oldest_q + ptr_t'(advance);
+    write_d = write_q + ptr_t'(accept);
+    drop_end_d = drop_end_q;
+    started_d = started_q + ptr_t'(started_step);
+    cursor_d = cursor_q + ptr_t'(read_issue);
+    paid_d = paid_q + ptr_t'(accept) + ptr_t'(read_issue && need_credit);
+    // the replay end follows the cursor in normal operation, so after an LBAD it marks every header
+    // already read out, and a second LBAD during the replay keeps it
+    replay_end_d = (state_q == StateNormal) ? cursor_d : replay_end_q;
+
+    if (drain_mode) begin
+      started_d = oldest_d;
+      cursor_d = oldest_d;
+      paid_d = oldest_d;
+      replay_end_d = oldest_d;
+    end else if (u0_entry_i) begin
+      started_d = oldest_q;
+      cursor_d = oldest_q;
+      paid_d = oldest_q;
+      replay_end_d = write_q;
+    end else if (retry_done) begin
+      // restart after an LGOOD of the same cycle
+      started_d = oldest_d;
+      cursor_d  = oldest_d;
+    end else if (drop_step) begin
+      started_d = oldest_d;
+      cursor_d = oldest_d;
+      paid_d = oldest_d;
+    end
+
+    if (advert && table_enable) begin
+      drop_end_d = oldest_q + ptr_t'(advert_distance) + ptr_t'(1);
+    end
+  end
+
+  always_comb begin
+    if (drain_mode) begin
+      oldest_seq_d = '0;
+      next_seq_d   = '0;
+    end else begin
+      oldest_seq_d = (oldest_seq_q + seq_t'(advance)) & seq_mask;
+      next_seq_d   = (next_seq_q + seq_t'(accept)) & seq_mask;
+    end
+  end
+
+  // state
+
+  logic u0_pending_q;
+
+  always_comb begin
+    state_d = state_q;
+    if (drain_mode) begin
+      if (!link_reset_i && (oldest_d == write_q)) begin
+        state_d = (u0_entry_i || u0_pending_q) ? StateAdvWait : StateOff;
+      end else begin
+        state_d = StateDrain;
+      end
+    end else if (u0_entry_i) begin
+      state_d = StateAdvWait;
+    end else if (!in_u0) begin
+      state_d = StateOff;
+    end else begin
+      unique case (state_q)
+        StateAdvWait: begin
+          if (advert) begin
+            if (advert_drops) begin
+              state_d = StateAdvDrop;
+            end else begin
+              state_d = (oldest_q == write_q) ? StateNormal : StateReplay;
+            end
+          end
+        end
+        StateAdvDrop: begin
+          if (oldest_d == drop_end_q) begin
+            state_d = (oldest_d == write_q) ? StateNormal : StateReplay;
+          end
+        end
+        StateNormal: begin
+          if (lbad_act) begin
+            state_d = StateFinish;
+          end
+        end
+        StateReplay: begin
+          if (lbad_act) begin
+            state_d = StateFinish;
+          end else if ((cursor_offset >= end_offset) && (paid_q == write_q)) begin
+            state_d = StateNormal;
+          end
+        end
+        StateFinish: begin
+          if (finish_done) begin
+            state_d = StateLrty;
+          end
+        end
+        StateLrty: begin
+          if (retry_done) begin
+            if ((oldest_d != replay_end_q) || (paid_q != write_q)) begin
+              state_d = StateReplay;
+            end else begin
+              state_d = StateNormal;
+            end
+          end
+        end
+        default: begin
+          state_d = state_q;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= StateOff;
+      u0_pending_q <= 1'b0;
+      oldest_q     <= '0;
+      started_q    <= '0;
+      cursor_q     <= '0;
+      paid_q       <= '0;
+      replay_end_q <= '0;
+      write_q      <= '0;
+      drop_end_q   <= '0;
+      oldest_seq_q <= '0;
+      next_seq_q   <= '0;
+    end else begin
+      state_q      <= state_d;
+      u0_pending_q <= (state_d == StateDrain) && (u0_pending_q || u0_entry_i);
+      oldest_q     <= oldest_d;
+      started_q    <= started_d;
+      cursor_q     <= cursor_d;
+      paid_q       <= paid_d;
+      replay_end_q <= replay_end_d;
+      write_q      <= write_d;
+      drop_end_q   <= drop_end_d;
+      oldest_seq_q <= oldest_seq_d;
+      next_seq_q   <= next_seq_d;
+    end
+  end
+
+  // credit and letter per class
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      consume[c] = (accept && (pkt_class == lnh_class_e'(c))) ||
+          (read_issue && need_credit && (cursor_class == 1'(c)));
+      credit_gain[c] = lcrd_ok && (lcrd_class == 1'(c));
+      if (drain_mode || u0_entry_i) begin
+        credit_d[c] = '0;
+        letter_d[c] = '0;
+      end else begin
+        credit_d[c] = credit_q[c] + credit_t'(credit_gain[c]) - credit_t'(consume[c]);
+        letter_d[c] = letter_q[c] + LetterW'(credit_gain[c]);
+      end
+    end
+  end
+
+  ptr_t used_d;
+  logic accept_open;
+
+  assign used_d = write_d - oldest_d;
+  assign accept_open = (state_d == StateNormal) && in_u0 && !link_reset_i && !u0_entry_i &&
+      (used_d < capacity);
+  assign ready_d[0] = accept_open && (credit_d[0] != '0);
+  assign ready_d[1] = gen2 ? (accept_open && (credit_d[1] != '0)) : ready_d[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+      letter_q <= '0;
+      ready_q  <= '0;
+    end else begin
+      credit_q <= credit_d;
+      letter_q <= letter_d;
+      ready_q  <= ready_d;
+    end
+  end
+
+  assign credit_o[0] = credit_q[0];
+  assign credit_o[1] = gen2 ? credit_q[1] : credit_q[0];
+
+  // header buffer
+
+  lnh_ram_1r1w #(
+      .WIDTH(EntryW),
+      .DEPTH(Depth)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (accept),
+      .waddr_i(write_index),
+      .wdata_i(entry_t'{entry: pkt_i.entry, seq: next_seq_q}),
+      .re_i   (read_issue),
+      .raddr_i(cursor_index),
+      .rdata_o(rd_entry)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      desc_q[write_index] <= pkt_i.desc;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_q <= '0;
+    end else if (accept) begin
+      class_q[write_index] <= pkt_class;
+    end
+  end
+
+  // header format
+
+  lnh_tx_hdr_t hdr_next;
+  lnh_lcw_t lcw;
+
+  always_comb begin
+    lcw = '0;
+    lcw.df = rd_entry.entry.df;
+    lcw.dl = rd_entry.entry.dl || rd_resend_q;
+    lcw.depth = rd_entry.entry.depth;
+    lcw.seq = rd_entry.seq;
+
+    hdr_next.hdr = {lcw, 16'h0000, rd_entry.entry.hdr};
+    hdr_next.has_dpp = rd_entry.entry.has_dpp;
+    hdr_next.dph_start = gen2 && !rd_entry.entry.df &&
+        (rd_entry.entry.hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W] == LNH_TYPE_DPH);
+    hdr_next.len = rd_entry.entry.len;
+    hdr_next.slot = rd_slot_q;
+    hdr_next.resend = rd_resend_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pending_q <= 1'b0;
+      rd_resend_q  <= 1'b0;
+      rd_slot_q    <= '0;
+      hdr_valid_q  <= 1'b0;
+      hdr_q        <= '0;
+    end else begin
+      rd_pending_q <= read_issue && !flush;
+      if (read_issue) begin
+        rd_resend_q <= read_resend;
+        rd_slot_q   <= desc_q[cursor_index][LNH_DESC_W-1:1];
+      end
+      hdr_valid_q <= hdr_valid_d;
+      if (rd_pending_q) begin
+        hdr_q <= hdr_next;
+      end
+    end
+  end
+
+  assign hdr_o = hdr_q;
+  assign hdr_valid_o = hdr_valid_q;
+
+  // lrty
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rty_valid_q <= 1'b0;
+    end else if (flush || retry_done) begin
+      rty_valid_q <= 1'b0;
+    end else if (finish_done) begin
+      rty_valid_q <= 1'b1;
+    end
+  end
+
+  assign rty_lc_o = LNH_LC_LRTY;
+  assign rty_valid_o = rty_valid_q;
+
+  // pending_hp_timer
+
+  logic enter_wait;
+  logic pending_start;
+  logic pending_stop;
+  logic pending_running;
+  logic pending_expired;
+  logic sending_state;
+
+  assign enter_wait = (state_d == StateAdvWait) && (u0_entry_i || (state_q == StateDrain));
+  assign sending_state = (state_q == StateNormal) || (state_q == StateReplay);
+
+  always_comb begin
+    pending_start = 1'b0;
+    pending_stop  = 1'b0;
+    if (enter_wait) begin
+      pending_start = 1'b1;
+    end else if (drain_mode || !in_u0) begin
+      pending_stop = 1'b1;
+    end else if (lbad_act || (advert && table_enable)) begin
+      pending_stop = 1'b1;
+    end else if (lgood_ok && sending_state) begin
+      pending_start = (oldest_d != started_d);
+      pending_stop  = (oldest_d == started_d);
+    end else if (hdr_start_i && !pending_running && sending_state) begin
+      pending_start = 1'b1;
+    end
+  end
+
+  lnh_tick_timer #(
+      .WIDTH(PendingW)
+  ) u_pending_timer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .tick_i   (tick_i),
+      .start_i  (pending_start),
+      .stop_i   (pending_stop),
+      .limit_i  (PendingW'(LNH_PENDING_HP_US)),
+      .running_o(pending_running),
+      .expired_o(pending_expired)
+  );
+
+  // credit_hp_timer per class
+
+  logic [Classes-1:0] wait_class;
+  logic [Classes-1:0] credit_wait;
+  logic [Classes-1:0] credit_wait_q;
+  logic [Classes-1:0] credit_expired;
+  logic [Classes-1:0] unused_credit_running;
+  logic resend_blocked;
+
+  assign wait_class = gen2 ? wait_credit_i : {1'b0, |wait_credit_i};
+  assign resend_blocked = (state_q == StateReplay) && need_credit;
+
+  for (genvar c = 0; c < Classes; c++) begin : g_credit_timer
+    assign credit_wait[c] = in_u0 && !drain_mode && (state_q != StateOff) && (credit_q[c] == '0) &&
+        (wait_class[c] || (resend_blocked && (cursor_class == 1'(c))));
+
+    lnh_tick_timer #(
+        .WIDTH(CreditTimerW)
+    ) u_credit_timer (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .tick_i   (tick_i),
+        .start_i  (credit_wait[c] && !credit_wait_q[c]),
+        .stop_i   (!credit_wait[c]),
+        .limit_i  (CreditTimerW'(LNH_CREDIT_HP_US)),
+        .running_o(unused_credit_running[c]),
+        .expired_o(credit_expired[c])
+    );
+  end
+
+  // events and release
+
+  logic recovery_q;
+  logic replay_q;
+  logic idle_q;
+  logic release_valid_q;
+  logic [LNH_DESC_W-1:0] release_q;
+  logic busy_state;
+
+  assign busy_state = (state_d == StateFinish) || (state_d == StateLrty);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recovery_q      <= 1'b0;
+      replay_q        <= 1'b0;
+      idle_q          <= 1'b1;
+      release_valid_q <= 1'b0;
+      release_q       <= '0;
+      credit_wait_q   <= '0;
+    end else begin
+      recovery_q <= lgood_bad || lcrd_bad || pending_expired || (|credit_expired);
+      replay_q <= retry_done;
+      idle_q <= (oldest_d == write_d) && !read_issue && !hdr_valid_d && !busy_state;
+      release_valid_q <= advance;
+      if (advance) begin
+        release_q <= desc_q[oldest_index];
+      end
+      credit_wait_q <= credit_wait;
+    end
+  end
+
+  assign recovery_o = recovery_q;
+  assign replay_o = replay_q;
+  assign idle_o = idle_q;
+  assign release_valid_o = release_valid_q;
+  assign release_o = release_q;
+
+`ifndef LNH_NO_SVA
+  // pointer order, as offsets from the oldest entry
+  ptr_t started_offset;
+  ptr_t paid_offset;
+  assign started_offset = started_q - oldest_q;
+  assign paid_offset = paid_q - oldest_q;
+
+  a_buffer_bound :
+  assert property (@(posedge clk_i) !rst_ni || used <= ptr_t'(Depth));
+  a_pointer_order :
+  assert property (@(posedge clk_i) !rst_ni || (started_offset <= cursor_offset &&
+      cursor_offset <= paid_offset && paid_offset <= used));
+  a_replay_end_order :
+  assert property (@(posedge clk_i) !rst_ni || end_offset <= used);
+  a_credit_bound_t1 :
+  assert property (@(posedge clk_i) !rst_ni || credit_q[0] <= MaxCredit);
+  a_credit_bound_t2 :
+  assert property (@(posedge clk_i) !rst_ni || credit_q[1] <= MaxCredit);
+  a_no_new_header_in_replay :
+  assert property (@(posedge clk_i) !rst_ni || !accept || state_q == StateNormal);
+
+  a_capacity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> used < capacity);
+  a_consume_with_credit_t1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume[0] |-> credit_q[0] != '0);
+  a_consume_with_credit_t2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume[1] |-> credit_q[1] != '0);
+  a_gen1_one_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !gen2 |-> credit_q[1] == '0);
+  a_cursor_after_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lgood_ok |-> oldest_q != cursor_q);
+  a_started_has_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_start_i && in_u0 && !flush |->
+      started_q != cursor_q);
+  a_hdr_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hdr_valid_o && !hdr_ready_i && !flush |=> hdr_valid_o && $stable(
+      hdr_o
+  ));
+  a_rty_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rty_valid_o && !rty_ready_i && !flush |=> rty_valid_o);
+  a_one_release_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {lgood_ok, drop_step, drain_step}
+  ));
+
+  // every buffered descriptor is released exactly once
+  localparam int unsigned DescCount = 2 ** LNH_DESC_W;
+  logic [DescCount-1:0] live_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      if (release_valid_o) begin
+        live_q[release_o] <= 1'b0;
+      end
+      if (accept) begin
+        live_q[pkt_i.desc] <= 1'b1;
+      end
+    end
+  end
+  a_buffered_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> !live_q[pkt_i.desc] || (release_valid_o && release_o == pkt_i.desc));
+  a_release_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid_o |-> live_q[release_o]);
+  a_empty_none_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      oldest_q == write_q && !release_valid_o |-> live_q == '0);
+
+  // headers leave in sequence order from each restart point
+  seq_t out_seq_q;
+  seq_t out_seq;
+  assign out_seq = hdr_o.hdr[3][16+:SeqW];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_seq_q <= '0;
+    end else if (retry_done || drain_mode || u0_entry_i || (state_q != state_d &&
+        (state_q == StateAdvWait || state_q == StateAdvDrop))) begin
+      out_seq_q <= oldest_seq_d;
+    end else if (hdr_take) begin
+      out_seq_q <= (out_seq + seq_t'(1)) & seq_mask;
+    end
+  end
+  a_sequence_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> out_seq == out_seq_q)
+  else $error("port %0d: header sequence %0d, expected %0d", PORT, out_seq, out_seq_q);
+  a_first_not_resend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hdr_take && !hdr_o.resend |-> state_q != StateAdvWait && state_q != StateAdvDrop);
+`endif
+
+endmodule
