@@ -1,0 +1,270 @@
+Packet buffer
+=============
+
+``lnh_buf`` holds every DPP that enters the hub and every routed header. It contains the pool of DPP data, the
+header store, one writer per ingress endpoint, one reader per egress endpoint and the slot state that decides when a
+slot returns to its port as a credit. Endpoints 0 to NP-1 are the ports (NP = num_ds + 1) and endpoint NP is the
+controller. The only parameter is ``CFG`` (``lnh_cfg_t``), and the small build is the default.
+
+Ports
+-----
+
+Every array port is indexed by endpoint unless the table says otherwise. NE = NP + 1 endpoints, NS slots and
+NR = 2·NP + 2 release sources.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock, active-low asynchronous reset
+   * - ``cut_lines_i``
+     - in
+     - logic [2:0]
+     - lines a writer must have stored before its slot reports cut_ready
+   * - ``bind_i[NE]``, ``bind_valid_i[NE]``
+     - in
+     - ``lnh_bind_t``
+     - slot binding from ``lnh_rx_ack`` (or the controller)
+   * - ``dpp_i[NE]``, ``dpp_valid_i[NE]``
+     - in
+     - ``lnh_dpp_beat_t``
+     - DPP beats from the deframer, no backpressure
+   * - ``slot_free_o[NS]``
+     - out
+     - logic
+     - one-cycle pulse, the slot is free again
+   * - ``slot_stat_o[NS]``
+     - out
+     - ``lnh_slot_stat_t``
+     - closed, bad, cut_ready and byte count per slot
+   * - ``hs_wr_i``, ``hs_wr_valid_i``
+     - in
+     - ``lnh_hs_wr_t``
+     - header store write from the router, at most one per cycle
+   * - ``hs_req_i[NE]``, ``hs_req_valid_i[NE]``, ``hs_req_ready_o[NE]``
+     - in, in, out
+     - logic [5:0]
+     - header store read by descriptor, from the schedulers and the controller
+   * - ``hs_rsp_o[NE]``, ``hs_rsp_valid_o[NE]``
+     - out
+     - ``lnh_hs_rsp_t``
+     - header store response, LNH_HS_LATENCY cycles after the request handshake
+   * - ``rd_req_i[NE]``, ``rd_req_valid_i[NE]``, ``rd_req_ready_o[NE]``
+     - in, in, out
+     - ``lnh_rd_req_t``
+     - start of a pool read, from the framer
+   * - ``rd_o[NE]``, ``rd_valid_o[NE]``, ``rd_ready_i[NE]``
+     - out, out, in
+     - ``lnh_rd_beat_t``
+     - DPP bytes to the framer
+   * - ``rd_abort_i[NE]``
+     - in
+     - logic
+     - pulse, end the current read
+   * - ``rel_desc_i[NR]``, ``rel_valid_i[NR]``
+     - in
+     - logic [5:0]
+     - descriptor releases, one per source per cycle
+   * - ``port_down_i[NP]``
+     - in
+     - logic
+     - level, the link of the port is down
+   * - ``ecc_corr_o[NE]``, ``ecc_uncorr_o[NE]``
+     - out
+     - logic
+     - one-cycle event pulses for the register block
+
+The release sources are numbered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Index
+     - Source
+   * - 0 to NP-1
+     - ``lnh_tx_replay`` of port p
+   * - NP to 2·NP-1
+     - ``lnh_sched`` of port p
+   * - 2·NP
+     - ``lnh_router``
+   * - 2·NP+1
+     - the controller
+
+Organisation
+------------
+
+Slot s owns pool lines 32·s to 32·s+31, which is room for one 1,024-byte DPP, and descriptors 2·s and 2·s+1.
+Port p owns slots 3·p to 3·p+2 and the controller owns slot 3·NP, so every slot is bound and written by exactly
+one ingress. A pool line holds 32 bytes as four (72,64) SECDED words (288 bits). Lines are interleaved over
+one-port banks of 256 lines, line L in bank L mod banks at address L / banks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build
+     - small
+     - large
+   * - ports (NP), endpoints (NE)
+     - 5, 6
+     - 8, 9
+   * - slots, descriptors
+     - 16, 32
+     - 25, 50
+   * - banks, pool data
+     - 2, 16 KiB
+     - 4, 32 KiB
+   * - bank requesters, wait bound
+     - 12, 11 cycles
+     - 18, 17 cycles
+
+The header store has one entry per slot in a 1R1W array. The 119-bit ``lnh_hentry_t`` is padded to 128 bits and
+kept as two SECDED words.
+
+Writers
+-------
+
+Each ingress has a staging FIFO of eight beats, a queue of four pending binds and a queue of three assembled
+lines. A bind with ``has_dpp`` set enters the bind queue, and the first beat of the next stream takes the bind at
+the head. The pairing is one-to-one in order, and the tags of beat and bind are compared by an assertion. The
+assembler packs beats of four bytes into a 32-byte line and queues the line when it is full or when the stream
+ends. Every write is a whole line, so no write mask is needed. A stream whose bind was rejected is read from the
+staging FIFO and dropped.
+
+A line that has been granted a bank is written one cycle later, and in the same cycle the slot state counts it.
+The final line of a stream closes the slot with its exact byte count and the stream's bad flag. A stream that
+ends on a line boundary queues an empty closing entry that needs no bank. Bytes past 1,024 are dropped and the
+slot closes bad, so a runaway stream never reaches the next slot.
+
+Readers
+-------
+
+A read starts with the ``rd_req_i`` handshake and streams the slot from byte 0. The reader asks for a line only
+when the writer has already stored it, and it holds at most two lines (requested, in flight or buffered) at a
+time. Beats carry four bytes. Once the slot is closed the beat with the final byte has ``last`` set and its count
+holds the remaining bytes, and ``bad`` is set on it when the slot is bad or an uncorrectable error was read.
+When the reader has sent every stored byte and the writer then closes on a line boundary, the final beat carries
+no data (count 0). The length in ``rd_req_i`` is not used, because the framer compares the beat count with the
+header itself.
+
+``rd_abort_i`` or ``port_down_i`` ends the read at once and empties the two-beat output queue. Lines already
+granted a bank still return and are dropped, and ``rd_req_ready_o`` stays low until they have.
+
+Bank arbitration
+----------------
+
+Every bank has a round-robin arbiter over the NE writers and the NE readers, and it grants one access per cycle.
+A requester holds its request until it is granted, so the wait is at most 2·NE-1 cycles, and an assertion checks
+that bound. At Gen 2 line rate on every port in both directions the small build needs about 0.84 line accesses
+per cycle against the 2 that its banks provide.
+
+Pipelines and latencies
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Cycles
+   * - bank grant to RAM access
+     - 1
+   * - RAM access to corrected line at the reader
+     - 3 (RAM, capture, decode)
+   * - header store request handshake to ``hs_rsp_valid_o``
+     - LNH_HS_LATENCY (3)
+   * - release or writer close to ``slot_free_o``
+     - 2
+   * - ``rd_req_i`` handshake to the first ``rd_valid_o``, idle pool
+     - 9
+   * - last DPP beat at ``dpp_i`` to ``slot_stat_o`` closed, idle pool
+     - 4
+
+The last three figures were measured once in simulation with probes added to a copy of the smoke test, which
+does not check them itself.
+
+The reader follows the writer through a registered copy of the slot state, which is one cycle behind the writer.
+Because a slot only grows while it is held, the reader can never pass the writer.
+
+Header store
+------------
+
+``hs_req_ready_o`` is a register. Each cycle one requester that holds its request and is not being served gets
+ready for the next cycle, in round-robin order. The response therefore leaves exactly LNH_HS_LATENCY cycles after
+the handshake, and no input reaches a ready combinationally. A requester must hold valid and the descriptor
+until ready. A read in the cycle of a write to the same slot returns the old entry. An uncorrectable error sets
+``bad`` in the response and raises ``ecc_uncorr_o`` of the requester.
+
+Slot state and release
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Effect
+   * - bind with accept, ``has_dpp`` set
+     - slot held, writer open, live[2s] set, closed, bad, length and line count cleared
+   * - bind with accept, ``has_dpp`` clear
+     - slot held and closed with length 0, live[2s] set
+   * - bind without accept
+     - no slot state changes
+   * - header store write of slot s
+     - live[2s] set, and live[2s+1] with ``copy``
+   * - release of descriptor d
+     - live[d] cleared
+   * - last line or closing entry written
+     - closed, writer closed, length final, bad from the stream
+   * - ``port_down_i[p]`` with the writer open
+     - closed and bad, writer closed
+   * - uncorrectable line read by a reader on the slot
+     - bad
+
+A held slot is freed when live[2s] and live[2s+1] are clear, its writer is closed and no reader is on it (a read
+starting in that cycle counts). A release that arrives while the writer is still open therefore only clears the
+live bit, and the slot is freed once the writer closes. cut_ready is set when the line count reaches
+``cut_lines_i`` or the slot is closed. While the writer is open the byte count grows by 32 per stored line.
+
+``port_down_i`` is a level. While it is set the writer of that port drops every beat and bind and flushes its
+queues, and its open slots close bad. A beat that arrives afterwards without ``first`` is dropped until the next
+stream starts. The reader of that port is stopped and accepts no request.
+
+ECC events
+----------
+
+A pool line with any corrected word gives one ``ecc_corr_o`` pulse at the egress that read it, and a line with an
+uncorrectable word gives one ``ecc_uncorr_o`` pulse. Header store errors go to the requester. A pool event and a
+header store event at the same endpoint in the same cycle give a single pulse.
+
+Assertions
+----------
+
+Each module ends with its assertions: FIFO bounds in the common FIFOs, staging and bind queue overflow, tag
+pairing, four-byte middle beats, bind slot ownership, bank wait bound and one-hot grants, reader never ahead of the
+writer, reader bounds and output stability, header store latency and one-hot ready, no slot freed twice, none
+freed while live, open or read, and releases only of live descriptors.
+
+Smoke test
+----------
+
+``make test-buf_smoke`` (dv/buf_smoke) runs the small build through four directed cases: a 100-byte DPP stored,
+read back and freed after release, with a header store write and read; a 300-byte cut-through read behind a
+writer that delivers a beat every six cycles; a release before the writer closes; and a single flipped bit in the
+pool that must be corrected and counted once. It is a designer test and does not replace the unit testbench.
+
+Known limitations
+-----------------
+
+- Under the worst bank contention a reader that the framer drains at the full four bytes per cycle can run dry,
+  because two prefetched lines cover 16 cycles and a bank wait can reach 2·NE-1 cycles on top of the pipeline.
+  The framer then ends the DPP with EDB. At Gen 2 line rate a line lasts about 12 cycles.
+- The large build has been linted but not simulated.

@@ -1,0 +1,31 @@
+TESTS += buf_smoke
+
+BUF_SMOKE_DIR := build/buf/smoke
+BUF_SMOKE_SRC := rtl/pkg/lnh_pkg.sv \
+	rtl/common/lnh_secded_pkg.sv \
+	rtl/common/lnh_fifo.sv \
+	rtl/common/lnh_rr_arb.sv \
+	rtl/common/lnh_ram_1p.sv \
+	rtl/common/lnh_ram_1r1w.sv \
+	rtl/common/lnh_secded_enc.sv \
+	rtl/common/lnh_secded_dec.sv \
+	rtl/core/lnh_buf_pkg.sv \
+	rtl/core/lnh_buf_writer.sv \
+	rtl/core/lnh_buf_reader.sv \
+	rtl/core/lnh_buf_bank.sv \
+	rtl/core/lnh_buf_slots.sv \
+	rtl/core/lnh_buf_hstore.sv \
+	rtl/core/lnh_buf.sv \
+	dv/buf_smoke/lnh_buf_smoke_tb.sv
+
+# an assertion stops the simulation without a result line, so one is supplied
+.PHONY: test-buf_smoke
+test-buf_smoke:
+	@mkdir -p $(BUF_SMOKE_DIR)
+	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		--top-module lnh_buf_smoke_tb -Mdir $(BUF_SMOKE_DIR) $(BUF_SMOKE_SRC) \
+		> $(BUF_SMOKE_DIR)/build.log 2>&1 || { echo "FAIL buf_smoke: build failed"; exit 1; }
+	@$(BUF_SMOKE_DIR)/Vlnh_buf_smoke_tb > $(BUF_SMOKE_DIR)/run.log 2>&1; status=$$?; \
+		grep -E '^(PASS|FAIL) buf_smoke' $(BUF_SMOKE_DIR)/run.log || \
+		echo "FAIL buf_smoke: simulation stopped, see $(BUF_SMOKE_DIR)/run.log"; \
+		if [ $$status -ne 0 ] || ! grep -q '^PASS buf_smoke' $(BUF_SMOKE_DIR)/run.log; then exit 1; fi

@@ -1,0 +1,257 @@
+module lnh_buf
+  import lnh_pkg::*;
+  import lnh_buf_pkg::*;
+#(
+    parameter lnh_pkg::lnh_cfg_t CFG = lnh_pkg::LNH_CFG_SMALL,
+    localparam int unsigned NP = lnh_num_ports(CFG),
+    localparam int unsigned NE = NP + 1,
+    localparam int unsigned NS = lnh_num_slots(CFG),
+    localparam int unsigned NR = 2 * NP + 2
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic           [   2:0]                 cut_lines_i,
+    input  lnh_bind_t      [NE-1:0]                 bind_i,
+    input  logic           [NE-1:0]                 bind_valid_i,
+    input  lnh_dpp_beat_t  [NE-1:0]                 dpp_i,
+    input  logic           [NE-1:0]                 dpp_valid_i,
+    output logic           [NS-1:0]                 slot_free_o,
+    output lnh_slot_stat_t [NS-1:0]                 slot_stat_o,
+    input  lnh_hs_wr_t                              hs_wr_i,
+    input  logic                                    hs_wr_valid_i,
+    input  logic           [NE-1:0][LNH_DESC_W-1:0] hs_req_i,
+    input  logic           [NE-1:0]                 hs_req_valid_i,
+    output logic           [NE-1:0]                 hs_req_ready_o,
+    output lnh_hs_rsp_t    [NE-1:0]                 hs_rsp_o,
+    output logic           [NE-1:0]                 hs_rsp_valid_o,
+    input  lnh_rd_req_t    [NE-1:0]                 rd_req_i,
+    input  logic           [NE-1:0]                 rd_req_valid_i,
+    output logic           [NE-1:0]                 rd_req_ready_o,
+    output lnh_rd_beat_t   [NE-1:0]                 rd_o,
+    output logic           [NE-1:0]                 rd_valid_o,
+    input  logic           [NE-1:0]                 rd_ready_i,
+    input  logic           [NE-1:0]                 rd_abort_i,
+    input  logic           [NR-1:0][LNH_DESC_W-1:0] rel_desc_i,
+    input  logic           [NR-1:0]                 rel_valid_i,
+    input  logic           [NP-1:0]                 port_down_i,
+    output logic           [NE-1:0]                 ecc_corr_o,
+    output logic           [NE-1:0]                 ecc_uncorr_o
+);
+
+  localparam int unsigned Banks = int'(CFG.pool_banks);
+  localparam int unsigned BankWidth = $clog2(Banks);
+
+  logic [NE-1:0] down;
+
+  assign down = {1'b0, port_down_i};
+
+  // writers
+  logic [NE-1:0] wr_req;
+  logic [NE-1:0][BankWidth-1:0] wr_bank;
+  logic [NE-1:0][LNH_POOL_ADDR_W-1:0] wr_addr;
+  lnh_line_t [NE-1:0] wr_data;
+  logic [NE-1:0] wr_grant;
+  logic [NE-1:0] commit_valid;
+  lnh_buf_commit_t [NE-1:0] commit;
+
+  for (genvar e = 0; e < NE; e++) begin : g_writer
+    lnh_buf_writer #(
+        .ENDPOINT (e),
+        .NUM_PORTS(NP),
+        .BANKS    (Banks)
+    ) u_writer (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .down_i        (down[e]),
+        .bind_i        (bind_i[e]),
+        .bind_valid_i  (bind_valid_i[e]),
+        .dpp_i         (dpp_i[e]),
+        .dpp_valid_i   (dpp_valid_i[e]),
+        .req_valid_o   (wr_req[e]),
+        .req_bank_o    (wr_bank[e]),
+        .req_addr_o    (wr_addr[e]),
+        .wdata_o       (wr_data[e]),
+        .grant_i       (wr_grant[e]),
+        .commit_valid_o(commit_valid[e]),
+        .commit_o      (commit[e])
+    );
+  end
+
+  // readers
+  logic [NE-1:0] rd_bank_req;
+  logic [NE-1:0][BankWidth-1:0] rd_bank;
+  logic [NE-1:0][LNH_POOL_ADDR_W-1:0] rd_addr;
+  logic [NE-1:0] rd_grant;
+  logic [NE-1:0] read_busy;
+  logic [NE-1:0][LNH_SLOT_W-1:0] read_slot;
+  logic [NE-1:0] read_start;
+  logic [NE-1:0][LNH_SLOT_W-1:0] read_start_slot;
+  logic [NE-1:0] read_uncorr;
+  logic [NE-1:0] pool_corr;
+  logic [NE-1:0] pool_uncorr;
+  logic [NS-1:0][LNH_LINE_CNT_W-1:0] lines;
+  logic [Banks-1:0] ret_valid;
+  lnh_buf_ret_t [Banks-1:0] ret;
+
+  for (genvar e = 0; e < NE; e++) begin : g_reader
+    lnh_buf_reader #(
+        .ENDPOINT (e),
+        .NUM_SLOTS(NS),
+        .BANKS    (Banks)
+    ) u_reader (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .down_i        (down[e]),
+        .rd_req_i      (rd_req_i[e]),
+        .rd_req_valid_i(rd_req_valid_i[e]),
+        .rd_req_ready_o(rd_req_ready_o[e]),
+        .rd_o          (rd_o[e]),
+        .rd_valid_o    (rd_valid_o[e]),
+        .rd_ready_i    (rd_ready_i[e]),
+        .rd_abort_i    (rd_abort_i[e]),
+        .stat_i        (slot_stat_o),
+        .lines_i       (lines),
+        .req_valid_o   (rd_bank_req[e]),
+        .req_bank_o    (rd_bank[e]),
+        .req_addr_o    (rd_addr[e]),
+        .grant_i       (rd_grant[e]),
+        .ret_valid_i   (ret_valid),
+        .ret_i         (ret),
+        .busy_o        (read_busy[e]),
+        .slot_o        (read_slot[e]),
+        .uncorr_slot_o (read_uncorr[e]),
+        .ecc_corr_o    (pool_corr[e]),
+        .ecc_uncorr_o  (pool_uncorr[e])
+    );
+
+    assign read_start[e] = rd_req_valid_i[e] && rd_req_ready_o[e];
+    assign read_start_slot[e] = rd_req_i[e].slot;
+  end
+
+  // pool banks
+  logic [Banks-1:0][2*NE-1:0] bank_grant;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic [2*NE-1:0] req;
+    logic [2*NE-1:0][LNH_POOL_ADDR_W-1:0] addr;
+
+    for (genvar e = 0; e < NE; e++) begin : g_route
+      assign req[e] = wr_req[e] && (wr_bank[e] == BankWidth'(b));
+      assign req[NE+e] = rd_bank_req[e] && (rd_bank[e] == BankWidth'(b));
+      assign addr[e] = wr_addr[e];
+      assign addr[NE+e] = rd_addr[e];
+    end
+
+    lnh_buf_bank #(
+        .NUM_EP(NE)
+    ) u_bank (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (req),
+        .addr_i     (addr),
+        .wdata_i    (wr_data),
+        .grant_o    (bank_grant[b]),
+        .ret_valid_o(ret_valid[b]),
+        .ret_o      (ret[b])
+    );
+  end
+
+  always_comb begin
+    wr_grant = '0;
+    rd_grant = '0;
+    for (int b = 0; b < Banks; b++) begin
+      wr_grant = wr_grant | bank_grant[b][NE-1:0];
+      rd_grant = rd_grant | bank_grant[b][2*NE-1:NE];
+    end
+  end
+
+  // slot state
+  lnh_buf_slots #(
+      .NUM_PORTS(NP),
+      .NUM_SLOTS(NS),
+      .NUM_REL  (NR)
+  ) u_slots (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cut_lines_i      (cut_lines_i),
+      .bind_i           (bind_i),
+      .bind_valid_i     (bind_valid_i),
+      .commit_i         (commit),
+      .commit_valid_i   (commit_valid),
+      .hs_wr_slot_i     (hs_wr_i.slot),
+      .hs_wr_copy_i     (hs_wr_i.copy),
+      .hs_wr_valid_i    (hs_wr_valid_i),
+      .rel_desc_i       (rel_desc_i),
+      .rel_valid_i      (rel_valid_i),
+      .port_down_i      (port_down_i),
+      .read_busy_i      (read_busy),
+      .read_slot_i      (read_slot),
+      .read_start_i     (read_start),
+      .read_start_slot_i(read_start_slot),
+      .read_uncorr_i    (read_uncorr),
+      .slot_stat_o      (slot_stat_o),
+      .lines_o          (lines),
+      .slot_free_o      (slot_free_o)
+  );
+
+  // header store
+  logic [NE-1:0] hs_corr;
+  logic [NE-1:0] hs_uncorr;
+
+  lnh_buf_hstore #(
+      .NUM_EP   (NE),
+      .NUM_SLOTS(NS)
+  ) u_hstore (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hs_wr_slot_i  (hs_wr_i.slot),
+      .hs_wr_entry_i (hs_wr_i.entry),
+      .hs_wr_valid_i (hs_wr_valid_i),
+      .hs_req_i      (hs_req_i),
+      .hs_req_valid_i(hs_req_valid_i),
+      .hs_req_ready_o(hs_req_ready_o),
+      .hs_rsp_o      (hs_rsp_o),
+      .hs_rsp_valid_o(hs_rsp_valid_o),
+      .ecc_corr_o    (hs_corr),
+      .ecc_uncorr_o  (hs_uncorr)
+  );
+
+  // ecc events
+  logic [NE-1:0] ecc_corr_q;
+  logic [NE-1:0] ecc_uncorr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corr_q   <= '0;
+      ecc_uncorr_q <= '0;
+    end else begin
+      ecc_corr_q   <= pool_corr | hs_corr;
+      ecc_uncorr_q <= pool_uncorr | hs_uncorr;
+    end
+  end
+
+  assign ecc_corr_o   = ecc_corr_q;
+  assign ecc_uncorr_o = ecc_uncorr_q;
+
+`ifndef LNH_NO_SVA
+  if (Banks < 2 || (Banks & (Banks - 1)) != 0) begin : g_banks_pow2
+    $error("pool banks must be a power of two of at least two");
+  end
+  if (NS * LNH_SLOT_LINES > Banks * LNH_BANK_LINES) begin : g_pool_size
+    $error("slots do not fit the pool");
+  end
+  if (NE > 2 ** LNH_EP_W) begin : g_ep_width
+    $error("endpoint count exceeds the endpoint field");
+  end
+
+  for (genvar e = 0; e < NE; e++) begin : g_handshake
+    a_rd_req_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_req_valid_i[e] && !rd_req_ready_o[e] && !down[e] |=> down[e] ||
+        (rd_req_valid_i[e] && $stable(
+        rd_req_i[e]
+    )));
+  end
+`endif
+
+endmodule
