@@ -1,0 +1,506 @@
+module lnh_sched_smoke_tb;
+  import lnh_pkg::*;
+
+  localparam lnh_cfg_t CFG = LNH_CFG_SMALL;
+  localparam int unsigned NP = lnh_num_ports(CFG);
+  localparam int unsigned CTL = lnh_ctl_ep(CFG);
+  localparam int unsigned NumSlots = lnh_num_slots(CFG);
+  localparam int unsigned IdleLatency = 6;
+  localparam int unsigned WATCHDOG = 50000;
+
+  // index 0 is the upstream egress, index 1 is downstream port 2
+  localparam int UP = 0;
+  localparam int DN = 1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  lnh_enq_t enq[2];
+  logic enq_valid[2];
+  logic flush[2];
+  lnh_link_state_e link_state[2];
+  lnh_speed_e speed[2];
+  lnh_speed_e [NP-1:0] speeds;
+  logic config_done[2];
+  logic gate[2];
+  lnh_slot_stat_t [NumSlots-1:0] slot_stat;
+  logic [1:0][2:0] credit[2];
+  logic [7:0] type2_wait;
+  lnh_hs_rsp_t hs_rsp[2];
+  logic hs_rsp_valid[2];
+  logic [1:0] wait_credit[2];
+  logic [LNH_DESC_W-1:0] hs_req[2];
+  logic hs_req_valid[2];
+  logic hs_req_ready[2];
+  lnh_tx_pkt_t pkt[2];
+  logic pkt_valid[2];
+  logic pkt_ready[2];
+  logic [LNH_DESC_W-1:0] release_desc[2];
+  logic release_valid[2];
+  logic pending[2];
+  logic hs_drop[2];
+
+  lnh_sched #(
+      .CFG (CFG),
+      .PORT(0)
+  ) dut_up (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .enq_i          (enq[UP]),
+      .enq_valid_i    (enq_valid[UP]),
+      .flush_i        (flush[UP]),
+      .link_state_i   (link_state[UP]),
+      .speed_i        (speed[UP]),
+      .speeds_i       (speeds),
+      .config_done_i  (config_done[UP]),
+      .gate_i         (gate[UP]),
+      .slot_stat_i    (slot_stat),
+      .credit_i       (credit[UP]),
+      .type2_wait_i   (type2_wait),
+      .hs_rsp_i       (hs_rsp[UP]),
+      .hs_rsp_valid_i (hs_rsp_valid[UP]),
+      .wait_credit_o  (wait_credit[UP]),
+      .hs_req_o       (hs_req[UP]),
+      .hs_req_valid_o (hs_req_valid[UP]),
+      .hs_req_ready_i (hs_req_ready[UP]),
+      .pkt_o          (pkt[UP]),
+      .pkt_valid_o    (pkt_valid[UP]),
+      .pkt_ready_i    (pkt_ready[UP]),
+      .release_o      (release_desc[UP]),
+      .release_valid_o(release_valid[UP]),
+      .pending_o      (pending[UP]),
+      .hs_drop_o      (hs_drop[UP])
+  );
+
+  lnh_sched #(
+      .CFG (CFG),
+      .PORT(2)
+  ) dut_dn (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .enq_i          (enq[DN]),
+      .enq_valid_i    (enq_valid[DN]),
+      .flush_i        (flush[DN]),
+      .link_state_i   (link_state[DN]),
+      .speed_i        (speed[DN]),
+      .speeds_i       (speeds),
+      .config_done_i  (config_done[DN]),
+      .gate_i         (gate[DN]),
+      .slot_stat_i    (slot_stat),
+      .credit_i       (credit[DN]),
+      .type2_wait_i   (type2_wait),
+      .hs_rsp_i       (hs_rsp[DN]),
+      .hs_rsp_valid_i (hs_rsp_valid[DN]),
+      .wait_credit_o  (wait_credit[DN]),
+      .hs_req_o       (hs_req[DN]),
+      .hs_req_valid_o (hs_req_valid[DN]),
+      .hs_req_ready_i (hs_req_ready[DN]),
+      .pkt_o          (pkt[DN]),
+      .pkt_valid_o    (pkt_valid[DN]),
+      .pkt_ready_i    (pkt_ready[DN]),
+      .release_o      (release_desc[DN]),
+      .release_valid_o(release_valid[DN]),
+      .pending_o      (pending[DN]),
+      .hs_drop_o      (hs_drop[DN])
+  );
+
+  always #5 clk = ~clk;
+
+  // header store model, fixed latency after the request handshake
+
+  lnh_hentry_t store[NumSlots];
+  bit store_bad[NumSlots];
+  int cycle = 0;
+
+  typedef struct {
+    int slot;
+    int due;
+  } read_t;
+
+  read_t reads[2][$];
+  int requests[2];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  for (genvar u = 0; u < 2; u++) begin : g_models
+    always @(posedge clk) begin
+      if (rst_n && hs_req_valid[u] && hs_req_ready[u]) begin
+        reads[u].push_back('{slot: int'(hs_req[u] >> 1), due: cycle + LNH_HS_LATENCY});
+        requests[u]++;
+      end
+    end
+
+    always_comb begin
+      hs_rsp_valid[u] = 1'b0;
+      hs_rsp[u] = '0;
+      if (reads[u].size() > 0 && reads[u][0].due == cycle) begin
+        hs_rsp_valid[u] = 1'b1;
+        hs_rsp[u].entry = store[reads[u][0].slot];
+        hs_rsp[u].bad   = store_bad[reads[u][0].slot];
+      end
+    end
+
+    always @(posedge clk) begin
+      if (reads[u].size() > 0 && reads[u][0].due == cycle) void'(reads[u].pop_front());
+    end
+  end
+
+  // tx_replay model
+
+  lnh_tx_pkt_t taken[2][$];
+  int taken_cycle[2][$];
+  int released[2][$];
+  int drops[2];
+  bit spend_credit[2];
+
+  for (genvar u = 0; u < 2; u++) begin : g_sinks
+    always @(posedge clk) begin
+      if (rst_n && pkt_valid[u] && pkt_ready[u]) begin
+        taken[u].push_back(pkt[u]);
+        taken_cycle[u].push_back(cycle);
+        if (!spend_credit[u]) begin
+          // the link partner returns every credit at once
+        end else if (speed[u] == LNH_GEN1) begin
+          credit[u][0] <= credit[u][0] - 1'b1;
+          credit[u][1] <= credit[u][1] - 1'b1;
+        end else begin
+          credit[u][pkt[u].entry.cls] <= credit[u][pkt[u].entry.cls] - 1'b1;
+        end
+      end
+      if (rst_n && release_valid[u]) released[u].push_back(int'(release_desc[u]));
+      if (rst_n && hs_drop[u]) drops[u]++;
+    end
+  end
+
+  int errors = 0;
+  string first_error = "";
+
+  task automatic fail(string why);
+    errors++;
+    if (first_error == "") first_error = why;
+  endtask
+
+  // stimulus helpers
+
+  task automatic restart();
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int u = 0; u < 2; u++) begin
+      enq[u] = '0;
+      enq_valid[u] = 1'b0;
+      flush[u] = 1'b0;
+      link_state[u] = LNH_LS_U0;
+      speed[u] = LNH_GEN2;
+      config_done[u] = 1'b1;
+      gate[u] = 1'b0;
+      credit[u] = {3'd4, 3'd4};
+      hs_req_ready[u] = 1'b1;
+      pkt_ready[u] = 1'b1;
+      taken[u].delete();
+      taken_cycle[u].delete();
+      released[u].delete();
+      reads[u].delete();
+      requests[u] = 0;
+      drops[u] = 0;
+      spend_credit[u] = 0;
+    end
+    speeds = '0;
+    for (int p = 0; p < NP; p++) speeds[p] = LNH_GEN2;
+    slot_stat  = '0;
+    type2_wait = 8'd2;
+    for (int s = 0; s < NumSlots; s++) begin
+      store[s] = '0;
+      store_bad[s] = 0;
+    end
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // store a header for slot and queue descriptor 2*slot+odd
+  task automatic put(int u, int slot, lnh_class_e cls, int src, bit deferred = 0, bit has_dpp = 0,
+                     bit len_ok = 1, bit odd = 0, int len = 64);
+    lnh_hentry_t e;
+    e = '0;
+    e.hdr[0] = {7'd1, 20'h0, has_dpp ? LNH_TYPE_DPH : LNH_TYPE_TP};
+    e.hdr[1] = 32'h5100_0000 + 32'(slot);
+    e.hdr[2] = 32'h5200_0000 + 32'(src);
+    e.df = deferred;
+    e.has_dpp = has_dpp;
+    e.len_ok = len_ok;
+    e.len = LNH_LEN_W'(len);
+    e.cls = cls;
+    e.src = LNH_EP_W'(src);
+    store[slot] = e;
+    enq[u] = '{
+        desc: LNH_DESC_W'(2 * slot + int'(odd)),
+        cls: cls,
+        src: LNH_EP_W'(src),
+        deferred: deferred,
+        has_dpp: has_dpp && !deferred,
+        len_ok: len_ok
+    };
+    enq_valid[u] = 1'b1;
+    @(negedge clk);
+    enq_valid[u] = 1'b0;
+  endtask
+
+  task automatic settle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  function automatic string slots_of(int u);
+    string s = "";
+    foreach (taken[u][k]) s = {s, $sformatf(" %0d", taken[u][k].desc >> 1)};
+    return s;
+  endfunction
+
+  task automatic expect_order(int u, int want[$], string name);
+    bit ok;
+    ok = taken[u].size() == want.size();
+    for (int k = 0; ok && k < want.size(); k++) ok = int'(taken[u][k].desc >> 1) == want[k];
+    if (!ok) fail($sformatf("%s: slots taken%s", name, slots_of(u)));
+  endtask
+
+  // port p owns slot 3p for type 1 and slots 3p+1 and 3p+2 for type 2, the controller owns 15
+
+  initial begin
+    int want  [$];
+    int start;
+
+    // type 1 ahead of type 2, bounded wait of one
+    restart();
+    link_state[UP] = LNH_LS_U1;
+    type2_wait = 8'd1;
+    put(UP, 4, LNH_CLS_T2, 1);
+    put(UP, 7, LNH_CLS_T2, 2);
+    put(UP, 9, LNH_CLS_T1, 3);
+    put(UP, 12, LNH_CLS_T1, 4);
+    put(UP, 15, LNH_CLS_T1, CTL);
+    settle(10);
+    if (taken[UP].size() != 0 || requests[UP] != 0) fail("picked outside U0");
+    if (!pending[UP]) fail("pending not reported");
+    link_state[UP] = LNH_LS_U0;
+    settle(40);
+    want = '{9, 4, 12, 7, 15};
+    expect_order(UP, want, "type 2 wait 1");
+    if (pending[UP]) fail("pending after drain");
+
+    // a long wait lets every type 1 header go first
+    restart();
+    link_state[UP] = LNH_LS_U1;
+    type2_wait = 8'd8;
+    put(UP, 4, LNH_CLS_T2, 1);
+    put(UP, 7, LNH_CLS_T2, 2);
+    put(UP, 9, LNH_CLS_T1, 3);
+    put(UP, 12, LNH_CLS_T1, 4);
+    put(UP, 15, LNH_CLS_T1, CTL);
+    link_state[UP] = LNH_LS_U0;
+    settle(40);
+    want = '{9, 12, 15, 4, 7};
+    expect_order(UP, want, "type 2 wait 8");
+
+    // round robin among sources, per source order kept
+    restart();
+    link_state[UP] = LNH_LS_U1;
+    put(UP, 4, LNH_CLS_T2, 1);
+    put(UP, 5, LNH_CLS_T2, 1);
+    put(UP, 7, LNH_CLS_T2, 2);
+    put(UP, 8, LNH_CLS_T2, 2);
+    put(UP, 13, LNH_CLS_T2, 4);
+    put(UP, 14, LNH_CLS_T2, 4);
+    link_state[UP] = LNH_LS_U0;
+    settle(50);
+    want = '{4, 7, 13, 5, 8, 14};
+    expect_order(UP, want, "round robin");
+
+    // credit limits picks, wait_credit reports the wait
+    restart();
+    spend_credit[UP] = 1;
+    credit[UP] = {3'd0, 3'd1};
+    pkt_ready[UP] = 1'b0;
+    put(UP, 3, LNH_CLS_T1, 1);
+    put(UP, 6, LNH_CLS_T1, 2);
+    put(UP, 10, LNH_CLS_T2, 3);
+    settle(20);
+    if (requests[UP] != 1) fail($sformatf("credit 1: %0d header store reads", requests[UP]));
+    if (!pkt_valid[UP] || pkt[UP].desc != 6'd6) fail("credit 1: first header not offered");
+    if (wait_credit[UP] != 2'b11) fail($sformatf("wait_credit %b, want 11", wait_credit[UP]));
+    pkt_ready[UP] = 1'b1;
+    settle(10);
+    if (taken[UP].size() != 1 || requests[UP] != 1) fail("credit 0: picked without credit");
+    credit[UP][0] = 3'd1;
+    settle(12);
+    credit[UP][1] = 3'd1;
+    settle(12);
+    want = '{3, 6, 10};
+    expect_order(UP, want, "credit");
+    if (wait_credit[UP] != 2'b00) fail("wait_credit left on");
+
+    // one credit count on a gen 1 link
+    restart();
+    spend_credit[UP] = 1;
+    speed[UP] = LNH_GEN1;
+    credit[UP] = {3'd1, 3'd1};
+    pkt_ready[UP] = 1'b0;
+    put(UP, 3, LNH_CLS_T1, 1);
+    put(UP, 4, LNH_CLS_T2, 1);
+    settle(20);
+    if (requests[UP] != 1) fail($sformatf("gen 1 credit: %0d reads", requests[UP]));
+
+    // gate and configuration hold picks
+    restart();
+    gate[UP] = 1'b1;
+    put(UP, 3, LNH_CLS_T1, 1);
+    settle(15);
+    gate[UP] = 1'b0;
+    config_done[UP] = 1'b0;
+    settle(15);
+    if (requests[UP] != 0) fail("picked while gated or unconfigured");
+    config_done[UP] = 1'b1;
+    settle(15);
+    want = '{3};
+    expect_order(UP, want, "gate release");
+
+    // idle latency and prefetch of two headers
+    restart();
+    @(negedge clk);
+    start = cycle;
+    put(UP, 3, LNH_CLS_T1, 1);
+    settle(12);
+    if (taken_cycle[UP].size() != 1) fail("idle: header not delivered");
+    else if (taken_cycle[UP][0] - start != IdleLatency)
+      fail($sformatf("idle latency %0d cycles", taken_cycle[UP][0] - start));
+    restart();
+    pkt_ready[UP] = 1'b0;
+    put(UP, 3, LNH_CLS_T1, 1);
+    put(UP, 6, LNH_CLS_T1, 2);
+    put(UP, 9, LNH_CLS_T1, 3);
+    settle(15);
+    if (requests[UP] != 2) fail($sformatf("prefetch: %0d reads, want 2", requests[UP]));
+    pkt_ready[UP] = 1'b1;
+    settle(15);
+    want = '{3, 6, 9};
+    expect_order(UP, want, "prefetch");
+    if (taken_cycle[UP].size() == 3 && taken_cycle[UP][1] != taken_cycle[UP][0] + 1)
+      fail("prefetch: gap between the two prefetched headers");
+
+    // header store request backpressure
+    restart();
+    hs_req_ready[UP] = 1'b0;
+    put(UP, 3, LNH_CLS_T1, 1);
+    settle(10);
+    hs_req_ready[UP] = 1'b1;
+    settle(10);
+    want = '{3};
+    expect_order(UP, want, "request backpressure");
+
+    // cut-through on the gen 2 upstream egress
+    restart();
+    speeds[1] = LNH_GEN1;
+    for (int s = 0; s < NumSlots; s++) slot_stat[s].len = LNH_LEN_W'(100 + s);
+    put(UP, 4, LNH_CLS_T2, 1, 0, 1, 0);
+    put(UP, 7, LNH_CLS_T2, 2, 0, 1, 1, 0, 700);
+    put(UP, 10, LNH_CLS_T2, 3, 0, 1, 0);
+    put(UP, 15, LNH_CLS_T1, CTL, 0, 1, 0);
+    settle(10);
+    if (taken[UP].size() != 0) fail("dph picked before its slot was ready");
+    slot_stat[4].cut_ready  = 1'b1;
+    slot_stat[7].cut_ready  = 1'b1;
+    slot_stat[10].cut_ready = 1'b1;
+    slot_stat[15].cut_ready = 1'b1;
+    settle(15);
+    want = '{7};
+    expect_order(UP, want, "cut-through gen 2 source with replica");
+    slot_stat[4].closed  = 1'b1;
+    slot_stat[10].closed = 1'b1;
+    slot_stat[15].closed = 1'b1;
+    settle(20);
+    want = '{7, 15, 10, 4};
+    expect_order(UP, want, "store and forward");
+    if (taken[UP].size() == 4) begin
+      if (taken[UP][0].entry.len != 11'd700) fail("replica length not kept");
+      if (taken[UP][1].entry.len != 11'd115 || taken[UP][3].entry.len != 11'd104)
+        fail("slot length not used");
+      if (!taken[UP][0].entry.has_dpp) fail("dph lost has_dpp");
+    end
+
+    // cut-through on a gen 1 egress needs no replica
+    restart();
+    speed[DN] = LNH_GEN1;
+    speeds[0] = LNH_GEN1;
+    put(DN, 1, LNH_CLS_T2, 0, 0, 1, 0);
+    settle(10);
+    if (taken[DN].size() != 0) fail("gen 1 dph picked before cut_ready");
+    slot_stat[1].cut_ready = 1'b1;
+    settle(12);
+    want = '{1};
+    expect_order(DN, want, "gen 1 cut-through");
+
+    // a slower source waits for the whole dpp
+    restart();
+    speeds[0] = LNH_GEN1;
+    put(DN, 2, LNH_CLS_T2, 0, 0, 1, 1);
+    slot_stat[2].cut_ready = 1'b1;
+    settle(15);
+    if (taken[DN].size() != 0) fail("slower source cut through");
+    slot_stat[2].closed = 1'b1;
+    settle(12);
+    want = '{2};
+    expect_order(DN, want, "slower source closed");
+
+    // deferred entries leave without their dpp
+    restart();
+    put(UP, 1, LNH_CLS_T2, 0, 1, 1, 1);
+    put(DN, 2, LNH_CLS_T2, 0, 1, 1, 1, 1);
+    store[1].has_dpp = 1'b1;
+    store[2].has_dpp = 1'b1;
+    settle(15);
+    if (taken[UP].size() != 1 || taken[UP][0].entry.has_dpp || taken[UP][0].desc != 6'd2)
+      fail("deferred return");
+    if (taken[DN].size() != 1 || taken[DN][0].entry.has_dpp || taken[DN][0].desc != 6'd5)
+      fail("deferred copy");
+
+    // uncorrectable header store read
+    restart();
+    store_bad[3] = 1;
+    put(UP, 3, LNH_CLS_T1, 1);
+    put(UP, 6, LNH_CLS_T1, 2);
+    settle(15);
+    want = '{6};
+    expect_order(UP, want, "bad read");
+    if (released[UP].size() != 1 || released[UP][0] != 6) fail("bad read not released");
+    if (drops[UP] != 1) fail("bad read not counted");
+
+    // flush of queued and prefetched headers
+    restart();
+    pkt_ready[UP] = 1'b0;
+    put(UP, 3, LNH_CLS_T1, 1);
+    put(UP, 6, LNH_CLS_T1, 2);
+    put(UP, 9, LNH_CLS_T1, 3);
+    put(UP, 10, LNH_CLS_T2, 3);
+    put(UP, 2, LNH_CLS_T2, 0, 1);
+    settle(10);
+    flush[UP] = 1'b1;
+    settle(20);
+    flush[UP] = 1'b0;
+    if (taken[UP].size() != 0) fail("flush: header delivered");
+    released[UP].sort();
+    want = '{4, 6, 12, 18, 20};
+    if (released[UP] != want) fail($sformatf("flush: released %p", released[UP]));
+    if (pending[UP]) fail("flush: pending left");
+    settle(10);
+    if (requests[UP] != 2) fail("flush: picked during flush");
+
+    if (errors == 0) $display("PASS sched_smoke");
+    else $display("FAIL sched_smoke: %s (%0d errors)", first_error, errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("FAIL sched_smoke: watchdog");
+    $finish;
+  end
+
+endmodule

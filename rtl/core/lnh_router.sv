@@ -1,0 +1,315 @@
+module lnh_router
+  import lnh_pkg::*;
+#(
+    parameter lnh_cfg_t CFG = LNH_CFG_SMALL,
+    localparam int unsigned NP = lnh_num_ports(CFG)
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  lnh_rx_pkt_t      [        NP-1:0] pkt_i,
+    input  logic             [        NP-1:0] pkt_valid_i,
+    output logic             [        NP-1:0] pkt_ready_o,
+    input  lnh_rx_pkt_t                       ctl_pkt_i,
+    input  logic                              ctl_pkt_valid_i,
+    output logic                              ctl_pkt_ready_o,
+    input  lnh_link_status_t [        NP-1:0] link_i,
+    input  logic             [        NP-1:0] config_done_i,
+    input  lnh_core_cfg_t                     cfg_i,
+    output lnh_hs_wr_t                        hs_wr_o,
+    output logic                              hs_wr_valid_o,
+    output lnh_enq_t         [        NP-1:0] enq_o,
+    output logic             [        NP-1:0] enq_valid_o,
+    output lnh_enq_t                          ctl_enq_o,
+    output logic                              ctl_enq_valid_o,
+    output logic             [LNH_DESC_W-1:0] release_o,
+    output logic                              release_valid_o,
+    output logic             [        NP-1:0] wake_o,
+    output logic                              misroute_o,
+    output logic                              itp_drop_o,
+    output logic                              lmp_drop_o
+);
+
+  localparam int unsigned NumIngress = NP + 1;
+  localparam int unsigned IngressWidth = $clog2(NumIngress);
+  localparam int unsigned CtlEp = lnh_ctl_ep(CFG);
+  localparam logic [LNH_EP_W-1:0] CtlSrc = LNH_EP_W'(CtlEp);
+  localparam logic [3:0] LastDownstream = 4'(CFG.num_ds);
+
+  typedef enum logic [2:0] {
+    LNH_RT_PORT,
+    LNH_RT_UPSTREAM,
+    LNH_RT_CTL,
+    LNH_RT_MISROUTE,
+    LNH_RT_ITP_DROP,
+    LNH_RT_LMP_DROP
+  } lnh_route_e;
+
+  // input skid buffers and arbitration
+
+  lnh_rx_pkt_t [NumIngress-1:0] in_pkt;
+  logic [NumIngress-1:0] in_valid;
+  logic [NumIngress-1:0] in_ready;
+  lnh_rx_pkt_t [NumIngress-1:0] skid_pkt;
+  logic [NumIngress-1:0] skid_valid;
+  logic [NumIngress-1:0] grant;
+  logic [IngressWidth-1:0] grant_idx;
+  logic grant_valid;
+
+  assign in_pkt          = {ctl_pkt_i, pkt_i};
+  assign in_valid        = {ctl_pkt_valid_i, pkt_valid_i};
+  assign pkt_ready_o     = in_ready[NP-1:0];
+  assign ctl_pkt_ready_o = in_ready[NP];
+
+  for (genvar e = 0; e < NumIngress; e++) begin : g_skid
+    lnh_skid #(
+        .T(lnh_rx_pkt_t)
+    ) u_skid (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (in_valid[e]),
+        .in_ready_o (in_ready[e]),
+        .in_data_i  (in_pkt[e]),
+        .out_valid_o(skid_valid[e]),
+        .out_ready_i(grant[e]),
+        .out_data_o (skid_pkt[e])
+    );
+  end
+
+  lnh_rr_arb #(
+      .N(NumIngress)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (skid_valid),
+      .take_i     (grant_valid),
+      .grant_o    (grant),
+      .grant_idx_o(grant_idx),
+      .valid_o    (grant_valid)
+  );
+
+  // granted header
+
+  logic s1_valid_q;
+  lnh_rx_pkt_t s1_pkt_q;
+  logic [LNH_EP_W-1:0] s1_src_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_valid) begin
+      s1_pkt_q <= skid_pkt[grant_idx];
+      s1_src_q <= LNH_EP_W'(grant_idx);
+    end
+  end
+
+  // route decision
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.periodic_tt, cfg_i.type2_wait, cfg_i.cut_lines, cfg_i.idle_us};
+
+  logic [LNH_TYPE_W-1:0] s1_type;
+  logic [3:0] nibble;
+  logic depth_ok;
+  logic addr_match;
+  lnh_route_e route;
+
+  assign s1_type = s1_pkt_q.entry.hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W];
+  assign addr_match = s1_pkt_q.entry.hdr[0][LNH_ADDR_LSB+:LNH_ADDR_W] == cfg_i.hub_addr;
+  assign depth_ok = cfg_i.depth_valid && (cfg_i.hub_depth <= 3'(LNH_MAX_DEPTH));
+
+  always_comb begin
+    case (cfg_i.hub_depth)
+      3'd0: nibble = s1_pkt_q.entry.hdr[0][LNH_ROUTE_LSB+0+:4];
+      3'd1: nibble = s1_pkt_q.entry.hdr[0][LNH_ROUTE_LSB+4+:4];
+      3'd2: nibble = s1_pkt_q.entry.hdr[0][LNH_ROUTE_LSB+8+:4];
+      3'd3: nibble = s1_pkt_q.entry.hdr[0][LNH_ROUTE_LSB+12+:4];
+      default: nibble = s1_pkt_q.entry.hdr[0][LNH_ROUTE_LSB+16+:4];
+    endcase
+  end
+
+  always_comb begin
+    route = LNH_RT_MISROUTE;
+    if (s1_src_q == CtlSrc) begin
+      route = LNH_RT_UPSTREAM;
+    end else if (s1_type == LNH_TYPE_LMP) begin
+      route = LNH_RT_LMP_DROP;
+    end else if (s1_type == LNH_TYPE_ITP) begin
+      route = LNH_RT_ITP_DROP;
+    end else if (s1_type != LNH_TYPE_TP && s1_type != LNH_TYPE_DPH) begin
+      route = LNH_RT_MISROUTE;
+    end else if (s1_src_q != '0) begin
+      route = LNH_RT_UPSTREAM;
+    end else if (!depth_ok) begin
+      route = LNH_RT_CTL;
+    end else if (nibble == '0) begin
+      route = addr_match ? LNH_RT_CTL : LNH_RT_MISROUTE;
+    end else if (nibble <= LastDownstream) begin
+      route = LNH_RT_PORT;
+    end
+  end
+
+  logic s2_valid_q;
+  lnh_rx_pkt_t s2_pkt_q;
+  lnh_route_e s2_route_q;
+  logic [LNH_PORT_W-1:0] s2_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_pkt_q           <= s1_pkt_q;
+      s2_pkt_q.entry.src <= s1_src_q;
+      s2_route_q         <= route;
+      s2_port_q          <= (route == LNH_RT_PORT) ? LNH_PORT_W'(nibble) : '0;
+    end
+  end
+
+  // deferral, header store write and enqueues
+
+  lnh_link_state_e target_state;
+  logic target_ready;
+  logic target_sleeps;
+  logic to_port;
+  logic defer;
+  logic copy;
+  logic [LNH_DESC_W-1:0] primary;
+  lnh_hentry_t entry;
+  lnh_enq_t enq;
+
+  assign target_state = link_i[s2_port_q].state;
+  assign target_ready = config_done_i[s2_port_q] &&
+      (target_state == LNH_LS_U0 || target_state == LNH_LS_RECOVERY);
+  assign target_sleeps = config_done_i[s2_port_q] &&
+      (target_state == LNH_LS_U1 || target_state == LNH_LS_U2);
+
+  assign to_port = s2_valid_q && s2_route_q == LNH_RT_PORT;
+  assign defer = to_port && !target_ready;
+  assign copy = defer && target_sleeps;
+  assign primary = {s2_pkt_q.slot, 1'b0};
+
+  always_comb begin
+    entry = s2_pkt_q.entry;
+    if (defer) begin
+      entry.df      = 1'b1;
+      entry.depth   = cfg_i.hub_depth;
+      entry.has_dpp = 1'b0;
+    end
+  end
+
+  always_comb begin
+    enq.desc     = primary;
+    enq.cls      = entry.cls;
+    enq.src      = entry.src;
+    enq.deferred = defer;
+    enq.has_dpp  = entry.has_dpp;
+    enq.len_ok   = entry.len_ok;
+  end
+
+  logic stored;
+  logic dropped;
+
+  assign stored  = s2_valid_q && s2_route_q inside {LNH_RT_PORT, LNH_RT_UPSTREAM, LNH_RT_CTL};
+  assign dropped = s2_valid_q && !stored;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hs_wr_valid_o   <= 1'b0;
+      enq_valid_o     <= '0;
+      ctl_enq_valid_o <= 1'b0;
+      release_valid_o <= 1'b0;
+      wake_o          <= '0;
+      misroute_o      <= 1'b0;
+      itp_drop_o      <= 1'b0;
+      lmp_drop_o      <= 1'b0;
+    end else begin
+      hs_wr_valid_o   <= stored;
+      enq_valid_o     <= '0;
+      wake_o          <= '0;
+      ctl_enq_valid_o <= s2_valid_q && s2_route_q == LNH_RT_CTL;
+      release_valid_o <= dropped;
+      misroute_o      <= s2_valid_q && s2_route_q == LNH_RT_MISROUTE;
+      itp_drop_o      <= s2_valid_q && s2_route_q == LNH_RT_ITP_DROP;
+      lmp_drop_o      <= s2_valid_q && s2_route_q == LNH_RT_LMP_DROP;
+      if ((s2_valid_q && s2_route_q == LNH_RT_UPSTREAM) || defer) begin
+        enq_valid_o[0] <= 1'b1;
+      end
+      if ((to_port && !defer) || copy) begin
+        enq_valid_o[s2_port_q] <= 1'b1;
+      end
+      if (copy) begin
+        wake_o[s2_port_q] <= 1'b1;
+      end
+    end
+  end
+
+  // the copy shares the header store entry and takes the slot's second descriptor
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      hs_wr_o.slot  <= s2_pkt_q.slot;
+      hs_wr_o.copy  <= copy;
+      hs_wr_o.entry <= entry;
+      release_o     <= primary;
+      ctl_enq_o     <= enq;
+      for (int p = 0; p < NP; p++) begin
+        enq_o[p] <= enq;
+      end
+      if (copy) begin
+        enq_o[s2_port_q].desc <= {s2_pkt_q.slot, 1'b1};
+      end
+    end
+  end
+
+`ifndef LNH_NO_SVA
+  a_one_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hs_wr_valid_o && release_valid_o));
+  a_enqueue_needs_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (enq_valid_o != '0 || ctl_enq_valid_o) |-> hs_wr_valid_o);
+  a_write_needs_enqueue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hs_wr_valid_o |-> (enq_valid_o != '0 || ctl_enq_valid_o));
+  a_copy_two_enqueues :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (hs_wr_valid_o && hs_wr_o.copy) |-> enq_valid_o[0] && $countones(
+      enq_valid_o
+  ) == 2);
+  a_copy_wakes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (hs_wr_valid_o && hs_wr_o.copy) == (wake_o != '0));
+  a_deferred_no_dpp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (hs_wr_valid_o && hs_wr_o.entry.df && enq_o[0].deferred) |-> !hs_wr_o.entry.has_dpp);
+  a_one_downstream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(enq_valid_o[NP-1:1]) <= 1);
+  a_wake_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wake_o));
+  for (genvar p = 1; p < NP; p++) begin : g_port_checks
+    a_enqueue_port_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (enq_valid_o[p] && !hs_wr_o.copy) |-> $past(
+        config_done_i[p] && link_i[p].state inside {LNH_LS_U0, LNH_LS_RECOVERY}
+    ));
+    a_copy_port_asleep :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (enq_valid_o[p] && hs_wr_o.copy) |-> $past(
+        config_done_i[p] && link_i[p].state inside {LNH_LS_U1, LNH_LS_U2}
+    ));
+  end
+  a_upstream_not_deferred :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (s2_valid_q && s2_route_q == LNH_RT_UPSTREAM) |-> !defer);
+`endif
+
+endmodule
