@@ -1,0 +1,1132 @@
+module lnh_hubctl_tb
+  import lnh_pkg::*;
+#(
+    parameter lnh_cfg_t CFG = LNH_CFG_SMALL,
+    parameter int unsigned SEED = 7,
+    parameter longint unsigned WATCHDOG = 2_000_000
+);
+
+  localparam int unsigned NP = lnh_num_ports(CFG);
+  localparam int unsigned NUM_SLOTS = lnh_num_slots(CFG);
+  localparam int unsigned CTL = lnh_ctl_ep(CFG);
+  localparam int unsigned PORT_CNTS = 11;
+  localparam int unsigned MAX_COUNT = 65535;
+
+  // register map
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] BUILD = 12'h004;
+  localparam logic [11:0] HUB_CFG = 12'h010;
+  localparam logic [11:0] US_CYCLES = 12'h014;
+  localparam logic [11:0] TT_PERIODIC = 12'h018;
+  localparam logic [11:0] TYPE2_WAIT = 12'h01C;
+  localparam logic [11:0] CUT_LINES = 12'h020;
+  localparam logic [11:0] IDLE_US = 12'h024;
+  localparam logic [11:0] PORT_RETRAIN = 12'h040;
+  localparam logic [11:0] PORT_STATE = 12'h044;
+  localparam logic [11:0] IRQ_STATUS = 12'h050;
+  localparam logic [11:0] IRQ_ENABLE = 12'h054;
+  localparam logic [11:0] MISROUTE = 12'h060;
+  localparam logic [11:0] ITP_DROP = 12'h064;
+  localparam logic [11:0] LMP_DROP = 12'h068;
+  localparam logic [11:0] HS_DROP = 12'h06C;
+  localparam logic [11:0] MBX_TX_HDR0 = 12'h300;
+  localparam logic [11:0] MBX_TX_INFO = 12'h30C;
+  localparam logic [11:0] MBX_TX_DATA = 12'h310;
+  localparam logic [11:0] MBX_TX_CTRL = 12'h314;
+  localparam logic [11:0] MBX_TX_STATUS = 12'h318;
+  localparam logic [11:0] MBX_RX_HDR0 = 12'h320;
+  localparam logic [11:0] MBX_RX_INFO = 12'h32C;
+  localparam logic [11:0] MBX_RX_DATA = 12'h330;
+  localparam logic [11:0] MBX_RX_CTRL = 12'h334;
+
+  localparam int IRQ_ECC_UNCORR = 0;
+  localparam int IRQ_RECOVERY = 1;
+  localparam int IRQ_MBX_RX = 2;
+  localparam int IRQ_MBX_TX_DONE = 3;
+
+  function automatic logic [11:0] port_cnt(int p, int k);
+    return 12'h100 + 12'(p * 'h40) + 12'(k * 4);
+  endfunction
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  lnh_apb_req_t                      apb_req;
+  lnh_apb_rsp_t                      apb_rsp;
+  logic                              irq;
+  lnh_core_cfg_t                     cfg;
+  logic                              tick;
+  lnh_link_status_t [        NP-1:0] link;
+  logic             [        NP-1:0] retrain;
+  lnh_port_evt_t    [        NP-1:0] port_evt;
+  logic             [        NP-1:0] hs_drop;
+  logic                              misroute;
+  logic                              itp_drop;
+  logic                              lmp_drop;
+  lnh_rx_pkt_t                       ctl_pkt;
+  logic                              ctl_pkt_valid;
+  logic                              ctl_pkt_ready;
+  lnh_bind_t                         bind_out;
+  logic                              bind_valid;
+  lnh_dpp_beat_t                     dpp;
+  logic                              dpp_valid;
+  logic                              slot_free;
+  lnh_slot_stat_t   [ NUM_SLOTS-1:0] slot_stat;
+  lnh_enq_t                          enq;
+  logic                              enq_valid;
+  logic             [LNH_DESC_W-1:0] hs_req;
+  logic                              hs_req_valid;
+  logic                              hs_req_ready;
+  lnh_hs_rsp_t                       hs_rsp;
+  logic                              hs_rsp_valid;
+  lnh_rd_req_t                       rd_req;
+  logic                              rd_req_valid;
+  logic                              rd_req_ready;
+  lnh_rd_beat_t                      rd;
+  logic                              rd_valid;
+  logic                              rd_ready;
+  logic                              rd_abort;
+  logic             [LNH_DESC_W-1:0] release_desc;
+  logic                              release_valid;
+  logic                              ecc_uncorr;
+
+  lnh_hubctl #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .apb_req_i      (apb_req),
+      .apb_rsp_o      (apb_rsp),
+      .irq_o          (irq),
+      .cfg_o          (cfg),
+      .tick_o         (tick),
+      .link_i         (link),
+      .retrain_o      (retrain),
+      .port_evt_i     (port_evt),
+      .hs_drop_i      (hs_drop),
+      .misroute_i     (misroute),
+      .itp_drop_i     (itp_drop),
+      .lmp_drop_i     (lmp_drop),
+      .ctl_pkt_o      (ctl_pkt),
+      .ctl_pkt_valid_o(ctl_pkt_valid),
+      .ctl_pkt_ready_i(ctl_pkt_ready),
+      .bind_o         (bind_out),
+      .bind_valid_o   (bind_valid),
+      .dpp_o          (dpp),
+      .dpp_valid_o    (dpp_valid),
+      .slot_free_i    (slot_free),
+      .slot_stat_i    (slot_stat),
+      .enq_i          (enq),
+      .enq_valid_i    (enq_valid),
+      .hs_req_o       (hs_req),
+      .hs_req_valid_o (hs_req_valid),
+      .hs_req_ready_i (hs_req_ready),
+      .hs_rsp_i       (hs_rsp),
+      .hs_rsp_valid_i (hs_rsp_valid),
+      .rd_req_o       (rd_req),
+      .rd_req_valid_o (rd_req_valid),
+      .rd_req_ready_i (rd_req_ready),
+      .rd_i           (rd),
+      .rd_valid_i     (rd_valid),
+      .rd_ready_o     (rd_ready),
+      .rd_abort_o     (rd_abort),
+      .release_o      (release_desc),
+      .release_valid_o(release_valid),
+      .ecc_uncorr_i   (ecc_uncorr)
+  );
+
+  string name = "hubctl_regs";
+  logic [31:0] tx_probe_hdr0;
+  int errors = 0;
+  string first_error = "";
+
+  task automatic fail(input string reason);
+    if (errors == 0) first_error = reason;
+    if ($test$plusargs("verbose")) $display("error: %s", reason);
+    errors++;
+  endtask
+
+  task automatic check(input bit ok, input string reason);
+    if (!ok) fail(reason);
+  endtask
+
+  // apb driver
+
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err);
+    @(negedge clk);
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = write;
+    apb_req.paddr   = addr;
+    apb_req.pwdata  = wdata;
+    apb_req.pstrb   = 4'hF;
+    check(!apb_rsp.pready, $sformatf("pready high in setup of %03h", addr));
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    check(apb_rsp.pready, $sformatf("pready low in access cycle of %03h", addr));
+    rdata = apb_rsp.prdata;
+    err   = apb_rsp.pslverr;
+    @(negedge clk);
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+    check(!apb_rsp.pready && !apb_rsp.pslverr, $sformatf("response held after %03h", addr));
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] rdata);
+    bit err;
+    apb_access(1'b0, addr, '0, rdata, err);
+    check(!err, $sformatf("pslverr on read of %03h", addr));
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] wdata);
+    bit err;
+    logic [31:0] unused;
+    apb_access(1'b1, addr, wdata, unused, err);
+    check(!err, $sformatf("pslverr on write of %03h", addr));
+  endtask
+
+  task automatic expect_read(input logic [11:0] addr, input logic [31:0] value, input string what);
+    logic [31:0] data;
+    apb_read(addr, data);
+    check(data === value, $sformatf("%s: %03h read %08h, expected %08h", what, addr, data, value));
+  endtask
+
+  // counter model
+
+  int exp_port  [NP] [PORT_CNTS];
+  int exp_global[ 4];
+
+  function automatic int sat(int value);
+    return (value > int'(MAX_COUNT)) ? int'(MAX_COUNT) : value;
+  endfunction
+
+  function automatic lnh_port_evt_t evt_bit(int k);
+    logic [PORT_CNTS-1:0] bits;
+    bits = '0;
+    // counter k is field k of the register list, HDR_ERR first
+    bits[PORT_CNTS-1-k] = 1'b1;
+    return lnh_port_evt_t'(bits);
+  endfunction
+
+  // drives one event for n cycles in a row
+  task automatic port_events(input int p, input int k, input int n);
+    for (int i = 0; i < n; i++) begin
+      @(negedge clk);
+      port_evt[p] = evt_bit(k);
+    end
+    @(negedge clk);
+    port_evt[p] = '0;
+    exp_port[p][k] = sat(exp_port[p][k] + n);
+  endtask
+
+  task automatic global_events(input int g, input int n);
+    for (int i = 0; i < n; i++) begin
+      @(negedge clk);
+      case (g)
+        0: misroute = 1'b1;
+        1: itp_drop = 1'b1;
+        2: lmp_drop = 1'b1;
+        default: hs_drop = '1;
+      endcase
+    end
+    @(negedge clk);
+    misroute = 1'b0;
+    itp_drop = 1'b0;
+    lmp_drop = 1'b0;
+    hs_drop = '0;
+    exp_global[g] = sat(exp_global[g] + ((g == 3) ? n * int'(NP) : n));
+  endtask
+
+  task automatic check_counters(input string what);
+    for (int g = 0; g < 4; g++) begin
+      expect_read(MISROUTE + 12'(4 * g), 32'(exp_global[g]), what);
+      exp_global[g] = 0;
+    end
+    for (int p = 0; p < int'(NP); p++) begin
+      for (int k = 0; k < int'(PORT_CNTS); k++) begin
+        expect_read(port_cnt(p, k), 32'(exp_port[p][k]), what);
+        exp_port[p][k] = 0;
+      end
+    end
+  endtask
+
+  // router stand-in for the transmit side
+
+  lnh_rx_pkt_t tx_pkts[$];
+  lnh_bind_t tx_binds[$];
+  lnh_dpp_beat_t tx_beats[$];
+  byte tx_beats_none[$];
+  bit bind_seen_for_stream;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ctl_pkt_valid && ctl_pkt_ready) tx_pkts.push_back(ctl_pkt);
+      if (bind_valid) tx_binds.push_back(bind_out);
+      if (dpp_valid) tx_beats.push_back(dpp);
+    end
+    ctl_pkt_ready <= ($urandom_range(0, 2) != 0);
+  end
+
+  // header store stand-in: fixed latency from the request handshake
+
+  lnh_hentry_t hs_mem[NUM_SLOTS];
+  bit hs_bad[NUM_SLOTS];
+  logic [LNH_HS_LATENCY-1:0] hs_pipe;
+  logic [LNH_HS_LATENCY-1:0][LNH_DESC_W-1:0] hs_pipe_desc;
+  int hs_requests = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hs_pipe <= '0;
+      hs_pipe_desc <= '0;
+      hs_req_ready <= 1'b0;
+    end else begin
+      hs_pipe <= {hs_pipe[LNH_HS_LATENCY-2:0], hs_req_valid && hs_req_ready};
+      hs_pipe_desc <= {hs_pipe_desc[LNH_HS_LATENCY-2:0], hs_req};
+      if (hs_req_valid && hs_req_ready) hs_requests++;
+      hs_req_ready <= ($urandom_range(0, 1) != 0);
+    end
+  end
+
+  always_comb begin
+    hs_rsp_valid = hs_pipe[LNH_HS_LATENCY-1];
+    hs_rsp       = '0;
+    if (hs_rsp_valid) begin
+      hs_rsp.entry = hs_mem[int'(hs_pipe_desc[LNH_HS_LATENCY-1][LNH_DESC_W-1:1])];
+      hs_rsp.bad   = hs_bad[int'(hs_pipe_desc[LNH_HS_LATENCY-1][LNH_DESC_W-1:1])];
+    end
+  end
+
+  // pool reader stand-in
+
+  byte pool_mem[NUM_SLOTS][LNH_MAX_DPP];
+  bit pool_bad[NUM_SLOTS];
+  bit reader_active = 1'b0;
+  bit reader_waited = 1'b0;
+  bit reader_hold = 1'b0;
+  int reader_slot;
+  int reader_len;
+  int reader_sent;
+  int rd_requests = 0;
+  int rd_aborts = 0;
+  lnh_rd_req_t last_rd_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid      <= 1'b0;
+      rd            <= '0;
+      rd_req_ready  <= 1'b0;
+      reader_active <= 1'b0;
+    end else begin
+      automatic bit popped = rd_valid && rd_ready;
+      automatic bit more;
+      automatic int count;
+      automatic lnh_rd_beat_t beat;
+      if (rd_req_valid && rd_req_ready) begin
+        rd_requests++;
+        last_rd_req = rd_req;
+        reader_active = 1'b1;
+        reader_slot = int'(rd_req.slot);
+        reader_len = int'(rd_req.len);
+        reader_sent = 0;
+      end
+      if (rd_abort) begin
+        rd_aborts++;
+        reader_active = 1'b0;
+      end
+      more = reader_active && (reader_sent < reader_len || (reader_len == 0 && reader_sent == 0));
+      if (rd_abort) begin
+        rd_valid <= 1'b0;
+      end else if ((!rd_valid || popped) && more && !reader_hold && (reader_waited || $urandom_range(
+              0, 1
+          ) != 0)) begin
+        reader_waited = 1'b0;
+        count = (reader_len - reader_sent > 4) ? 4 : reader_len - reader_sent;
+        beat = '0;
+        for (int lane = 0; lane < 4; lane++) begin
+          beat.data[lane] = (lane < count) ? pool_mem[reader_slot][reader_sent+lane] : 8'($urandom);
+        end
+        beat.count = 3'(count);
+        beat.last  = reader_sent + count >= reader_len;
+        beat.bad   = beat.last && pool_bad[reader_slot];
+        reader_sent += (count == 0) ? 1 : count;
+        if (beat.last) reader_active = 1'b0;
+        rd <= beat;
+        rd_valid <= 1'b1;
+      end else begin
+        // unless held, the next beat is late by at most one cycle
+        reader_waited = more;
+        if (popped) rd_valid <= 1'b0;
+      end
+      rd_req_ready <= !reader_active && $urandom_range(0, 1) != 0;
+    end
+  end
+
+  logic [LNH_DESC_W-1:0] releases[$];
+
+  always @(posedge clk) begin
+    if (rst_n && release_valid) releases.push_back(release_desc);
+  end
+
+  // a retrain bit never survives a cycle in which its link reported DOWN
+  lnh_link_status_t [NP-1:0] link_last;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < int'(NP); p++) begin
+        if (link_last[p].state == LNH_LS_DOWN && retrain[p])
+          fail($sformatf("retrain_o[%0d] set while DOWN", p));
+      end
+    end
+    link_last <= link;
+  end
+
+  // watchdog
+  longint unsigned cycles = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) begin
+      $display("FAIL %s: watchdog expired", name);
+      $fatal(1);
+    end
+  end
+
+  // tick period, measured between consecutive ticks
+  int tick_gap = 0;
+  int last_tick_gap = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_gap <= 0;
+    end else if (tick) begin
+      last_tick_gap <= tick_gap + 1;
+      tick_gap <= 0;
+    end else begin
+      tick_gap <= tick_gap + 1;
+    end
+  end
+
+  task automatic wait_ticks(input int n);
+    for (int i = 0; i < n; i++) begin
+      do @(posedge clk); while (!tick);
+    end
+    @(negedge clk);
+  endtask
+
+  // helpers
+
+  function automatic logic [2:0][31:0] make_hdr(input logic [4:0] kind, input logic [2:0] tt);
+    logic [2:0][31:0] hdr;
+    hdr = {32'($urandom), 32'($urandom), 32'($urandom)};
+    hdr[0][4:0] = kind;
+    hdr[1][14:12] = tt;
+    return hdr;
+  endfunction
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic pulse_slot_free();
+    @(negedge clk);
+    slot_free = 1'b1;
+    @(negedge clk);
+    slot_free = 1'b0;
+  endtask
+
+  // tests
+
+  task automatic test_reset_access();
+    // an access started during reset completes only after reset has ended
+    @(negedge clk);
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b0;
+    apb_req.paddr  = ID;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    for (int i = 0; i < 5; i++) begin
+      check(!apb_rsp.pready && !irq && !tick, "response or irq during reset");
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    check(!apb_rsp.pready, "pready in the cycle reset ends");
+    @(negedge clk);
+    check(apb_rsp.pready, "held access not completed one cycle after reset");
+    check(apb_rsp.prdata == 32'h4C4E4801 && !apb_rsp.pslverr, "held access returned wrong ID");
+    @(negedge clk);
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+  endtask
+
+  task automatic test_reset_values();
+    expect_read(ID, 32'h4C4E4801, "ID");
+    expect_read(BUILD, {16'd0, 8'(NUM_SLOTS), CFG.pool_banks, CFG.num_ds}, "BUILD");
+    expect_read(HUB_CFG, 0, "HUB_CFG reset");
+    expect_read(US_CYCLES, 450, "US_CYCLES reset");
+    expect_read(TT_PERIODIC, 0, "TT_PERIODIC reset");
+    expect_read(TYPE2_WAIT, 4, "TYPE2_WAIT reset");
+    expect_read(CUT_LINES, 2, "CUT_LINES reset");
+    expect_read(IDLE_US, 10, "IDLE_US reset");
+    expect_read(PORT_RETRAIN, 0, "PORT_RETRAIN reset");
+    expect_read(IRQ_STATUS, 0, "IRQ_STATUS reset");
+    expect_read(IRQ_ENABLE, 0, "IRQ_ENABLE reset");
+    expect_read(MBX_TX_STATUS, 0, "MBX_TX_STATUS reset");
+    expect_read(MBX_RX_INFO, 0, "MBX_RX_INFO reset");
+    for (int i = 0; i < 4; i++) expect_read(MBX_TX_HDR0 + 12'(4 * i), 0, "MBX_TX reset");
+    check_counters("counter reset");
+    check(
+        cfg.hub_depth == 0 && !cfg.depth_valid && cfg.hub_addr == 0 && cfg.periodic_tt == 0 &&
+              cfg.type2_wait == 4 && cfg.cut_lines == 2 && cfg.idle_us == 10,
+        "cfg_o reset values");
+    check(retrain == '0 && !irq, "retrain_o or irq_o after reset");
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] value;
+    for (int round = 0; round < 8; round++) begin
+      value = $urandom;
+      apb_write(HUB_CFG, value);
+      expect_read(HUB_CFG, {17'd0, value[14:8], 4'd0, value[3], (value[2:0] > 4) ? 3'd4 : value[2:0]
+                  }, "HUB_CFG");
+      check(cfg.hub_addr == value[14:8] && cfg.depth_valid == value[3], "cfg_o hub fields");
+      value = $urandom;
+      apb_write(TT_PERIODIC, value);
+      expect_read(TT_PERIODIC, {24'd0, value[7:0]}, "TT_PERIODIC");
+      check(cfg.periodic_tt == value[7:0], "cfg_o periodic_tt");
+      value = $urandom;
+      apb_write(TYPE2_WAIT, value);
+      expect_read(TYPE2_WAIT, {24'd0, (value[7:0] == 0) ? 8'd1 : value[7:0]}, "TYPE2_WAIT");
+      value = $urandom;
+      apb_write(CUT_LINES, value);
+      expect_read(CUT_LINES, {29'd0, (value[2:0] == 0) ? 3'd1 : value[2:0]}, "CUT_LINES");
+      check(cfg.cut_lines == ((value[2:0] == 0) ? 3'd1 : value[2:0]), "cfg_o cut_lines");
+      value = $urandom;
+      apb_write(IDLE_US, value);
+      expect_read(IDLE_US, {16'd0, value[15:0]}, "IDLE_US");
+      check(cfg.idle_us == value[15:0], "cfg_o idle_us");
+      value = $urandom;
+      apb_write(IRQ_ENABLE, value);
+      expect_read(IRQ_ENABLE, {28'd0, value[3:0]}, "IRQ_ENABLE");
+      for (int i = 0; i < 3; i++) begin
+        value = $urandom;
+        apb_write(MBX_TX_HDR0 + 12'(4 * i), value);
+        expect_read(MBX_TX_HDR0 + 12'(4 * i), value, "MBX_TX_HDR");
+      end
+    end
+
+    // range limits
+    apb_write(HUB_CFG, 32'h0000_0007);
+    expect_read(HUB_CFG, 32'h0000_0004, "HUB_DEPTH limit");
+    apb_write(US_CYCLES, 1);
+    expect_read(US_CYCLES, 2, "US_CYCLES limit");
+    apb_write(US_CYCLES, 32'hFFFF_FC00);
+    expect_read(US_CYCLES, 2, "US_CYCLES upper bits");
+    apb_write(TYPE2_WAIT, 0);
+    expect_read(TYPE2_WAIT, 1, "TYPE2_WAIT limit");
+    apb_write(CUT_LINES, 8);
+    expect_read(CUT_LINES, 1, "CUT_LINES limit");
+    apb_write(MBX_TX_INFO, 32'h0001_07D0);
+    expect_read(MBX_TX_INFO, 32'h0001_0400, "MBX_TX_INFO length limit");
+    apb_write(MBX_TX_INFO, 32'hFFFE_F805);
+    expect_read(MBX_TX_INFO, 32'h0000_0005, "MBX_TX_INFO fields");
+
+    // read-only and write-only registers
+    apb_write(ID, 0);
+    apb_write(BUILD, 0);
+    apb_write(PORT_STATE, 32'hFFFF_FFFF);
+    apb_write(MBX_TX_STATUS, 1);
+    apb_write(MBX_RX_INFO, 32'hFFFF_FFFF);
+    expect_read(ID, 32'h4C4E4801, "ID after write");
+    expect_read(MBX_TX_STATUS, 0, "MBX_TX_STATUS after write");
+    expect_read(MBX_RX_INFO, 0, "MBX_RX_INFO after write");
+    expect_read(MBX_TX_DATA, 0, "MBX_TX_DATA read");
+    expect_read(MBX_TX_CTRL, 0, "MBX_TX_CTRL read");
+    expect_read(MBX_RX_CTRL, 0, "MBX_RX_CTRL read");
+    check(tx_binds.size() == 0 && tx_beats.size() == 0,
+          "write to a read-only register started a packet");
+
+    apb_write(HUB_CFG, 32'h0000_2A0B);
+    apb_write(TT_PERIODIC, 0);
+    apb_write(TYPE2_WAIT, 4);
+    apb_write(CUT_LINES, 2);
+    apb_write(IDLE_US, 10);
+    apb_write(IRQ_ENABLE, 0);
+    apb_write(MBX_TX_INFO, 0);
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] holes[$];
+    logic [31:0] data;
+    bit err;
+    holes = '{
+        12'h008,
+        12'h00C,
+        12'h028,
+        12'h03C,
+        12'h048,
+        12'h04C,
+        12'h058,
+        12'h05C,
+        12'h070,
+        12'h0FC,
+        12'h12C,
+        12'h13C,
+        12'h31C,
+        12'h338,
+        12'h33C,
+        12'h340,
+        12'h400,
+        12'hFFC,
+        12'h011,
+        12'h302,
+        12'h103
+    };
+    for (int p = NP; p < 8; p++) holes.push_back(port_cnt(p, 0));
+    holes.push_back(port_cnt(NP - 1, PORT_CNTS));
+    foreach (holes[i]) begin
+      apb_access(1'b0, holes[i], '0, data, err);
+      check(err && data == 0, $sformatf(
+            "unmapped read of %03h: err %0b data %08h", holes[i], err, data));
+      apb_access(1'b1, holes[i], 32'hFFFF_FFFF, data, err);
+      check(err, $sformatf("unmapped write of %03h without pslverr", holes[i]));
+    end
+    expect_read(HUB_CFG, 32'h0000_2A0B, "HUB_CFG after unmapped writes");
+    expect_read(MBX_TX_HDR0, tx_probe_hdr0, "MBX_TX_HDR0 after unmapped writes");
+    check(tx_binds.size() == 0 && tx_pkts.size() == 0, "unmapped write started a packet");
+  endtask
+
+  task automatic test_port_state();
+    logic [31:0] expected;
+    for (int round = 0; round < 6; round++) begin
+      expected = '0;
+      @(negedge clk);
+      for (int p = 0; p < int'(NP); p++) begin
+        link[p].state = lnh_link_state_e'($urandom_range(0, 6));
+        link[p].speed = lnh_speed_e'($urandom_range(0, 1));
+        expected[4*p+:4] = {link[p].speed, link[p].state};
+      end
+      expect_read(PORT_STATE, expected, "PORT_STATE");
+    end
+    @(negedge clk);
+    for (int p = 0; p < int'(NP); p++) link[p] = '{state: LNH_LS_U0, speed: LNH_GEN2};
+  endtask
+
+  task automatic test_tick();
+    wait_ticks(2);
+    check(last_tick_gap == 450, $sformatf("tick period %0d at reset, expected 450", last_tick_gap));
+    apb_write(US_CYCLES, 2);
+    wait_ticks(3);
+    check(last_tick_gap == 2, $sformatf("tick period %0d, expected 2", last_tick_gap));
+    apb_write(US_CYCLES, 17);
+    wait_ticks(3);
+    check(last_tick_gap == 17, $sformatf("tick period %0d, expected 17", last_tick_gap));
+    apb_write(US_CYCLES, 1023);
+    wait_ticks(3);
+    check(last_tick_gap == 1023, $sformatf("tick period %0d, expected 1023", last_tick_gap));
+    apb_write(US_CYCLES, 9);
+    wait_ticks(3);
+    check(last_tick_gap == 9, $sformatf("tick period %0d, expected 9", last_tick_gap));
+  endtask
+
+  task automatic test_retrain();
+    logic [NP-1:0] all;
+    logic [NP-1:0] without_port2;
+    all = '1;
+    without_port2 = all;
+    without_port2[2] = 1'b0;
+    apb_write(PORT_RETRAIN, 32'(all));
+    check(retrain == all, "retrain_o after write");
+    expect_read(PORT_RETRAIN, 32'(all), "PORT_RETRAIN");
+    @(negedge clk);
+    link[2].state = LNH_LS_DOWN;
+    @(negedge clk);
+    check(retrain == without_port2, "retrain bit not cleared by DOWN");
+    expect_read(PORT_RETRAIN, 32'(without_port2), "PORT_RETRAIN after DOWN");
+    apb_write(PORT_RETRAIN, 32'(all));
+    expect_read(PORT_RETRAIN, 32'(without_port2), "PORT_RETRAIN set while DOWN");
+    @(negedge clk);
+    link[2].state = LNH_LS_POLLING;
+    wait_cycles(3);
+    check(retrain == without_port2, "retrain bit came back");
+    apb_write(PORT_RETRAIN, 32'h1);
+    check(retrain == NP'(1), "PORT_RETRAIN write of bit 0");
+    apb_write(PORT_RETRAIN, 0);
+    check(retrain == '0, "PORT_RETRAIN clear");
+    @(negedge clk);
+    link[2].state = LNH_LS_U0;
+  endtask
+
+  task automatic test_counters();
+    for (int p = 0; p < int'(NP); p++) begin
+      for (int k = 0; k < int'(PORT_CNTS); k++) port_events(p, k, $urandom_range(1, 9));
+    end
+    for (int g = 0; g < 4; g++) global_events(g, $urandom_range(1, 9));
+
+    // several header store drops in one cycle count each
+    @(negedge clk);
+    hs_drop = NP'(5'b10110);
+    @(negedge clk);
+    hs_drop = '0;
+    exp_global[3] += $countones(NP'(5'b10110));
+    check_counters("counters");
+    check_counters("counters after clear");
+    check(!irq, "irq_o without enable");
+    apb_write(IRQ_STATUS, 32'hF);
+  endtask
+
+  task automatic test_saturation();
+    port_events(1, 3, 65540);
+    global_events(0, 65537);
+    global_events(3, 65536 / NP + 3);
+    expect_read(port_cnt(1, 3), 32'hFFFF, "REPLAY saturation");
+    expect_read(port_cnt(1, 3), 0, "REPLAY clear after saturation");
+    expect_read(MISROUTE, 32'hFFFF, "MISROUTE saturation");
+    expect_read(HS_DROP, 32'hFFFF, "HS_DROP saturation");
+    exp_port[1][3] = 0;
+    exp_global[0]  = 0;
+    exp_global[3]  = 0;
+    check_counters("after saturation");
+    apb_write(IRQ_STATUS, 32'hF);
+  endtask
+
+  // an event placed relative to a counter read: 0 the cycle before setup, 1 setup, 2 access
+  task automatic race_read(input int phase, input bit is_global, output logic [31:0] value);
+    bit err;
+    fork
+      apb_access(1'b0, is_global ? LMP_DROP : port_cnt(3, 0), '0, value, err);
+      begin
+        if (phase > 0) repeat (phase) @(negedge clk);
+        if (is_global) lmp_drop = 1'b1;
+        else port_evt[3] = evt_bit(0);
+        @(negedge clk);
+        lmp_drop = 1'b0;
+        port_evt[3] = '0;
+      end
+    join
+  endtask
+
+  task automatic test_read_race();
+    logic [31:0] value;
+    for (int g = 0; g < 2; g++) begin
+      for (int phase = 0; phase < 3; phase++) begin
+        if (g == 1) global_events(2, 5);
+        else port_events(3, 0, 5);
+        race_read(phase, g == 1, value);
+        check(value == ((phase == 0) ? 6 : 5), $sformatf(
+              "race phase %0d counter %0d: read %0d", phase, g, value));
+        expect_read((g == 1) ? LMP_DROP : port_cnt(3, 0), (phase == 0) ? 0 : 1, $sformatf(
+                    "race phase %0d counter %0d: event lost or doubled", phase, g));
+      end
+    end
+    exp_port[3][0] = 0;
+    exp_global[2]  = 0;
+    check_counters("after race");
+  endtask
+
+  task automatic test_irq();
+    apb_write(IRQ_STATUS, 32'hF);
+    expect_read(IRQ_STATUS, 0, "IRQ_STATUS clear");
+    port_events(2, 4, 1);
+    expect_read(IRQ_STATUS, 32'h2, "RECOVERY irq status");
+    check(!irq, "irq_o while disabled");
+    apb_write(IRQ_ENABLE, 32'h1);
+    wait_cycles(2);
+    check(!irq, "irq_o with other bit enabled");
+    apb_write(IRQ_ENABLE, 32'h2);
+    wait_cycles(2);
+    check(irq, "irq_o not raised");
+    apb_write(IRQ_STATUS, 32'h1);
+    expect_read(IRQ_STATUS, 32'h2, "W1C of a clear bit");
+    apb_write(IRQ_STATUS, 32'h0);
+    expect_read(IRQ_STATUS, 32'h2, "W1C of zero");
+    apb_write(IRQ_STATUS, 32'h2);
+    expect_read(IRQ_STATUS, 0, "W1C of RECOVERY");
+    wait_cycles(2);
+    check(!irq, "irq_o not lowered");
+
+    // every source of ECC_UNCORR
+    apb_write(IRQ_ENABLE, 32'h1);
+    for (int source = 0; source < 3; source++) begin
+      @(negedge clk);
+      case (source)
+        0: ecc_uncorr = 1'b1;
+        1: port_evt[1] = evt_bit(10);
+        default: hs_drop[NP-1] = 1'b1;
+      endcase
+      @(negedge clk);
+      ecc_uncorr = 1'b0;
+      port_evt[1] = '0;
+      hs_drop = '0;
+      wait_cycles(2);
+      check(irq, $sformatf("irq_o for ECC_UNCORR source %0d", source));
+      expect_read(IRQ_STATUS, 32'h1, $sformatf("ECC_UNCORR source %0d", source));
+      apb_write(IRQ_STATUS, 32'h1);
+      wait_cycles(2);
+      check(!irq, "irq_o after ECC_UNCORR clear");
+    end
+    exp_port[1][10] += 1;
+    exp_global[3] += 1;
+
+    // an event in the cycle of the clear stays set
+    fork
+      apb_write(IRQ_STATUS, 32'hF);
+      begin
+        @(negedge clk);
+        port_evt[0] = evt_bit(4);
+        @(negedge clk);
+        port_evt[0] = '0;
+      end
+    join
+    exp_port[0][4] += 1;
+    expect_read(IRQ_STATUS, 32'h2, "event during W1C");
+    apb_write(IRQ_STATUS, 32'hF);
+    apb_write(IRQ_ENABLE, 0);
+    check_counters("after irq");
+  endtask
+
+  // transmit mailbox
+
+  task automatic send_packet(input logic [4:0] kind, input logic [2:0] tt, input int len,
+                             input bit has_dpp, input int words, output logic [2:0][31:0] hdr,
+                             output byte data[$]);
+    logic [31:0] word;
+    hdr  = make_hdr(kind, tt);
+    data = {};
+    for (int i = 0; i < 3; i++) apb_write(MBX_TX_HDR0 + 12'(4 * i), hdr[i]);
+    apb_write(MBX_TX_INFO, {15'd0, has_dpp, 5'd0, 11'(len)});
+    for (int w = 0; w < words; w++) begin
+      word = $urandom;
+      for (int b = 0; b < 4; b++) data.push_back(byte'(word[8*b+:8]));
+      apb_write(MBX_TX_DATA, word);
+    end
+    apb_write(MBX_TX_CTRL, 1);
+  endtask
+
+  task automatic check_sent(input logic [2:0][31:0] hdr, input int len, input bit has_dpp,
+                            input lnh_class_e cls, input byte data[$], input bit short_stream,
+                            input string what);
+    lnh_rx_pkt_t pkt;
+    int bytes;
+    for (int i = 0; i < 50 && tx_pkts.size() == 0; i++) @(negedge clk);
+    check(tx_pkts.size() == 1, $sformatf("%s: %0d headers sent", what, tx_pkts.size()));
+    check(tx_binds.size() == 1, $sformatf("%s: %0d binds", what, tx_binds.size()));
+    if (tx_pkts.size() != 1 || tx_binds.size() != 1) return;
+    pkt = tx_pkts.pop_front();
+    check(pkt.entry.hdr == hdr, {what, ": header words"});
+    check(pkt.entry.has_dpp == has_dpp && int'(pkt.entry.len) == len && pkt.entry.len_ok, {
+          what, ": has_dpp, len or len_ok"});
+    check(pkt.entry.cls == cls, {what, ": class"});
+    check(int'(pkt.entry.src) == CTL && int'(pkt.slot) == NUM_SLOTS - 1, {what, ": src or slot"});
+    check(!pkt.entry.df && !pkt.entry.dl, {what, ": df or dl set"});
+    check(
+        tx_binds[0].accept && tx_binds[0].has_dpp == has_dpp &&
+              int'(tx_binds[0].slot) == NUM_SLOTS - 1,
+        {what, ": bind fields"});
+    if (!has_dpp) begin
+      check(tx_beats.size() == 0, {what, ": beats without DPP"});
+    end else begin
+      bytes = 0;
+      foreach (tx_beats[i]) begin
+        check(tx_beats[i].first == (i == 0), {what, ": first flag"});
+        check(tx_beats[i].last == (i == tx_beats.size() - 1), {what, ": last flag"});
+        check(tx_beats[i].tag == tx_binds[0].tag, {what, ": tag"});
+        check(tx_beats[i].bad == (short_stream && tx_beats[i].last), {what, ": bad flag"});
+        check(tx_beats[i].count <= 4 && (tx_beats[i].last || tx_beats[i].count == 4), {
+              what, ": beat count"});
+        for (int b = 0; b < int'(tx_beats[i].count); b++) begin
+          check(tx_beats[i].data[b] == data[bytes], $sformatf("%s: byte %0d", what, bytes));
+          bytes++;
+        end
+      end
+      check(short_stream ? bytes < len : bytes == len, $sformatf(
+            "%s: %0d bytes in the stream for length %0d", what, bytes, len));
+    end
+    tx_binds = {};
+    tx_beats = {};
+  endtask
+
+  task automatic finish_send(input string what);
+    logic [31:0] data;
+    apb_read(MBX_TX_STATUS, data);
+    check(data == 1, {what, ": BUSY not set after send"});
+    wait_cycles(20);
+    expect_read(MBX_TX_STATUS, 1, {what, ": BUSY dropped before the slot was freed"});
+    expect_read(IRQ_STATUS, 0, {what, ": MBX_TX_DONE before free"});
+    pulse_slot_free();
+    expect_read(MBX_TX_STATUS, 0, {what, ": BUSY after free"});
+    expect_read(IRQ_STATUS, 32'h8, {what, ": MBX_TX_DONE"});
+    apb_write(IRQ_STATUS, 32'h8);
+  endtask
+
+  task automatic test_mbx_tx();
+    logic [2:0][31:0] hdr;
+    byte data[$];
+    logic [31:0] value;
+    bit err;
+
+    // transaction packet
+    send_packet(LNH_TYPE_TP, 3'd0, 0, 1'b0, 0, hdr, data);
+    check_sent(hdr, 0, 1'b0, LNH_CLS_T1, data, 1'b0, "TP");
+    finish_send("TP");
+
+    // nonperiodic data packet, words past the length are dropped
+    send_packet(LNH_TYPE_DPH, 3'd3, 13, 1'b1, 5, hdr, data);
+    check_sent(hdr, 13, 1'b1, LNH_CLS_T2, data, 1'b0, "DPH 13 bytes");
+
+    // nothing is taken while busy
+    apb_write(MBX_TX_DATA, 32'h1234_5678);
+    apb_write(MBX_TX_CTRL, 1);
+    wait_cycles(10);
+    check(tx_pkts.size() == 0 && tx_beats.size() == 0 && tx_binds.size() == 0,
+          "data or send taken while BUSY");
+    finish_send("DPH 13 bytes");
+
+    // periodic TT makes it Type 1, full slot
+    apb_write(TT_PERIODIC, 32'h20);
+    send_packet(LNH_TYPE_DPH, 3'd5, 1024, 1'b1, 256, hdr, data);
+    check_sent(hdr, 1024, 1'b1, LNH_CLS_T1, data, 1'b0, "DPH 1024 bytes");
+    finish_send("DPH 1024 bytes");
+    send_packet(LNH_TYPE_DPH, 3'd4, 8, 1'b1, 2, hdr, data);
+    check_sent(hdr, 8, 1'b1, LNH_CLS_T2, data, 1'b0, "DPH TT 4");
+    finish_send("DPH TT 4");
+    apb_write(TT_PERIODIC, 0);
+
+    // empty DPP
+    send_packet(LNH_TYPE_DPH, 3'd1, 0, 1'b1, 0, hdr, data);
+    check_sent(hdr, 0, 1'b1, LNH_CLS_T2, data, 1'b0, "DPH empty");
+    finish_send("DPH empty");
+
+    // send before the data is complete
+    send_packet(LNH_TYPE_DPH, 3'd1, 12, 1'b1, 1, hdr, data);
+    check_sent(hdr, 12, 1'b1, LNH_CLS_T2, data, 1'b1, "DPH short");
+    finish_send("DPH short");
+
+    apb_access(1'b0, MBX_TX_STATUS, '0, value, err);
+    check(!err && value == 0, "MBX_TX_STATUS at end");
+  endtask
+
+  // receive mailbox
+
+  task automatic queue_rx(input int slot, input logic [4:0] kind, input int len, input bit has_dpp,
+                          input bit bad_hdr, input bit bad_dpp);
+    lnh_hentry_t entry;
+    entry = '0;
+    entry.hdr = make_hdr(kind, 3'($urandom));
+    entry.has_dpp = has_dpp;
+    entry.len = 11'(len);
+    entry.len_ok = 1'b1;
+    hs_mem[slot] = entry;
+    hs_bad[slot] = bad_hdr;
+    pool_bad[slot] = bad_dpp;
+    for (int i = 0; i < len; i++) pool_mem[slot][i] = byte'($urandom);
+    @(negedge clk);
+    slot_stat[slot] = '0;
+    slot_stat[slot].closed = !has_dpp;
+    enq = '0;
+    enq.desc = LNH_DESC_W'(2 * slot);
+    enq.has_dpp = has_dpp;
+    enq_valid = 1'b1;
+    @(negedge clk);
+    enq_valid = 1'b0;
+  endtask
+
+  task automatic close_slot(input int slot, input int len, input bit bad_dpp);
+    @(negedge clk);
+    slot_stat[slot].closed = 1'b1;
+    slot_stat[slot].len = 11'(len);
+    slot_stat[slot].bad = bad_dpp;
+  endtask
+
+  task automatic wait_rx_valid(input string what);
+    logic [31:0] info;
+    for (int i = 0; i < 40; i++) begin
+      apb_read(MBX_RX_INFO, info);
+      if (info[31]) return;
+    end
+    fail({what, ": MBX_RX_INFO.VALID never set"});
+  endtask
+
+  task automatic read_rx(input int slot, input int len, input bit has_dpp, input bit bad_dpp,
+                         input int words, input string what);
+    logic [31:0] value;
+    logic [31:0] expected;
+    int releases_before;
+    int aborts_before;
+    wait_rx_valid(what);
+    expect_read(IRQ_STATUS, 32'h4, {what, ": MBX_RX irq"});
+    for (int i = 0; i < 3; i++)
+      expect_read(MBX_RX_HDR0 + 12'(4 * i), hs_mem[slot].hdr[i], {what, ": header"});
+    expect_read(MBX_RX_INFO, {1'b1, 13'd0, bad_dpp, has_dpp, 5'd0, 11'(has_dpp ? len : 0)}, {
+                what, ": info"});
+    for (int w = 0; w < words; w++) begin
+      expected = '0;
+      for (int b = 0; b < 4; b++) if (4 * w + b < len) expected[8*b+:8] = pool_mem[slot][4*w+b];
+      apb_read(MBX_RX_DATA, value);
+      check(value == expected, $sformatf(
+            "%s: data word %0d read %08h expected %08h", what, w, value, expected));
+    end
+    releases_before = releases.size();
+    aborts_before   = rd_aborts;
+    apb_write(MBX_RX_CTRL, 1);
+    wait_cycles(2);
+    check(releases.size() == releases_before + 1 && int'(releases[$]) == 2 * slot, {
+          what, ": release"});
+    check(
+        rd_aborts == aborts_before + ((has_dpp && 4 * words < len) || (has_dpp && len == 0 && words == 0) ? 1 : 0),
+        {what, ": abort"});
+    if (has_dpp)
+      check(int'(last_rd_req.slot) == slot && int'(last_rd_req.len) == len, {what, ": read request"
+            });
+    apb_write(IRQ_STATUS, 32'h4);
+  endtask
+
+  task automatic test_mbx_rx();
+    logic [31:0] value;
+    int requests;
+
+    // header only
+    queue_rx(0, LNH_TYPE_TP, 0, 1'b0, 1'b0, 1'b0);
+    read_rx(0, 0, 1'b0, 1'b0, 0, "rx TP");
+    expect_read(MBX_RX_INFO, 0, "rx info after release");
+    expect_read(IRQ_STATUS, 0, "rx irq after release");
+
+    // data held back until the DPP is complete
+    requests = rd_requests;
+    queue_rx(1, LNH_TYPE_DPH, 37, 1'b1, 1'b0, 1'b0);
+    for (int i = 0; i < 10; i++) begin
+      apb_read(MBX_RX_INFO, value);
+      check(!value[31], "rx VALID before the DPP was complete");
+    end
+    check(rd_requests == requests, "pool read before the DPP was complete");
+    close_slot(1, 37, 1'b0);
+    read_rx(1, 37, 1'b1, 1'b0, 11, "rx DPH 37 bytes");
+    expect_read(MBX_RX_DATA, 0, "rx data after the end");
+
+    // released part way, bad DPP
+    queue_rx(2, LNH_TYPE_DPH, 64, 1'b1, 1'b0, 1'b1);
+    close_slot(2, 64, 1'b1);
+    read_rx(2, 64, 1'b1, 1'b1, 3, "rx DPH released early");
+
+    // three queued packets leave in order
+    queue_rx(0, LNH_TYPE_DPH, 8, 1'b1, 1'b0, 1'b0);
+    queue_rx(2, LNH_TYPE_TP, 0, 1'b0, 1'b0, 1'b0);
+    queue_rx(1, LNH_TYPE_DPH, 1024, 1'b1, 1'b0, 1'b0);
+    close_slot(1, 1024, 1'b0);
+    close_slot(0, 8, 1'b0);
+    read_rx(0, 8, 1'b1, 1'b0, 2, "rx queued first");
+    read_rx(2, 0, 1'b0, 1'b0, 0, "rx queued second");
+    read_rx(1, 1024, 1'b1, 1'b0, 256, "rx queued third");
+
+    // empty DPP
+    queue_rx(1, LNH_TYPE_DPH, 0, 1'b1, 1'b0, 1'b0);
+    close_slot(1, 0, 1'b0);
+    read_rx(1, 0, 1'b1, 1'b0, 1, "rx empty DPP");
+
+    // a read that finds no beat returns zero and the data comes with the next read
+    queue_rx(0, LNH_TYPE_DPH, 16, 1'b1, 1'b0, 1'b0);
+    close_slot(0, 16, 1'b0);
+    wait_rx_valid("rx late beat");
+    reader_hold = 1'b1;
+    expect_read(MBX_RX_DATA, {pool_mem[0][3], pool_mem[0][2], pool_mem[0][1], pool_mem[0][0]},
+                "rx late beat: word 0");
+    wait_cycles(4);
+    expect_read(MBX_RX_DATA, 0, "rx late beat: read without a beat");
+    reader_hold = 1'b0;
+    wait_cycles(4);
+    for (int w = 1; w < 4; w++) begin
+      expect_read(MBX_RX_DATA, {
+                  pool_mem[0][4*w+3], pool_mem[0][4*w+2], pool_mem[0][4*w+1], pool_mem[0][4*w]},
+                  $sformatf("rx late beat: word %0d", w));
+    end
+    apb_write(MBX_RX_CTRL, 1);
+    wait_cycles(2);
+    check(int'(releases[$]) == 0, "rx late beat: release");
+    apb_write(IRQ_STATUS, 32'h4);
+
+    // uncorrectable header is dropped without being shown
+    queue_rx(2, LNH_TYPE_TP, 0, 1'b0, 1'b1, 1'b0);
+    wait_cycles(20);
+    expect_read(MBX_RX_INFO, 0, "rx bad header shown");
+    check(releases.size() > 0 && int'(releases[$]) == 4, "bad header not released");
+    expect_read(IRQ_STATUS, 32'h1, "ECC_UNCORR for a bad header");
+    apb_write(IRQ_STATUS, 32'hF);
+    exp_global[3] += 1;
+    check_counters("after rx");
+
+    // release with nothing waiting does nothing
+    requests = releases.size();
+    apb_write(MBX_RX_CTRL, 1);
+    wait_cycles(2);
+    check(releases.size() == requests, "release with nothing waiting");
+  endtask
+
+  initial begin
+    void'($value$plusargs("name=%s", name));
+    void'($urandom(SEED));
+    apb_req    = '0;
+    link       = '0;
+    port_evt   = '0;
+    hs_drop    = '0;
+    misroute   = 1'b0;
+    itp_drop   = 1'b0;
+    lmp_drop   = 1'b0;
+    slot_free  = 1'b0;
+    slot_stat  = '0;
+    enq        = '0;
+    enq_valid  = 1'b0;
+    ecc_uncorr = 1'b0;
+    for (int p = 0; p < int'(NP); p++) begin
+      link[p] = '{state: LNH_LS_U0, speed: LNH_GEN2};
+      for (int k = 0; k < int'(PORT_CNTS); k++) exp_port[p][k] = 0;
+    end
+    for (int g = 0; g < 4; g++) exp_global[g] = 0;
+    tx_probe_hdr0 = '0;
+
+    test_reset_access();
+    test_reset_values();
+    test_tick();
+    test_read_write();
+    apb_read(MBX_TX_HDR0, tx_probe_hdr0);
+    test_unmapped();
+    test_port_state();
+    test_retrain();
+    test_counters();
+    test_read_race();
+    test_irq();
+    test_saturation();
+    test_mbx_tx();
+    test_mbx_rx();
+
+    // reset in the middle of a transmit, then an access in the first cycle after it
+    apb_write(MBX_TX_INFO, 32'h0001_0010);
+    apb_write(MBX_TX_DATA, 32'hA5A5_A5A5);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    check(!apb_rsp.pready && !irq && !tick && !bind_valid && !dpp_valid && !ctl_pkt_valid,
+          "outputs active during reset");
+    // the setup cycle below is the first cycle after reset
+    @(posedge clk);
+    #2 rst_n = 1'b1;
+    tx_binds = {};
+    tx_beats = {};
+    tx_pkts  = {};
+    expect_read(MBX_TX_INFO, 0, "MBX_TX_INFO after reset");
+    expect_read(US_CYCLES, 450, "US_CYCLES after reset");
+    expect_read(MBX_TX_STATUS, 0, "MBX_TX_STATUS after reset");
+    apb_write(MBX_TX_CTRL, 1);
+    check_sent('0, 0, 1'b0, LNH_CLS_T1, tx_beats_none, 1'b0, "send after reset");
+
+    if (errors == 0) $display("PASS %s", name);
+    else begin
+      $display("FAIL %s: %s (%0d errors)", name, first_error, errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,21 @@
+TESTS += hubctl_regs
+
+HUBCTL_DIR := build/hubctl/regs
+HUBCTL_SRC := rtl/pkg/lnh_pkg.sv \
+	rtl/common/lnh_fifo.sv \
+	rtl/core/lnh_hubctl_counter.sv \
+	rtl/core/lnh_hubctl_mbx.sv \
+	rtl/core/lnh_hubctl.sv \
+	dv/hubctl/lnh_hubctl_tb.sv
+
+# a failed assertion stops the simulation without a result line, so one is supplied
+.PHONY: test-hubctl_regs
+test-hubctl_regs:
+	@mkdir -p $(HUBCTL_DIR)
+	@verilator --binary --timing --assert -j 2 -Wno-fatal lint/verilator.vlt \
+		--top-module lnh_hubctl_tb -Mdir $(HUBCTL_DIR) $(HUBCTL_SRC) \
+		> $(HUBCTL_DIR)/build.log 2>&1 || { echo "FAIL hubctl_regs: build error, see $(HUBCTL_DIR)/build.log"; exit 1; }
+	@$(HUBCTL_DIR)/Vlnh_hubctl_tb +name=hubctl_regs > $(HUBCTL_DIR)/run.log 2>&1; status=$$?; \
+		grep -E '^(PASS|FAIL) hubctl_regs' $(HUBCTL_DIR)/run.log || \
+		echo "FAIL hubctl_regs: simulation stopped, see $(HUBCTL_DIR)/run.log"; \
+		if [ $$status -ne 0 ] || ! grep -qx 'PASS hubctl_regs' $(HUBCTL_DIR)/run.log; then exit 1; fi
