@@ -154,6 +154,8 @@ module lnh_hubctl_tb
 
   // apb driver
 
+  int rx_data_waits = 0;
+
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
     @(negedge clk);
@@ -166,6 +168,15 @@ module lnh_hubctl_tb
     check(!apb_rsp.pready, $sformatf("pready high in setup of %03h", addr));
     @(negedge clk);
     apb_req.penable = 1'b1;
+    // only a receive data read may hold the access, until its beat is there
+    if (!write && addr == MBX_RX_DATA) begin
+      for (int waited = 0; !apb_rsp.pready; waited++) begin
+        check(waited < 64, "receive data read held too long");
+        if (waited >= 64) break;
+        rx_data_waits++;
+        @(negedge clk);
+      end
+    end
     check(apb_rsp.pready, $sformatf("pready low in access cycle of %03h", addr));
     rdata = apb_rsp.prdata;
     err   = apb_rsp.pslverr;
@@ -1026,7 +1037,7 @@ module lnh_hubctl_tb
     close_slot(1, 0, 1'b0);
     read_rx(1, 0, 1'b1, 1'b0, 1, "rx empty DPP");
 
-    // a read that finds no beat returns zero and the data comes with the next read
+    // a read that finds no beat waits for it with pready low
     queue_rx(0, LNH_TYPE_DPH, 16, 1'b1, 1'b0, 1'b0);
     close_slot(0, 16, 1'b0);
     wait_rx_valid("rx late beat");
@@ -1034,10 +1045,17 @@ module lnh_hubctl_tb
     expect_read(MBX_RX_DATA, {pool_mem[0][3], pool_mem[0][2], pool_mem[0][1], pool_mem[0][0]},
                 "rx late beat: word 0");
     wait_cycles(4);
-    expect_read(MBX_RX_DATA, 0, "rx late beat: read without a beat");
-    reader_hold = 1'b0;
-    wait_cycles(4);
-    for (int w = 1; w < 4; w++) begin
+    rx_data_waits = 0;
+    fork
+      begin
+        wait_cycles(6);
+        reader_hold = 1'b0;
+      end
+    join_none
+    expect_read(MBX_RX_DATA, {pool_mem[0][7], pool_mem[0][6], pool_mem[0][5], pool_mem[0][4]},
+                "rx late beat: word 1 after the wait");
+    check(rx_data_waits >= 5, "rx late beat: read did not wait for its beat");
+    for (int w = 2; w < 4; w++) begin
       expect_read(MBX_RX_DATA, {
                   pool_mem[0][4*w+3], pool_mem[0][4*w+2], pool_mem[0][4*w+1], pool_mem[0][4*w]},
                   $sformatf("rx late beat: word %0d", w));

@@ -88,6 +88,7 @@ module lnh_hubctl
   localparam int unsigned IrqEccUncorr = 0;
   localparam int unsigned IrqRecovery = 1;
   localparam int unsigned IrqMbxRx = 2;
+  localparam logic [3:0] MbxRxDataWord = 4'd12;
   localparam int unsigned IrqMbxTxDone = 3;
 
   // apb access, one setup cycle and one access cycle
@@ -102,7 +103,9 @@ module lnh_hubctl
 
   // An access already waiting when reset ends is taken as if its setup cycle were now, so it
   // completes one cycle later with pready.
-  assign capture = apb_req_i.psel && !pready_q;
+  logic mbx_data_wait;
+
+  assign capture = apb_req_i.psel && !pready_q && !mbx_data_wait;
   assign reading = capture && !apb_req_i.pwrite;
   assign writing = capture && apb_req_i.pwrite;
   assign addr    = apb_req_i.paddr;
@@ -203,7 +206,11 @@ module lnh_hubctl
   logic        mbx_rx_waiting;
   logic        mbx_hs_bad;
 
+  logic        mbx_rx_data_busy;
+
   assign mbx_window = addr[AddrW-1:6] == RegMbxBase[AddrW-1:6] && addr[1:0] == 2'b00;
+  assign mbx_data_wait = mbx_window && !apb_req_i.pwrite && addr[5:2] == MbxRxDataWord &&
+      mbx_rx_data_busy;
 
   lnh_hubctl_mbx #(
       .CFG(CFG)
@@ -219,6 +226,7 @@ module lnh_hubctl
       .periodic_tt_i  (cfg_q.periodic_tt),
       .tx_done_o      (mbx_tx_done),
       .rx_waiting_o   (mbx_rx_waiting),
+      .rx_data_busy_o (mbx_rx_data_busy),
       .hs_bad_o       (mbx_hs_bad),
       .ctl_pkt_o      (ctl_pkt_o),
       .ctl_pkt_valid_o(ctl_pkt_valid_o),
@@ -477,7 +485,7 @@ module lnh_hubctl
       apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable);
   a_apb_two_cycles :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      apb_req_i.psel && !apb_req_i.penable |=> apb_rsp_o.pready);
+      apb_req_i.psel && !apb_req_i.penable && !mbx_data_wait |=> apb_rsp_o.pready);
   a_apb_error_with_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pslverr |-> apb_rsp_o.pready);
   a_apb_no_data_on_error :

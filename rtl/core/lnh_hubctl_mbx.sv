@@ -15,6 +15,7 @@ module lnh_hubctl_mbx
     input  logic           [           7:0] periodic_tt_i,
     output logic                            tx_done_o,
     output logic                            rx_waiting_o,
+    output logic                            rx_data_busy_o,
     output logic                            hs_bad_o,
     output lnh_rx_pkt_t                     ctl_pkt_o,
     output logic                            ctl_pkt_valid_o,
@@ -304,7 +305,7 @@ module lnh_hubctl_mbx
   assign rx_valid = rx_state_q == RX_VALID;
   assign rx_pop = rx_state_q == RX_IDLE && rx_head_valid;
 
-  // The beat is taken into prdata in the setup cycle and popped one cycle later. The next access
+  // The beat is taken into prdata in the capture cycle and popped one cycle later. The next access
   // cannot sample rd_i before the reader has moved on, because every access takes two cycles.
   assign rx_data_read = read_hit && word_i == MBX_RX_DATA && rx_valid && rx_has_dpp_q &&
       !rx_done_q && rd_valid_i;
@@ -409,6 +410,9 @@ module lnh_hubctl_mbx
 
   assign rd_ready_o   = rx_pop_q;
   assign rx_waiting_o = rx_valid;
+
+  // a data read waits with pready low until the reader has the next beat
+  assign rx_data_busy_o = rx_valid && rx_has_dpp_q && !rx_done_q && !rd_valid_i;
 
   // receive data, lanes past the beat count read as zero
   logic [31:0] rx_data;
