@@ -1,0 +1,131 @@
+Packet buffer unit testbench
+============================
+
+The testbench in ``dv/buf`` drives every port of ``lnh_buf`` and checks it against a behavioural model of the
+pool that is written from the unit contract and from ``doc/interface.rst``, without reference to the RTL. One
+file (``lnh_buf_tb.sv``) holds the drivers, the model and the checks. The same file builds the small build and,
+with ``LNH_BUF_TB_LARGE`` defined, the large build.
+
+Model
+-----
+
+Every clock edge the testbench first checks the outputs against the model state built from earlier edges, then
+applies the inputs sampled at that edge to the model, then drives the next inputs. The model keeps, per slot, the
+bytes written, the bytes delivered at ``dpp_i``, whether the stream has ended (or was cut by ``port_down_i``), the
+live bit of both descriptors, the active read and the ECC errors injected. The header store model keeps the last
+entry written per slot. Each slot follows a plan: a bind and its DPP, then a header store write (with or without
+``copy``) or a router release, then zero to two reads on chosen egresses, then the releases of its descriptors
+from randomly chosen release sources.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Rule checked
+   * - read data
+     - every byte equals the byte written, the read returns the slot length, middle beats carry four bytes
+   * - writer ordering
+     - a byte is never returned before its whole line has been delivered (or the stream has ended)
+   * - read end
+     - ``last`` on the final byte, ``bad`` set exactly when the stream ended bad, was cut by a port down, overran
+       1,024 bytes or read an uncorrectable line
+   * - slot status
+     - closed only after the stream ended and within 8 + 4·2·NE cycles of it, exact length and bad flag at close,
+       length a multiple of 32 and never ahead of the data while open, cut_ready only after ``cut_lines_i`` lines
+       or close and within the same bound
+   * - freeing
+     - exactly one ``slot_free_o`` per hold, never before both descriptors are released and the stream is closed,
+       and at most 8 cycles after the last of these and the end of the last read
+   * - active reader
+     - a free while a read is active is accepted only when the slot is closed and at most two lines and two
+       beats remain, and the read is then checked against a copy of the slot
+   * - header store
+     - response exactly LNH_HS_LATENCY cycles after the handshake, in order, with the entry as it was before a
+       write in the same cycle
+   * - ECC
+     - a single flipped bit is corrected and counted once per read of the line at the reading egress, two flipped
+       bits in one word end the read bad, set the slot bad and pulse ``ecc_uncorr_o``, and the same holds for the
+       header store at the requester
+   * - handshakes
+     - ``rd_o`` held while stalled, no ``rd_valid_o`` without a read, nothing valid or ready during reset
+   * - contention
+     - no reader drained at 2.7 bytes per cycle from an eight-byte buffer runs dry, and the first beat of a
+       stored slot is no later than the idle latency plus the bank wait bound of 2·NE-1 cycles
+
+Staging overflow and the other internal limits are checked by the assertions of the unit, which run in every
+test. A failed assertion stops the simulation, and the make target reports it as a failure.
+
+Stimulus
+--------
+
+Streams are 0 to 1,024 bytes, with random gaps or at Gen 1, Gen 2, full and one-beat-in-six pace, some ending
+bad and some with an empty final beat. Binds come up to six cycles after the record, so the first beats can
+precede their bind. Rejected binds with and without a DPP are mixed in, some naming a slot that is in use. Reads
+start at cut_ready (cut-through) or at close, with random ``rd_ready_i`` and random ``rd_abort_i``. Ports go down
+at random in mid-DPP, on both the write and the read side, sometimes with a trailing bad beat and with stray
+beats after the port comes back. The random test resets the unit in mid-traffic and continues. Both RAMs are
+filled by ``fill_random`` and the simulation runs with ``+verilator+rand+reset+2``.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Target
+     - Build
+     - Content
+   * - ``make test-buf_directed``
+     - small
+     - every length class on every ingress, rejects, cut-through at ``cut_lines_i`` 1, 2 and 7 behind a slow
+       writer, release before close, a cut-through read aborted after its release, egress port down in mid-DPP
+       followed by two rounds over the whole pool, ingress port down in mid-DPP, before the first beat and just
+       after the last beat, ``rd_abort_i``, ECC in pool and header store, a header store read meeting a write,
+       every requester at once, a 1,064-byte stream into the next slot and past the last slot, Gen 2 contention,
+       then reset in mid-traffic and a bind in the first cycle after reset
+   * - ``make test-buf_random``
+     - small
+     - seed 1, 200,000 cycles in four phases with a random ``cut_lines_i`` each, a reset in mid-traffic, then
+       50,000 cycles of contention
+   * - ``make test-buf_random_large``
+     - large
+     - seed 1, 100,000 cycles as above, then 25,000 cycles of contention
+
+Results
+-------
+
+Measured with the targets above. All three fail on the design at present, for two reasons: a bind in the
+first cycle after reset trips the writer's bind queue assertion (and with assertions off the slot never closes),
+and a port down one to three cycles after the last beat of a good stream closes its slot bad, in some cases
+without the last line. These are listed as known issues. Every other check passed in the same runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - small
+     - large
+   * - ``rd_req_i`` handshake to first beat, idle pool
+     - 9 cycles
+     - 9 cycles
+   * - same under Gen 2 contention, worst seen (``buf_random``)
+     - 14 cycles
+     - 13 cycles
+   * - bank wait seen by a reader, worst (bound 2·NE-1)
+     - 5 cycles (11)
+     - 4 cycles (17)
+   * - last beat to slot closed under contention, worst
+     - 9 cycles
+     - 9 cycles
+   * - readers run dry at Gen 2 pace
+     - 0
+     - 0
+
+The bank wait is inferred from the ports as the first-beat latency under contention minus the idle latency,
+because the testbench does not look inside the unit.

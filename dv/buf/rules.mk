@@ -1,0 +1,47 @@
+TESTS += buf_directed buf_random buf_random_large
+
+BUF_DV_DIR := build/bufdv
+BUF_DV_SRC := rtl/pkg/lnh_pkg.sv \
+	rtl/common/lnh_secded_pkg.sv \
+	rtl/common/lnh_fifo.sv \
+	rtl/common/lnh_rr_arb.sv \
+	rtl/common/lnh_ram_1p.sv \
+	rtl/common/lnh_ram_1r1w.sv \
+	rtl/common/lnh_secded_enc.sv \
+	rtl/common/lnh_secded_dec.sv \
+	rtl/core/lnh_buf_pkg.sv \
+	rtl/core/lnh_buf_writer.sv \
+	rtl/core/lnh_buf_reader.sv \
+	rtl/core/lnh_buf_bank.sv \
+	rtl/core/lnh_buf_slots.sv \
+	rtl/core/lnh_buf_hstore.sv \
+	rtl/core/lnh_buf.sv \
+	dv/buf/lnh_buf_tb.sv
+BUF_DV_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style --top-module lnh_buf_tb
+
+$(BUF_DV_DIR)/small/Vlnh_buf_tb: $(BUF_DV_SRC)
+	@mkdir -p $(BUF_DV_DIR)/small
+	@verilator $(BUF_DV_FLAGS) -Mdir $(BUF_DV_DIR)/small $(BUF_DV_SRC) > $(BUF_DV_DIR)/small/build.log 2>&1 \
+		|| { echo "FAIL buf: build error, see $(BUF_DV_DIR)/small/build.log"; exit 1; }
+
+$(BUF_DV_DIR)/large/Vlnh_buf_tb: $(BUF_DV_SRC)
+	@mkdir -p $(BUF_DV_DIR)/large
+	@verilator $(BUF_DV_FLAGS) -DLNH_BUF_TB_LARGE -Mdir $(BUF_DV_DIR)/large $(BUF_DV_SRC) \
+		> $(BUF_DV_DIR)/large/build.log 2>&1 \
+		|| { echo "FAIL buf: build error, see $(BUF_DV_DIR)/large/build.log"; exit 1; }
+
+# $(call lnh_buf_dv_run,test name,build,plusargs)
+# A failed assertion stops the simulation without a result line, so one is supplied from the log.
+define lnh_buf_dv_run
+.PHONY: test-$(1)
+test-$(1): $(BUF_DV_DIR)/$(2)/Vlnh_buf_tb
+	@$(BUF_DV_DIR)/$(2)/Vlnh_buf_tb +name=$(1) $(3) +verilator+rand+reset+2 +verilator+seed+7 \
+		> $(BUF_DV_DIR)/$(1).log 2>&1; status=$$$$?; \
+		grep -E '^(PASS|FAIL) $(1)' $(BUF_DV_DIR)/$(1).log || \
+		echo "FAIL $(1): simulation stopped, $$$$(grep -m1 -E '%(Error|Fatal)' $(BUF_DV_DIR)/$(1).log)"; \
+		if [ $$$$status -ne 0 ] || ! grep -qx 'PASS $(1)' $(BUF_DV_DIR)/$(1).log; then exit 1; fi
+endef
+
+$(eval $(call lnh_buf_dv_run,buf_directed,small,+mode=directed +seed=11))
+$(eval $(call lnh_buf_dv_run,buf_random,small,+mode=random +seed=1 +cycles=200000))
+$(eval $(call lnh_buf_dv_run,buf_random_large,large,+mode=random +seed=1 +cycles=100000))
