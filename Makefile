@@ -38,6 +38,7 @@ endef
 
 TESTS :=
 -include dv/*/rules.mk
+-include syn/rules.mk
 
 .PHONY: ci lint test elab model coverage formal mutants synth pnr
 

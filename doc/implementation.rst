@@ -1,0 +1,228 @@
+==============
+Implementation
+==============
+
+The hub is implemented with the stock OpenROAD flow scripts on the ASAP7 PDK. The design has one clock,
+``clk_i``, with a target of 450 MHz (2.22 ns). The flow and the PDK are not part of the repository. ``FLOW_HOME``
+must point to the ``flow`` folder of an OpenROAD flow installation that contains the ``asap7`` platform, and
+every target fails at once when it does not.
+
+The folder ``syn`` contains the flow configuration (``config.mk``), the constraints (``lnh.sdc``), the make rules
+(``rules.mk``), the timing script that produces the summaries (``lnh_sta.tcl``) and a one-line floorplan hook
+(``lnh_unplaced.tcl``). One configuration and one SDC serve both builds and every unit.
+
+Targets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Target
+     - Top
+     - Steps and pass condition
+   * - ``make synth [BUILD=small|large]``
+     - ``lnh_hub_small`` (default) or ``lnh_hub_large``
+     - Synthesis, then static timing of the netlist at the WC and BC corners. Fails on negative setup slack at
+       either corner.
+   * - ``make synth-unit UNIT=name``
+     - one unit with its default parameters (small configuration)
+     - As ``synth``, for units such as ``lnh_tx_replay`` or ``lnh_buf``.
+   * - ``make pnr [BUILD=small|large]``
+     - ``lnh_hub_small`` (default) or ``lnh_hub_large``
+     - The flow up to its final report (floorplan, placement, clock tree, global and detailed routing, filler
+       cells), then timing at both corners on the extracted parasitics. Fails on an unrouted net, a detailed
+       router DRC violation, or negative setup or hold slack at either corner.
+   * - ``make pnr-unit UNIT=name``
+     - one unit
+     - As ``pnr``, for designs too large to lay out whole.
+
+Each top has its own work folder, ``build/syn/<top>``, with the flow's ``logs``, ``reports``, ``results`` and
+``objects`` below it. The flow runs on four cores (``SYN_CORES``). The timing script writes two files to the
+reports folder of the run: ``lnh_sta_<stage>.txt`` holds one line per figure and ends with ``PASS`` or with
+``FAIL`` and the reasons, and ``lnh_paths_<stage>.txt`` holds the worst paths of each corner and check, a
+listing of the 20 worst endpoints, and the worst path between two registers. The stage is ``synth`` or
+``final``. The target prints both files and then one line, ``PASS <target>`` or ``FAIL <target>: reason``. A
+missing summary is a failure.
+
+The summary gives the cell count, the register and macro counts, and for each corner and check the worst slack
+with its start point, end point and logic depth. Logic depth is the number of cells between the launching and
+capturing registers (or ports), buffers and inverters included. The worst path between two registers is listed
+separately (``setup-internal``), because the port delays are estimates.
+
+Configuration
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Setting
+     - Value and reason
+   * - Sources
+     - The files of ``rtl/lnh_small.f`` or ``rtl/lnh_large.f``, expanded with ``-F`` rules (paths relative to
+       the list, nested lists followed), and ``rtl/common/lnh_fakeram_stubs.sv``. Units are read from the small
+       list.
+   * - Front end
+     - ``SYNTH_HDL_FRONTEND = slang``, with ``SYNTHESIS``, ``LNH_NO_SVA`` and ``LNH_FAKERAM`` defined.
+   * - ``SYNTH_ARGS``
+     - ``-noabc``. The flow maps the logic with its own abc step after the generic synthesis.
+   * - ``ADDER_MAP_FILE``
+     - Empty, so that abc maps adders together with the surrounding logic instead of onto fixed full and half
+       adder cells.
+   * - Macros
+     - ``fakeram7_256x32``, ``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64`` in
+       ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*``
+       because the macros have no layout.
+   * - Corners
+     - ``CORNER = WC`` for synthesis and ``CORNERS = WC BC`` for timing.
+   * - Floorplan
+     - ``CORE_UTILIZATION = 40`` and ``PLACE_DENSITY = 0.60``. Both can be overridden on the command line.
+   * - ``TMPDIR``
+     - ``/tmp``, because abc inside Yosys needs a writable temporary folder.
+
+Memories
+--------
+
+An array of more than 4,096 bits must not reach Yosys as a memory, because the flow refuses it
+(``SYNTH_MEMORY_MAX_BITS``). With ``LNH_FAKERAM`` defined, ``lnh_ram_1p`` builds such an array from
+``fakeram7_256x32`` macros and ``lnh_ram_1r1w`` from the ``fakeregfile`` macros. Smaller arrays stay as
+flip-flops. The stub file gives the macro ports to the front end, and the Liberty views replace them in
+synthesis.
+
+Constraints
+===========
+
+``lnh.sdc`` defines the clock ``clk_i`` with a period of 2,220 ps and gives every other port a separate minimum
+and maximum delay. Every port is assumed to meet a register of a neighbouring block on the same clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Constraint
+     - Maximum
+     - Minimum
+   * - Input delay, every input but ``clk_i``
+     - 444 ps (20% of the period)
+     - 30 ps
+   * - Output delay, every output
+     - 444 ps (20% of the period)
+     - -20 ps (external hold of 20 ps)
+   * - Input drive
+     - ``BUFx2_ASAP7_75t_R``
+     -
+   * - Output load
+     - 4.0 fF
+     -
+
+The reset input ``rst_ni`` has the same input delays as the other inputs. In the hubs it only drives the
+reset synchronizer, and the synchronized reset drives every other register. In a unit, ``rst_ni`` drives every
+register directly.
+
+Corners
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 20 20 20
+
+   * - Corner
+     - Libraries
+     - Voltage
+     - Temperature
+     - Checks
+   * - WC
+     - SS, RVT, NLDM
+     - 0.63 V
+     - 100 °C
+     - setup (synthesis and layout), hold (layout)
+   * - BC
+     - FF, RVT, NLDM
+     - 0.77 V
+     - 25 °C
+     - setup (synthesis and layout), hold (layout)
+
+Exceptions
+----------
+
+There are no false paths, multicycle paths or clock groups. The following exceptions apply.
+
+- Before placement, recovery and removal checks are turned off, so only data pins are timed. The reset nets
+  have no buffer tree until placement, and a single driver on thousands of reset pins would report slack that
+  says nothing about the laid-out design. ``lnh.sdc`` turns the checks off when no instance is placed. The flow
+  writes its own SDC after synthesis, which does not keep this tool setting, so ``PRE_FLOORPLAN_TCL`` turns the
+  checks off again for the floorplan step. From placement on, the reset pins are timed at both corners.
+- The fakeram macros have a single timing view, which is read at both corners. Paths through a macro are
+  therefore not scaled between WC and BC.
+- Synthesis timing uses ideal clocks and no wire parasitics, so it is optimistic. Only ``make pnr`` gives
+  sign-off figures, from parasitics extracted after detailed routing and with propagated clocks.
+- The FF library of the platform reports missing timing arcs for some XOR, XNOR and half-adder cells when it is
+  matched to the SS library (STA-1111 warnings). BC figures on paths through these cells are less certain.
+
+Results
+=======
+
+The figures below come from the targets named in the table. Slack is the worst setup slack at the named corner
+before placement, with ideal clocks and no wire parasitics. The internal figure is the worst path between two
+registers. The RTL is the working tree at the time of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 10 12 12 24
+
+   * - Target
+     - Cells
+     - Registers
+     - WC slack (ps)
+     - BC slack (ps)
+     - WC internal slack (ps)
+   * - ``make synth-unit UNIT=lnh_rx_ack``
+     - 3,009
+     - 689
+     - 1,171.4
+     - 1,254.8
+     - 1,660.0
+   * - ``make synth-unit UNIT=lnh_tx_replay``
+     - 7,082
+     - 1,354
+     - 1,125.3
+     - 1,248.2
+     - 1,475.5
+   * - ``make synth-unit UNIT=lnh_router``
+     - 9,157
+     - 1,864
+     - 1,432.4
+     - 1,607.7
+     - 1,674.4
+   * - ``make synth-unit UNIT=lnh_sched``
+     - 5,235
+     - 789
+     - 1,131.4
+     - 1,458.4
+     - not reported
+   * - ``make synth-unit UNIT=lnh_buf``
+     - 107,890
+     - 18,172
+     - 928.2
+     - 1,375.1
+     - not reported
+   * - ``make synth-unit UNIT=lnh_rx_deframer``
+     - 6,484
+     - 848
+     - 669.1
+     - 1,481.5
+     - 669.1
+   * - ``make synth-unit UNIT=lnh_tx_framer``
+     - 4,565
+     - 581
+     - 810.8
+     - 1,373.2
+     - 810.8
+
+The hubs have no figures yet. ``make synth`` for the small build had not finished when this table was filled,
+and ``make synth BUILD=large``, ``make pnr`` and ``make pnr-unit`` have not been run for any top. The timing
+summary of the ``final`` stage (unrouted nets, router DRC count, hold slack) has therefore never been produced.
+
+The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 107,890, so the layout of the
+hub must be made at reduced sizes or unit by unit with ``make pnr-unit``.
