@@ -236,8 +236,9 @@ The models needed these rules, which the architecture does not state. The RTL mu
   unacknowledged header cannot come from a conforming partner. The models treat it as an error and never reach it.
 * After the advertisement the receiver's next letter is the number of buffers advertised, modulo four. A buffer
   freed while the link is out of U0 is covered by the advertisement and sends no LCRD_x of its own.
-* A link command that reaches the act stage of ``lnh_tx_replay`` in a cycle in which the link is not in U0 is
-  discarded, as it is in the cycle of ``u0_entry_i``.
+* A link command that reaches the act stage of ``lnh_tx_replay`` in the cycle of ``u0_entry_i`` is discarded.
+  The models lose every message in flight at Recovery, so they never act on a command while the link is out of
+  U0. The unit processes LGOOD_n and LCRD_x there and discards LBAD.
 * LBAD that arrives in ADV_WAIT, ADV_DROP, FINISH or LRTY, and LRTY that arrives while the receiver is not
   ignoring, cannot come from a conforming partner, because the receiver sends nothing between its LBAD and the
   LRTY and every queue is emptied by Recovery. The models treat them as errors and never reach them. The RTL
