@@ -1,0 +1,249 @@
+Link unit testbenches
+=====================
+
+``lnh_rx_ack`` and ``lnh_tx_replay`` each have a testbench of their own (``dv/rx_ack`` and ``dv/tx_replay``). Each
+drives the unit alone, with behavioural models of its neighbours and of the link partner, and checks every output
+against a reference model written in the testbench from the Link layer section of the interface specification and
+the unit pages. No expected value is taken from the design. Pipeline depths are left to the design, so the models
+check content and order, and bound a latency only where the specification gives a figure.
+
+Both testbenches run one cycle engine. At each rising edge it first checks the outputs and the handshakes of that
+edge against the model, then applies the inputs seen at that edge to the model, and finally drives the next inputs.
+Directed cases run as tasks on the falling edge and steer the neighbour models through a few controls (hold a
+ready, lose or corrupt the next command or header, mute the partner). A cycle watchdog ends a hung run as a
+failure, and every test prints one ``PASS`` or ``FAIL`` line.
+
+Receive testbench
+-----------------
+
+The testbench instantiates ``lnh_rx_ack`` with ``PORT`` 2, so its slots are 6 to 8. Header records are delivered as
+the deframer would, with CRC flags, replica and tag, and the CRC-16 and CRC-5 fields are filled from the testbench's
+own CRC functions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Model
+     - Behaviour
+   * - reference model
+     - expected number, ignore state, failure count, held slots, advertised count and next letter per class. It
+       decides each header when it enters and queues the expected bind, Rx buffer entry, LGOOD_n or LBAD and the
+       passed-on link commands.
+   * - link partner
+     - sends headers only with a credit it holds, answers LBAD with LRTY and resends every unacknowledged header
+       with DL set, and after entry to U0 drops what the first LGOOD_n names and resends the rest with new credits.
+       It corrupts headers (CRC-16, CRC-5, K symbol, bad replica), loses headers on the wire, mixes in every
+       other link command and unassigned codes, and now and then sends a header without a credit.
+   * - framer
+     - takes acknowledgments ahead of credits, with random busy periods in which it takes nothing
+   * - router and pool
+     - take ``pkt_o`` with a random ready and free each slot some cycles after its header has left
+   * - LTSSM
+     - link reset, U0 entry with either speed and a random periodic mask, Recovery and entry after ``recovery_o``
+
+The checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Check
+   * - ``ack_lc_o``
+     - every LGOOD_n and LBAD in order, the entry LGOOD_n (modulus minus one after Polling), nothing in the
+       ``u0_entry_i`` cycle or while the link is down, held until taken. Each is taken within 675 cycles (Gen 2)
+       or 1,350 cycles (Gen 1) of its header, 1.5 µs and 3.0 µs at 450 MHz, not counting cycles the framer holds
+       ``ack_ready_i`` low.
+   * - ``crd_lc_o``
+     - letters in order per class from A after every entry, the Gen 1 encoding, only for a slot that is owed,
+       held until taken, and every free slot advertised once the link is quiet
+   * - ``bind_o``
+     - one per DPH record and one per accepted header, tag, accept flag, reject slot 3·PORT, a slot of the right
+       class that is not held, and the lowest advertised slot whenever the advertised set is known
+   * - ``pkt_o``
+     - every field of the entry, in order, with the bound slot, never before its bind, held until taken
+   * - ``rx_lc_o``
+     - every accepted known command except LRTY, in order, also while headers are ignored
+   * - event pulses
+     - ``hdr_err_o``, ``seq_err_o``, ``no_credit_o`` and ``recovery_o`` counted exactly at each quiet point,
+       ``lbad_sent_o`` between the LBADs taken and the LBADs decided
+
+Transmit testbench
+------------------
+
+The testbench instantiates ``lnh_tx_replay`` with 50 descriptors in use. A transmitted header travels over a wire
+model with a random delay to the link partner, which runs the receive rules and answers over a second delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Model
+     - Behaviour
+   * - reference model
+     - the buffered headers with their sequence numbers, which of them have been sent, started and must carry DL,
+       the credit count and next letter per class, the advertisement state and the LRTY owed
+   * - scheduler
+     - offers a header only when ``credit_o`` of its class, less a header taken in the same cycle, is above zero,
+       holds it until taken, raises ``wait_credit_i`` for a head without credit, and reuses a descriptor only after
+       its release
+   * - framer
+     - takes LRTY ahead of a header, pulses ``hdr_start_i`` one cycle after each header it takes, and stays busy
+       for the length of the packet
+   * - link partner
+     - checks the sequence number, the credit of each header it accepts, and delivery of every header exactly
+       once in the order taken. It answers with LGOOD_n, LBAD (three strikes, ignore until LRTY) and LCRD_x from
+       four buffers per class, and advertises again after entry to U0. It can corrupt headers and lose LGOOD_n,
+       LBAD or LRTY.
+
+Every header handed to the framer must be the next one in the model's order: the oldest unacknowledged after each
+LRTY and after each entry to U0, otherwise the one after the last sent. The model checks the header words, sequence
+number, DL and ``resend`` (set for every resend and for every header still buffered at entry to U0), DF, Hub Depth,
+``has_dpp``, ``dph_start``, the replica length and the slot. It also checks that at most three more headers leave
+after an LBAD before its LRTY, that an LRTY follows only an LBAD that was not already being answered, that a resend
+after entry to U0 has a credit, and that a header is accepted only with a credit and room (eight entries on Gen 2,
+seven on Gen 1). Each release must be the descriptor that the model expects next, from LGOOD_n, the advertisement
+or the drain on link reset, and no descriptor is released twice. ``credit_o`` never exceeds the credits received
+(a consumed credit shows one cycle after the take) and equals them when the link is quiet. ``recovery_o`` must
+follow each LGOOD_n that is not for the oldest header, each LCRD_x out of order or above four, and each timer
+expiry, and must not appear otherwise unless the partner lost a command. ``replay_o`` counts the LRTYs taken.
+``idle_o`` is checked against the model, and neither a header nor LRTY is offered outside U0.
+
+Directed cases
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Case
+     - Unit
+     - Stimulus and expected outcome
+   * - advertisement after Polling
+     - both
+     - LGOOD_15 or LGOOD_7, then LCRD1_A, LCRD2_A, LCRD2_B on Gen 2 and LCRD_A to LCRD_C on Gen 1
+   * - bad CRC-16, CRC-5 and K symbol
+     - rx_ack
+     - LBAD, headers ignored until LRTY (a DPH gets a reject bind), accepted afterwards
+   * - sequence mismatch (R8)
+     - rx_ack
+     - a good header with the wrong number draws LBAD and ``seq_err_o``, not Recovery
+   * - three strikes
+     - rx_ack
+     - two LBADs, Recovery on the third failure without a third LBAD, still ignoring until entry to U0
+   * - lost LBAD (R7)
+     - rx_ack
+     - Gen 1, LGOOD_7, a hit header 0 whose LBAD is lost. After Recovery the entry sends LGOOD_7 and the resend of
+       0 is accepted without LRTY. Also with Recovery arriving before the LRTY.
+   * - lost LGOOD at the 15 to 0 wrap
+     - rx_ack
+     - 14 and 15 accepted, LGOOD_15 lost, 0 hit. The resends of 15 draw LBAD once and then Recovery, the entry sends
+       LGOOD_15 and the resend of 0 is accepted.
+   * - lost LGOOD at the 15 to 0 wrap
+     - tx_replay
+     - LGOOD_0 arriving while 15 is oldest requests Recovery. With the partner holding both, the advertisement
+       releases 15 and 0. With the partner holding 15 only, LGOOD_15 releases one descriptor and 0 is resent with
+       DL on a new credit.
+   * - Gen 2 DPH with a bad CRC-16
+     - rx_ack
+     - a valid replica draws LBAD and no Recovery, an invalid replica requests Recovery and draws no LBAD
+   * - header without a credit
+     - rx_ack
+     - dropped, ``no_credit_o`` and Recovery
+   * - acknowledgment queue full
+     - rx_ack
+     - with the framer inside a packet and two unprompted LRTYs, the header that needs a fifth entry is dropped and
+       Recovery requested
+   * - link commands
+     - rx_ack
+     - every known command except LRTY passed on in order, unassigned codes dropped, also while ignoring
+   * - Recovery with a held slot
+     - rx_ack
+     - the entry advertises only the two free slots, letters from A
+   * - LBAD with one and with nothing outstanding
+     - tx_replay
+     - one LRTY and the resend with DL, or one LRTY and no header
+   * - LBAD during a replay
+     - tx_replay
+     - the second resend is hit as well. A second LRTY follows and the replay restarts from the oldest
+       unacknowledged header. The case repeats until an LBAD has arrived with resends still to go.
+   * - LGOOD out of order and duplicated
+     - tx_replay
+     - Recovery, then the advertisement releases each descriptor once
+   * - LCRD out of order and a fifth LCRD
+     - tx_replay
+     - Recovery for each
+   * - entry to U0 ends a replay (R7)
+     - tx_replay
+     - an LRTY held by the framer at Recovery is never sent after the entry, and the resends wait for the new
+       advertisement
+   * - LBAD on the first resend after Recovery
+     - tx_replay
+     - Gen 1 with three headers (7, 0, 1) buffered at Recovery, the buffer index past the wrap after a link reset.
+       One LRTY, every header resent in order with DL, no credit consumed twice. Repeated with four LBAD timings,
+       and with only one new credit, where the later resends must wait for credits.
+   * - LGOOD in the cycle of the LRTY handshake
+     - tx_replay
+     - the oldest is released and only the second header is resent, no Recovery, at three relative timings
+   * - PENDING_HP_TIMER
+     - tx_replay
+     - expiry on the 11th tick after the first header starts (tick of 32 and of 450 cycles), after the
+       entry with no advertisement, after the last LGOOD_n that leaves a header outstanding, and after the first
+       resend when held from LBAD through a 20-tick LRTY stall, during which it must not expire
+   * - CREDIT_HP_TIMER
+     - tx_replay
+     - expiry on the 5,001st tick after ``wait_credit_i`` rises with no credit of the class (tick of 8 cycles), on
+       Gen 2 and on Gen 1 with a Type 2 head raising bit 1
+   * - LBAD before the advertisement
+     - tx_replay
+     - an LBAD after entry to U0 and before the partner's LGOOD_n draws no LRTY
+   * - buffer capacity
+     - tx_replay
+     - eight headers on Gen 2 and seven on Gen 1 without LGOOD_n, then released in order
+   * - link reset and core reset in mid-traffic
+     - both
+     - held acknowledgments and credits discarded, the Rx buffer drains, a DPH at the reset edge gets its reject
+       bind, the Tx buffer releases every descriptor, then traffic resumes
+
+Timer expiries count ticks between the start event and ``recovery_o``, which must be exactly T+1 with the pulse at
+most six cycles after the last tick. The start events are placed away from a tick.
+
+Random runs
+-----------
+
+``rx_ack_random`` runs 12 phases of 3,000 to 6,000 cycles and ``tx_replay_random`` runs 30 phases of 4,000 to
+8,000 cycles. Each phase picks a speed, error rates, ready and busy rates, and ends with a link reset, a core reset
+or a drain with the quiet-point checks. The transmit partner loses at most three commands per phase. Both runs use
+seeds 11, 23 and 37, and every run starts from random values in unreset storage (``+verilator+rand+reset+2`` with
+a fixed ``+verilator+seed``). Assertions are compiled in (``--assert``).
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result on this revision
+   * - ``make test-rx_ack_directed``
+     - pass
+   * - ``make test-rx_ack_random``
+     - pass, seeds 11, 23, 37
+   * - ``make test-tx_replay_directed``
+     - pass
+   * - ``make test-tx_replay_random``
+     - pass, seeds 11, 23, 37
+
+Outside these targets, seeds 101 to 130 of both random tests and 2 to 9 of both directed tests were also run once
+and passed. Each testbench was also run with a deliberate error in a copy of its own model (the entry LGOOD_n, the
+DL rule, the release rule), and each copy failed.
+
+Limits
+------
+
+The slot that an accepted header takes is checked against the lowest advertised slot only when no slot of its
+class is owed or waiting for its bind. ``lbad_sent_o`` is checked within a range, because the page does not say
+whether it counts the LBAD decided or the LBAD taken. A ``replay_o`` pulse for an LRTY taken at most two cycles
+before a link reset or core reset may be missing. The following are not exercised: a header decided in the cycle
+of ``u0_entry_i``, a deferred DPH on receive, and an LCRD_x arriving at four in the cycle a credit is consumed.

@@ -1,0 +1,1556 @@
+module lnh_tx_replay_tb;
+  import lnh_pkg::*;
+
+  localparam int unsigned PORT = 1;
+  localparam int unsigned NUM_DESC = 50;
+  localparam int unsigned WATCHDOG = 3000000;
+  localparam int unsigned PENDING_US = 10;
+  localparam int unsigned CREDIT_US = 5000;
+  localparam int unsigned PARTNER_BUFFERS = 4;
+
+  localparam logic [4:0] TYPE_TP = 5'b00100;
+  localparam logic [4:0] TYPE_DPH = 5'b01000;
+
+  localparam int LS_DOWN = 0;
+  localparam int LS_U0 = 1;
+  localparam int LS_REC = 2;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  logic link_reset_i = 1'b1;
+  logic u0_entry_i = 1'b0;
+  lnh_speed_e speed_i = LNH_GEN2;
+  lnh_link_state_e link_state_i = LNH_LS_DOWN;
+  logic tick_i = 1'b0;
+  lnh_tx_pkt_t pkt_i = '0;
+  logic pkt_valid_i = 1'b0;
+  logic pkt_ready_o;
+  lnh_lc_info_t rx_lc_i = '0;
+  logic rx_lc_valid_i = 1'b0;
+  logic [1:0] wait_credit_i = '0;
+  logic hdr_start_i = 1'b0;
+  logic [1:0][2:0] credit_o;
+  lnh_tx_hdr_t hdr_o;
+  logic hdr_valid_o;
+  logic hdr_ready_i = 1'b0;
+  lnh_lc_info_t rty_lc_o;
+  logic rty_valid_o;
+  logic rty_ready_i = 1'b0;
+  logic [LNH_DESC_W-1:0] release_o;
+  logic release_valid_o;
+  logic recovery_o;
+  logic replay_o;
+  logic idle_o;
+
+  always #1 clk_i = ~clk_i;
+
+  lnh_tx_replay #(
+      .PORT(PORT)
+  ) dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .link_reset_i   (link_reset_i),
+      .u0_entry_i     (u0_entry_i),
+      .speed_i        (speed_i),
+      .link_state_i   (link_state_i),
+      .tick_i         (tick_i),
+      .pkt_i          (pkt_i),
+      .pkt_valid_i    (pkt_valid_i),
+      .pkt_ready_o    (pkt_ready_o),
+      .rx_lc_i        (rx_lc_i),
+      .rx_lc_valid_i  (rx_lc_valid_i),
+      .wait_credit_i  (wait_credit_i),
+      .hdr_start_i    (hdr_start_i),
+      .credit_o       (credit_o),
+      .hdr_o          (hdr_o),
+      .hdr_valid_o    (hdr_valid_o),
+      .hdr_ready_i    (hdr_ready_i),
+      .rty_lc_o       (rty_lc_o),
+      .rty_valid_o    (rty_valid_o),
+      .rty_ready_i    (rty_ready_i),
+      .release_o      (release_o),
+      .release_valid_o(release_valid_o),
+      .recovery_o     (recovery_o),
+      .replay_o       (replay_o),
+      .idle_o         (idle_o)
+  );
+
+  // test control
+
+  string test_name = "tx_replay";
+  int unsigned seed = 1;
+  bit verbose = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  string first_error = "";
+
+  function automatic void note(string msg);
+    if (verbose) $display("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors == 1) first_error = msg;
+    if (errors <= 10) $display("error at cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int unsigned rnd(int unsigned range);
+    return (range == 0) ? 0 : ($urandom % range);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  // link command encodings
+
+  localparam lnh_lc_info_t LC_LRTY = 11'b00_10_0000000;
+  localparam lnh_lc_info_t LC_LBAD = 11'b00_11_0000000;
+
+  function automatic lnh_lc_info_t lc_lgood(int n);
+    return {2'b00, 2'b00, 3'b000, 4'(n)};
+  endfunction
+
+  function automatic lnh_lc_info_t lc_lcrd(int type2, int letter);
+    return {2'b00, 2'b01, 3'b000, 1'(type2), 1'b0, 2'(letter)};
+  endfunction
+
+  function automatic bit is_lgood(lnh_lc_info_t lc);
+    return lc[10:4] == 7'd0;
+  endfunction
+
+  function automatic bit is_lcrd(lnh_lc_info_t lc);
+    return lc[10:7] == 4'b0001 && lc[6:4] == 3'd0 && !lc[2];
+  endfunction
+
+  // reference model of the unit
+
+  typedef struct {
+    int desc;
+    lnh_hentry_t entry;
+    int seq;
+    bit marked;
+    bit needs_credit;
+    bit handed;
+    bit started;
+    longint taken;
+  } buffered_t;
+
+  bit m_gen2 = 1'b1;
+  int m_mod = 16;
+  buffered_t m_buf[$];
+  int m_next_seq;
+  int m_next_index;
+  int m_credit[2];
+  int m_letter[2];
+  bit m_adv_wait;
+  bit m_lrty_due;
+  int m_after_lbad;
+  int m_expect_recovery;
+  int m_release_q[$];
+  bit m_desc_live[NUM_DESC];
+  int m_rty_taken;
+  int m_replay_seen;
+  int m_recovery_seen;
+  int m_recovery_free;
+  int m_released;
+  longint m_last_change;
+  longint m_last_entry;
+  int m_replay_left;
+  int m_lbad_in_replay;
+  int m_next_taken;
+  longint m_last_rty = -100;
+  int m_replay_slack;
+  bit link_reset_seen;
+  longint m_lbad_cycle;
+  int m_handouts;
+
+  function automatic int credit_class(lnh_hentry_t entry);
+    return m_gen2 ? int'(entry.cls) : 0;
+  endfunction
+
+  function automatic void model_clear();
+    m_buf.delete();
+    m_next_seq = 0;
+    m_next_index = 0;
+    m_credit = '{0, 0};
+    m_letter = '{0, 0};
+    m_adv_wait = 1'b0;
+    m_lrty_due = 1'b0;
+    m_after_lbad = 0;
+  endfunction
+
+  function automatic void model_reset();
+    model_clear();
+    m_release_q.delete();
+    m_expect_recovery = 0;
+    for (int d = 0; d < NUM_DESC; d++) m_desc_live[d] = 1'b0;
+  endfunction
+
+  function automatic void model_link_reset();
+    // a replay_o pulse may be lost when the link goes down right after the LRTY handshake
+    if (!link_reset_seen && cycle - m_last_rty <= 2) m_replay_slack++;
+    note($sformatf("link reset drains %0d", m_buf.size()));
+    foreach (m_buf[i]) m_release_q.push_back(m_buf[i].desc);
+    model_clear();
+    m_last_change = cycle;
+    m_last_entry  = cycle;
+  endfunction
+
+  function automatic void model_u0_entry();
+    m_gen2 = (speed_i == LNH_GEN2);
+    m_mod = m_gen2 ? 16 : 8;
+    m_credit = '{0, 0};
+    m_letter = '{0, 0};
+    m_adv_wait = 1'b1;
+    m_lrty_due = 1'b0;
+    m_after_lbad = 0;
+    m_next_index = 0;
+    foreach (m_buf[i]) begin
+      m_buf[i].marked = 1'b1;
+      m_buf[i].needs_credit = 1'b1;
+    end
+    unstart_all();
+    m_replay_left = 0;
+    m_last_entry  = cycle;
+  endfunction
+
+  function automatic void model_take(lnh_tx_pkt_t pkt);
+    buffered_t item;
+    int c = credit_class(pkt.entry);
+    note($sformatf("take desc %0d seq %0d class %0d", pkt.desc, m_next_seq, c));
+    if (m_credit[c] <= 0) fail($sformatf("header accepted in class %0d without a credit", c));
+    if (m_adv_wait || (m_lrty_due && cycle - m_lbad_cycle > 2))
+      fail("header accepted while the replay or advertisement is pending");
+    if (m_buf.size() >= (m_gen2 ? 8 : 7)) fail("header accepted with the buffer full");
+    if (int'(pkt.desc) >= NUM_DESC || m_desc_live[pkt.desc]) fail("testbench: descriptor reused");
+    m_desc_live[pkt.desc] = 1'b1;
+    m_credit[c]--;
+    item = '{
+        desc: int'(pkt.desc),
+        entry: pkt.entry,
+        seq: m_next_seq,
+        marked: 1'b0,
+        needs_credit: 1'b0,
+        handed: 1'b0,
+        started: 1'b0,
+        taken: cycle
+    };
+    m_next_seq = (m_next_seq + 1) % m_mod;
+    m_buf.push_back(item);
+    m_next_taken++;
+    m_last_change = cycle;
+  endfunction
+
+  function automatic void model_hdr(lnh_tx_hdr_t hdr);
+    buffered_t item;
+    logic [15:0] lcw;
+    bit dl;
+    bit dph_start;
+    int c;
+    if (m_adv_wait) fail("header sent before the advertisement");
+    if (m_next_index >= m_buf.size()) begin
+      fail($sformatf(
+           "header sent with nothing left to send (index %0d of %0d)", m_next_index, m_buf.size()));
+      return;
+    end
+    if (m_lrty_due && ++m_after_lbad > 3) fail("headers still sent long after LBAD");
+    item = m_buf[m_next_index];
+    lcw  = hdr.hdr[3][31:16];
+    note($sformatf(
+         "hdr seq %0d dl %0b resend %0b (index %0d of %0d)",
+         lcw[3:0],
+         lcw[9],
+         hdr.resend,
+         m_next_index,
+         m_buf.size()
+         ));
+    dl = item.entry.dl | item.marked;
+    dph_start = m_gen2 && item.entry.hdr[0][4:0] == TYPE_DPH && !item.entry.df;
+    if (hdr.hdr[2:0] != item.entry.hdr)
+      fail($sformatf("header words differ for seq %0d", item.seq));
+    if (int'(lcw[3:0]) != item.seq)
+      fail($sformatf(
+           "sequence number %0d, expected %0d (index %0d)", lcw[3:0], item.seq, m_next_index));
+    if (lcw[9] != dl || hdr.resend != item.marked)
+      fail($sformatf(
+           "seq %0d DL %0b resend %0b, expected %0b %0b",
+           item.seq,
+           lcw[9],
+           hdr.resend,
+           dl,
+           item.marked
+           ));
+    if (lcw[10] != item.entry.df || lcw[8:6] != item.entry.depth) fail("DF or depth not carried");
+    if (hdr.has_dpp != item.entry.has_dpp || hdr.dph_start != dph_start)
+      fail("has_dpp or dph_start wrong");
+    if (dph_start && hdr.len != item.entry.len) fail("replica length wrong");
+    if (int'(hdr.slot) != item.desc / 2) fail("slot is not the descriptor over two");
+    if (item.needs_credit) begin
+      c = credit_class(item.entry);
+      if (m_credit[c] <= 0) fail($sformatf("resend after entry in class %0d without a credit", c));
+      m_credit[c]--;
+      m_buf[m_next_index].needs_credit = 1'b0;
+    end
+    m_buf[m_next_index].marked = 1'b1;
+    m_buf[m_next_index].handed = 1'b1;
+    m_handouts++;
+    if (m_replay_left > 0) m_replay_left--;
+    m_next_index++;
+    m_last_change = cycle;
+  endfunction
+
+  function automatic void model_lc(lnh_lc_info_t lc);
+    int c;
+    int distance;
+    note($sformatf("rx_lc %h", lc));
+    m_last_change = cycle;
+    if (is_lgood(lc)) begin
+      if (m_adv_wait) begin
+        m_adv_wait = 1'b0;
+        if (m_buf.size() == 0) return;
+        distance = (int'(lc[3:0]) - m_buf[0].seq + m_mod) % m_mod;
+        if (distance < m_buf.size()) begin
+          for (int i = 0; i <= distance; i++) begin
+            m_release_q.push_back(m_buf[0].desc);
+            void'(m_buf.pop_front());
+          end
+        end
+        return;
+      end
+      if (m_buf.size() != 0 && m_buf[0].started && m_buf[0].seq == int'(lc[3:0])) begin
+        m_release_q.push_back(m_buf[0].desc);
+        void'(m_buf.pop_front());
+        if (m_next_index > 0) m_next_index--;
+      end else begin
+        note($sformatf("LGOOD_%0d not for the oldest: recovery expected", lc[3:0]));
+        m_expect_recovery++;
+      end
+    end else if (is_lcrd(lc)) begin
+      c = m_gen2 ? int'(lc[3]) : 0;
+      if (int'(lc[1:0]) == m_letter[c] && m_credit[c] < 4) begin
+        m_credit[c]++;
+        m_letter[c] = (m_letter[c] + 1) % 4;
+      end else begin
+        note($sformatf("LCRD %h out of order or over four: recovery expected", lc));
+        m_expect_recovery++;
+      end
+    end else if (lc == LC_LBAD) begin
+      if (!m_adv_wait && !m_lrty_due) begin
+        if (m_replay_left > 0) m_lbad_in_replay++;
+        m_lbad_cycle = cycle;
+        m_lrty_due   = 1'b1;
+        m_after_lbad = 0;
+      end
+    end
+  endfunction
+
+  function automatic void unstart_all();
+    foreach (m_buf[i]) begin
+      m_buf[i].handed  = 1'b0;
+      m_buf[i].started = 1'b0;
+    end
+  endfunction
+
+  function automatic void model_rty();
+    note("LRTY taken");
+    if (!m_lrty_due) fail("LRTY without an LBAD");
+    m_lrty_due = 1'b0;
+    m_replay_left = m_next_index;
+    m_last_rty = cycle;
+    m_next_index = 0;
+    unstart_all();
+    m_rty_taken++;
+  endfunction
+
+  function automatic void model_start();
+    note("hdr_start");
+    foreach (m_buf[i]) begin
+      if (m_buf[i].handed && !m_buf[i].started) begin
+        m_buf[i].started = 1'b1;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void model_release();
+    if (m_release_q.size() == 0) begin
+      fail($sformatf("unexpected release of %0d", release_o));
+      return;
+    end
+    note($sformatf("release %0d", release_o));
+    if (int'(release_o) != m_release_q[0])
+      fail($sformatf("release of %0d, expected %0d", release_o, m_release_q[0]));
+    if (!m_desc_live[release_o]) fail($sformatf("descriptor %0d released twice", release_o));
+    m_desc_live[release_o] = 1'b0;
+    void'(m_release_q.pop_front());
+    m_released++;
+    sched_free(int'(release_o));
+  endfunction
+
+  // scheduler model
+
+  lnh_tx_pkt_t sched_q[$];
+  int desc_free[$];
+  bit sched_offer = 1'b0;
+  bit sched_stop = 1'b0;
+  int sched_budget = -1;
+  bit wait_mask = 1'b1;
+  int sched_pct = 50;
+  int sched_t2_pct = 60;
+
+  function automatic void sched_free(int desc);
+    desc_free.push_back(desc);
+  endfunction
+
+  function automatic lnh_tx_pkt_t sched_make();
+    lnh_tx_pkt_t pkt;
+    int pick = rnd(10);
+    int index = rnd(desc_free.size());
+    pkt = '0;
+    pkt.desc = LNH_DESC_W'(desc_free[index]);
+    desc_free.delete(index);
+    pkt.entry.hdr[0] = $urandom & 32'hffff_ffe0 | 32'(pick < 6 ? TYPE_DPH : TYPE_TP);
+    pkt.entry.hdr[1] = $urandom;
+    pkt.entry.hdr[2] = $urandom;
+    pkt.entry.dl = chance(10);
+    pkt.entry.df = chance(10);
+    pkt.entry.depth = 3'(rnd(5));
+    pkt.entry.has_dpp = pick < 6 && !pkt.entry.df;
+    pkt.entry.len_ok = chance(50);
+    pkt.entry.len = 11'(rnd(1025));
+    pkt.entry.cls = (pick < 6 && chance(sched_t2_pct)) ? LNH_CLS_T2 : LNH_CLS_T1;
+    pkt.entry.src = 4'(rnd(6));
+    return pkt;
+  endfunction
+
+  // framer, wire and link partner
+
+  typedef struct {
+    lnh_tx_hdr_t hdr;
+    bit is_rty;
+    bit bad;
+    longint due;
+  } wire_t;
+
+  typedef struct {
+    lnh_lc_info_t lc;
+    longint due;
+  } cmd_t;
+
+  int ls = LS_DOWN;
+  int framer_busy = 0;
+  int framer_pct = 70;
+  bit hdr_hold = 1'b0;
+  bit rty_hold = 1'b0;
+  bit start_pending = 1'b0;
+  wire_t wire_q[$];
+  cmd_t cmd_q[$];
+  longint wire_last = 0;
+  longint cmd_last = 0;
+
+  int p_expected;
+  bit p_ignore;
+  int p_fail;
+  int p_outstanding[2];
+  int p_letter[2];
+  int p_free[2];
+  longint p_frees[$];
+  int p_frees_class[$];
+  lnh_tx_pkt_t p_deliver[$];
+  int p_delivered;
+  int p_corrupt_pct = 0;
+  int p_lose_pct = 0;
+  bit p_corrupt_next = 1'b0;
+  int p_drop_lgood = -1;
+  int p_dup_lgood = -1;
+  bit p_drop_lbad = 1'b0;
+  bit p_mute = 1'b0;
+  bit p_manual = 1'b0;
+  bit p_entry_silent = 1'b0;
+  int p_keep[2] = '{0, 0};
+  int p_skip_free[2] = '{0, 0};
+  lnh_tx_pkt_t p_accepted[$];
+  int p_corrupt_after = -1;
+  bit p_auto_recovery = 1'b1;
+  bit p_loss_seen = 1'b0;
+  int p_lose_budget = 0;
+
+  function automatic void partner_send(lnh_lc_info_t lc);
+    longint due = cycle + 3 + rnd(6);
+    if (due <= cmd_last) due = cmd_last + 1;
+    cmd_last = due;
+    cmd_q.push_back('{lc, due});
+  endfunction
+
+  function automatic void partner_reset_link();
+    p_expected = 0;
+    p_ignore = 1'b0;
+    p_fail = 0;
+    p_outstanding = '{0, 0};
+    p_letter = '{0, 0};
+    p_free = '{PARTNER_BUFFERS, PARTNER_BUFFERS};
+    p_frees.delete();
+    p_frees_class.delete();
+    p_skip_free = '{0, 0};
+    cmd_q.delete();
+    wire_q.delete();
+    p_deliver.delete();
+  endfunction
+
+  function automatic void partner_entry();
+    p_ignore = 1'b0;
+    p_fail   = 0;
+    p_free[0] += p_outstanding[0];
+    p_free[1] += p_outstanding[1];
+    p_outstanding = '{0, 0};
+    p_letter = '{0, 0};
+    cmd_q.delete();
+    wire_q.delete();
+    cmd_last = cycle + 4;
+    if (p_entry_silent) return;
+    partner_send(lc_lgood((p_expected + m_mod - 1) % m_mod));
+    for (int c = 0; c < (m_gen2 ? 2 : 1); c++) begin
+      while (p_free[c] > p_keep[c] && !p_mute) partner_advertise(c);
+    end
+  endfunction
+
+  function automatic void partner_advertise(int c);
+    partner_send(lc_lcrd(m_gen2 ? c : 0, p_letter[c]));
+    p_letter[c] = (p_letter[c] + 1) % 4;
+    p_outstanding[c]++;
+    p_free[c]--;
+  endfunction
+
+  function automatic void partner_strike(string why);
+    note($sformatf("partner strike: %s", why));
+    p_ignore = 1'b1;
+    if (p_fail == 2) begin
+      p_fail = 0;
+      if (p_auto_recovery) start_recovery("partner third failure");
+      return;
+    end
+    p_fail++;
+    if (p_manual) return;
+    if (p_drop_lbad) begin
+      p_drop_lbad = 1'b0;
+      p_loss_seen = 1'b1;
+      return;
+    end
+    partner_send(LC_LBAD);
+  endfunction
+
+  function automatic void partner_receive(wire_t item);
+    int c;
+    int seq;
+    lnh_tx_pkt_t expect_pkt;
+    if (item.is_rty) begin
+      p_ignore = 1'b0;
+      return;
+    end
+    if (p_ignore) return;
+    seq = int'(item.hdr.hdr[3][19:16]);
+    if (item.bad) begin
+      partner_strike("bad header");
+      return;
+    end
+    if (seq != p_expected) begin
+      partner_strike($sformatf("sequence %0d, expected %0d", seq, p_expected));
+      return;
+    end
+    if (p_deliver.size() == 0) begin
+      fail("partner received a header that was never taken");
+      return;
+    end
+    expect_pkt = p_deliver.pop_front();
+    if (item.hdr.hdr[2:0] != expect_pkt.entry.hdr)
+      fail($sformatf("header seq %0d delivered out of order", seq));
+    c = m_gen2 ? int'(expect_pkt.entry.cls) : 0;
+    if (p_outstanding[c] <= 0)
+      fail($sformatf("header seq %0d in class %0d arrived without a credit", seq, c));
+    else p_outstanding[c]--;
+    p_delivered++;
+    p_accepted.push_back(expect_pkt);
+    p_fail = 0;
+    p_expected = (p_expected + 1) % m_mod;
+    p_frees.push_back(cycle + 5 + rnd(60));
+    p_frees_class.push_back(c);
+    if (p_manual) return;
+    if (p_drop_lgood == seq) begin
+      p_drop_lgood = -1;
+      p_loss_seen  = 1'b1;
+      note($sformatf("LGOOD_%0d lost", seq));
+      return;
+    end
+    if (p_lose_budget > 0 && chance(p_lose_pct)) begin
+      p_lose_budget--;
+      p_loss_seen = 1'b1;
+      note($sformatf("LGOOD_%0d lost at random", seq));
+      return;
+    end
+    partner_send(lc_lgood(seq));
+    if (p_dup_lgood == seq) begin
+      p_dup_lgood = -1;
+      partner_send(lc_lgood(seq));
+    end
+  endfunction
+
+  // ltssm
+
+  bit req_up = 1'b0;
+  bit req_down = 1'b0;
+  bit req_reset = 1'b0;
+  bit req_entry = 1'b0;
+  int reset_cycles = 0;
+  lnh_speed_e req_speed = LNH_GEN2;
+  bit auto_recovery = 1'b1;
+  int recovery_min = 30;
+
+  function automatic void start_recovery(string why);
+    if (ls != LS_U0) return;
+    note($sformatf("recovery: %s", why));
+    ls = LS_REC;
+    fork
+      begin
+        repeat (recovery_min + rnd(30)) @(negedge clk_i);
+        if (ls == LS_REC) req_entry = 1'b1;
+      end
+    join_none
+  endfunction
+
+  // tick
+
+  int tick_period = 64;
+  int tick_phase = 0;
+  longint tick_count = 0;
+  longint last_tick = 0;
+  longint last_start = 0;
+  longint last_recovery = 0;
+  longint recovery_ticks = 0;
+  longint recovery_last_tick = 0;
+  longint start_ticks = 0;
+  longint entry_ticks = 0;
+  longint wait_ticks = 0;
+  longint lc_ticks = 0;
+  bit wait_last = 1'b0;
+
+  // cycle engine
+
+  lnh_tx_hdr_t hdr_last;
+  bit hdr_held;
+  bit rty_held;
+  bit rst_last = 1'b1;
+  int out_of_u0 = 0;
+  longint start_due = 0;
+
+  always @(posedge clk_i) begin
+    bit took_hdr;
+    int took_class;
+    cycle++;
+    took_hdr   = 1'b0;
+    took_class = -1;
+
+    if (!rst_ni) begin
+      if (rst_last && cycle - m_last_rty <= 2) m_replay_slack++;
+      model_reset();
+      if (!rst_last && (hdr_valid_o || rty_valid_o || release_valid_o || recovery_o || replay_o))
+        fail("output valid during reset");
+    end else begin
+      if (hdr_held && ls == LS_U0 && !u0_entry_i && (!hdr_valid_o || hdr_o != hdr_last))
+        fail("hdr_o changed before it was taken");
+      if (rty_held && ls == LS_U0 && !u0_entry_i && !rty_valid_o)
+        fail("LRTY withdrawn before it was taken");
+      if (credit_o[0] > 4 || credit_o[1] > 4) fail("credit count above four");
+      if (link_state_i != LNH_LS_U0 || link_reset_i) out_of_u0++;
+      else out_of_u0 = 0;
+      if (out_of_u0 > 2 && (hdr_valid_o || rty_valid_o)) fail("header or LRTY offered outside U0");
+      for (int c = 0; c < 2; c++) begin
+        if (int'(credit_o[c]) > m_credit[m_gen2?c : 0] && cycle - m_last_entry > 2)
+          fail($sformatf(
+               "credit_o[%0d] = %0d above the %0d received", c, credit_o[c], m_credit[m_gen2?c : 0]
+               ));
+      end
+      if (!m_gen2 && credit_o[0] != credit_o[1]) fail("Gen 1 credit counts differ");
+
+      // outputs
+      if (release_valid_o) model_release();
+      if (replay_o) begin
+        m_replay_seen++;
+        note("replay_o");
+      end
+      if (recovery_o) begin
+        m_recovery_seen++;
+        if (m_expect_recovery > 0) m_expect_recovery--;
+        else if (m_recovery_free > 0) m_recovery_free--;
+        else if (!p_loss_seen) fail("unexpected recovery_o");
+        note("recovery_o");
+        recovery_ticks = tick_count;
+        recovery_last_tick = last_tick;
+        last_recovery = cycle;
+        if (auto_recovery) start_recovery("recovery_o");
+      end
+      if (pkt_valid_i && pkt_ready_o) begin
+        took_class = credit_class(pkt_i.entry);
+        model_take(pkt_i);
+        p_deliver.push_back(pkt_i);
+        sched_offer = 1'b0;
+      end
+      if (hdr_valid_o && hdr_ready_i) begin
+        model_hdr(hdr_o);
+        took_hdr = 1'b1;
+      end
+      if (rty_valid_o && rty_ready_i) model_rty();
+      if (hdr_start_i) model_start();
+
+      // inputs
+      if (link_reset_i) model_link_reset();
+      link_reset_seen = link_reset_i;
+      if (u0_entry_i) model_u0_entry();
+      if (rx_lc_valid_i) model_lc(rx_lc_i);
+      if (tick_i) begin
+        tick_count++;
+        last_tick = cycle;
+      end
+      if (hdr_start_i) begin
+        last_start  = cycle;
+        start_ticks = tick_count;
+      end
+      if (u0_entry_i) entry_ticks = tick_count;
+      if (wait_credit_i != 0 && !wait_last) wait_ticks = tick_count;
+      if (rx_lc_valid_i) lc_ticks = tick_count;
+      wait_last = wait_credit_i != 0;
+
+      // idle
+      if (m_buf.size() != 0 && cycle - m_buf[0].taken > 4 && idle_o)
+        fail("idle_o with headers buffered");
+      if (m_buf.size() == 0 && !m_lrty_due && cycle - m_last_change > 8 && m_release_q.size() == 0 && !idle_o &&
+          ls == LS_U0)
+        fail("idle_o low with nothing buffered");
+    end
+    hdr_held = rst_ni && hdr_valid_o && !hdr_ready_i;
+    rty_held = rst_ni && rty_valid_o && !rty_ready_i;
+    hdr_last = hdr_o;
+    rst_last = rst_ni;
+
+    // framer takes and starts headers and sends LRTY, the wire carries them to the partner
+    if (rst_ni && took_hdr) begin
+      wire_t item;
+      item = '{
+          hdr: hdr_o,
+          is_rty: 1'b0,
+          bad: p_corrupt_next || p_corrupt_after == 0 || chance(p_corrupt_pct),
+          due: 0
+      };
+      p_corrupt_next = 1'b0;
+      if (p_corrupt_after >= 0) p_corrupt_after--;
+      item.due = cycle + 4 + rnd(8);
+      if (item.due <= wire_last) item.due = wire_last + 1;
+      wire_last = item.due;
+      wire_q.push_back(item);
+      framer_busy = 5 + (hdr_o.has_dpp ? rnd(60) : 0);
+      start_pending = 1'b1;
+      start_due = cycle + 1;
+    end
+    if (rst_ni && rty_valid_o && rty_ready_i) begin
+      wire_t item;
+      item = '{hdr: '0, is_rty: 1'b1, bad: 1'b0, due: 0};
+      item.due = cycle + 4 + rnd(8);
+      if (item.due <= wire_last) item.due = wire_last + 1;
+      wire_last = item.due;
+      if (p_lose_budget > 0 && chance(p_lose_pct)) begin
+        p_lose_budget--;
+        p_loss_seen = 1'b1;
+        note("LRTY lost");
+      end else begin
+        wire_q.push_back(item);
+      end
+      framer_busy = 2;
+    end
+    if (ls == LS_U0) begin
+      while (wire_q.size() != 0 && wire_q[0].due <= cycle) partner_receive(wire_q.pop_front());
+      for (int i = p_frees.size() - 1; i >= 0; i--) begin
+        if (p_frees[i] <= cycle) begin
+          if (p_skip_free[p_frees_class[i]] > 0) p_skip_free[p_frees_class[i]]--;
+          else p_free[p_frees_class[i]]++;
+          p_frees.delete(i);
+          p_frees_class.delete(i);
+        end
+      end
+      for (int c = 0; c < (m_gen2 ? 2 : 1); c++)
+      while (p_free[c] > p_keep[c] && !p_mute) partner_advertise(c);
+    end
+
+    // next inputs
+    u0_entry_i <= 1'b0;
+    rx_lc_valid_i <= 1'b0;
+    hdr_start_i <= 1'b0;
+    if (req_reset) begin
+      req_reset = 1'b0;
+      reset_cycles = 3;
+      ls = LS_DOWN;
+      partner_reset_link();
+      sched_q.delete();
+      sched_offer = 1'b0;
+      desc_free.delete();
+      for (int d = 0; d < NUM_DESC; d++) desc_free.push_back(d);
+    end
+    if (reset_cycles > 0) begin
+      reset_cycles--;
+      rst_ni <= 1'b0;
+      link_reset_i <= 1'b1;
+      link_state_i <= LNH_LS_DOWN;
+    end else begin
+      rst_ni <= 1'b1;
+    end
+    if (req_down) begin
+      req_down = 1'b0;
+      ls = LS_DOWN;
+      link_reset_i <= 1'b1;
+      link_state_i <= LNH_LS_DOWN;
+      partner_reset_link();
+    end else if (req_up && ls == LS_DOWN && reset_cycles == 0) begin
+      req_up = 1'b0;
+      ls = LS_U0;
+      speed_i <= req_speed;
+      link_reset_i <= 1'b0;
+      link_state_i <= LNH_LS_U0;
+      u0_entry_i <= 1'b1;
+      m_gen2 = (req_speed == LNH_GEN2);
+      m_mod = m_gen2 ? 16 : 8;
+      p_loss_seen = 1'b0;
+      partner_entry();
+    end else if (req_entry && ls == LS_REC) begin
+      req_entry = 1'b0;
+      ls = LS_U0;
+      link_state_i <= LNH_LS_U0;
+      u0_entry_i   <= 1'b1;
+      p_loss_seen = 1'b0;
+      partner_entry();
+    end else if (ls == LS_REC) begin
+      link_state_i <= LNH_LS_RECOVERY;
+      cmd_q.delete();
+      wire_q.delete();
+      start_pending = 1'b0;
+    end
+    if (ls != LS_REC) req_entry = 1'b0;
+
+    if (ls == LS_U0 && start_pending && cycle >= start_due) begin
+      hdr_start_i <= 1'b1;
+      start_pending = 1'b0;
+    end
+    if (ls == LS_U0 && cmd_q.size() != 0 && cmd_q[0].due <= cycle) begin
+      rx_lc_i <= cmd_q.pop_front().lc;
+      rx_lc_valid_i <= 1'b1;
+    end
+
+    if (framer_busy > 0) framer_busy--;
+    hdr_ready_i <= ls == LS_U0 && framer_busy == 0 && !hdr_hold && !rty_valid_o && chance(
+        framer_pct
+    );
+    rty_ready_i <= ls == LS_U0 && framer_busy == 0 && !rty_hold && chance(framer_pct);
+
+    // scheduler
+    // credit_o shows a header taken at this edge only from the next one
+    if ((ls != LS_U0 || sched_stop || credit_o[credit_class(
+            pkt_i.entry
+        )] == 0) && sched_offer) begin
+      sched_q.push_front(pkt_i);
+      sched_offer = 1'b0;
+      if (sched_budget >= 0) sched_budget++;
+    end
+    if (!sched_offer && ls == LS_U0 && !sched_stop && sched_q.size() == 0 && desc_free.size() != 0 && chance(
+            sched_pct
+        ))
+      sched_q.push_back(sched_make());
+    if (!sched_offer && ls == LS_U0 && !sched_stop && sched_budget != 0 && sched_q.size() != 0 &&
+        int'(credit_o[credit_class(
+            sched_q[0].entry
+        )]) - (took_class == credit_class(
+            sched_q[0].entry
+        ) ? 1 : 0) > 0) begin
+      pkt_i <= sched_q.pop_front();
+      sched_offer = 1'b1;
+      if (sched_budget > 0) sched_budget--;
+    end
+    pkt_valid_i   <= sched_offer;
+    wait_credit_i <= '0;
+    if (ls == LS_U0 && !sched_offer && sched_q.size() != 0 && wait_mask)
+      wait_credit_i[int'(sched_q[0].entry.cls)] <= 1'b1;
+
+    tick_phase++;
+    tick_i <= 1'b0;
+    if (tick_phase >= tick_period) begin
+      tick_phase = 0;
+      tick_i <= 1'b1;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("name=%s", test_name)) test_name = "tx_replay";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    model_reset();
+    partner_reset_link();
+    for (int d = 0; d < NUM_DESC; d++) desc_free.push_back(d);
+    req_reset = 1'b1;
+    step(6);
+    if ($test$plusargs("random")) run_random();
+    else run_directed();
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors, first at: %s", test_name, errors, first_error);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk_i);
+    $display("FAIL %s: watchdog after %0d cycles", test_name, WATCHDOG);
+    $fatal(1);
+  end
+
+  // helpers
+
+  task automatic step(int count = 1);
+    repeat (count) @(negedge clk_i);
+  endtask
+
+  task automatic expect_true(bit condition, string what);
+    if (!condition) fail({"directed: ", what});
+  endtask
+
+  function automatic bit quiet();
+    return !sched_offer && m_buf.size() == 0 && m_release_q.size() == 0 && !m_lrty_due &&
+        cmd_q.size() == 0 && wire_q.size() == 0 && ls == LS_U0 && !m_adv_wait;
+  endfunction
+
+  task automatic settle(string where);
+    int waited = 0;
+    note($sformatf("settle %s", where));
+    sched_stop = 1'b1;
+    while (!quiet()) begin
+      step();
+      if (++waited > 40000) begin
+        fail($sformatf(
+             "%s: did not drain (buffered %0d, releases %0d, lrty %0b, state %0d)",
+             where,
+             m_buf.size(),
+             m_release_q.size(),
+             m_lrty_due,
+             ls
+             ));
+        return;
+      end
+    end
+    step(100);
+    if (m_expect_recovery != 0)
+      fail($sformatf("%s: %0d expected recovery_o pulses missing", where, m_expect_recovery));
+    m_expect_recovery = 0;
+    if (m_replay_seen > m_rty_taken || m_replay_seen < m_rty_taken - m_replay_slack)
+      fail($sformatf("%s: replay_o %0d for %0d LRTY", where, m_replay_seen, m_rty_taken));
+    for (int c = 0; c < 2; c++) begin
+      if (int'(credit_o[c]) != m_credit[m_gen2?c : 0])
+        fail($sformatf(
+             "%s: credit_o[%0d] = %0d, expected %0d", where, c, credit_o[c], m_credit[m_gen2?c : 0]
+             ));
+    end
+    if (!idle_o) fail($sformatf("%s: idle_o low when drained", where));
+    if (p_deliver.size() != 0)
+      fail($sformatf("%s: %0d headers never delivered", where, p_deliver.size()));
+  endtask
+
+  task automatic link_up(lnh_speed_e speed);
+    req_speed = speed;
+    req_up = 1'b1;
+    step(3);
+    settle("link up");
+  endtask
+
+  task automatic link_down();
+    req_down = 1'b1;
+    step(2);
+    step(20);
+  endtask
+
+  task automatic send_headers(int count);
+    int target = p_delivered + count;
+    int waited = 0;
+    sched_budget = count;
+    sched_stop   = 1'b0;
+    while (p_delivered < target) begin
+      step();
+      if (++waited > 40000) begin
+        fail("directed: headers not delivered");
+        break;
+      end
+    end
+    sched_stop   = 1'b1;
+    sched_budget = -1;
+  endtask
+
+  // offer exactly count headers, then stop the scheduler
+  task automatic offer_headers(int count);
+    int waited = 0;
+    int taken_target = m_next_taken + count;
+    sched_budget = count;
+    sched_stop = 1'b0;
+    sched_pct = 100;
+    while (m_next_taken < taken_target && waited < 5000) begin
+      step();
+      waited++;
+    end
+    sched_stop = 1'b1;
+    sched_budget = -1;
+    sched_pct = 50;
+    expect_true(m_next_taken >= taken_target, "scheduler headers taken");
+  endtask
+
+  task automatic wait_for(string what, int limit);
+    int waited = 0;
+    while (waited < limit) begin
+      step();
+      waited++;
+      case (what)
+        "buffered_started": if (m_buf.size() != 0 && m_buf[m_buf.size()-1].started) return;
+        "rty_valid": if (rty_valid_o) return;
+        "recovery": if (cycle - last_recovery < 2) return;
+        "u0": if (ls == LS_U0 && !m_adv_wait) return;
+        "u0_entry": if (ls == LS_U0) return;
+        default: ;
+      endcase
+    end
+    fail($sformatf(
+         "directed: timed out waiting for %s (credit_o %0d %0d, wait_credit_i %b, queued %0d, offered %0b)",
+         what,
+         credit_o[0],
+         credit_o[1],
+         wait_credit_i,
+         sched_q.size(),
+         sched_offer
+         ));
+  endtask
+
+  // without an entry to U0 in between the resend takes the same partner buffer again
+  task automatic rewind_partner(int count, bit same_session);
+    for (int i = 0; i < count; i++) begin
+      int c = m_gen2 ? int'(p_accepted[p_accepted.size()-1].entry.cls) : 0;
+      if (same_session) begin
+        p_outstanding[c]++;
+        p_skip_free[c]++;
+      end
+      p_deliver.push_front(p_accepted.pop_back());
+      p_expected = (p_expected + m_mod - 1) % m_mod;
+      p_delivered--;
+    end
+  endtask
+
+  task automatic align_tick(int offset);
+    longint seen = tick_count;
+    while (tick_count == seen) step();
+    step(offset);
+  endtask
+
+  // the expiry must come with the T+1-th tick after the start, within a few cycles
+  task automatic check_expiry(string what, longint from_ticks, int length);
+    longint ticks = recovery_ticks - from_ticks;
+    if (ticks != length + 1 || last_recovery - recovery_last_tick > 6)
+      fail($sformatf(
+           "%s expired after %0d ticks, %0d cycles past the last tick (expected %0d ticks)",
+           what,
+           ticks,
+           last_recovery - recovery_last_tick,
+           length + 1
+           ));
+  endtask
+
+  // directed cases
+
+  task automatic case_advertise(lnh_speed_e speed);
+    link_down();
+    link_up(speed);
+    expect_true(credit_o[0] == 4 && credit_o[1] == 4,
+                "four credits per class after the advertisement");
+  endtask
+
+  task automatic case_traffic(int count);
+    send_headers(count);
+    settle("traffic");
+  endtask
+
+  task automatic case_lbad_one_outstanding();
+    int rty_before = m_rty_taken;
+    p_corrupt_next = 1'b1;
+    offer_headers(1);
+    settle("LBAD with one header outstanding");
+    expect_true(m_rty_taken == rty_before + 1, "one LRTY for one LBAD");
+  endtask
+
+  task automatic case_lbad_nothing_outstanding();
+    int rty_before = m_rty_taken;
+    int sent_before = m_handouts;
+    partner_send(LC_LBAD);
+    step(40);
+    settle("LBAD with nothing outstanding");
+    expect_true(m_rty_taken == rty_before + 1 && m_handouts == sent_before,
+                "a single LRTY and no resend");
+  endtask
+
+  task automatic case_lbad_during_replay();
+    int rty_before;
+    int attempts = 0;
+    int lbad_before = m_lbad_in_replay;
+    while (m_lbad_in_replay == lbad_before && attempts < 6) begin
+      rty_before = m_rty_taken;
+      p_corrupt_next = 1'b1;
+      p_corrupt_after = -1;
+      hdr_hold = 1'b1;
+      offer_headers(4);
+      hdr_hold = 1'b0;
+      // the second resend after the LRTY is hit as well
+      wait_for("rty_valid", 2000);
+      p_corrupt_after = 1;
+      settle("LBAD during a replay");
+      expect_true(m_rty_taken == rty_before + 2, "two LRTYs for two LBADs");
+      attempts++;
+    end
+    expect_true(m_lbad_in_replay > lbad_before, "an LBAD arrived while a replay was in progress");
+  endtask
+
+  task automatic case_lgood_out_of_order();
+    int rec_before = m_recovery_seen;
+    hdr_hold = 1'b1;
+    offer_headers(2);
+    p_drop_lgood = m_buf[0].seq;
+    hdr_hold = 1'b0;
+    settle("LGOOD out of order");
+    expect_true(m_recovery_seen == rec_before + 1, "LGOOD not for the oldest requests Recovery");
+  endtask
+
+  task automatic case_duplicate_lgood();
+    int rec_before = m_recovery_seen;
+    int rel_before = m_released;
+    hdr_hold = 1'b1;
+    offer_headers(2);
+    p_dup_lgood = m_buf[0].seq;
+    hdr_hold = 1'b0;
+    settle("duplicated LGOOD");
+    expect_true(m_recovery_seen == rec_before + 1, "a duplicated LGOOD requests Recovery");
+    expect_true(m_released == rel_before + 2, "both descriptors released once");
+  endtask
+
+  task automatic case_lcrd_errors();
+    int rec_before = m_recovery_seen;
+    // letter out of order
+    partner_send(lc_lcrd(m_gen2 ? 1 : 0, (p_letter[m_gen2?1 : 0] + 1) % 4));
+    step(30);
+    settle("LCRD out of order");
+    expect_true(m_recovery_seen == rec_before + 1, "LCRD out of letter order requests Recovery");
+    // a fifth credit
+    expect_true(m_credit[0] == 4, "four credits held before the fifth");
+    partner_send(lc_lcrd(0, p_letter[0]));
+    p_letter[0] = (p_letter[0] + 1) % 4;
+    step(30);
+    settle("LCRD over four");
+    expect_true(m_recovery_seen == rec_before + 2, "a fifth LCRD requests Recovery");
+  endtask
+
+  // lost LGOOD at the 15 to 0 wrap, the partner holds both headers
+  task automatic case_wrap_lost_lgood();
+    int rec_before;
+    int rel_before;
+    link_down();
+    link_up(LNH_GEN2);
+    send_headers(15);
+    settle("up to seq 14");
+    rec_before   = m_recovery_seen;
+    rel_before   = m_released;
+    p_drop_lgood = 15;
+    send_headers(2);
+    settle("LGOOD_15 lost");
+    expect_true(m_recovery_seen == rec_before + 1,
+                "wrap: LGOOD_0 without LGOOD_15 requests Recovery");
+    expect_true(m_released == rel_before + 2,
+                "wrap: the advertisement releases 15 and 0 once each");
+  endtask
+
+  // the partner took 15 only, the advertisement after Recovery names 15 and 0 is resent
+  task automatic case_wrap_lost_lgood_resend();
+    int rec_before;
+    int rel_before;
+    int credit_before;
+    link_down();
+    link_up(LNH_GEN2);
+    send_headers(15);
+    settle("up to seq 14 again");
+    rec_before = m_recovery_seen;
+    p_manual   = 1'b1;
+    offer_headers(2);
+    wait_for("buffered_started", 2000);
+    step(30);
+    partner_send(lc_lgood(0));
+    wait_for("recovery", 200);
+    expect_true(m_recovery_seen == rec_before + 1,
+                "wrap: LGOOD_0 while 15 is oldest requests Recovery");
+    p_manual = 1'b0;
+    rewind_partner(1, 1'b0);
+    rel_before = m_released;
+    settle("wrap resend of 0");
+    expect_true(m_released == rel_before + 2,
+                "wrap: 15 released by the advertisement, 0 after its resend");
+  endtask
+
+  // an LRTY still pending at the entry to U0 is dropped and the resends wait for the advertisement
+  task automatic case_entry_ends_replay();
+    int rty_before;
+    hdr_hold = 1'b1;
+    offer_headers(3);
+    rty_hold = 1'b1;
+    p_corrupt_next = 1'b1;
+    hdr_hold = 1'b0;
+    wait_for("rty_valid", 2000);
+    step(5);
+    rty_before = m_rty_taken;
+    start_recovery("R7 case");
+    step(recovery_min + 40);
+    rty_hold = 1'b0;
+    settle("R7 entry ends the replay");
+    expect_true(m_rty_taken == rty_before, "R7: no LRTY after the entry to U0");
+  endtask
+
+  // LBAD on the first resend after Recovery, Gen 1, then the same with one new credit
+  task automatic case_replay_after_entry(int credits);
+    int rty_before;
+    int offset;
+    // seven headers before and after a link reset put the buffer pointers at 14 and the next number at 7
+    link_down();
+    link_up(LNH_GEN1);
+    send_headers(7);
+    settle("replay after entry setup");
+    link_down();
+    link_up(LNH_GEN1);
+    send_headers(7);
+    settle("replay after entry, setup after link reset");
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      rty_before = m_rty_taken;
+      hdr_hold   = 1'b1;
+      offer_headers(3);
+      auto_recovery = 1'b1;
+      p_keep[0] = PARTNER_BUFFERS - credits;
+      start_recovery("replay after entry");
+      wait_for("u0", 400);
+      step(attempt);
+      p_corrupt_next = 1'b1;
+      hdr_hold = 1'b0;
+      step(200);
+      p_keep[0] = 0;
+      settle($sformatf("replay after entry with %0d credits", credits));
+      expect_true(m_rty_taken == rty_before + 1, "replay after entry: one LRTY");
+    end
+  endtask
+
+  // LGOOD acting in the cycle of the LRTY handshake
+  task automatic case_lgood_at_lrty();
+    int rel_before;
+    int rec_before = m_recovery_seen;
+    for (int offset = -1; offset <= 1; offset++) begin
+      p_manual = 1'b1;
+      hdr_hold = 1'b1;
+      offer_headers(2);
+      hdr_hold = 1'b0;
+      wait_for("buffered_started", 2000);
+      step(30);
+      rty_hold = 1'b1;
+      partner_send(LC_LBAD);
+      wait_for("rty_valid", 200);
+      rel_before = m_released;
+      framer_pct = 100;
+      partner_send(lc_lgood(m_buf[0].seq));
+      while (cmd_q.size() != 0) step();
+      step(1 + offset);
+      rty_hold = 1'b0;
+      step(3);
+      framer_pct = 70;
+      rewind_partner(1, 1'b1);
+      p_manual = 1'b0;
+      step(60);
+      expect_true(m_released >= rel_before + 1, "LGOOD at LRTY: the oldest is released");
+      settle("LGOOD at LRTY");
+    end
+    expect_true(m_recovery_seen == rec_before, "LGOOD at LRTY: no Recovery");
+  endtask
+
+  task automatic case_pending_timer(int period);
+    int rec_before;
+    tick_period = period;
+    settle("pending timer setup");
+    rec_before = m_recovery_seen;
+    p_manual = 1'b1;
+    m_recovery_free = 1;
+    align_tick(period / 3);
+    offer_headers(1);
+    wait_for("recovery", (PENDING_US + 3) * period);
+    check_expiry("PENDING_HP_TIMER from the first header", start_ticks, PENDING_US);
+    p_manual = 1'b0;
+    rewind_partner(1, 1'b0);
+    settle("pending timer");
+    m_recovery_free = 0;
+    tick_period = 64;
+  endtask
+
+  task automatic case_pending_restart();
+    int period = 32;
+    int rec_before;
+    tick_period = period;
+    settle("pending restart setup");
+    rec_before = m_recovery_seen;
+    p_manual = 1'b1;
+    m_recovery_free = 1;
+    align_tick(period / 3);
+    offer_headers(3);
+    wait_for("buffered_started", 400);
+    // LGOODs after four and after seven more ticks keep the timer from expiring
+    for (int i = 0; i < 2; i++) begin
+      repeat (i == 0 ? 4 : 7) align_tick(period / 2);
+      partner_send(lc_lgood(m_buf[0].seq));
+      step(20);
+    end
+    expect_true(m_recovery_seen == rec_before, "PENDING_HP_TIMER restarted by each LGOOD");
+    wait_for("recovery", (PENDING_US + 3) * period);
+    check_expiry("PENDING_HP_TIMER after a restart", lc_ticks, PENDING_US);
+    p_manual = 1'b0;
+    rewind_partner(1, 1'b0);
+    settle("pending restart");
+    m_recovery_free = 0;
+    tick_period = 64;
+  endtask
+
+  task automatic case_pending_stopped_by_lbad();
+    int period = 32;
+    int rec_before;
+    tick_period = period;
+    settle("pending LBAD setup");
+    rec_before = m_recovery_seen;
+    p_manual   = 1'b1;
+    offer_headers(1);
+    wait_for("buffered_started", 400);
+    rty_hold = 1'b1;
+    align_tick(period / 2);
+    partner_send(LC_LBAD);
+    repeat (20) align_tick(0);
+    expect_true(m_recovery_seen == rec_before,
+                "PENDING_HP_TIMER stopped from LBAD until the resend");
+    m_recovery_free = 1;
+    align_tick(period / 3);
+    rty_hold = 1'b0;
+    wait_for("recovery", (PENDING_US + 3) * period);
+    check_expiry("PENDING_HP_TIMER from the first resend", start_ticks, PENDING_US);
+    p_manual = 1'b0;
+    rewind_partner(1, 1'b0);
+    settle("pending LBAD");
+    m_recovery_free = 0;
+    tick_period = 64;
+  endtask
+
+  task automatic case_advertisement_timer();
+    int period = 32;
+    tick_period = period;
+    settle("advertisement timer setup");
+    m_recovery_free = 2;
+    p_entry_silent  = 1'b1;
+    align_tick(period / 3);
+    start_recovery("advertisement timer");
+    wait_for("recovery", (recovery_min + 40) + (PENDING_US + 3) * period);
+    check_expiry("PENDING_HP_TIMER awaiting the advertisement", entry_ticks, PENDING_US);
+    p_entry_silent = 1'b0;
+    wait_for("u0", 2000);
+    m_recovery_free = 0;
+    settle("advertisement timer");
+    tick_period = 64;
+  endtask
+
+  // on Gen 1 a Type 2 head raises wait_credit_i[1], which counts for the one class
+  task automatic case_credit_timer(lnh_speed_e speed);
+    int period = 8;
+    int waited = 0;
+    tick_period = period;
+    if (speed != speed_i) begin
+      link_down();
+      link_up(speed);
+    end
+    settle("credit timer setup");
+    sched_t2_pct = 100;
+    p_mute = 1'b1;
+    wait_mask = 1'b0;
+    sched_stop = 1'b0;
+    sched_pct = 100;
+    while ((credit_o[0] != 0 || credit_o[1] != 0 || sched_q.size() == 0) && waited < 20000) begin
+      step();
+      waited++;
+    end
+    step(20);
+    m_recovery_free = 1;
+    align_tick(period / 2);
+    wait_mask = 1'b1;
+    wait_for("recovery", (CREDIT_US + 3) * period);
+    check_expiry("CREDIT_HP_TIMER", wait_ticks, CREDIT_US);
+    p_mute = 1'b0;
+    sched_t2_pct = 60;
+    sched_pct = 50;
+    m_recovery_free = 0;
+    settle("credit timer");
+    tick_period = 64;
+  endtask
+
+  // an LBAD before the partner's advertisement is ignored
+  task automatic case_lbad_in_advertisement_wait();
+    int rty_before;
+    link_down();
+    link_up(LNH_GEN2);
+    send_headers(3);
+    settle("LBAD before the advertisement setup");
+    hdr_hold = 1'b1;
+    offer_headers(2);
+    rty_before = m_rty_taken;
+    p_entry_silent = 1'b1;
+    p_mute = 1'b1;
+    start_recovery("LBAD before the advertisement");
+    wait_for("u0_entry", 400);
+    step(6);
+    partner_send(LC_LBAD);
+    step(20);
+    expect_true(m_adv_wait, "the advertisement is still awaited");
+    p_entry_silent = 1'b0;
+    p_mute = 1'b0;
+    partner_entry();
+    hdr_hold = 1'b0;
+    settle("LBAD before the advertisement");
+    expect_true(m_rty_taken == rty_before, "an LBAD before the advertisement draws no LRTY");
+  endtask
+
+  task automatic case_capacity(lnh_speed_e speed);
+    int most = 0;
+    link_down();
+    link_up(speed);
+    p_manual   = 1'b1;
+    sched_stop = 1'b0;
+    sched_pct  = 100;
+    repeat (300) begin
+      step();
+      if (m_buf.size() > most) most = m_buf.size();
+    end
+    sched_stop = 1'b1;
+    sched_pct  = 50;
+    expect_true(most == (speed == LNH_GEN2 ? 8 : 7), $sformatf("buffer filled to %0d", most));
+    while (m_buf.size() != 0 && m_buf[0].started) begin
+      partner_send(lc_lgood(m_buf[0].seq));
+      step(12);
+    end
+    p_manual = 1'b0;
+    settle("capacity");
+  endtask
+
+  task automatic case_link_reset_mid_traffic();
+    int released_before;
+    int buffered;
+    sched_stop = 1'b0;
+    hdr_hold   = 1'b1;
+    step(40);
+    hdr_hold = 1'b0;
+    step(rnd(20));
+    buffered = m_buf.size();
+    released_before = m_released;
+    link_down();
+    step(30);
+    expect_true(m_released >= released_before + buffered,
+                "link reset releases every buffered descriptor");
+    link_up(speed_i);
+    case_traffic(10);
+  endtask
+
+  task automatic case_core_reset();
+    sched_stop = 1'b0;
+    step(50 + rnd(50));
+    req_reset = 1'b1;
+    step(10);
+    link_up(LNH_GEN2);
+    case_traffic(10);
+  endtask
+
+  task automatic run_directed();
+    case_advertise(LNH_GEN1);
+    case_advertise(LNH_GEN2);
+    case_traffic(40);
+    case_lbad_one_outstanding();
+    case_lbad_nothing_outstanding();
+    case_lbad_during_replay();
+    case_lgood_out_of_order();
+    case_duplicate_lgood();
+    case_lcrd_errors();
+    case_wrap_lost_lgood();
+    case_wrap_lost_lgood_resend();
+    case_entry_ends_replay();
+    case_lgood_at_lrty();
+    case_pending_timer(32);
+    case_pending_timer(450);
+    case_pending_restart();
+    case_pending_stopped_by_lbad();
+    case_advertisement_timer();
+    case_credit_timer(LNH_GEN2);
+    case_credit_timer(LNH_GEN1);
+    case_lbad_in_advertisement_wait();
+    case_capacity(LNH_GEN2);
+    case_capacity(LNH_GEN1);
+    case_replay_after_entry(3);
+    case_replay_after_entry(1);
+    case_traffic(30);
+    case_link_reset_mid_traffic();
+    case_core_reset();
+  endtask
+
+  task automatic run_random();
+    for (int phase = 0; phase < 30; phase++) begin
+      lnh_speed_e speed = chance(60) ? LNH_GEN2 : LNH_GEN1;
+      link_down();
+      link_up(speed);
+      p_corrupt_pct = 1 + rnd(5);
+      p_lose_pct = 2;
+      p_lose_budget = 3;
+      framer_pct = 30 + rnd(70);
+      sched_pct = 20 + rnd(80);
+      sched_t2_pct = rnd(100);
+      sched_stop = 1'b0;
+      step(4000 + rnd(4000));
+      case (rnd(
+          3
+      ))
+        0: begin
+          link_down();
+        end
+        1: begin
+          req_reset = 1'b1;
+          step(10);
+        end
+        default: begin
+          p_lose_budget = 0;
+          settle($sformatf("random phase %0d", phase));
+        end
+      endcase
+      p_corrupt_pct = 0;
+      p_lose_budget = 0;
+    end
+    link_down();
+    link_up(LNH_GEN2);
+    case_traffic(20);
+    note($sformatf(
+         "delivered %0d, released %0d, LRTY %0d, recovery %0d",
+         p_delivered,
+         m_released,
+         m_rty_taken,
+         m_recovery_seen
+         ));
+  endtask
+
+endmodule

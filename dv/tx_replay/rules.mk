@@ -1,0 +1,32 @@
+TESTS += tx_replay_directed tx_replay_random
+
+TX_REPLAY_DIR := $(TEST_BUILD)/tx_replay
+TX_REPLAY_SRC := rtl/pkg/lnh_pkg.sv rtl/common/lnh_ram_1r1w.sv rtl/common/lnh_tick_timer.sv \
+	rtl/link/lnh_tx_replay.sv dv/tx_replay/lnh_tx_replay_tb.sv
+TX_REPLAY_RAND_SEED := 5119
+TX_REPLAY_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TX_REPLAY_RAND_SEED)
+
+$(TX_REPLAY_DIR)/sim: $(TX_REPLAY_SRC)
+	@mkdir -p $(TX_REPLAY_DIR)
+	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		--top-module lnh_tx_replay_tb --Mdir $(TX_REPLAY_DIR) -o sim \
+		$(TX_REPLAY_SRC) > $(TX_REPLAY_DIR)/build.log 2>&1 \
+		|| { echo "FAIL tx_replay: build failed, see $(TX_REPLAY_DIR)/build.log"; exit 1; }
+
+# the random test runs three fixed seeds, a failing seed leaves its log
+.PHONY: test-tx_replay_directed test-tx_replay_random
+test-tx_replay_directed: $(TX_REPLAY_DIR)/sim
+	@$(TX_REPLAY_DIR)/sim +name=tx_replay_directed +seed=1 $(TX_REPLAY_RUN_ARGS) > $(TX_REPLAY_DIR)/directed.log 2>&1; \
+	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_DIR)/directed.log \
+		|| echo "FAIL tx_replay_directed: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_DIR)/directed.log)"; \
+	grep -q '^PASS ' $(TX_REPLAY_DIR)/directed.log && [ $$status -eq 0 ]
+
+test-tx_replay_random: $(TX_REPLAY_DIR)/sim
+	@status=0; for seed in 11 23 37; do \
+		log=$(TX_REPLAY_DIR)/random_$$seed.log; \
+		$(TX_REPLAY_DIR)/sim +name=tx_replay_random +random +seed=$$seed $(TX_REPLAY_RUN_ARGS) > $$log 2>&1 \
+			&& grep -q '^PASS ' $$log \
+			|| { status=1; echo "seed $$seed: $$(grep -m1 -E '^FAIL|%Error' $$log)"; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS tx_replay_random"; else echo "FAIL tx_replay_random: a seed failed, see $(TX_REPLAY_DIR)"; fi; \
+	exit $$status
