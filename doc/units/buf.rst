@@ -133,16 +133,24 @@ Writers
 -------
 
 Each ingress has a staging FIFO of eight beats, a queue of four pending binds and a queue of three assembled
-lines. A bind with ``has_dpp`` set enters the bind queue, and the first beat of the next stream takes the bind at
-the head. The pairing is one-to-one in order, and the tags of beat and bind are compared by an assertion. The
-assembler packs beats of four bytes into a 32-byte line and queues the line when it is full or when the stream
-ends. Every write is a whole line, so no write mask is needed. A stream whose bind was rejected is read from the
+lines. Binds and beats pass through one input register before their queues, because the queues only report room
+from the first clock edge after reset and a bind may arrive in the first cycle after reset. A bind with
+``has_dpp`` set enters the bind queue, and the first beat of the next stream takes the bind at the head. The
+pairing is one-to-one in order, and the tags of beat and bind are compared by an assertion. The assembler packs
+beats of four bytes into a 32-byte line and queues the line when it is full or when the stream ends. Every write is a whole line, so no write mask is needed. A stream whose bind was rejected is read from the
 staging FIFO and dropped.
 
 A line that has been granted a bank is written one cycle later, and in the same cycle the slot state counts it.
 The final line of a stream closes the slot with its exact byte count and the stream's bad flag. A stream that
 ends on a line boundary queues an empty closing entry that needs no bank. Bytes past 1,024 are dropped and the
 slot closes bad, so a runaway stream never reaches the next slot.
+
+While ``port_down_i`` of the port is set, binds and beats at the inputs are dropped. Beats and binds that were
+already queued are not flushed. They are written out in order, and a stream whose last beat arrived before port
+down therefore closes with its full length and its own bad flag. Once the queued beats are used up, the stream
+that was cut off (if any) closes bad with the bytes it has, and every bind still queued without a stream closes its
+slot bad with length 0. A queued stream that has no queued bind is dropped. Beats and binds that arrive after port
+down wait behind this drain.
 
 Readers
 -------
@@ -186,10 +194,10 @@ Pipelines and latencies
    * - ``rd_req_i`` handshake to the first ``rd_valid_o``, idle pool
      - 9
    * - last DPP beat at ``dpp_i`` to ``slot_stat_o`` closed, idle pool
-     - 4
+     - 5
 
-The last three figures were measured once in simulation with probes added to a copy of the smoke test, which
-does not check them itself.
+The last three figures were measured in simulation with probes added to a copy of the smoke test, which does
+not check them itself.
 
 The reader follows the writer through a registered copy of the slot state, which is one cycle behind the writer.
 Because a slot only grows while it is held, the reader can never pass the writer.
@@ -202,6 +210,11 @@ ready for the next cycle, in round-robin order. The response therefore leaves ex
 the handshake, and no input reaches a ready combinationally. A requester must hold valid and the descriptor
 until ready. A read in the cycle of a write to the same slot returns the old entry. An uncorrectable error sets
 ``bad`` in the response and raises ``ecc_uncorr_o`` of the requester.
+
+The entry RAM is the ``lnh_ram_1r1w`` instance ``u_hstore.u_ram`` inside ``lnh_buf``, and each pool bank is
+``g_bank[b].u_bank.u_ram`` (``lnh_ram_1p``). Both hold plain (72,64) codewords side by side. Codeword w occupies
+RAM bits 72·w to 72·w+71, with data bits 64·w to 64·w+63 of the line or padded entry in its low 64 bits and the
+eight check bits above them.
 
 Slot state and release
 ----------------------
@@ -224,8 +237,8 @@ Slot state and release
      - live[d] cleared
    * - last line or closing entry written
      - closed, writer closed, length final, bad from the stream
-   * - ``port_down_i[p]`` with the writer open
-     - closed and bad, writer closed
+   * - bind with accept and ``has_dpp`` set while ``port_down_i[p]`` is set
+     - slot held, closed and bad with length 0, live[2s] set
    * - uncorrectable line read by a reader on the slot
      - bad
 
@@ -234,9 +247,9 @@ starting in that cycle counts). A release that arrives while the writer is still
 live bit, and the slot is freed once the writer closes. cut_ready is set when the line count reaches
 ``cut_lines_i`` or the slot is closed. While the writer is open the byte count grows by 32 per stored line.
 
-``port_down_i`` is a level. While it is set the writer of that port drops every beat and bind and flushes its
-queues, and its open slots close bad. A beat that arrives afterwards without ``first`` is dropped until the next
-stream starts. The reader of that port is stopped and accepts no request.
+``port_down_i`` is a level. The writer closes every open slot of the port through its own queues as described
+under Writers, so a slot is never closed ahead of its writer. A beat that arrives after port down without
+``first`` is dropped until the next stream starts. The reader of that port is stopped and accepts no request.
 
 ECC events
 ----------
@@ -248,8 +261,9 @@ header store event at the same endpoint in the same cycle give a single pulse.
 Assertions
 ----------
 
-Each module ends with its assertions: FIFO bounds in the common FIFOs, staging and bind queue overflow, tag
-pairing, four-byte middle beats, bind slot ownership, bank wait bound and one-hot grants, reader never ahead of the
+Each module ends with its assertions: FIFO bounds in the common FIFOs, staging and bind queue overflow, every
+bind and beat queued (also in the first cycle after reset), tag pairing, port down cutting only a stream that was
+still open at the input, every writer commit finding its slot open, four-byte middle beats, bind slot ownership, bank wait bound and one-hot grants, reader never ahead of the
 writer, reader bounds and output stability, header store latency and one-hot ready, no slot freed twice, none
 freed while live, open or read, and releases only of live descriptors.
 
@@ -267,4 +281,7 @@ Known limitations
 - Under the worst bank contention a reader that the framer drains at the full four bytes per cycle can run dry,
   because two prefetched lines cover 16 cycles and a bank wait can reach 2·NE-1 cycles on top of the pipeline.
   The framer then ends the DPP with EDB. At Gen 2 line rate a line lasts about 12 cycles.
-- The large build has been linted but not simulated.
+- Beats that arrive while a port down drain is still writing lines wait in the staging FIFO. It could overflow
+  (an assertion fires) only if port down were shorter than the drain, which is bounded by the bank wait of the
+  few lines involved, and a new DPP followed at once. A link that went down needs far longer to train again.
+- The large build is simulated only by the unit testbench (``make test-buf_random_large``).

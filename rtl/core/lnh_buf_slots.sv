@@ -135,11 +135,8 @@ module lnh_buf_slots
       if (commit_hit && commit_i[Owner].last) begin
         closed_next = 1'b1;
       end
-      if (down && open_q[s]) begin
-        closed_next = 1'b1;
-      end
       if (bind_hit) begin
-        closed_next = !bind_i[Owner].has_dpp;
+        closed_next = !bind_i[Owner].has_dpp || down;
         lines_next  = '0;
       end
     end
@@ -174,20 +171,15 @@ module lnh_buf_slots
           end
         end
 
-        // the writer was cut off, whatever it has written stays
-        if (down && open_q[s]) begin
-          open_q[s] <= 1'b0;
-          bad_q     <= 1'b1;
-        end
-
         if (read_bad[s]) begin
           bad_q <= 1'b1;
         end
 
+        // the writer drops a bind that arrives during port down
         if (bind_hit) begin
           held_q[s] <= 1'b1;
-          open_q[s] <= bind_i[Owner].has_dpp;
-          bad_q     <= 1'b0;
+          open_q[s] <= bind_i[Owner].has_dpp && !down;
+          bad_q     <= bind_i[Owner].has_dpp && down;
           len_q     <= '0;
         end
       end
@@ -200,7 +192,7 @@ module lnh_buf_slots
     a_bind_free_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) bind_hit |-> !held_q[s]);
     a_commit_open :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) commit_hit |-> open_q[s] || down);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) commit_hit |-> open_q[s]);
     a_hs_write_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         hs_wr_valid_i && hs_wr_slot_i == LNH_SLOT_W'(s) |-> held_q[s] || bind_hit);

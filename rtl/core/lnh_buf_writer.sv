@@ -35,25 +35,53 @@ module lnh_buf_writer
     logic [LNH_TAG_W-1:0]  tag;
   } bind_rec_t;
 
+  // input registers
+  // Binds and beats are registered once before their queues. The queues report
+  // ready only from the first edge after reset, and a bind or beat may arrive in
+  // the first cycle after reset with no way to hold it off.
+  logic down_q;
+  logic bind_in_valid_q;
+  bind_rec_t bind_in_q;
+  logic beat_in_valid_q;
+  lnh_dpp_beat_t beat_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_q          <= 1'b0;
+      bind_in_valid_q <= 1'b0;
+      beat_in_valid_q <= 1'b0;
+    end else begin
+      down_q          <= down_i;
+      bind_in_valid_q <= bind_valid_i && bind_i.has_dpp && !down_i;
+      beat_in_valid_q <= dpp_valid_i && !down_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bind_valid_i) begin
+      bind_in_q <= '{slot: bind_i.slot, accept: bind_i.accept, tag: bind_i.tag};
+    end
+    if (dpp_valid_i) begin
+      beat_in_q <= dpp_i;
+    end
+  end
+
   // staging and bind queues
   lnh_dpp_beat_t beat;
   logic beat_valid;
   logic beat_take;
   logic stage_ready;
-  // occupancy counts are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(StageDepth+1)-1:0] stage_count;
   logic [$clog2(BindDepth+1)-1:0] bind_count;
+  // line queue occupancy is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(LineDepth+1)-1:0] line_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bind_rec_t bind_rec;
   bind_rec_t bind_head;
   logic bind_ready;
   logic bind_head_valid;
   logic bind_pop;
-
-  assign bind_rec = '{slot: bind_i.slot, accept: bind_i.accept, tag: bind_i.tag};
 
   lnh_fifo #(
       .T    (lnh_dpp_beat_t),
@@ -61,10 +89,10 @@ module lnh_buf_writer
   ) u_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (down_i),
-      .in_valid_i (dpp_valid_i && !down_i),
+      .flush_i    (1'b0),
+      .in_valid_i (beat_in_valid_q),
       .in_ready_o (stage_ready),
-      .in_data_i  (dpp_i),
+      .in_data_i  (beat_in_q),
       .out_valid_o(beat_valid),
       .out_ready_i(beat_take),
       .out_data_o (beat),
@@ -77,10 +105,10 @@ module lnh_buf_writer
   ) u_binds (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (down_i),
-      .in_valid_i (bind_valid_i && bind_i.has_dpp && !down_i),
+      .flush_i    (1'b0),
+      .in_valid_i (bind_in_valid_q),
       .in_ready_o (bind_ready),
-      .in_data_i  (bind_rec),
+      .in_data_i  (bind_in_q),
       .out_valid_o(bind_head_valid),
       .out_ready_i(bind_pop),
       .out_data_o (bind_head),
@@ -95,6 +123,10 @@ module lnh_buf_writer
   logic overflow_q;
   lnh_line_t line_q;
 
+  lnh_dpp_beat_t cur_beat;
+  logic cur_valid;
+  logic have_bind;
+  logic step;
   logic stray;
   logic start;
   logic cur_accept;
@@ -111,9 +143,65 @@ module lnh_buf_writer
   logic line_ready;
   lnh_buf_wline_t line_entry;
 
-  assign stray = beat_valid && !in_stream_q && !beat.first;
-  assign start = beat_valid && !in_stream_q && beat.first;
-  assign cur_accept = in_stream_q ? accept_q : bind_head.accept;
+  // port down drain
+  // Beats and binds queued before port down belong to records the link layer
+  // delivered, so they are written out in order instead of flushed. The stream
+  // still open at port down then closes bad, and every queued bind left without
+  // a stream closes its slot bad and empty.
+  logic draining_q;
+  logic [$clog2(StageDepth+1)-1:0] drain_beats_q;
+  logic [$clog2(BindDepth+1)-1:0] drain_binds_q;
+  logic draining;
+  logic early_beat;
+  logic early_bind;
+  logic filler;
+
+  assign draining   = down_q || draining_q;
+  assign early_beat = beat_valid && (down_q || (drain_beats_q != '0));
+  assign early_bind = bind_head_valid && (down_q || (drain_binds_q != '0));
+  assign filler     = draining && !early_beat && (in_stream_q || early_bind);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draining_q    <= 1'b0;
+      drain_beats_q <= '0;
+      drain_binds_q <= '0;
+    end else if (down_q) begin
+      draining_q    <= 1'b1;
+      drain_beats_q <= stage_count - {{($bits(stage_count)-1){1'b0}}, beat_take};
+      drain_binds_q <= bind_count - {{($bits(bind_count)-1){1'b0}}, bind_pop};
+    end else begin
+      if (beat_take && (drain_beats_q != '0)) begin
+        drain_beats_q <= drain_beats_q - 1'b1;
+      end
+      if (bind_pop && (drain_binds_q != '0)) begin
+        drain_binds_q <= drain_binds_q - 1'b1;
+      end
+      if ((drain_beats_q == '0) && (drain_binds_q == '0) && !in_stream_q) begin
+        draining_q <= 1'b0;
+      end
+    end
+  end
+
+  // A filler is an empty bad last beat that takes the place of the stage head.
+  // It ends the stream cut by port down, or stands for the missing stream of a
+  // bind queued before it. Entries queued after port down wait behind the drain.
+  always_comb begin
+    cur_beat = beat;
+    if (filler) begin
+      cur_beat       = '0;
+      cur_beat.first = !in_stream_q;
+      cur_beat.last  = 1'b1;
+      cur_beat.bad   = 1'b1;
+    end
+  end
+
+  assign cur_valid = draining ? (early_beat || filler) : beat_valid;
+  assign have_bind = draining ? early_bind : bind_head_valid;
+
+  assign stray = cur_valid && !in_stream_q && !cur_beat.first;
+  assign start = cur_valid && !in_stream_q && cur_beat.first;
+  assign cur_accept = in_stream_q ? accept_q : (have_bind && bind_head.accept);
   assign cur_slot = in_stream_q ? slot_q : bind_head.slot;
   assign bytes = in_stream_q ? count_q : '0;
   assign overflow = in_stream_q && overflow_q;
@@ -121,26 +209,29 @@ module lnh_buf_writer
 
   // bytes past the largest DPP are dropped so that a runaway stream can never
   // spill into the next slot. The stream is closed bad instead.
-  assign over = (bytes == MaxBytes) && (beat.count != '0);
-  assign bytes_next = over ? bytes : bytes + LNH_LEN_W'(beat.count);
-  assign full_line = !over && (beat.count == FullBeat) && (word == 3'd7);
-  assign final_line = beat.last && !full_line && !over && ((bytes[4:0] != '0) || (beat.count != '0));
+  assign over = (bytes == MaxBytes) && (cur_beat.count != '0);
+  assign bytes_next = over ? bytes : bytes + LNH_LEN_W'(cur_beat.count);
+  assign full_line = !over && (cur_beat.count == FullBeat) && (word == 3'd7);
+  assign final_line = cur_beat.last && !full_line && !over &&
+      ((bytes[4:0] != '0) || (cur_beat.count != '0));
 
   always_comb begin
     merged = line_q;
-    merged[32*word+:32] = beat.data;
+    merged[32*word+:32] = cur_beat.data;
   end
 
-  assign beat_take = !down_i && (stray || ((in_stream_q || bind_head_valid) && beat_valid && line_ready));
-  assign bind_pop = beat_take && start;
-  assign line_push = beat_take && !stray && cur_accept && (full_line || beat.last);
+  // a stream queued before port down without a bind of its own is dropped
+  assign step = cur_valid && (stray || ((in_stream_q || have_bind || draining) && line_ready));
+  assign beat_take = step && !filler;
+  assign bind_pop = step && start && have_bind;
+  assign line_push = step && !stray && cur_accept && (full_line || cur_beat.last);
 
   assign line_entry.commit = '{
           slot: cur_slot,
           line: bytes[LNH_LINE_IDX_W+4:5],
           write: full_line || final_line,
-          last: beat.last,
-          bad: beat.bad || overflow || over,
+          last: cur_beat.last,
+          bad: cur_beat.bad || overflow || over,
           len: bytes_next
       };
   assign line_entry.data = merged;
@@ -152,10 +243,8 @@ module lnh_buf_writer
       slot_q      <= '0;
       count_q     <= '0;
       overflow_q  <= 1'b0;
-    end else if (down_i) begin
-      in_stream_q <= 1'b0;
-    end else if (beat_take && !stray) begin
-      in_stream_q <= !beat.last;
+    end else if (step && !stray) begin
+      in_stream_q <= !cur_beat.last;
       accept_q    <= cur_accept;
       slot_q      <= cur_slot;
       count_q     <= bytes_next;
@@ -164,7 +253,7 @@ module lnh_buf_writer
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_take && !stray) begin
+    if (step && !stray) begin
       line_q <= merged;
     end
   end
@@ -180,7 +269,7 @@ module lnh_buf_writer
   ) u_lines (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (down_i),
+      .flush_i    (1'b0),
       .in_valid_i (line_push),
       .in_ready_o (line_ready),
       .in_data_i  (line_entry),
@@ -193,13 +282,13 @@ module lnh_buf_writer
   logic [LNH_SLOT_W+LNH_LINE_IDX_W-1:0] pool_line;
 
   assign pool_line   = {head.commit.slot, head.commit.line};
-  assign req_valid_o = head_valid && head.commit.write && !down_i;
+  assign req_valid_o = head_valid && head.commit.write;
   assign req_bank_o  = pool_line[BankWidth-1:0];
   assign req_addr_o  = LNH_POOL_ADDR_W'(pool_line >> BankWidth);
   assign wdata_o     = head.data;
 
   // an empty closing entry needs no bank
-  assign head_pop    = head_valid && !down_i && (!head.commit.write || grant_i);
+  assign head_pop    = head_valid && (!head.commit.write || grant_i);
 
   // progress report
   logic commit_valid_q;
@@ -225,26 +314,61 @@ module lnh_buf_writer
   localparam int unsigned OwnLastSlot = OwnFirstSlot + ((ENDPOINT < NUM_PORTS) ? LNH_SLOTS_PER_PORT - 1 : 0);
 
   a_stage_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dpp_valid_i && !down_i |-> stage_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_in_valid_q |-> stage_ready);
   a_bind_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bind_in_valid_q |-> bind_ready);
+
+  // every bind that opens a slot reaches the queue, also in the first cycle after reset
+  a_bind_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bind_valid_i && bind_i.has_dpp && !down_i |-> bind_ready);
+      bind_valid_i && bind_i.has_dpp && !down_i |=> bind_in_valid_q && bind_ready);
+  a_beat_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dpp_valid_i && !down_i |=> beat_in_valid_q && stage_ready);
+
   a_bind_own_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bind_valid_i && bind_i.accept |-> int'(bind_i.slot) inside {[OwnFirstSlot : OwnLastSlot]});
   a_stream_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bind_pop |-> beat.tag == bind_head.tag);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bind_pop && !filler |-> cur_beat.tag == bind_head.tag);
   logic [LNH_TAG_W-1:0] stream_tag_q;
 
   always_ff @(posedge clk_i) begin
-    if (bind_pop) begin
-      stream_tag_q <= bind_head.tag;
+    if (beat_take && start) begin
+      stream_tag_q <= cur_beat.tag;
     end
   end
 
   a_stream_tag_steady :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_take && in_stream_q |-> beat.tag == stream_tag_q);
+      beat_take && in_stream_q |-> cur_beat.tag == stream_tag_q);
+
+  // port down only cuts a stream whose last beat had not arrived
+  logic input_open_q;
+  logic [1:0] cut_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_open_q <= 1'b0;
+      cut_count_q  <= '0;
+    end else begin
+      if (down_q) begin
+        input_open_q <= 1'b0;
+      end else if (beat_in_valid_q) begin
+        input_open_q <= !beat_in_q.last && (beat_in_q.first || input_open_q);
+      end
+      cut_count_q <= cut_count_q + {1'b0, down_q && input_open_q} -
+          {1'b0, step && filler && in_stream_q};
+    end
+  end
+
+  a_cut_open_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      filler && in_stream_q |-> (cut_count_q != '0) || (down_q && input_open_q));
+  a_cut_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_count_q != 2'd3);
+
   a_beat_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid |-> beat.count <= FullBeat);
   a_middle_beat_full :
