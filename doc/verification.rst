@@ -1,0 +1,267 @@
+============
+Verification
+============
+
+The top-level testbench places a model of the PCS, the LTSSM and the link partner behind every port of
+``lnh_hub_small`` or ``lnh_hub_large``. A host model sits behind port 0 and a device model behind each
+downstream port. Every model is written from ``doc/interface.rst`` alone, and expected results come from a
+transaction-level reference model in C, called over DPI-C. The testbench is plain SystemVerilog (classes, queues
+and tasks) and runs in Verilator with assertions on. Its sources are in ``dv/top`` and the reference model is in
+``dv/top/model``.
+
+Testbench
+=========
+
+Models
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Model
+     - Behaviour
+   * - PCS
+     - Carries symbols in both directions at the line rate of the port. A Gen 1 link moves a word in 500 of
+       every 1,800 cycles (0.5 GB/s at 450 MHz) and a Gen 2 link in 1,210 of every 1,800 (1.21 GB/s). Toward the
+       hub it fills idle lanes with SKP and inserts SKP at random lanes and positions, also inside packets. Toward
+       the partner it paces ``tx_ready_i`` at the same rate and can drop a set share of the remaining slots as
+       backpressure. In either direction it corrupts symbols at a set rate in parts per million. A corrupted data
+       symbol has one bit flipped in three cases out of four and otherwise becomes a control symbol, and a
+       corrupted control symbol changes kind. Corrupted symbols are counted.
+   * - LTSSM
+     - Trains from DOWN through POLLING (900 cycles) to U0, runs Recovery for 1,350 cycles (3 µs) and returns to
+       U0, and answers every ``link_req_o`` value. U1, U2 and U3 are left through Recovery. ``RETRAIN`` takes the
+       link to DOWN, where it stays while the request is held, and the link then trains again. A test can take a
+       link down, keep it down, send it to U1, U2 or U3, or wake it.
+   * - Link partner
+     - Implements the link layer of the interface specification on its own side: framing with three of four
+       symbols, CRC-16, CRC-5 and CRC-32, the Gen 2 Length replica, sequence numbers, LGOOD_n and LBAD in header
+       order, ignore until LRTY, three failures to Recovery, replay with DL set, restart of a replay on a further
+       LBAD, one LRTY for an LBAD with nothing outstanding, credits per class in letter order, and the
+       advertisement on every entry to U0. The partner advertises four buffers per class and frees a buffer a set
+       number of cycles after the header arrives.
+   * - Host and devices
+     - The host sends TPs and DPs to a device by Route String and Device Address and answers every DP from a
+       device with an acknowledgment TP, or with a retry TP when its CRC-32 failed, it ended with DPPABORT or it
+       was lost. Devices answer requests, acknowledge or retry DPs in the same way, and send their own DPs
+       upstream. A deferred header that comes back to the host marks its transfer as deferred, and a device that
+       receives a DF copy answers with an ERDY TP, after which the host sends the transfer again.
+   * - APB driver and mailbox
+     - Accesses registers from the register table and checks that every access outside reset completes in two
+       cycles. A polling task drains ``MBX_RX`` into the scoreboard and a task sends controller packets through
+       ``MBX_TX``.
+
+Each header carries a unique identifier in DW2 (the origin in bits 31:28 and a serial number below it). The
+testbench protocol uses DW1 bits 3:0 for its own message kind and bits 31:16 for a DPP length or for the serial
+number that a reply refers to. The DPP bytes are a function of the identifier, so every receiver can check them.
+
+Simplifications
+---------------
+
+The partner runs PENDING_HP_TIMER at 12 µs (within the +50 % tolerance of 10 µs) and requests Recovery on
+expiry. It does not run CREDIT_HP_TIMER, sends no LUP, LDN or power management commands, and ignores those it
+receives. Polling and Recovery are much shorter than on a real link, so that tests stay short.
+
+Reference model
+===============
+
+``lnh_ref.c`` holds the CRC functions and the hub's routing and ordering rules. It checks its CRCs at start by
+the residuals of the specification and by the CRC-32 of the usual nine-digit check string.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Function
+     - Use
+   * - ``lnh_ref_config``, ``lnh_ref_port``
+     - Hub Depth, DEPTH_VALID, HUB_ADDR and TT_PERIODIC, and the state and speed of each link. A port counts as
+       configured from its entry to U0 until it goes down.
+   * - ``lnh_ref_route``
+     - Predicts forwarding to a port, delivery to the controller, a MISROUTE drop, deferral with or without a
+       copy (and the DF and Hub Depth values), and the LMP and ITP drops.
+   * - ``lnh_ref_class``
+     - The credit class of a header.
+   * - ``lnh_ref_expect``, ``lnh_ref_deliver``
+     - Keep one queue per ingress, egress and class in arrival order. A delivery is accepted only at the head of
+       its queue. A header that arrives twice, out of its queue order or where it was not expected is reported.
+   * - ``lnh_ref_flush``, ``lnh_ref_forget``
+     - Mark headers that the hub may discard (a link that goes down, a core reset) or that may never have been
+       stored (unacknowledged when the ingress link went down).
+
+Route predictions are taken when the partner first sends a header, so tests change link states only while the
+affected ports carry no traffic, except where a test says so.
+
+Scoreboard checks
+-----------------
+
+* Every link delivers each header exactly once and in sequence order. The partner checks the sequence number
+  of every header from the hub, and the scoreboard checks the identifier against the reference model.
+* Headers from one ingress to one egress in one class leave in arrival order.
+* DW0 and DW1 arrive unchanged, DF is set exactly on deferred headers, and a deferred header carries the hub's
+  Hub Depth.
+* A DPP with a good CRC-32 holds exactly the bytes sent. Others must end with a CRC-32 failure or DPPABORT.
+* No word is taken from the hub while its port is outside U0, and the hub never sends SKP.
+* The hub never sends a new header to a partner without a free buffer in its class, so its remote credits stay
+  within the advertisement.
+* While ``rst_ni`` is low, ``tx_sym_o`` is not valid, ``link_req_o`` is ``RETRAIN``, and ``irq_o`` and
+  ``pready`` are low (concurrent assertions).
+* At the end of each phase every expected header has arrived.
+
+Test plan
+=========
+
+Every test prints one line ``PASS name`` or ``FAIL name: reason``, stops at a cycle watchdog, runs on fixed seeds
+and starts the design from random initial values (``--x-initial unique``). ``make test`` runs them through
+``dv/top/rules.mk``. Finding numbers refer to the table in the design review document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - top_models_loopback
+     - Host and device models back to back over two PCS models, no hub. Clean and corrupted traffic at Gen 2 and
+       Gen 1, a lost header, an LBAD during a replay, a lost LGOOD at the wrap, a lost LRTY, commands with one bad
+       copy and with copies that disagree, and a hit Length field.
+     - The models themselves
+   * - top_smoke
+     - One TP and one DP from the host to port 1 and one DP back, small build.
+     - Basic path
+   * - top_routing
+     - TPs and DPs of 0 to 1,024 bytes to every downstream port and back, with Gen 1 and Gen 2 mixed, at depth 0
+       with a Gen 2 upstream link and at depth 2 with a Gen 1 upstream link. Headers to the controller by hub
+       address and from it through ``MBX_TX``, headers with DEPTH_VALID at 0, and misrouted headers checked
+       against ``MISROUTE``.
+     - Routing, R1 (contiguous DPH and DPP across speeds)
+   * - top_errors
+     - Random corruption both ways, a lost header (``SEQ_ERR``), an LBAD during a replay (``REPLAY`` of 2 or
+       more), a lost LGOOD at the 15 to 0 wrap in each direction, commands with one bad copy (no Recovery) and
+       with copies that disagree (``LCMD_DROP``), a Gen 2 DPH with a hit Length field and an intact replica
+       (one LBAD, one ``HDR_ERR``), and a lost LRTY.
+     - Required corner cases 1 to 4, R7, R8, R12
+   * - top_random
+     - Random traffic on fixed seeds with random speeds, backpressure, SKP insertion and slow partner buffers,
+       plus controller traffic, in both builds.
+     - Ordering and credits under load
+   * - top_reset
+     - A link taken down in mid-traffic and two core resets in mid-traffic. Links retrain, traffic resumes, an
+       access is held over reset, and an access starts in the first cycle after the reset ends.
+     - R5 (in part), R6
+   * - top_defer
+     - Deferral to ports in U1 and U2 with copy and wake, two headers to one port in U1, ports in U3 and down
+       without copy, a header to a port in Recovery (queued, not deferred), and a port entering U2 while a DP is
+       on its way to it.
+     - Deferral, R2, R3 (in part), required corner case 5
+   * - top_perf
+     - Prints forwarding latency for a TP and a DPH at each speed pair, acknowledgment latency with every port
+       loaded (worst case, and worst case with no packet in progress on that link), and bulk IN throughput from
+       one Gen 2 port with the upstream link trained first.
+     - Targets, R9, R10, R11
+   * - top_goodput
+     - Bulk IN and OUT with 1,024-byte DPs on every port plus control TPs, first clean and then with one symbol
+       in 10^4 corrupted on every link in both directions, on the same seed. Every transfer must complete and no
+       header may be lost, duplicated or reordered.
+     - Recovery under errors, R12
+   * - top_goodput_long
+     - The same with 20,000 transfers, run by ``make test-long`` outside ``make test``.
+     - Recovery under errors at full count
+
+Metrics
+-------
+
+``top_perf`` and ``top_goodput`` print each figure as ``METRIC name value unit target`` and fail when a target is
+missed. Latency is counted in cycles from the cycle the last header symbol is presented on ``rx_sym_i``. The
+forwarding latency ends at the cycle the first symbol of the header is taken at the egress, and the
+acknowledgment latency at the cycle the partner holds the complete LGOOD_n. The DPH is measured with a
+1,024-byte DP and ``CUT_LINES`` at 1, so that a same-speed DPH may start after 32 bytes. Throughput and goodput count the
+data bytes of DPPs that arrive with a good CRC-32, at 450 MHz.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Make target
+   * - forwarding latency, TP and DPH, each speed pair
+     - 40 cycles
+     - ``make test-top_perf``
+   * - acknowledgment latency, every port loaded
+     - 120 cycles
+     - ``make test-top_perf``
+   * - bulk IN throughput, small build
+     - 1.10 GB/s
+     - ``make test-top_perf``
+   * - goodput at one symbol in 10^4 against the clean figure
+     - 80 %
+     - ``make test-top_goodput`` (600 transfers), ``make test-long`` (20,000)
+
+Results
+-------
+
+The figures below were measured by ``make test-top_perf`` on the small build, with the per-test random
+initial state of ``dv/top/rules.mk``. Speeds are given as ingress to egress. Every DPH figure includes the time
+to receive SDPSTART and the first ``CUT_LINES`` line of its DPP, about 32 cycles at Gen 1 and 13 at Gen 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Gen 1 to Gen 1
+     - Gen 1 to Gen 2
+     - Gen 2 to Gen 1
+     - Gen 2 to Gen 2
+     - Target
+   * - TP forwarding latency (cycles)
+     - 24
+     - 23 to 24
+     - 23
+     - 23 to 24
+     - 40
+   * - DPH forwarding latency (cycles)
+     - 64
+     - 958 to 963
+     - 41 to 42
+     - 38 to 41
+     - 40
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - acknowledgment latency, every port loaded, worst case
+     - 403 cycles
+     - 120 cycles
+   * - the same with no packet in progress on that link
+     - 24 cycles
+     - 120 cycles
+   * - bulk IN throughput, small build
+     - 0.000 GB/s, because every DP to the Gen 2 upstream port left with DPPABORT
+     - 1.10 GB/s
+
+Every test against the hub failed in this run except top_models_loopback. In every test, each header was
+delivered exactly once and in order. The failures come from DPs that leave the hub with DPPABORT although
+they were received whole and good, from the hub sending on a port in the cycle its link leaves U0, and from a
+start set with two good symbols being accepted. ``make test-top_goodput`` ran, but almost every DP was
+aborted in both of its runs (0.002 GB/s clean), so its goodput figure says nothing yet. Forwarding of a DPH from Gen 1 to Gen 2 and the loaded acknowledgment latency miss their targets as the
+design review expects (R11 and R9).
+
+Not covered
+===========
+
+* ITP multicast and Correction, LMP exchange and power management commands are not in this release, and no
+  test sends an ITP or an LMP.
+* ECC errors in the pool and the header store (``ECC_CORR``, ``ECC_UNCORR``, ``HS_DROP``) are not injected,
+  because they need access inside the design.
+* CREDIT_HP_TIMER, IDLE_US with LUP and LDN, ``TYPE2_WAIT`` and ``CUT_LINES`` are not checked at top level.
+* Interrupts are not checked beyond their reset value.
+* R4 (a Gen 1 port at its pool cap while a Gen 2 port streams) and R5 (pool reuse after an egress goes down in
+  mid-DPP) have no directed test of their own. top_reset takes a link down under traffic but does not aim at a
+  DPP in progress.
+* The LBAD latency is not measured, only that of LGOOD_n.
+* The timers run at ``US_CYCLES`` = 450 only, and no top-level test runs a timer at full length on purpose.

@@ -1,0 +1,690 @@
+typedef class lnh_tb_agent;
+
+class lnh_tb_link;
+  int port;
+  string name;
+  bit gen2 = 1;
+  bit up;
+  lnh_tb_sb sb;
+  lnh_tb_agent agent;
+  lnh_tb_ltssm ltssm;
+
+  // transmit state
+  lnh_tb_sym_t txq[$];
+  lnh_tb_packet outq_t1[$];
+  lnh_tb_packet outq_t2[$];
+  lnh_tb_packet unacked[$];
+  bit replay_active;
+  bit replay_needs_credit;
+  int replay_index;
+  bit [3:0] tx_seq;
+  int remote[2];
+  int remote_letter[2];
+  bit awaiting_entry;
+  bit [10:0] ackq[$];
+  int lrty_pending;
+  int lcrd_pending[2];
+  int lcrd_letter[2];
+  bit [15:0] inject[$];
+  int pending_timer;
+  bit pending_stopped;
+  int pending_limit = 12 * CyclesPerUs;
+
+  // receive state
+  int capacity[2] = '{4, 4};
+  int free_buffers[2] = '{4, 4};
+  int unsigned release_at[$];
+  int release_pool[$];
+  int process_cycles = 20;
+  bit [3:0] rx_expect;
+  bit ignoring;
+  int fail_count;
+  int rx_state;
+  lnh_tb_sym_t rx_window[$];
+  lnh_tb_sym_t rx_body[$];
+  bit rx_dph_start;
+  byte unsigned held_bytes[16];
+  bit held_kerr;
+  bit dpp_pending;
+  lnh_tb_packet dpp_owner;
+
+  // fault hooks, each used once
+  int rx_corrupt_headers;
+  int rx_corrupt_resends;
+  int rx_drop_lgood = -1;
+  int tx_drop_lgood = -1;
+  int tx_drop_lrty;
+  int tx_damage_copies;
+
+  // statistics
+  int headers_sent;
+  int headers_received;
+  int resends;
+  int replays;
+  int lbad_sent;
+  int lbad_received;
+  int lrty_sent;
+  int lrty_received;
+  int hdr_errors;
+  int seq_errors;
+  int lcmd_drops;
+  int lgood_errors;
+  int lcrd_errors;
+  int recovery_requests;
+  int timer_expiries;
+  int credit_overruns;
+  int max_remote[2];
+  int unsigned last_lgood_at;
+  int unsigned header_in_at[16];
+  bit header_in_busy[16];
+  int ack_worst;
+  int ack_worst_idle;
+  int ack_samples;
+  bit measure_acks;
+
+  localparam int RxIdle = 0;
+  localparam int RxHeader = 1;
+  localparam int RxReplica = 2;
+  localparam int RxCommand = 3;
+  localparam int RxData = 4;
+
+  function new(int port_index, string link_name);
+    port = port_index;
+    name = link_name;
+  endfunction
+
+  function int modulus();
+    return gen2 ? 16 : 8;
+  endfunction
+
+  function bit [3:0] seq_next(bit [3:0] seq);
+    return 4'((int'(seq) + 1) % modulus());
+  endfunction
+
+  function int pool_of(lnh_tb_packet packet);
+    return gen2 ? packet.cls : 0;
+  endfunction
+
+  function void request_recovery();
+    recovery_requests++;
+    if (ltssm != null) ltssm.partner_recovery = 1;
+  endfunction
+
+  // symbol output
+
+  function void push_sym(lnh_kind_e kind, bit [7:0] data, bit [4:0] mark = 0);
+    txq.push_back('{kind: kind, data: data, mark: mark});
+  endfunction
+
+  function void push_set(lnh_kind_e kind);
+    repeat (3) push_sym(kind, 8'h00);
+    push_sym(LNH_K_EPF, 8'h00);
+  endfunction
+
+  function void push_command(bit [15:0] first, bit [15:0] second);
+    push_set(LNH_K_SLC);
+    push_sym(LNH_K_DATA, first[7:0]);
+    push_sym(LNH_K_DATA, first[15:8]);
+    push_sym(LNH_K_DATA, second[7:0]);
+    push_sym(LNH_K_DATA, second[15:8]);
+  endfunction
+
+  function void push_packet(lnh_tb_packet packet, bit first);
+    bit [31:0] words[4];
+    byte unsigned bytes[16];
+    lnh_kind_e kinds[16];
+    bit [15:0] lcw;
+    bit [15:0] replica;
+    int fault;
+    int unsigned crc;
+    bit [31:0] field;
+
+    fault = first ? packet.fault : FaultNone;
+    lcw = lnh_tb_lc_word(packet.lcw_info());
+    words[0] = packet.dw0;
+    words[1] = packet.dw1;
+    words[2] = packet.dw2;
+    words[3] = {lcw, 16'(lnh_ref_crc16(packet.dw0, packet.dw1, packet.dw2))};
+    for (int i = 0; i < 16; i++) begin
+      bytes[i] = words[i/4][8*(i%4)+:8];
+      kinds[i] = LNH_K_DATA;
+    end
+
+    case (fault)
+      FaultHeaderCrc: bytes[9] ^= 8'h04;
+      FaultLength: bytes[6] ^= 8'h01;
+      FaultLcwCrc: bytes[14] ^= 8'h01;
+      FaultHeaderKind: kinds[5] = LNH_K_EDB;
+      default: ;
+    endcase
+
+    push_set((gen2 && packet.has_dpp()) ? LNH_K_DPHP : LNH_K_SHP);
+    if (fault == FaultStartSet) begin
+      txq[txq.size()-4].kind = LNH_K_DATA;
+      txq[txq.size()-3].kind = LNH_K_DATA;
+    end
+    for (int i = 0; i < 16; i++) push_sym(kinds[i], bytes[i], i == 15 ? 5'(packet.seq) + 5'd1 : 5'd0);
+    if (!packet.has_dpp()) return;
+
+    if (gen2) begin
+      replica = {5'(lnh_ref_crc5(32'(packet.data.size()))), 11'(packet.data.size())};
+      repeat (2) begin
+        push_sym(LNH_K_DATA, replica[7:0]);
+        push_sym(LNH_K_DATA, replica[15:8]);
+      end
+    end
+
+    push_set(LNH_K_SDP);
+    crc = lnh_ref_crc32_start();
+    foreach (packet.data[i]) begin
+      crc = lnh_ref_crc32_byte(crc, packet.data[i]);
+      push_sym(LNH_K_DATA, (fault == FaultDppData && i == 0) ? ~packet.data[i] : packet.data[i]);
+    end
+    field = lnh_ref_crc32_field(crc);
+    if (fault == FaultDppData && packet.data.size() == 0) field ^= 32'h1;
+    for (int i = 0; i < 4; i++) push_sym(LNH_K_DATA, field[8*i+:8]);
+    push_set(fault == FaultDppAbort ? LNH_K_EDB : LNH_K_END);
+  endfunction
+
+  // a flipped crc bit makes a copy fail its check
+  function void emit_command(bit [15:0] word);
+    if (word[10:4] == 0 && tx_drop_lgood == int'(word[3:0])) begin
+      tx_drop_lgood = -1;
+      push_command(word ^ 16'h0800, word ^ 16'h1000);
+    end else if (word[10:0] == LcLrty && tx_drop_lrty > 0) begin
+      tx_drop_lrty--;
+      push_command(word ^ 16'h0800, word ^ 16'h1000);
+    end else if (tx_damage_copies > 0) begin
+      tx_damage_copies--;
+      push_command(word ^ 16'h0800, word);
+    end else begin
+      push_command(word, word);
+    end
+  endfunction
+
+  // one transmit decision at a packet boundary
+  function bit send_next();
+    lnh_tb_packet packet;
+    bit [15:0] word;
+    int pool;
+
+    if (inject.size() >= 2) begin
+      word = inject.pop_front();
+      push_command(word, inject.pop_front());
+      return 1;
+    end
+    if (ackq.size() != 0) begin
+      emit_command(lnh_tb_lc_word(ackq.pop_front()));
+      return 1;
+    end
+    if (lrty_pending != 0) begin
+      lrty_pending--;
+      lrty_sent++;
+      emit_command(lnh_tb_lc_word(LcLrty));
+      return 1;
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (lcrd_pending[c] != 0) begin
+        lcrd_pending[c]--;
+        emit_command(lnh_tb_lc_word(LcLcrd | {7'd0, 1'(c), 1'b0, 2'(lcrd_letter[c])}));
+        lcrd_letter[c] = (lcrd_letter[c] + 1) % 4;
+        return 1;
+      end
+    end
+    if (awaiting_entry) return 0;
+
+    if (replay_active) begin
+      if (replay_index < unacked.size()) begin
+        packet = unacked[replay_index];
+        pool = pool_of(packet);
+        if (replay_needs_credit) begin
+          if (remote[pool] == 0) return 0;
+          remote[pool]--;
+        end
+        packet.dl = 1;
+        push_packet(packet, 0);
+        replay_index++;
+        resends++;
+        if (pending_stopped) begin
+          pending_stopped = 0;
+          pending_timer = 0;
+        end
+        return 1;
+      end
+      replay_active = 0;
+    end
+
+    if (unacked.size() >= modulus() - 1) return 0;
+    for (int c = 0; c < 2; c++) begin
+      if (c == 0 && outq_t1.size() == 0) continue;
+      if (c == 1 && outq_t2.size() == 0) continue;
+      packet = (c == 0) ? outq_t1[0] : outq_t2[0];
+      pool = pool_of(packet);
+      if (remote[pool] == 0) continue;
+      if (c == 0) void'(outq_t1.pop_front());
+      else void'(outq_t2.pop_front());
+      remote[pool]--;
+      packet.seq = tx_seq;
+      packet.dl = 0;
+      tx_seq = seq_next(tx_seq);
+      if (unacked.size() == 0) pending_timer = 0;
+      unacked.push_back(packet);
+      packet.sent_at = lnh_tb_now;
+      headers_sent++;
+      if (sb != null) sb.sent(port, packet);
+      push_packet(packet, 1);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // the last byte of header seq went to the hub in this cycle
+  function void header_in(int seq, bit busy);
+    header_in_at[seq] = lnh_tb_now;
+    header_in_busy[seq] = busy;
+  endfunction
+
+  function bit receiving();
+    return rx_state != RxIdle || dpp_pending;
+  endfunction
+
+  function void queue(lnh_tb_packet packet);
+    if (packet.cls == 0) outq_t1.push_back(packet);
+    else outq_t2.push_back(packet);
+  endfunction
+
+  function int backlog();
+    return outq_t1.size() + outq_t2.size() + unacked.size();
+  endfunction
+
+  function void cycle();
+    while (release_at.size() != 0 && release_at[0] <= lnh_tb_now) begin
+      int pool;
+      void'(release_at.pop_front());
+      pool = release_pool.pop_front();
+      free_buffers[pool]++;
+      if (up) lcrd_pending[pool]++;
+    end
+    if (!up) return;
+
+    if ((unacked.size() != 0 || awaiting_entry) && !pending_stopped) begin
+      pending_timer++;
+      if (pending_timer > pending_limit) begin
+        timer_expiries++;
+        pending_timer = 0;
+        request_recovery();
+      end
+    end
+
+    for (int guard = 0; guard < 8 && txq.size() < 24; guard++) begin
+      if (!send_next()) break;
+    end
+  endfunction
+
+  // link state
+
+  function void reset_layer();
+    foreach (unacked[i]) if (sb != null) sb.ingress_lost(port, unacked[i]);
+    if (agent != null) agent.link_lost(unacked);
+    unacked.delete();
+    txq.delete();
+    ackq.delete();
+    inject.delete();
+    release_at.delete();
+    release_pool.delete();
+    tx_seq = 0;
+    rx_expect = 0;
+    remote = '{0, 0};
+    remote_letter = '{0, 0};
+    lcrd_pending = '{0, 0};
+    lcrd_letter = '{0, 0};
+    free_buffers = capacity;
+    lrty_pending = 0;
+    ignoring = 0;
+    fail_count = 0;
+    replay_active = 0;
+    awaiting_entry = 0;
+    pending_stopped = 0;
+  endfunction
+
+  function void rx_reset();
+    rx_state = RxIdle;
+    rx_window.delete();
+    rx_body.delete();
+    if (dpp_owner != null) finish_dpp(DppLost);
+    dpp_pending = 0;
+  endfunction
+
+  function void link_state(lnh_link_state_e old, lnh_link_state_e state);
+    if (lnh_tb_debug) $display("%0d %s link %s -> %s", lnh_tb_now, name, old.name(), state.name());
+    if (old == LNH_LS_U0 && state != LNH_LS_U0) begin
+      up = 0;
+      txq.delete();
+      rx_reset();
+    end
+    if (state == LNH_LS_DOWN || state == LNH_LS_POLLING) reset_layer();
+    if (state == LNH_LS_U0 && old != LNH_LS_U0) enter_u0();
+  endfunction
+
+  function void enter_u0();
+    up = 1;
+    rx_reset();
+    ignoring = 0;
+    fail_count = 0;
+    replay_active = 0;
+    pending_stopped = 0;
+    pending_timer = 0;
+    lrty_pending = 0;
+    ackq.delete();
+    ackq.push_back(LcLgood | 11'((int'(rx_expect) + modulus() - 1) % modulus()));
+    lcrd_pending[0] = free_buffers[0];
+    lcrd_pending[1] = gen2 ? free_buffers[1] : 0;
+    lcrd_letter = '{0, 0};
+    remote = '{0, 0};
+    remote_letter = '{0, 0};
+    awaiting_entry = 1;
+  endfunction
+
+  // receive
+
+  function int match_set(lnh_tb_sym_t s0, lnh_tb_sym_t s1, lnh_tb_sym_t s2, lnh_tb_sym_t s3);
+    lnh_kind_e sets[6] = '{LNH_K_SHP, LNH_K_DPHP, LNH_K_SDP, LNH_K_END, LNH_K_EDB, LNH_K_SLC};
+    foreach (sets[i]) begin
+      int hits;
+      hits = int'(s0.kind == sets[i]) + int'(s1.kind == sets[i]) + int'(s2.kind == sets[i]) +
+          int'(s3.kind == LNH_K_EPF);
+      if (hits >= 3) return int'(sets[i]);
+    end
+    return -1;
+  endfunction
+
+  function void rx_word(lnh_sym_word_t word, int count);
+    for (int lane = 0; lane < count; lane++) begin
+      if (word.kind[lane] != LNH_K_SKP) rx_sym('{kind: word.kind[lane], data: word.data[lane], mark: 5'd0});
+    end
+  endfunction
+
+  function void rx_sym(lnh_tb_sym_t sym);
+    int size;
+    int set;
+    if (!up) return;
+    case (rx_state)
+      RxIdle: begin
+        rx_window.push_back(sym);
+        if (rx_window.size() > 4) void'(rx_window.pop_front());
+        if (rx_window.size() == 4) begin
+          set = match_set(rx_window[0], rx_window[1], rx_window[2], rx_window[3]);
+          if (set >= 0) begin
+            rx_window.delete();
+            start_set(set);
+          end
+        end
+      end
+      RxData: begin
+        rx_body.push_back(sym);
+        size = rx_body.size();
+        if (size >= 4) begin
+          set = match_set(rx_body[size-4], rx_body[size-3], rx_body[size-2], rx_body[size-1]);
+          if (set == int'(LNH_K_END) || set == int'(LNH_K_EDB)) data_done(set == int'(LNH_K_EDB));
+          else if (size > LNH_MAX_DPP + 12) data_done(1);
+        end
+      end
+      default: begin
+        rx_body.push_back(sym);
+        if (rx_state == RxHeader && rx_body.size() == 16) header_done();
+        else if (rx_state == RxReplica && rx_body.size() == 4) replica_done();
+        else if (rx_state == RxCommand && rx_body.size() == 4) command_done();
+      end
+    endcase
+  endfunction
+
+  function void start_set(int set);
+    if (dpp_pending && set != int'(LNH_K_SDP)) begin
+      if (dpp_owner != null) finish_dpp(DppLost);
+      dpp_pending = 0;
+    end
+    rx_body.delete();
+    case (set)
+      int'(LNH_K_SHP): begin
+        rx_state = RxHeader;
+        rx_dph_start = 0;
+      end
+      int'(LNH_K_DPHP): begin
+        rx_state = RxHeader;
+        rx_dph_start = gen2;
+      end
+      int'(LNH_K_SDP): rx_state = RxData;
+      int'(LNH_K_SLC): rx_state = RxCommand;
+      default: rx_state = RxIdle;
+    endcase
+  endfunction
+
+  function void header_done();
+    held_kerr = 0;
+    foreach (held_bytes[i]) begin
+      held_bytes[i] = rx_body[i].data;
+      if (rx_body[i].kind != LNH_K_DATA) held_kerr = 1;
+    end
+    rx_body.delete();
+    if (rx_dph_start) begin
+      rx_state = RxReplica;
+    end else begin
+      rx_state = RxIdle;
+      take_header(0, 0);
+    end
+  endfunction
+
+  function void replica_done();
+    bit [15:0] first;
+    bit [15:0] second;
+    bit kerr;
+    first = {rx_body[1].data, rx_body[0].data};
+    second = {rx_body[3].data, rx_body[2].data};
+    kerr = 0;
+    foreach (rx_body[i]) if (rx_body[i].kind != LNH_K_DATA) kerr = 1;
+    rx_body.delete();
+    rx_state = RxIdle;
+    take_header(1, !kerr && first == second && lnh_tb_lc_ok(first));
+  endfunction
+
+  function void take_header(bit has_replica, bit replica_ok);
+    bit [31:0] words[4];
+    bit crc16_ok;
+    bit crc5_ok;
+    bit [15:0] lcw;
+    lnh_tb_packet packet;
+    int pool;
+
+    if (lnh_tb_debug) $display("%0d %s got header, ignoring %0d, expect %0d", lnh_tb_now, name, ignoring, rx_expect);
+    foreach (words[i]) words[i] = {held_bytes[4*i+3], held_bytes[4*i+2], held_bytes[4*i+1], held_bytes[4*i]};
+    lcw = words[3][31:16];
+    if (rx_corrupt_headers > 0 || (rx_corrupt_resends > 0 && lcw[9])) begin
+      if (rx_corrupt_headers > 0) rx_corrupt_headers--;
+      else rx_corrupt_resends--;
+      words[1] ^= 32'h0000_4000;
+    end
+
+    if (ignoring) begin
+      dpp_pending = has_replica || (words[0][4:0] == TypeDph && !lcw[10]);
+      dpp_owner = null;
+      return;
+    end
+
+    crc16_ok = words[3][15:0] == 16'(lnh_ref_crc16(words[0], words[1], words[2]));
+    crc5_ok = lnh_tb_lc_ok(lcw);
+    if (!crc16_ok || !crc5_ok || held_kerr || lcw[3:0] != rx_expect) begin
+      if (!crc16_ok || !crc5_ok || held_kerr) hdr_errors++;
+      else seq_errors++;
+      fail_count++;
+      ignoring = 1;
+      dpp_pending = has_replica || (words[0][4:0] == TypeDph && !lcw[10]);
+      dpp_owner = null;
+      if (has_replica && !replica_ok && !(crc16_ok && crc5_ok)) request_recovery();
+      else if (fail_count >= 3) request_recovery();
+      else begin
+        lbad_sent++;
+        ackq.push_back(LcLbad);
+      end
+      return;
+    end
+
+    packet = new();
+    packet.dw0 = words[0];
+    packet.dw1 = words[1];
+    packet.dw2 = words[2];
+    packet.seq = lcw[3:0];
+    packet.depth = lcw[8:6];
+    packet.dl = lcw[9];
+    packet.df = lcw[10];
+    packet.cls = lnh_ref_class(words[0], words[1]);
+    pool = pool_of(packet);
+
+    if (free_buffers[pool] == 0) begin
+      credit_overruns++;
+      if (sb != null) sb.error($sformatf("%s received header %08h without a credit", name, packet.id()));
+      ignoring = 1;
+      request_recovery();
+      return;
+    end
+    free_buffers[pool]--;
+    release_at.push_back(lnh_tb_now + 32'(process_cycles));
+    release_pool.push_back(pool);
+    ackq.push_back(LcLgood | 11'(lcw[3:0]));
+    rx_expect = seq_next(rx_expect);
+    fail_count = 0;
+    headers_received++;
+
+    if (sb != null) sb.delivered(port, packet);
+    if (packet.has_dpp()) begin
+      dpp_pending = 1;
+      dpp_owner = packet;
+    end else if (agent != null) begin
+      agent.receive(packet);
+    end
+  endfunction
+
+  function void data_done(bit aborted);
+    int size;
+    int status;
+    int unsigned crc;
+    bit [31:0] field;
+    size = rx_body.size() - 4;
+    rx_state = RxIdle;
+    if (dpp_owner == null) begin
+      rx_body.delete();
+      dpp_pending = 0;
+      return;
+    end
+    status = aborted ? DppAbort : DppGood;
+    if (size < 4) begin
+      if (!aborted) status = DppCrc;
+      dpp_owner.data = new[0];
+    end else begin
+      dpp_owner.data = new[size - 4];
+      crc = lnh_ref_crc32_start();
+      for (int i = 0; i < size; i++) if (rx_body[i].kind != LNH_K_DATA && status == DppGood) status = DppCrc;
+      for (int i = 0; i < size - 4; i++) begin
+        dpp_owner.data[i] = rx_body[i].data;
+        crc = lnh_ref_crc32_byte(crc, rx_body[i].data);
+      end
+      field = lnh_ref_crc32_field(crc);
+      for (int i = 0; i < 4; i++) if (rx_body[size-4+i].data != field[8*i+:8] && status == DppGood) status = DppCrc;
+    end
+    rx_body.delete();
+    finish_dpp(status);
+  endfunction
+
+  function void finish_dpp(int status);
+    lnh_tb_packet packet;
+    packet = dpp_owner;
+    dpp_owner = null;
+    dpp_pending = 0;
+    packet.dpp_status = status;
+    if (status == DppLost) packet.data = new[0];
+    if (sb != null) sb.dpp(port, packet);
+    if (agent != null) agent.receive(packet);
+  endfunction
+
+  function void command_done();
+    bit [15:0] first;
+    bit [15:0] second;
+    bit first_ok;
+    bit second_ok;
+    first = {rx_body[1].data, rx_body[0].data};
+    second = {rx_body[3].data, rx_body[2].data};
+    first_ok = lnh_tb_lc_ok(first) && rx_body[0].kind == LNH_K_DATA && rx_body[1].kind == LNH_K_DATA;
+    second_ok = lnh_tb_lc_ok(second) && rx_body[2].kind == LNH_K_DATA && rx_body[3].kind == LNH_K_DATA;
+    rx_body.delete();
+    rx_state = RxIdle;
+    if (first_ok && second_ok && first != second) lcmd_drops++;
+    else if (first_ok) take_command(first[10:0]);
+    else if (second_ok) take_command(second[10:0]);
+    else lcmd_drops++;
+  endfunction
+
+  function void take_command(bit [10:0] info);
+    int pool;
+    int found;
+    if (lnh_tb_debug) $display("%0d %s got command %03h", lnh_tb_now, name, info);
+    if (info[10:4] == 7'd0) begin
+      if (rx_drop_lgood == int'(info[3:0])) begin
+        rx_drop_lgood = -1;
+        return;
+      end
+      last_lgood_at = lnh_tb_now;
+      if (awaiting_entry) begin
+        found = -1;
+        foreach (unacked[i]) if (found < 0 && unacked[i].seq == info[3:0]) found = i;
+        for (int i = 0; i <= found; i++) void'(unacked.pop_front());
+        awaiting_entry = 0;
+        pending_timer = 0;
+        if (unacked.size() != 0) begin
+          replay_active = 1;
+          replay_index = 0;
+          replay_needs_credit = 1;
+        end
+      end else if (unacked.size() != 0 && unacked[0].seq == info[3:0]) begin
+        if (measure_acks && header_in_at[info[3:0]] != 0) begin
+          int latency;
+          latency = int'(lnh_tb_now - header_in_at[info[3:0]]);
+          ack_samples++;
+          if (latency > ack_worst) ack_worst = latency;
+          if (!header_in_busy[info[3:0]] && latency > ack_worst_idle) ack_worst_idle = latency;
+        end
+        header_in_at[info[3:0]] = 0;
+        void'(unacked.pop_front());
+        if (replay_active && replay_index > 0) replay_index--;
+        pending_timer = 0;
+      end else begin
+        lgood_errors++;
+        request_recovery();
+      end
+    end else if (info[10:7] == 4'b0001 && info[6:4] == 3'd0 && info[2] == 1'b0) begin
+      pool = gen2 ? int'(info[3]) : 0;
+      if (!gen2 && info[3]) begin
+        lcrd_errors++;
+        request_recovery();
+      end else if (int'(info[1:0]) != remote_letter[pool] || remote[pool] >= LNH_MAX_CREDITS) begin
+        lcrd_errors++;
+        request_recovery();
+      end else begin
+        remote[pool]++;
+        if (remote[pool] > max_remote[pool]) max_remote[pool] = remote[pool];
+        remote_letter[pool] = (remote_letter[pool] + 1) % 4;
+      end
+    end else if (info == LcLrty) begin
+      lrty_received++;
+      ignoring = 0;
+    end else if (info == LcLbad) begin
+      lbad_received++;
+      lrty_pending++;
+      if (unacked.size() != 0) begin
+        replays++;
+        replay_active = 1;
+        replay_index = 0;
+        replay_needs_credit = 0;
+        pending_stopped = 1;
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,230 @@
+module lnh_tb_loop;
+
+  import lnh_pkg::*;
+  import lnh_tb_pkg::*;
+
+  localparam int unsigned Watchdog = 3_000_000;
+
+  bit clk = 1'b0;
+  always #1111ps clk = !clk;
+
+  string name = "top_models_loopback";
+  lnh_tb_sb sb;
+  lnh_tb_port host;
+  lnh_tb_port device;
+  int unsigned cycle_count;
+  bit stepping = 1'b0;
+
+  function automatic void fail(string text);
+    sb.error(text);
+  endfunction
+
+  task automatic cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic void step();
+    lnh_link_state_e old;
+    lnh_rx_sym_t word;
+    lnh_tb_now++;
+    if (host.ltssm.step(LNH_REQ_NONE, old)) begin
+      host.notify(old, host.ltssm.state);
+      device.notify(old, host.ltssm.state);
+    end
+    host.link.cycle();
+    device.link.cycle();
+    word = host.rx_word();
+    if (word.valid) device.link.rx_word(word.word, LNH_LANES);
+    word = device.rx_word();
+    if (word.valid) host.link.rx_word(word.word, LNH_LANES);
+  endfunction
+
+  always @(negedge clk) if (stepping) step();
+
+  task automatic wait_u0(int limit);
+    int waited = 0;
+    while (!(host.link.up && device.link.up && !host.link.awaiting_entry && !device.link.awaiting_entry)) begin
+      cycles(1);
+      if (++waited > limit) begin
+        fail("link did not reach U0 with the advertisement done");
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_idle(int limit, string where);
+    int waited = 0;
+    while (host.agent.outstanding.size() != 0 || device.agent.outstanding.size() != 0 || host.link.backlog() != 0 ||
+           device.link.backlog() != 0) begin
+      cycles(1);
+      if (++waited > limit) begin
+        fail($sformatf("%s: transfers still open after %0d cycles (host %0d, device %0d)", where, limit,
+                       host.agent.outstanding.size(), device.agent.outstanding.size()));
+        return;
+      end
+    end
+    cycles(200);
+  endtask
+
+  // mixed traffic both ways
+  task automatic traffic(int count, int max_length, string where);
+    lnh_tb_rng rng = new(longint'(count) * 7 + 3);
+    for (int i = 0; i < count; i++) begin
+      case (rng.below(4))
+        0: void'(host.agent.start(1, 1, rng.below(max_length + 1)));
+        1: void'(host.agent.start(0, 1, 0));
+        2: void'(device.agent.start(1, 0, rng.below(max_length + 1)));
+        default: void'(device.agent.start(0, 0, 0));
+      endcase
+      if (rng.below(4) == 0) cycles(rng.below(300));
+    end
+    wait_idle(2_000_000, where);
+  endtask
+
+  task automatic set_corruption(int ppm);
+    host.pcs.corrupt_rx_ppm = ppm;
+    device.pcs.corrupt_rx_ppm = ppm;
+  endtask
+
+  task automatic run_speed(bit gen2);
+    int replays_before;
+    int recoveries_before;
+    string speed = gen2 ? "gen 2" : "gen 1";
+
+    host.set_speed(gen2);
+    device.set_speed(gen2);
+    host.ltssm.hold_down = 1;
+    cycles(10);
+    host.ltssm.hold_down = 0;
+    wait_u0(20_000);
+
+    // clean traffic
+    replays_before = host.link.lbad_received + device.link.lbad_received;
+    traffic(300, 1024, {speed, " clean"});
+    if (host.link.lbad_received + device.link.lbad_received != replays_before) fail({speed, ": LBAD on a clean link"});
+
+    // random corruption at one symbol in 10^4
+    replays_before = host.link.replays + device.link.replays;
+    recoveries_before = host.ltssm.recoveries;
+    set_corruption(100);
+    traffic(600, 1024, {speed, " corrupted"});
+    set_corruption(0);
+    if (host.pcs.corrupted_rx + device.pcs.corrupted_rx == 0) fail({speed, ": no symbol was corrupted"});
+    if (host.link.replays + device.link.replays == replays_before) fail({speed, ": corruption caused no replay"});
+    if (sb.dpp_caught == 0) fail({speed, ": no corrupted DPP was caught"});
+
+    // LBAD while a replay is in progress
+    replays_before = host.link.replays;
+    device.link.rx_corrupt_headers = 1;
+    device.link.rx_corrupt_resends = 1;
+    for (int i = 0; i < 6; i++) void'(host.agent.start(0, 1, 0));
+    wait_idle(200_000, {speed, " lbad during replay"});
+    if (host.link.replays - replays_before < 2) fail({speed, ": second LBAD did not restart the replay"});
+
+    // a header lost whole draws LBAD on the sequence number of the next
+    begin
+      lnh_tb_packet packet;
+      int errors_before = device.link.seq_errors;
+      packet = host.agent.start(0, 1, 0);
+      packet.fault = FaultStartSet;
+      for (int i = 0; i < 3; i++) void'(host.agent.start(0, 1, 0));
+      wait_idle(200_000, {speed, " lost header"});
+      if (device.link.seq_errors == errors_before) fail({speed, ": a lost header drew no sequence error"});
+    end
+
+    // a lost LGOOD at the wrap, from the sender's side
+    recoveries_before = host.ltssm.recoveries;
+    device.link.tx_drop_lgood = gen2 ? 15 : 7;
+    for (int i = 0; i < 24; i++) void'(host.agent.start(0, 1, 0));
+    wait_idle(200_000, {speed, " lost lgood"});
+    if (device.link.tx_drop_lgood != -1) fail({speed, ": the LGOOD at the wrap was never sent"});
+    if (host.ltssm.recoveries == recoveries_before) fail({speed, ": a lost LGOOD caused no Recovery"});
+
+    // copies that disagree, and one bad copy
+    begin
+      int drops_before = device.link.lcmd_drops;
+      int lrty_before = device.link.lrty_received;
+      host.link.inject.push_back(lnh_tb_lc_word(LcLrty));
+      host.link.inject.push_back(lnh_tb_lc_word(LcLbad));
+      host.link.inject.push_back(lnh_tb_lc_word(LcLrty) ^ 16'h0800);
+      host.link.inject.push_back(lnh_tb_lc_word(LcLrty));
+      cycles(500);
+      if (device.link.lcmd_drops != drops_before + 1) fail({speed, ": copies that disagree were not dropped"});
+      if (device.link.lrty_received != lrty_before + 1) fail({speed, ": a command with one good copy was lost"});
+    end
+
+    // a lost LRTY is cleared by the Recovery that the sender's timer starts
+    begin
+      lnh_tb_packet packet;
+      int expiries_before = host.link.timer_expiries;
+      host.link.tx_drop_lrty = 1;
+      packet = host.agent.start(0, 1, 0);
+      packet.fault = FaultHeaderCrc;
+      for (int i = 0; i < 3; i++) void'(host.agent.start(0, 1, 0));
+      wait_idle(200_000, {speed, " lost lrty"});
+      if (host.link.timer_expiries == expiries_before) fail({speed, ": a lost LRTY did not end in a timer expiry"});
+    end
+
+    // commands with one damaged copy are used
+    begin
+      int drops_before = device.link.lcmd_drops;
+      recoveries_before = host.ltssm.recoveries;
+      host.link.tx_damage_copies = 12;
+      device.link.tx_damage_copies = 12;
+      for (int i = 0; i < 6; i++) void'(host.agent.start(1, 1, 40));
+      wait_idle(200_000, {speed, " one damaged copy"});
+      if (device.link.lcmd_drops != drops_before) fail({speed, ": a command with one damaged copy was dropped"});
+      if (host.ltssm.recoveries != recoveries_before) fail({speed, ": one damaged copy caused a Recovery"});
+    end
+
+    // hit Length field with an intact replica
+    begin
+      lnh_tb_packet packet;
+      int lbad_before = device.link.lbad_sent;
+      packet = host.agent.start(1, 1, 700);
+      packet.fault = FaultLength;
+      wait_idle(200_000, {speed, " length hit"});
+      if (device.link.lbad_sent != lbad_before + 1) fail({speed, ": hit Length field did not draw one LBAD"});
+    end
+    sb.check_drained(speed);
+  endtask
+
+  initial begin
+    int code;
+    void'($value$plusargs("name=%s", name));
+    code = lnh_ref_selftest();
+    lnh_ref_reset(1);
+    sb = new();
+    sb.direct = 1;
+    sb.num_ds = 1;
+    if (code != 0) fail($sformatf("reference crc self test failed with %0d", code));
+    host = new(0, 1, sb, 64'd11, 0);
+    device = new(1, 0, sb, 64'd23, 0);
+    device.ltssm = host.ltssm;
+    device.link.ltssm = host.ltssm;
+    host.agent.depth = 0;
+    stepping = 1'b1;
+
+    run_speed(1'b1);
+    run_speed(1'b0);
+
+    if (host.agent.abandoned + device.agent.abandoned != 0) fail("a transfer ran out of retries");
+    if (host.link.credit_overruns + device.link.credit_overruns != 0) fail("a sender overran the credits");
+    $display("loopback: %0d headers delivered, %0d DPPs good, %0d caught, %0d lost, %0d replays, %0d recoveries",
+             sb.delivered_headers, sb.dpp_good, sb.dpp_caught, sb.dpp_lost, host.link.replays + device.link.replays,
+             host.ltssm.recoveries);
+    if (sb.errors == 0) $display("PASS %s", name);
+    else begin
+      $display("FAIL %s: %s (%0d errors)", name, sb.first_error, sb.errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  initial begin
+    cycles(Watchdog);
+    $display("FAIL %s: watchdog after %0d cycles", name, Watchdog);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,380 @@
+package lnh_tb_pkg;
+
+  import lnh_pkg::*;
+
+  // reference model and crcs
+  import "DPI-C" function int unsigned lnh_ref_crc16(
+    input int unsigned dw0,
+    input int unsigned dw1,
+    input int unsigned dw2
+  );
+  import "DPI-C" function int unsigned lnh_ref_crc5(input int unsigned bits);
+  import "DPI-C" function int unsigned lnh_ref_crc32_start();
+  import "DPI-C" function int unsigned lnh_ref_crc32_byte(
+    input int unsigned reg_value,
+    input byte unsigned data
+  );
+  import "DPI-C" function int unsigned lnh_ref_crc32_field(input int unsigned reg_value);
+  import "DPI-C" function int lnh_ref_selftest();
+  import "DPI-C" function void lnh_ref_reset(input int num_ds);
+  import "DPI-C" function void lnh_ref_config(
+    input int depth,
+    input int depth_valid,
+    input int hub_addr,
+    input int tt_periodic
+  );
+  import "DPI-C" function void lnh_ref_port(
+    input int port,
+    input int state,
+    input int gen2
+  );
+  import "DPI-C" function int lnh_ref_class(
+    input int unsigned dw0,
+    input int unsigned dw1
+  );
+  import "DPI-C" function int lnh_ref_route(
+    input int ingress,
+    input int unsigned dw0,
+    input int unsigned dw1,
+    output int egress,
+    output int copy,
+    output int lcw_bits
+  );
+  import "DPI-C" function void lnh_ref_expect(
+    input int ingress,
+    input int egress,
+    input int cls,
+    input int unsigned id
+  );
+  import "DPI-C" function int lnh_ref_deliver(
+    input int egress,
+    input int cls,
+    input int unsigned id,
+    output int ingress
+  );
+  import "DPI-C" function void lnh_ref_flush(input int egress);
+  import "DPI-C" function void lnh_ref_forget(input int unsigned id);
+  import "DPI-C" function int lnh_ref_pending(input int egress);
+  import "DPI-C" function int unsigned lnh_ref_oldest(input int egress);
+  import "DPI-C" function int lnh_ref_count(input int what);
+
+  localparam int CyclesPerUs = 450;
+  localparam int ControllerPort = 8;
+  localparam int MaxPorts = 8;
+
+  // route decisions and delivery results of the reference model
+  localparam int RouteForward = 0;
+  localparam int RouteController = 1;
+  localparam int RouteMisroute = 2;
+  localparam int RouteDefer = 3;
+  localparam int RouteLmpDrop = 4;
+  localparam int RouteItpDrop = 5;
+  localparam int DeliverOk = 0;
+  localparam int DeliverUnknown = 1;
+  localparam int DeliverDuplicate = 2;
+  localparam int DeliverReorder = 3;
+  localparam int DeliverLate = 4;
+
+  // header types
+  localparam bit [4:0] TypeLmp = 5'b00000;
+  localparam bit [4:0] TypeTp = 5'b00100;
+  localparam bit [4:0] TypeDph = 5'b01000;
+  localparam bit [4:0] TypeItp = 5'b01100;
+
+  // link command codes, bits 10:0
+  localparam bit [10:0] LcLgood = 11'b00_00_0000000;
+  localparam bit [10:0] LcLcrd = 11'b00_01_0000000;
+  localparam bit [10:0] LcLrty = 11'b00_10_0000000;
+  localparam bit [10:0] LcLbad = 11'b00_11_0000000;
+  localparam bit [10:0] LcLxu = 11'b01_10_0000000;
+  localparam bit [10:0] LcLup = 11'b10_00_0000000;
+  localparam bit [10:0] LcLdn = 11'b10_11_0000000;
+
+  // testbench protocol, TP subtype in dw1 3:0
+  localparam int SubData = 0;
+  localparam int SubAck = 1;
+  localparam int SubRetry = 2;
+  localparam int SubRequest = 3;
+  localparam int SubResponse = 4;
+  localparam int SubErdy = 5;
+
+  // DPP outcome at a receiver
+  localparam int DppNone = 0;
+  localparam int DppGood = 1;
+  localparam int DppCrc = 2;
+  localparam int DppAbort = 3;
+  localparam int DppLost = 4;
+
+  // faults a sender puts on the first transmission of a packet
+  localparam int FaultNone = 0;
+  localparam int FaultHeaderCrc = 1;
+  localparam int FaultLcwCrc = 2;
+  localparam int FaultHeaderKind = 3;
+  localparam int FaultDppData = 4;
+  localparam int FaultDppAbort = 5;
+  localparam int FaultLength = 6;
+  localparam int FaultStartSet = 7;
+
+  // mark is the header sequence number plus one on the last byte of a header
+  typedef struct packed {
+    lnh_kind_e  kind;
+    logic [7:0] data;
+    logic [4:0] mark;
+  } lnh_tb_sym_t;
+
+  int unsigned lnh_tb_now;
+  bit lnh_tb_debug;
+
+  function automatic byte unsigned lnh_tb_payload(int unsigned id, int index);
+    int unsigned mix;
+    mix = id * 32'h9e3779b1 + 32'(index) * 32'h0001_0193;
+    return byte'(mix[31:24] ^ mix[15:8] ^ 8'(index));
+  endfunction
+
+  function automatic bit [15:0] lnh_tb_lc_word(bit [10:0] info);
+    return {5'(lnh_ref_crc5(32'(info))), info};
+  endfunction
+
+  function automatic bit lnh_tb_lc_ok(bit [15:0] word);
+    return word[15:11] == 5'(lnh_ref_crc5(32'(word[10:0])));
+  endfunction
+
+  class lnh_tb_rng;
+    bit [63:0] state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+      if (state == 0) state = 1;
+    endfunction
+
+    function bit [31:0] next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[31:0];
+    endfunction
+
+    function int below(int limit);
+      if (limit <= 1) return 0;
+      return int'(next() % 32'(limit));
+    endfunction
+
+    function bit chance_ppm(int ppm);
+      if (ppm <= 0) return 0;
+      return (next() % 1000000) < 32'(ppm);
+    endfunction
+  endclass
+
+  class lnh_tb_packet;
+    bit [31:0] dw0;
+    bit [31:0] dw1;
+    bit [31:0] dw2;
+    bit [3:0] seq;
+    bit dl;
+    bit df;
+    bit [2:0] depth;
+    byte unsigned data[];
+    int cls;
+    int fault;
+    int dpp_status;
+    int unsigned sent_at;
+
+    function bit [4:0] kind();
+      return dw0[4:0];
+    endfunction
+
+    function bit is_dph();
+      return dw0[4:0] == TypeDph;
+    endfunction
+
+    function bit has_dpp();
+      return is_dph() && !df;
+    endfunction
+
+    function int unsigned id();
+      return dw2;
+    endfunction
+
+    function int sub();
+      return int'(dw1[3:0]);
+    endfunction
+
+    function bit [10:0] lcw_info();
+      return {df, dl, depth, 2'b00, seq};
+    endfunction
+
+    function lnh_tb_packet copy();
+      lnh_tb_packet other = new();
+      other.dw0 = dw0;
+      other.dw1 = dw1;
+      other.dw2 = dw2;
+      other.seq = seq;
+      other.dl = dl;
+      other.df = df;
+      other.depth = depth;
+      other.data = data;
+      other.cls = cls;
+      return other;
+    endfunction
+  endclass
+
+  typedef class lnh_tb_sb;
+
+  class lnh_tb_pcs;
+    lnh_tb_rng rng;
+    int rx_num = 1210;
+    int tx_num = 1210;
+    int den = 1800;
+    int rx_acc;
+    int tx_acc;
+    int skp_ppm = 5000;
+    int corrupt_rx_ppm;
+    int corrupt_tx_ppm;
+    int backpressure_pct;
+    int corrupted_rx;
+    int corrupted_tx;
+    logic [4:0] marks[$];
+    int carried_rx;
+    int carried_tx;
+
+    function new(longint unsigned seed);
+      rng = new(seed);
+    endfunction
+
+    // gen 1 carries 0.5 GB/s and gen 2 1.21 GB/s of the 1.8 GB/s a 4-byte word moves at 450 MHz
+    function void set_speed(bit gen2);
+      rx_num = gen2 ? 1210 : 500;
+      tx_num = rx_num;
+    endfunction
+
+    function lnh_tb_sym_t corrupt(lnh_tb_sym_t sym, int ppm, ref int counter);
+      int kind;
+      if (!rng.chance_ppm(ppm)) return sym;
+      counter++;
+      if (sym.kind == LNH_K_DATA && rng.below(4) != 0) begin
+        sym.data ^= 8'(1 << rng.below(8));
+      end else begin
+        kind = rng.below(8);
+        if (kind == int'(sym.kind)) kind = (kind + 1) % 8;
+        sym.kind = lnh_kind_e'(kind);
+        if (sym.kind == LNH_K_DATA) sym.data = 8'(rng.next());
+      end
+      return sym;
+    endfunction
+
+    function void flush();
+      marks.delete();
+      rx_acc = 0;
+      tx_acc = 0;
+    endfunction
+
+    // one received word toward the far side, drawn from the sender's symbol queue
+    function lnh_rx_sym_t rx_word(ref lnh_tb_sym_t source[$]);
+      lnh_rx_sym_t word;
+      word = '0;
+      rx_acc += rx_num;
+      if (rx_acc < den) return word;
+      rx_acc -= den;
+      if (source.size() == 0 && !rng.chance_ppm(skp_ppm * 4)) return word;
+      word.valid = 1'b1;
+      for (int lane = 0; lane < LNH_LANES; lane++) begin
+        lnh_tb_sym_t sym;
+        if (source.size() == 0 || rng.chance_ppm(skp_ppm)) begin
+          sym = '{kind: LNH_K_SKP, data: 8'h00, mark: 5'd0};
+        end else begin
+          sym = corrupt(source.pop_front(), corrupt_rx_ppm, corrupted_rx);
+          carried_rx++;
+          if (sym.mark != 0) marks.push_back(sym.mark);
+        end
+        word.word.data[lane] = sym.data;
+        word.word.kind[lane] = sym.kind;
+      end
+      return word;
+    endfunction
+
+    function bit tx_ready();
+      tx_acc += tx_num;
+      if (tx_acc < den) return 0;
+      tx_acc -= den;
+      if (backpressure_pct > 0 && rng.below(100) < backpressure_pct) return 0;
+      return 1;
+    endfunction
+
+    function lnh_tb_sym_t tx_symbol(lnh_tb_sym_t sym);
+      carried_tx++;
+      return corrupt(sym, corrupt_tx_ppm, corrupted_tx);
+    endfunction
+  endclass
+
+  class lnh_tb_ltssm;
+    lnh_link_state_e state = LNH_LS_DOWN;
+    bit gen2 = 1;
+    int timer;
+    bit train_enable = 1;
+    bit hold_down;
+    bit partner_recovery;
+    bit wake;
+    lnh_link_state_e pm_target = LNH_LS_U0;
+    int down_cycles = 45;
+    int polling_cycles = 900;
+    int recovery_cycles = 1350;
+    int pm_cycles = 20;
+    int recoveries;
+    int retrains;
+    int downs;
+
+    function void go(lnh_link_state_e next);
+      if (next == LNH_LS_RECOVERY) recoveries++;
+      if (next == LNH_LS_DOWN) downs++;
+      state = next;
+      timer = 0;
+      if (next != LNH_LS_U0) partner_recovery = 0;
+      if (next == LNH_LS_U0) wake = 0;
+    endfunction
+
+    function bit step(lnh_link_req_e req, output lnh_link_state_e old);
+      old = state;
+      timer++;
+      if (req == LNH_REQ_RETRAIN && state != LNH_LS_DOWN) begin
+        retrains++;
+        go(LNH_LS_DOWN);
+        return 1;
+      end
+      if (hold_down && state != LNH_LS_DOWN) begin
+        go(LNH_LS_DOWN);
+        return 1;
+      end
+      case (state)
+        LNH_LS_DOWN: begin
+          if (train_enable && !hold_down && req != LNH_REQ_RETRAIN && timer >= down_cycles) go(LNH_LS_POLLING);
+        end
+        LNH_LS_POLLING: begin
+          if (timer >= polling_cycles) go(LNH_LS_U0);
+        end
+        LNH_LS_U0: begin
+          if (req == LNH_REQ_RECOVERY || partner_recovery) go(LNH_LS_RECOVERY);
+          else if (req == LNH_REQ_U1) go(LNH_LS_U1);
+          else if (req == LNH_REQ_U2) go(LNH_LS_U2);
+          else if (req == LNH_REQ_U3) go(LNH_LS_U3);
+          else if (pm_target != LNH_LS_U0 && timer >= pm_cycles) go(pm_target);
+        end
+        LNH_LS_RECOVERY: begin
+          if (timer >= recovery_cycles) go(LNH_LS_U0);
+        end
+        default: begin
+          if ((req == LNH_REQ_U0 || wake) && timer >= pm_cycles) begin
+            pm_target = LNH_LS_U0;
+            go(LNH_LS_RECOVERY);
+          end
+        end
+      endcase
+      return state != old;
+    endfunction
+  endclass
+
+  `include "lnh_tb_link.svh"
+  `include "lnh_tb_agent.svh"
+  `include "lnh_tb_sb.svh"
+  `include "lnh_tb_port.svh"
+
+endpackage

@@ -1,0 +1,519 @@
+// traffic mixes
+
+task automatic host_to(int port, bit is_dp, int length);
+  void'(ports[0].agent.start(is_dp, port, length));
+endtask
+
+task automatic device_up(int port, bit is_dp, int length);
+  void'(ports[port].agent.start(is_dp, 0, length));
+endtask
+
+task automatic random_traffic(lnh_tb_rng rng, int transfers, int max_length, int gap);
+  for (int i = 0; i < transfers; i++) begin
+    int port;
+    port = 1 + rng.below(NumDs);
+    if (rng.below(2) == 0) host_to(port, rng.below(3) != 0, rng.below(max_length + 1));
+    else device_up(port, rng.below(3) != 0, rng.below(max_length + 1));
+    if (gap > 0 && rng.below(4) == 0) cycles(rng.below(gap));
+  end
+endtask
+
+// one TP and one DP each way through port 1
+task automatic test_smoke();
+  start_hub(8'hff);
+  host_to(1, 0, 0);
+  host_to(1, 1, 64);
+  device_up(1, 1, 64);
+  wait_idle(100_000, "smoke");
+  if (ports[0].agent.completed != 2) fail($sformatf("host completed %0d of 2 transfers", ports[0].agent.completed));
+  if (ports[1].agent.completed != 1) fail("device 1 transfer did not complete");
+  sb.check_drained("smoke");
+  check_partners("smoke");
+  check_counters_zero("smoke");
+endtask
+
+task automatic routing_pass(string where);
+  int lengths[15] = '{0, 1, 3, 4, 5, 31, 32, 33, 64, 255, 512, 777, 1000, 1023, 1024};
+  int misroutes_expected;
+  int value;
+  bit [31:0] word;
+  lnh_tb_packet packet;
+
+  // every downstream port and back
+  for (int port = 1; port <= NumDs; port++) begin
+    host_to(port, 0, 0);
+    device_up(port, 0, 0);
+    foreach (lengths[i]) begin
+      host_to(port, 1, lengths[i]);
+      device_up(port, 1, lengths[(i + port) % 15]);
+    end
+  end
+  wait_idle(1_500_000, where);
+
+  // controller by hub address, and misroutes
+  misroutes_expected = sb.misroutes;
+  mailbox_on = 1'b1;
+  ports[0].link.queue(ports[0].agent.make(ports[0].agent.route_to(0), HubAddr, TypeTp, SubData, 0, '0));
+  ports[0].link.queue(ports[0].agent.make(ports[0].agent.route_to(0), HubAddr, TypeDph, SubData, 100, '0));
+  ports[0].link.queue(ports[0].agent.make(ports[0].agent.route_to(0), HubAddr + 1, TypeTp, SubData, 0, '0));
+  ports[0].link.queue(ports[0].agent.make(ports[0].agent.route_to(NumDs + 1), 30, TypeTp, SubData, 0, '0));
+  packet = ports[0].agent.make(ports[0].agent.route_to(15), 30, TypeDph, SubData, 40, '0);
+  ports[0].link.queue(packet);
+  mailbox_send(0, 0);
+  mailbox_send(37, 1);
+  wait_idle(200_000, where);
+  cycles(20_000);
+  mailbox_on = 1'b0;
+  reg_read(RegMisroute, word);
+  if (int'(word[15:0]) != sb.misroutes - misroutes_expected) begin
+    fail($sformatf("%s: MISROUTE reads %0d, expected %0d", where, word[15:0], sb.misroutes - misroutes_expected));
+  end
+  sb.check_drained(where);
+endtask
+
+task automatic test_routing();
+  bit [31:0] word;
+  start_hub(8'b1010_1010 | 8'h01, 0);
+  routing_pass("depth 0, gen 2 upstream");
+
+  // depth 2, upstream at gen 1
+  ports[0].ltssm.hold_down = 1;
+  cycles(100);
+  ports[0].set_speed(0);
+  for (int p = 1; p < NumPorts; p++) ports[p].set_speed(p % 2 == 1);
+  for (int p = 1; p < NumPorts; p++) ports[p].ltssm.hold_down = 1;
+  cycles(100);
+  for (int p = 0; p < NumPorts; p++) ports[p].ltssm.hold_down = 0;
+  configure(2, 1);
+  wait_ready(0, NumDs);
+  routing_pass("depth 2, gen 1 upstream");
+
+  // depth not valid sends every header to the controller
+  configure(2, 0);
+  reg_read(RegHubCfg, word);
+  if (word[3] != 1'b0 || word[2:0] != 3'd2) fail($sformatf("HUB_CFG reads %08h", word));
+  mailbox_on = 1'b1;
+  ports[0].link.queue(ports[0].agent.make(ports[0].agent.route_to(1), 17, TypeTp, SubData, 0, '0));
+  ports[0].link.queue(ports[0].agent.make(ports[0].agent.route_to(2), 18, TypeDph, SubData, 48, '0));
+  wait_idle(100_000, "depth not valid");
+  cycles(20_000);
+  mailbox_on = 1'b0;
+  if (mailbox_received < 6) fail($sformatf("controller received %0d headers", mailbox_received));
+  sb.check_drained("depth not valid");
+  check_partners("routing");
+endtask
+
+task automatic test_errors();
+  int value;
+  int previous;
+  lnh_tb_packet packet;
+  lnh_tb_rng rng = new(64'(seed) + 5);
+
+  start_hub(8'hff);
+  sb.clean = 0;
+
+  // random header and link command corruption both ways
+  for (int p = 0; p < NumPorts; p++) begin
+    ports[p].pcs.corrupt_rx_ppm = 300;
+    ports[p].pcs.corrupt_tx_ppm = 300;
+  end
+  random_traffic(rng, count > 0 ? count : 150, 600, 200);
+  wait_idle(3_000_000, "random corruption");
+  for (int p = 0; p < NumPorts; p++) begin
+    ports[p].pcs.corrupt_rx_ppm = 0;
+    ports[p].pcs.corrupt_tx_ppm = 0;
+  end
+  wait_idle(200_000, "random corruption");
+  previous = 0;
+  for (int p = 0; p < NumPorts; p++) begin
+    counter(p, CntLbadSent, value);
+    previous += value;
+  end
+  if (previous == 0) fail("corruption toward the hub drew no LBAD_SENT");
+  previous = 0;
+  for (int p = 0; p < NumPorts; p++) previous += ports[p].link.lbad_sent;
+  if (previous == 0) fail("corruption from the hub drew no LBAD at a partner");
+  sb.check_drained("random corruption");
+  for (int p = 0; p < NumPorts; p++) counter(p, CntReplay, value);
+
+  // a header lost whole draws LBAD through the sequence check
+  counter(0, CntSeqErr, value);
+  counter(0, CntHdrErr, value);
+  previous = ports[0].link.lbad_received;
+  packet = ports[0].agent.start(0, 1, 0);
+  packet.fault = FaultStartSet;
+  for (int i = 0; i < 3; i++) host_to(1, 0, 0);
+  wait_idle(200_000, "lost header");
+  counter(0, CntSeqErr, value);
+  if (value == 0) begin
+    int header_errors;
+    counter(0, CntHdrErr, header_errors);
+    fail($sformatf("a header lost whole drew no SEQ_ERR (HDR_ERR %0d, %0d LBAD at the host)", header_errors,
+                   ports[0].link.lbad_received - previous));
+  end
+
+  // LBAD while the hub is replaying toward port 1
+  ports[1].link.rx_corrupt_headers = 1;
+  ports[1].link.rx_corrupt_resends = 1;
+  for (int i = 0; i < 6; i++) host_to(1, 0, 0);
+  wait_idle(200_000, "lbad during replay");
+  counter(1, CntReplay, value);
+  if (value < 2) fail($sformatf("REPLAY of port 1 is %0d after an LBAD during a replay", value));
+
+  // lost LGOOD at the 15 to 0 wrap, both directions
+  counter(1, CntRecovery, value);
+  ports[1].link.tx_drop_lgood = 15;
+  for (int i = 0; i < 20; i++) host_to(1, 0, 0);
+  wait_idle(300_000, "lost LGOOD toward the hub");
+  counter(1, CntRecovery, value);
+  if (ports[1].link.tx_drop_lgood != -1) fail("LGOOD_15 toward the hub was never sent");
+  if (value == 0) fail("a lost LGOOD_15 toward the hub caused no Recovery request");
+  ports[2].link.rx_drop_lgood = 15;
+  for (int i = 0; i < 20; i++) device_up(2, 0, 0);
+  wait_idle(300_000, "lost LGOOD from the hub");
+  if (ports[2].link.rx_drop_lgood != -1) fail("the hub never sent LGOOD_15 to port 2");
+  sb.check_drained("lost LGOOD");
+
+  // link command copies: one bad copy is used, disagreeing copies are dropped
+  counter(3, CntLcmdDrop, value);
+  counter(3, CntRecovery, value);
+  ports[3].link.tx_damage_copies = 8;
+  for (int i = 0; i < 4; i++) host_to(3, 0, 0);
+  wait_idle(100_000, "one bad copy");
+  counter(3, CntRecovery, value);
+  if (value != 0) fail($sformatf("commands with one bad copy caused %0d Recovery requests", value));
+  counter(3, CntReplay, previous);
+  ports[3].link.inject.push_back(lnh_tb_lc_word(LcLbad));
+  ports[3].link.inject.push_back(lnh_tb_lc_word(LcLrty));
+  cycles(3000);
+  counter(3, CntLcmdDrop, value);
+  if (value != 1) fail($sformatf("LCMD_DROP of port 3 is %0d after one command with disagreeing copies", value));
+  counter(3, CntReplay, value);
+  if (value != 0) fail("a dropped LBAD started a replay");
+
+  // gen 2 DPH with a hit Length field and an intact replica
+  counter(0, CntHdrErr, value);
+  previous = ports[0].link.lbad_received;
+  packet = ports[0].agent.start(1, 1, 700);
+  packet.fault = FaultLength;
+  wait_idle(200_000, "hit length field");
+  counter(0, CntHdrErr, value);
+  if (value != 1) fail($sformatf("HDR_ERR of port 0 is %0d after one hit Length field", value));
+  if (ports[0].link.lbad_received != previous + 1) fail("hit Length field did not draw one LBAD");
+
+  // a lost LRTY leaves the hub ignoring until Recovery
+  ports[0].link.tx_drop_lrty = 1;
+  packet = ports[0].agent.start(0, 2, 0);
+  packet.fault = FaultHeaderCrc;
+  for (int i = 0; i < 3; i++) host_to(2, 0, 0);
+  wait_idle(300_000, "lost LRTY");
+  sb.check_drained("errors");
+endtask
+
+task automatic test_random();
+  lnh_tb_rng rng = new(64'(seed));
+  bit [7:0] speeds;
+  speeds = 8'(rng.next()) | 8'h01;
+  start_hub(speeds);
+  for (int p = 0; p < NumPorts; p++) begin
+    ports[p].pcs.backpressure_pct = 10 + rng.below(40);
+    ports[p].pcs.skp_ppm = 20_000;
+    ports[p].link.process_cycles = 20 + rng.below(2000);
+  end
+  mailbox_on = 1'b1;
+  for (int round = 0; round < 4; round++) begin
+    random_traffic(rng, count > 0 ? count : 250, 1024, 400);
+    if (rng.below(2) == 0) mailbox_send(rng.below(200), 1);
+    ports[0].link.queue(ports[0].agent.make(ports[0].agent.route_to(0), HubAddr, TypeTp, SubData, 0, '0));
+  end
+  wait_idle(3_000_000, "random");
+  cycles(20_000);
+  mailbox_on = 1'b0;
+  sb.check_drained("random");
+  check_partners("random");
+endtask
+
+task automatic test_reset();
+  lnh_tb_rng rng = new(64'(seed) + 9);
+  bit [31:0] value;
+  bit slverr;
+  int unsigned since;
+  start_hub(8'hff);
+  sb.clean = 0;
+
+  // link down in mid-traffic
+  random_traffic(rng, 40, 1024, 0);
+  cycles(3000);
+  sb.tolerate_deferrals = 1;
+  ports[2].ltssm.hold_down = 1;
+  cycles(2000);
+  ports[2].ltssm.hold_down = 0;
+  while (ports[2].ltssm.state == LNH_LS_DOWN) cycles(1);
+  apb_access(1'b0, RegPortState, 32'd0, value, slverr);
+  if (slverr) fail("PORT_STATE read in the first cycle after the link reset answered with pslverr");
+  wait_ready(2, 2);
+  since = lnh_tb_now;
+  random_traffic(rng, 40, 1024, 0);
+  wait_idle_since(since, 1_500_000, "traffic after link down");
+  sb.check_drained("after link down");
+
+  // core reset in mid-traffic, with an access held over the reset
+  random_traffic(rng, 40, 1024, 0);
+  cycles(4000);
+  rst_n <= 1'b0;
+  sb.flush_all();
+  sb.tolerate_deferrals = 1;
+  cycles(10);
+  apb_timing_check = 1'b0;
+  fork
+    apb_access(1'b0, RegId, 32'd0, value, slverr);
+    begin
+      cycles(10);
+      rst_n <= 1'b1;
+    end
+  join
+  apb_timing_check = 1'b1;
+  if (value != 32'h4c4e_4801 || slverr) fail($sformatf("ID read held over the reset returns %08h", value));
+  configure(0, 1);
+  wait_ready(0, NumDs, 200_000);
+
+  // second core reset in mid-traffic, access in the first cycle after it
+  random_traffic(rng, 40, 1024, 0);
+  cycles(4000);
+  @(negedge clk);
+  rst_n <= 1'b0;
+  sb.flush_all();
+  cycles(10);
+  rst_n <= 1'b1;
+  cycles(2);
+  apb_access(1'b0, RegId, 32'd0, value, slverr);
+  if (value != 32'h4c4e_4801 || slverr) fail($sformatf("ID in the first cycle after reset reads %08h", value));
+  reg_write(RegUsCycles, 32'd450);
+  reg_read(RegUsCycles, value);
+  if (value != 32'd450) fail($sformatf("US_CYCLES reads %0d after reset and write", value));
+  configure(0, 1);
+  wait_ready(0, NumDs, 200_000);
+  for (int p = 0; p < NumPorts; p++) begin
+    if (ports[p].ltssm.downs < 2) fail($sformatf("port %0d did not go down at each core reset", p));
+  end
+  since = lnh_tb_now;
+  random_traffic(rng, 40, 1024, 0);
+  wait_idle_since(since, 2_000_000, "after core reset");
+  sb.check_drained("after core reset");
+endtask
+
+task automatic test_defer();
+  int u3_port;
+  int down_port;
+  int copies_before;
+  start_hub(8'hff);
+  u3_port = NumDs >= 3 ? 3 : 1;
+  down_port = NumDs;
+
+  // U1 and U2 with a copy and a wake
+  ports[1].ltssm.pm_target = LNH_LS_U1;
+  ports[2].ltssm.pm_target = LNH_LS_U2;
+  ports[u3_port].ltssm.pm_target = LNH_LS_U3;
+  ports[down_port].ltssm.hold_down = 1;
+  cycles(200);
+  copies_before = sb.copies;
+  host_to(1, 1, 200);
+  host_to(1, 0, 0);
+  host_to(2, 0, 0);
+  host_to(2, 1, 64);
+  wait_idle(300_000, "deferral to U1 and U2");
+  if (sb.copies - copies_before != 4) fail($sformatf("%0d deferred copies predicted, expected 4", sb.copies - copies_before));
+  if (ports[1].ltssm.recoveries == 0 || ports[2].ltssm.recoveries == 0) fail("a port in U1 or U2 was not woken");
+  if (ports[0].agent.deferrals < 4) fail($sformatf("host saw %0d deferred headers", ports[0].agent.deferrals));
+
+  // U3 and down, no copy and no wake
+  host_to(u3_port, 0, 0);
+  host_to(down_port, 1, 32);
+  cycles(40_000);
+  if (ports[u3_port].ltssm.state != LNH_LS_U3) fail("a port in U3 left U3 for a deferred header");
+  if (ports[u3_port].link.headers_received != 0) fail("a port in U3 received a header");
+  if (lnh_ref_pending(0) != 0) fail("headers deferred from U3 or a down port did not come back");
+  ports[0].agent.outstanding.delete();
+
+  // a port in Recovery queues its header instead of deferring it
+  ports[u3_port].ltssm.wake = 1;
+  ports[u3_port].ltssm.pm_target = LNH_LS_U0;
+  ports[down_port].ltssm.hold_down = 0;
+  wait_ready(u3_port, u3_port);
+  wait_ready(down_port, down_port);
+  ports[1].ltssm.pm_target = LNH_LS_U0;
+  wait_ready(1, 1);
+  ports[1].ltssm.partner_recovery = 1;
+  cycles(5);
+  copies_before = sb.deferred;
+  host_to(1, 1, 100);
+  wait_idle(200_000, "header during Recovery");
+  if (sb.deferred != copies_before) fail("a header for a port in Recovery was predicted as deferred");
+
+  // a port entering U2 while a header is on its way
+  sb.tolerate_deferrals = 1;
+  sb.clean = 0;
+  wait_ready(2, 2);
+  host_to(2, 1, 512);
+  cycles(40);
+  ports[2].ltssm.pm_target = LNH_LS_U2;
+  ports[2].ltssm.timer = 1000;
+  cycles(3000);
+  ports[2].ltssm.pm_target = LNH_LS_U0;
+  ports[2].ltssm.wake = 1;
+  wait_idle(300_000, "U2 entry while forwarding");
+  sb.check_drained("defer");
+endtask
+
+task automatic measure_latency(int ingress, int egress, bit is_dp, string label);
+  int latency;
+  int waited = 0;
+  ports[egress].first_header_out_at = 0;
+  if (ingress == 0) host_to(egress, is_dp, is_dp ? 1024 : 0);
+  else device_up(ingress, is_dp, is_dp ? 1024 : 0);
+  while (ports[egress].first_header_out_at == 0 && waited < 20_000) begin
+    cycles(1);
+    waited++;
+  end
+  latency = int'(ports[egress].first_header_out_at) - int'(ports[ingress].last_header_in_at);
+  $display("METRIC %s %0d cycles 40", label, latency);
+  if (waited >= 20_000) fail({label, ": header never left the hub"});
+  else if (latency > 40) fail($sformatf("%s is %0d cycles, target 40", label, latency));
+  wait_idle(100_000, label);
+endtask
+
+task automatic test_perf();
+  string speeds[2] = '{"gen1", "gen2"};
+  int worst;
+  int worst_idle;
+  longint bytes_before;
+  int unsigned start_cycle;
+  real rate;
+
+  // forwarding latency, hub idle, every speed pair
+  for (int up = 0; up < 2; up++) begin
+    for (int down = 0; down < 2; down++) begin
+      if (up == 0 && down == 0) start_hub(8'h00);
+      else begin
+        for (int p = 0; p < NumPorts; p++) ports[p].ltssm.hold_down = 1;
+        cycles(100);
+        ports[0].set_speed(1'(up));
+        for (int p = 1; p < NumPorts; p++) ports[p].set_speed(1'(down));
+        for (int p = 0; p < NumPorts; p++) ports[p].ltssm.hold_down = 0;
+        wait_ready(0, NumDs);
+      end
+      reg_write(RegCutLines, 32'd1);
+      cycles(500);
+      measure_latency(0, 1, 0, {"forward_tp_", speeds[up], "_to_", speeds[down]});
+      measure_latency(0, 1, 1, {"forward_dph_", speeds[up], "_to_", speeds[down]});
+      measure_latency(1, 0, 0, {"forward_tp_", speeds[down], "_to_", speeds[up]});
+      measure_latency(1, 0, 1, {"forward_dph_", speeds[down], "_to_", speeds[up]});
+    end
+  end
+
+  // acknowledgment latency with every port loaded
+  for (int p = 0; p < NumPorts; p++) ports[p].link.measure_acks = 1;
+  for (int i = 0; i < (count > 0 ? count : 12); i++) begin
+    for (int p = 1; p < NumPorts; p++) begin
+      host_to(p, 1, 1024);
+      device_up(p, 1, 1024);
+      host_to(p, 0, 0);
+    end
+  end
+  wait_idle(3_000_000, "loaded acknowledgments");
+  worst = 0;
+  worst_idle = 0;
+  for (int p = 0; p < NumPorts; p++) begin
+    ports[p].link.measure_acks = 0;
+    if (ports[p].link.ack_worst > worst) worst = ports[p].link.ack_worst;
+    if (ports[p].link.ack_worst_idle > worst_idle) worst_idle = ports[p].link.ack_worst_idle;
+  end
+  $display("METRIC ack_latency_loaded %0d cycles 120", worst);
+  $display("METRIC ack_latency_loaded_no_packet_in_progress %0d cycles 120", worst_idle);
+  if (worst > 120) fail($sformatf("acknowledgment latency %0d cycles, target 120", worst));
+
+  // bulk IN from one gen 2 port, upstream trained first
+  rst_n <= 1'b0;
+  sb.flush_all();
+  for (int p = 0; p < NumPorts; p++) ports[p].ltssm.hold_down = 1;
+  cycles(50);
+  for (int p = 0; p < NumPorts; p++) begin
+    ports[p].ltssm.hold_down = 0;
+    ports[p].ltssm.train_enable = p == 0;
+    ports[p].set_speed(1'b1);
+  end
+  rst_n <= 1'b1;
+  cycles(2);
+  configure(0, 1);
+  wait_ready(0, 0);
+  for (int p = 1; p < NumPorts; p++) ports[p].ltssm.train_enable = 1;
+  wait_ready(0, NumDs);
+  for (int i = 0; i < 8; i++) device_up(1, 1, 1024);
+  cycles(20_000);
+  bytes_before = sb.good_bytes;
+  start_cycle = lnh_tb_now;
+  for (int i = 0; i < (count > 0 ? count : 100); i++) begin
+    while (ports[1].link.backlog() > 12) cycles(10);
+    device_up(1, 1, 1024);
+  end
+  rate = real'(sb.good_bytes - bytes_before) / real'(lnh_tb_now - start_cycle) * 0.45;
+  $display("METRIC bulk_in_throughput %0.3f GB/s 1.10", rate);
+  if (rate < 1.10) fail($sformatf("bulk IN throughput %0.3f GB/s, target 1.10", rate));
+  wait_idle(1_000_000, "bulk IN");
+  sb.check_drained("perf");
+endtask
+
+task automatic goodput_run(int transfers, int ppm, output real goodput, output int completed);
+  lnh_tb_rng rng = new(64'(seed) + 77);
+  longint bytes_before;
+  int unsigned start_cycle;
+  int started_before;
+  for (int p = 0; p < NumPorts; p++) begin
+    ports[p].pcs.corrupt_rx_ppm = ppm;
+    ports[p].pcs.corrupt_tx_ppm = ppm;
+  end
+  bytes_before = sb.good_bytes;
+  start_cycle = lnh_tb_now;
+  completed = 0;
+  for (int p = 0; p < NumPorts; p++) completed -= ports[p].agent.completed;
+  for (int i = 0; i < transfers; i++) begin
+    int port;
+    port = 1 + rng.below(NumDs);
+    while (ports[0].link.backlog() + ports[port].link.backlog() > 24) cycles(20);
+    case (rng.below(5))
+      0, 1: host_to(port, 1, 1024);
+      2, 3: device_up(port, 1, 1024);
+      default: host_to(port, 0, 0);
+    endcase
+  end
+  wait_idle(40_000_000, "goodput");
+  for (int p = 0; p < NumPorts; p++) completed += ports[p].agent.completed;
+  goodput = real'(sb.good_bytes - bytes_before) / real'(lnh_tb_now - start_cycle) * 0.45;
+  for (int p = 0; p < NumPorts; p++) begin
+    ports[p].pcs.corrupt_rx_ppm = 0;
+    ports[p].pcs.corrupt_tx_ppm = 0;
+  end
+endtask
+
+task automatic test_goodput();
+  real clean;
+  real noisy;
+  int done_clean;
+  int done_noisy;
+  int corrupted;
+  int transfers;
+  transfers = count > 0 ? count : 600;
+  start_hub(8'hff);
+  goodput_run(transfers, 0, clean, done_clean);
+  sb.clean = 0;
+  goodput_run(transfers, 100, noisy, done_noisy);
+  corrupted = 0;
+  for (int p = 0; p < NumPorts; p++) corrupted += ports[p].pcs.corrupted_rx + ports[p].pcs.corrupted_tx;
+  $display("goodput: %0d transfers, clean %0.3f GB/s, at 1e-4 %0.3f GB/s, %0d symbols corrupted, %0d DPPs caught",
+           transfers, clean, noisy, corrupted, sb.dpp_caught);
+  $display("METRIC goodput_ratio %0.3f ratio 0.80", noisy / clean);
+  if (corrupted == 0) fail("no symbol was corrupted");
+  if (done_noisy != done_clean) fail($sformatf("%0d of %0d transfers completed with errors", done_noisy, done_clean));
+  if (noisy < 0.8 * clean) fail($sformatf("goodput with errors is %0.3f of the clean figure", noisy / clean));
+  sb.check_drained("goodput");
+endtask

@@ -1,0 +1,67 @@
+DV_TOP_DIR := dv/top
+DV_TOP_BUILD := $(TEST_BUILD)/top
+DV_TOP_SV := $(RTL_DIR)/pkg/lnh_pkg.sv $(DV_TOP_DIR)/lnh_tb_pkg.sv
+DV_TOP_DEPS := $(DV_TOP_SV) $(wildcard $(DV_TOP_DIR)/*.svh) $(DV_TOP_DIR)/lnh_tb_top.sv lint/verilator.vlt
+DV_TOP_FLAGS := -j 2 -I$(DV_TOP_DIR) --x-assign unique --x-initial unique
+DV_TOP_RUN := +verilator+rand+reset+2 +verilator+seed+7
+
+DV_TOP_TESTS := top_models_loopback top_smoke top_routing top_errors top_random top_reset top_defer top_perf \
+	top_goodput
+TESTS += $(DV_TOP_TESTS)
+
+# the reference model is plain C, so it is compiled apart from the C++ of the testbench
+$(DV_TOP_BUILD)/lnh_ref.o: $(DV_TOP_DIR)/model/lnh_ref.c $(DV_TOP_DIR)/model/lnh_ref.h
+	@mkdir -p $(DV_TOP_BUILD)
+	@$(CC) -O2 -Wall -c -o $@ $<
+
+$(DV_TOP_BUILD)/loop/sim: $(DV_TOP_DEPS) $(DV_TOP_DIR)/lnh_tb_loop.sv $(DV_TOP_BUILD)/lnh_ref.o
+	@mkdir -p $(DV_TOP_BUILD)/loop
+	@$(VERILATOR_TEST) $(DV_TOP_FLAGS) --top-module lnh_tb_loop --Mdir $(DV_TOP_BUILD)/loop -o sim \
+		$(DV_TOP_SV) $(DV_TOP_DIR)/lnh_tb_loop.sv $(abspath $(DV_TOP_BUILD)/lnh_ref.o) \
+		> $(DV_TOP_BUILD)/loop/build.log 2>&1 \
+		|| { echo "FAIL $(DV_TOP_TEST): build error, see $(DV_TOP_BUILD)/loop/build.log"; exit 1; }
+
+# one testbench binary per build, shared by the tests
+$(DV_TOP_BUILD)/%/sim: $(DV_TOP_DEPS) $(DV_TOP_BUILD)/lnh_ref.o $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv)
+	@mkdir -p $(DV_TOP_BUILD)/$*
+	@test -f "$(LIST_$*)" || { echo "FAIL $(DV_TOP_TEST): file list $(LIST_$*) is missing"; exit 1; }
+	@$(VERILATOR_TEST) $(DV_TOP_FLAGS) $(if $(filter large,$*),-DLNH_TB_LARGE) -F $(LIST_$*) \
+		--top-module lnh_tb_top --Mdir $(DV_TOP_BUILD)/$* -o sim \
+		$(DV_TOP_DIR)/lnh_tb_pkg.sv $(DV_TOP_DIR)/lnh_tb_top.sv $(abspath $(DV_TOP_BUILD)/lnh_ref.o) \
+		> $(DV_TOP_BUILD)/$*/build.log 2>&1 \
+		|| { echo "FAIL $(DV_TOP_TEST): build error, see $(DV_TOP_BUILD)/$*/build.log"; exit 1; }
+
+.PHONY: test-top_models_loopback
+test-top_models_loopback: DV_TOP_TEST := top_models_loopback
+test-top_models_loopback: $(DV_TOP_BUILD)/loop/sim
+	@$< +name=top_models_loopback
+
+DV_TOP_SMALL_TESTS := top_smoke top_routing top_errors top_reset top_defer top_perf top_goodput
+
+define lnh_top_test
+.PHONY: test-$(1)
+test-$(1): DV_TOP_TEST := $(1)
+test-$(1): $(DV_TOP_BUILD)/small/sim
+	@$$< +name=$(1) $(DV_TOP_RUN)
+endef
+$(foreach test,$(DV_TOP_SMALL_TESTS),$(eval $(call lnh_top_test,$(test))))
+
+# both builds, one result line
+.PHONY: test-top_random
+test-top_random: DV_TOP_TEST := top_random
+test-top_random: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
+	@status=0; \
+	for build in small large; do \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_random_$$build +test=top_random +seed=3 $(DV_TOP_RUN) \
+			> $(DV_TOP_BUILD)/top_random_$$build.log 2>&1 || status=1; \
+		grep -qx "PASS top_random_$$build" $(DV_TOP_BUILD)/top_random_$$build.log || status=1; \
+	done; \
+	if [ $$status = 0 ]; then echo "PASS top_random"; else \
+		reason=$$(grep -h -m1 "^FAIL" $(DV_TOP_BUILD)/top_random_small.log $(DV_TOP_BUILD)/top_random_large.log | head -1); \
+		echo "FAIL top_random: $${reason:-no result line, see $(DV_TOP_BUILD)/top_random_*.log}"; exit 1; fi
+
+# the full goodput run, outside make test
+.PHONY: test-long
+test-long: DV_TOP_TEST := top_goodput_long
+test-long: $(DV_TOP_BUILD)/small/sim
+	@$< +name=top_goodput_long +test=top_goodput +count=20000 +watchdog=60000000 $(DV_TOP_RUN)
