@@ -39,6 +39,7 @@ endef
 TESTS :=
 -include dv/*/rules.mk
 -include syn/rules.mk
+-include formal/rules.mk
 
 .PHONY: ci lint test elab model coverage formal mutants synth pnr
 
@@ -86,7 +87,7 @@ $(RESULTS)/%.rc:
 mutants:
 	@dv/mutants/run.sh
 
-coverage formal:
+coverage:
 	@echo "FAIL $@: not built yet"; exit 1
 
 .PHONY: clean

@@ -1,21 +1,21 @@
 TESTS += buf_directed buf_random buf_random_large
 
 BUF_DV_DIR := build/bufdv
-BUF_DV_SRC := rtl/pkg/lnh_pkg.sv \
-	rtl/common/lnh_secded_pkg.sv \
-	rtl/common/lnh_fifo.sv \
-	rtl/common/lnh_rr_arb.sv \
-	rtl/common/lnh_ram_1p.sv \
-	rtl/common/lnh_ram_1r1w.sv \
-	rtl/common/lnh_secded_enc.sv \
-	rtl/common/lnh_secded_dec.sv \
-	rtl/core/lnh_buf_pkg.sv \
-	rtl/core/lnh_buf_writer.sv \
-	rtl/core/lnh_buf_reader.sv \
-	rtl/core/lnh_buf_bank.sv \
-	rtl/core/lnh_buf_slots.sv \
-	rtl/core/lnh_buf_hstore.sv \
-	rtl/core/lnh_buf.sv \
+BUF_DV_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
+	$(RTL_DIR)/common/lnh_secded_pkg.sv \
+	$(RTL_DIR)/common/lnh_fifo.sv \
+	$(RTL_DIR)/common/lnh_rr_arb.sv \
+	$(RTL_DIR)/common/lnh_ram_1p.sv \
+	$(RTL_DIR)/common/lnh_ram_1r1w.sv \
+	$(RTL_DIR)/common/lnh_secded_enc.sv \
+	$(RTL_DIR)/common/lnh_secded_dec.sv \
+	$(RTL_DIR)/core/lnh_buf_pkg.sv \
+	$(RTL_DIR)/core/lnh_buf_writer.sv \
+	$(RTL_DIR)/core/lnh_buf_reader.sv \
+	$(RTL_DIR)/core/lnh_buf_bank.sv \
+	$(RTL_DIR)/core/lnh_buf_slots.sv \
+	$(RTL_DIR)/core/lnh_buf_hstore.sv \
+	$(RTL_DIR)/core/lnh_buf.sv \
 	dv/buf/lnh_buf_tb.sv
 BUF_DV_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style --top-module lnh_buf_tb
 

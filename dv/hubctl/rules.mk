@@ -1,11 +1,11 @@
 TESTS += hubctl_regs
 
 HUBCTL_DIR := build/hubctl/regs
-HUBCTL_SRC := rtl/pkg/lnh_pkg.sv \
-	rtl/common/lnh_fifo.sv \
-	rtl/core/lnh_hubctl_counter.sv \
-	rtl/core/lnh_hubctl_mbx.sv \
-	rtl/core/lnh_hubctl.sv \
+HUBCTL_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
+	$(RTL_DIR)/common/lnh_fifo.sv \
+	$(RTL_DIR)/core/lnh_hubctl_counter.sv \
+	$(RTL_DIR)/core/lnh_hubctl_mbx.sv \
+	$(RTL_DIR)/core/lnh_hubctl.sv \
 	dv/hubctl/lnh_hubctl_tb.sv
 
 # a failed assertion stops the simulation without a result line, so one is supplied

@@ -1,8 +1,8 @@
 TESTS += tx_replay_smoke
 
 TX_REPLAY_SMOKE_DIR := build/tx_replay_smoke
-TX_REPLAY_SMOKE_SRC := rtl/pkg/lnh_pkg.sv rtl/common/lnh_ram_1r1w.sv rtl/common/lnh_tick_timer.sv \
-	rtl/link/lnh_tx_replay.sv dv/tx_replay_smoke/lnh_tx_replay_smoke_tb.sv
+TX_REPLAY_SMOKE_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv \
+	$(RTL_DIR)/link/lnh_tx_replay.sv dv/tx_replay_smoke/lnh_tx_replay_smoke_tb.sv
 
 .PHONY: test-tx_replay_smoke
 test-tx_replay_smoke:

@@ -1,0 +1,231 @@
+=================
+Formal properties
+=================
+
+``lnh_rx_ack`` and ``lnh_tx_replay`` are checked with SymbiYosys at PORT 1. Each unit is wrapped in a harness
+(``formal/lnh_rx_ack_fv.sv``, ``formal/lnh_tx_replay_fv.sv``) that drives every input as the deframer, the framer,
+the pool, the scheduler, the LTSSM and the link partner would. A checker module (``formal/lnh_rx_ack_sva.sv``,
+``formal/lnh_tx_replay_sva.sv``) rebuilds the expected state from the unit's ports alone, as the unit pages and
+the Link layer section of the interface specification describe it, and states the properties. No property reads
+a signal inside the unit.
+
+Every property exists in two forms. With ``LNH_FORMAL`` defined it is a clocked ``assert property`` of one
+boolean expression, which Yosys reads through ``read_slang``, and any history it needs is held in registers of
+the checker. Without the define the checker holds the same property as concurrent SVA, and it is bound to the
+unit in the Verilator tests ``rx_ack_sva`` and ``tx_replay_sva`` (``dv/formal_sva``). These tests run the same
+harness with random choices for 200,000 cycles from seed 1. A run fails if the random partner leads to fewer
+than 1,000 accepted headers (receive) or fewer than 2,000 releases and 20 replays (transmit).
+
+Method
+======
+
+The harnesses stamp each header with an identity, so order and duplication are checked on counters instead of
+stored headers. The receive harness writes a running record number into DW2 bits 3:0 and uses its low two bits
+as the tag. The transmit harness hands out descriptors 0, 1, 2 and so on and copies the descriptor, the class
+and DL into DW2 bits 5:0, 6 and 7. Neither unit interprets these bits, so the stamp does not change what it does.
+
+The receive checker contains a model of the header decision of ``lnh_rx_ack``. It delays each record by two
+cycles, so it decides in the same cycle as the unit, and it keeps the expected sequence number, the ignore state,
+the failure count, the credits handed out per class, the held slots, the letters, the acknowledgment queue and
+the Rx header buffer. Its outputs are compared with the unit's outputs in every cycle.
+
+The transmit checker keeps the number of descriptors accepted and released, how many of the oldest buffered
+entries have ever been started or offered, and how many have been offered since the last entry to U0. It counts
+the valid LCRD_x per class (expected letter and a count below four) less the headers sent for the first time in
+the current U0 period, which is the credit the partner has actually granted.
+
+Environment
+===========
+
+The receive harness assumes the following.
+
+* Reset is asserted in the first cycle only.
+* A link that goes down stays down for at least three cycles. It spends at least four cycles out of U0 before
+  each entry to U0, and ``speed_i`` changes only while the link is down.
+* Header records and link commands arrive only while the link is in U0, at most one of them per cycle. Their
+  fields are otherwise free: CRC results, K errors, sequence number, type, TT, DL, DF, depth and the replica.
+  On Gen 1 the sequence number is below 8 and ``dph_start`` is 0. ``dph_start`` with a good header is only set
+  for a DPH with DF clear.
+* LRTY arrives only after the framer has taken an LBAD since the last LRTY. Every other link command code,
+  known or not, can arrive at any time.
+* The framer takes link commands only between packets and takes LGOOD_n and LBAD before LCRD_x. It takes no
+  LCRD_x in the cycle in which a header is decided, because a conforming partner cannot use a credit it has not
+  yet received.
+* ``slot_free_i`` frees only a slot whose header the router has taken. ``pkt_ready_i`` is free.
+* ``periodic_tt_i`` is constant after reset.
+
+The transmit harness assumes the following.
+
+* Reset is asserted in the first cycle only.
+* The link moves freely between DOWN, Recovery and U0, with at least one cycle outside U0 before each entry.
+  The link stays in U0 in the cycle after a link command arrives, so every command acts in U0. ``speed_i``
+  changes only while the link is down.
+* The scheduler offers a header in any cycle, of either class, with free DL, DF and DPP flags.
+* Link commands arrive only in U0 and never in the cycle of ``u0_entry_i``. LBAD, LCRD_x with any letter and
+  class, and unrelated codes arrive at any time. LGOOD_n names the sequence number of a started entry or the
+  number just before the oldest entry, because a partner can only acknowledge what it has received. On Gen 1
+  LCRD_x carries the Type 1 encoding.
+* The framer holds at most one header. It takes a header only when it holds none, starts it in a later cycle,
+  and drops it when the link leaves U0. ``rty_ready_i`` and ``tick_i`` are free.
+
+Properties
+==========
+
+.. list-table:: ``lnh_rx_ack``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Checks
+   * - ``p_ack_valid``, ``p_ack_order``
+     - ``ack_valid_o`` and ``ack_lc_o`` equal the head of the model's acknowledgment queue in every cycle
+       outside link reset. LGOOD_n and LBAD therefore leave in the order of the headers, each once, and an
+       acknowledgment is offered in the cycle after its header is decided (three cycles after the record). After
+       each entry to U0 the first command is LGOOD_n for the expected number minus one, modulo 8 or 16.
+   * - ``p_ack_room``
+     - a header never meets a full acknowledgment queue (the bound of three LGOOD_n and one LBAD per packet)
+   * - ``p_events``
+     - ``recovery_o``, ``hdr_err_o``, ``seq_err_o``, ``lbad_sent_o`` and ``no_credit_o`` equal the model's
+       decision, including the third failure, the missing credit and the Gen 2 DPHSTART without a replica
+   * - ``p_bind``
+     - one bind per DPH record and per accepted header without DPP, with the model's accept, ``has_dpp`` and tag
+   * - ``p_bind_slot``
+     - an accepted header is bound to a slot of its class (on Gen 2) that is not held
+   * - ``p_pkt_valid``, ``p_pkt_order``
+     - ``pkt_o`` presents exactly the accepted headers, each once and in arrival order, with the class, DPP
+       flag, DL, DF, depth, source port and the slot of its bind
+   * - ``p_crd_bound``
+     - every LCRD_x offered carries the next letter of its class and the Type 1 encoding on Gen 1, and its
+       class has an owed slot
+   * - ``p_credit_sum``
+     - credits handed out plus held slots never exceed the slots of a class (one Type 1 and two Type 2 on
+       Gen 2, three on Gen 1)
+   * - ``p_crd_link``
+     - LCRD_x is offered only after an entry to U0 since the link came up, and never in the cycle of
+       ``u0_entry_i``
+   * - ``p_crd_progress``
+     - an owed credit is offered within three cycles
+   * - ``p_rx_lc``
+     - every known link command except LRTY appears on ``rx_lc_o`` one cycle after it arrives, and nothing else
+
+.. list-table:: ``lnh_tx_replay``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Checks
+   * - ``p_release_order``
+     - descriptors are released in the order they were accepted, each once, and only while one is buffered
+   * - ``p_release_sent``
+     - outside link reset and its drain, a descriptor is released only after its header was started
+   * - ``p_idle``
+     - ``idle_o`` only when every accepted descriptor has been released
+   * - ``p_capacity``
+     - at most eight headers are buffered, and a header is accepted only below eight (seven on Gen 1)
+   * - ``p_hdr_order``
+     - every header taken by the framer is buffered and follows the previous one, and after each LRTY or entry
+       to U0 the first header is the oldest entry
+   * - ``p_hdr_seq``
+     - the sequence number in the LCW is the one given at acceptance, counting from 0 after each link reset
+   * - ``p_first_in_order``
+     - a header without the resend flag is the next entry never offered before
+   * - ``p_resend_dl``
+     - a header offered before carries the resend flag, DL equals the entry's DL or the resend flag, and the
+       slot is the descriptor divided by two
+   * - ``p_credit``
+     - each credit count stays at or below four and at or below the credit granted since the last entry to U0,
+       the granted credit never goes below zero (no header is sent without a credit), and on Gen 1 both counts
+       are equal
+   * - ``p_accept_credit``
+     - a header is accepted only when its class has a credit
+   * - ``p_u0_only``
+     - a header or LRTY is offered only if the link was in U0 in the previous cycle and is not entering U0
+   * - ``p_hdr_held``, ``p_rty_held``
+     - an offered header or LRTY stays unchanged until taken while the link stays in U0
+   * - ``p_rty_after_lbad``
+     - LRTY is offered only after an LBAD acted since the last LRTY or entry to U0
+   * - ``p_hdr_progress``
+     - a header accepted when every older entry has been offered and no replay is pending is taken within
+       three cycles in which the framer is ready, unless an LBAD acts or the link leaves U0
+
+Results
+=======
+
+``make formal`` runs every job, two at a time, and fails on any failure, error, time-out or undecided proof. A
+job that runs past 900 s is stopped and counts as failed. Jobs listed in ``formal/known_failing.txt`` are
+reported as known failures and do not fail the target, and the list is empty. A
+proof with ``abc pdr`` holds for every depth. A bounded run with ``smtbmc`` (bitwuzla) checks every trace of up to
+the stated number of cycles from reset. Every property of a unit is in every job of that unit. The times are
+those of one ``make formal`` run on a shared machine with two jobs in parallel, which took 8 minutes 5 seconds in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 14 24 12
+
+   * - Job
+     - Speed
+     - Engine
+     - Result
+     - Time (s)
+   * - ``rx_ack_gen1``
+     - Gen 1
+     - abc pdr
+     - proved
+     - 218
+   * - ``rx_ack_gen2``
+     - Gen 2
+     - abc pdr
+     - proved
+     - 269
+   * - ``rx_ack_switch``
+     - either, chosen at each link-up
+     - smtbmc
+     - no failure to depth 24
+     - 73
+   * - ``tx_replay_gen1``
+     - Gen 1
+     - smtbmc
+     - no failure to depth 20
+     - 138
+   * - ``tx_replay_gen2``
+     - Gen 2
+     - smtbmc
+     - no failure to depth 20
+     - 193
+   * - ``tx_replay_switch``
+     - either, chosen while down
+     - smtbmc
+     - no failure to depth 16
+     - 14
+
+In the receive harness the first header can arrive nine cycles after reset, so depth 24 leaves a link-down and
+a second link-up at another speed with a few headers after it. In the transmit harness the link can be in U0 two
+cycles after reset, so depth 20 covers a few headers with an LBAD, the LRTY and the resends, or a Recovery with
+the advertisement that follows.
+
+The receive checker found one fault in an earlier revision of ``lnh_rx_ack``. A deferred DPH (type DPH, DF set,
+framed by HPSTART) on Gen 2 with a TT that is not periodic was accepted as Type 1 and bound to the Type 1 slot,
+where the interface specification makes it Type 2. The unit now classes it by its header type, and every receive
+job includes deferred DPHs.
+
+Not proved
+==========
+
+* ``lnh_tx_replay`` is only checked to depth 20 (16 with speed changes). Unbounded ``abc pdr`` runs were tried
+  and stopped undecided, the Gen 2 job after ten minutes and the Gen 1 job with ``tick_i`` held low after seven,
+  so neither is part of ``make formal``.
+* Same-cycle cases that the environment excludes are not checked: an LCRD_x taken in the cycle a header is
+  decided, a header in the cycle of ``u0_entry_i``, a link command that acts outside U0, an LRTY that no LBAD has drawn, and an LGOOD_n for a header that
+  was never started.
+* The acknowledgment output of ``lnh_rx_ack`` is not compared while ``link_reset_i`` is high. Other offers are
+  only checked to be withdrawn one cycle after the link leaves U0 or goes down, because every output is
+  registered. In that cycle ``crd_valid_o``, ``hdr_valid_o`` and ``rty_valid_o`` can still be high, and only the
+  framer's own check of the link state keeps them from being sent.
+* The timers are free to expire in the transmit jobs, but their lengths are not checked, and neither is the
+  effect of ``wait_credit_i``. Recovery requests of ``lnh_tx_replay`` are not checked.
+* Header and DPP contents beyond the stamped bits, the replica length, ``bind_o.slot`` of rejected binds and
+  ``dph_start`` of transmitted headers are not checked.
+* The checkers have not been run against deliberately broken copies of the units. Apart from the fault above,
+  the only failures seen were in early versions of the harnesses.
+* The checkers rebuild the expected state from the unit pages, so a rule that both the page and the unit get
+  wrong in the same way is not found.

@@ -1,0 +1,123 @@
+module lnh_tx_replay_sva_tb;
+  import lnh_pkg::*;
+
+  localparam int unsigned Cycles = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  string name = "tx_replay_sva";
+
+  logic [1:0] link_choice;
+  logic speed_choice;
+  logic pkt_choice;
+  logic class_choice;
+  logic dl_choice;
+  logic df_choice;
+  logic dpp_choice;
+  logic lc_choice;
+  logic [1:0] lc_kind_choice;
+  logic [3:0] lgood_offset;
+  logic lcrd_type2;
+  logic [1:0] lcrd_letter;
+  logic [10:0] lc_other;
+  logic [1:0] wait_credit;
+  logic tick_choice;
+  logic hdr_ready_choice;
+  logic start_choice;
+  logic rty_ready_choice;
+
+  int unsigned release_count = 0;
+  int unsigned replay_count = 0;
+
+  lnh_tx_replay_fv #(
+      .PORT (1),
+      .SPEED(2)
+  ) u_fv (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .link_choice_i     (link_choice),
+      .speed_choice_i    (speed_choice),
+      .pkt_choice_i      (pkt_choice),
+      .class_choice_i    (class_choice),
+      .dl_choice_i       (dl_choice),
+      .df_choice_i       (df_choice),
+      .dpp_choice_i      (dpp_choice),
+      .lc_choice_i       (lc_choice),
+      .lc_kind_choice_i  (lc_kind_choice),
+      .lgood_offset_i    (lgood_offset),
+      .lcrd_type2_i      (lcrd_type2),
+      .lcrd_letter_i     (lcrd_letter),
+      .lc_other_i        (lc_other),
+      .wait_credit_i     (wait_credit),
+      .tick_choice_i     (tick_choice),
+      .hdr_ready_choice_i(hdr_ready_choice),
+      .start_choice_i    (start_choice),
+      .rty_ready_choice_i(rty_ready_choice)
+  );
+
+  bind lnh_tx_replay lnh_tx_replay_sva #(.PORT(PORT)) u_sva (.*);
+
+  function automatic logic chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  logic [1:0][1:0] partner_letter;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    logic type2;
+    type2 = 1'($urandom);
+    if (chance(1) && chance(30)) link_choice <= chance(30) ? 2'd1 : 2'd3;
+    else if (u_fv.state_q != LNH_LS_U0 && chance(10)) link_choice <= 2'd2;
+    else link_choice <= 2'd0;
+    speed_choice <= 1'($urandom);
+    pkt_choice <= chance(40);
+    class_choice <= 1'($urandom);
+    dl_choice <= chance(10);
+    df_choice <= chance(10);
+    dpp_choice <= 1'($urandom);
+    lc_choice <= chance(25);
+    lc_kind_choice <= chance(50) ? 2'd0 : (chance(15) ? 2'd1 : (chance(85) ? 2'd2 : 2'd3));
+    lgood_offset <= chance(85) ? 4'd1 : 4'($urandom % 4);
+    lcrd_type2 <= type2;
+    lcrd_letter <= chance(90) ? partner_letter[type2&&u_fv.speed==LNH_GEN2] : 2'($urandom);
+    lc_other <= 11'($urandom);
+    wait_credit <= 2'($urandom);
+    tick_choice <= chance(2);
+    hdr_ready_choice <= chance(70);
+    start_choice <= chance(60);
+    rty_ready_choice <= chance(60);
+  end
+
+  // letters the partner has sent since entry to U0
+  always @(posedge clk) begin
+    if (!rst_n || u_fv.u0_entry) begin
+      partner_letter <= '0;
+    end else if (u_fv.rx_lc_valid && lnh_lc_kind(u_fv.rx_lc) == LNH_LC_K_LCRD) begin
+      partner_letter[u_fv.rx_lc[3]] <= partner_letter[u_fv.rx_lc[3]] + 2'd1;
+    end
+    if (u_fv.release_valid) release_count <= release_count + 1;
+    if (u_fv.replay) replay_count <= replay_count + 1;
+  end
+
+  initial begin
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (Cycles) @(posedge clk);
+    if (release_count < 2000 || replay_count < 20) begin
+      $display("FAIL %s: only %0d releases and %0d replays, stimulus too weak", name,
+               release_count, replay_count);
+      $finish;
+    end
+    $display("PASS %s", name);
+    $finish;
+  end
+
+  initial begin
+    #(4 * Cycles + 1000);
+    $display("FAIL %s: watchdog", name);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+TESTS += rx_ack_sva tx_replay_sva
+
+FORMAL_SVA_DIR := $(BUILD_DIR)/formal_sva
+RX_ACK_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv formal/lnh_rx_ack_sva.sv \
+	formal/lnh_rx_ack_fv.sv dv/formal_sva/lnh_rx_ack_sva_tb.sv
+TX_REPLAY_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv \
+	$(RTL_DIR)/link/lnh_tx_replay.sv formal/lnh_tx_replay_sva.sv formal/lnh_tx_replay_fv.sv \
+	dv/formal_sva/lnh_tx_replay_sva_tb.sv
+
+# $(call lnh_formal_sva_test,name,top module,sources)
+define lnh_formal_sva_test
+.PHONY: test-$(1)
+test-$(1):
+	@mkdir -p $(FORMAL_SVA_DIR)/$(1)
+	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		--top-module $(2) --Mdir $(FORMAL_SVA_DIR)/$(1) -o sim $(3) > $(FORMAL_SVA_DIR)/$(1)/build.log 2>&1 \
+		|| { echo "FAIL $(1): build failed, see $(FORMAL_SVA_DIR)/$(1)/build.log"; exit 1; }
+	@$(FORMAL_SVA_DIR)/$(1)/sim +verilator+seed+1 > $(FORMAL_SVA_DIR)/$(1)/run.log 2>&1; status=$$$$?; \
+		grep -E '^(PASS|FAIL) $(1)' $(FORMAL_SVA_DIR)/$(1)/run.log \
+		|| echo "FAIL $(1): $$$$(grep -m 1 '%Error' $(FORMAL_SVA_DIR)/$(1)/run.log || echo "stopped without a result (exit $$$$status)")"; \
+		grep -q '^PASS $(1)' $(FORMAL_SVA_DIR)/$(1)/run.log && [ $$$$status -eq 0 ]
+endef
+
+$(eval $(call lnh_formal_sva_test,rx_ack_sva,lnh_rx_ack_sva_tb,$(RX_ACK_SVA_SRC)))
+$(eval $(call lnh_formal_sva_test,tx_replay_sva,lnh_tx_replay_sva_tb,$(TX_REPLAY_SVA_SRC)))

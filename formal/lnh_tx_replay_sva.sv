@@ -1,0 +1,385 @@
+module lnh_tx_replay_sva
+  import lnh_pkg::*;
+#(
+    parameter int unsigned PORT = 1,
+    parameter int unsigned HEADER_WAIT = 3
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  link_reset_i,
+    input logic                                  u0_entry_i,
+    input lnh_speed_e                            speed_i,
+    input lnh_link_state_e                       link_state_i,
+    input lnh_tx_pkt_t                           pkt_i,
+    input logic                                  pkt_valid_i,
+    input logic                                  pkt_ready_o,
+    input lnh_lc_info_t                          rx_lc_i,
+    input logic                                  rx_lc_valid_i,
+    input logic                                  hdr_start_i,
+    input logic            [           1:0][2:0] credit_o,
+    input lnh_tx_hdr_t                           hdr_o,
+    input logic                                  hdr_valid_o,
+    input logic                                  hdr_ready_i,
+    input lnh_lc_info_t                          rty_lc_o,
+    input logic                                  rty_valid_o,
+    input logic                                  rty_ready_i,
+    input logic            [LNH_DESC_W-1:0]      release_o,
+    input logic                                  release_valid_o,
+    input logic                                  idle_o
+);
+
+  // the environment hands out descriptors 0, 1, 2 and so on and copies the descriptor, the class
+  // and DL of each entry into DW2 bits 5:0, 6 and 7, so every check below is on counters
+  localparam int unsigned IdW = LNH_DESC_W;
+
+  typedef logic [IdW-1:0] id_t;
+  typedef logic signed [5:0] credit_t;
+
+  logic gen2;
+  logic [3:0] seq_mask;
+  logic in_u0;
+  assign gen2 = speed_i == LNH_GEN2;
+  assign seq_mask = gen2 ? 4'hf : 4'h7;
+  assign in_u0 = link_state_i == LNH_LS_U0;
+
+  // handshakes and identities
+
+  logic pkt_take;
+  logic pkt_class;
+  logic hdr_take;
+  id_t hdr_id;
+  logic hdr_class;
+  logic hdr_entry_dl;
+  lnh_lcw_t hdr_lcw;
+  logic rty_take;
+
+  assign pkt_take = pkt_valid_i && pkt_ready_o;
+  assign pkt_class = gen2 && pkt_i.entry.cls == LNH_CLS_T2;
+  assign hdr_take = hdr_valid_o && hdr_ready_i;
+  assign hdr_id = hdr_o.hdr[2][IdW-1:0];
+  assign hdr_class = gen2 && hdr_o.hdr[2][IdW];
+  assign hdr_entry_dl = hdr_o.hdr[2][IdW+1];
+  assign hdr_lcw = lnh_lcw(hdr_o.hdr);
+  assign rty_take = rty_valid_o && rty_ready_i;
+
+  // buffer window, counted in entries from the oldest
+
+  id_t accept_count_q;
+  id_t release_count_q;
+  id_t outstanding;
+  id_t buffered;
+  id_t hdr_offset;
+  assign outstanding = accept_count_q - release_count_q;
+  // release_o is registered, so the entry it names has already left the buffer
+  assign buffered = outstanding - id_t'(release_valid_o);
+  assign hdr_offset = hdr_id - release_count_q;
+
+  logic [3:0] seq_next_q;
+  logic draining_q;
+  logic [3:0] started_ahead_q;
+  logic [3:0] sent_ahead_q;
+  logic [3:0] session_ahead_q;
+  logic taken_valid_q;
+  id_t taken_id_q;
+  logic restart_q;
+  id_t last_id_q;
+
+  // received link commands act one cycle after they arrive
+
+  lnh_lc_info_t act_lc_q;
+  logic act_valid_q;
+  logic act_lbad;
+  logic act_lcrd;
+  logic act_class;
+  assign act_lbad  = act_valid_q && lnh_lc_kind(act_lc_q) == LNH_LC_K_LBAD;
+  assign act_lcrd  = act_valid_q && lnh_lc_kind(act_lc_q) == LNH_LC_K_LCRD;
+  assign act_class = gen2 && act_lc_q[3];
+
+  logic [1:0][1:0] letter_q;
+  credit_t [1:0] advance_q;
+  logic [1:0] lcrd_good;
+  logic lbad_pending_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      lcrd_good[c] = act_lcrd && act_class == c[0] && act_lc_q[1:0] == letter_q[c] && credit_o[c] < 3'd4;
+    end
+  end
+
+  function automatic logic [3:0] ahead_after(logic [3:0] ahead, logic bump, id_t offset,
+                                             logic drop);
+    logic [3:0] next;
+    next = ahead;
+    if (bump && 4'(offset) >= ahead) next = 4'(offset) + 4'd1;
+    if (drop && next != 4'd0) next = next - 4'd1;
+    return next;
+  endfunction
+
+  logic session_new;
+  assign session_new = hdr_take && 4'(hdr_offset) >= session_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_count_q <= '0;
+      release_count_q <= '0;
+      seq_next_q <= '0;
+      draining_q <= 1'b0;
+      started_ahead_q <= '0;
+      sent_ahead_q <= '0;
+      session_ahead_q <= '0;
+      taken_valid_q <= 1'b0;
+      taken_id_q <= '0;
+      restart_q <= 1'b1;
+      last_id_q <= '0;
+      act_lc_q <= '0;
+      act_valid_q <= 1'b0;
+      letter_q <= '0;
+      advance_q <= '0;
+      lbad_pending_q <= 1'b0;
+    end else begin
+      accept_count_q  <= accept_count_q + id_t'(pkt_take);
+      release_count_q <= release_count_q + id_t'(release_valid_o);
+      if (link_reset_i) seq_next_q <= '0;
+      else if (pkt_take) seq_next_q <= (seq_next_q + 4'd1) & seq_mask;
+      draining_q <= link_reset_i ||
+          (draining_q && accept_count_q + id_t'(pkt_take) != release_count_q + id_t'(release_valid_o));
+
+      started_ahead_q <= ahead_after(
+          started_ahead_q,
+          hdr_start_i && taken_valid_q,
+          taken_id_q - release_count_q,
+          release_valid_o
+      );
+      sent_ahead_q <= ahead_after(sent_ahead_q, hdr_take, hdr_offset, release_valid_o);
+      session_ahead_q <= u0_entry_i ? 4'd0 : ahead_after(
+          session_ahead_q, hdr_take, hdr_offset, release_valid_o
+      );
+
+      // the framer holds at most one header and drops it outside U0
+      if (hdr_take) begin
+        taken_valid_q <= 1'b1;
+        taken_id_q <= hdr_id;
+      end else if (hdr_start_i || !in_u0 || u0_entry_i) begin
+        taken_valid_q <= 1'b0;
+      end
+
+      if (hdr_take) begin
+        restart_q <= 1'b0;
+        last_id_q <= hdr_id;
+      end
+      if (rty_take || u0_entry_i || link_reset_i) restart_q <= 1'b1;
+
+      act_lc_q <= rx_lc_i;
+      act_valid_q <= rx_lc_valid_i;
+
+      for (int unsigned c = 0; c < 2; c++) begin
+        advance_q[c] <= advance_q[c] + credit_t'(lcrd_good[c]) - credit_t'(session_new && hdr_class == c[0]);
+        if (lcrd_good[c]) letter_q[c] <= letter_q[c] + 2'd1;
+      end
+      if (u0_entry_i || link_reset_i) begin
+        advance_q <= '0;
+        letter_q  <= '0;
+      end
+
+      if (act_lbad) lbad_pending_q <= 1'b1;
+      if (rty_take || u0_entry_i || link_reset_i) lbad_pending_q <= 1'b0;
+    end
+  end
+
+  // offered header and LRTY history
+
+  typedef struct packed {
+    logic [IdW+1:0]        stamp;
+    lnh_lcw_t              lcw;
+    logic                  resend;
+    logic [LNH_SLOT_W-1:0] slot;
+    logic                  has_dpp;
+    logic                  dph_start;
+  } offer_t;
+
+  offer_t offer;
+  offer_t offer_q;
+  logic   offer_pending_q;
+  logic   rty_pending_q;
+  logic   in_u0_q;
+
+  assign offer = '{
+          stamp: hdr_o.hdr[2][IdW+1:0],
+          lcw: hdr_lcw,
+          resend: hdr_o.resend,
+          slot: hdr_o.slot,
+          has_dpp: hdr_o.has_dpp,
+          dph_start: hdr_o.dph_start
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q <= '0;
+      in_u0_q <= 1'b0;
+      offer_pending_q <= 1'b0;
+      rty_pending_q <= 1'b0;
+    end else begin
+      offer_q <= offer;
+      in_u0_q <= in_u0;
+      offer_pending_q <= hdr_valid_o && !hdr_ready_i && in_u0;
+      rty_pending_q <= rty_valid_o && !rty_ready_i && in_u0;
+    end
+  end
+
+  // one watched header, accepted when everything older has been offered and no replay is pending
+  logic watch_q;
+  id_t watch_id_q;
+  logic [3:0] watch_wait_q;
+  logic watch_start;
+  logic watch_done;
+  logic watch_abort;
+
+  assign watch_start = pkt_take && in_u0 && !u0_entry_i && sent_ahead_q == 4'(outstanding) &&
+      !lbad_pending_q && !act_lbad && !rty_valid_o && !watch_q;
+  assign watch_done = hdr_take && hdr_id == watch_id_q;
+  assign watch_abort = !in_u0 || u0_entry_i || act_lbad;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q <= 1'b0;
+      watch_id_q <= '0;
+      watch_wait_q <= '0;
+    end else if (watch_start) begin
+      watch_q <= 1'b1;
+      watch_id_q <= accept_count_q;
+      watch_wait_q <= '0;
+    end else if (watch_q && (watch_done || watch_abort)) begin
+      watch_q <= 1'b0;
+    end else if (watch_q && hdr_ready_i && watch_wait_q != 4'hf) begin
+      watch_wait_q <= watch_wait_q + 4'd1;
+    end
+  end
+
+  // combined conditions
+
+  logic order_ok;
+  logic seq_ok;
+  logic first_ok;
+  logic resend_ok;
+  logic credit_ok;
+  logic offer_held;
+  assign order_ok = 4'(hdr_offset) < 4'(outstanding) &&
+      hdr_id == (restart_q ? release_count_q : last_id_q + id_t'(1));
+  assign seq_ok = hdr_lcw.seq == ((seq_next_q - 4'(accept_count_q - hdr_id)) & seq_mask);
+  assign first_ok = hdr_o.resend || 4'(hdr_offset) == sent_ahead_q;
+  assign resend_ok = (4'(hdr_offset) >= sent_ahead_q || hdr_o.resend) &&
+      hdr_lcw.dl == (hdr_entry_dl || hdr_o.resend) && hdr_o.slot == LNH_SLOT_W'(hdr_id >> 1);
+  // advance counts the valid LCRD_x received less the headers sent since entry to U0
+  logic [1:0] advance_ok;
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      advance_ok[c] = $signed(advance_q[c]) >= 6'sd0 &&
+          (c == 1 && !gen2 || $signed({3'b000, credit_o[c]}) <= $signed(advance_q[c]));
+    end
+  end
+
+  assign credit_ok = credit_o[0] <= 3'd4 && credit_o[1] <= 3'd4 && advance_ok == 2'b11 &&
+      (gen2 || credit_o[1] == credit_o[0]);
+  assign offer_held = hdr_valid_o && offer == offer_q;
+
+`ifdef LNH_FORMAL
+
+  p_release_order :
+  assert property (@(posedge clk_i) !rst_ni || !release_valid_o ||
+                   (release_o == release_count_q && outstanding != '0));
+  p_release_sent :
+  assert property (@(posedge clk_i) !rst_ni || !release_valid_o || draining_q || link_reset_i ||
+                   started_ahead_q != '0);
+  p_idle :
+  assert property (@(posedge clk_i) !rst_ni || !idle_o || outstanding == id_t'(release_valid_o));
+  p_capacity :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   (buffered <= id_t'(8) && (!pkt_take || buffered < (gen2 ? id_t'(8) : id_t'(7)))));
+  p_hdr_order :
+  assert property (@(posedge clk_i) !rst_ni || !hdr_take || order_ok);
+  p_hdr_seq :
+  assert property (@(posedge clk_i) !rst_ni || !hdr_take || seq_ok);
+  p_first_in_order :
+  assert property (@(posedge clk_i) !rst_ni || !hdr_take || first_ok);
+  p_resend_dl :
+  assert property (@(posedge clk_i) !rst_ni || !hdr_take || resend_ok);
+  p_credit :
+  assert property (@(posedge clk_i) !rst_ni || credit_ok);
+  p_accept_credit :
+  assert property (@(posedge clk_i) !rst_ni || !pkt_take || credit_o[pkt_class] != 3'd0);
+  p_u0_only :
+  assert property (@(posedge clk_i) !rst_ni || !(hdr_valid_o || rty_valid_o) || (in_u0_q && !u0_entry_i));
+  p_hdr_held :
+  assert property (@(posedge clk_i) !rst_ni || !offer_pending_q || !in_u0 || u0_entry_i || offer_held);
+  p_rty_after_lbad :
+  assert property (@(posedge clk_i) !rst_ni || !rty_valid_o || (rty_lc_o == LNH_LC_LRTY && lbad_pending_q));
+  p_rty_held :
+  assert property (@(posedge clk_i) !rst_ni || !rty_pending_q || !in_u0 || u0_entry_i || rty_valid_o);
+  p_hdr_progress :
+  assert property (@(posedge clk_i) !rst_ni || !watch_q || watch_wait_q <= 4'(HEADER_WAIT));
+
+`else
+
+  a_release_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   release_valid_o |-> release_o == release_count_q && outstanding != '0)
+  else $error("released descriptor %0d, expected %0d", release_o, release_count_q);
+  a_release_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   release_valid_o && !draining_q && !link_reset_i |-> started_ahead_q != '0)
+  else $error("descriptor %0d released before its header was sent", release_o);
+  a_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> outstanding == id_t'(release_valid_o))
+  else $error("idle_o with %0d descriptors not released", outstanding);
+  a_capacity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffered <= id_t'(8))
+  else $error("buffer holds %0d headers", buffered);
+  a_capacity_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_take |-> buffered < (gen2 ? id_t'(8) : id_t'(7)))
+  else $error("header accepted with %0d headers buffered", buffered);
+  a_hdr_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> order_ok)
+  else $error("header %0d sent out of order", hdr_id);
+  a_hdr_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> seq_ok)
+  else $error("header %0d carries sequence number %0d", hdr_id, hdr_lcw.seq);
+  a_first_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take && !hdr_o.resend |-> first_ok)
+  else $error("first transmission of header %0d out of order", hdr_id);
+  a_resend_dl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> resend_ok)
+  else $error("header %0d resent without DL or with the wrong slot", hdr_id);
+  a_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_ok)
+  else
+    $error(
+        "credits %0d/%0d against advertised less sent %0d/%0d",
+        credit_o[0],
+        credit_o[1],
+        advance_q[0],
+        advance_q[1]
+    );
+  a_accept_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_take |-> credit_o[pkt_class] != 3'd0)
+  else $error("header accepted without a credit");
+  a_u0_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_valid_o || rty_valid_o |-> in_u0_q && !u0_entry_i)
+  else $error("header or LRTY offered outside U0");
+  a_hdr_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hdr_valid_o && !hdr_ready_i && in_u0 ##1 in_u0 && !u0_entry_i |-> offer_held)
+  else $error("offered header changed before it was taken");
+  a_rty_after_lbad :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rty_valid_o |-> rty_lc_o == LNH_LC_LRTY && lbad_pending_q)
+  else $error("LRTY offered without an LBAD");
+  a_rty_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rty_valid_o && !rty_ready_i && in_u0 ##1 in_u0 && !u0_entry_i |-> rty_valid_o)
+  else $error("LRTY withdrawn before it was taken");
+  a_hdr_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_q |-> watch_wait_q <= 4'(HEADER_WAIT))
+  else $error("header %0d not offered within %0d cycles", watch_id_q, HEADER_WAIT);
+
+`endif
+
+endmodule

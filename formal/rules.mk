@@ -1,0 +1,46 @@
+SBY ?= sby
+
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch tx_replay_gen1 tx_replay_gen2 tx_replay_switch
+FORMAL_KNOWN := formal/known_failing.txt
+
+FORMAL_RX_SRC := formal/lnh_rx_ack.sby formal/lnh_rx_ack_fv.sv formal/lnh_rx_ack_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
+	$(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv
+FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_tx_replay_fv.sv formal/lnh_tx_replay_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
+	$(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv $(RTL_DIR)/link/lnh_tx_replay.sv
+
+# $(call lnh_formal_result,job,status file): one line per job from the sby status and the known-failing list
+define lnh_formal_result
+status=$$(cat $(2) 2>/dev/null | head -n 1 | cut -d ' ' -f 1); \
+	known=$$(grep -c "^$(1) " $(FORMAL_KNOWN) 2>/dev/null); \
+	depth=$$(sed -n 's/^depth *//p' $(dir $(2))config.sby 2>/dev/null); \
+	if grep -q '^mode *bmc' $(dir $(2))config.sby 2>/dev/null; then result="bounded to depth $$depth"; \
+	else result="proved unbounded"; fi; \
+	if [ "$$status" = PASS ] && [ "$$known" = 0 ]; then echo "PASS formal-$(1): $$result"; \
+	elif [ "$$status" = PASS ]; then echo "FAIL formal-$(1): passes but is listed in $(FORMAL_KNOWN)"; \
+	elif [ "$$known" != 0 ]; then echo "KNOWN-FAIL formal-$(1): $${status:-no status}"; \
+	else echo "FAIL formal-$(1): $${status:-no status}, see $(dir $(2))logfile.txt"; fi
+endef
+
+$(FORMAL_DIR)/rx_ack_%.line: $(FORMAL_RX_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	-@cd formal && $(SBY) -f -d ../$(FORMAL_DIR)/rx_ack_$* lnh_rx_ack.sby $* > /dev/null 2>&1
+	@$(call lnh_formal_result,rx_ack_$*,$(FORMAL_DIR)/rx_ack_$*/status) > $@
+
+$(FORMAL_DIR)/tx_replay_%.line: $(FORMAL_TX_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	-@cd formal && $(SBY) -f -d ../$(FORMAL_DIR)/tx_replay_$* lnh_tx_replay.sby $* > /dev/null 2>&1
+	@$(call lnh_formal_result,tx_replay_$*,$(FORMAL_DIR)/tx_replay_$*/status) > $@
+
+.PHONY: formal
+formal:
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal: $(SBY) not found"; exit 1; }
+	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_JOBS)))
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_JOBS)))
+	@status=0; \
+	for job in $(FORMAL_JOBS); do \
+		line=$$(cat $(FORMAL_DIR)/$$job.line 2>/dev/null); \
+		echo "$${line:-FAIL formal-$$job: no result}"; \
+		case "$$line" in PASS*|KNOWN-FAIL*) ;; *) status=1 ;; esac; \
+	done; \
+	exit $$status
