@@ -310,7 +310,8 @@ unacknowledged header after the packet in progress. LBAD with nothing unacknowle
 
 Link commands go out only between packets, never inside a header, between a DPH and its replica or DPP, or inside
 a DPP. At each packet boundary the order is LGOOD_n or LBAD, LRTY, LCRD_x, power management commands, then the next
-packet. After the configured idle interval (``IDLE_US``) with nothing sent, the upstream port sends LUP and the
+packet. A header that the framer already holds when an LBAD arrives is sent before the LRTY, because the
+transmitter counts it as sent and resends it after the LRTY with the rest. After the configured idle interval (``IDLE_US``) with nothing sent, the upstream port sends LUP and the
 downstream ports send LDN.
 
 Entry to U0

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/draw.sh UNIT COUNT TEST
-# Draws COUNT lines of rtl/*/lnh_UNIT*.sv and appends one mutant per line to
-# dv/mutants/mutants.tsv, checked by make test-TEST.
+# usage: dv/mutants/draw.sh UNIT COUNT TEST CLASS
+# Draws COUNT lines of rtl/*/lnh_UNIT*.sv of one class (control or data) and appends one mutant per
+# line to dv/mutants/mutants.tsv, checked by make test-TEST.
 # seed_bytes was made with: yes "lanin-hub mutant draw, fixed seed text for shuf" | head -c 16384
 set -euo pipefail
 cd "$(dirname "$0")/../.."
@@ -9,6 +9,9 @@ cd "$(dirname "$0")/../.."
 unit=$1
 count=$2
 test=$3
+want=$4
+[[ $want == control || $want == data ]] || { echo "draw: class must be control or data" >&2; exit 1; }
+control_pattern='(valid|ready|state|count|ptr|pointer|req|grant|take|start|stop|flush|running|expired|rst|_en|en_i|we_i|re_i|if \()'
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 files=$(ls rtl/*/lnh_"$unit".sv rtl/*/lnh_"$unit"_*.sv 2> /dev/null || true)
 [[ -n $files ]] || { echo "draw: no RTL files for unit $unit" >&2; exit 1; }
@@ -23,7 +26,8 @@ candidates=$(for file in $files; do
     text == "" || text ~ /^(for \(genvar|module|endmodule|input|output|logic|parameter|localparam|typedef|import|package|endpackage|function|endfunction|task|endtask|genvar|`|\)|end|begin|else begin|end else begin|always|assign [a-z_]+ = [a-z_]+;$)/ { next }
     text ~ /( == | != | && | \|\| | [+-] |1'\''b[01]|'\''0|if \(| \? | >= | < )/ { print file "\t" NR "\t" text }
   ' "$file"
-done | shuf --random-source=dv/mutants/seed_bytes -n "$count")
+done | awk -F'\t' -v want="$want" -v pattern="$control_pattern" '($3 ~ pattern) == (want == "control")' \
+  | shuf --random-source=dv/mutants/seed_bytes -n "$count")
 
 next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
 
@@ -50,10 +54,7 @@ while IFS=$'\t' read -r file line text; do
     echo "draw: no operator fits $file:$line, skipped" >&2
     continue
   fi
-  class=data
-  if [[ $text =~ (valid|ready|state|count|ptr|pointer|req|grant|take|start|stop|flush|running|expired|rst|_en|en_i|we_i|re_i|if\ \() ]]; then
-    class=control
-  fi
+  class=$want
   printf 'M%03d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$class" "$text" "$new" "$test" >> "$table"
   echo "M$(printf %03d "$next_id") $file:$line $class"
   next_id=$((next_id + 1))
