@@ -1,6 +1,6 @@
 TESTS += buf_smoke
 
-BUF_SMOKE_DIR := build/buf/smoke
+BUF_SMOKE_DIR := $(TEST_BUILD)/buf_smoke
 BUF_SMOKE_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_secded_pkg.sv \
 	$(RTL_DIR)/common/lnh_fifo.sv \

@@ -1,6 +1,6 @@
 TESTS += hubctl_regs
 
-HUBCTL_DIR := build/hubctl/regs
+HUBCTL_DIR := $(TEST_BUILD)/hubctl
 HUBCTL_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_fifo.sv \
 	$(RTL_DIR)/core/lnh_hubctl_counter.sv \

@@ -1,6 +1,6 @@
 TESTS += rx_ack_smoke
 
-RX_ACK_SMOKE_DIR := build/rx_ack_smoke
+RX_ACK_SMOKE_DIR := $(TEST_BUILD)/rx_ack_smoke
 RX_ACK_SMOKE_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv \
 	dv/rx_ack_smoke/lnh_rx_ack_smoke_tb.sv
 

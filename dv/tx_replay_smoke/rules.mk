@@ -1,6 +1,6 @@
 TESTS += tx_replay_smoke
 
-TX_REPLAY_SMOKE_DIR := build/tx_replay_smoke
+TX_REPLAY_SMOKE_DIR := $(TEST_BUILD)/tx_replay_smoke
 TX_REPLAY_SMOKE_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv \
 	$(RTL_DIR)/link/lnh_tx_replay.sv dv/tx_replay_smoke/lnh_tx_replay_smoke_tb.sv
 
