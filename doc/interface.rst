@@ -317,6 +317,9 @@ downstream ports send LDN.
 Entry to U0
 -----------
 
+A packet or link command that is cut off because the link leaves U0 is discarded, and the receiver starts again
+at the next framing set.
+
 Entry to U0 from Polling or Recovery clears the ignore-until-LRTY state and the failure count and ends any replay.
 Each side then sends LGOOD_n for the last header it received correctly (n is the modulus minus one after Polling)
 and one LCRD_x for each free buffer, starting at A in each class. The transmitter restarts its remote credit count
