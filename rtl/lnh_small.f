@@ -1,0 +1,2 @@
+-F lnh_common.f
+top/lnh_hub_small.sv

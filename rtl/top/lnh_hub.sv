@@ -1,0 +1,266 @@
+module lnh_hub
+  import lnh_pkg::*;
+#(
+    parameter lnh_cfg_t CFG = LNH_CFG_SMALL,
+    parameter type rx_sym_t = lnh_rx_sym_t,
+    parameter type tx_sym_t = lnh_tx_sym_t,
+    parameter type link_status_t = lnh_link_status_t,
+    parameter type link_req_t = lnh_link_req_e,
+    parameter type apb_req_t = lnh_apb_req_t,
+    parameter type apb_rsp_t = lnh_apb_rsp_t
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  rx_sym_t      [CFG.num_ds:0] rx_sym_i,
+    output tx_sym_t      [CFG.num_ds:0] tx_sym_o,
+    input  logic         [CFG.num_ds:0] tx_ready_i,
+    input  link_status_t [CFG.num_ds:0] link_i,
+    output link_req_t    [CFG.num_ds:0] link_req_o,
+    input  apb_req_t                    apb_req_i,
+    output apb_rsp_t                    apb_rsp_o,
+    output logic                        irq_o
+);
+
+  localparam int unsigned NP = lnh_num_ports(CFG);
+  localparam int unsigned NE = NP + 1;
+  localparam int unsigned CTL = lnh_ctl_ep(CFG);
+  localparam int unsigned NUM_SLOTS = lnh_num_slots(CFG);
+  localparam int unsigned NREL = 2 * NP + 2;
+
+  logic rst_n;
+
+  lnh_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // register block
+
+  lnh_core_cfg_t                  cfg;
+  logic                           tick;
+  logic          [NP-1:0]         retrain;
+  lnh_port_evt_t [NP-1:0]         port_evt;
+  lnh_port_evt_t [NP-1:0]         unit_evt;
+  logic          [NP-1:0]         hs_drop;
+  logic                           misroute;
+  logic                           itp_drop;
+  logic                           lmp_drop;
+
+  // endpoints: ports 0 to NP-1, then the controller
+  lnh_bind_t      [NE-1:0]        wr_bind;
+  logic           [NE-1:0]        wr_bind_valid;
+  lnh_dpp_beat_t  [NE-1:0]        dpp;
+  logic           [NE-1:0]        dpp_valid;
+  logic           [NUM_SLOTS-1:0] slot_free;
+  lnh_slot_stat_t [NUM_SLOTS-1:0] slot_stat;
+  lnh_hs_wr_t                     hs_wr;
+  logic                           hs_wr_valid;
+  logic [NE-1:0][LNH_DESC_W-1:0]  hs_req;
+  logic           [NE-1:0]        hs_req_valid;
+  logic           [NE-1:0]        hs_req_ready;
+  lnh_hs_rsp_t    [NE-1:0]        hs_rsp;
+  logic           [NE-1:0]        hs_rsp_valid;
+  lnh_rd_req_t    [NE-1:0]        rd_req;
+  logic           [NE-1:0]        rd_req_valid;
+  logic           [NE-1:0]        rd_req_ready;
+  lnh_rd_beat_t   [NE-1:0]        rd;
+  logic           [NE-1:0]        rd_valid;
+  logic           [NE-1:0]        rd_ready;
+  logic           [NE-1:0]        rd_abort;
+  logic [NREL-1:0][LNH_DESC_W-1:0] rel_desc;
+  logic           [NREL-1:0]      rel_valid;
+  // the controller's corrected reads have no counter of their own
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [NE-1:0]        ecc_corr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [NE-1:0]        ecc_uncorr;
+
+  // router side
+  lnh_rx_pkt_t [NP-1:0]           rx_pkt;
+  logic        [NP-1:0]           rx_pkt_valid;
+  logic        [NP-1:0]           rx_pkt_ready;
+  lnh_rx_pkt_t                    ctl_pkt;
+  logic                           ctl_pkt_valid;
+  logic                           ctl_pkt_ready;
+  lnh_enq_t    [NP-1:0]           enq;
+  logic        [NP-1:0]           enq_valid;
+  lnh_enq_t                       ctl_enq;
+  logic                           ctl_enq_valid;
+  logic        [NP-1:0]           wake;
+  logic        [NP-1:0]           config_done;
+  lnh_speed_e  [NP-1:0]           speeds;
+  logic        [NP-1:0]           port_down;
+
+  for (genvar p = 0; p < NP; p++) begin : g_link
+    assign speeds[p] = link_i[p].speed;
+    assign port_down[p] = !lnh_link_up(link_i[p].state);
+  end
+
+  lnh_hubctl #(
+      .CFG(CFG)
+  ) u_hubctl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .apb_req_i      (apb_req_i),
+      .apb_rsp_o      (apb_rsp_o),
+      .irq_o          (irq_o),
+      .cfg_o          (cfg),
+      .tick_o         (tick),
+      .link_i         (link_i),
+      .retrain_o      (retrain),
+      .port_evt_i     (port_evt),
+      .hs_drop_i      (hs_drop),
+      .misroute_i     (misroute),
+      .itp_drop_i     (itp_drop),
+      .lmp_drop_i     (lmp_drop),
+      .ctl_pkt_o      (ctl_pkt),
+      .ctl_pkt_valid_o(ctl_pkt_valid),
+      .ctl_pkt_ready_i(ctl_pkt_ready),
+      .bind_o         (wr_bind[CTL]),
+      .bind_valid_o   (wr_bind_valid[CTL]),
+      .dpp_o          (dpp[CTL]),
+      .dpp_valid_o    (dpp_valid[CTL]),
+      .slot_free_i    (slot_free[NUM_SLOTS-1]),
+      .slot_stat_i    (slot_stat),
+      .enq_i          (ctl_enq),
+      .enq_valid_i    (ctl_enq_valid),
+      .hs_req_o       (hs_req[CTL]),
+      .hs_req_valid_o (hs_req_valid[CTL]),
+      .hs_req_ready_i (hs_req_ready[CTL]),
+      .hs_rsp_i       (hs_rsp[CTL]),
+      .hs_rsp_valid_i (hs_rsp_valid[CTL]),
+      .rd_req_o       (rd_req[CTL]),
+      .rd_req_valid_o (rd_req_valid[CTL]),
+      .rd_req_ready_i (rd_req_ready[CTL]),
+      .rd_i           (rd[CTL]),
+      .rd_valid_i     (rd_valid[CTL]),
+      .rd_ready_o     (rd_ready[CTL]),
+      .rd_abort_o     (rd_abort[CTL]),
+      .release_o      (rel_desc[NREL-1]),
+      .release_valid_o(rel_valid[NREL-1]),
+      .ecc_uncorr_i   (ecc_uncorr[CTL])
+  );
+
+  lnh_router #(
+      .CFG(CFG)
+  ) u_router (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .link_i         (link_i),
+      .config_done_i  (config_done),
+      .pkt_i          (rx_pkt),
+      .pkt_valid_i    (rx_pkt_valid),
+      .pkt_ready_o    (rx_pkt_ready),
+      .ctl_pkt_i      (ctl_pkt),
+      .ctl_pkt_valid_i(ctl_pkt_valid),
+      .ctl_pkt_ready_o(ctl_pkt_ready),
+      .hs_wr_o        (hs_wr),
+      .hs_wr_valid_o  (hs_wr_valid),
+      .enq_o          (enq),
+      .enq_valid_o    (enq_valid),
+      .ctl_enq_o      (ctl_enq),
+      .ctl_enq_valid_o(ctl_enq_valid),
+      .release_o      (rel_desc[NREL-2]),
+      .release_valid_o(rel_valid[NREL-2]),
+      .wake_o         (wake),
+      .misroute_o     (misroute),
+      .itp_drop_o     (itp_drop),
+      .lmp_drop_o     (lmp_drop)
+  );
+
+  lnh_buf #(
+      .CFG(CFG)
+  ) u_buf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cut_lines_i   (cfg.cut_lines),
+      .port_down_i   (port_down),
+      .bind_i        (wr_bind),
+      .bind_valid_i  (wr_bind_valid),
+      .dpp_i         (dpp),
+      .dpp_valid_i   (dpp_valid),
+      .slot_free_o   (slot_free),
+      .slot_stat_o   (slot_stat),
+      .hs_wr_i       (hs_wr),
+      .hs_wr_valid_i (hs_wr_valid),
+      .hs_req_i      (hs_req),
+      .hs_req_valid_i(hs_req_valid),
+      .hs_req_ready_o(hs_req_ready),
+      .hs_rsp_o      (hs_rsp),
+      .hs_rsp_valid_o(hs_rsp_valid),
+      .rd_req_i      (rd_req),
+      .rd_req_valid_i(rd_req_valid),
+      .rd_req_ready_o(rd_req_ready),
+      .rd_o          (rd),
+      .rd_valid_o    (rd_valid),
+      .rd_ready_i    (rd_ready),
+      .rd_abort_i    (rd_abort),
+      .rel_desc_i    (rel_desc),
+      .rel_valid_i   (rel_valid),
+      .ecc_corr_o    (ecc_corr),
+      .ecc_uncorr_o  (ecc_uncorr)
+  );
+
+  // ports
+
+  for (genvar p = 0; p < NP; p++) begin : g_port
+    lnh_port #(
+        .CFG (CFG),
+        .PORT(p)
+    ) u_port (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_n),
+        .rx_sym_i         (rx_sym_i[p]),
+        .tx_sym_o         (tx_sym_o[p]),
+        .tx_ready_i       (tx_ready_i[p]),
+        .link_i           (link_i[p]),
+        .link_req_o       (link_req_o[p]),
+        .tick_i           (tick),
+        .cfg_i            (cfg),
+        .retrain_i        (retrain[p]),
+        .evt_o            (unit_evt[p]),
+        .hs_drop_o        (hs_drop[p]),
+        .pkt_o            (rx_pkt[p]),
+        .pkt_valid_o      (rx_pkt_valid[p]),
+        .pkt_ready_i      (rx_pkt_ready[p]),
+        .enq_i            (enq[p]),
+        .enq_valid_i      (enq_valid[p]),
+        .wake_i           (wake[p]),
+        .config_done_o    (config_done[p]),
+        .speeds_i         (speeds),
+        .flush_i          ((p != 0) && port_down[0]),
+        .bind_o           (wr_bind[p]),
+        .bind_valid_o     (wr_bind_valid[p]),
+        .dpp_o            (dpp[p]),
+        .dpp_valid_o      (dpp_valid[p]),
+        .slot_free_i      (slot_free[LNH_SLOTS_PER_PORT*p+:LNH_SLOTS_PER_PORT]),
+        .slot_stat_i      (slot_stat),
+        .hs_req_o         (hs_req[p]),
+        .hs_req_valid_o   (hs_req_valid[p]),
+        .hs_req_ready_i   (hs_req_ready[p]),
+        .hs_rsp_i         (hs_rsp[p]),
+        .hs_rsp_valid_i   (hs_rsp_valid[p]),
+        .rd_req_o         (rd_req[p]),
+        .rd_req_valid_o   (rd_req_valid[p]),
+        .rd_req_ready_i   (rd_req_ready[p]),
+        .rd_i             (rd[p]),
+        .rd_valid_i       (rd_valid[p]),
+        .rd_ready_o       (rd_ready[p]),
+        .rd_abort_o       (rd_abort[p]),
+        .ack_rel_o        (rel_desc[p]),
+        .ack_rel_valid_o  (rel_valid[p]),
+        .flush_rel_o      (rel_desc[NP+p]),
+        .flush_rel_valid_o(rel_valid[NP+p])
+    );
+
+    // pool ecc events are counted against the egress port that read the line
+    always_comb begin
+      port_evt[p] = unit_evt[p];
+      port_evt[p].ecc_corr = ecc_corr[p];
+      port_evt[p].ecc_uncorr = ecc_uncorr[p];
+    end
+  end
+
+endmodule

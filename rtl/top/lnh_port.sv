@@ -1,0 +1,358 @@
+module lnh_port
+  import lnh_pkg::*;
+#(
+    parameter lnh_cfg_t CFG = LNH_CFG_SMALL,
+    parameter int unsigned PORT = 0,
+    localparam int unsigned NP = lnh_num_ports(CFG),
+    localparam int unsigned NUM_SLOTS = lnh_num_slots(CFG)
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+
+    // pcs and ltssm
+    input  lnh_rx_sym_t                             rx_sym_i,
+    output lnh_tx_sym_t                             tx_sym_o,
+    input  logic                                    tx_ready_i,
+    input  lnh_link_status_t                        link_i,
+    output lnh_link_req_e                           link_req_o,
+
+    // register block
+    input  logic                                    tick_i,
+    // each unit reads its own fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lnh_core_cfg_t                           cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                    retrain_i,
+    output lnh_port_evt_t                           evt_o,
+    output logic                                    hs_drop_o,
+
+    // router
+    output lnh_rx_pkt_t                             pkt_o,
+    output logic                                    pkt_valid_o,
+    input  logic                                    pkt_ready_i,
+    input  lnh_enq_t                                enq_i,
+    input  logic                                    enq_valid_i,
+    input  logic                                    wake_i,
+    output logic                                    config_done_o,
+
+    // other ports
+    input  lnh_speed_e            [NP-1:0]          speeds_i,
+    input  logic                                    flush_i,
+
+    // pool
+    output lnh_bind_t                               bind_o,
+    output logic                                    bind_valid_o,
+    output lnh_dpp_beat_t                           dpp_o,
+    output logic                                    dpp_valid_o,
+    input  logic                  [LNH_SLOTS_PER_PORT-1:0] slot_free_i,
+    input  lnh_slot_stat_t        [NUM_SLOTS-1:0]   slot_stat_i,
+    output logic                  [LNH_DESC_W-1:0]  hs_req_o,
+    output logic                                    hs_req_valid_o,
+    input  logic                                    hs_req_ready_i,
+    input  lnh_hs_rsp_t                             hs_rsp_i,
+    input  logic                                    hs_rsp_valid_i,
+    output lnh_rd_req_t                             rd_req_o,
+    output logic                                    rd_req_valid_o,
+    input  logic                                    rd_req_ready_i,
+    input  lnh_rd_beat_t                            rd_i,
+    input  logic                                    rd_valid_i,
+    output logic                                    rd_ready_o,
+    output logic                                    rd_abort_o,
+    output logic                  [LNH_DESC_W-1:0]  ack_rel_o,
+    output logic                                    ack_rel_valid_o,
+    output logic                  [LNH_DESC_W-1:0]  flush_rel_o,
+    output logic                                    flush_rel_valid_o
+);
+
+  // link state
+
+  logic            link_reset;
+  logic            u0_entry;
+  logic            in_u0;
+  lnh_link_state_e state_q;
+  logic            configured_q;
+
+  assign link_reset = !lnh_link_up(link_i.state);
+  assign in_u0 = link_i.state == LNH_LS_U0;
+  assign u0_entry = in_u0 && (state_q != LNH_LS_U0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= LNH_LS_DOWN;
+      configured_q <= 1'b0;
+    end else begin
+      state_q <= link_i.state;
+      if (link_reset) configured_q <= 1'b0;
+      else if (u0_entry) configured_q <= 1'b1;
+    end
+  end
+
+  // the port counts as configured from its first entry to U0 until the link goes down
+  assign config_done_o = configured_q;
+
+  // receive path
+
+  lnh_rx_hdr_t  rx_hdr;
+  logic         rx_hdr_valid;
+  lnh_lc_info_t rx_lc;
+  logic         rx_lc_valid;
+  logic         lcmd_drop;
+  logic         dpp_bad;
+
+  lnh_rx_deframer u_deframer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_reset_i(link_reset),
+      .u0_entry_i  (u0_entry),
+      .tick_i      (tick_i),
+      .speed_i     (link_i.speed),
+      .sym_i       (rx_sym_i),
+      .hdr_o       (rx_hdr),
+      .hdr_valid_o (rx_hdr_valid),
+      .lc_o        (rx_lc),
+      .lc_valid_o  (rx_lc_valid),
+      .dpp_o       (dpp_o),
+      .dpp_valid_o (dpp_valid_o),
+      .lcmd_drop_o (lcmd_drop),
+      .dpp_bad_o   (dpp_bad)
+  );
+
+  lnh_lc_info_t ack_lc;
+  logic         ack_valid;
+  logic         ack_ready;
+  lnh_lc_info_t crd_lc;
+  logic         crd_valid;
+  logic         crd_ready;
+  lnh_lc_info_t peer_lc;
+  logic         peer_lc_valid;
+  logic         rx_recovery;
+
+  lnh_rx_ack #(
+      .PORT(PORT)
+  ) u_rx_ack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .link_reset_i (link_reset),
+      .u0_entry_i   (u0_entry),
+      .tick_i       (tick_i),
+      .speed_i      (link_i.speed),
+      .periodic_tt_i(cfg_i.periodic_tt),
+      .hdr_i        (rx_hdr),
+      .hdr_valid_i  (rx_hdr_valid),
+      .lc_i         (rx_lc),
+      .lc_valid_i   (rx_lc_valid),
+      .slot_free_i  (slot_free_i),
+      .bind_o       (bind_o),
+      .bind_valid_o (bind_valid_o),
+      .pkt_o        (pkt_o),
+      .pkt_valid_o  (pkt_valid_o),
+      .pkt_ready_i  (pkt_ready_i),
+      .ack_lc_o     (ack_lc),
+      .ack_valid_o  (ack_valid),
+      .ack_ready_i  (ack_ready),
+      .crd_lc_o     (crd_lc),
+      .crd_valid_o  (crd_valid),
+      .crd_ready_i  (crd_ready),
+      .rx_lc_o      (peer_lc),
+      .rx_lc_valid_o(peer_lc_valid),
+      .recovery_o   (rx_recovery),
+      .hdr_err_o    (evt_o.hdr_err),
+      .seq_err_o    (evt_o.seq_err),
+      .lbad_sent_o  (evt_o.lbad_sent),
+      .no_credit_o  (evt_o.no_credit)
+  );
+
+  // transmit path
+
+  lnh_tx_pkt_t              sched_pkt;
+  logic                     sched_pkt_valid;
+  logic                     sched_pkt_ready;
+  logic        [1:0][2:0]   credit;
+  logic        [1:0]        wait_credit;
+  lnh_tx_hdr_t              tx_hdr;
+  logic                     tx_hdr_valid;
+  logic                     tx_hdr_ready;
+  logic                     hdr_start;
+  lnh_lc_info_t             rty_lc;
+  logic                     rty_valid;
+  logic                     rty_ready;
+  logic                     tx_recovery;
+  // for the power unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     tx_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     pending;
+
+  lnh_sched #(
+      .CFG (CFG),
+      .PORT(PORT)
+  ) u_sched (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i || link_reset),
+      .link_state_i    (link_i.state),
+      .speed_i         (link_i.speed),
+      .speeds_i        (speeds_i),
+      .config_done_i   (configured_q),
+      .gate_i          (1'b0),
+      .type2_wait_i    (cfg_i.type2_wait),
+      .enq_i           (enq_i),
+      .enq_valid_i     (enq_valid_i),
+      .slot_stat_i     (slot_stat_i),
+      .credit_i        (credit),
+      .wait_credit_o   (wait_credit),
+      .hs_req_o        (hs_req_o),
+      .hs_req_valid_o  (hs_req_valid_o),
+      .hs_req_ready_i  (hs_req_ready_i),
+      .hs_rsp_i        (hs_rsp_i),
+      .hs_rsp_valid_i  (hs_rsp_valid_i),
+      .pkt_o           (sched_pkt),
+      .pkt_valid_o     (sched_pkt_valid),
+      .pkt_ready_i     (sched_pkt_ready),
+      .release_o       (flush_rel_o),
+      .release_valid_o (flush_rel_valid_o),
+      .hs_drop_o       (hs_drop_o),
+      .pending_o       (pending)
+  );
+
+  lnh_tx_replay #(
+      .PORT(PORT)
+  ) u_tx_replay (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .link_reset_i   (link_reset),
+      .u0_entry_i     (u0_entry),
+      .link_state_i   (link_i.state),
+      .speed_i        (link_i.speed),
+      .tick_i         (tick_i),
+      .pkt_i          (sched_pkt),
+      .pkt_valid_i    (sched_pkt_valid),
+      .pkt_ready_o    (sched_pkt_ready),
+      .credit_o       (credit),
+      .wait_credit_i  (wait_credit),
+      .rx_lc_i        (peer_lc),
+      .rx_lc_valid_i  (peer_lc_valid),
+      .hdr_o          (tx_hdr),
+      .hdr_valid_o    (tx_hdr_valid),
+      .hdr_ready_i    (tx_hdr_ready),
+      .hdr_start_i    (hdr_start),
+      .rty_lc_o       (rty_lc),
+      .rty_valid_o    (rty_valid),
+      .rty_ready_i    (rty_ready),
+      .release_o      (ack_rel_o),
+      .release_valid_o(ack_rel_valid_o),
+      .recovery_o     (tx_recovery),
+      .replay_o       (evt_o.replay),
+      .idle_o         (tx_idle)
+  );
+
+  // power management stand-in: every LGO_Ux is refused with LXU
+  lnh_lc_kind_e peer_kind;
+  logic         lxu_owed_q;
+  logic         pm_ready;
+
+  assign peer_kind = lnh_lc_kind(peer_lc);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lxu_owed_q <= 1'b0;
+    end else if (link_reset) begin
+      lxu_owed_q <= 1'b0;
+    end else if (peer_lc_valid &&
+                 (peer_kind inside {LNH_LC_K_LGO_U1, LNH_LC_K_LGO_U2, LNH_LC_K_LGO_U3})) begin
+      lxu_owed_q <= 1'b1;
+    end else if (pm_ready) begin
+      lxu_owed_q <= 1'b0;
+    end
+  end
+
+  lnh_tx_framer #(
+      .UPSTREAM_FACING(PORT == 0)
+  ) u_framer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_reset_i  (link_reset),
+      .u0_entry_i    (u0_entry),
+      .link_state_i  (link_i.state),
+      .speed_i       (link_i.speed),
+      .tick_i        (tick_i),
+      .idle_us_i     (cfg_i.idle_us),
+      .ack_lc_i      (ack_lc),
+      .ack_valid_i   (ack_valid),
+      .ack_ready_o   (ack_ready),
+      .rty_lc_i      (rty_lc),
+      .rty_valid_i   (rty_valid),
+      .rty_ready_o   (rty_ready),
+      .crd_lc_i      (crd_lc),
+      .crd_valid_i   (crd_valid),
+      .crd_ready_o   (crd_ready),
+      .pm_lc_i       (LNH_LC_LXU),
+      .pm_valid_i    (lxu_owed_q),
+      .pm_ready_o    (pm_ready),
+      .hdr_i         (tx_hdr),
+      .hdr_valid_i   (tx_hdr_valid),
+      .hdr_ready_o   (tx_hdr_ready),
+      .hdr_start_o   (hdr_start),
+      .rd_req_o      (rd_req_o),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_i          (rd_i),
+      .rd_valid_i    (rd_valid_i),
+      .rd_ready_o    (rd_ready_o),
+      .rd_abort_o    (rd_abort_o),
+      .sym_o         (tx_sym_o),
+      .sym_ready_i   (tx_ready_i),
+      .tx_edb_o      (evt_o.tx_edb)
+  );
+
+  // link requests
+
+  logic retrain_hold_q;
+  logic recovery_q;
+  logic wake_q;
+
+  // a core reset leaves the partner with sequence and credit state the port has lost, so the link is
+  // taken down before any traffic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retrain_hold_q <= 1'b1;
+      recovery_q <= 1'b0;
+      wake_q <= 1'b0;
+    end else begin
+      if (link_i.state == LNH_LS_DOWN) retrain_hold_q <= 1'b0;
+
+      if (link_reset || link_i.state == LNH_LS_RECOVERY) recovery_q <= 1'b0;
+      else if ((rx_recovery || tx_recovery) && in_u0) recovery_q <= 1'b1;
+
+      if (link_reset || in_u0) wake_q <= 1'b0;
+      else if (wake_i || (pending && link_i.state inside {LNH_LS_U1, LNH_LS_U2})) wake_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    link_req_o = LNH_REQ_NONE;
+    if (retrain_hold_q || retrain_i) link_req_o = LNH_REQ_RETRAIN;
+    else if (recovery_q) link_req_o = LNH_REQ_RECOVERY;
+    else if (wake_q) link_req_o = LNH_REQ_U0;
+  end
+
+  // events
+
+  assign evt_o.recovery = (rx_recovery || tx_recovery) && in_u0 && !recovery_q;
+  assign evt_o.lcmd_drop = lcmd_drop;
+  assign evt_o.dpp_bad = dpp_bad;
+  assign evt_o.ecc_corr = 1'b0;
+  assign evt_o.ecc_uncorr = 1'b0;
+
+`ifndef LNH_NO_SVA
+  a_req_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(link_req_o));
+
+  // the framer's output register may still offer one word in the cycle the link leaves U0, and the pcs
+  // takes nothing outside U0
+  a_quiet_outside_u0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_sym_o.valid |-> in_u0 || state_q == LNH_LS_U0);
+`endif
+
+endmodule
