@@ -91,7 +91,9 @@ the residuals of the specification and by the CRC-32 of the usual nine-digit che
        stored (unacknowledged when the ingress link went down).
 
 Route predictions are taken when the partner first sends a header, so tests change link states only while the
-affected ports carry no traffic, except where a test says so.
+affected ports carry no traffic, except where a test says so. A header that wakes a port from U1 or U2 changes the
+state that the next header to that port meets, so top_defer sends one header to each sleeping port and waits for
+its outcome before it sends the next.
 
 Scoreboard checks
 -----------------
@@ -152,9 +154,11 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
        access is held over reset, and an access starts in the first cycle after the reset ends.
      - R5 (in part), R6
    * - top_defer
-     - Deferral to ports in U1 and U2 with copy and wake, two headers to one port in U1, ports in U3 and down
-       without copy, a header to a port in Recovery (queued, not deferred), and a port entering U2 while a DP is
-       on its way to it.
+     - Deferral to ports in U1 and U2 with copy and wake in two rounds, first a TP to the port in U1 and a DP to
+       the port in U2 as the ports enter U0, then the reverse from idle links. Each round expects two deferred
+       headers at the host, one copy at each device, one Recovery per wake, and ``RECOVERY`` and ``LCMD_DROP``
+       at zero on both ports. Then ports in U3 and down without copy, a header to a port in Recovery (queued,
+       not deferred), and a port entering U2 while a DP is on its way to it.
      - Deferral, R2, R3 (in part), required corner case 5
    * - top_perf
      - Prints forwarding latency for a TP and a DPH at each speed pair, acknowledgment latency with every port
@@ -250,6 +254,12 @@ they were received whole and good, from the hub sending on a port in the cycle i
 start set with two good symbols being accepted. ``make test-top_goodput`` ran, but almost every DP was
 aborted in both of its runs (0.002 GB/s clean), so its goodput figure says nothing yet. Forwarding of a DPH from Gen 1 to Gen 2 and the loaded acknowledgment latency miss their targets as the
 design review expects (R11 and R9).
+
+A later run of ``make test-top_smoke``, ``make test-top_routing`` and ``make test-top_defer`` on the small build
+passed top_smoke and top_routing. top_defer failed only in its first round, where ports 1 and 2 enter U1 and U2
+20 cycles after their entry to U0, while the partner may still be sending its advertisement. After the wake,
+``RECOVERY`` and ``LCMD_DROP`` each read 1 on both ports, and each port entered Recovery twice for one wake. The
+second round passed the same checks. This failure is a known issue and is kept as a failing check.
 
 Not covered
 ===========

@@ -302,29 +302,83 @@ task automatic test_reset();
   sb.check_drained("after core reset");
 endtask
 
+// one header to each sleeping port, so that every port is still asleep when the hub routes its header
+task automatic defer_round(bit dp_to_first, string where);
+  int deferred_before;
+  int copies_before;
+  int host_before;
+  int erdy_before[3];
+  int recoveries_before[3];
+  int waited;
+  int value;
+
+  // ports 1 and 2 asleep
+  ports[1].ltssm.pm_target = LNH_LS_U1;
+  ports[2].ltssm.pm_target = LNH_LS_U2;
+  waited = 0;
+  while (ports[1].ltssm.state != LNH_LS_U1 || ports[2].ltssm.state != LNH_LS_U2) begin
+    cycles(1);
+    if (++waited > 50_000) begin
+      fail($sformatf("%s: ports 1 and 2 did not reach U1 and U2", where));
+      return;
+    end
+  end
+  for (int p = 1; p <= 2; p++) begin
+    counter(p, CntRecovery, value);
+    if (value != 0) fail($sformatf("%s: RECOVERY of port %0d is %0d before the wake", where, p, value));
+    counter(p, CntLcmdDrop, value);
+    if (value != 0) fail($sformatf("%s: LCMD_DROP of port %0d is %0d before the wake", where, p, value));
+    erdy_before[p] = ports[p].agent.erdy_sent;
+    recoveries_before[p] = ports[p].ltssm.recoveries;
+  end
+  deferred_before = sb.deferred;
+  copies_before = sb.copies;
+  host_before = ports[0].agent.deferrals;
+
+  host_to(1, dp_to_first, dp_to_first ? 200 : 0);
+  host_to(2, !dp_to_first, dp_to_first ? 0 : 64);
+  wait_idle(300_000, where);
+
+  // each header deferred with a copy, each port woken once
+  if (sb.deferred - deferred_before != 2) fail($sformatf("%s: %0d deferrals predicted, expected 2", where,
+                                                         sb.deferred - deferred_before));
+  if (sb.copies - copies_before != 2) fail($sformatf("%s: %0d deferred copies predicted, expected 2", where,
+                                                     sb.copies - copies_before));
+  if (ports[0].agent.deferrals - host_before != 2) fail($sformatf("%s: host saw %0d deferred headers, expected 2",
+                                                                  where, ports[0].agent.deferrals - host_before));
+  for (int p = 1; p <= 2; p++) begin
+    if (ports[p].agent.erdy_sent - erdy_before[p] != 1) begin
+      fail($sformatf("%s: device %0d received %0d deferred copies, expected 1", where, p,
+                     ports[p].agent.erdy_sent - erdy_before[p]));
+    end
+    if (ports[p].ltssm.recoveries - recoveries_before[p] != 1) begin
+      fail($sformatf("%s: port %0d entered Recovery %0d times for one wake", where, p,
+                     ports[p].ltssm.recoveries - recoveries_before[p]));
+    end
+  end
+
+  // the wake is a U0 request, and the partner's commands on the entry to U0 are taken
+  for (int p = 1; p <= 2; p++) begin
+    counter(p, CntRecovery, value);
+    if (value != 0) fail($sformatf("%s: RECOVERY of port %0d is %0d after the wake", where, p, value));
+    counter(p, CntLcmdDrop, value);
+    if (value != 0) fail($sformatf("%s: LCMD_DROP of port %0d is %0d after the wake", where, p, value));
+  end
+endtask
+
 task automatic test_defer();
   int u3_port;
   int down_port;
-  int copies_before;
+  int deferred_before;
   start_hub(8'hff);
   u3_port = NumDs >= 3 ? 3 : 1;
   down_port = NumDs;
 
-  // U1 and U2 with a copy and a wake
-  ports[1].ltssm.pm_target = LNH_LS_U1;
-  ports[2].ltssm.pm_target = LNH_LS_U2;
+  // U1 and U2 with a copy and a wake, first from the entry to U0 and then from an idle link
   ports[u3_port].ltssm.pm_target = LNH_LS_U3;
   ports[down_port].ltssm.hold_down = 1;
-  cycles(200);
-  copies_before = sb.copies;
-  host_to(1, 1, 200);
-  host_to(1, 0, 0);
-  host_to(2, 0, 0);
-  host_to(2, 1, 64);
-  wait_idle(300_000, "deferral to U1 and U2");
-  if (sb.copies - copies_before != 4) fail($sformatf("%0d deferred copies predicted, expected 4", sb.copies - copies_before));
-  if (ports[1].ltssm.recoveries == 0 || ports[2].ltssm.recoveries == 0) fail("a port in U1 or U2 was not woken");
-  if (ports[0].agent.deferrals < 4) fail($sformatf("host saw %0d deferred headers", ports[0].agent.deferrals));
+  defer_round(0, "TP to U1 and DP to U2");
+  defer_round(1, "DP to U1 and TP to U2");
 
   // U3 and down, no copy and no wake
   host_to(u3_port, 0, 0);
@@ -345,10 +399,10 @@ task automatic test_defer();
   wait_ready(1, 1);
   ports[1].ltssm.partner_recovery = 1;
   cycles(5);
-  copies_before = sb.deferred;
+  deferred_before = sb.deferred;
   host_to(1, 1, 100);
   wait_idle(200_000, "header during Recovery");
-  if (sb.deferred != copies_before) fail("a header for a port in Recovery was predicted as deferred");
+  if (sb.deferred != deferred_before) fail("a header for a port in Recovery was predicted as deferred");
 
   // a port entering U2 while a header is on its way
   sb.tolerate_deferrals = 1;
