@@ -275,3 +275,6 @@ Not covered
   DPP in progress.
 * The LBAD latency is not measured, only that of LGOOD_n.
 * The timers run at ``US_CYCLES`` = 450 only, and no top-level test runs a timer at full length on purpose.
+
+.. include:: units/link_unit_tests.rst
+.. include:: units/buf_unit_tests.rst

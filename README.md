@@ -1,0 +1,113 @@
+# Lanin-HUB
+
+Lanin-HUB is the SuperSpeed routing core of a USB 3.2 Gen 2x1 hub, written in SystemVerilog. It has one upstream
+port and four (`lnh_hub_small`) or seven (`lnh_hub_large`) downstream ports, each running Gen 1x1 or Gen 2x1. The
+core terminates the link layer of every port, with its own header replay and credit flow control, stores packets
+in one SECDED-protected pool and forwards them. It ends at a symbol-kind interface to each port's PCS and LTSSM
+and has an APB4 register block for the hub's embedded controller.
+
+```
+            upstream port 0                          downstream ports 1..N
+   PCS  <->  +-----------------------+               +-----------------------+  <->  PCS
+             | rx_deframer  rx_ack   |--+         +--| rx_ack  rx_deframer   |
+             | tx_framer  tx_replay  |  |         |  | tx_replay  tx_framer  |
+             |           sched       |  v         v  |       sched           |
+             +-----------^-----------+ +-----------+ +-----------^-----------+
+                         |             |  router   |             |
+                         |             +-----+-----+             |
+                         |                   v                   |
+                         +--------------> lnh_buf <--------------+
+                                  pool, header store, readers
+                                             ^
+                                  APB --> lnh_hubctl (registers, mailbox, counters, irq)
+```
+
+## Features
+
+- Four symbols per cycle per port at 450 MHz, SKP removal at any lane, framing recognized with three of four
+  symbols.
+- Header CRC-16 and CRC-5, DPP CRC-32, Gen 2 Length replica, link command copies with single-copy recovery.
+- Per-link LGOOD_n, LBAD, LRTY replay, sequence numbers modulo 8 or 16, remote credits A to D per class, the
+  advertisement on entry to U0, PENDING_HP_TIMER and CREDIT_HP_TIMER, escalation to Recovery.
+- Fixed receive buffers per port and credit class, backed by a pool of 32-byte lines with (72,64) SECDED.
+- Routing by Route String and Hub Depth, hub address match, deferral with DF and Hub Depth, cut-through DPP
+  forwarding.
+- Per-egress scheduling with Type 1 ahead of Type 2 and a bounded wait, round robin among sources.
+- APB4 registers, per-port error counters, interrupts and a controller mailbox. The C register header is
+  `sw/include/lnh_regs.h`.
+
+The specification is `doc/interface.rst`. `doc/architecture.rst` describes the design, `doc/verification.rst`
+the tests, `doc/protocol_model.rst` the Rumur models, `doc/implementation.rst` synthesis and layout, and
+`doc/design_review.rst` the review findings.
+
+## Building and testing
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, and GNU make and gcc. Rumur (Debian package
+`rumur`) is needed for `make model`, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME` for
+`make synth` and `make pnr`.
+
+The test command is `make ci`, which runs the three targets below. `.ci/run` installs the host packages and runs it.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds. Waivers are in `lint/verilator.vlt`, each with its reason. |
+| `make test` | Every unit and top-level test, ending with a `N passed, M failed` line. Tests listed in `dv/known_failing.txt` are reported as KNOWN-FAIL and do not fail the run. |
+| `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net. |
+| `make model` | The Rumur models of the link protocol and of the replay pipeline (not in CI). |
+| `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
+| `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
+| `make mutants` | The mutant table in `dv/mutants/`, each fault applied to a copy of `rtl/`. |
+| `make test-NAME` | One test. |
+
+## Measured results
+
+Figures are from `make test-top_perf` and `make test-top_goodput` on the small build at 450 MHz (cycles of
+`clk_i`), with the partner models and PCS models of `dv/top`. Forwarding latency is measured from the last
+symbol of a header in to the first symbol of its start set out, with the hub idle and both links in U0.
+
+| Figure | Measured | Target |
+|---|---|---|
+| TP forwarding latency, every speed pair | 23 to 24 cycles | 40 cycles |
+| DPH forwarding latency, Gen 2 to Gen 2 | 51 to 52 cycles | 40 cycles |
+| DPH forwarding latency, Gen 2 to Gen 1 | 53 cycles | 40 cycles |
+| DPH forwarding latency, Gen 1 to Gen 1 | 75 cycles | 40 cycles |
+| DPH forwarding latency, Gen 1 to Gen 2 | 969 to 977 cycles | 40 cycles |
+| LGOOD_n latency, every port loaded | 310 cycles | 120 cycles |
+| LGOOD_n latency, no packet in progress on the link | 18 cycles | 120 cycles |
+| Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.132 GB/s | 1.10 GB/s |
+| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run | 0.857 | 0.80 |
+
+The goodput figure comes from the reduced count that `make test` runs (`top_goodput`). The full run of 20,000
+transactions is `make test-long` and has not been run.
+
+Unit timing before placement (`make synth-unit UNIT=name`, WC corner, 2.22 ns clock, no wire load) leaves at
+least 669 ps of setup slack in every unit. The whole hub has not been synthesized to the end, and no layout has
+been run (see `doc/implementation.rst`).
+
+## Known issues
+
+Targets that are missed:
+
+- DPH forwarding latency exceeds 40 cycles for every speed pair. A cut-through DPH waits for `CUT_LINES` lines of
+  its DPP and for the pool reader's first beat, so that its DPP can follow without a pause. Gen 1 to Gen 2 must
+  wait for the whole DPP, which no design that keeps DPH and DPP contiguous can avoid.
+- The acknowledgment latency with every port loaded is 310 cycles against 120, because link commands cannot
+  interrupt a DP that is already leaving on the same link.
+
+Faults and gaps:
+
+- `top_errors` fails: a header start set with only two of four good symbols is taken as HPSTART.
+- `top_defer` fails: when a link leaves U0 in the middle of a link command, the partial command swallows the
+  partner's first command after the next entry to U0, which costs one Recovery.
+- LMP exchange, power management (LGO_Ux, LAU, LXU, LPMA and the timers) and ITP multicast with Correction are
+  not built. A port counts as configured from its entry to U0, every LGO_Ux is answered with LXU, and received
+  LMPs and ITPs are acknowledged and dropped.
+- A slow egress can hold both Type 2 buffers of the upstream port and so slow OUT traffic to the other ports to
+  its own drain rate.
+- `lnh_tx_replay` is proved only to a bounded depth (20 cycles at Gen 1 and Gen 2), see `doc/formal.rst`.
+- `make synth` of the whole hub did not finish, and `make pnr` has not been run. `lnh_buf` alone is about
+  108,000 cells, so layout must go unit by unit or at reduced sizes.
+- ECC errors, CREDIT_HP_TIMER, LUP and LDN, `TYPE2_WAIT` and `CUT_LINES` are not exercised by the top-level
+  tests. The unit tests cover ECC (`buf_directed`) and the timers (`tx_replay_directed`).
+- `make ci` takes about 30 minutes on two cores, most of it compiling the Verilator testbenches, against an aim
+  of ten.
