@@ -48,6 +48,7 @@ ci:
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
 	exit $$status
 
 # lint

@@ -1850,6 +1850,12 @@ module lnh_buf_tb;
     plan_queue[0].push_back(held);
     plan_queue[3 * NP].push_back(over);
     wait_idle("overrun of the last slot", 20000);
+
+    // an overrun whose last beat carries no bytes must still close bad
+    over.len = LNH_MAX_DPP + 4;
+    over.empty_tail = 1;
+    plan_queue[0].push_back(over);
+    wait_idle("overrun ended by an empty beat", 20000);
   endtask
 
   task automatic case_reset();
