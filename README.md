@@ -46,7 +46,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and GNU make and gc
 `rumur`) is needed for `make model`, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME` for
 `make synth` and `make pnr`.
 
-The test command is `make ci`, which runs the three targets below. `.ci/run` installs the host packages and runs it.
+The test command is `make ci`, which runs `lint`, `test`, `elab` and `mutants`. `.ci/run` installs the host packages and runs it.
 
 | Target | What it does |
 |---|---|
@@ -56,7 +56,7 @@ The test command is `make ci`, which runs the three targets below. `.ci/run` ins
 | `make model` | The Rumur models of the link protocol and of the replay pipeline (not in CI). |
 | `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
-| `make mutants` | The mutant table in `dv/mutants/`, each fault applied to a copy of `rtl/`. |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. |
 | `make test-NAME` | One test. |
 
 ## Measured results
@@ -109,5 +109,7 @@ Faults and gaps:
   108,000 cells, so layout must go unit by unit or at reduced sizes.
 - ECC errors, CREDIT_HP_TIMER, LUP and LDN, `TYPE2_WAIT` and `CUT_LINES` are not exercised by the top-level
   tests. The unit tests cover ECC (`buf_directed`) and the timers (`tx_replay_directed`).
-- `make ci` takes about 30 minutes on two cores, most of it compiling the Verilator testbenches, against an aim
+- Mutant M017 (the reset value of a register in `lnh_buf_writer` that is never read before it is written)
+  survives and has neither a test nor an equivalence proof yet (`dv/mutants/open.txt`).
+- `make ci` takes about 50 minutes on two cores, most of it compiling the Verilator testbenches, against an aim
   of ten.
