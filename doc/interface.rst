@@ -328,6 +328,12 @@ the unacknowledged window so that the wrap from 15 to 0 works, and resends the r
 resends consume credits from the new advertisement. A header that the hub has acknowledged is never lost by a
 Recovery.
 
+The first LGOOD_n received after entry to U0 is the partner's advertisement. LCRD_x received before it is
+accepted. A buffer that is freed while the link is out of U0 is covered by the next advertisement and sends no
+LCRD_x of its own. After the advertisement the next letter of a class is the number of buffers advertised in it,
+modulo four. An advertised number that is neither inside the unacknowledged window nor the number just before
+the oldest unacknowledged header requests Recovery.
+
 Timers
 ------
 
@@ -595,3 +601,12 @@ The following parts of the hub are not built, and the core behaves as stated ins
   U0. Received LMPs are acknowledged on the link and dropped (``LMP_DROP``).
 * Power management. The core never sends LGO_Ux and answers every LGO_U1, LGO_U2 and LGO_U3 with LXU.
 * ITP multicast and Correction. Received ITPs are acknowledged and dropped (``ITP_DROP``).
+
+The power unit, when it is built, follows these rules in addition to the ones above.
+
+* LGO_U3 is sent on a downstream port only with nothing unacknowledged on it. When the port reaches U3, every
+  header still queued for it is returned upstream as deferred, with DF and Hub Depth set and no DPP, and its
+  buffer is freed.
+* A downstream port that has sent LGO_U1 or LGO_U2 and receives a crossing LGO_U1 or LGO_U2 answers it with LXU.
+  The upstream port in the same position waits for the partner's answer to its own request before it answers
+  the partner's.

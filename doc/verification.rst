@@ -261,6 +261,27 @@ passed top_smoke and top_routing. top_defer failed only in its first round, wher
 ``RECOVERY`` and ``LCMD_DROP`` each read 1 on both ports, and each port entered Recovery twice for one wake. The
 second round passed the same checks. This failure is a known issue and is kept as a failing check.
 
+Planned tests
+=============
+
+These tests belong to parts that are not built yet and are written when the parts are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - top_u3_stranded
+     - A 1,024-byte OUT DP is queued for a port that the controller sends to U3, then the upstream link passes
+       through Recovery. The DP must come back upstream as deferred, its buffer must be freed and the host must
+       still get a Type 2 credit and reach the controller (second review case S2).
+   * - top_lgo_crossing
+     - The hub's LGO_U2 and the device's LGO_U1 cross on an idle downstream port. Exactly one entry succeeds and
+       both ends reach the same state (second review case S5).
+   * - top_lgo_gate
+     - A header routed to a downstream port in the cycles around LGO_U2 and around LAU is deferred or held and
+       never sent while the entry gate is set (design review R3, required corner case 5).
+
 Not covered
 ===========
 
