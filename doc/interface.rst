@@ -331,8 +331,8 @@ Recovery.
 The first LGOOD_n received after entry to U0 is the partner's advertisement. LCRD_x received before it is
 accepted. A buffer that is freed while the link is out of U0 is covered by the next advertisement and sends no
 LCRD_x of its own. After the advertisement the next letter of a class is the number of buffers advertised in it,
-modulo four. An advertised number that is neither inside the unacknowledged window nor the number just before
-the oldest unacknowledged header requests Recovery.
+modulo four. An advertised number outside the unacknowledged window acknowledges nothing, and every buffered
+header is resent.
 
 Timers
 ------
