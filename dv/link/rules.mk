@@ -1,9 +1,9 @@
-LINK_TB_SRC := rtl/pkg/lnh_pkg.sv \
-	rtl/common/lnh_skid.sv \
-	rtl/common/lnh_tick_timer.sv \
-	rtl/link/lnh_rx_dpp_strip.sv \
-	rtl/link/lnh_rx_deframer.sv \
-	rtl/link/lnh_tx_framer.sv \
+LINK_TB_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
+	$(RTL_DIR)/common/lnh_skid.sv \
+	$(RTL_DIR)/common/lnh_tick_timer.sv \
+	$(RTL_DIR)/link/lnh_rx_dpp_strip.sv \
+	$(RTL_DIR)/link/lnh_rx_deframer.sv \
+	$(RTL_DIR)/link/lnh_tx_framer.sv \
 	dv/link/lnh_link_tb.sv
 
 TESTS += deframer_directed link_loopback
