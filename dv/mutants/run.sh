@@ -34,6 +34,10 @@ if [[ $# -gt 0 ]]; then
 fi
 [[ -n $rows ]] || { echo "FAIL mutants: no mutants in $table"; exit 1; }
 
+# a fragment that names rtl/ directly would build the unmutated design and let every mutant survive
+direct=$(grep -lE '(^|[[:space:]:=])rtl/' dv/*/rules.mk formal/rules.mk 2> /dev/null || true)
+[[ -z $direct ]] || { echo "FAIL mutants: these fragments name rtl/ instead of \$(RTL_DIR): $direct"; exit 1; }
+
 killed=0
 survived=0
 broken=0
