@@ -48,7 +48,7 @@ First review
      - Superseded by fixed buffers per port and class (case S3), which leaves no shared pool. A slow egress can
        still hold the upstream port's Type 2 buffers and so slow OUT traffic to other ports to its drain rate.
        This is listed as a known limitation.
-     - not covered yet
+     - ``top_slow_egress`` (OUT to the Gen 2 port slowed to 0.395 GB/s by a Gen 1 egress, no loss)
    * - R5
      - A descriptor and its pages could be freed while the ingress writer was still filling them, so the writer
        overwrote another packet.

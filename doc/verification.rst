@@ -173,16 +173,25 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
    * - top_goodput_long
      - The same with 20,000 transfers, run by ``make test-long`` outside ``make test``.
      - Recovery under errors at full count
+   * - top_slow_egress
+     - The host sends bulk OUT with 1,024-byte DPs alternately to a Gen 1 port (port 1) and a Gen 2 port (port 2),
+       while port 2 sends bulk IN to the host, 60 transfers in each stream, every link in U0, small build. Every
+       DP must arrive whole with a good CRC-32 and without a retry, every transfer must complete, no header may
+       be lost, duplicated or reordered, and ``HDR_ERR``, ``NO_CREDIT`` and ``RECOVERY`` must stay at zero. The
+       three throughputs are printed without a target.
+     - R4
 
 Metrics
 -------
 
 ``top_perf`` and ``top_goodput`` print each figure as ``METRIC name value unit target`` and fail when a target is
-missed. Latency is counted in cycles from the cycle the last header symbol is presented on ``rx_sym_i``. The
-forwarding latency ends at the cycle the first symbol of the header is taken at the egress, and the
-acknowledgment latency at the cycle the partner holds the complete LGOOD_n. The DPH is measured with a
-1,024-byte DP and ``CUT_LINES`` at 1, so that a same-speed DPH may start after 32 bytes. Throughput and goodput count the
-data bytes of DPPs that arrive with a good CRC-32, at 450 MHz.
+missed. ``top_slow_egress`` prints its throughputs in the same format with the target given as ``-``, because the
+specification sets none for them, and only its ordering and data checks decide the result. Latency is counted in
+cycles from the cycle the last header symbol is presented on ``rx_sym_i``. The forwarding latency ends at the
+cycle the first symbol of the header is taken at the egress, and the acknowledgment latency at the cycle the
+partner holds the complete LGOOD_n. The DPH is measured with a 1,024-byte DP and ``CUT_LINES`` at 1, so that a
+same-speed DPH may start after 32 bytes. Throughput and goodput count the data bytes of DPPs that arrive with a
+good CRC-32, at 450 MHz.
 
 .. list-table::
    :header-rows: 1
@@ -261,6 +270,28 @@ passed top_smoke and top_routing. top_defer failed only in its first round, wher
 ``RECOVERY`` and ``LCMD_DROP`` each read 1 on both ports, and each port entered Recovery twice for one wake. The
 second round passed the same checks. This failure is a known issue and is kept as a failing check.
 
+``make test-top_slow_egress`` measured the figures below on the small build and passed. Each throughput runs
+from the first transfer of the test to the last good DPP of its stream. The OUT stream to the Gen 2 port runs at
+about the rate of the Gen 1 port. The host alternates the two streams, and DPs that wait for the Gen 1 egress can
+hold both of the upstream port's Type 2 buffers, which is the known limitation of R4. Buffer occupancy itself was
+not observed. The IN stream stays above the 1.10 GB/s bulk IN target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - OUT throughput to the Gen 1 port
+     - 0.392 GB/s
+     - none
+   * - OUT throughput to the Gen 2 port
+     - 0.395 GB/s
+     - none
+   * - IN throughput from the Gen 2 port
+     - 1.126 GB/s
+     - none
+
 Planned tests
 =============
 
@@ -291,9 +322,8 @@ Not covered
   because they need access inside the design.
 * CREDIT_HP_TIMER, IDLE_US with LUP and LDN, ``TYPE2_WAIT`` and ``CUT_LINES`` are not checked at top level.
 * Interrupts are not checked beyond their reset value.
-* R4 (a Gen 1 port at its pool cap while a Gen 2 port streams) and R5 (pool reuse after an egress goes down in
-  mid-DPP) have no directed test of their own. top_reset takes a link down under traffic but does not aim at a
-  DPP in progress.
+* R5 (pool reuse after an egress goes down in mid-DPP) has no directed test at top level. top_reset takes a link
+  down under traffic but does not aim at a DPP in progress.
 * The LBAD latency is not measured, only that of LGOOD_n.
 * The timers run at ``US_CYCLES`` = 450 only, and no top-level test runs a timer at full length on purpose.
 

@@ -571,3 +571,102 @@ task automatic test_goodput();
   if (noisy < 0.8 * clean) fail($sformatf("goodput with errors is %0.3f of the clean figure", noisy / clean));
   sb.check_drained("goodput");
 endtask
+
+// bulk OUT to a gen 1 and a gen 2 port while the gen 2 port streams IN
+task automatic test_slow_egress();
+  string names[3] = '{"out_throughput_to_gen1", "out_throughput_to_gen2", "in_throughput_from_gen2"};
+  int receivers[3] = '{1, 2, 0};
+  longint bytes_before[3];
+  longint received[3];
+  int unsigned last_at[3];
+  int unsigned start_cycle;
+  int transfers;
+  int bad_before;
+  int good_before;
+  int host_before;
+  int device_before;
+  int retries_before;
+  int retries;
+  int waited;
+  bit streaming;
+
+  start_hub(8'b0001_1101);
+  transfers = count > 0 ? count : 60;
+  bad_before = sb.dpp_caught + sb.dpp_lost;
+  good_before = sb.dpp_good;
+  retries_before = 0;
+  for (int p = 0; p < NumPorts; p++) retries_before += ports[p].agent.retries;
+  host_before = ports[0].agent.completed;
+  device_before = ports[2].agent.completed;
+  foreach (receivers[s]) begin
+    bytes_before[s] = ports[receivers[s]].agent.good_bytes;
+    received[s] = 0;
+    last_at[s] = 0;
+  end
+  start_cycle = lnh_tb_now;
+
+  // both streams, with the last good DPP of each stream timed
+  streaming = 1'b1;
+  fork
+    for (int i = 0; i < transfers; i++) begin
+      while (ports[0].link.backlog() > 12) cycles(10);
+      host_to(1, 1, 1024);
+      host_to(2, 1, 1024);
+    end
+    for (int i = 0; i < transfers; i++) begin
+      while (ports[2].link.backlog() > 12) cycles(10);
+      device_up(2, 1, 1024);
+    end
+    begin
+      waited = 0;
+      while (streaming) begin
+        cycles(1);
+        streaming = 1'b0;
+        foreach (receivers[s]) begin
+          longint bytes;
+          bytes = ports[receivers[s]].agent.good_bytes - bytes_before[s];
+          if (bytes != received[s]) begin
+            received[s] = bytes;
+            last_at[s] = lnh_tb_now;
+          end
+          if (received[s] < longint'(transfers) * 1024) streaming = 1'b1;
+        end
+        if (++waited > 1_500_000) begin
+          fail("slow egress: streams did not finish within 1,500,000 cycles");
+          streaming = 1'b0;
+        end
+      end
+    end
+  join
+  wait_idle(300_000, "slow egress");
+
+  // throughput per stream, from the first transfer to its last good DPP
+  foreach (receivers[s]) begin
+    real rate;
+    rate = last_at[s] > start_cycle ? real'(received[s]) / real'(last_at[s] - start_cycle) * 0.45 : 0.0;
+    $display("METRIC %s %0.3f GB/s -", names[s], rate);
+  end
+
+  // every DP whole, every transfer done once
+  if (sb.dpp_caught + sb.dpp_lost != bad_before) begin
+    fail($sformatf("slow egress: %0d DPPs ended bad or aborted on clean links", sb.dpp_caught + sb.dpp_lost -
+                   bad_before));
+  end
+  if (sb.dpp_good - good_before != 3 * transfers) begin
+    fail($sformatf("slow egress: %0d good DPPs, expected %0d", sb.dpp_good - good_before, 3 * transfers));
+  end
+  retries = -retries_before;
+  for (int p = 0; p < NumPorts; p++) retries += ports[p].agent.retries;
+  if (retries != 0) fail($sformatf("slow egress: %0d transfers were retried", retries));
+  if (ports[0].agent.completed - host_before != 2 * transfers) begin
+    fail($sformatf("slow egress: host completed %0d of %0d OUT transfers", ports[0].agent.completed - host_before,
+                   2 * transfers));
+  end
+  if (ports[2].agent.completed - device_before != transfers) begin
+    fail($sformatf("slow egress: device 2 completed %0d of %0d IN transfers", ports[2].agent.completed -
+                   device_before, transfers));
+  end
+  sb.check_drained("slow egress");
+  check_partners("slow egress");
+  check_counters_zero("slow egress");
+endtask

@@ -431,6 +431,7 @@ module lnh_tb_top;
       "top_defer": test_defer();
       "top_perf": test_perf();
       "top_goodput": test_goodput();
+      "top_slow_egress": test_slow_egress();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -6,7 +6,7 @@ DV_TOP_FLAGS := -j 2 -I$(DV_TOP_DIR) --x-assign unique --x-initial unique
 DV_TOP_RUN := +verilator+rand+reset+2 +verilator+seed+7
 
 DV_TOP_TESTS := top_models_loopback top_smoke top_routing top_errors top_random top_reset top_defer top_perf \
-	top_goodput
+	top_goodput top_slow_egress
 TESTS += $(DV_TOP_TESTS)
 
 # the reference model is plain C, so it is compiled apart from the C++ of the testbench
@@ -36,7 +36,8 @@ test-top_models_loopback: DV_TOP_TEST := top_models_loopback
 test-top_models_loopback: $(DV_TOP_BUILD)/loop/sim
 	@$< +name=top_models_loopback
 
-DV_TOP_SMALL_TESTS := top_smoke top_routing top_errors top_reset top_defer top_perf top_goodput
+DV_TOP_SMALL_TESTS := top_smoke top_routing top_errors top_reset top_defer top_perf top_goodput \
+	top_slow_egress
 
 define lnh_top_test
 .PHONY: test-$(1)
