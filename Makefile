@@ -37,6 +37,8 @@ test-$(1): $(TEST_BUILD)/$(1)/sim
 endef
 
 TESTS :=
+# binaries shared by several tests are built before the tests start, so that no two tests build one at once
+TEST_BINARIES :=
 -include dv/*/rules.mk
 -include syn/rules.mk
 -include formal/rules.mk
@@ -76,6 +78,7 @@ test:
 	@test -n "$(strip $(TESTS))" || { echo "FAIL test: no tests registered"; exit 1; }
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
+	-@$(MAKE) --no-print-directory -k $(TEST_BINARIES) > $(RESULTS)/binaries.log 2>&1
 	-@$(MAKE) --no-print-directory -k $(addprefix $(RESULTS)/,$(addsuffix .rc,$(TESTS)))
 	@dv/summarize.sh $(RESULTS) dv/known_failing.txt $(TESTS)
 

@@ -8,5 +8,19 @@ LINK_TB_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 
 TESTS += deframer_directed link_loopback
 
-$(eval $(call lnh_verilator_test,deframer_directed,lnh_link_tb,$(LINK_TB_SRC),-Idv/link,+seed=11))
-$(eval $(call lnh_verilator_test,link_loopback,lnh_link_tb,$(LINK_TB_SRC),-Idv/link,+seed=23))
+LINK_TB_DIR := $(TEST_BUILD)/link
+TEST_BINARIES += $(LINK_TB_DIR)/sim
+
+# one binary serves both tests
+$(LINK_TB_DIR)/sim: $(LINK_TB_SRC) dv/link/lnh_link_tb_tests.svh lint/verilator.vlt
+	@mkdir -p $(LINK_TB_DIR)
+	@$(VERILATOR_TEST) -Idv/link --top-module lnh_link_tb --Mdir $(LINK_TB_DIR) -o sim $(LINK_TB_SRC) \
+		> $(LINK_TB_DIR)/build.log 2>&1 \
+		|| { echo "FAIL link tests: build error, see $(LINK_TB_DIR)/build.log"; exit 1; }
+
+.PHONY: test-deframer_directed test-link_loopback
+test-deframer_directed: $(LINK_TB_DIR)/sim
+	@$< +name=deframer_directed +verilator+quiet +seed=11
+
+test-link_loopback: $(LINK_TB_DIR)/sim
+	@$< +name=link_loopback +verilator+quiet +seed=23

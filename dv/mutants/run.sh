@@ -60,7 +60,7 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   timeout "$limit" make --no-print-directory "test-$test" RTL_DIR="$copy/rtl" TEST_BUILD="$copy/test" \
     > "$copy/run.log" 2>&1
   status=$?
-  if grep -q "^FAIL $test: build error" "$copy/run.log"; then
+  if grep -qE "^FAIL [^:]*: build (error|failed)" "$copy/run.log"; then
     echo "NO-BUILD $id $file:$line, see $copy/run.log"
     broken=$((broken + 1))
   elif [[ $status == 124 ]]; then

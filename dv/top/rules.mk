@@ -8,6 +8,7 @@ DV_TOP_RUN := +verilator+rand+reset+2 +verilator+seed+7
 DV_TOP_TESTS := top_models_loopback top_smoke top_routing top_errors top_random top_reset top_defer top_perf \
 	top_goodput top_slow_egress
 TESTS += $(DV_TOP_TESTS)
+TEST_BINARIES += $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 
 # the reference model is plain C, so it is compiled apart from the C++ of the testbench
 $(DV_TOP_BUILD)/lnh_ref.o: $(DV_TOP_DIR)/model/lnh_ref.c $(DV_TOP_DIR)/model/lnh_ref.h
