@@ -23,10 +23,11 @@ The deframer has four stages.
    share.
 3. Parser. Each cycle the parser consumes between zero and seven symbols from
    the front of the buffer. A framing set is looked for at the four offsets 0
-   to 3 at once, and a set is recognised when three of its four symbols are
-   valid. Header words, the Length replica and the link command word are
-   consumed four symbols at a time once slot 0 starts them, so they never need
-   a lane mux.
+   to 3 at once, and a set is recognised when at least three of its four
+   symbols are the expected kinds (three lead symbols and EPF). A set with two
+   good symbols is data. Header words, the Length replica and the link command
+   word are consumed four symbols at a time once slot 0 starts them, so they
+   never need a lane mux.
 4. DPP strip (``lnh_rx_dpp_strip``). DPP bytes are run through CRC-32 one
    doubleword per cycle, the last four bytes are held back until the framing
    shows whether they are the CRC, and the remaining bytes leave as four-byte
@@ -101,6 +102,9 @@ up to its DPPEND or DPPABORT and counted on ``dpp_bad_o``.
    * - header bad (CRC-16, CRC-5 or K) with a valid replica
      - one empty beat, ``bad = 1``
      - yes
+   * - ``u0_entry_i`` while a stream is owed or open
+     - ``bad = 1``
+     - yes
    * - ``link_reset_i`` while a stream is owed or open
      - ``bad = 1``
      - no
@@ -108,6 +112,17 @@ up to its DPPEND or DPPABORT and counted on ``dpp_bad_o``.
 With a bad header and a valid replica, the parser skips exactly
 ``replica_len + 4`` bytes after SDPSTART without looking at their kinds, then
 resumes the hunt. The DPPEND that follows is consumed as a stray end set.
+
+Entry to U0
+~~~~~~~~~~~
+
+No symbols arrive while the link is out of U0, so a header, replica, link
+command or DPP cut off by the exit from U0 is still held when the link comes
+back. On ``u0_entry_i`` the parser drops the buffer and returns to the hunt,
+as it does at ``link_reset_i``, and the first framing set of the new U0 period
+is found normally. A stream that is owed or open is closed with one bad last
+beat, so the pool writer still sees one stream per ``dph`` record. Unlike a
+link reset, the entry keeps the record tag running.
 
 Link commands
 ~~~~~~~~~~~~~

@@ -18,6 +18,7 @@ module lnh_link_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic link_reset = 1'b0;
+  logic u0_entry = 1'b0;
   lnh_speed_e speed = LNH_GEN2;
   lnh_link_state_e link_state = LNH_LS_U0;
   logic tick = 1'b0;
@@ -127,7 +128,7 @@ module lnh_link_tb;
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .link_reset_i(link_reset),
-      .u0_entry_i  (1'b0),
+      .u0_entry_i  (u0_entry),
       .speed_i     (speed),
       .tick_i      (tick),
       .sym_i       (rx_sym),

@@ -125,6 +125,22 @@ task automatic random_deframer_traffic(int count);
   end
 endtask
 
+task automatic pulse_u0_entry();
+  wait_line_empty();
+  u0_entry <= 1'b1;
+  @(posedge clk);
+  u0_entry <= 1'b0;
+endtask
+
+// start set with only the lanes in keep of the expected kinds, then 16 data bytes
+function automatic void send_weak_start(lnh_kind_e lead, logic [3:0] keep);
+  for (int i = 0; i < 4; i++) begin
+    if (keep[i]) put_byte(8'h00, (i == 3) ? LNH_K_EPF : lead);
+    else put_byte(8'(($urandom)));
+  end
+  for (int i = 0; i < 16; i++) put_byte(8'(($urandom)));
+endfunction
+
 task automatic run_directed();
   tb_hdr_opts_t o;
   logic [10:0] a;
@@ -189,6 +205,19 @@ task automatic run_directed();
     void'(send_hdr(o));
   end
 
+  // start sets with two of four symbols are not framing
+  for (int first = 0; first < 4; first++) begin
+    for (int second = first + 1; second < 4; second++) begin
+      logic [3:0] keep;
+      keep = '0;
+      keep[first] = 1'b1;
+      keep[second] = 1'b1;
+      send_weak_start(LNH_K_SHP, keep);
+      send_weak_start(LNH_K_DPHP, keep);
+      void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+    end
+  end
+
   // k symbol inside a header
   o = clean_opts(1'b0, 1'b0, 0);
   o.k_byte = 5;
@@ -237,6 +266,37 @@ task automatic run_directed();
   exp_tag = 0;
   packet(clean_opts(1'b1, 1'b1, 100), 100, DppClean);
   send_lcmd(a, a, -1, -1);
+  wait_line_empty();
+  compare_all();
+  clear_all();
+
+  // packets cut off by the exit from U0
+  put_set(LNH_K_SLC, -1);
+  put_word16(tb_word5(b));
+  pulse_u0_entry();
+  send_lcmd(a, a, -1, -1);
+  put_set(LNH_K_SHP, -1);
+  for (int i = 0; i < 9; i++) put_byte(8'(i));
+  pulse_u0_entry();
+  void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+  void'(send_hdr(clean_opts(1'b1, 1'b1, 200)));
+  put_set(LNH_K_SDP, -1);
+  for (int i = 0; i < 50; i++) put_byte(8'(i));
+  pulse_u0_entry();
+  begin
+    tb_stream_t e;
+    e.data.delete();
+    e.bad = 1'b1;
+    e.check_data = 1'b0;
+    e.tag = 0;
+    exp_stream.push_back(e);
+    exp_dpp_bad++;
+  end
+  void'(send_hdr(clean_opts(1'b1, 1'b0, 30)));
+  pulse_u0_entry();
+  expect_empty_bad();
+  packet(clean_opts(1'b1, 1'b1, 70), 70, DppClean);
+  send_lcmd(b, b, -1, -1);
   wait_line_empty();
   compare_all();
   clear_all();

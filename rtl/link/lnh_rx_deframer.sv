@@ -71,7 +71,11 @@ module lnh_rx_deframer
 
   // common port signals this unit has no use for
   logic unused_inputs;
-  assign unused_inputs = u0_entry_i ^ tick_i;
+  assign unused_inputs = tick_i;
+
+  // nothing arrives outside U0, so a packet cut off by the exit from U0 is dropped at the next entry
+  logic restart;
+  assign restart = link_reset_i || u0_entry_i;
 
   // skp removal
 
@@ -472,8 +476,8 @@ module lnh_rx_deframer
       end
     end
 
-    // link reset closes whatever stream is owed or open
-    if (link_reset_i) begin
+    // a restart closes whatever stream is owed or open
+    if (restart) begin
       rec_issue = 1'b0;
       lc_issue = 1'b0;
       lc_drop = 1'b0;
@@ -482,7 +486,7 @@ module lnh_rx_deframer
       ev_start_d = owed_q;
       ev_stop_d = owed_q || (state_q == StDpp);
       ev_check_d = 1'b0;
-      ev_quiet_d = 1'b1;
+      ev_quiet_d = link_reset_i;
       ev_drop_d = 1'b0;
     end
 
@@ -505,7 +509,7 @@ module lnh_rx_deframer
       hdr_kerr_q   <= 1'b0;
       dph_start_q  <= 1'b0;
       tag_q        <= '0;
-    end else if (link_reset_i) begin
+    end else if (restart) begin
       state_q      <= StHunt;
       count_q      <= '0;
       owed_q       <= 1'b0;
@@ -517,7 +521,7 @@ module lnh_rx_deframer
       hdr_index_q  <= '0;
       hdr_kerr_q   <= 1'b0;
       dph_start_q  <= 1'b0;
-      tag_q        <= '0;
+      if (link_reset_i) tag_q <= '0;
     end else begin
       state_q      <= state_d;
       count_q      <= count_next;
@@ -647,8 +651,7 @@ module lnh_rx_deframer
 
   // a stream is owed only to a dph record
   a_owed_from_dph :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_issue && !link_reset_i |=> owed_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_issue && !restart |=> owed_q == $past(
       rec_next.dph
   ));
   a_stream_after_record :
@@ -657,6 +660,12 @@ module lnh_rx_deframer
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_issue |-> !owed_q);
   a_dpp_bytes_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) byte_count_q <= MaxDppBytes);
+
+  // entry to U0 starts from an empty buffer
+  a_restart_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u0_entry_i |=> state_q == StHunt && count_q == '0 && !owed_q);
+
   a_skip_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       skip_left_q <= SkipW'(2 ** LNH_LEN_W + 3));
