@@ -88,8 +88,23 @@ $(RESULTS)/%.rc:
 # Rumur models, outside CI
 # model: dv/rumur/rules.mk
 
+# each mutant builds its own copy, so several run at once
+MUTANT_JOBS ?= 4
+MUTANT_DIR := $(BUILD_DIR)/mutant_results
+
 mutants:
-	@dv/mutants/run.sh
+	@ids=$$(awk -F'\t' '$$1 ~ /^M[0-9]+$$/ { print $$1 }' $${MUTANT_TABLE:-dv/mutants/mutants.tsv}); \
+	test -n "$$ids" || { echo "FAIL mutants: the table has no rows"; exit 1; }; \
+	rm -rf $(MUTANT_DIR); mkdir -p $(MUTANT_DIR); \
+	printf '%s\n' $$ids | xargs -P $(MUTANT_JOBS) -I{} sh -c \
+		'dv/mutants/run.sh {} > $(MUTANT_DIR)/{}.log 2>&1; echo $$? > $(MUTANT_DIR)/{}.rc'; \
+	status=0; \
+	for id in $$ids; do \
+		grep -vE '^[0-9]+ killed, ' $(MUTANT_DIR)/$$id.log; \
+		[ "$$(cat $(MUTANT_DIR)/$$id.rc 2> /dev/null)" = 0 ] || status=1; \
+	done; \
+	if [ $$status = 0 ]; then echo "PASS mutants"; else echo "FAIL mutants"; fi; \
+	exit $$status
 
 coverage:
 	@echo "FAIL $@: not built yet"; exit 1
