@@ -97,8 +97,9 @@ Targets that are missed:
 Faults and gaps:
 
 - `top_errors` fails: a header start set with only two of four good symbols is taken as HPSTART.
-- `top_defer` fails: when a link leaves U0 in the middle of a link command, the partial command swallows the
-  partner's first command after the next entry to U0, which costs one Recovery.
+- `top_defer` failed because a link command cut off when a link left U0 swallowed the partner's first command
+  after the next entry to U0, which cost one Recovery. The deframer now restarts at entry to U0, and its unit
+  test covers the case, but `top_defer` has not been run since, so it stays listed in `dv/known_failing.txt`.
 - LMP exchange, power management (LGO_Ux, LAU, LXU, LPMA and the timers) and ITP multicast with Correction are
   not built. A port counts as configured from its entry to U0, every LGO_Ux is answered with LXU, and received
   LMPs and ITPs are acknowledged and dropped.
@@ -109,7 +110,8 @@ Faults and gaps:
   108,000 cells, so layout must go unit by unit or at reduced sizes.
 - ECC errors, CREDIT_HP_TIMER, LUP and LDN, `TYPE2_WAIT` and `CUT_LINES` are not exercised by the top-level
   tests. The unit tests cover ECC (`buf_directed`) and the timers (`tx_replay_directed`).
-- Mutant M017 (the reset value of a register in `lnh_buf_writer` that is never read before it is written)
-  survives and has neither a test nor an equivalence proof yet (`dv/mutants/open.txt`).
+- Mutants M017 and M023 (values that a register takes at reset or restart and that are rewritten before use)
+  survive and have neither a test nor an equivalence proof yet. M024 and M025 were drawn last and have not been
+  run. All four are listed in `dv/mutants/open.txt`, which `make mutants` reports without failing.
 - `make ci` takes about 50 minutes on two cores, most of it compiling the Verilator testbenches, against an aim
   of ten.
