@@ -111,7 +111,7 @@ Faults and gaps:
 - ECC errors, CREDIT_HP_TIMER, LUP and LDN, `TYPE2_WAIT` and `CUT_LINES` are not exercised by the top-level
   tests. The unit tests cover ECC (`buf_directed`) and the timers (`tx_replay_directed`).
 - Mutants M017 and M023 (values that a register takes at reset or restart and that are rewritten before use)
-  survive and have neither a test nor an equivalence proof yet. M024 and M025 were drawn last and have not been
-  run. All four are listed in `dv/mutants/open.txt`, which `make mutants` reports without failing.
+  survive and have neither a test nor an equivalence proof yet. Both are listed in `dv/mutants/open.txt`, which
+  `make mutants` reports without failing.
 - `make ci` takes about 50 minutes on two cores, most of it compiling the Verilator testbenches, against an aim
   of ten.
