@@ -97,9 +97,6 @@ Targets that are missed:
 Faults and gaps:
 
 - `top_errors` fails: a header start set with only two of four good symbols is taken as HPSTART.
-- `top_defer` failed because a link command cut off when a link left U0 swallowed the partner's first command
-  after the next entry to U0, which cost one Recovery. The deframer now restarts at entry to U0, and its unit
-  test covers the case, but `top_defer` has not been run since, so it stays listed in `dv/known_failing.txt`.
 - LMP exchange, power management (LGO_Ux, LAU, LXU, LPMA and the timers) and ITP multicast with Correction are
   not built. A port counts as configured from its entry to U0, every LGO_Ux is answered with LXU, and received
   LMPs and ITPs are acknowledged and dropped.
