@@ -14,18 +14,17 @@ limit=${MUTANT_TIMEOUT:-900}
 # waived: at most two, each with a reason; equivalent: proved by eqy; open: survivors still owed a
 # test, listed as known issues
 declare -A waived=() equivalent=() open=()
-while read -r id _; do
-  [[ -z $id || $id == \#* ]] && continue
-  waived[$id]=1
-done < "$waived_file"
-while read -r id _; do
-  [[ -z $id || $id == \#* ]] && continue
-  equivalent[$id]=1
-done < "$equivalent_file"
-while read -r id _; do
-  [[ -z $id || $id == \#* ]] && continue
-  open[$id]=1
-done < "$open_file"
+read_ids() {
+  local -n ids=$1
+  local id _
+  while read -r id _; do
+    [[ -z $id || $id == \#* ]] && continue
+    ids[$id]=1
+  done < "$2"
+}
+read_ids waived "$waived_file"
+read_ids equivalent "$equivalent_file"
+read_ids open "$open_file"
 [[ ${#waived[@]} -le 2 ]] || { echo "FAIL mutants: more than two waivers in $waived_file"; exit 1; }
 
 rows=$(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table")
