@@ -1,6 +1,7 @@
 TESTS += buf_directed buf_random buf_random_large
 
 BUF_DV_DIR := $(TEST_BUILD)/bufdv
+TEST_BINARIES += $(BUF_DV_DIR)/small/Vlnh_buf_tb
 BUF_DV_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_secded_pkg.sv \
 	$(RTL_DIR)/common/lnh_fifo.sv \

@@ -1,6 +1,7 @@
 TESTS += rx_ack_directed rx_ack_random
 
 RX_ACK_DIR := $(TEST_BUILD)/rx_ack
+TEST_BINARIES += $(RX_ACK_DIR)/sim
 RX_ACK_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv dv/rx_ack/lnh_rx_ack_tb.sv
 RX_ACK_RAND_SEED := 7301
 RX_ACK_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(RX_ACK_RAND_SEED)
