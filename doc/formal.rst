@@ -80,8 +80,8 @@ Properties
    * - ``p_ack_valid``, ``p_ack_order``
      - ``ack_valid_o`` and ``ack_lc_o`` equal the head of the model's acknowledgment queue in every cycle
        outside link reset. LGOOD_n and LBAD therefore leave in the order of the headers, each once, and an
-       acknowledgment is offered in the cycle after its header is decided (three cycles after the record). After
-       each entry to U0 the first command is LGOOD_n for the expected number minus one, modulo 8 or 16.
+       acknowledgment is offered in the cycle after its header is decided. After each entry to U0 the first
+       command is LGOOD_n for the expected number minus one, modulo 8 or 16.
    * - ``p_ack_room``
      - a header never meets a full acknowledgment queue (the bound of three LGOOD_n and one LBAD per packet)
    * - ``p_events``
@@ -156,7 +156,7 @@ job that runs past 900 s is stopped and counts as failed. Jobs listed in ``forma
 reported as known failures and do not fail the target, and the list is empty. A
 proof with ``abc pdr`` holds for every depth. A bounded run with ``smtbmc`` (bitwuzla) checks every trace of up to
 the stated number of cycles from reset. Every property of a unit is in every job of that unit. The times are
-those of one ``make formal`` run on a shared machine with two jobs in parallel, which took 8 minutes 5 seconds in all.
+those of one ``make formal`` run with two jobs in parallel, which took 8 minutes 5 seconds in all.
 
 .. list-table::
    :header-rows: 1
@@ -203,10 +203,8 @@ a second link-up at another speed with a few headers after it. In the transmit h
 cycles after reset, so depth 20 covers a few headers with an LBAD, the LRTY and the resends, or a Recovery with
 the advertisement that follows.
 
-The receive checker found one fault in an earlier revision of ``lnh_rx_ack``. A deferred DPH (type DPH, DF set,
-framed by HPSTART) on Gen 2 with a TT that is not periodic was accepted as Type 1 and bound to the Type 1 slot,
-where the interface specification makes it Type 2. The unit now classes it by its header type, and every receive
-job includes deferred DPHs.
+Every receive job includes deferred DPHs (type DPH, DF set, framed by HPSTART), so the checker also covers their
+credit class, which follows the header type and the TT rule.
 
 Not proved
 ==========
@@ -214,9 +212,9 @@ Not proved
 * ``lnh_tx_replay`` is only checked to depth 20 (16 with speed changes). Unbounded ``abc pdr`` runs were tried
   and stopped undecided, the Gen 2 job after ten minutes and the Gen 1 job with ``tick_i`` held low after seven,
   so neither is part of ``make formal``.
-* Same-cycle cases that the environment excludes are not checked: an LCRD_x taken in the cycle a header is
-  decided, a header in the cycle of ``u0_entry_i``, a link command that acts outside U0, an LRTY that no LBAD has drawn, and an LGOOD_n for a header that
-  was never started.
+* Same-cycle cases that the environment excludes are not checked: an LCRD_x taken in the cycle a header is decided,
+  a header in the cycle of ``u0_entry_i``, a link command that acts outside U0, an LRTY that no LBAD has drawn, and
+  an LGOOD_n for a header that was never started.
 * The acknowledgment output of ``lnh_rx_ack`` is not compared while ``link_reset_i`` is high. Other offers are
   only checked to be withdrawn one cycle after the link leaves U0 or goes down, because every output is
   registered. In that cycle ``crd_valid_o``, ``hdr_valid_o`` and ``rty_valid_o`` can still be high, and only the
@@ -225,7 +223,7 @@ Not proved
   effect of ``wait_credit_i``. Recovery requests of ``lnh_tx_replay`` are not checked.
 * Header and DPP contents beyond the stamped bits, the replica length, ``bind_o.slot`` of rejected binds and
   ``dph_start`` of transmitted headers are not checked.
-* The checkers have not been run against deliberately broken copies of the units. Apart from the fault above,
-  the only failures seen were in early versions of the harnesses.
+* The checkers have not been run against deliberately broken copies of the units, so no run shows that each
+  property can fail.
 * The checkers rebuild the expected state from the unit pages, so a rule that both the page and the unit get
   wrong in the same way is not found.

@@ -163,9 +163,10 @@ There are no false paths, multicycle paths or clock groups. The following except
 Results
 =======
 
-The figures below come from the targets named in the table. Slack is the worst setup slack at the named corner
-before placement, with ideal clocks and no wire parasitics. The internal figure is the worst path between two
-registers. The RTL is the working tree at the time of the run.
+The figures below come from one run of each target named in the table, and a change to the RTL of a unit needs a
+new run. Slack is the worst setup slack at the named corner before placement, with ideal clocks and no wire
+parasitics. The internal figure is the worst path between two registers, and "not reported" marks a summary
+without that line.
 
 .. list-table::
    :header-rows: 1
@@ -220,9 +221,9 @@ registers. The RTL is the working tree at the time of the run.
      - 1,373.2
      - 810.8
 
-The hubs have no figures yet. ``make synth`` for the small build had not finished when this table was filled,
-and ``make synth BUILD=large``, ``make pnr`` and ``make pnr-unit`` have not been run for any top. The timing
-summary of the ``final`` stage (unrouted nets, router DRC count, hold slack) has therefore never been produced.
+There are no recorded figures for ``make synth`` (either build), ``make pnr`` or ``make pnr-unit``, nor for
+``make synth-unit`` of ``lnh_hubctl``. The timing summary of the ``final`` stage (unrouted nets, router DRC count,
+hold slack) has therefore not been produced, and the hold and routing requirements are unchecked.
 
 The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 107,890, so the layout of the
 hub must be made at reduced sizes or unit by unit with ``make pnr-unit``.

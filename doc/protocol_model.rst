@@ -102,10 +102,10 @@ Sizes
      - 8
 
 Headers alternate between Type 1 and Type 2 on Gen 2, so the third header waits for a returned Type 1 credit
-whenever the partner still holds the first. The message model starts its sequence numbers so that the last header carries sequence
-number 0, which puts the wrap from the modulus minus one to 0 inside every run. Each direction of the message
-model holds up to 12 messages, and the link-command queue of the pipeline model holds up to 6. An overflow is
-reported as an error, so the bound never hides a behavior.
+whenever the partner still holds the first. The message model starts its sequence numbers so that the last header
+carries sequence number 0, which puts the wrap from the modulus minus one to 0 inside every run. Each direction of
+the message model holds up to 12 messages, and the link-command queue of the pipeline model holds up to 6. An
+overflow is reported as an error, so the bound never hides a behavior.
 
 Checks
 ======
@@ -119,35 +119,35 @@ Checks
      - Form
    * - Each header delivered exactly once and in order
      - both
-     - assertion at every delivery on the identity number
+     - Assertion at every delivery on the identity number
    * - Remote credits within zero and the advertised buffers
      - both
-     - invariant: credits held plus buffers occupied at the partner never exceed the buffers of the class. The
+     - Invariant that credits held plus buffers occupied at the partner never exceed the buffers of the class. The
        credit counter's range (message model) or an assertion (pipeline model) catches a count below zero.
    * - Acknowledged headers are never lost, across Recovery too
      - both
-     - assertion at every release that the partner holds the header. The message model also has an invariant
+     - Assertion at every release that the partner holds the header. The message model also has an invariant
        that the oldest unacknowledged header is never beyond the partner's received count.
    * - Progress
      - both
-     - liveness: from every reachable state a state is reachable in which every header is delivered and
-       acknowledged (released)
-   * - No exit from ignore-until-LRTY except through LRTY or the U0-entry clear (review finding R7)
+     - Liveness property that from every reachable state a state is reachable in which every header is delivered
+       and acknowledged (released)
+   * - No exit from ignore-until-LRTY except through LRTY or the U0-entry clear (design review R7)
      - message
-     - invariant: the ignore state is set only after an LBAD sent in the same U0 session
+     - Invariant that the ignore state is set only after an LBAD sent in the same U0 session
    * - DL on every resend
      - pipeline
-     - assertion at the partner that a header already started carries DL
+     - Assertion at the partner that a header already started carries DL
    * - Sequence number written with the header
      - pipeline
-     - assertion at the partner on every started header
+     - Assertion at the partner on every started header
    * - Pointer order
      - pipeline
-     - invariant on offsets from ``oldest``: started, cursor, paid and write in that order, write at most the
-       window, cursor at most replay_end at most write
+     - Invariant on offsets from ``oldest`` that started, cursor, paid and write are in that order, write is at
+       most the window, and cursor is at most replay_end, which is at most write
    * - Unexpected messages
      - both
-     - error on LBAD before the advertisement or in FINISH, LRTY and ADV_DROP, LRTY while the receiver is not
+     - Error on LBAD before the advertisement or in FINISH, LRTY and ADV_DROP, LRTY while the receiver is not
        ignoring, an advertisement outside the window and a header without a credit
 
 Each run must also reach these scenarios (Rumur ``cover``, which fails the run when never reached):
@@ -158,9 +158,9 @@ Each run must also reach these scenarios (Rumur ``cover``, which fails the run w
 
    * - Scenario
      - Model
-   * - LGOOD lost at the sequence wrap, followed by full delivery (review finding R8)
+   * - LGOOD lost at the sequence wrap, followed by full delivery (design review R8)
      - message
-   * - A good header with a sequence mismatch at the wrap draws LBAD (review finding R8)
+   * - A good header with a sequence mismatch at the wrap draws LBAD (design review R8)
      - message
    * - A link command with one hit copy is accepted, followed by full delivery
      - message
@@ -200,7 +200,8 @@ are those printed by ``make model`` on two threads.
      - 38
 
 No counterexample to the protocol rules was found at these sizes. Three faults applied to copies of the models
-show that the checks can fail. These are deliberate test faults and are not part of any run.
+show that the checks can fail. These are deliberate test faults, they are not part of any run, and no make target
+applies them.
 
 .. list-table::
    :header-rows: 1
@@ -212,7 +213,7 @@ show that the checks can fail. These are deliberate test faults and are not part
    * - U0-entry clear of the ignore state removed
      - ``lnh_link_gen1``
      - The R7 invariant fails after a corrupted header and an early PENDING_HP_TIMER expiry. With that invariant
-       taken out, progress fails: a corrupted header draws LBAD, the LBAD is lost, and every later Recovery
+       taken out, progress fails. A corrupted header draws LBAD, the LBAD is lost, and every later Recovery
        leaves the receiver ignoring the resends.
    * - Good header with a wrong sequence number requests Recovery instead of drawing LBAD
      - ``lnh_link_gen1``
@@ -225,17 +226,15 @@ show that the checks can fail. These are deliberate test faults and are not part
 Rules decided for the models
 ============================
 
-The models needed these rules, which the architecture does not state. The RTL must follow them.
+The models needed the rules on the advertisement and on the letters after it that the Entry to U0 section of the
+interface specification now gives. They also needed the following rules, which the RTL follows.
 
 * The receiver checks the CRC results and K symbols first, then the sequence number, then the free buffer. A
   resent copy of a header already received therefore draws LBAD and is never taken as a header without a
   credit.
 * Headers dropped in the ignore state do not count toward the three failures and are not checked for credit.
-* The transmitter takes the first LGOOD_n after entry to U0 as the advertisement. LCRD_x is accepted before it.
 * An advertised number that is neither inside the unacknowledged window nor the number just before the oldest
   unacknowledged header cannot come from a conforming partner. The models treat it as an error and never reach it.
-* After the advertisement the receiver's next letter is the number of buffers advertised, modulo four. A buffer
-  freed while the link is out of U0 is covered by the advertisement and sends no LCRD_x of its own.
 * A link command that reaches the act stage of ``lnh_tx_replay`` in the cycle of ``u0_entry_i`` is discarded.
   The models lose every message in flight at Recovery, so they never act on a command while the link is out of
   U0. The unit processes LGOOD_n and LCRD_x there and discards LBAD.
@@ -245,7 +244,7 @@ The models needed these rules, which the architecture does not state. The RTL mu
   ignores them.
 * The bypass for LGOOD acting in the cycle of the LRTY handshake cannot be reached with a conforming partner,
   because the LGOOD_n for every header before the failed one precedes the LBAD on the link. The RTL keeps the
-  bypass, and only a unit test that drives the two inputs together reaches it.
+  bypass, and only the unit testbench of ``lnh_tx_replay``, which drives the two inputs together, reaches it.
 * A header accepted in the cycle of ``u0_entry_i`` would lie after ``replay_end``, which is set from ``write``
   before the accept. This cannot happen, because the LTSSM reports a state other than U0 for at least one cycle
   before every entry to U0, and the ready flags are cleared in that cycle.
@@ -255,10 +254,9 @@ Limits
 
 The models leave out the following. They are not cut down for run time except where stated.
 
-* The Gen 1 message model carries two headers in each direction instead of three. With three it reached
-  16.6 million states in 247 s before the liveness check began, which is past the five-minute limit.
-* Both models allow at most two faults per run. The Gen 2 pipeline model with three faults took 142 s, which
-  leaves too little room for the Gen 1 run.
+* The Gen 1 message model carries two headers in each direction instead of three, because with three it does
+  not finish within the five-minute limit of ``make model``.
+* Both models allow at most two faults per run, to keep every run well within that limit.
 * The sequence window never holds more than three headers, so a window near the modulus (the Gen 1 window of
   seven) is not exercised.
 * DPPs, the Length replica, framing, SKP, the deframer and the framer's ordering of link commands at packet

@@ -98,7 +98,7 @@ The release sources are numbered as follows.
    * - 2·NP+1
      - the controller
 
-Organisation
+Organization
 ------------
 
 Slot s owns pool lines 32·s to 32·s+31, which is room for one 1,024-byte DPP, and descriptors 2·s and 2·s+1.
@@ -132,18 +132,18 @@ kept as two SECDED words.
 Writers
 -------
 
-Each ingress has a staging FIFO of eight beats, a queue of four pending binds and a queue of three assembled
-lines. Binds and beats pass through one input register before their queues, because the queues only report room
-from the first clock edge after reset and a bind may arrive in the first cycle after reset. A bind with
-``has_dpp`` set enters the bind queue, and the first beat of the next stream takes the bind at the head. The
-pairing is one-to-one in order, and the tags of beat and bind are compared by an assertion. The assembler packs
-beats of four bytes into a 32-byte line and queues the line when it is full or when the stream ends. Every write is a whole line, so no write mask is needed. A stream whose bind was rejected is read from the
-staging FIFO and dropped.
+Each ingress has a staging FIFO of eight beats, a queue of four pending binds and a queue of three assembled lines.
+Binds and beats pass through one input register before their queues, because the queues only report room from the
+first clock edge after reset and a bind may arrive in the first cycle after reset. A bind with ``has_dpp`` set
+enters the bind queue, and the first beat of the next stream takes the bind at the head. The pairing is one-to-one
+in order, and the tags of beat and bind are compared by an assertion. The assembler packs beats of four bytes into a
+32-byte line and queues the line when it is full or when the stream ends. Every write is a whole line, so no write
+mask is needed. A stream whose bind was rejected is read from the staging FIFO and dropped.
 
-A line that has been granted a bank is written one cycle later, and in the same cycle the slot state counts it.
-The final line of a stream closes the slot with its exact byte count and the stream's bad flag. A stream that
-ends on a line boundary queues an empty closing entry that needs no bank. Bytes past 1,024 are dropped and the
-slot closes bad, so a runaway stream never reaches the next slot.
+A line is counted in the slot state as it is written to its bank. The final line of a stream closes the slot with
+its exact byte count and the stream's bad flag. A stream that ends on a line boundary queues an empty closing entry
+that needs no bank. Bytes past 1,024 are dropped and the slot closes bad, so a runaway stream never reaches the next
+slot.
 
 While ``port_down_i`` of the port is set, binds and beats at the inputs are dropped. Beats and binds that were
 already queued are not flushed. They are written out in order, and a stream whose last beat arrived before port
@@ -163,8 +163,8 @@ When the reader has sent every stored byte and the writer then closes on a line 
 no data (count 0). The length in ``rd_req_i`` is not used, because the framer compares the beat count with the
 header itself.
 
-``rd_abort_i`` or ``port_down_i`` ends the read at once and empties the two-beat output queue. Lines already
-granted a bank still return and are dropped, and ``rd_req_ready_o`` stays low until they have.
+``rd_abort_i`` or ``port_down_i`` ends the read and empties the two-beat output queue. Lines already granted a bank
+still return and are dropped, and ``rd_req_ready_o`` stays low until they have.
 
 Bank arbitration
 ----------------
@@ -174,33 +174,13 @@ A requester holds its request until it is granted, so the wait is at most 2·NE-
 that bound. At Gen 2 line rate on every port in both directions the small build needs about 0.84 line accesses
 per cycle against the 2 that its banks provide.
 
-Pipelines and latencies
------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Path
-     - Cycles
-   * - bank grant to RAM access
-     - 1
-   * - RAM access to corrected line at the reader
-     - 3 (RAM, capture, decode)
-   * - header store request handshake to ``hs_rsp_valid_o``
-     - LNH_HS_LATENCY (3)
-   * - release or writer close to ``slot_free_o``
-     - 2
-   * - ``rd_req_i`` handshake to the first ``rd_valid_o``, idle pool
-     - 9
-   * - last DPP beat at ``dpp_i`` to ``slot_stat_o`` closed, idle pool
-     - 5
-
-The last three figures were measured in simulation with probes added to a copy of the smoke test, which does
-not check them itself.
+Reader and writer timing
+------------------------
 
 The reader follows the writer through a registered copy of the slot state, which is one cycle behind the writer.
-Because a slot only grows while it is held, the reader can never pass the writer.
+Because a slot only grows while it is held, the reader can never pass the writer. A line read from a bank is
+captured and corrected before it reaches the reader. A slot pulses ``slot_free_o`` a short fixed delay after its
+last release or its writer's close, whichever comes later.
 
 Header store
 ------------
@@ -261,19 +241,20 @@ header store event at the same endpoint in the same cycle give a single pulse.
 Assertions
 ----------
 
-Each module ends with its assertions: FIFO bounds in the common FIFOs, staging and bind queue overflow, every
-bind and beat queued (also in the first cycle after reset), tag pairing, port down cutting only a stream that was
-still open at the input, every writer commit finding its slot open, four-byte middle beats, bind slot ownership, bank wait bound and one-hot grants, reader never ahead of the
-writer, reader bounds and output stability, header store latency and one-hot ready, no slot freed twice, none
-freed while live, open or read, and releases only of live descriptors.
+Each module ends with its assertions: FIFO bounds in the common FIFOs, staging and bind queue overflow, every bind
+and beat queued (also in the first cycle after reset), tag pairing, port down cutting only a stream that was still
+open at the input, every writer commit finding its slot open, four-byte middle beats, bind slot ownership, bank wait
+bound and one-hot grants, reader never ahead of the writer, reader bounds and output stability, header store latency
+and one-hot ready, no slot freed twice, none freed while live, open or read, and releases only of live descriptors.
 
 Smoke test
 ----------
 
-``make test-buf_smoke`` (dv/buf_smoke) runs the small build through four directed cases: a 100-byte DPP stored,
-read back and freed after release, with a header store write and read; a 300-byte cut-through read behind a
-writer that delivers a beat every six cycles; a release before the writer closes; and a single flipped bit in the
-pool that must be corrected and counted once. It is a designer test and does not replace the unit testbench.
+``make test-buf_smoke`` (``dv/buf_smoke``) runs the small build through four directed cases. A 100-byte DPP is
+stored, read back and freed after its release, together with a header store write and read. A 300-byte
+cut-through read follows a writer that delivers a beat every six cycles. A release arrives before the writer
+closes. A single flipped bit in the pool must be corrected and counted once. It is a designer test and does not
+replace the unit testbench.
 
 Known limitations
 -----------------
@@ -284,4 +265,5 @@ Known limitations
 - Beats that arrive while a port down drain is still writing lines wait in the staging FIFO. It could overflow
   (an assertion fires) only if port down were shorter than the drain, which is bounded by the bank wait of the
   few lines involved, and a new DPP followed at once. A link that went down needs far longer to train again.
-- The large build is simulated only by the unit testbench (``make test-buf_random_large``).
+- The large build is simulated by ``make test-buf_random_large`` and by the large half of
+  ``make test-top_random``. The smoke test runs the small build only.

@@ -43,7 +43,7 @@ Ports
      - event pulses for the global counters
    * - ``ecc_uncorr_i``
      - in
-     - uncorrectable error seen by the controller's pool reader
+     - uncorrectable error seen by the controller's pool reader or header store read
    * - ``ctl_pkt_o``, ``ctl_pkt_valid_o``, ``ctl_pkt_ready_i``
      - out
      - header sent by the controller, to the router
@@ -77,7 +77,8 @@ An access is taken in its setup cycle. The address is decoded there and the read
 effect of the access are registered, so ``pready``, ``prdata`` and ``pslverr`` come from flops in the access cycle.
 Writes also take effect in the setup cycle, because ``pwdata`` is valid from then on. ``pready`` is a flop that is
 held low by reset. An access whose setup cycle falls in reset is taken in the first cycle after reset and completes
-one cycle later.
+one cycle later. A read of ``MBX_RX_DATA`` is not taken while the shown packet has a DPP that has not been read to
+its end and the pool reader has no beat ready, so ``pready`` stays low until the beat is there.
 
 Byte strobes and protection bits are ignored, because every access is a full word. An address with bit 1 or bit 0
 set is unmapped, as are the counter blocks of ports that the build does not have and the offsets 2Ch to 3Fh of
@@ -157,10 +158,10 @@ Transmit
 
 The controller writes the three header words and ``MBX_TX_INFO``, then the DPP as data words, then bit 0 of
 ``MBX_TX_CTRL``. The first data word binds the controller's slot (slot ``NUM_SLOTS`` - 1) at the pool writer of
-endpoint NP and goes out in the same cycle as the first beat. Every later data word is one beat of four bytes, and
-the word that reaches the length in ``MBX_TX_INFO`` is the last beat and carries only the bytes still due. Data
-words past the length are ignored. A packet without DPP, or with an empty DPP, is bound by the send itself, and an
-empty DPP is one beat with no bytes.
+endpoint NP, and the bind leaves in the same cycle as the first beat. Every later data word is one beat of four
+bytes, and the word that reaches the length in ``MBX_TX_INFO`` is the last beat and carries only the bytes still
+due. Data words past the length are ignored. A packet without DPP, or with an empty DPP, is bound by the send
+itself, and an empty DPP is one beat with no bytes.
 
 The send places the header on ``ctl_pkt_o`` with the controller as source, the controller's slot, DL, DF and Hub
 Depth zero, the length from ``MBX_TX_INFO`` with ``len_ok`` set, and the credit class of the TT rule (Type 2 for a
@@ -182,32 +183,27 @@ packet when the first beat has arrived.
 
 While a packet is shown, ``MBX_RX_INFO.VALID`` is 1 and the header words, length, has-DPP bit and bad bit can be
 read. The bad bit also picks up a bad flag on a beat that is read. Each read of ``MBX_RX_DATA`` returns the next
-beat, with the bytes past the beat's count as zero, and pops it one cycle later. The next read cannot come sooner,
-because every access takes two cycles. When no beat is waiting, or the DPP has been read to the end, the read
-returns zero. A write of bit 0 of ``MBX_RX_CTRL`` releases the packet's descriptor, aborts the pool read if the
-last beat has not been read, and moves to the next header. The header and info registers read as zero while no
-packet is shown, and a release with no packet shown is ignored.
+beat, with the bytes past the beat's count as zero, and pops it. While the next beat is not yet there, the read
+waits as described under Register access. When no packet is shown, the packet has no DPP or the DPP has been read to
+the end, the read returns zero at once. A write of bit 0 of ``MBX_RX_CTRL`` releases the packet's descriptor, aborts
+the pool read if the last beat has not been read, and moves to the next header. The header and info registers read
+as zero while no packet is shown, and a release with no packet shown is ignored.
 
 A header store response with an uncorrectable error drops the packet. Its descriptor is released, ``HS_DROP``
 counts it and ECC_UNCORR is set.
-
-Note that a read of ``MBX_RX_DATA`` does not wait for the pool reader. Because every access completes in two
-cycles, a read that arrives before the reader has refilled its output returns zero and does not pop, and the data
-is then returned by the next read. The pool reader prefetches two lines, so this can only happen when the pool banks
-hold back a line for longer than software takes to read the beats already fetched. Software that has to rule it out
-reads ``MBX_RX_DATA`` no faster than the pool can refill it, which the testbench does not measure.
 
 Verification
 ------------
 
 ``make test-hubctl_regs`` runs the unit testbench ``dv/hubctl/lnh_hubctl_tb.sv`` on the small build with
-Verilator assertions on and a fixed seed. An APB driver checks the two-cycle access on every transfer, and the
-expected values come from the register table of the interface specification and from the rules above. The
+Verilator assertions on and a fixed seed. An APB driver checks the two-cycle access on every transfer, and it
+allows a held ``MBX_RX_DATA`` read of up to 64 cycles. The expected values come from the register table of the
+interface specification and from the rules above. The
 testbench covers reset values, an access held through reset and an access in the first cycle after reset, read and
-write of every RW register with the range limits, read-only and write-only behaviour, ``pslverr`` and zero data
+write of every RW register with the range limits, read-only and write-only behavior, ``pslverr`` and zero data
 on unmapped addresses, ``PORT_STATE``, the tick period for several ``US_CYCLES`` values, retrain clearing,
 every counter, saturation, a read with an event in the cycle before, in the setup and in the access cycle, the
 interrupt sources, enables and W1C, and both mailbox sides. The pool writer, router, header store and pool reader
-are behavioural stand-ins written from the unit contracts. The stand-in reader refills within one cycle of a
-pop unless the testbench holds it back, which one directed case does to check the zero read. ``make test`` runs
-the small build only. Passing ``-GCFG`` for the large build to the same testbench is not part of any make target.
+are behavioral stand-ins written from the unit contracts. One directed case holds the stand-in reader back to
+check a held ``MBX_RX_DATA`` read. The testbench runs the small build only, and the large register block is
+simulated only inside the top-level tests.

@@ -4,34 +4,17 @@ Router
 ``lnh_router`` takes one accepted header per cycle from the receive header buffers of the ports and from the
 controller's transmit path. It writes the header store entry of the header's buffer and places its descriptor in
 the queue of one scheduler, or releases the descriptor when the header is dropped. Nothing downstream of the
-router can stall it, so it accepts a header on every cycle in which one is offered.
+router can stall it, so it routes one header in every cycle in which one is waiting.
 
 Pipeline
 ~~~~~~~~
 
 Every input passes a two-entry skid buffer, so ``pkt_ready_o`` and ``ctl_pkt_ready_o`` are registered. A
 round-robin arbiter over the N+1 port inputs and the controller input (the controller is the last requester)
-grants one skid head per cycle and moves past the granted input.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Work
-   * - 0
-     - input handshake into the skid buffer
-   * - 1
-     - arbitration, granted header registered
-   * - 2
-     - type decode, Route String nibble, hub address compare, route registered
-   * - 3
-     - target port state, deferral, header store entry and enqueue formed
-   * - 4
-     - ``hs_wr_o``, ``enq_o``, ``ctl_enq_o``, ``release_o``, ``wake_o`` and the event outputs valid
-
-The header store write and the enqueues of one header are always issued in the same cycle, four cycles after the
-input handshake (checked by ``make test-router_smoke``). The target port's link state and ``config_done_i`` are
-sampled in cycle 3.
+grants one skid head per cycle and moves past the granted input. The granted header is decoded and routed, and
+then the target port's link state and ``config_done_i`` decide deferral. The header store write, the enqueues, the
+release of a dropped header, ``wake_o`` and the event pulses of one header are issued together in one cycle, a
+fixed number of cycles after the input handshake (``make test-router_smoke`` checks the current figure).
 
 Routing
 ~~~~~~~
@@ -55,8 +38,9 @@ The nibble of the Route String at the hub's depth d is DW0 bits 5+4d to 8+4d, se
      - ITP
      - released, ``itp_drop_o``
    * - any port
-     - reserved type
-     - released, ``misroute_o``
+     - any other type code
+     - released, ``misroute_o`` (the Header packet section of the interface specification treats such a header
+       as a TP)
    * - port 1 to N
      - TP or DPH
      - upstream egress, source queue of that port
@@ -118,7 +102,8 @@ Eligibility
 
 A queue head can be picked when all of these hold:
 
-* the link is in U0, ``config_done_i`` is set and ``gate_i`` and ``flush_i`` are clear,
+* the link is in U0, ``config_done_i`` is set and ``gate_i`` and ``flush_i`` are clear (``lnh_port`` ties
+  ``gate_i`` low in this release),
 * the remote credit of its class, ``credit_i[cls]``, exceeds the number of headers of that class already picked
   and not yet taken by ``lnh_tx_replay``,
 * for a DPH (``has_dpp``), its slot is closed, or cut-through is allowed and the slot reports ``cut_ready``.
@@ -128,17 +113,14 @@ runs at Gen 1 or the ingress Length replica was valid (``len_ok``). Controller a
 through. On a Gen 1 link ``lnh_tx_replay`` reports its single credit count on both classes, so the picked-header
 count used there is the sum over both classes.
 
-Slot status is registered per queue head, so a DPH that has just reached the head of its queue waits one extra
-cycle. Headers without a DPP are picked from the unregistered head.
-
 Arbitration
 ~~~~~~~~~~~
 
-Type 1 goes before Type 2. A counter of Type 1 picks made while a Type 2 head is eligible holds its value while
-no Type 2 head is eligible and clears on every Type 2 pick. Once it reaches ``type2_wait_i``, the next pick is
-Type 2, so an eligible Type 2 head waits for at most ``type2_wait_i`` Type 1 picks. A value of 0 gives Type 2
-priority whenever it is eligible. Within a class a round-robin arbiter over the sources grants every source that
-stays eligible within as many picks of that class as there are sources.
+Type 1 goes before Type 2. A counter of Type 1 picks made while a Type 2 head is eligible holds its value while no
+Type 2 head is eligible and clears on every Type 2 pick. Once it reaches ``type2_wait_i``, the next pick is Type 2,
+so an eligible Type 2 head waits for at most ``type2_wait_i`` Type 1 picks. The register block never passes 0, which
+would give Type 2 priority whenever it is eligible. Within a class a round-robin arbiter over the sources grants
+every source that stays eligible within as many picks of that class as there are sources.
 
 Header read and prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -148,22 +130,6 @@ handshake and is matched in order with a tag of the picked descriptor. The final
 entry when ``len_ok`` is set and from the slot's byte count otherwise, ``has_dpp`` is cleared for a deferred
 entry, and the result enters a two-entry buffer that drives ``pkt_o``. At most two headers are picked and not yet
 taken, which keeps the next header ready behind the one on ``pkt_o``, so two headers leave on consecutive cycles.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path (idle, header without DPP)
-     - Cycles
-   * - enqueue to queue head
-     - 1
-   * - pick to ``hs_req_o`` handshake
-     - 1
-   * - header store read
-     - 3
-   * - response to ``pkt_valid_o``
-     - 1
-   * - total from ``enq_valid_i`` to ``pkt_valid_o`` (``make test-sched_smoke``)
-     - 6
 
 Errors and flush
 ~~~~~~~~~~~~~~~~

@@ -63,30 +63,14 @@ Ports
 Pipeline
 --------
 
-A header record passes three registered stages. Every output is registered except that ``ack_valid_o`` and
-``crd_valid_o`` are gated by ``u0_entry_i`` (see Entry to U0).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Cycle
-     - Work
-   * - 0
-     - ``hdr_i`` captured. Link commands are decoded, and every known command except LRTY is registered onto
-       ``rx_lc_o``, so it appears in cycle 1.
-   * - 1
-     - CRC and K results combined, class and eligible slots derived from the type and TT, the Rx buffer entry
-       assembled from the header, the LCW and the replica.
-   * - 2
-     - sequence and credit checks, slot choice and decision. The Rx header buffer, the acknowledgment queue and the
-       slot state are written at the end of the cycle.
-   * - 3
-     - ``bind_o``, the event pulses, ``ack_valid_o`` and ``pkt_valid_o`` can be asserted.
-
-The bind of a header is valid in the first cycle in which its entry can appear on ``pkt_o``. An LRTY travels
-through the same stages as the headers, so it ends the ignore state exactly between the headers that arrived
-before it and those that arrived after it.
+Header records and link commands pass a short registered pipeline in arrival order. Every output is registered
+except that ``ack_valid_o`` and ``crd_valid_o`` are gated by ``u0_entry_i`` (see Entry to U0). A header is
+decided in one pipeline stage, where the sequence and credit checks, the slot choice, the Rx header buffer, the
+acknowledgment queue and the slot state meet. The bind, the event pulses, ``ack_valid_o`` and ``pkt_valid_o`` of
+that header follow in the next cycle, so the bind of a header is valid in the first cycle in which its entry can
+appear on ``pkt_o``. An LRTY travels through the same stages as the headers and acts after a header decided in the
+same cycle, so it ends the ignore state between the headers that arrived before it and those that arrived after
+it.
 
 State
 -----
@@ -119,7 +103,7 @@ Type 1 encoding.
 Header decision
 ---------------
 
-Each header record is decided in cycle 2 by the first row that applies. A good header is one with
+Each header record is decided by the first row that applies. A good header is one with
 ``crc16_ok``, ``crc5_ok`` and no ``k_err``.
 
 .. list-table::
@@ -135,8 +119,8 @@ Each header record is decided in cycle 2 by the first row that applies. A good h
    * - not good, Gen 2 DPHSTART, replica not valid
      - ``hdr_err_o``, Recovery
    * - not good, or sequence number not the expected one
-     - ``hdr_err_o`` or ``seq_err_o``. LBAD, ignore state set, failure count raised. The third failure in a row
-       requests Recovery instead of LBAD.
+     - ``hdr_err_o`` or ``seq_err_o``. LBAD, ignore state set, failure count raised. The third failure in a row,
+       or a failure that meets a full acknowledgment queue, requests Recovery instead of LBAD.
    * - no advertised slot of its class
      - dropped, ``no_credit_o``, Recovery
    * - acknowledgment queue full
@@ -144,7 +128,7 @@ Each header record is decided in cycle 2 by the first row that applies. A good h
    * - otherwise
      - accepted. LGOOD_n, slot held, entry into the Rx header buffer, expected number and failure count updated.
 
-Every record with ``dph`` set receives exactly one bind, with ``accept`` set only when the header is accepted. An
+Every record with ``dph`` set receives one bind, with ``accept`` set only when the header is accepted. An
 accepted header without a DPP receives a bind with ``has_dpp`` clear. A rejected bind carries slot 3·PORT, which
 the pool writer does not use.
 
@@ -152,9 +136,10 @@ Class and buffer entry
 ----------------------
 
 On Gen 2 a DPH whose TT (DW1 bits 14:12) is not set in ``periodic_tt_i`` is Type 2, and every other header is
-Type 1. The class follows the header type, so a deferred DPH, which has no DPP, is classed like any other DPH. On Gen 1 the entry class is Type 2 for a DPH and Type 1 otherwise, because Gen 1 data packets carry no TT
-and the class matters again at a Gen 2 egress. The credit check on Gen 1 uses the one class. The accepted header
-takes the lowest-numbered advertised slot of its class.
+Type 1. The class follows the header type, so a deferred DPH, which has no DPP, is classed like any other DPH. On Gen 1
+the entry class is Type 2 for a DPH and Type 1 otherwise, because Gen 1 data packets carry no TT and the class
+matters again at a Gen 2 egress. The credit check on Gen 1 uses the one class. The accepted header takes the
+lowest-numbered advertised slot of its class.
 
 The entry carries DW0 to DW2, DL, DF and Hub Depth from the LCW, ``has_dpp`` from the record's ``dph``, and
 ``len_ok`` and ``len`` from the replica (``len`` is zero when the replica is not valid).
@@ -248,7 +233,7 @@ Assertions
    * - ``a_lgood_only_good``
      - LGOOD_n is queued only for a good header with the expected number and a credit
    * - ``a_dph_bind_has_record``, ``a_dph_bind_tag``
-     - exactly one bind with ``has_dpp`` per DPH record, three cycles after it, with its tag
+     - one bind with ``has_dpp`` per DPH record, a fixed number of cycles after it, with its tag
    * - ``a_ack_stable``, ``a_crd_stable``
      - an offered command is held until taken
 
@@ -260,4 +245,5 @@ and the assertions on. Its expected values are written out from the rules above.
 Polling at both speeds, accepted TPs and DPHs of both classes, LBAD and the ignore state until LRTY, a reject bind
 while ignoring, the link command pass-through, credit return in letter order, a header without credit, the
 advertisement after Recovery with one slot held, three failures in a row and a bad DPHSTART without a replica.
-The full unit testbench is separate. No formal run has been made on this unit yet.
+The unit testbench (``make test-rx_ack_directed`` and ``make test-rx_ack_random``) is described in the
+verification document, and the formal properties of ``make formal`` in the formal document.

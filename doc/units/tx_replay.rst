@@ -58,7 +58,7 @@ Ports
      - nothing buffered, nothing read out and no LRTY pending
 
 Every output is registered except ``pkt_ready_o``, which selects one of two registered per-class flags by the class
-of ``pkt_i``.
+of ``pkt_i``, and ``credit_o[1]``, which ``speed_i`` switches to the one count on Gen 1.
 
 Buffer and pointers
 -------------------
@@ -66,7 +66,8 @@ Buffer and pointers
 The Tx header buffer holds up to eight headers in transmission order in an ``lnh_ram_1r1w`` of eight words. A word
 holds the ``lnh_hentry_t`` and the sequence number. The descriptor and the class of each entry are kept in flops,
 because the release reads the oldest entry and the credit check reads the cursor entry in the same cycle as the
-buffer read. Six pointers of four bits (three index bits and a wrap bit) divide the buffer.
+buffer read. Six pointers of four bits (three index bits and a wrap bit) divide the buffer. A seventh pointer
+marks the end of the entries that an advertisement acknowledges (see Entry to U0).
 
 .. list-table::
    :header-rows: 1
@@ -124,12 +125,12 @@ A new header is accepted when ``pkt_valid_i`` and ``pkt_ready_o`` are high. ``pk
 in U0, with room in the buffer and a credit of the header's class. The header is written at W with the next
 sequence number, and one credit of its class is consumed in the same cycle.
 
-The read-out issues one buffer read at C when the state is NORMAL or REPLAY, C is not W, no read is in flight and
-the output register is empty. The next cycle formats the header into the output register, so ``hdr_valid_o``
-rises three cycles after the handshake on ``pkt_i``, and a header can leave every three cycles. The link control
-word carries the sequence number, DF and depth from the entry, and DL from the entry or set when the read was a
-resend. ``dph_start`` is set for a DPH that is not deferred on a Gen 2 link, and the slot is the descriptor divided
-by two. Every header read out is counted in C, and every ``hdr_start_i`` advances S.
+The read-out issues one buffer read at C when the state is NORMAL or REPLAY, C is not W, no read is in flight, the
+output register is empty and, for an entry that has not yet consumed a credit since the last entry to U0, its class
+has a credit. The header read is formatted into the output register. The link control word carries the sequence
+number, DF and depth from the entry, and DL from the entry or set when the read was a resend. ``dph_start`` is set
+for a DPH that is not deferred on a Gen 2 link, and the slot is the descriptor divided by two. Every header read out
+is counted in C, and every ``hdr_start_i`` advances S.
 
 While the link is out of U0, at U0 entry and during link reset, ``hdr_valid_o`` and ``rty_valid_o`` are withdrawn
 and the read in flight is discarded. In U0 an offered header is always held until the framer takes it.
@@ -137,7 +138,7 @@ and the read in flight is discarded. In U0 an offered header is always held unti
 Acknowledgment and credits
 --------------------------
 
-Received link commands are registered, and act in the following cycle.
+Received link commands are registered before they act.
 
 An LGOOD_n is valid when a started header is unacknowledged (S is not O) and n is the sequence number of O. The
 descriptor of O is released and O advances. Any other LGOOD_n pulses ``recovery_o`` and changes nothing. Because
@@ -266,8 +267,8 @@ credit, both timers at full length, the PENDING_HP_TIMER restart, link reset, a 
 once by U0 entry, and the Gen 1 sequence wrap. The partner model corrupts 4 % of headers, loses 2 % of link
 commands and takes the link down now and then. It follows the LBAD, LRTY, three-failure and U0-entry rules, and
 checks that every descriptor arrives once, in the order accepted, and is released only after it arrived or by a
-link reset. Its expected values come from these rules, not from the design. The random part passed with seeds 1
-to 12 (``+verilator+seed+N``). An LGOOD_n in the same cycle as the LRTY handshake and an LBAD while the
-advertisement is awaited only happen with a partner that breaks the rules, and neither is exercised. The full unit
-testbench, the Rumur model of this pipeline and the formal runs are separate, and none of them had been run on
-this unit when this page was written.
+link reset. Its expected values come from these rules, not from the design. An LGOOD_n in the same cycle as the
+LRTY handshake and an LBAD while the advertisement is awaited only happen with a partner that breaks the rules, and
+this test exercises neither. The unit testbench (``make test-tx_replay_directed`` and
+``make test-tx_replay_random``), the Rumur model of this pipeline (``make model``) and the formal jobs
+(``make formal``) are described in their own documents.
