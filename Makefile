@@ -22,12 +22,14 @@ SLANG_DRIVERS := $(SLANG) --error-limit=50 -DLNH_NO_SVA -DSYNTHESIS \
 	-Werror=unassigned-variable -Werror=undriven-port -Werror=empty-input-connection
 
 VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -j 1 -Wno-fatal lint/verilator.vlt
+# unit testbenches run for seconds, so their C++ is built without optimization to save build time
+VERILATOR_UNIT := -MAKEFLAGS OPT_FAST=-O0
 
 # $(call lnh_verilator_test,name,top module,sources,extra verilator flags,run arguments)
 define lnh_verilator_test
 $(TEST_BUILD)/$(1)/sim: $(3) lint/verilator.vlt
 	@mkdir -p $(TEST_BUILD)/$(1)
-	@$(VERILATOR_TEST) $(4) --top-module $(2) --Mdir $(TEST_BUILD)/$(1) -o sim $(3) \
+	@$(VERILATOR_TEST) $(VERILATOR_UNIT) $(4) --top-module $(2) --Mdir $(TEST_BUILD)/$(1) -o sim $(3) \
 		> $(TEST_BUILD)/$(1)/build.log 2>&1 \
 		|| { echo "FAIL $(1): build error, see $(TEST_BUILD)/$(1)/build.log"; exit 1; }
 

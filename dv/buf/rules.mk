@@ -22,12 +22,12 @@ BUF_DV_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style 
 
 $(BUF_DV_DIR)/small/Vlnh_buf_tb: $(BUF_DV_SRC)
 	@mkdir -p $(BUF_DV_DIR)/small
-	@verilator $(BUF_DV_FLAGS) -Mdir $(BUF_DV_DIR)/small $(BUF_DV_SRC) > $(BUF_DV_DIR)/small/build.log 2>&1 \
+	@verilator $(VERILATOR_UNIT) $(BUF_DV_FLAGS) -Mdir $(BUF_DV_DIR)/small $(BUF_DV_SRC) > $(BUF_DV_DIR)/small/build.log 2>&1 \
 		|| { echo "FAIL buf: build error, see $(BUF_DV_DIR)/small/build.log"; exit 1; }
 
 $(BUF_DV_DIR)/large/Vlnh_buf_tb: $(BUF_DV_SRC)
 	@mkdir -p $(BUF_DV_DIR)/large
-	@verilator $(BUF_DV_FLAGS) -DLNH_BUF_TB_LARGE -Mdir $(BUF_DV_DIR)/large $(BUF_DV_SRC) \
+	@verilator $(VERILATOR_UNIT) $(BUF_DV_FLAGS) -DLNH_BUF_TB_LARGE -Mdir $(BUF_DV_DIR)/large $(BUF_DV_SRC) \
 		> $(BUF_DV_DIR)/large/build.log 2>&1 \
 		|| { echo "FAIL buf: build error, see $(BUF_DV_DIR)/large/build.log"; exit 1; }
 

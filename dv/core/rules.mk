@@ -9,7 +9,7 @@ TESTS += router_smoke sched_smoke
 
 test-router_smoke:
 	@mkdir -p $(CORE_TB_BUILD)
-	verilator $(CORE_TB_FLAGS) -Mdir $(CORE_TB_BUILD)/router_smoke --top-module lnh_router_smoke_tb \
+	verilator $(VERILATOR_UNIT) $(CORE_TB_FLAGS) -Mdir $(CORE_TB_BUILD)/router_smoke --top-module lnh_router_smoke_tb \
 		$(CORE_TB_RTL) $(RTL_DIR)/core/lnh_router.sv dv/core/lnh_router_smoke_tb.sv > $(CORE_TB_BUILD)/router_smoke.log 2>&1 \
 		|| { echo "FAIL router_smoke: build error"; exit 1; }
 	$(CORE_TB_BUILD)/router_smoke/Vlnh_router_smoke_tb +verilator+quiet | tee $(CORE_TB_BUILD)/router_smoke.out | grep -E '^(PASS|FAIL) ' \
@@ -18,7 +18,7 @@ test-router_smoke:
 
 test-sched_smoke:
 	@mkdir -p $(CORE_TB_BUILD)
-	verilator $(CORE_TB_FLAGS) -Mdir $(CORE_TB_BUILD)/sched_smoke --top-module lnh_sched_smoke_tb \
+	verilator $(VERILATOR_UNIT) $(CORE_TB_FLAGS) -Mdir $(CORE_TB_BUILD)/sched_smoke --top-module lnh_sched_smoke_tb \
 		$(CORE_TB_RTL) $(RTL_DIR)/core/lnh_sched.sv dv/core/lnh_sched_smoke_tb.sv > $(CORE_TB_BUILD)/sched_smoke.log 2>&1 \
 		|| { echo "FAIL sched_smoke: build error"; exit 1; }
 	$(CORE_TB_BUILD)/sched_smoke/Vlnh_sched_smoke_tb +verilator+quiet | tee $(CORE_TB_BUILD)/sched_smoke.out | grep -E '^(PASS|FAIL) ' \

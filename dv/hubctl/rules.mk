@@ -12,7 +12,7 @@ HUBCTL_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 .PHONY: test-hubctl_regs
 test-hubctl_regs:
 	@mkdir -p $(HUBCTL_DIR)
-	@verilator --binary --timing --assert -j 2 -Wno-fatal lint/verilator.vlt \
+	@verilator $(VERILATOR_UNIT) --binary --timing --assert -j 2 -Wno-fatal lint/verilator.vlt \
 		--top-module lnh_hubctl_tb -Mdir $(HUBCTL_DIR) $(HUBCTL_SRC) \
 		> $(HUBCTL_DIR)/build.log 2>&1 || { echo "FAIL hubctl_regs: build error, see $(HUBCTL_DIR)/build.log"; exit 1; }
 	@$(HUBCTL_DIR)/Vlnh_hubctl_tb +name=hubctl_regs > $(HUBCTL_DIR)/run.log 2>&1; status=$$?; \

@@ -14,7 +14,7 @@ TEST_BINARIES += $(LINK_TB_DIR)/sim
 # one binary serves both tests
 $(LINK_TB_DIR)/sim: $(LINK_TB_SRC) dv/link/lnh_link_tb_tests.svh lint/verilator.vlt
 	@mkdir -p $(LINK_TB_DIR)
-	@$(VERILATOR_TEST) -Idv/link --top-module lnh_link_tb --Mdir $(LINK_TB_DIR) -o sim $(LINK_TB_SRC) \
+	@$(VERILATOR_TEST) $(VERILATOR_UNIT) -Idv/link --top-module lnh_link_tb --Mdir $(LINK_TB_DIR) -o sim $(LINK_TB_SRC) \
 		> $(LINK_TB_DIR)/build.log 2>&1 \
 		|| { echo "FAIL link tests: build error, see $(LINK_TB_DIR)/build.log"; exit 1; }
 

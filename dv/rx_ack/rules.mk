@@ -8,7 +8,7 @@ RX_ACK_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(RX_ACK_RAND_SEED)
 
 $(RX_ACK_DIR)/sim: $(RX_ACK_SRC)
 	@mkdir -p $(RX_ACK_DIR)
-	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	@verilator $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--top-module lnh_rx_ack_tb --Mdir $(RX_ACK_DIR) -o sim \
 		$(RX_ACK_SRC) > $(RX_ACK_DIR)/build.log 2>&1 \
 		|| { echo "FAIL rx_ack: build failed, see $(RX_ACK_DIR)/build.log"; exit 1; }

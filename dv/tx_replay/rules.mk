@@ -9,7 +9,7 @@ TEST_BINARIES += $(TX_REPLAY_DIR)/sim
 
 $(TX_REPLAY_DIR)/sim: $(TX_REPLAY_SRC)
 	@mkdir -p $(TX_REPLAY_DIR)
-	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	@verilator $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--top-module lnh_tx_replay_tb --Mdir $(TX_REPLAY_DIR) -o sim \
 		$(TX_REPLAY_SRC) > $(TX_REPLAY_DIR)/build.log 2>&1 \
 		|| { echo "FAIL tx_replay: build failed, see $(TX_REPLAY_DIR)/build.log"; exit 1; }
