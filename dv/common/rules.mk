@@ -26,9 +26,10 @@ $(eval $(call lnh_verilator_test,common_fakeram_1r1w_32,lnh_ram_tb,$(COMMON_FAKE
 $(eval $(call lnh_verilator_test,common_secded,lnh_secded_tb,$(COMMON_SECDED),-GSEED=51))
 $(eval $(call lnh_verilator_test,common_rst_sync,lnh_rst_sync_tb,$(COMMON_RTL)/lnh_rst_sync.sv $(COMMON_DV)/lnh_rst_sync_tb.sv,-GSEED=61))
 $(eval $(call lnh_verilator_test,common_tick_timer,lnh_tick_timer_tb,$(COMMON_RTL)/lnh_tick_timer.sv $(COMMON_DV)/lnh_tick_timer_tb.sv,-GSEED=71))
+$(eval $(call lnh_verilator_test,common_crc,lnh_crc_tb,$(RTL_DIR)/pkg/lnh_pkg.sv $(COMMON_DV)/lnh_crc_tb.sv,-GSEED=81))
 
 TESTS += common_fifo_d1 common_fifo_d3 common_fifo_d4 common_skid \
 	common_rr_arb_n1 common_rr_arb_n5 common_rr_arb_n8 \
 	common_ram_1p common_ram_1r1w common_fakeram_1p \
 	common_fakeram_1r1w_64 common_fakeram_1r1w_200 common_fakeram_1r1w_32 \
-	common_secded common_rst_sync common_tick_timer
+	common_secded common_rst_sync common_tick_timer common_crc

@@ -256,13 +256,66 @@ package lnh_pkg;
   localparam logic [31:0] LNH_CRC32_POLY = 32'h04c11db7;
   localparam logic [31:0] LNH_CRC32_SEED = 32'hffffffff;
 
+  // xor masks
+  //
+  // Every remainder bit is an xor of fixed data and seed bits. The masks are found at elaboration by
+  // shifting masks instead of bits through the serial register, and each function below is then one
+  // wide xor per bit, which synthesis can build as a balanced tree. Mask bits below the data width pick
+  // data bits, the bits above pick the incoming remainder.
+
+  localparam int unsigned LNH_CRC16_IN_W = 96 + 16;
+  localparam int unsigned LNH_CRC5_IN_W = 11 + 5;
+  localparam int unsigned LNH_CRC32_IN_W = 32 + 32;
+
+  function automatic logic [15:0][LNH_CRC16_IN_W-1:0] lnh_crc16_masks();
+    logic [15:0][LNH_CRC16_IN_W-1:0] state;
+    logic [LNH_CRC16_IN_W-1:0] feedback;
+    for (int b = 0; b < 16; b++) state[b] = LNH_CRC16_IN_W'(1) << (96 + b);
+    for (int i = 0; i < 96; i++) begin
+      feedback = state[15] ^ (LNH_CRC16_IN_W'(1) << i);
+      for (int b = 15; b > 0; b--) state[b] = state[b-1] ^ (LNH_CRC16_POLY[b] ? feedback : '0);
+      state[0] = LNH_CRC16_POLY[0] ? feedback : '0;
+    end
+    return state;
+  endfunction
+
+  function automatic logic [4:0][LNH_CRC5_IN_W-1:0] lnh_crc5_masks();
+    logic [4:0][LNH_CRC5_IN_W-1:0] state;
+    logic [LNH_CRC5_IN_W-1:0] feedback;
+    for (int b = 0; b < 5; b++) state[b] = LNH_CRC5_IN_W'(1) << (11 + b);
+    for (int i = 0; i < 11; i++) begin
+      feedback = state[4] ^ (LNH_CRC5_IN_W'(1) << i);
+      for (int b = 4; b > 0; b--) state[b] = state[b-1] ^ (LNH_CRC5_POLY[b] ? feedback : '0);
+      state[0] = LNH_CRC5_POLY[0] ? feedback : '0;
+    end
+    return state;
+  endfunction
+
+  // one mask set per byte count, 1 to 4 bytes
+  function automatic logic [3:0][31:0][LNH_CRC32_IN_W-1:0] lnh_crc32_masks();
+    logic [3:0][31:0][LNH_CRC32_IN_W-1:0] after;
+    logic [31:0][LNH_CRC32_IN_W-1:0] state;
+    logic [LNH_CRC32_IN_W-1:0] feedback;
+    for (int b = 0; b < 32; b++) state[b] = LNH_CRC32_IN_W'(1) << (32 + b);
+    for (int i = 0; i < 32; i++) begin
+      feedback = state[31] ^ (LNH_CRC32_IN_W'(1) << i);
+      for (int b = 31; b > 0; b--) state[b] = state[b-1] ^ (LNH_CRC32_POLY[b] ? feedback : '0);
+      state[0] = LNH_CRC32_POLY[0] ? feedback : '0;
+      if (i % 8 == 7) after[i/8] = state;
+    end
+    return after;
+  endfunction
+
+  localparam logic [15:0][LNH_CRC16_IN_W-1:0] LNH_CRC16_MASKS = lnh_crc16_masks();
+  localparam logic [4:0][LNH_CRC5_IN_W-1:0] LNH_CRC5_MASKS = lnh_crc5_masks();
+  localparam logic [3:0][31:0][LNH_CRC32_IN_W-1:0] LNH_CRC32_MASKS = lnh_crc32_masks();
+
+  // crc results
+
   function automatic logic [15:0] lnh_crc16(logic [95:0] data);
     logic [15:0] crc;
     logic [15:0] field;
-    crc = LNH_CRC16_SEED;
-    for (int i = 0; i < 96; i++) begin
-      crc = {crc[14:0], 1'b0} ^ ((crc[15] ^ data[i]) ? LNH_CRC16_POLY : 16'h0000);
-    end
+    for (int b = 0; b < 16; b++) crc[b] = ^({LNH_CRC16_SEED, data} & LNH_CRC16_MASKS[b]);
     for (int i = 0; i < 16; i++) field[i] = ~crc[15-i];
     return field;
   endfunction
@@ -270,24 +323,20 @@ package lnh_pkg;
   function automatic logic [4:0] lnh_crc5(logic [10:0] data);
     logic [4:0] crc;
     logic [4:0] field;
-    crc = LNH_CRC5_SEED;
-    for (int i = 0; i < 11; i++) begin
-      crc = {crc[3:0], 1'b0} ^ ((crc[4] ^ data[i]) ? LNH_CRC5_POLY : 5'b00000);
-    end
+    for (int b = 0; b < 5; b++) crc[b] = ^({LNH_CRC5_SEED, data} & LNH_CRC5_MASKS[b]);
     for (int i = 0; i < 5; i++) field[i] = ~crc[4-i];
     return field;
   endfunction
 
-  // bytes 0 to count-1 of data enter, in lane order
-  function automatic logic [31:0] lnh_crc32_step(logic [31:0] crc, logic [31:0] data, logic [2:0] count);
-    logic [31:0] next;
-    next = crc;
-    for (int i = 0; i < 32; i++) begin
-      if (i < 8 * int'(count)) begin
-        next = {next[30:0], 1'b0} ^ ((next[31] ^ data[i]) ? LNH_CRC32_POLY : 32'h0);
-      end
+  // bytes 0 to count-1 of data enter, in lane order, and a count past 4 takes all four
+  function automatic logic [31:0] lnh_crc32_step(logic [31:0] crc, logic [31:0] data,
+                                                 logic [2:0] count);
+    logic [4:0][31:0] next;
+    next[0] = crc;
+    for (int bytes = 1; bytes <= 4; bytes++) begin
+      for (int b = 0; b < 32; b++) next[bytes][b] = ^({crc, data} & LNH_CRC32_MASKS[bytes-1][b]);
     end
-    return next;
+    return (count >= 3'd4) ? next[4] : next[count[1:0]];
   endfunction
 
   // the four crc bytes as they follow the data, byte 0 in bits 7:0
