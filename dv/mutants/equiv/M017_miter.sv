@@ -1,0 +1,158 @@
+module lnh_buf_writer_miter
+  import lnh_pkg::*;
+  import lnh_buf_pkg::*;
+#(
+    parameter int unsigned BANKS = 2
+) (
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          down_i,
+    input lnh_bind_t     bind_i,
+    input logic          bind_valid_i,
+    input lnh_dpp_beat_t dpp_i,
+    input logic          dpp_valid_i,
+    input logic          grant_i
+);
+
+  logic                       gold_req_valid;
+  logic [$clog2(BANKS)-1:0]   gold_req_bank;
+  logic [LNH_POOL_ADDR_W-1:0] gold_req_addr;
+  lnh_line_t                  gold_wdata;
+  logic                       gold_commit_valid;
+  lnh_buf_commit_t            gold_commit;
+
+  logic                       mutant_req_valid;
+  logic [$clog2(BANKS)-1:0]   mutant_req_bank;
+  logic [LNH_POOL_ADDR_W-1:0] mutant_req_addr;
+  lnh_line_t                  mutant_wdata;
+  logic                       mutant_commit_valid;
+  lnh_buf_commit_t            mutant_commit;
+
+  lnh_buf_writer #(
+      .BANKS(BANKS)
+  ) gold (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .down_i        (down_i),
+      .bind_i        (bind_i),
+      .bind_valid_i  (bind_valid_i),
+      .dpp_i         (dpp_i),
+      .dpp_valid_i   (dpp_valid_i),
+      .req_valid_o   (gold_req_valid),
+      .req_bank_o    (gold_req_bank),
+      .req_addr_o    (gold_req_addr),
+      .wdata_o       (gold_wdata),
+      .grant_i       (grant_i),
+      .commit_valid_o(gold_commit_valid),
+      .commit_o      (gold_commit)
+  );
+
+  lnh_buf_writer_mutant #(
+      .BANKS(BANKS)
+  ) mutant (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .down_i        (down_i),
+      .bind_i        (bind_i),
+      .bind_valid_i  (bind_valid_i),
+      .dpp_i         (dpp_i),
+      .dpp_valid_i   (dpp_valid_i),
+      .req_valid_o   (mutant_req_valid),
+      .req_bank_o    (mutant_req_bank),
+      .req_addr_o    (mutant_req_addr),
+      .wdata_o       (mutant_wdata),
+      .grant_i       (grant_i),
+      .commit_valid_o(mutant_commit_valid),
+      .commit_o      (mutant_commit)
+  );
+
+  // fifo state
+  logic same_stage;
+  logic same_binds;
+  logic same_lines;
+
+  always_comb begin
+    same_stage = gold.u_stage.write_ptr_q == mutant.u_stage.write_ptr_q &&
+        gold.u_stage.read_ptr_q == mutant.u_stage.read_ptr_q &&
+        gold.u_stage.count_q == mutant.u_stage.count_q &&
+        gold.u_stage.in_ready_q == mutant.u_stage.in_ready_q &&
+        gold.u_stage.out_valid_q == mutant.u_stage.out_valid_q;
+    for (int entry = 0; entry < 8; entry++) begin
+      if (gold.u_stage.storage[entry] != mutant.u_stage.storage[entry]) same_stage = 1'b0;
+    end
+
+    same_binds = gold.u_binds.write_ptr_q == mutant.u_binds.write_ptr_q &&
+        gold.u_binds.read_ptr_q == mutant.u_binds.read_ptr_q &&
+        gold.u_binds.count_q == mutant.u_binds.count_q &&
+        gold.u_binds.in_ready_q == mutant.u_binds.in_ready_q &&
+        gold.u_binds.out_valid_q == mutant.u_binds.out_valid_q;
+    for (int entry = 0; entry < 4; entry++) begin
+      if (gold.u_binds.storage[entry] != mutant.u_binds.storage[entry]) same_binds = 1'b0;
+    end
+
+    same_lines = gold.u_lines.write_ptr_q == mutant.u_lines.write_ptr_q &&
+        gold.u_lines.read_ptr_q == mutant.u_lines.read_ptr_q &&
+        gold.u_lines.count_q == mutant.u_lines.count_q &&
+        gold.u_lines.in_ready_q == mutant.u_lines.in_ready_q &&
+        gold.u_lines.out_valid_q == mutant.u_lines.out_valid_q;
+    for (int entry = 0; entry < 3; entry++) begin
+      if (gold.u_lines.storage[entry] != mutant.u_lines.storage[entry]) same_lines = 1'b0;
+    end
+  end
+
+  // every register but overflow_q
+  logic same_state;
+
+  assign same_state = same_stage && same_binds && same_lines &&
+      gold.down_q == mutant.down_q &&
+      gold.bind_in_valid_q == mutant.bind_in_valid_q &&
+      gold.bind_in_q == mutant.bind_in_q &&
+      gold.beat_in_valid_q == mutant.beat_in_valid_q &&
+      gold.beat_in_q == mutant.beat_in_q &&
+      gold.in_stream_q == mutant.in_stream_q &&
+      gold.accept_q == mutant.accept_q &&
+      gold.slot_q == mutant.slot_q &&
+      gold.count_q == mutant.count_q &&
+      gold.line_q == mutant.line_q &&
+      gold.draining_q == mutant.draining_q &&
+      gold.drain_beats_q == mutant.drain_beats_q &&
+      gold.drain_binds_q == mutant.drain_binds_q &&
+      gold.commit_valid_q == mutant.commit_valid_q &&
+      gold.commit_q == mutant.commit_q;
+
+  // reset in the first cycle
+  // Both copies power up in the same arbitrary state, so the registers without a
+  // reset start equal. overflow_q is left out, because in this cycle it already
+  // reads its reset value, which differs between the copies.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+      assume (same_state);
+    end
+  end
+
+  // outputs and state
+  // overflow_q is read only inside a stream, and the beat that opens a stream writes it.
+  always_comb begin
+    assert (gold_req_valid == mutant_req_valid);
+    assert (gold_req_bank == mutant_req_bank);
+    assert (gold_req_addr == mutant_req_addr);
+    assert (gold_wdata == mutant_wdata);
+    assert (gold_commit_valid == mutant_commit_valid);
+    assert (gold_commit == mutant_commit);
+    assert (same_state);
+    assert (!gold.in_stream_q || gold.overflow_q == mutant.overflow_q);
+  end
+
+  // The line queue has three entries behind two-bit pointers. A pointer at 3 would
+  // read an entry that does not exist, so the bound is kept as an invariant for
+  // the induction.
+  always_comb begin
+    assert (gold.u_lines.write_ptr_q <= 2'd2 && gold.u_lines.read_ptr_q <= 2'd2);
+  end
+
+endmodule
