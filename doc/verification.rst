@@ -40,7 +40,9 @@ Models
        order, ignore until LRTY, three failures to Recovery, replay with DL set, restart of a replay on a further
        LBAD, one LRTY for an LBAD with nothing outstanding, credits per class in letter order, and the
        advertisement on every entry to U0. The partner advertises four buffers per class and frees a buffer a set
-       number of cycles after the header arrives.
+       number of cycles after the header arrives. On request it drops a set number of its LGOOD_n, holds its
+       LGOOD_n back until a test lets them go, withholds its LCRD_x, or tags one DPP byte so that the cycle it
+       enters the hub is recorded.
    * - Host and devices
      - The host sends TPs and DPs to a device by Route String and Device Address and answers every DP from a
        device with an acknowledgment TP, or with a retry TP when its CRC-32 failed, it ended with DPPABORT or it
@@ -60,8 +62,9 @@ Simplifications
 ---------------
 
 The partner runs PENDING_HP_TIMER at 12 µs (within the +50 % tolerance of 10 µs) and requests Recovery on
-expiry. It does not run CREDIT_HP_TIMER, sends no LUP, LDN or power management commands, and ignores those it
-receives. Polling and Recovery are much shorter than on a real link, so that tests stay short.
+expiry. It does not run CREDIT_HP_TIMER and sends no LUP, LDN or power management commands. It ignores the power
+management commands it receives and checks every LUP and LDN (see Scoreboard checks). Polling and Recovery are
+much shorter than on a real link, so that tests stay short.
 
 Reference model
 ===============
@@ -105,6 +108,9 @@ Scoreboard checks
   Hub Depth.
 * A DPP with a good CRC-32 holds exactly the bytes sent. Others must end with a CRC-32 failure or DPPABORT.
 * No word is taken from the hub while its port is outside U0, and the hub never sends SKP.
+* The partner behind port 0 receives only LUP and a partner behind a downstream port only LDN, and never before
+  ``IDLE_US`` ticks of ``US_CYCLES`` cycles (as last written) have passed since the previous symbol from the hub.
+  The first LUP or LDN after an entry to U0 or after a write of either register is not timed.
 * The hub never sends a new header to a partner without a free buffer in its class, so its remote credits stay
   within the advertisement.
 * While ``rst_ni`` is low, ``tx_sym_o`` is not valid, ``link_req_o`` is ``RETRAIN``, and ``irq_o`` and
@@ -140,7 +146,7 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
        against ``MISROUTE``.
      - Routing, R1 (contiguous DPH and DPP across speeds)
    * - top_errors
-     - Random corruption both ways, a lost header (``SEQ_ERR``), an LBAD during a replay (``REPLAY`` of 2 or
+     - Random corruption both ways, a lost TP followed by Type 2 DPs (``SEQ_ERR``), an LBAD during a replay (``REPLAY`` of 2 or
        more), a lost LGOOD at the 15 to 0 wrap in each direction, commands with one bad copy (no Recovery) and
        with copies that disagree (``LCMD_DROP``), a Gen 2 DPH with a hit Length field and an intact replica
        (one LBAD, one ``HDR_ERR``), and a lost LRTY.
@@ -162,8 +168,10 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
      - Deferral, R2, R3 (in part), required corner case 5
    * - top_perf
      - Prints forwarding latency for a TP and a DPH at each speed pair, acknowledgment latency with every port
-       loaded (worst case, and worst case with no packet in progress on that link), and bulk IN throughput from
-       one Gen 2 port with the upstream link trained first.
+       loaded (worst case, and worst case with no packet in progress on that link), LBAD latency on idle links
+       (one header with a bad CRC-16 from each side of every downstream port) and with every port loaded (every
+       other TP in each direction sent once with a bad CRC-16), and bulk IN throughput from one Gen 2 port with
+       the upstream link trained first.
      - Targets, R9, R10, R11
    * - top_goodput
      - Bulk IN and OUT with 1,024-byte DPs on every port plus control TPs, first clean and then with one symbol
@@ -180,6 +188,44 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
        be lost, duplicated or reordered, and ``HDR_ERR``, ``NO_CREDIT`` and ``RECOVERY`` must stay at zero. The
        three throughputs are printed without a target.
      - R4
+   * - top_timers
+     - The partner of port 2 holds back the LGOOD_n of one TP at ``US_CYCLES`` 450, and the hub must request
+       Recovery within the PENDING_HP_TIMER window. Then, at ``US_CYCLES`` 45, the partner of port 1 withholds
+       its LCRD_x, four TPs use up the hub's Type 1 credits and a fifth waits, and the hub must request Recovery
+       within the CREDIT_HP_TIMER window. Every TP before and after each Recovery arrives exactly once and in
+       order, and ``RECOVERY`` reads 1 on the two ports and 0 on the others.
+     - PENDING_HP_TIMER, CREDIT_HP_TIMER
+   * - top_idle
+     - Idle links at ``IDLE_US`` 3 and 20 with ``US_CYCLES`` 450, and 20 with ``US_CYCLES`` 45, ports at Gen 1 and
+       Gen 2. Over eight intervals every port must receive at least seven LUP (port 0) or LDN (ports 1 to 4), each
+       within the idle window. Traffic follows with the partners checking every LUP and LDN.
+     - ``IDLE_US``, LUP, LDN
+   * - top_irq
+     - ``IRQ_ENABLE`` at reset, clear of ``IRQ_STATUS``, a Recovery request while masked (``irq_o`` must stay low
+       and the status must read ``RECOVERY``), a write of zero, enable, mask by another bit, enable and clear, a
+       Recovery request while enabled, and a TP to the controller with ``MBX_RX`` enabled, cleared after the
+       mailbox has released it. Recovery is caused by a held-back LGOOD_n. ``irq_o`` is sampled two cycles after
+       each write.
+     - ``IRQ_STATUS``, ``IRQ_ENABLE``, ``irq_o``
+   * - top_egress_down
+     - The link of port 1 (Gen 1) and then of port 2 (Gen 2) is taken down for 500 cycles once 256 bytes of a
+       1,024-byte DPP from the host have reached it, while the host and ports 3 and 4 exchange DPs and TPs. Exactly
+       that DPP must be cut off, the host's transfer completes after the device's retry, no other header is lost,
+       duplicated or reordered, and on idle links every partner holds the hub's full advertisement (one Type 1 and
+       two Type 2 credits at Gen 2, three at Gen 1). Then eight 1,024-byte DPs in each direction on every
+       downstream port must pass whole, without a retry, and the credit check is repeated.
+     - R5
+   * - top_type2_wait
+     - Large build. The host holds back its LGOOD_n while ports 1 to 5 send two Type 2 DPs each, so that the hub's
+       window toward the host stays full. Ports 1 to 4 then send one TP each and ports 6 and 7 one DP each, and the
+       LGOOD_n are let go. The classes that reach the host must follow the arbitration rule for ``TYPE2_WAIT`` 1, 2,
+       3 and 4 (see Arbitration check).
+     - ``TYPE2_WAIT``
+   * - top_cut_lines
+     - A 1,024-byte DP from the host to port 1 and from port 2 to the host, Gen 2 throughout, at ``CUT_LINES`` 1, 3,
+       7 and 2, and a 100-byte DP at 7. The DPH must leave after the cycle in which the last byte of line
+       ``CUT_LINES`` (or the last CRC-32 byte of a shorter DPP) is on ``rx_sym_i``, and at most 40 cycles later.
+     - ``CUT_LINES``
 
 Metrics
 -------
@@ -189,8 +235,8 @@ missed. ``top_slow_egress`` prints its throughputs in the same format with the t
 specification sets none for them, and only its ordering and data checks decide the result. Latency is counted in
 cycles from the cycle the last header symbol is presented on ``rx_sym_i``. The forwarding latency ends at the
 cycle the first symbol of the header is taken at the egress, and the acknowledgment latency at the cycle the
-partner holds the complete LGOOD_n. The DPH is measured with a 1,024-byte DP and ``CUT_LINES`` at 1, so that a
-same-speed DPH may start after 32 bytes. Throughput and goodput count the data bytes of DPPs that arrive with a
+partner holds the complete LGOOD_n or LBAD. The DPH is measured with a 1,024-byte DP and ``CUT_LINES`` at 1, so
+that a same-speed DPH may start after 32 bytes. Throughput and goodput count the data bytes of DPPs that arrive with a
 good CRC-32, at 450 MHz.
 
 .. list-table::
@@ -205,12 +251,59 @@ good CRC-32, at 450 MHz.
    * - acknowledgment latency, every port loaded
      - 120 cycles
      - ``make test-top_perf``
+   * - LBAD latency, idle links and every port loaded
+     - 120 cycles
+     - ``make test-top_perf``
    * - bulk IN throughput, small build
      - 1.10 GB/s
      - ``make test-top_perf``
    * - goodput at one symbol in 10^4 against the clean figure
      - 80 %
      - ``make test-top_goodput`` (600 transfers), ``make test-long`` (20,000)
+
+Timer and register checks
+-------------------------
+
+A timer of T µs expires on the T+1-th tick after it starts, so with a tick of U cycles the expiry falls between
+T × U and (T+1) × U cycles after the start. The start is not visible at the ports, and each check widens the
+window by the cycles between a visible event and the start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Check
+     - Measured from, to
+     - Window in cycles
+   * - PENDING_HP_TIMER
+     - first symbol of the header taken at the egress, to the cycle the LTSSM model sees ``RECOVERY`` requested
+     - 10 × U to 11 × U + 20, the 20 cycles covering the time the header takes to leave
+   * - CREDIT_HP_TIMER
+     - last symbol of the header at the ingress, to the Recovery request on the egress
+     - 5,000 × U to 5,001 × U + 40, the 40 cycles being the forwarding target for the routing of the header
+   * - idle interval
+     - previous symbol taken from the hub, to the first symbol of LUP or LDN
+     - ``IDLE_US`` × U to (``IDLE_US`` + 1) × U + 8, the 8 cycles covering the pacing of a Gen 1 PCS
+   * - ``CUT_LINES``
+     - last byte of line ``CUT_LINES`` of the DPP on ``rx_sym_i``, to the first symbol of the DPH taken
+     - 1 to 40
+
+The specification gives no figure for "as soon as" in the cut-through rule and no tolerance for the idle
+interval. The two windows above are the testbench's own rules, taken from the timer rule and from the 40-cycle
+forwarding target.
+
+Arbitration check
+-----------------
+
+In top_type2_wait every header that waits behind the full window is stored and holds a credit of its class when
+the LGOOD_n are let go. The specification does not say whether a header without a credit counts as ready, nor
+whether a header is sent when the hub takes it into its transmit window or when it is on the wire. The check takes
+a header as sent when the hub picks it for its transmit window, which can happen before the window has room
+(``doc/units/router_sched.rst``). Fill headers that lead after the release are therefore skipped. The rest must
+follow this rule: a Type 1 header goes next while Type 1 headers remain and either no Type 2 header remains or
+fewer than ``TYPE2_WAIT`` Type 1 headers have gone since the last Type 2 header, and otherwise a Type 2 header
+goes. The check relies on the hub's window toward the host holding fewer than the ten fill headers, and the test
+fails if it held all of them.
 
 Results
 -------
@@ -230,15 +323,15 @@ to receive SDPSTART and the first ``CUT_LINES`` line of its DPP, about 32 cycles
      - Target
    * - TP forwarding latency (cycles)
      - 24
-     - 23 to 24
+     - 24
      - 23
      - 23 to 24
      - 40
    * - DPH forwarding latency (cycles)
-     - 64
-     - 958 to 963
-     - 41 to 42
-     - 38 to 41
+     - 75
+     - 969 to 977
+     - 53
+     - 51 to 52
      - 40
 
 .. list-table::
@@ -248,29 +341,69 @@ to receive SDPSTART and the first ``CUT_LINES`` line of its DPP, about 32 cycles
      - Measured
      - Target
    * - acknowledgment latency, every port loaded, worst case
-     - 403 cycles
+     - 310 cycles
      - 120 cycles
    * - the same with no packet in progress on that link
-     - 24 cycles
+     - 18 cycles
+     - 120 cycles
+   * - LBAD latency, idle links, worst case
+     - 11 cycles
+     - 120 cycles
+   * - LBAD latency, every port loaded, worst case
+     - 404 cycles
      - 120 cycles
    * - bulk IN throughput, small build
-     - 0.000 GB/s, because every DP to the Gen 2 upstream port left with DPPABORT
+     - 1.132 GB/s
      - 1.10 GB/s
 
-Every test against the hub failed in this run except top_models_loopback. In every test, each header was
-delivered exactly once and in order. The failures come from DPs that leave the hub with DPPABORT although
-they were received whole and good, from the hub sending on a port in the cycle its link leaves U0, and from a
-start set with two good symbols being accepted. ``make test-top_goodput`` ran, but almost every DP was
-aborted in both of its runs (0.002 GB/s clean), so its goodput figure says nothing yet. Forwarding of a DPH from Gen 1 to Gen 2 and the loaded acknowledgment latency miss their targets as the
-design review expects (R11 and R9).
+top_perf fails because the DPH forwarding latency misses its target at every speed pair and the loaded
+acknowledgment and LBAD latencies miss theirs. Link commands go out only between packets, so under load an LBAD
+waits behind a packet in progress as LGOOD_n does (R9). In the same run every header was delivered exactly once
+and in order.
 
-A later run of ``make test-top_smoke``, ``make test-top_routing`` and ``make test-top_defer`` on the small build
-passed top_smoke and top_routing. top_defer failed only in its first round, where ports 1 and 2 enter U1 and U2
-20 cycles after their entry to U0, while the partner may still be sending its advertisement. After the wake,
-``RECOVERY`` and ``LCMD_DROP`` each read 1 on both ports, and each port entered Recovery twice for one wake. The
-second round passed the same checks. This failure is a known issue and is kept as a failing check.
+The run that gave these figures also ran every other top-level test through its make target, and each passed,
+top_goodput with a goodput ratio of 0.857 against its target of 0.80. The lost-header phase of top_errors sends Type
+2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP holds it. top_type2_wait ran on the large build and the others on the small
+build, top_random on both. The figures of the new tests are below.
 
-``make test-top_slow_egress`` measured the figures below on the small build and passed. Each throughput runs
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 22 14
+
+   * - Figure
+     - Measured
+     - Allowed
+     - Make target
+   * - PENDING_HP_TIMER at ``US_CYCLES`` 450
+     - 4,873 cycles
+     - 4,500 to 4,970
+     - ``make test-top_timers``
+   * - CREDIT_HP_TIMER at ``US_CYCLES`` 45
+     - 225,020 cycles
+     - 225,000 to 225,085
+     - ``make test-top_timers``
+   * - idle interval, ``IDLE_US`` 3 at ``US_CYCLES`` 450
+     - 1,797 to 1,799 cycles
+     - 1,350 to 1,808
+     - ``make test-top_idle``
+   * - idle interval, ``IDLE_US`` 20 at ``US_CYCLES`` 450
+     - 9,447 to 9,450 cycles
+     - 9,000 to 9,458
+     - ``make test-top_idle``
+   * - idle interval, ``IDLE_US`` 20 at ``US_CYCLES`` 45
+     - 940 to 945 cycles
+     - 900 to 953
+     - ``make test-top_idle``
+   * - DPH after the last byte of line ``CUT_LINES``, 1 to 7
+     - 35 to 37 cycles
+     - 1 to 40
+     - ``make test-top_cut_lines``
+
+In top_type2_wait two fill headers led after the release in every round, and the six headers behind them left
+as 121211, 112112, 111212 and 111122 (by type) for ``TYPE2_WAIT`` 1 to 4, as the rule gives. In top_egress_down
+exactly one DPP was cut off at each link loss, and the full advertisement was back on every idle link.
+
+``make test-top_slow_egress`` measured the figures below on the small build in the same run. Each throughput runs
 from the first transfer of the test to the last good DPP of its stream. The OUT stream to the Gen 2 port runs at
 about the rate of the Gen 1 port. The host alternates the two streams, and DPs that wait for the Gen 1 egress can
 hold both of the upstream port's Type 2 buffers, which is the known limitation of R4. Buffer occupancy itself was
@@ -320,12 +453,19 @@ Not covered
   test sends an ITP or an LMP.
 * ECC errors in the pool and the header store (``ECC_CORR``, ``ECC_UNCORR``, ``HS_DROP``) are not injected,
   because they need access inside the design.
-* CREDIT_HP_TIMER, IDLE_US with LUP and LDN, ``TYPE2_WAIT`` and ``CUT_LINES`` are not checked at top level.
-* Interrupts are not checked beyond their reset value.
-* R5 (pool reuse after an egress goes down in mid-DPP) has no directed test at top level. top_reset takes a link
-  down under traffic but does not aim at a DPP in progress.
-* The LBAD latency is not measured, only that of LGOOD_n.
-* The timers run at ``US_CYCLES`` = 450 only, and no top-level test runs a timer at full length on purpose.
+* CREDIT_HP_TIMER runs only at ``US_CYCLES`` 45 (225,045 cycles), and only for Type 1 on a Gen 2 link. It is
+  not run at full length, because 2.25 million cycles would take the test past its time budget. PENDING_HP_TIMER
+  runs at full length, but only for a held-back LGOOD_n, not for a missing advertisement.
+* ``US_CYCLES`` is checked through the two timers and the idle interval at 45 and 450 only, not at its limits.
+* The ``ECC_UNCORR`` and ``MBX_TX_DONE`` interrupt causes are not checked, and neither is a Recovery that the
+  partner starts. Whether ``MBX_RX`` can be cleared while a packet still waits is not specified and not tested.
+  The delay of one cycle from status to ``irq_o`` is checked only as "within two cycles of the write".
+* ``TYPE2_WAIT`` is checked only at 1 to 4, at the upstream egress, in the large build, and with at most four
+  Type 1 headers waiting. Values above 4 and a downstream egress are not checked.
+* ``CUT_LINES`` is checked only between Gen 2 ports and only on the time of the DPH, not on a Gen 1 egress or
+  with a slower ingress, where the DPH must wait for the whole DPP.
+* R5 is checked through the credits the partners hold and through later full-size traffic. Pool lines are not
+  visible at the ports, so a leak that leaves the credits whole and stays below the traffic's needs is not seen.
 
 .. include:: units/link_unit_tests.rst
 .. include:: units/buf_unit_tests.rst

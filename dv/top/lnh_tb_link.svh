@@ -29,6 +29,8 @@ class lnh_tb_link;
   int pending_timer;
   bit pending_stopped;
   int pending_limit = 12 * CyclesPerUs;
+  bit hold_credits;
+  int mark_byte;
 
   // receive state
   int capacity[2] = '{4, 4};
@@ -47,6 +49,12 @@ class lnh_tb_link;
   bit held_kerr;
   bit dpp_pending;
   lnh_tb_packet dpp_owner;
+  int unsigned rx_last_at;
+  int unsigned up_at;
+  int unsigned window_at[$];
+  int unsigned window_prev[$];
+  int unsigned set_at;
+  int unsigned set_prev;
 
   // fault hooks, each used once
   int rx_corrupt_headers;
@@ -55,6 +63,9 @@ class lnh_tb_link;
   int tx_drop_lgood = -1;
   int tx_drop_lrty;
   int tx_damage_copies;
+  int hold_lgood;
+  bit hold_acks;
+  bit [10:0] held_acks[$];
 
   // statistics
   int headers_sent;
@@ -81,6 +92,15 @@ class lnh_tb_link;
   int ack_worst_idle;
   int ack_samples;
   bit measure_acks;
+  int lbad_worst;
+  int lbad_samples;
+  bit measure_lbad;
+  int idle_commands;
+  int unsigned idle_gaps[$];
+  bit record_idle;
+  int rx_classes[$];
+  int unsigned rx_ids[$];
+  bit record_classes;
 
   localparam int RxIdle = 0;
   localparam int RxHeader = 1;
@@ -178,11 +198,14 @@ class lnh_tb_link;
     crc = lnh_ref_crc32_start();
     foreach (packet.data[i]) begin
       crc = lnh_ref_crc32_byte(crc, packet.data[i]);
-      push_sym(LNH_K_DATA, (fault == FaultDppData && i == 0) ? ~packet.data[i] : packet.data[i]);
+      push_sym(LNH_K_DATA, (fault == FaultDppData && i == 0) ? ~packet.data[i] : packet.data[i],
+               (first && i + 1 == mark_byte) ? MarkTagged : 5'd0);
     end
     field = lnh_ref_crc32_field(crc);
     if (fault == FaultDppData && packet.data.size() == 0) field ^= 32'h1;
-    for (int i = 0; i < 4; i++) push_sym(LNH_K_DATA, field[8*i+:8]);
+    for (int i = 0; i < 4; i++) begin
+      push_sym(LNH_K_DATA, field[8*i+:8], (first && packet.data.size() + i + 1 == mark_byte) ? MarkTagged : 5'd0);
+    end
     push_set(fault == FaultDppAbort ? LNH_K_EDB : LNH_K_END);
   endfunction
 
@@ -223,7 +246,7 @@ class lnh_tb_link;
       emit_command(lnh_tb_lc_word(LcLrty));
       return 1;
     end
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < 2 && !hold_credits; c++) begin
       if (lcrd_pending[c] != 0) begin
         lcrd_pending[c]--;
         emit_command(lnh_tb_lc_word(LcLcrd | {7'd0, 1'(c), 1'b0, 2'(lcrd_letter[c])}));
@@ -284,8 +307,18 @@ class lnh_tb_link;
     header_in_busy[seq] = busy;
   endfunction
 
+  function int dpp_bytes_in();
+    return rx_state == RxData ? rx_body.size() : 0;
+  endfunction
+
   function bit receiving();
     return rx_state != RxIdle || dpp_pending;
+  endfunction
+
+  function void release_acks();
+    hold_acks = 0;
+    foreach (held_acks[i]) ackq.push_back(held_acks[i]);
+    held_acks.delete();
   endfunction
 
   function void queue(lnh_tb_packet packet);
@@ -368,6 +401,8 @@ class lnh_tb_link;
 
   function void enter_u0();
     up = 1;
+    up_at = lnh_tb_now;
+    rx_last_at = lnh_tb_now;
     rx_reset();
     ignoring = 0;
     fail_count = 0;
@@ -376,6 +411,8 @@ class lnh_tb_link;
     pending_timer = 0;
     lrty_pending = 0;
     ackq.delete();
+    held_acks.delete();
+    hold_acks = 0;
     ackq.push_back(LcLgood | 11'((int'(rx_expect) + modulus() - 1) % modulus()));
     lcrd_pending[0] = free_buffers[0];
     lcrd_pending[1] = gen2 ? free_buffers[1] : 0;
@@ -407,15 +444,28 @@ class lnh_tb_link;
   function void rx_sym(lnh_tb_sym_t sym);
     int size;
     int set;
+    int unsigned previous;
     if (!up) return;
+    previous = rx_last_at;
+    rx_last_at = lnh_tb_now;
     case (rx_state)
       RxIdle: begin
         rx_window.push_back(sym);
-        if (rx_window.size() > 4) void'(rx_window.pop_front());
+        window_at.push_back(lnh_tb_now);
+        window_prev.push_back(previous);
+        if (rx_window.size() > 4) begin
+          void'(rx_window.pop_front());
+          void'(window_at.pop_front());
+          void'(window_prev.pop_front());
+        end
         if (rx_window.size() == 4) begin
           set = match_set(rx_window[0], rx_window[1], rx_window[2], rx_window[3]);
           if (set >= 0) begin
+            set_at = window_at[0];
+            set_prev = window_prev[0];
             rx_window.delete();
+            window_at.delete();
+            window_prev.delete();
             start_set(set);
           end
         end
@@ -549,10 +599,16 @@ class lnh_tb_link;
     free_buffers[pool]--;
     release_at.push_back(lnh_tb_now + 32'(process_cycles));
     release_pool.push_back(pool);
-    ackq.push_back(LcLgood | 11'(lcw[3:0]));
+    if (hold_lgood > 0) hold_lgood--;
+    else if (hold_acks) held_acks.push_back(LcLgood | 11'(lcw[3:0]));
+    else ackq.push_back(LcLgood | 11'(lcw[3:0]));
     rx_expect = seq_next(rx_expect);
     fail_count = 0;
     headers_received++;
+    if (record_classes) begin
+      rx_classes.push_back(packet.cls);
+      rx_ids.push_back(packet.id());
+    end
 
     if (sb != null) sb.delivered(port, packet);
     if (packet.has_dpp()) begin
@@ -622,6 +678,25 @@ class lnh_tb_link;
     else lcmd_drops++;
   endfunction
 
+  // LUP comes from the upstream port and LDN from a downstream port, each after the idle interval
+  function void idle_command(bit is_lup);
+    int unsigned gap;
+    int unsigned least;
+    idle_commands++;
+    if (is_lup != (port == 0)) begin
+      if (sb != null) sb.error($sformatf("%s received %s", name, is_lup ? "LUP" : "LDN"));
+      return;
+    end
+    if (set_prev <= up_at || set_prev < lnh_tb_timers_set_at) return;
+    gap = set_at - set_prev;
+    least = 32'(lnh_tb_idle_us * lnh_tb_us_cycles);
+    if (gap < least && sb != null) begin
+      sb.error($sformatf("%s received %s after %0d idle cycles, IDLE_US of %0d at %0d cycles a tick gives %0d", name,
+                         is_lup ? "LUP" : "LDN", gap, lnh_tb_idle_us, lnh_tb_us_cycles, least));
+    end
+    if (record_idle) idle_gaps.push_back(gap);
+  endfunction
+
   function void take_command(bit [10:0] info);
     int pool;
     int found;
@@ -675,8 +750,17 @@ class lnh_tb_link;
     end else if (info == LcLrty) begin
       lrty_received++;
       ignoring = 0;
+    end else if (info == LcLup || info == LcLdn) begin
+      idle_command(info == LcLup);
     end else if (info == LcLbad) begin
       lbad_received++;
+      if (measure_lbad && unacked.size() != 0 && header_in_at[unacked[0].seq] != 0) begin
+        int latency;
+        latency = int'(lnh_tb_now - header_in_at[unacked[0].seq]);
+        lbad_samples++;
+        if (latency > lbad_worst) lbad_worst = latency;
+        header_in_at[unacked[0].seq] = 0;
+      end
       lrty_pending++;
       if (unacked.size() != 0) begin
         replays++;

@@ -125,6 +125,14 @@ package lnh_tb_pkg;
   int unsigned lnh_tb_now;
   bit lnh_tb_debug;
 
+  // timer registers as last written, for the idle checks of the partners
+  int lnh_tb_us_cycles = 450;
+  int lnh_tb_idle_us = 10;
+  int unsigned lnh_tb_timers_set_at;
+
+  // mark of a tagged DPP byte, above every sequence mark
+  localparam bit [4:0] MarkTagged = 5'd31;
+
   function automatic byte unsigned lnh_tb_payload(int unsigned id, int index);
     int unsigned mix;
     mix = id * 32'h9e3779b1 + 32'(index) * 32'h0001_0193;
@@ -320,11 +328,16 @@ package lnh_tb_pkg;
     int recovery_cycles = 1350;
     int pm_cycles = 20;
     int recoveries;
+    int hub_recoveries;
+    int unsigned recovery_at;
     int retrains;
     int downs;
 
     function void go(lnh_link_state_e next);
-      if (next == LNH_LS_RECOVERY) recoveries++;
+      if (next == LNH_LS_RECOVERY) begin
+        recoveries++;
+        recovery_at = lnh_tb_now;
+      end
       if (next == LNH_LS_DOWN) downs++;
       state = next;
       timer = 0;
@@ -352,7 +365,10 @@ package lnh_tb_pkg;
           if (timer >= polling_cycles) go(LNH_LS_U0);
         end
         LNH_LS_U0: begin
-          if (req == LNH_REQ_RECOVERY || partner_recovery) go(LNH_LS_RECOVERY);
+          if (req == LNH_REQ_RECOVERY || partner_recovery) begin
+            if (req == LNH_REQ_RECOVERY) hub_recoveries++;
+            go(LNH_LS_RECOVERY);
+          end
           else if (req == LNH_REQ_U1) go(LNH_LS_U1);
           else if (req == LNH_REQ_U2) go(LNH_LS_U2);
           else if (req == LNH_REQ_U3) go(LNH_LS_U3);

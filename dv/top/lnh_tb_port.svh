@@ -9,6 +9,7 @@ class lnh_tb_port;
   int sent_outside_u0;
   int unsigned last_header_in_at;
   int unsigned first_header_out_at;
+  int unsigned tagged_in_at;
 
   function new(int port_index, bit is_host, lnh_tb_sb board, longint unsigned seed, bit behind_hub);
     index = port_index;
@@ -49,8 +50,14 @@ class lnh_tb_port;
     if (ltssm.state != LNH_LS_U0) return '0;
     word = pcs.rx_word(link.txq);
     while (pcs.marks.size() != 0) begin
+      bit [4:0] mark;
+      mark = pcs.marks.pop_front();
+      if (mark == MarkTagged) begin
+        tagged_in_at = lnh_tb_now;
+        continue;
+      end
       last_header_in_at = lnh_tb_now;
-      link.header_in(int'(pcs.marks.pop_front()) - 1, link.receiving());
+      link.header_in(int'(mark) - 1, link.receiving());
     end
     return word;
   endfunction

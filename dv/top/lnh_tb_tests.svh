@@ -142,7 +142,8 @@ task automatic test_errors();
   previous = ports[0].link.lbad_received;
   packet = ports[0].agent.start(0, 1, 0);
   packet.fault = FaultStartSet;
-  for (int i = 0; i < 3; i++) host_to(1, 0, 0);
+  // the lost TP holds the only Type 1 credit, so the headers behind it must be Type 2 to reach the hub
+  for (int i = 0; i < 3; i++) host_to(1, 1, 64);
   wait_idle(200_000, "lost header");
   counter(0, CntSeqErr, value);
   if (value == 0) begin
@@ -436,10 +437,23 @@ task automatic measure_latency(int ingress, int egress, bit is_dp, string label)
   wait_idle(100_000, label);
 endtask
 
+task automatic lbad_worst(output int worst, output int samples);
+  worst = 0;
+  samples = 0;
+  for (int p = 0; p < NumPorts; p++) begin
+    if (ports[p].link.lbad_worst > worst) worst = ports[p].link.lbad_worst;
+    samples += ports[p].link.lbad_samples;
+    ports[p].link.lbad_worst = 0;
+    ports[p].link.lbad_samples = 0;
+  end
+endtask
+
 task automatic test_perf();
   string speeds[2] = '{"gen1", "gen2"};
   int worst;
   int worst_idle;
+  int samples;
+  lnh_tb_packet packet;
   longint bytes_before;
   int unsigned start_cycle;
   real rate;
@@ -485,6 +499,37 @@ task automatic test_perf();
   $display("METRIC ack_latency_loaded %0d cycles 120", worst);
   $display("METRIC ack_latency_loaded_no_packet_in_progress %0d cycles 120", worst_idle);
   if (worst > 120) fail($sformatf("acknowledgment latency %0d cycles, target 120", worst));
+
+  // LBAD latency, one bad header at a time on idle links, then with every port loaded
+  for (int p = 0; p < NumPorts; p++) ports[p].link.measure_lbad = 1;
+  for (int p = 1; p < NumPorts; p++) begin
+    packet = ports[0].agent.start(0, p, 0);
+    packet.fault = FaultHeaderCrc;
+    wait_idle(100_000, "LBAD latency, idle");
+    packet = ports[p].agent.start(0, 0, 0);
+    packet.fault = FaultHeaderCrc;
+    wait_idle(100_000, "LBAD latency, idle");
+  end
+  lbad_worst(worst, samples);
+  $display("METRIC lbad_latency_idle %0d cycles 120", worst);
+  if (samples != 2 * NumDs) fail($sformatf("%0d LBAD latencies measured on idle links, expected %0d", samples, 2 * NumDs));
+  if (worst > 120) fail($sformatf("LBAD latency on idle links %0d cycles, target 120", worst));
+  for (int i = 0; i < (count > 0 ? count : 12); i++) begin
+    for (int p = 1; p < NumPorts; p++) begin
+      host_to(p, 1, 1024);
+      device_up(p, 1, 1024);
+      packet = ports[0].agent.start(0, p, 0);
+      if (i % 2 == 0) packet.fault = FaultHeaderCrc;
+      packet = ports[p].agent.start(0, 0, 0);
+      if (i % 2 == 1) packet.fault = FaultHeaderCrc;
+    end
+  end
+  wait_idle(3_000_000, "loaded LBAD");
+  lbad_worst(worst, samples);
+  for (int p = 0; p < NumPorts; p++) ports[p].link.measure_lbad = 0;
+  $display("METRIC lbad_latency_loaded %0d cycles 120", worst);
+  if (samples == 0) fail("no LBAD latency was measured under load");
+  if (worst > 120) fail($sformatf("LBAD latency under load %0d cycles, target 120", worst));
 
   // bulk IN from one gen 2 port, upstream trained first
   rst_n <= 1'b0;
@@ -669,4 +714,516 @@ task automatic test_slow_egress();
   sb.check_drained("slow egress");
   check_partners("slow egress");
   check_counters_zero("slow egress");
+endtask
+
+// link timers
+
+task automatic wait_hub_recovery(int port, int earlier, int limit, string where, output bit seen);
+  int waited = 0;
+  seen = 0;
+  while (ports[port].ltssm.hub_recoveries == earlier) begin
+    cycles(1);
+    if (++waited > limit) begin
+      fail($sformatf("%s: port %0d requested no Recovery within %0d cycles", where, port, limit));
+      return;
+    end
+  end
+  seen = 1;
+endtask
+
+task automatic check_window(string label, int elapsed, int least, int most);
+  $display("%s: %0d cycles, allowed %0d to %0d", label, elapsed, least, most);
+  if (elapsed < least || elapsed > most) begin
+    fail($sformatf("%s expired after %0d cycles, allowed %0d to %0d", label, elapsed, least, most));
+  end
+endtask
+
+task automatic test_timers();
+  int value;
+  int earlier;
+  int received;
+  int waited;
+  int unsigned start;
+  bit seen;
+
+  start_hub(8'hff);
+  for (int p = 0; p < NumPorts; p++) counter(p, CntRecovery, value);
+
+  // pending timer at full length, the partner holds back one LGOOD_n
+  earlier = ports[2].ltssm.hub_recoveries;
+  received = ports[2].link.headers_received;
+  ports[2].link.hold_lgood = 1;
+  ports[2].first_header_out_at = 0;
+  ports[0].link.queue(ports[0].agent.make_to(2, TypeTp, SubData, 0, '0));
+  wait_hub_recovery(2, earlier, 20 * CyclesPerUs, "pending timer", seen);
+
+  // the header takes about 8 cycles to leave, so 20 cycles are allowed past the eleventh tick
+  if (seen) begin
+    check_window("PENDING_HP_TIMER", int'(ports[2].ltssm.recovery_at - ports[2].first_header_out_at),
+                 10 * CyclesPerUs, 11 * CyclesPerUs + 20);
+  end
+  for (int i = 0; i < 4; i++) ports[0].link.queue(ports[0].agent.make_to(2, TypeTp, SubData, 0, '0));
+  wait_idle(100_000, "pending timer");
+  if (ports[2].link.headers_received != received + 5) begin
+    fail($sformatf("pending timer: port 2 received %0d headers, expected 5", ports[2].link.headers_received - received));
+  end
+  counter(2, CntRecovery, value);
+  if (value != 1) fail($sformatf("pending timer: RECOVERY of port 2 is %0d, expected 1", value));
+
+  // credit timer at a tenth of the tick, the partner holds back its credits
+  reg_write(RegUsCycles, 32'd45);
+  ports[1].link.hold_credits = 1;
+  received = ports[1].link.headers_received;
+  for (int i = 0; i < LNH_MAX_CREDITS; i++) ports[0].link.queue(ports[0].agent.make_to(1, TypeTp, SubData, 0, '0));
+  waited = 0;
+  while (ports[1].link.headers_received != received + LNH_MAX_CREDITS && waited < 20_000) begin
+    cycles(1);
+    waited++;
+  end
+  earlier = ports[1].ltssm.hub_recoveries;
+  start = lnh_tb_now;
+  for (int i = 0; i < 4; i++) ports[0].link.queue(ports[0].agent.make_to(1, TypeTp, SubData, 0, '0));
+  waited = 0;
+  while (ports[0].last_header_in_at <= start && waited < 20_000) begin
+    cycles(1);
+    waited++;
+  end
+  start = ports[0].last_header_in_at;
+  wait_hub_recovery(1, earlier, 5100 * 45, "credit timer", seen);
+
+  // the header is routed before it waits, so the 40-cycle forwarding target is allowed past the tick
+  if (seen) check_window("CREDIT_HP_TIMER", int'(ports[1].ltssm.recovery_at - start), 5000 * 45, 5001 * 45 + 40);
+  ports[1].link.hold_credits = 0;
+  wait_idle(200_000, "credit timer");
+  if (ports[1].link.headers_received != received + 8) begin
+    fail($sformatf("credit timer: port 1 received %0d headers, expected 8", ports[1].link.headers_received - received));
+  end
+  counter(1, CntRecovery, value);
+  if (value != 1) fail($sformatf("credit timer: RECOVERY of port 1 is %0d, expected 1", value));
+  for (int p = 0; p < NumPorts; p++) begin
+    if (p == 1) continue;
+    counter(p, CntRecovery, value);
+    if (value != 0) fail($sformatf("credit timer: RECOVERY of port %0d is %0d", p, value));
+  end
+  reg_write(RegUsCycles, 32'd450);
+  sb.check_drained("timers");
+  check_partners("timers");
+endtask
+
+// LUP and LDN on idle links
+task automatic test_idle();
+  int settings[3][2] = '{'{3, 450}, '{20, 450}, '{20, 45}};
+  bit [31:0] value;
+
+  // mixed speeds, so that the pacing of a gen 1 PCS is met
+  start_hub(8'b0001_0101);
+  foreach (settings[i]) begin
+    int idle_us;
+    int us;
+    int least;
+    int most;
+    string where;
+    idle_us = settings[i][0];
+    us = settings[i][1];
+    where = $sformatf("IDLE_US %0d at US_CYCLES %0d", idle_us, us);
+    reg_write(RegUsCycles, 32'(us));
+    reg_write(RegIdleUs, 32'(idle_us));
+    reg_read(RegIdleUs, value);
+    if (value != 32'(idle_us)) fail($sformatf("%s: IDLE_US reads %0d", where, value));
+    cycles(2 * (idle_us + 1) * us);
+    for (int p = 0; p < NumPorts; p++) begin
+      ports[p].link.idle_gaps.delete();
+      ports[p].link.record_idle = 1;
+    end
+    cycles(8 * (idle_us + 1) * us + 100);
+
+    // a gen 1 PCS takes a word in at most 4 cycles, and 4 more are allowed for the framer
+    least = idle_us * us;
+    most = (idle_us + 1) * us + 8;
+    for (int p = 0; p < NumPorts; p++) begin
+      int shortest;
+      int longest;
+      ports[p].link.record_idle = 0;
+      shortest = 0;
+      longest = 0;
+      foreach (ports[p].link.idle_gaps[g]) begin
+        int gap;
+        gap = int'(ports[p].link.idle_gaps[g]);
+        if (g == 0 || gap < shortest) shortest = gap;
+        if (gap > longest) longest = gap;
+      end
+      $display("%s: port %0d received %0d %s, idle %0d to %0d cycles, allowed %0d to %0d", where, p,
+               ports[p].link.idle_gaps.size(), p == 0 ? "LUP" : "LDN", shortest, longest, least, most);
+      if (ports[p].link.idle_gaps.size() < 7) begin
+        fail($sformatf("%s: port %0d received %0d %s in %0d intervals", where, p, ports[p].link.idle_gaps.size(),
+                       p == 0 ? "LUP" : "LDN", 8));
+      end else if (longest > most) begin
+        fail($sformatf("%s: port %0d was idle %0d cycles before %s, allowed %0d", where, p, longest,
+                       p == 0 ? "LUP" : "LDN", most));
+      end
+    end
+  end
+
+  // traffic after the idle commands, with the partners checking every LUP and LDN
+  for (int p = 1; p < NumPorts; p++) begin
+    host_to(p, 1, 256);
+    device_up(p, 0, 0);
+  end
+  wait_idle(200_000, "traffic after idle");
+  reg_write(RegUsCycles, 32'd450);
+  reg_write(RegIdleUs, 32'd10);
+  sb.check_drained("idle");
+  check_partners("idle");
+endtask
+
+// interrupts
+
+bit irq_forbidden;
+int irq_violations;
+
+always @(negedge clk) begin
+  if (irq_forbidden && irq) begin
+    irq_violations++;
+    if (irq_violations == 1) fail("irq_o set while its cause was masked");
+  end
+end
+
+task automatic expect_irq(bit level, string where);
+  cycles(2);
+  if (irq !== level) fail($sformatf("%s: irq_o is %0b, expected %0b", where, irq, level));
+endtask
+
+task automatic expect_status(bit [3:0] bits, string where);
+  bit [31:0] value;
+  reg_read(RegIrqStatus, value);
+  if (value[3:0] != bits) fail($sformatf("%s: IRQ_STATUS reads %04b, expected %04b", where, value[3:0], bits));
+endtask
+
+// the partner holds back one LGOOD_n, so the hub's pending timer requests Recovery
+task automatic force_recovery(int port, string where);
+  int earlier;
+  bit seen;
+  earlier = ports[port].ltssm.hub_recoveries;
+  ports[port].link.hold_lgood = 1;
+  ports[0].link.queue(ports[0].agent.make_to(port, TypeTp, SubData, 0, '0));
+  wait_hub_recovery(port, earlier, 20 * CyclesPerUs, where, seen);
+  wait_ready(port, port);
+endtask
+
+task automatic test_irq();
+  bit [31:0] value;
+  bit found;
+  int waited;
+
+  start_hub(8'hff);
+  reg_read(RegIrqEnable, value);
+  if (value[3:0] != 0) fail($sformatf("IRQ_ENABLE reads %04b after reset", value[3:0]));
+  reg_write(RegIrqStatus, 32'hf);
+  expect_status(4'b0000, "after clear");
+  expect_irq(0, "after clear");
+
+  // recovery while masked, and a write of zero
+  irq_forbidden = 1;
+  force_recovery(1, "masked recovery");
+  expect_status(4'b0010, "masked recovery");
+  reg_write(RegIrqStatus, 32'h0);
+  expect_status(4'b0010, "write of zero");
+  irq_forbidden = 0;
+
+  // enable, mask, enable, clear
+  reg_write(RegIrqEnable, 32'h2);
+  expect_irq(1, "RECOVERY enabled");
+  reg_write(RegIrqEnable, 32'h4);
+  expect_irq(0, "RECOVERY masked");
+  reg_write(RegIrqEnable, 32'h2);
+  expect_irq(1, "RECOVERY enabled again");
+  reg_write(RegIrqStatus, 32'h2);
+  expect_irq(0, "RECOVERY cleared");
+  expect_status(4'b0000, "RECOVERY cleared");
+
+  // recovery while enabled
+  force_recovery(2, "enabled recovery");
+  expect_irq(1, "RECOVERY while enabled");
+  expect_status(4'b0010, "RECOVERY while enabled");
+  reg_write(RegIrqStatus, 32'h2);
+  expect_irq(0, "RECOVERY cleared again");
+
+  // a packet for the controller, taken out before the clear
+  reg_write(RegIrqEnable, 32'h4);
+  ports[0].link.queue(ports[0].agent.make(ports[0].agent.route_to(0), HubAddr, TypeTp, SubData, 0, '0));
+  waited = 0;
+  while (!irq && waited < 20_000) begin
+    cycles(1);
+    waited++;
+  end
+  if (!irq) fail("a packet for the controller raised no interrupt with MBX_RX enabled");
+  expect_status(4'b0100, "packet waiting");
+  mailbox_drain_one(found);
+  if (!found) fail("MBX_RX_INFO shows no packet while MBX_RX is set");
+  reg_write(RegIrqStatus, 32'h4);
+  expect_irq(0, "MBX_RX cleared");
+  expect_status(4'b0000, "MBX_RX cleared");
+  reg_write(RegIrqEnable, 32'h0);
+  wait_idle(100_000, "irq");
+  sb.check_drained("irq");
+endtask
+
+// an egress link lost in mid-DPP
+
+task automatic check_idle_credits(string where);
+  for (int p = 0; p < NumPorts; p++) begin
+    int type1;
+    int type2;
+    type1 = ports[p].link.gen2 ? 1 : 3;
+    type2 = ports[p].link.gen2 ? 2 : 0;
+    if (ports[p].link.remote[0] != type1 || ports[p].link.remote[1] != type2) begin
+      fail($sformatf("%s: partner of port %0d holds %0d and %0d credits on an idle link, expected %0d and %0d", where,
+                     p, ports[p].link.remote[0], ports[p].link.remote[1], type1, type2));
+    end
+  end
+endtask
+
+task automatic test_egress_down();
+  int targets[2] = '{1, 2};
+  int bad_before;
+  int lost_before;
+  int retries_before;
+  int retries;
+
+  // port 1 at gen 1 holds a DPP longest, port 2 at gen 2 is cut through from a gen 2 ingress
+  start_hub(8'b1111_1101);
+  foreach (targets[t]) begin
+    int target;
+    int waited;
+    bit stop;
+    string where;
+    target = targets[t];
+    where = $sformatf("port %0d down in mid-DPP", target);
+    bad_before = sb.dpp_caught + sb.dpp_lost;
+    lost_before = sb.dpp_lost;
+    stop = 0;
+    fork
+      while (!stop) begin
+        for (int p = 3; p <= NumDs; p++) begin
+          if (ports[0].link.backlog() + ports[p].link.backlog() < 8) begin
+            host_to(p, 1, 512);
+            device_up(p, 1, 512);
+            host_to(p, 0, 0);
+          end
+        end
+        cycles(100);
+      end
+      begin
+        cycles(2000);
+        host_to(target, 1, 1024);
+        waited = 0;
+        while (ports[target].link.dpp_bytes_in() < 256 && waited < 20_000) begin
+          cycles(1);
+          waited++;
+        end
+        if (waited >= 20_000) fail({where, ": the DPP never started"});
+        ports[target].ltssm.hold_down = 1;
+        cycles(500);
+        ports[target].ltssm.hold_down = 0;
+        wait_ready(target, target);
+        cycles(5000);
+        stop = 1;
+      end
+    join
+    wait_idle(1_000_000, where);
+    if (sb.dpp_lost != lost_before + 1 || sb.dpp_caught + sb.dpp_lost != bad_before + 1) begin
+      fail($sformatf("%s: %0d DPPs cut off and %0d ended bad, expected only the one cut off", where,
+                     sb.dpp_lost - lost_before, sb.dpp_caught + sb.dpp_lost - bad_before - (sb.dpp_lost - lost_before)));
+    end
+    check_idle_credits(where);
+    sb.check_drained(where);
+  end
+
+  // full-size DPs on every path at once
+  bad_before = sb.dpp_caught + sb.dpp_lost;
+  retries_before = 0;
+  for (int p = 0; p < NumPorts; p++) retries_before += ports[p].agent.retries;
+  for (int i = 0; i < 8; i++) begin
+    for (int p = 1; p <= NumDs; p++) begin
+      while (ports[0].link.backlog() + ports[p].link.backlog() > 12) cycles(10);
+      host_to(p, 1, 1024);
+      device_up(p, 1, 1024);
+    end
+  end
+  wait_idle(1_500_000, "full size after the link loss");
+  if (sb.dpp_caught + sb.dpp_lost != bad_before) begin
+    fail($sformatf("full size after the link loss: %0d DPPs ended bad", sb.dpp_caught + sb.dpp_lost - bad_before));
+  end
+  retries = -retries_before;
+  for (int p = 0; p < NumPorts; p++) retries += ports[p].agent.retries;
+  if (retries != 0) fail($sformatf("full size after the link loss: %0d transfers were retried", retries));
+  check_idle_credits("full size after the link loss");
+  sb.check_drained("egress down");
+  check_partners("egress down");
+endtask
+
+// egress arbitration
+
+task automatic wait_stored(int limit, string where);
+  int waited = 0;
+  for (int p = 1; p <= NumDs; p++) begin
+    while (ports[p].link.backlog() != 0) begin
+      cycles(1);
+      if (++waited > limit) begin
+        fail($sformatf("%s: port %0d headers were not all acknowledged", where, p));
+        return;
+      end
+    end
+  end
+endtask
+
+// The host holds back its LGOOD_n, so the hub's window toward it fills with Type 2 headers from ports 1 to 5.
+// Type 1 headers from ports 1 to 4 and Type 2 headers from ports 6 and 7 then queue behind the full window, and
+// the order in which they leave once the LGOOD_n are let go shows TYPE2_WAIT. This needs seven downstream ports.
+task automatic type2_round(int wait_count);
+  string where;
+  string order;
+  bit fill[int unsigned];
+  int sent_fill;
+  int type1;
+  int type2;
+  int run;
+  int first;
+  where = $sformatf("TYPE2_WAIT %0d", wait_count);
+  reg_write(RegType2Wait, 32'(wait_count));
+
+  // window full of Type 2
+  sent_fill = ports[0].link.headers_received;
+  ports[0].link.hold_acks = 1;
+  for (int p = 1; p <= 5; p++) begin
+    repeat (2) begin
+      lnh_tb_packet packet;
+      packet = ports[p].agent.make_to(0, TypeDph, SubData, 16, '0);
+      fill[packet.id()] = 1;
+      ports[p].link.queue(packet);
+    end
+  end
+  wait_stored(20_000, where);
+  cycles(300);
+  sent_fill = ports[0].link.headers_received - sent_fill;
+  ports[0].link.rx_classes.delete();
+  ports[0].link.rx_ids.delete();
+  ports[0].link.record_classes = 1;
+
+  // both classes queue behind it
+  for (int p = 1; p <= 4; p++) ports[p].link.queue(ports[p].agent.make_to(0, TypeTp, SubData, 0, '0));
+  for (int p = 6; p <= 7; p++) ports[p].link.queue(ports[p].agent.make_to(0, TypeDph, SubData, 16, '0));
+  wait_stored(20_000, where);
+  cycles(300);
+  if (ports[0].link.rx_classes.size() != 0 || sent_fill >= 10) begin
+    fail($sformatf("%s: the window toward the host did not hold the queued headers (%0d of 10 fill headers sent)", where,
+                   sent_fill));
+  end
+  ports[0].link.release_acks();
+  wait_idle(100_000, where);
+  ports[0].link.record_classes = 0;
+
+  order = "";
+  foreach (ports[0].link.rx_classes[i]) order = {order, $sformatf("%0d", ports[0].link.rx_classes[i] + 1)};
+  $display("%s: classes after the release, in order %s", where, order);
+  if (ports[0].link.rx_classes.size() != 16 - sent_fill) begin
+    fail($sformatf("%s: host received %0d headers after the release, expected %0d", where,
+                   ports[0].link.rx_classes.size(), 16 - sent_fill));
+    return;
+  end
+
+  // fill headers that were picked before the release lead, and the rest follow the rule
+  first = 0;
+  while (first < ports[0].link.rx_ids.size() && fill.exists(ports[0].link.rx_ids[first])) first++;
+  type1 = 0;
+  type2 = 0;
+  for (int i = first; i < ports[0].link.rx_classes.size(); i++) begin
+    if (ports[0].link.rx_classes[i] == 0) type1++;
+    else type2++;
+  end
+  run = 0;
+  for (int i = first; i < ports[0].link.rx_classes.size(); i++) begin
+    int cls;
+    int want;
+    cls = ports[0].link.rx_classes[i];
+    want = (type1 > 0 && (type2 == 0 || run < wait_count)) ? 0 : 1;
+    if (cls != want) begin
+      fail($sformatf("%s: header %0d after the release is Type %0d, expected Type %0d (order %s)", where, i, cls + 1,
+                     want + 1, order));
+      break;
+    end
+    if (cls == 0) begin
+      type1--;
+      run++;
+    end else begin
+      type2--;
+      run = 0;
+    end
+  end
+endtask
+
+// the window is held for up to 3,000 cycles, so the tick is raised to keep PENDING_HP_TIMER clear of it
+task automatic test_type2_wait();
+  bit [31:0] value;
+  start_hub(8'hff);
+  if (NumDs < 7) begin
+    fail("top_type2_wait needs the large build");
+    return;
+  end
+  reg_read(RegType2Wait, value);
+  if (value[7:0] != 8'd4) fail($sformatf("TYPE2_WAIT reads %0d after reset", value[7:0]));
+  reg_write(RegUsCycles, 32'd1000);
+  for (int wait_count = 1; wait_count <= 4; wait_count++) type2_round(wait_count);
+  reg_write(RegUsCycles, 32'd450);
+  reg_write(RegType2Wait, 32'd4);
+  sb.check_drained("type2 wait");
+  check_partners("type2 wait");
+  check_counters_zero("type2 wait");
+endtask
+
+// time from the last byte of line CUT_LINES of a DPP at the ingress to the DPH at the egress
+task automatic cut_measure(int ingress, int egress, int length, int tag, string label);
+  int waited = 0;
+  int delay;
+  ports[ingress].link.mark_byte = tag;
+  ports[ingress].tagged_in_at = 0;
+  ports[egress].first_header_out_at = 0;
+  if (ingress == 0) host_to(egress, 1, length);
+  else device_up(ingress, 1, length);
+  while ((ports[egress].first_header_out_at == 0 || ports[ingress].tagged_in_at == 0) && waited < 20_000) begin
+    cycles(1);
+    waited++;
+  end
+  ports[ingress].link.mark_byte = 0;
+  if (waited >= 20_000) begin
+    fail({label, ": DPH or tagged byte not seen"});
+  end else begin
+    delay = int'(ports[egress].first_header_out_at) - int'(ports[ingress].tagged_in_at);
+    $display("%s: DPH out %0d cycles after byte %0d of the DPP", label, delay, tag);
+    if (delay < 1) fail($sformatf("%s: DPH left %0d cycles before byte %0d of its DPP was in", label, 1 - delay, tag));
+    else if (delay > 40) fail($sformatf("%s: DPH left %0d cycles after byte %0d of its DPP, allowed 40", label, delay, tag));
+  end
+  wait_idle(100_000, label);
+endtask
+
+task automatic test_cut_lines();
+  int settings[4] = '{1, 3, 7, 2};
+  bit [31:0] value;
+  start_hub(8'hff);
+  reg_read(RegCutLines, value);
+  if (value[2:0] != 3'd2) fail($sformatf("CUT_LINES reads %0d after reset", value[2:0]));
+  foreach (settings[i]) begin
+    int lines;
+    lines = settings[i];
+    reg_write(RegCutLines, 32'(lines));
+    cut_measure(0, 1, 1024, 32 * lines, $sformatf("CUT_LINES %0d, host to port 1", lines));
+    cut_measure(2, 0, 1024, 32 * lines, $sformatf("CUT_LINES %0d, port 2 to host", lines));
+  end
+
+  // a DPP shorter than the lines waits whole, up to its last CRC-32 byte
+  reg_write(RegCutLines, 32'd7);
+  cut_measure(0, 3, 100, 104, "CUT_LINES 7, 100-byte DPP");
+  reg_write(RegCutLines, 32'd2);
+  sb.check_drained("cut lines");
+  check_partners("cut lines");
 endtask

@@ -18,10 +18,13 @@ module lnh_tb_top;
   localparam bit [11:0] RegHubCfg = 12'h010;
   localparam bit [11:0] RegUsCycles = 12'h014;
   localparam bit [11:0] RegTtPeriodic = 12'h018;
+  localparam bit [11:0] RegType2Wait = 12'h01c;
   localparam bit [11:0] RegCutLines = 12'h020;
+  localparam bit [11:0] RegIdleUs = 12'h024;
   localparam bit [11:0] RegPortRetrain = 12'h040;
   localparam bit [11:0] RegPortState = 12'h044;
   localparam bit [11:0] RegIrqStatus = 12'h050;
+  localparam bit [11:0] RegIrqEnable = 12'h054;
   localparam bit [11:0] RegMisroute = 12'h060;
   localparam bit [11:0] RegItpDrop = 12'h064;
   localparam bit [11:0] RegLmpDrop = 12'h068;
@@ -50,6 +53,12 @@ module lnh_tb_top;
 
   // the reset needs a falling edge so that flops leave their random initial values
   initial #100ps rst_n = 1'b0;
+
+  always @(negedge rst_n) begin
+    lnh_tb_us_cycles = 450;
+    lnh_tb_idle_us = 10;
+    lnh_tb_timers_set_at = lnh_tb_now;
+  end
 
   lnh_rx_sym_t [NumDs:0] rx_sym;
   lnh_tx_sym_t [NumDs:0] tx_sym;
@@ -175,6 +184,11 @@ module lnh_tb_top;
     bit slverr;
     apb_access(1'b1, address, value, unused, slverr);
     if (slverr) fail($sformatf("write to %03h answered with pslverr", address));
+    if (address == RegUsCycles || address == RegIdleUs) begin
+      if (address == RegUsCycles) lnh_tb_us_cycles = int'(value[9:0]);
+      else lnh_tb_idle_us = int'(value[15:0]);
+      lnh_tb_timers_set_at = lnh_tb_now;
+    end
   endtask
 
   task automatic reg_read(bit [11:0] address, output bit [31:0] value);
@@ -432,6 +446,12 @@ module lnh_tb_top;
       "top_perf": test_perf();
       "top_goodput": test_goodput();
       "top_slow_egress": test_slow_egress();
+      "top_timers": test_timers();
+      "top_idle": test_idle();
+      "top_irq": test_irq();
+      "top_egress_down": test_egress_down();
+      "top_type2_wait": test_type2_wait();
+      "top_cut_lines": test_cut_lines();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

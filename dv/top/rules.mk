@@ -6,7 +6,7 @@ DV_TOP_FLAGS := -j 2 -I$(DV_TOP_DIR) --x-assign unique --x-initial unique
 DV_TOP_RUN := +verilator+rand+reset+2 +verilator+seed+7
 
 DV_TOP_TESTS := top_models_loopback top_smoke top_routing top_errors top_random top_reset top_defer top_perf \
-	top_goodput top_slow_egress
+	top_goodput top_slow_egress top_timers top_idle top_irq top_egress_down top_type2_wait top_cut_lines
 TESTS += $(DV_TOP_TESTS)
 TEST_BINARIES += $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 
@@ -38,15 +38,18 @@ test-top_models_loopback: $(DV_TOP_BUILD)/loop/sim
 	@$< +name=top_models_loopback
 
 DV_TOP_SMALL_TESTS := top_smoke top_routing top_errors top_reset top_defer top_perf top_goodput \
-	top_slow_egress
+	top_slow_egress top_timers top_idle top_irq top_egress_down top_cut_lines
+DV_TOP_LARGE_TESTS := top_type2_wait
 
+# $(call lnh_top_test,name,build)
 define lnh_top_test
 .PHONY: test-$(1)
 test-$(1): DV_TOP_TEST := $(1)
-test-$(1): $(DV_TOP_BUILD)/small/sim
+test-$(1): $(DV_TOP_BUILD)/$(2)/sim
 	@$$< +name=$(1) $(DV_TOP_RUN)
 endef
-$(foreach test,$(DV_TOP_SMALL_TESTS),$(eval $(call lnh_top_test,$(test))))
+$(foreach test,$(DV_TOP_SMALL_TESTS),$(eval $(call lnh_top_test,$(test),small)))
+$(foreach test,$(DV_TOP_LARGE_TESTS),$(eval $(call lnh_top_test,$(test),large)))
 
 # both builds, one result line
 .PHONY: test-top_random
