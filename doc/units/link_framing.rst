@@ -98,9 +98,7 @@ record tag keeps counting across an entry to U0 and restarts at zero on a link r
 Decided cases
 ~~~~~~~~~~~~~
 
-* A DPHSTART is always followed by four replica bytes, also on a Gen 1 link, and the record keeps ``dph_start``
-  set. ``replica_ok`` is reported only on a Gen 2 link. This differs from the Framing section of the interface
-  specification, which takes a DPHSTART on a Gen 1 link as HPSTART.
+* On a Gen 1 link a DPHSTART opens the header as HPSTART does. No replica is read, and ``dph_start`` stays clear.
 * A replica length above 1,024 is still a valid replica, and the skip covers the full 11-bit length.
 
 Transmit framer

@@ -282,6 +282,7 @@ module lnh_link_tb;
     int replica_flip;
     bit replica_differ;
     bit deferred;
+    bit replica;
   } tb_hdr_opts_t;
 
   function automatic tb_hdr_opts_t clean_opts(bit is_dph, bit dph_start, int len);
@@ -295,6 +296,7 @@ module lnh_link_tb;
     o.replica_flip = -1;
     o.replica_differ = 1'b0;
     o.deferred = 1'b0;
+    o.replica = dph_start;
     return o;
   endfunction
 
@@ -326,25 +328,28 @@ module lnh_link_tb;
     put_set(o.dph_start ? LNH_K_DPHP : LNH_K_SHP, o.corrupt_set);
     for (int i = 0; i < 16; i++) put_byte(bytes[i], (i == o.k_byte) ? LNH_K_END : LNH_K_DATA);
 
+    // a gen 1 receiver takes dphstart as hpstart, so replica bytes sent after it are stray data
     for (int i = 0; i < 16; i++) r.hdr[i/4][8*(i%4)+:8] = bytes[i];
-    r.dph = o.dph_start || (bytes[0][4:0] == LNH_TYPE_DPH && bytes[15][2] == 1'b0);
+    r.dph_start = o.dph_start && speed == LNH_GEN2;
+    r.dph = r.dph_start || (bytes[0][4:0] == LNH_TYPE_DPH && bytes[15][2] == 1'b0);
     r.k_err = (o.k_byte >= 0);
     r.crc16_ok = ({bytes[13], bytes[12]} == tb_crc16(bytes[0:11]));
     r.crc5_ok = (bytes[15][7:3] == tb_crc5({bytes[15][2:0], bytes[14]}));
-    r.dph_start = o.dph_start;
     r.replica_ok = 1'b0;
     r.replica_len = '0;
     r.tag = LNH_TAG_W'(exp_tag);
     exp_tag++;
-    if (o.dph_start) begin
+    if (o.dph_start && o.replica) begin
       rep_a = tb_word5(11'(o.len_field));
       rep_b = rep_a;
       if (o.replica_flip >= 0) rep_a[o.replica_flip] = !rep_a[o.replica_flip];
       if (o.replica_differ) rep_b = tb_word5(11'(o.len_field + 1));
       put_word16(rep_a);
       put_word16(rep_b);
-      r.replica_len = rep_a[10:0];
-      r.replica_ok  = (speed == LNH_GEN2) && rep_a == rep_b && rep_a[15:11] == tb_crc5(rep_a[10:0]);
+      if (r.dph_start) begin
+        r.replica_len = rep_a[10:0];
+        r.replica_ok  = rep_a == rep_b && rep_a[15:11] == tb_crc5(rep_a[10:0]);
+      end
     end
     if ($test$plusargs("trace")) begin
       $display(

@@ -235,6 +235,11 @@ task automatic run_directed();
   expect_empty_bad();
   void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
 
+  // gen 2 dphstart with its replica, then the next packet at once
+  packet(clean_opts(1'b1, 1'b1, 37), 37, DppClean);
+  packet(clean_opts(1'b1, 1'b1, 0), 0, DppClean);
+  void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+
   wait_line_empty();
   compare_all();
   clear_all();
@@ -311,6 +316,31 @@ task automatic run_directed();
   o = clean_opts(1'b1, 1'b1, 50);
   o.flip_bit = 9;
   packet(o, 50, DppClean);
+
+  // gen 1 dphstart without a replica, the next set follows the header directly
+  o = clean_opts(1'b1, 1'b1, 37);
+  o.replica = 1'b0;
+  packet(o, 37, DppClean);
+  o = clean_opts(1'b1, 1'b1, 0);
+  o.replica = 1'b0;
+  packet(o, 0, DppClean);
+  o = clean_opts(1'b0, 1'b1, 0);
+  o.replica = 1'b0;
+  void'(send_hdr(o));
+  send_lcmd(a, a, -1, -1);
+  void'(send_hdr(o));
+  void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+  o = clean_opts(1'b1, 1'b1, 0);
+  o.replica = 1'b0;
+  o.deferred = 1'b1;
+  void'(send_hdr(o));
+  o = clean_opts(1'b1, 1'b1, 5);
+  o.replica = 1'b0;
+  packet(o, 5, DppClean);
+  wait_line_empty();
+  compare_all();
+  clear_all();
+
   random_deframer_traffic(200);
   wait_line_empty();
   compare_all();

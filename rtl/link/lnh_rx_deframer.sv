@@ -452,7 +452,7 @@ module lnh_rx_deframer
         state_d = StHdr;
         hdr_index_d = '0;
         hdr_kerr_d = 1'b0;
-        dph_start_d = set_kind[SetDphp];
+        dph_start_d = set_kind[SetDphp] && speed_i == LNH_GEN2;
       end else if (set_kind[SetSlc]) begin
         state_d = StLcmd;
       end else if (set_kind[SetSdp]) begin
