@@ -37,24 +37,20 @@ The nibble of the Route String at the hub's depth d is DW0 bits 5+4d to 8+4d, se
    * - any port
      - ITP
      - released, ``itp_drop_o``
-   * - any port
-     - any other type code
-     - released, ``misroute_o`` (the Header packet section of the interface specification treats such a header
-       as a TP)
    * - port 1 to N
-     - TP or DPH
+     - any type but LMP and ITP
      - upstream egress, source queue of that port
    * - port 0
-     - TP or DPH, depth not valid or hub depth above 4
+     - any type but LMP and ITP, depth not valid or hub depth above 4
      - controller
    * - port 0
-     - TP or DPH, nibble 0 and device address equal to ``hub_addr``
+     - any type but LMP and ITP, nibble 0 and device address equal to ``hub_addr``
      - controller
    * - port 0
-     - TP or DPH, nibble 1 to N
+     - any type but LMP and ITP, nibble 1 to N
      - downstream port given by the nibble
    * - port 0
-     - TP or DPH, any other nibble or address
+     - any type but LMP and ITP, any other nibble or address
      - released, ``misroute_o``
 
 The ``src`` field of the stored entry and of every enqueue is set to the input the header arrived on, and the
@@ -111,7 +107,9 @@ A queue head can be picked when all of these hold:
 Cut-through is allowed when the source is a port whose speed is at least this port's speed and either this port
 runs at Gen 1 or the ingress Length replica was valid (``len_ok``). Controller and deferred entries never cut
 through. On a Gen 1 link ``lnh_tx_replay`` reports its single credit count on both classes, so the picked-header
-count used there is the sum over both classes.
+count used there is the sum over both classes. That choice follows ``speed_i`` one cycle late. Because the speed
+must not change while the link is up and ``config_done_i`` rises at least one cycle after the link enters U0, the
+delay is never seen at a pick.
 
 Arbitration
 ~~~~~~~~~~~

@@ -89,14 +89,14 @@ module lnh_router_smoke_tb;
     dw0 = p.entry.hdr[0];
     kind = dw0[4:0];
     e = '{kind: OUT_MISROUTE, port: 0, defer: 0, copy: 0};
+
+    // reserved type codes take the tp rules
     if (source == CTL) begin
       e.kind = OUT_UPSTREAM;
     end else if (kind == 5'b00000) begin
       e.kind = OUT_LMP;
     end else if (kind == 5'b01100) begin
       e.kind = OUT_ITP;
-    end else if (kind != 5'b00100 && kind != 5'b01000) begin
-      e.kind = OUT_MISROUTE;
     end else if (source != 0) begin
       e.kind = OUT_UPSTREAM;
     end else if (!cfg.depth_valid || cfg.hub_depth > 4) begin
@@ -177,6 +177,7 @@ module lnh_router_smoke_tb;
   end
 
   task automatic fail(string why);
+    if ($test$plusargs("trace")) $display("error: %s", why);
     errors++;
     if (first_error == "") first_error = why;
   endtask
@@ -342,10 +343,31 @@ module lnh_router_smoke_tb;
     route_one(0, make_pkt(LMP, 20'h00000, 7'd0, 1, 0), "upstream lmp");
     route_one(3, make_pkt(ITP, 20'h00000, 7'd0, 10, 3), "downstream itp");
     route_one(2, make_pkt(LMP, 20'h00000, 7'd0, 7, 2), "downstream lmp");
-    route_one(2, make_pkt(5'b11100, 20'h00000, 7'd0, 7, 2), "reserved type");
+    route_one(2, make_pkt(5'b11100, 20'h00000, 7'd0, 7, 2), "downstream type 11100");
     route_one(2, make_pkt(DPH, 20'h00000, 7'd3, 8, 2), "downstream dph");
     route_one(4, make_pkt(TP, 20'h00000, 7'd3, 13, 4), "downstream tp");
     route_one(CTL, make_pkt(TP, 20'h00000, 7'd3, 15, 0), "controller tp");
+
+    // reserved type codes route as tp
+    for (int code = 0; code < 32; code++) begin
+      logic [4:0] kind;
+      kind = 5'(code);
+      if (kind inside {TP, DPH, ITP, LMP}) continue;
+      route_one(0, make_pkt(kind, 20'((code % 4 + 1) << 4), 7'd5, code % 3, 0),
+                $sformatf("upstream type %b to port %0d", kind, code % 4 + 1));
+      route_one(code % 4 + 1, make_pkt(kind, 20'h00000, 7'd3, code % 3, code % 4 + 1),
+                $sformatf("downstream type %b from port %0d", kind, code % 4 + 1));
+    end
+    route_one(0, make_pkt(5'b00010, 20'h00003, 7'd9, 1, 0), "type 00010 nibble 0 hub address");
+    route_one(0, make_pkt(5'b11111, 20'h00003, 7'd8, 1, 0), "type 11111 nibble 0 other address");
+    route_one(0, make_pkt(5'b11111, 20'h00053, 7'd5, 1, 0), "type 11111 nibble 5");
+    route_one(CTL, make_pkt(5'b00010, 20'h00000, 7'd3, 15, 0), "controller type 00010");
+    cfg.depth_valid = 1'b0;
+    route_one(0, make_pkt(5'b00010, 20'h00020, 7'd5, 0, 0), "type 00010 depth not valid");
+    cfg.depth_valid = 1'b1;
+    set_port(2, LNH_LS_U1, 1'b1);
+    route_one(0, make_pkt(5'b11111, 20'h00020, 7'd5, 1, 0), "type 11111 u1 deferral");
+    set_port(2, LNH_LS_U0, 1'b1);
 
     // deferral by target state
     set_port(2, LNH_LS_U1, 1'b1);

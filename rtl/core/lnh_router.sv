@@ -141,8 +141,6 @@ module lnh_router
       route = LNH_RT_LMP_DROP;
     end else if (s1_type == LNH_TYPE_ITP) begin
       route = LNH_RT_ITP_DROP;
-    end else if (s1_type != LNH_TYPE_TP && s1_type != LNH_TYPE_DPH) begin
-      route = LNH_RT_MISROUTE;
     end else if (s1_src_q != '0) begin
       route = LNH_RT_UPSTREAM;
     end else if (!depth_ok) begin
