@@ -442,7 +442,7 @@ Errors
      - ``ECC_UNCORR``
    * - double-bit ECC error in the header store
      - header dropped, interrupt
-     - ``HS_DROP``
+     - ``HS_DROP``, and ``ECC_UNCORR`` of the port that read the entry
    * - Route String nibble out of range
      - dropped
      - ``MISROUTE``
