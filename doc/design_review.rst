@@ -54,7 +54,8 @@ First review
        overwrote another packet.
      - high
      - A buffer is freed only when every copy is released, its DPP is completely received and no reader is active.
-     - ``buf_directed`` (release before the writer closes, ingress and egress port down in mid-DPP, then reuse)
+     - ``buf_directed`` (release before the writer closes, ingress and egress port down in mid-DPP, then reuse),
+       ``top_egress_down`` (egress link lost in mid-DPP, then full-size traffic on every port)
    * - R6
      - A core reset in mid-traffic left every link in U0 with partners holding state the core had lost.
      - high
@@ -77,7 +78,7 @@ First review
      - high
      - None possible. The target is measured as stated and its miss is listed with the worst case and the worst
        case with no packet in progress.
-     - ``top_perf`` (310 cycles loaded, 18 with no packet in progress)
+     - ``top_perf`` (LGOOD_n 310 cycles loaded and 18 with no packet in progress, LBAD 404 loaded and 11 idle)
    * - R10
      - In the small build bulk IN could be held to one credit, which gives only 1.08 GB/s.
      - high
@@ -136,7 +137,8 @@ Second review
      - high
      - A cut-through DPH waits until ``CUT_LINES`` lines of its DPP are stored. Bank waits are bounded and
        asserted.
-     - ``buf_directed`` (cut-through read behind a slow writer), the bank-wait assertion of ``lnh_buf``
+     - ``buf_directed`` (cut-through read behind a slow writer), ``top_cut_lines`` (``CUT_LINES`` of 1, 2, 3
+       and 7), the bank-wait assertion of ``lnh_buf``
    * - S5
      - Crossing LGO_Ux requests could both be accepted and leave the two ends in different states.
      - medium

@@ -107,9 +107,7 @@ A queue head can be picked when all of these hold:
 Cut-through is allowed when the source is a port whose speed is at least this port's speed and either this port
 runs at Gen 1 or the ingress Length replica was valid (``len_ok``). Controller and deferred entries never cut
 through. On a Gen 1 link ``lnh_tx_replay`` reports its single credit count on both classes, so the picked-header
-count used there is the sum over both classes. That choice follows ``speed_i`` one cycle late. Because the speed
-must not change while the link is up and ``config_done_i`` rises at least one cycle after the link enters U0, the
-delay is never seen at a pick.
+count used there is the sum over both classes.
 
 Arbitration
 ~~~~~~~~~~~

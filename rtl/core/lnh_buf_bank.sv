@@ -48,15 +48,14 @@ module lnh_buf_bank
     if (!rst_ni) begin
       sel_valid_q <= 1'b0;
       sel_write_q <= 1'b0;
-      sel_addr_q  <= '0;
     end else begin
       sel_valid_q <= grant_valid;
       sel_write_q <= grant_write;
-      sel_addr_q  <= addr_i[grant_idx];
     end
   end
 
   always_ff @(posedge clk_i) begin
+    sel_addr_q <= addr_i[grant_idx];
     if (grant_valid && grant_write) begin
       sel_data_q <= wdata_i[grant_idx];
     end

@@ -61,18 +61,12 @@ module lnh_buf_reader
   logic snap_bad_q;
   logic [LNH_LEN_W-1:0] snap_len_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_lines_q  <= '0;
-      snap_closed_q <= 1'b0;
-      snap_bad_q    <= 1'b0;
-      snap_len_q    <= '0;
-    end else begin
-      snap_lines_q  <= lines_i[slot_q];
-      snap_closed_q <= stat_i[slot_q].closed;
-      snap_bad_q    <= stat_i[slot_q].bad;
-      snap_len_q    <= stat_i[slot_q].len;
-    end
+  // only read while snap_ok_q is set
+  always_ff @(posedge clk_i) begin
+    snap_lines_q  <= lines_i[slot_q];
+    snap_closed_q <= stat_i[slot_q].closed;
+    snap_bad_q    <= stat_i[slot_q].bad;
+    snap_len_q    <= stat_i[slot_q].len;
   end
 
   // line requests

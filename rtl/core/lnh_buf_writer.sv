@@ -297,12 +297,14 @@ module lnh_buf_writer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_valid_q <= 1'b0;
-      commit_q       <= '0;
     end else begin
       commit_valid_q <= head_pop;
-      if (head_pop) begin
-        commit_q <= head.commit;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_pop) begin
+      commit_q <= head.commit;
     end
   end
 
