@@ -108,9 +108,6 @@ mutants:
 	if [ $$status = 0 ]; then echo "PASS mutants"; else echo "FAIL mutants"; fi; \
 	exit $$status
 
-coverage:
-	@echo "FAIL $@: not built yet"; exit 1
-
 .PHONY: clean
 clean:
 	rm -rf $(BUILD_DIR)

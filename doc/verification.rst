@@ -425,6 +425,101 @@ not observed. The IN stream stays above the 1.10 GB/s bulk IN target.
      - 1.126 GB/s
      - none
 
+Coverage
+========
+
+``make coverage`` measures the line and branch coverage of ``rtl/`` with Verilator's own line coverage
+(``--coverage-line``). It builds the top-level testbench of the small and the large build and the unit
+testbenches once more with coverage, each in its own folder under ``build/coverage``. Every test of these
+testbenches then runs with the seeds and plusargs of ``make test`` and writes its own coverage data, which
+``verilator_coverage`` merges. The target is 90 % of lines and 90 % of branch arms, and it is met only when both
+figures reach it and every run passed. The result and the per-file table are written to
+``build/coverage/merge/report.txt``. The target is not part of ``make ci``.
+
+Verilator places a line point on every block of statements, every ``case`` item and every branch of an
+``else if`` chain. It places a branch point on each arm of every ``if`` (an ``if`` without ``else`` gets an
+implied arm) and of every ``?:`` operator. A source line counts as covered when a point that spans it was hit in
+any run, as ``verilator_coverage --write-info`` reports it. A branch arm counts as covered when it was hit in
+any instance in any run. Case items are counted only as lines, and conditions inside an expression, toggles and
+FSM arcs are not measured.
+
+Exclusions
+----------
+
+The exclusions are listed in ``dv/coverage/exclusions.txt``, one region with its reason per line. They are applied
+to the coverage data by file and line before the merge, and no pragma is placed in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Region
+     - Reason
+   * - ``ifndef LNH_NO_SVA`` blocks of every RTL file
+     - Assertions and the shadow state they check, left out of synthesis
+   * - ``ifndef SYNTHESIS`` blocks of ``lnh_ram_1p`` and ``lnh_ram_1r1w``
+     - Backdoor tasks of the behavioural arrays for testbenches
+   * - Size helpers and CRC mask functions of ``lnh_pkg``
+     - Called only for localparams, so they run at elaboration and never in simulation
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` from 33 runs. They are the top-level tests on both builds,
+the unit tests of the link units and of ``lnh_buf``, ``hubctl_regs`` and the five smoke tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branch arms
+   * - total
+     - 98.4 % (2,089 of 2,123)
+     - 99.1 % (628 of 634)
+   * - ``pkg/lnh_pkg.sv``
+     - 75.5 %
+     - none
+   * - ``top/lnh_port.sv``
+     - 91.2 %
+     - 100 %
+   * - ``core/lnh_buf_writer.sv``
+     - 97.1 %
+     - 94.1 %
+   * - ``link/lnh_rx_ack.sv``
+     - 98.1 %
+     - 100 %
+   * - ``link/lnh_rx_deframer.sv``
+     - 98.1 %
+     - 100 %
+   * - ``core/lnh_router.sv``
+     - 98.9 %
+     - 100 %
+   * - ``link/lnh_tx_replay.sv``
+     - 99.0 %
+     - 98.6 %
+   * - ``link/lnh_tx_framer.sv``
+     - 99.4 %
+     - 96.3 %
+   * - ``core/lnh_hubctl_mbx.sv``
+     - 99.5 %
+     - 100 %
+   * - ``common/lnh_fifo.sv``
+     - 100 %
+     - 100 %
+
+``make coverage`` reports FAIL although both figures meet the target, because ``tx_replay_directed`` fails in its
+coverage build. The LBAD during a replay is not reached in six attempts there, while the test passes in its
+``make test`` build, so its coverage data is missing from the figures. ``top_perf`` is a known failure and stops
+at ``$fatal``, which writes no coverage data, so it adds nothing either. ``top_models_loopback`` is not run
+because it contains no RTL. The unit tests of ``rtl/common`` and the two SVA testbenches are not run under
+coverage.
+
+The uncovered lines of ``lnh_pkg`` are the body of ``lnh_lc_kind``. It decodes every link command at run time
+from continuous assignments, yet Verilator counts no hit in it. The cause was not investigated, and the function
+stays counted as uncovered. The test plan defines no cover points and no ``cover property`` exists in the RTL or
+the testbenches, so that part of the coverage requirement is not measured yet.
+
 Planned tests
 =============
 

@@ -40,14 +40,6 @@ package lnh_pkg;
     return LNH_SLOTS_PER_PORT * (int'(cfg.num_ds) + 1) + 1;
   endfunction
 
-  function automatic int unsigned lnh_num_desc(lnh_cfg_t cfg);
-    return 2 * lnh_num_slots(cfg);
-  endfunction
-
-  function automatic int unsigned lnh_pool_lines(lnh_cfg_t cfg);
-    return LNH_BANK_LINES * int'(cfg.pool_banks);
-  endfunction
-
   // symbols
 
   typedef enum logic [3:0] {

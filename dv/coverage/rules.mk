@@ -1,0 +1,136 @@
+COV_DIR := $(BUILD_DIR)/coverage
+COV_TARGET := 90
+COV_JOBS ?= 2
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_RANDOM_SEEDS := 11 23 37
+
+# This fragment is read before the fragments of the testbenches, so their variables
+# are used only in recipes and in recursive variables, which expand late.
+COV_SOURCES := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv dv/*/*.sv dv/*/*.svh) lint/verilator.vlt
+
+# builds
+COV_BUILDS := top_small top_large link rx_ack tx_replay buf_small buf_large \
+	hubctl router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke
+
+cov_flags_link = $(VERILATOR_TEST) $(VERILATOR_UNIT) -Idv/link --top-module lnh_link_tb $(LINK_TB_SRC)
+cov_flags_rx_ack = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+	-Wno-lint -Wno-style --top-module lnh_rx_ack_tb $(RX_ACK_SRC)
+cov_flags_tx_replay = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+	-Wno-lint -Wno-style --top-module lnh_tx_replay_tb $(TX_REPLAY_SRC)
+cov_flags_buf_small = $(VERILATOR) $(VERILATOR_UNIT) $(BUF_DV_FLAGS) $(BUF_DV_SRC)
+cov_flags_buf_large = $(VERILATOR) $(VERILATOR_UNIT) $(BUF_DV_FLAGS) -DLNH_BUF_TB_LARGE $(BUF_DV_SRC)
+cov_flags_hubctl = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert -Wno-fatal lint/verilator.vlt \
+	--top-module lnh_hubctl_tb $(HUBCTL_SRC)
+cov_flags_router_smoke = $(VERILATOR) $(VERILATOR_UNIT) $(CORE_TB_FLAGS) --top-module lnh_router_smoke_tb \
+	$(CORE_TB_RTL) $(RTL_DIR)/core/lnh_router.sv dv/core/lnh_router_smoke_tb.sv
+cov_flags_sched_smoke = $(VERILATOR) $(VERILATOR_UNIT) $(CORE_TB_FLAGS) --top-module lnh_sched_smoke_tb \
+	$(CORE_TB_RTL) $(RTL_DIR)/core/lnh_sched.sv dv/core/lnh_sched_smoke_tb.sv
+cov_flags_buf_smoke = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--top-module lnh_buf_smoke_tb $(BUF_SMOKE_SRC)
+cov_flags_rx_ack_smoke = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+	-Wno-lint -Wno-style --top-module lnh_rx_ack_smoke_tb $(RX_ACK_SMOKE_SRC)
+cov_flags_tx_replay_smoke = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps \
+	-Wno-fatal -Wno-lint -Wno-style --top-module lnh_tx_replay_smoke_tb $(TX_REPLAY_SMOKE_SRC)
+
+# each build runs on one thread, so that COV_JOBS builds run side by side
+$(COV_DIR)/%/sim: $(COV_SOURCES)
+	@mkdir -p $(@D)
+	@$(cov_flags_$*) -j 1 --coverage-line --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+		|| { echo "FAIL coverage: build $* failed, see $(@D)/build.log"; exit 1; }
+
+$(COV_DIR)/lnh_ref.o: dv/top/model/lnh_ref.c dv/top/model/lnh_ref.h
+	@mkdir -p $(@D)
+	@$(CC) -O2 -Wall -c -o $@ $<
+
+$(COV_DIR)/top_%/sim: $(COV_SOURCES) $(COV_DIR)/lnh_ref.o
+	@mkdir -p $(@D)
+	@test -f "$(LIST_$*)" || { echo "FAIL coverage: file list $(LIST_$*) is missing"; exit 1; }
+	@$(VERILATOR_TEST) $(DV_TOP_FLAGS) -j 1 --coverage-line $(if $(filter large,$*),-DLNH_TB_LARGE) -F $(LIST_$*) \
+		--top-module lnh_tb_top --Mdir $(@D) -o sim \
+		$(DV_TOP_DIR)/lnh_tb_pkg.sv $(DV_TOP_DIR)/lnh_tb_top.sv $(abspath $(COV_DIR)/lnh_ref.o) \
+		> $(@D)/build.log 2>&1 \
+		|| { echo "FAIL coverage: build top_$* failed, see $(@D)/build.log"; exit 1; }
+
+# runs
+# top_models_loopback is left out because it contains no RTL.
+COV_TOP_RUNS = $(filter-out top_models_loopback top_random,$(DV_TOP_TESTS)) top_random_small top_random_large
+COV_UNIT_RUNS = deframer_directed link_loopback \
+	rx_ack_directed $(addprefix rx_ack_random_,$(COV_RANDOM_SEEDS)) \
+	tx_replay_directed $(addprefix tx_replay_random_,$(COV_RANDOM_SEEDS)) \
+	buf_directed buf_random buf_random_large \
+	hubctl_regs router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke
+COV_RUNS = $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
+
+# $(call cov_build,run), $(call cov_name,run), $(call cov_args,run)
+cov_build = $(or $(cov_build_$(1)),$(if $(filter $(1),$(DV_TOP_LARGE_TESTS) top_random_large),top_large,top_small))
+cov_name = $(or $(cov_name_$(1)),$(1))
+cov_args = $(if $(filter $(1),$(COV_TOP_RUNS)),$(or $(cov_args_$(1)),+name=$(1) $(DV_TOP_RUN)),$(cov_args_$(1)))
+
+cov_args_top_random_small = +name=top_random_small +test=top_random +seed=3 $(DV_TOP_RUN)
+cov_args_top_random_large = +name=top_random_large +test=top_random +seed=3 $(DV_TOP_RUN)
+
+cov_build_deframer_directed := link
+cov_args_deframer_directed := +name=deframer_directed +verilator+quiet +seed=11
+cov_build_link_loopback := link
+cov_args_link_loopback := +name=link_loopback +verilator+quiet +seed=23
+
+cov_build_rx_ack_directed := rx_ack
+cov_args_rx_ack_directed = +name=rx_ack_directed +mode=directed +seed=1 $(RX_ACK_RUN_ARGS)
+cov_build_tx_replay_directed := tx_replay
+cov_args_tx_replay_directed = +name=tx_replay_directed +seed=1 $(TX_REPLAY_RUN_ARGS)
+
+define cov_random_seed
+cov_build_rx_ack_random_$(1) := rx_ack
+cov_name_rx_ack_random_$(1) := rx_ack_random
+cov_args_rx_ack_random_$(1) = +name=rx_ack_random +mode=random +seed=$(1) $$(RX_ACK_RUN_ARGS)
+cov_build_tx_replay_random_$(1) := tx_replay
+cov_name_tx_replay_random_$(1) := tx_replay_random
+cov_args_tx_replay_random_$(1) = +name=tx_replay_random +random +seed=$(1) $$(TX_REPLAY_RUN_ARGS)
+endef
+$(foreach seed,$(COV_RANDOM_SEEDS),$(eval $(call cov_random_seed,$(seed))))
+
+COV_BUF_RUN := +verilator+rand+reset+2 +verilator+seed+7
+cov_build_buf_directed := buf_small
+cov_args_buf_directed := +name=buf_directed +mode=directed +seed=11 $(COV_BUF_RUN)
+cov_build_buf_random := buf_small
+cov_args_buf_random := +name=buf_random +mode=random +seed=1 +cycles=200000 $(COV_BUF_RUN)
+cov_build_buf_random_large := buf_large
+cov_args_buf_random_large := +name=buf_random_large +mode=random +seed=1 +cycles=100000 $(COV_BUF_RUN)
+
+cov_build_hubctl_regs := hubctl
+cov_args_hubctl_regs := +name=hubctl_regs
+cov_args_router_smoke := +verilator+quiet
+cov_args_sched_smoke := +verilator+quiet
+$(foreach run,router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke,$(eval cov_build_$(run) := $(run)))
+
+# A run counts only with a zero exit and its own PASS line. A failing test stops at
+# $fatal, which writes no coverage data.
+$(COV_DIR)/runs/%.rc:
+	@$(COV_DIR)/$(call cov_build,$*)/sim $(call cov_args,$*) +verilator+coverage+file+$(COV_DIR)/runs/$*.dat \
+		> $(COV_DIR)/runs/$*.log 2>&1; status=$$?; \
+		if [ $$status -eq 0 ] && grep -qx 'PASS $(call cov_name,$*)' $(COV_DIR)/runs/$*.log; then echo 0; \
+		else echo 1; fi > $@
+
+.PHONY: coverage
+coverage:
+	@command -v $(VERILATOR) > /dev/null || { echo "FAIL coverage: $(VERILATOR) is not installed"; exit 1; }
+	@rm -rf $(COV_DIR)/runs $(COV_DIR)/merge
+	@mkdir -p $(COV_DIR)/runs $(COV_DIR)/merge
+	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix $(COV_DIR)/,$(addsuffix /sim,$(COV_BUILDS))) \
+		> $(COV_DIR)/builds.log 2>&1 \
+		|| { grep '^FAIL' $(COV_DIR)/builds.log; echo "FAIL coverage: a build failed, see $(COV_DIR)/builds.log"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix $(COV_DIR)/runs/,$(addsuffix .rc,$(COV_RUNS)))
+	@failed=; data=; \
+	for entry in $(foreach run,$(COV_RUNS),$(run):$(call cov_name,$(run))); do \
+		run=$${entry%%:*}; name=$${entry#*:}; \
+		if [ "$$(cat $(COV_DIR)/runs/$$run.rc 2> /dev/null)" = 0 ] && [ -s $(COV_DIR)/runs/$$run.dat ]; then \
+			data="$$data $(COV_DIR)/runs/$$run.dat"; \
+		elif grep -q "^$$name[[:space:]]" dv/known_failing.txt; then \
+			echo "KNOWN-FAIL $$run: listed in dv/known_failing.txt, no coverage data, see $(COV_DIR)/runs/$$run.log"; \
+			echo "$$run" >> $(COV_DIR)/merge/known_failing.txt; \
+		else \
+			echo "FAIL $$run: see $(COV_DIR)/runs/$$run.log"; failed="$$failed $$run"; \
+		fi; \
+	done; \
+	printf '%s\n' $(COV_RUNS) > $(COV_DIR)/merge/runs.txt; \
+	FAILED_RUNS="$${failed# }" dv/coverage/report.sh $(COV_DIR)/merge $(COV_EXCLUSIONS) $(COV_TARGET) $$data
