@@ -311,8 +311,11 @@ unacknowledged header after the packet in progress. LBAD with nothing unacknowle
 Link commands go out only between packets, never inside a header, between a DPH and its replica or DPP, or inside
 a DPP. At each packet boundary the order is LGOOD_n or LBAD, LRTY, LCRD_x, power management commands, then the next
 packet. A header that the framer already holds when an LBAD arrives is sent before the LRTY, because the
-transmitter counts it as sent and resends it after the LRTY with the rest. After the configured idle interval (``IDLE_US``) with nothing sent, the upstream port sends LUP and the
-downstream ports send LDN.
+transmitter counts it as sent and resends it after the LRTY with the rest.
+
+After ``IDLE_US`` microseconds with nothing sent, the upstream port sends LUP and the downstream ports send LDN.
+The interval runs on the microsecond tick from the last symbol the PCS took, so the command is offered after
+``IDLE_US`` to ``IDLE_US`` + 1 µs of idle link.
 
 Entry to U0
 -----------
@@ -394,6 +397,8 @@ Ordering
 Each link delivers each header exactly once and in sequence order. Headers from one ingress port to one egress port
 in one class leave in the order they arrived. Type 1 headers may pass Type 2 headers. An egress sends Type 1 ahead of
 Type 2, but after ``TYPE2_WAIT`` Type 1 headers in a row while a Type 2 header is ready, a Type 2 header goes next.
+A header is ready when it is queued for the egress, its DPP is far enough along for the cut-through rule above
+and the link holds a credit of its class. It counts as sent when the egress picks it for transmission.
 Among ingress ports of one class the order is round robin, so it is free between ports. Nothing is sent to a port
 outside U0. Remote credits stay between 0 and the advertised count.
 

@@ -361,10 +361,11 @@ acknowledgment and LBAD latencies miss theirs. Link commands go out only between
 waits behind a packet in progress as LGOOD_n does (R9). In the same run every header was delivered exactly once
 and in order.
 
-The run that gave these figures also ran every other top-level test through its make target, and each passed,
-top_goodput with a goodput ratio of 0.857 against its target of 0.80. The lost-header phase of top_errors sends Type
-2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP holds it. top_type2_wait ran on the large build and the others on the small
-build, top_random on both. The figures of the new tests are below.
+In ``make test`` every other top-level test passes, top_goodput with a goodput ratio of 0.857 against its target
+of 0.80 on its reduced count, and ``make test-long`` gives 0.822 over 20,000 transactions. The lost-header phase of
+top_errors sends Type 2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP
+holds it. top_type2_wait runs on the large build and the others on the small build, top_random on both. The
+figures of the timer, idle and cut-through tests are below.
 
 .. list-table::
    :header-rows: 1

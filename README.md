@@ -54,16 +54,20 @@ The test command is `make ci`, which runs `lint`, `test`, `elab` and `mutants`. 
 | `make test` | Every unit and top-level test, ending with a `N passed, M failed` line. Tests listed in `dv/known_failing.txt` are reported as KNOWN-FAIL and do not fail the run. |
 | `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make model` | The Rumur models of the link protocol and of the replay pipeline (not in CI). |
+| `make formal` | The SymbiYosys proofs of `lnh_rx_ack` and `lnh_tx_replay` (not in CI). |
+| `make coverage` | Line and branch coverage of `rtl/` from the unit and top-level tests, with Verilator's coverage (not in CI). |
+| `make test-long` | The goodput test at its full count of 20,000 transactions (not in CI). |
 | `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
+| `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. |
 | `make test-NAME` | One test. |
 
 ## Measured results
 
-Figures are from `make test-top_perf` and `make test-top_goodput` on the small build at 450 MHz (cycles of
-`clk_i`), with the partner models and PCS models of `dv/top`. Forwarding latency is measured from the last
-symbol of a header in to the first symbol of its start set out, with the hub idle and both links in U0.
+Latency and throughput figures are from `make test-top_perf` on the small build at 450 MHz (cycles of `clk_i`),
+with the partner and PCS models of `dv/top`. Forwarding latency is measured from the last symbol of a header in
+to the first symbol of its start set out, with the hub idle and both links in U0.
 
 | Figure | Measured | Target |
 |---|---|---|
@@ -74,15 +78,24 @@ symbol of a header in to the first symbol of its start set out, with the hub idl
 | DPH forwarding latency, Gen 1 to Gen 2 | 969 to 977 cycles | 40 cycles |
 | LGOOD_n latency, every port loaded | 310 cycles | 120 cycles |
 | LGOOD_n latency, no packet in progress on the link | 18 cycles | 120 cycles |
+| LBAD latency, every port loaded | 404 cycles | 120 cycles |
+| LBAD latency, idle links | 11 cycles | 120 cycles |
 | Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.132 GB/s | 1.10 GB/s |
-| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run | 0.857 | 0.80 |
+| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, 20,000 transactions (`make test-long`) | 0.822 | 0.80 |
 
-The goodput figure comes from the reduced count that `make test` runs (`top_goodput`). The full run of 20,000
-transactions is `make test-long` and has not been run.
+The 20,000-transaction run of `make test-long` lost, duplicated or reordered no header and caught every
+corrupted DPP by CRC-32 or DPPABORT. `make test` runs the same test with a reduced count (`top_goodput`).
 
-Unit timing before placement (`make synth-unit UNIT=name`, WC corner, 2.22 ns clock, no wire load) leaves at
-least 669 ps of setup slack in every unit. The whole hub has not been synthesized to the end, and no layout has
-been run (see `doc/implementation.rst`).
+Synthesis and timing before placement (`make synth`, ASAP7, WC corner, 2.22 ns clock, ideal clocks, no wire
+parasitics):
+
+| Build | Cells | Registers | RAM macros | WC setup slack |
+|---|---|---|---|---|
+| `lnh_hub_small` | 240,835 | 40,650 | 18 | 942.6 ps |
+| `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
+
+Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). The units laid out so
+far and their figures are listed in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -91,24 +104,30 @@ Targets that are missed:
 - DPH forwarding latency exceeds 40 cycles for every speed pair. A cut-through DPH waits for `CUT_LINES` lines of
   its DPP and for the pool reader's first beat, so that its DPP can follow without a pause. Gen 1 to Gen 2 must
   wait for the whole DPP, which no design that keeps DPH and DPP contiguous can avoid.
-- The acknowledgment latency with every port loaded is 310 cycles against 120, because link commands cannot
-  interrupt a DP that is already leaving on the same link.
+- The acknowledgment latency with every port loaded is 310 cycles for LGOOD_n and 404 for LBAD against 120,
+  because link commands cannot interrupt a DP that is already leaving on the same link.
 
 Faults and gaps:
 
-- `top_errors` fails: a header start set with only two of four good symbols is taken as HPSTART.
 - LMP exchange, power management (LGO_Ux, LAU, LXU, LPMA and the timers) and ITP multicast with Correction are
   not built. A port counts as configured from its entry to U0, every LGO_Ux is answered with LXU, and received
-  LMPs and ITPs are acknowledged and dropped.
+  LMPs and ITPs are acknowledged and dropped. The required corner case of a downstream port entering U2 while a
+  header is forwarded to it therefore has no test.
 - A slow egress can hold both Type 2 buffers of the upstream port and so slow OUT traffic to the other ports to
   its own drain rate.
-- `lnh_tx_replay` is proved only to a bounded depth (20 cycles at Gen 1 and Gen 2), see `doc/formal.rst`.
-- `make synth` of the whole hub did not finish, and `make pnr` has not been run. `lnh_buf` alone is about
-  108,000 cells, so layout must go unit by unit or at reduced sizes.
-- ECC errors, CREDIT_HP_TIMER, LUP and LDN, `TYPE2_WAIT` and `CUT_LINES` are not exercised by the top-level
-  tests. The unit tests cover ECC (`buf_directed`) and the timers (`tx_replay_directed`).
-- Mutants M017 and M023 (values that a register takes at reset or restart and that are rewritten before use)
-  survive and have neither a test nor an equivalence proof yet. Both are listed in `dv/mutants/open.txt`, which
-  `make mutants` reports without failing.
-- `make ci` takes about 50 minutes on two cores, most of it compiling the Verilator testbenches, against an aim
-  of ten.
+- The line queue of each pool writer has no backpressure toward its ingress. In the large build a writer whose
+  every line waits the full bank-arbitration bound is served once in 18 cycles, while a Gen 2 ingress fills a line
+  in about 12, so a sustained worst-case bank load could overflow the queue. No test has reached it, and the FIFO
+  assertion would stop the simulation if one did.
+- `lnh_rx_ack` gates `ack_valid_o` and `crd_valid_o` with `u0_entry_i` instead of driving them straight from
+  registers.
+- `lnh_tx_replay` is proved only to a bounded depth (20 cycles, 16 for the speed-change job), see `doc/formal.rst`.
+- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. The synthesized netlist has
+  not been simulated.
+- `make coverage` fails although lines and branch arms are above 90 %, because `tx_replay_directed` never reaches
+  its case of an LBAD during a replay in the coverage build, while it passes in `make test`. The cause was not
+  found. The test plan defines no cover points yet.
+- 25 of the 30 mutant rows are drawn. The other five belong to the units that are not built yet.
+- No top-level test injects an ECC error. The unit test `buf_directed` covers ECC in the pool and the header store.
+- `make ci` takes 30 to 40 minutes on two cores against an aim of ten minutes, most of it compiling the
+  top-level testbench and the mutant copies.
