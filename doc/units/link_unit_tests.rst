@@ -97,6 +97,10 @@ model with a random delay to the link partner, which runs the receive rules and 
        four buffers per class, and advertises again after entry to U0. It can corrupt headers and lose LGOOD_n,
        LBAD or LRTY.
 
+Each random draw is made in a statement of its own, never in an operand of ``&&`` or ``||`` or a branch of
+``?:``. Verilator evaluates such a call in the ``make test`` build even when the operand is not needed, but not in
+the ``--coverage-line`` build of ``make coverage``, so the two builds would draw different random streams.
+
 Every header handed to the framer must be the next one in the model's order: the oldest unacknowledged after each
 LRTY and after each entry to U0, otherwise the one after the last sent. The model checks the header words, sequence
 number, DL and ``resend`` (set for every resend and for every header still buffered at entry to U0), DF, Hub Depth,
@@ -166,8 +170,9 @@ Directed cases
      - one LRTY and the resend with DL, or one LRTY and no header
    * - LBAD during a replay
      - tx_replay
-     - the second resend is hit as well. A second LRTY follows and the replay restarts from the oldest
-       unacknowledged header. The case repeats until an LBAD has arrived with resends still to go.
+     - four headers are out when the first LBAD is sent, and the second resend is hit as well. The framer is
+       held after that resend until its LBAD has arrived, so two resends are still owed. A second LRTY follows and
+       the replay restarts from the oldest unacknowledged header.
    * - LGOOD out of order and duplicated
      - tx_replay
      - Recovery, then the advertisement releases each descriptor once

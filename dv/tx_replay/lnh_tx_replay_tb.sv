@@ -94,8 +94,11 @@ module lnh_tx_replay_tb;
     if (errors <= 10) $display("error at cycle %0d: %s", cycle, msg);
   endfunction
 
+  // Keep every random draw out of && and || operands and ?: branches. Verilator calls them unconditionally in
+  // the make test build but not with --coverage-line, so the two builds would draw different streams.
   function automatic int unsigned rnd(int unsigned range);
-    return (range == 0) ? 0 : ($urandom % range);
+    int unsigned value = $urandom;
+    return (range == 0) ? 0 : value % range;
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -407,6 +410,7 @@ module lnh_tx_replay_tb;
     lnh_tx_pkt_t pkt;
     int pick = rnd(10);
     int index = rnd(desc_free.size());
+    bit type2;
     pkt = '0;
     pkt.desc = LNH_DESC_W'(desc_free[index]);
     desc_free.delete(index);
@@ -419,7 +423,8 @@ module lnh_tx_replay_tb;
     pkt.entry.has_dpp = pick < 6 && !pkt.entry.df;
     pkt.entry.len_ok = chance(50);
     pkt.entry.len = 11'(rnd(1025));
-    pkt.entry.cls = (pick < 6 && chance(sched_t2_pct)) ? LNH_CLS_T2 : LNH_CLS_T1;
+    type2 = chance(sched_t2_pct);
+    pkt.entry.cls = (pick < 6 && type2) ? LNH_CLS_T2 : LNH_CLS_T1;
     pkt.entry.src = 4'(rnd(6));
     return pkt;
   endfunction
@@ -543,6 +548,7 @@ module lnh_tx_replay_tb;
   function automatic void partner_receive(wire_t item);
     int c;
     int seq;
+    bit lose;
     lnh_tx_pkt_t expect_pkt;
     if (item.is_rty) begin
       p_ignore = 1'b0;
@@ -582,7 +588,8 @@ module lnh_tx_replay_tb;
       note($sformatf("LGOOD_%0d lost", seq));
       return;
     end
-    if (p_lose_budget > 0 && chance(p_lose_pct)) begin
+    lose = chance(p_lose_pct);
+    if (p_lose_budget > 0 && lose) begin
       p_lose_budget--;
       p_loss_seen = 1'b1;
       note($sformatf("LGOOD_%0d lost at random", seq));
@@ -646,6 +653,12 @@ module lnh_tx_replay_tb;
   always @(posedge clk_i) begin
     bit took_hdr;
     int took_class;
+    bit corrupt;
+    bit lose;
+    int packet_cycles;
+    bit hdr_roll;
+    bit rty_roll;
+    bit sched_roll;
     cycle++;
     took_hdr   = 1'b0;
     took_class = -1;
@@ -735,19 +748,16 @@ module lnh_tx_replay_tb;
     // framer takes and starts headers and sends LRTY, the wire carries them to the partner
     if (rst_ni && took_hdr) begin
       wire_t item;
-      item = '{
-          hdr: hdr_o,
-          is_rty: 1'b0,
-          bad: p_corrupt_next || p_corrupt_after == 0 || chance(p_corrupt_pct),
-          due: 0
-      };
+      corrupt = chance(p_corrupt_pct);
+      item = '{hdr: hdr_o, is_rty: 1'b0, bad: p_corrupt_next || p_corrupt_after == 0 || corrupt, due: 0};
       p_corrupt_next = 1'b0;
       if (p_corrupt_after >= 0) p_corrupt_after--;
       item.due = cycle + 4 + rnd(8);
       if (item.due <= wire_last) item.due = wire_last + 1;
       wire_last = item.due;
       wire_q.push_back(item);
-      framer_busy = 5 + (hdr_o.has_dpp ? rnd(60) : 0);
+      packet_cycles = rnd(60);
+      framer_busy = 5 + (hdr_o.has_dpp ? packet_cycles : 0);
       start_pending = 1'b1;
       start_due = cycle + 1;
     end
@@ -757,7 +767,8 @@ module lnh_tx_replay_tb;
       item.due = cycle + 4 + rnd(8);
       if (item.due <= wire_last) item.due = wire_last + 1;
       wire_last = item.due;
-      if (p_lose_budget > 0 && chance(p_lose_pct)) begin
+      lose = chance(p_lose_pct);
+      if (p_lose_budget > 0 && lose) begin
         p_lose_budget--;
         p_loss_seen = 1'b1;
         note("LRTY lost");
@@ -844,10 +855,10 @@ module lnh_tx_replay_tb;
     end
 
     if (framer_busy > 0) framer_busy--;
-    hdr_ready_i <= ls == LS_U0 && framer_busy == 0 && !hdr_hold && !rty_valid_o && chance(
-        framer_pct
-    );
-    rty_ready_i <= ls == LS_U0 && framer_busy == 0 && !rty_hold && chance(framer_pct);
+    hdr_roll = chance(framer_pct);
+    rty_roll = chance(framer_pct);
+    hdr_ready_i <= ls == LS_U0 && framer_busy == 0 && !hdr_hold && !rty_valid_o && hdr_roll;
+    rty_ready_i <= ls == LS_U0 && framer_busy == 0 && !rty_hold && rty_roll;
 
     // scheduler
     // credit_o shows a header taken at this edge only from the next one
@@ -858,9 +869,8 @@ module lnh_tx_replay_tb;
       sched_offer = 1'b0;
       if (sched_budget >= 0) sched_budget++;
     end
-    if (!sched_offer && ls == LS_U0 && !sched_stop && sched_q.size() == 0 && desc_free.size() != 0 && chance(
-            sched_pct
-        ))
+    sched_roll = chance(sched_pct);
+    if (!sched_offer && ls == LS_U0 && !sched_stop && sched_q.size() == 0 && desc_free.size() != 0 && sched_roll)
       sched_q.push_back(sched_make());
     if (!sched_offer && ls == LS_U0 && !sched_stop && sched_budget != 0 && sched_q.size() != 0 &&
         int'(credit_o[credit_class(
@@ -1008,6 +1018,17 @@ module lnh_tx_replay_tb;
     expect_true(m_next_taken >= taken_target, "scheduler headers taken");
   endtask
 
+  task automatic wait_handouts(int target, int limit);
+    int waited = 0;
+    while (m_handouts < target) begin
+      if (++waited > limit) begin
+        fail($sformatf("directed: timed out waiting for header %0d to be read out", target));
+        return;
+      end
+      step();
+    end
+  endtask
+
   task automatic wait_for(string what, int limit);
     int waited = 0;
     while (waited < limit) begin
@@ -1098,25 +1119,43 @@ module lnh_tx_replay_tb;
                 "a single LRTY and no resend");
   endtask
 
+  // The first LBAD is sent by hand once all four headers are out, so the replay has four resends. The framer
+  // then stalls after the second resend, which is hit, until its LBAD has acted, so two resends are still owed.
   task automatic case_lbad_during_replay();
-    int rty_before;
-    int attempts = 0;
-    int lbad_before = m_lbad_in_replay;
-    while (m_lbad_in_replay == lbad_before && attempts < 6) begin
-      rty_before = m_rty_taken;
-      p_corrupt_next = 1'b1;
-      p_corrupt_after = -1;
-      hdr_hold = 1'b1;
-      offer_headers(4);
-      hdr_hold = 1'b0;
-      // the second resend after the LRTY is hit as well
-      wait_for("rty_valid", 2000);
-      p_corrupt_after = 1;
-      settle("LBAD during a replay");
-      expect_true(m_rty_taken == rty_before + 2, "two LRTYs for two LBADs");
-      attempts++;
+    int rty_before = m_rty_taken;
+    int sent_before = m_handouts;
+    int lbad_before;
+    int resent_from;
+    int waited = 0;
+
+    // four headers out, the first one hit
+    p_manual = 1'b1;
+    p_corrupt_next = 1'b1;
+    p_corrupt_after = -1;
+    hdr_hold = 1'b1;
+    offer_headers(4);
+    hdr_hold = 1'b0;
+    wait_handouts(sent_before + 4, 2000);
+    while (wire_q.size() != 0) step();
+    p_manual = 1'b0;
+    partner_send(LC_LBAD);
+
+    // second resend hit, framer held until its LBAD acts
+    wait_for("rty_valid", 2000);
+    resent_from = m_handouts;
+    p_corrupt_after = 1;
+    wait_handouts(resent_from + 2, 2000);
+    hdr_hold = 1'b1;
+    lbad_before = m_lbad_in_replay;
+    while (!m_lrty_due && waited < 200) begin
+      step();
+      waited++;
     end
-    expect_true(m_lbad_in_replay > lbad_before, "an LBAD arrived while a replay was in progress");
+    expect_true(m_lbad_in_replay == lbad_before + 1, "an LBAD arrived while a replay was in progress");
+    hdr_hold = 1'b0;
+
+    settle("LBAD during a replay");
+    expect_true(m_rty_taken == rty_before + 2, "two LRTYs for two LBADs");
   endtask
 
   task automatic case_lgood_out_of_order();
