@@ -163,10 +163,9 @@ There are no false paths, multicycle paths or clock groups. The following except
 Results
 =======
 
-The figures below come from one run of each target named in the table, and a change to the RTL of a unit needs a
-new run. Slack is the worst setup slack at the named corner before placement, with ideal clocks and no wire
-parasitics. The internal figure is the worst path between two registers, and "not reported" marks a summary
-without that line.
+The figures below come from one run of each target named in the table on the RTL as it stands. Synthesis slack is
+the worst setup slack at the named corner before placement, with ideal clocks and no wire parasitics. The
+internal figure is the worst path between two registers.
 
 .. list-table::
    :header-rows: 1
@@ -178,6 +177,18 @@ without that line.
      - WC slack (ps)
      - BC slack (ps)
      - WC internal slack (ps)
+   * - ``make synth BUILD=small``
+     - 240,835
+     - 40,650
+     - 942.6
+     - 1,377.0
+     - 1,259.1
+   * - ``make synth BUILD=large``
+     - 393,599
+     - 63,897
+     - 837.9
+     - 1,332.2
+     - 1,181.0
    * - ``make synth-unit UNIT=lnh_rx_ack``
      - 3,009
      - 689
@@ -191,11 +202,11 @@ without that line.
      - 1,248.2
      - 1,475.5
    * - ``make synth-unit UNIT=lnh_router``
-     - 9,157
+     - 9,086
      - 1,864
-     - 1,432.4
-     - 1,607.7
-     - 1,674.4
+     - 1,405.5
+     - 1,595.8
+     - 1,638.6
    * - ``make synth-unit UNIT=lnh_sched``
      - 5,235
      - 789
@@ -203,27 +214,62 @@ without that line.
      - 1,458.4
      - not reported
    * - ``make synth-unit UNIT=lnh_buf``
-     - 107,890
-     - 18,172
-     - 928.2
-     - 1,375.1
-     - not reported
+     - 108,059
+     - 18,493
+     - 1,205.2
+     - 1,503.9
+     - 1,284.7
    * - ``make synth-unit UNIT=lnh_rx_deframer``
-     - 6,484
-     - 848
-     - 669.1
-     - 1,481.5
-     - 669.1
+     - 6,858
+     - 845
+     - 1,306.3
+     - 1,549.7
+     - 1,327.0
    * - ``make synth-unit UNIT=lnh_tx_framer``
-     - 4,565
+     - 4,468
      - 581
-     - 810.8
-     - 1,373.2
-     - 810.8
+     - 1,244.1
+     - 1,520.8
+     - 1,476.3
 
-There are no recorded figures for ``make synth`` (either build), ``make pnr`` or ``make pnr-unit``, nor for
-``make synth-unit`` of ``lnh_hubctl``. The timing summary of the ``final`` stage (unrouted nets, router DRC count,
-hold slack) has therefore not been produced, and the hold and routing requirements are unchecked.
+The worst paths of both hubs are port paths into ``lnh_tx_replay`` (small build) and into the ``lnh_hubctl``
+counters (large build), which carry the estimated 444 ps input delay. ``make synth-unit`` of ``lnh_hubctl`` has no
+recorded figures.
 
-The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 107,890, so the layout of the
-hub must be made at reduced sizes or unit by unit with ``make pnr-unit``.
+Layout
+------
+
+``make pnr-unit`` gives the figures below after detailed routing, with parasitics extracted from the routed
+design and propagated clocks. Each run ended with every net routed, no router DRC violation and positive setup
+and hold slack at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 10 12 12 12 12
+
+   * - Target
+     - Cells
+     - Registers
+     - WC setup (ps)
+     - BC setup (ps)
+     - WC hold (ps)
+     - BC hold (ps)
+   * - ``make pnr-unit UNIT=lnh_tx_replay``
+     - 19,523
+     - 1,354
+     - 917.7
+     - 1,223.9
+     - 20.3
+     - 12.6
+   * - ``make pnr-unit UNIT=lnh_rx_deframer``
+     - 17,774
+     - 845
+     - 926.0
+     - 1,522.6
+     - 35.8
+     - 19.3
+
+The cell counts include the tap, filler and buffer cells that the flow adds. The other units and the hubs have not
+been laid out. The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the
+layout of a hub must be made at reduced sizes or unit by unit, and neither has been done for ``lnh_buf``. The
+synthesized netlists have not been simulated.

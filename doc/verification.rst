@@ -466,7 +466,7 @@ to the coverage data by file and line before the merge, and no pragma is placed 
 Results
 -------
 
-The figures below were measured by ``make coverage`` from 33 runs. They are the top-level tests on both builds,
+The figures below were measured by ``make coverage`` from 34 runs. They are the top-level tests on both builds,
 the unit tests of the link units and of ``lnh_buf``, ``hubctl_regs`` and the five smoke tests.
 
 .. list-table::
@@ -509,10 +509,8 @@ the unit tests of the link units and of ``lnh_buf``, ``hubctl_regs`` and the fiv
      - 100 %
      - 100 %
 
-``make coverage`` reports FAIL although both figures meet the target, because ``tx_replay_directed`` fails in its
-coverage build. The LBAD during a replay is not reached in six attempts there, while the test passes in its
-``make test`` build, so its coverage data is missing from the figures. ``top_perf`` is a known failure and stops
-at ``$fatal``, which writes no coverage data, so it adds nothing either. ``top_models_loopback`` is not run
+``make coverage`` reports PASS with these figures, from 34 runs. ``top_perf`` is a known failure and stops at
+``$fatal``, which writes no coverage data, so it adds nothing. ``top_models_loopback`` is not run
 because it contains no RTL. The unit tests of ``rtl/common`` and the two SVA testbenches are not run under
 coverage.
 

@@ -115,18 +115,18 @@ Faults and gaps:
   header is forwarded to it therefore has no test.
 - A slow egress can hold both Type 2 buffers of the upstream port and so slow OUT traffic to the other ports to
   its own drain rate.
-- The line queue of each pool writer has no backpressure toward its ingress. In the large build a writer whose
-  every line waits the full bank-arbitration bound is served once in 18 cycles, while a Gen 2 ingress fills a line
-  in about 12, so a sustained worst-case bank load could overflow the queue. No test has reached it, and the FIFO
-  assertion would stop the simulation if one did.
+- The line queue of each pool writer has no backpressure toward its ingress, and its depth of three lines rests
+  on the bank load. A Gen 2 ingress fills a line in about 12 cycles, while in the large build a line that waits the
+  full bank-arbitration bound is served after 18. Every requester asks for about one line in 12 cycles at most,
+  which limits how often the full wait can repeat, but no proof or test shows that the queue never overflows.
+  The FIFO assertion stops a simulation in which it does.
 - `lnh_rx_ack` gates `ack_valid_o` and `crd_valid_o` with `u0_entry_i` instead of driving them straight from
   registers.
 - `lnh_tx_replay` is proved only to a bounded depth (20 cycles, 16 for the speed-change job), see `doc/formal.rst`.
 - Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. The synthesized netlist has
   not been simulated.
-- `make coverage` fails although lines and branch arms are above 90 %, because `tx_replay_directed` never reaches
-  its case of an LBAD during a replay in the coverage build, while it passes in `make test`. The cause was not
-  found. The test plan defines no cover points yet.
+- `make coverage` measures 98.4 % of lines and 99.1 % of branch arms, but the test plan defines no cover points
+  yet, and the tests of the common blocks and the two SVA testbenches are not run under coverage.
 - 25 of the 30 mutant rows are drawn. The other five belong to the units that are not built yet.
 - No top-level test injects an ECC error. The unit test `buf_directed` covers ECC in the pool and the header store.
 - `make ci` takes 30 to 40 minutes on two cores against an aim of ten minutes, most of it compiling the
