@@ -418,10 +418,27 @@ package lnh_pkg;
     logic                  len_ok;
   } lnh_enq_t;
 
-  // scheduler to tx_replay, len is final
+  // itp time base: a free-running count of Correction units, integer part only in stamps
+  localparam int unsigned LNH_ITP_TIME_W = 24;
+  localparam int unsigned LNH_ITP_FRAC_W = 16;
+  localparam int unsigned LNH_ITP_UNIT_W = 24;
+  localparam logic [LNH_CORR_W-1:0] LNH_CORR_MAX = '1;
+
+  // header made inside the core by lnh_lmp or lnh_itp: Type 1, no buffer, no dpp
   typedef struct packed {
-    lnh_hentry_t           entry;
-    logic [LNH_DESC_W-1:0] desc;
+    logic [2:0][31:0]          hdr;
+    logic                      dl;
+    logic                      itp;
+    logic [LNH_ITP_TIME_W-1:0] stamp;
+  } lnh_local_hdr_t;
+
+  // scheduler to tx_replay, len is final; a local header has no descriptor to release
+  typedef struct packed {
+    lnh_hentry_t               entry;
+    logic [LNH_DESC_W-1:0]     desc;
+    logic                      local_hdr;
+    logic                      itp;
+    logic [LNH_ITP_TIME_W-1:0] stamp;
   } lnh_tx_pkt_t;
 
   // tx_replay to framer: dw[3] holds the link control word without crc, the framer adds both crcs
@@ -432,7 +449,16 @@ package lnh_pkg;
     logic [LNH_LEN_W-1:0]  len;
     logic [LNH_SLOT_W-1:0] slot;
     logic                  resend;
+    logic                  itp;
+    logic                  corr_fixed;
+    logic [LNH_ITP_TIME_W-1:0] stamp;
   } lnh_tx_hdr_t;
+
+  // the Correction an itp copy left with, kept by tx_replay for its resends
+  typedef struct packed {
+    logic [3:0]            seq;
+    logic [LNH_CORR_W-1:0] corr;
+  } lnh_corr_wr_t;
 
   // framer to the pool reader and back
   typedef struct packed {
@@ -480,7 +506,45 @@ package lnh_pkg;
     logic tx_edb;
     logic ecc_corr;
     logic ecc_uncorr;
+    logic itp_miss;
+    logic uncfg_drop;
+    logic lmp_drop;
+    logic lpm_entry;
+    logic lpm_reject;
   } lnh_port_evt_t;
+
+  // link management
+
+  typedef enum logic [1:0] {
+    LNH_LMP_IDLE = 2'd0,
+    LNH_LMP_CAP  = 2'd1,
+    LNH_LMP_CFG  = 2'd2,
+    LNH_LMP_DONE = 2'd3
+  } lnh_lmp_state_e;
+
+  // payloads of the lmps the hub sends: dw0 bits 31:9, dw1 and dw2, type and subtype are filled in
+  typedef struct packed {
+    logic [2:0][31:0] cap;
+    logic [2:0][31:0] cfg;
+    logic [2:0][31:0] rsp;
+  } lnh_lmp_cfg_t;
+
+  // an lmp the controller sends on one port, dw0 to dw2 as sent
+  typedef struct packed {
+    logic [LNH_PORT_W-1:0] port;
+    logic [2:0][31:0]      hdr;
+  } lnh_ctl_lmp_t;
+
+  // power management settings of one port
+  typedef struct packed {
+    logic [7:0] u1_timeout;
+    logic [7:0] u2_timeout;
+    logic       force_accept;
+    logic       u3_req;
+    logic       resume_req;
+  } lnh_lpm_cfg_t;
+
+  localparam int unsigned LNH_U2_TIMEOUT_US = 256;
 
   // apb4
 
@@ -511,6 +575,7 @@ package lnh_pkg;
     logic [7:0]           type2_wait;
     logic [2:0]           cut_lines;
     logic [15:0]          idle_us;
+    logic [LNH_ITP_UNIT_W-1:0] itp_unit;
   } lnh_core_cfg_t;
 
   localparam int unsigned LNH_HS_LATENCY = 3;
