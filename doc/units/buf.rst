@@ -2,8 +2,8 @@ Packet buffer
 =============
 
 ``lnh_buf`` holds every DPP that enters the hub and every routed header. It contains the pool of DPP data, the
-header store, one writer per ingress endpoint, one reader per egress endpoint and the slot state that decides when a
-slot returns to its port as a credit. Endpoints 0 to NP-1 are the ports (NP = num_ds + 1) and endpoint NP is the
+header store, one writer per ingress endpoint, one reader per egress endpoint and the slot state that decides when
+a slot returns to its port as a credit. Endpoints 0 to NP-1 are the ports (NP = num_ds + 1) and endpoint NP is the
 controller. The only parameter is ``CFG`` (``lnh_cfg_t``), and the small build is the default.
 
 Ports
@@ -27,7 +27,7 @@ NR = 2·NP + 2 release sources.
    * - ``cut_lines_i``
      - in
      - logic [2:0]
-     - lines a writer must have stored before its slot reports cut_ready
+     - lines (32 bytes each) a writer must have taken in before its slot reports cut_ready
    * - ``bind_i[NE]``, ``bind_valid_i[NE]``
      - in
      - ``lnh_bind_t``
@@ -132,18 +132,20 @@ kept as two SECDED words.
 Writers
 -------
 
-Each ingress has a staging FIFO of eight beats, a queue of four pending binds and a queue of three assembled lines.
-Binds and beats pass through one input register before their queues, because the queues only report room from the
-first clock edge after reset and a bind may arrive in the first cycle after reset. A bind with ``has_dpp`` set
-enters the bind queue, and the first beat of the next stream takes the bind at the head. The pairing is one-to-one
-in order, and the tags of beat and bind are compared by an assertion. The assembler packs beats of four bytes into a
-32-byte line and queues the line when it is full or when the stream ends. Every write is a whole line, so no write
-mask is needed. A stream whose bind was rejected is read from the staging FIFO and dropped.
+Each ingress has a staging FIFO of eight beats, a queue of four pending binds and a queue of assembled lines (four
+in the small build, five in the large build). Binds and beats pass through one input register before their queues,
+because the queues only report room from the first clock edge after reset and a bind may arrive in the first cycle
+after reset. A bind with ``has_dpp`` set enters the bind queue, and the first beat of the next stream takes the
+bind at the head. The pairing is one-to-one in order, and the tags of beat and bind are compared by an assertion.
+The assembler packs beats of four bytes into a 32-byte line and queues the line when it is full or when the stream
+ends. Every write is a whole line, so no write mask is needed. A stream whose bind was rejected is read from the
+staging FIFO and dropped.
 
-A line is counted in the slot state as it is written to its bank. The final line of a stream closes the slot with
-its exact byte count and the stream's bad flag. A stream that ends on a line boundary queues an empty closing entry
-that needs no bank. Bytes past 1,024 are dropped and the slot closes bad, so a runaway stream never reaches the next
-slot.
+The writer reports the bytes it has taken into the open stream in every cycle, and the slot state shows them as the
+slot's length. A line is counted in the slot state as it is written to its bank. The final line of a stream closes
+the slot with its exact byte count and the stream's bad flag. A stream that ends on a line boundary queues an empty
+closing entry that needs no bank. Bytes past 1,024 are dropped and the slot closes bad, so a runaway stream never
+reaches the next slot.
 
 While ``port_down_i`` of the port is set, binds and beats at the inputs are dropped. Beats and binds that were
 already queued are not flushed. They are written out in order, and a stream whose last beat arrived before port
@@ -155,13 +157,27 @@ down wait behind this drain.
 Readers
 -------
 
-A read starts with the ``rd_req_i`` handshake and streams the slot from byte 0. The reader asks for a line only
-when the writer has already stored it, and it holds at most two lines (requested, in flight or buffered) at a
-time. Beats carry four bytes. Once the slot is closed the beat with the final byte has ``last`` set and its count
-holds the remaining bytes, and ``bad`` is set on it when the slot is bad or an uncorrectable error was read.
-When the reader has sent every stored byte and the writer then closes on a line boundary, the final beat carries
-no data (count 0). The length in ``rd_req_i`` is not used, because the framer compares the beat count with the
-header itself.
+A read starts with the ``rd_req_i`` handshake and streams the slot from byte 0. The reader holds at most three
+lines (four in the large build) requested, in flight or buffered. A line that the writer has already stored is
+read from its bank. For the next line of an open slot that is not stored yet, the reader places an ahead request,
+which takes no part in arbitration. The bank hands the line to the reader in the cycle the writer's write is
+granted, and it returns through the same pipeline as a read. An ahead request that is still waiting when the slot
+state shows the line stored becomes a normal read, and one past the final line of a closed slot is withdrawn.
+
+An idle reader also starts on its own when its endpoint reads a primary descriptor of a live slot from the header
+store, which is the scheduler picking its next header. The lines are fetched while the header travels through
+``lnh_tx_replay`` to the framer, and nothing leaves the reader until the framer asks for that slot, which then
+continues the read. A request for another slot, a slot that is closed with no data or no longer live, or 127
+cycles without a request give the early start up, and the lines already granted are dropped as after a stop.
+The ECC events of lines fetched by an early start are given when the framer asks for the slot, one per cycle,
+and not at all when the early start is given up.
+
+When the second line of the slot is already stored, the first beat waits until both lines are buffered. The second
+read therefore never starts a bank wait of its own once the framer has begun the DPP. Beats carry four bytes. Once
+the slot is closed the beat with the final byte has ``last`` set and its count holds the remaining bytes, and
+``bad`` is set on it when the slot is bad or an uncorrectable error was read. When the reader has sent every stored
+byte and the writer then closes on a line boundary, the final beat carries no data (count 0). The length in
+``rd_req_i`` is not used, because the framer compares the beat count with the header itself.
 
 ``rd_abort_i`` or ``port_down_i`` ends the read and empties the two-beat output queue. Lines already granted a bank
 still return and are dropped, and ``rd_req_ready_o`` stays low until they have.
@@ -169,10 +185,21 @@ still return and are dropped, and ``rd_req_ready_o`` stays low until they have.
 Bank arbitration
 ----------------
 
-Every bank has a round-robin arbiter over the NE writers and the NE readers, and it grants one access per cycle.
-A requester holds its request until it is granted, so the wait is at most 2·NE-1 cycles, and an assertion checks
-that bound. At Gen 2 line rate on every port in both directions the small build needs about 0.84 line accesses
-per cycle against the 2 that its banks provide.
+Every bank grants one access per cycle among the NE writers and the NE readers (``lnh_buf_arb``). Each of the
+2·NE requesters owns the bank in one cycle out of every 2·NE, and requester j owns bank b in the cycles t with
+(t - b·K) mod 2·NE = j, where K = ⌈2·NE / banks⌉ (6 in the small build, 5 in the large). In an owned cycle the
+owner is granted if it asks. Otherwise the bank goes to the other requesters in round-robin order. A requester
+holds its request until it is granted, so it waits at most 2·NE-1 cycles, whatever the others do. The bound is
+proved in ``make formal`` and checked by an assertion in every simulation.
+
+A requester's owned cycles on consecutive banks are K cycles apart, and consecutive lines of a slot lie in
+consecutive banks. A writer that receives a word in every cycle completes a line every eight cycles, and K is at
+most eight, so each line is granted within 2·NE-1 cycles of its completion and no wait adds to the next one. The
+line queue therefore holds at most ⌈(2·NE+1)/8⌉ full lines, plus a short final line and an empty closing entry,
+which gives the four and five entries above. An assertion checks that the assembler never waits for the queue.
+
+The reader's buffer covers one bank wait and eight cycles of return pipeline against the Gen 2 egress, which
+takes a line in about twelve cycles, which gives 1 + ⌈(2·NE-1+8)/11⌉ lines.
 
 Reader and writer timing
 ------------------------
@@ -224,8 +251,9 @@ Slot state and release
 
 A held slot is freed when live[2s] and live[2s+1] are clear, its writer is closed and no reader is on it (a read
 starting in that cycle counts). A release that arrives while the writer is still open therefore only clears the
-live bit, and the slot is freed once the writer closes. cut_ready is set when the line count reaches
-``cut_lines_i`` or the slot is closed. While the writer is open the byte count grows by 32 per stored line.
+live bit, and the slot is freed once the writer closes. cut_ready is set when the writer has taken in
+32·``cut_lines_i`` bytes or the slot is closed. While the writer is open the length counts the bytes it has taken
+in, in whole beats, which can be ahead of the lines stored.
 
 ``port_down_i`` is a level. The writer closes every open slot of the port through its own queues as described
 under Writers, so a slot is never closed ahead of its writer. A beat that arrives after port down without
@@ -235,17 +263,21 @@ ECC events
 ----------
 
 A pool line with any corrected word gives one ``ecc_corr_o`` pulse at the egress that read it, and a line with an
-uncorrectable word gives one ``ecc_uncorr_o`` pulse. Header store errors go to the requester. A pool event and a
-header store event at the same endpoint in the same cycle give a single pulse.
+uncorrectable word gives one ``ecc_uncorr_o`` pulse. A line handed to an ahead request at its write carries the
+code word that was written, so an error that reaches the RAM later is found only by a later read of that line.
+Header store errors go to the requester. A pool event and a header store event at the same endpoint in the same
+cycle give a single pulse.
 
 Assertions
 ----------
 
 Each module ends with its assertions: FIFO bounds in the common FIFOs, staging and bind queue overflow, every bind
 and beat queued (also in the first cycle after reset), tag pairing, port down cutting only a stream that was still
-open at the input, every writer commit finding its slot open, four-byte middle beats, bind slot ownership, bank wait
-bound and one-hot grants, reader never ahead of the writer, reader bounds and output stability, header store latency
-and one-hot ready, no slot freed twice, none freed while live, open or read, and releases only of live descriptors.
+open at the input, every writer commit finding its slot open, four-byte middle beats, bind slot ownership, bank
+wait bound, one-hot grants, owner first, one forward per write, the writer's assembler never held by its line
+queue, reader never ahead of the writer except by an ahead request, reader bounds and output stability, header
+store latency and one-hot ready, no slot freed twice, none freed while live, open or read, and releases only of
+live descriptors.
 
 Smoke test
 ----------
@@ -259,9 +291,11 @@ replace the unit testbench.
 Known limitations
 -----------------
 
-- Under the worst bank contention a reader that the framer drains at the full four bytes per cycle can run dry,
-  because two prefetched lines cover 16 cycles and a bank wait can reach 2·NE-1 cycles on top of the pipeline.
-  The framer then ends the DPP with EDB. At Gen 2 line rate a line lasts about 12 cycles.
+- The reader's buffer is sized against an egress that takes words at the Gen 2 link rate. A PCS that took a word
+  in every cycle for a whole DPP could drain it faster than a bank wait and end the DPP with EDB.
+- An ahead request placed in the two cycles between the write of its line and the slot state showing that line
+  becomes a normal read and takes a bank wait of its own. This happens only when the reader is not waiting for
+  the line at the time of its write, that is when it is not yet ahead of the writer.
 - Beats that arrive while a port down drain is still writing lines wait in the staging FIFO. It could overflow
   (an assertion fires) only if port down were shorter than the drain, which is bounded by the bank wait of the
   few lines involved, and a new DPP followed at once. A link that went down needs far longer to train again.

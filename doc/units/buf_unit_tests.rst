@@ -35,8 +35,8 @@ Checks
        1,024 bytes or read an uncorrectable line
    * - slot status
      - closed only after the stream ended and within 8 + 4·2·NE cycles of it, exact length and bad flag at close,
-       length a multiple of 32 and never ahead of the data while open, cut_ready only after ``cut_lines_i`` lines
-       or close and within the same bound
+       length a multiple of four and never ahead of the data delivered while open, cut_ready only after
+       32·``cut_lines_i`` bytes or close and within the same bound
    * - freeing
      - exactly one ``slot_free_o`` per hold, never before both descriptors are released and the stream is closed,
        and at most 8 cycles after the last of these and the end of the last read

@@ -815,10 +815,11 @@ module lnh_buf_tb;
       end
     end else begin
       if (closed_edge[slot] >= 0) error($sformatf("slot %0d reopened while held", slot));
-      if (st.len % LineBytes != 0) error($sformatf("slot %0d open with length %0d", slot, st.len));
-      if (int'(st.len) > available(slot)) begin
+      // an open slot counts the bytes its writer has taken in, in whole beats
+      if (st.len % LNH_LANES != 0) error($sformatf("slot %0d open with length %0d", slot, st.len));
+      if (int'(st.len) > delivered[slot]) begin
         error($sformatf("slot %0d open length %0d ahead of %0d bytes delivered", slot, st.len,
-                        available(slot)));
+                        delivered[slot]));
       end
       if (stream_ended[slot] && cycle - end_edge[slot] > CloseBound) begin
         error($sformatf("slot %0d not closed %0d cycles after its stream ended", slot, CloseBound));
@@ -1922,7 +1923,7 @@ module lnh_buf_tb;
       traffic_on = 0;
       random_faults = 0;
       wait_idle("random phase end", 40000);
-      cut_lines_i = 3'(rnd(1, 7));
+      cut_lines_i = 3'(rnd(0, 7));
       traffic_on = 1;
       random_faults = 1;
       run_cycles(cycles / 4);

@@ -40,6 +40,8 @@ module lnh_buf
 
   localparam int unsigned Banks = int'(CFG.pool_banks);
   localparam int unsigned BankWidth = $clog2(Banks);
+  localparam int unsigned WriterLines = lnh_writer_lines(CFG);
+  localparam int unsigned ReaderLines = lnh_reader_lines(CFG);
 
   logic [NE-1:0] down;
 
@@ -53,12 +55,16 @@ module lnh_buf
   logic [NE-1:0] wr_grant;
   logic [NE-1:0] commit_valid;
   lnh_buf_commit_t [NE-1:0] commit;
+  logic [NE-1:0] fill_valid;
+  logic [NE-1:0][LNH_SLOT_W-1:0] fill_slot;
+  logic [NE-1:0][LNH_LEN_W-1:0] fill_bytes;
 
   for (genvar e = 0; e < NE; e++) begin : g_writer
     lnh_buf_writer #(
         .ENDPOINT (e),
         .NUM_PORTS(NP),
-        .BANKS    (Banks)
+        .BANKS    (Banks),
+        .LINES    (WriterLines)
     ) u_writer (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -73,7 +79,10 @@ module lnh_buf
         .wdata_o       (wr_data[e]),
         .grant_i       (wr_grant[e]),
         .commit_valid_o(commit_valid[e]),
-        .commit_o      (commit[e])
+        .commit_o      (commit[e]),
+        .fill_valid_o  (fill_valid[e]),
+        .fill_slot_o   (fill_slot[e]),
+        .fill_bytes_o  (fill_bytes[e])
     );
   end
 
@@ -82,9 +91,15 @@ module lnh_buf
   logic [NE-1:0][BankWidth-1:0] rd_bank;
   logic [NE-1:0][LNH_POOL_ADDR_W-1:0] rd_addr;
   logic [NE-1:0] rd_grant;
+  logic [NE-1:0] rd_ahead;
   logic [NE-1:0] read_busy;
   logic [NE-1:0][LNH_SLOT_W-1:0] read_slot;
   logic [NE-1:0] read_start;
+  logic [NE-1:0] hint_valid;
+  logic [NS-1:0] slot_live;
+  logic [2**LNH_SLOT_W-1:0] live_all;
+
+  assign live_all = (2 ** LNH_SLOT_W)'(slot_live);
   logic [NE-1:0][LNH_SLOT_W-1:0] read_start_slot;
   logic [NE-1:0] read_uncorr;
   logic [NE-1:0] pool_corr;
@@ -97,7 +112,8 @@ module lnh_buf
     lnh_buf_reader #(
         .ENDPOINT (e),
         .NUM_SLOTS(NS),
-        .BANKS    (Banks)
+        .BANKS    (Banks),
+        .LINES    (ReaderLines)
     ) u_reader (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -109,23 +125,30 @@ module lnh_buf
         .rd_valid_o    (rd_valid_o[e]),
         .rd_ready_i    (rd_ready_i[e]),
         .rd_abort_i    (rd_abort_i[e]),
+        .hint_valid_i  (hint_valid[e]),
+        .hint_slot_i   (hs_req_i[e][LNH_DESC_W-1:1]),
         .stat_i        (slot_stat_o),
         .lines_i       (lines),
+        .live_i        (slot_live),
         .req_valid_o   (rd_bank_req[e]),
         .req_bank_o    (rd_bank[e]),
         .req_addr_o    (rd_addr[e]),
+        .req_ahead_o   (rd_ahead[e]),
         .grant_i       (rd_grant[e]),
         .ret_valid_i   (ret_valid),
         .ret_i         (ret),
         .busy_o        (read_busy[e]),
+        .start_o       (read_start[e]),
+        .start_slot_o  (read_start_slot[e]),
         .slot_o        (read_slot[e]),
         .uncorr_slot_o (read_uncorr[e]),
         .ecc_corr_o    (pool_corr[e]),
         .ecc_uncorr_o  (pool_uncorr[e])
     );
 
-    assign read_start[e] = rd_req_valid_i[e] && rd_req_ready_o[e];
-    assign read_start_slot[e] = rd_req_i[e].slot;
+    // a primary descriptor read from the header store tells the reader which slot comes next
+    assign hint_valid[e] = hs_req_valid_i[e] && hs_req_ready_o[e] && !hs_req_i[e][0] &&
+        live_all[hs_req_i[e][LNH_DESC_W-1:1]];
   end
 
   // pool banks
@@ -133,21 +156,26 @@ module lnh_buf
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic [2*NE-1:0] req;
+    logic [NE-1:0] ahead;
     logic [2*NE-1:0][LNH_POOL_ADDR_W-1:0] addr;
 
     for (genvar e = 0; e < NE; e++) begin : g_route
       assign req[e] = wr_req[e] && (wr_bank[e] == BankWidth'(b));
-      assign req[NE+e] = rd_bank_req[e] && (rd_bank[e] == BankWidth'(b));
+      assign req[NE+e] = rd_bank_req[e] && !rd_ahead[e] && (rd_bank[e] == BankWidth'(b));
+      assign ahead[e] = rd_bank_req[e] && rd_ahead[e] && (rd_bank[e] == BankWidth'(b));
       assign addr[e] = wr_addr[e];
       assign addr[NE+e] = rd_addr[e];
     end
 
     lnh_buf_bank #(
-        .NUM_EP(NE)
+        .NUM_EP(NE),
+        .BANKS (Banks),
+        .BANK  (b)
     ) u_bank (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .req_i      (req),
+        .ahead_i    (ahead),
         .addr_i     (addr),
         .wdata_i    (wr_data),
         .grant_o    (bank_grant[b]),
@@ -178,6 +206,9 @@ module lnh_buf
       .bind_valid_i     (bind_valid_i),
       .commit_i         (commit),
       .commit_valid_i   (commit_valid),
+      .fill_valid_i     (fill_valid),
+      .fill_slot_i      (fill_slot),
+      .fill_bytes_i     (fill_bytes),
       .hs_wr_slot_i     (hs_wr_i.slot),
       .hs_wr_copy_i     (hs_wr_i.copy),
       .hs_wr_valid_i    (hs_wr_valid_i),
@@ -191,7 +222,8 @@ module lnh_buf
       .read_uncorr_i    (read_uncorr),
       .slot_stat_o      (slot_stat_o),
       .lines_o          (lines),
-      .slot_free_o      (slot_free_o)
+      .slot_free_o      (slot_free_o),
+      .slot_live_o      (slot_live)
   );
 
   // header store

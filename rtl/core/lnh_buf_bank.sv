@@ -2,11 +2,14 @@ module lnh_buf_bank
   import lnh_pkg::*;
   import lnh_buf_pkg::*;
 #(
-    parameter int unsigned NUM_EP = 6
+    parameter int unsigned NUM_EP = 6,
+    parameter int unsigned BANKS  = 2,
+    parameter int unsigned BANK   = 0
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic         [2*NUM_EP-1:0]                      req_i,
+    input  logic         [  NUM_EP-1:0]                      ahead_i,
     input  logic         [2*NUM_EP-1:0][LNH_POOL_ADDR_W-1:0] addr_i,
     input  lnh_line_t    [  NUM_EP-1:0]                      wdata_i,
     output logic         [2*NUM_EP-1:0]                      grant_o,
@@ -19,27 +22,56 @@ module lnh_buf_bank
   localparam int unsigned ReqWidth = $clog2(NumReq);
 
   // arbitration
+  logic [NumReq-1:0] arb_grant;
   logic [ReqWidth-1:0] grant_idx;
   logic grant_valid;
   logic grant_write;
 
-  lnh_rr_arb #(
-      .N(NumReq)
+  lnh_buf_arb #(
+      .NUM_REQ(NumReq),
+      .BANKS  (BANKS),
+      .BANK   (BANK)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (req_i),
-      .take_i     (grant_valid),
-      .grant_o    (grant_o),
+      .grant_o    (arb_grant),
       .grant_idx_o(grant_idx),
       .valid_o    (grant_valid)
   );
 
   assign grant_write = int'(grant_idx) < NUM_EP;
 
+  // A reader waiting ahead of the writer for this very line takes it from the write, so a
+  // cut-through line costs one bank wait instead of two. When several readers wait for the
+  // same line, the lowest takes it and the others read it once it is stored.
+  logic [NUM_EP-1:0] fwd_match;
+  logic [NUM_EP-1:0] fwd_grant;
+  logic [LNH_EP_W-1:0] fwd_reader;
+  logic fwd_valid;
+
+  // compared against every writer so that the match does not wait for the arbiter
+  always_comb begin
+    for (int e = 0; e < NUM_EP; e++) begin
+      fwd_match[e] = 1'b0;
+      for (int w = 0; w < NUM_EP; w++) begin
+        if (arb_grant[w] && ahead_i[e] && addr_i[NUM_EP+e] == addr_i[w]) fwd_match[e] = 1'b1;
+      end
+    end
+    fwd_grant  = fwd_match & (~fwd_match + 1'b1);
+    fwd_reader = '0;
+    for (int e = 0; e < NUM_EP; e++) begin
+      if (fwd_grant[e]) fwd_reader = LNH_EP_W'(e);
+    end
+  end
+
+  assign fwd_valid = |fwd_match;
+  assign grant_o   = arb_grant | {fwd_grant, {NUM_EP{1'b0}}};
+
   // selected access
   logic sel_valid_q;
   logic sel_write_q;
+  logic sel_fwd_q;
   logic [LNH_POOL_ADDR_W-1:0] sel_addr_q;
   logic [LNH_EP_W-1:0] sel_reader_q;
   lnh_line_t sel_data_q;
@@ -48,9 +80,11 @@ module lnh_buf_bank
     if (!rst_ni) begin
       sel_valid_q <= 1'b0;
       sel_write_q <= 1'b0;
+      sel_fwd_q   <= 1'b0;
     end else begin
       sel_valid_q <= grant_valid;
       sel_write_q <= grant_write;
+      sel_fwd_q   <= fwd_valid;
     end
   end
 
@@ -61,6 +95,9 @@ module lnh_buf_bank
     end
     if (grant_valid && !grant_write) begin
       sel_reader_q <= LNH_EP_W'(int'(grant_idx) - NUM_EP);
+    end
+    if (fwd_valid) begin
+      sel_reader_q <= fwd_reader;
     end
   end
 
@@ -87,9 +124,11 @@ module lnh_buf_bank
       .rdata_o(rcode)
   );
 
-  // read data capture
+  // read data capture, a forwarded write returns its own code word
   logic read_valid_q;
+  logic read_fwd_q;
   logic [LNH_EP_W-1:0] read_reader_q;
+  logic [LNH_LINE_CODE_W-1:0] fwd_code_q;
   logic raw_valid_q;
   logic [LNH_EP_W-1:0] raw_reader_q;
   logic [LNH_LINE_CODE_W-1:0] raw_q;
@@ -97,19 +136,24 @@ module lnh_buf_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
+      read_fwd_q   <= 1'b0;
       raw_valid_q  <= 1'b0;
     end else begin
-      read_valid_q <= sel_valid_q && !sel_write_q;
+      read_valid_q <= sel_valid_q && (!sel_write_q || sel_fwd_q);
+      read_fwd_q   <= sel_valid_q && sel_fwd_q;
       raw_valid_q  <= read_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sel_valid_q && !sel_write_q) begin
+    if (sel_valid_q && (!sel_write_q || sel_fwd_q)) begin
       read_reader_q <= sel_reader_q;
     end
+    if (sel_valid_q && sel_fwd_q) begin
+      fwd_code_q <= wcode;
+    end
     if (read_valid_q) begin
-      raw_q        <= rcode;
+      raw_q        <= read_fwd_q ? fwd_code_q : rcode;
       raw_reader_q <= read_reader_q;
     end
   end
@@ -149,8 +193,8 @@ module lnh_buf_bank
   assign ret_o = ret_q;
 
 `ifndef LNH_NO_SVA
-  // every requester holds its request until granted, so a full round of the
-  // arbiter bounds the wait
+  // every arbitrated requester holds its request until granted and owns the bank once in
+  // every NumReq cycles
   logic [NumReq-1:0][ReqWidth:0] wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,10 +211,17 @@ module lnh_buf_bank
     a_wait_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) int'(wait_q[r]) < NumReq);
   end
-  a_grant_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  a_arb_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(arb_grant));
   a_grant_on_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~req_i) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (arb_grant & ~req_i) == '0);
+  a_ahead_not_arbitrated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ahead_i & req_i[2*NUM_EP-1:NUM_EP]) == '0);
+  a_one_forward :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fwd_grant));
+  a_forward_on_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid |-> grant_valid && grant_write);
   a_addr_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sel_valid_q |-> !$isunknown(sel_addr_q));
 `endif

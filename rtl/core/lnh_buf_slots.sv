@@ -13,6 +13,9 @@ module lnh_buf_slots
     input  logic            [   NUM_PORTS:0]                     bind_valid_i,
     input  lnh_buf_commit_t [   NUM_PORTS:0]                     commit_i,
     input  logic            [   NUM_PORTS:0]                     commit_valid_i,
+    input  logic            [   NUM_PORTS:0]                     fill_valid_i,
+    input  logic            [   NUM_PORTS:0][    LNH_SLOT_W-1:0] fill_slot_i,
+    input  logic            [   NUM_PORTS:0][     LNH_LEN_W-1:0] fill_bytes_i,
     input  logic            [LNH_SLOT_W-1:0]                     hs_wr_slot_i,
     input  logic                                                 hs_wr_copy_i,
     input  logic                                                 hs_wr_valid_i,
@@ -26,7 +29,8 @@ module lnh_buf_slots
     input  logic            [   NUM_PORTS:0]                     read_uncorr_i,
     output lnh_slot_stat_t  [ NUM_SLOTS-1:0]                     slot_stat_o,
     output logic            [ NUM_SLOTS-1:0][LNH_LINE_CNT_W-1:0] lines_o,
-    output logic            [ NUM_SLOTS-1:0]                     slot_free_o
+    output logic            [ NUM_SLOTS-1:0]                     slot_free_o,
+    output logic            [ NUM_SLOTS-1:0]                     slot_live_o
 );
 
   localparam int unsigned NumEp = NUM_PORTS + 1;
@@ -105,6 +109,7 @@ module lnh_buf_slots
 
     logic bind_hit;
     logic commit_hit;
+    logic fill_hit;
     logic down;
     logic closed_q;
     logic bad_q;
@@ -113,11 +118,13 @@ module lnh_buf_slots
     logic [LNH_LEN_W-1:0] len_q;
     logic closed_next;
     logic [LNH_LINE_CNT_W-1:0] lines_next;
+    logic [LNH_LEN_W-1:0] len_next;
 
     assign bind_hit = bind_valid_i[Owner] && bind_i[Owner].accept &&
         (bind_i[Owner].slot == LNH_SLOT_W'(s));
     assign bound[s] = bind_hit;
     assign commit_hit = commit_valid_i[Owner] && (commit_i[Owner].slot == LNH_SLOT_W'(s));
+    assign fill_hit = fill_valid_i[Owner] && (fill_slot_i[Owner] == LNH_SLOT_W'(s)) && open_q[s];
     if (Owner < NUM_PORTS) begin : g_port
       assign down = port_down_i[Owner];
     end else begin : g_controller
@@ -126,18 +133,26 @@ module lnh_buf_slots
 
     assign free_now[s] = held_q[s] && !open_q[s] && !live_q[2*s] && !live_q[2*s+1] && !reading[s];
 
+    // while the writer is open the length counts the bytes it has taken in, ahead of the lines
+    // stored, and the closing commit sets the exact length
     always_comb begin
       closed_next = closed_q;
       lines_next  = lines_q;
+      len_next    = len_q;
+      if (fill_hit) begin
+        len_next = fill_bytes_i[Owner];
+      end
       if (commit_hit && commit_i[Owner].write) begin
         lines_next = LNH_LINE_CNT_W'(commit_i[Owner].line) + 1'b1;
       end
       if (commit_hit && commit_i[Owner].last) begin
         closed_next = 1'b1;
+        len_next    = commit_i[Owner].len;
       end
       if (bind_hit) begin
         closed_next = !bind_i[Owner].has_dpp || down;
         lines_next  = '0;
+        len_next    = '0;
       end
     end
 
@@ -155,14 +170,14 @@ module lnh_buf_slots
         free_q[s] <= free_now[s];
         closed_q  <= closed_next;
         lines_q   <= lines_next;
-        cut_q     <= closed_next || (lines_next >= LNH_LINE_CNT_W'(cut_lines_i));
+        len_q     <= len_next;
+        cut_q     <= closed_next || (len_next >= LNH_LEN_W'({cut_lines_i, 5'd0}));
 
         if (free_now[s]) begin
           held_q[s] <= 1'b0;
         end
 
         if (commit_hit) begin
-          len_q <= commit_i[Owner].len;
           if (commit_i[Owner].last) begin
             open_q[s] <= 1'b0;
             if (commit_i[Owner].bad) begin
@@ -180,7 +195,6 @@ module lnh_buf_slots
           held_q[s] <= 1'b1;
           open_q[s] <= bind_i[Owner].has_dpp && !down;
           bad_q     <= bind_i[Owner].has_dpp && down;
-          len_q     <= '0;
         end
       end
     end
@@ -209,6 +223,10 @@ module lnh_buf_slots
   end
 
   assign slot_free_o = free_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) slot_live_o[s] = live_q[2*s] || live_q[2*s+1];
+  end
 
 `ifndef LNH_NO_SVA
   // a slot is freed once per bind

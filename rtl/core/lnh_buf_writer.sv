@@ -4,7 +4,8 @@ module lnh_buf_writer
 #(
     parameter int unsigned ENDPOINT = 0,
     parameter int unsigned NUM_PORTS = 5,
-    parameter int unsigned BANKS = 2
+    parameter int unsigned BANKS = 2,
+    parameter int unsigned LINES = 4
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -19,13 +20,16 @@ module lnh_buf_writer
     output lnh_line_t                             wdata_o,
     input  logic                                  grant_i,
     output logic                                  commit_valid_o,
-    output lnh_buf_commit_t                       commit_o
+    output lnh_buf_commit_t                       commit_o,
+    output logic                                  fill_valid_o,
+    output logic            [     LNH_SLOT_W-1:0] fill_slot_o,
+    output logic            [      LNH_LEN_W-1:0] fill_bytes_o
 );
 
   localparam int unsigned BankWidth = $clog2(BANKS);
   localparam int unsigned StageDepth = 8;
   localparam int unsigned BindDepth = 4;
-  localparam int unsigned LineDepth = 3;
+  localparam int unsigned LineDepth = LINES;
   localparam logic [LNH_LEN_W-1:0] MaxBytes = LNH_LEN_W'(LNH_MAX_DPP);
   localparam logic [2:0] FullBeat = 3'(LNH_LANES);
 
@@ -73,10 +77,7 @@ module lnh_buf_writer
   logic stage_ready;
   logic [$clog2(StageDepth+1)-1:0] stage_count;
   logic [$clog2(BindDepth+1)-1:0] bind_count;
-  // line queue occupancy is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(LineDepth+1)-1:0] line_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bind_rec_t bind_head;
   logic bind_ready;
@@ -311,12 +312,22 @@ module lnh_buf_writer
   assign commit_valid_o = commit_valid_q;
   assign commit_o = commit_q;
 
+  // bytes taken into the open stream so far
+  assign fill_valid_o = in_stream_q && accept_q;
+  assign fill_slot_o = slot_q;
+  assign fill_bytes_o = count_q;
+
 `ifndef LNH_NO_SVA
   localparam int unsigned OwnFirstSlot = LNH_SLOTS_PER_PORT * ENDPOINT;
   localparam int unsigned OwnLastSlot = OwnFirstSlot + ((ENDPOINT < NUM_PORTS) ? LNH_SLOTS_PER_PORT - 1 : 0);
 
   a_stage_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_in_valid_q |-> stage_ready);
+  // the line queue is sized so that it never holds back the assembler
+  a_line_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_valid |-> line_ready);
+  a_line_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(line_count) <= LineDepth);
   a_bind_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bind_in_valid_q |-> bind_ready);
 
