@@ -4,7 +4,8 @@ Register block and controller mailbox
 ``lnh_hubctl`` is the APB4 slave of the core. It holds the configuration registers and drives them to the other
 units as ``cfg_o``, makes the microsecond tick, keeps the event counters and the interrupt status, and gives the
 hub's embedded controller a mailbox for sending headers upstream and for taking the headers routed to the hub. The
-mailbox lives in ``lnh_hubctl_mbx`` and every counter is one ``lnh_hubctl_counter``. The register map itself is
+mailbox lives in ``lnh_hubctl_mbx``, the power and link management registers with the LMP queues in
+``lnh_hubctl_lmp``, and every counter is one ``lnh_hubctl_counter``. The register map itself is
 given in the interface specification and in ``sw/include/lnh_regs.h``.
 
 Ports
@@ -25,22 +26,37 @@ Ports
      - level interrupt
    * - ``cfg_o``
      - out
-     - hub depth and address, TT mask, Type 2 wait, cut-through lines, idle interval
+     - hub depth and address, TT mask, Type 2 wait, cut-through lines, idle interval, ITP time unit
    * - ``tick_o``
      - out
      - one-cycle pulse every ``US_CYCLES`` cycles
    * - ``link_i[NP]``
      - in
-     - link state and speed, read through ``PORT_STATE``
+     - link state and speed, read through ``PORT_STATE`` and watched for ``PORT_CHANGE``
+   * - ``lmp_state_i[NP]``
+     - in
+     - configuration state of each port, read through ``LMP_STATE``
    * - ``retrain_o[NP]``
      - out
      - ``PORT_RETRAIN`` bits
    * - ``port_evt_i[NP]``
      - in
      - event pulses of each port, one per counter
-   * - ``hs_drop_i[NP]``, ``misroute_i``, ``itp_drop_i``, ``lmp_drop_i``
+   * - ``hs_drop_i[NP]``, ``misroute_i``, ``itp_drop_i``
      - in
      - event pulses for the global counters
+   * - ``lpm_cfg_o[NP]``
+     - out
+     - ``LPM_CFG`` of each port, U3_REQ and RESUME as one-cycle pulses
+   * - ``lmp_cfg_o``
+     - out
+     - payloads of Port Capability, Port Configuration and Port Configuration Response
+   * - ``lmp_tx_o``, ``lmp_tx_valid_o``, ``lmp_tx_ready_i``
+     - out, in
+     - LMP sent by the controller, with its port number
+   * - ``lmp_rx_i[NP]``, ``lmp_rx_valid_i[NP]``, ``lmp_rx_ready_o[NP]``
+     - in, out
+     - captured LMPs of each port, into the LMP receive queue
    * - ``ecc_uncorr_i``
      - in
      - uncorrectable error seen by the controller's pool reader or header store read
@@ -81,8 +97,7 @@ one cycle later. A read of ``MBX_RX_DATA`` is not taken while the shown packet h
 its end and the pool reader has no beat ready, so ``pready`` stays low until the beat is there.
 
 Byte strobes and protection bits are ignored, because every access is a full word. An address with bit 1 or bit 0
-set is unmapped, as are the counter blocks of ports that the build does not have and the offsets 2Ch to 3Fh of
-every counter block. Writes to read-only and read-clear registers are ignored without an error, and write-only
+set is unmapped, as are the counter blocks and ``LPM_CFG`` registers of ports that the build does not have. Writes to read-only and read-clear registers are ignored without an error, and write-only
 registers read as zero.
 
 Configuration and tick
@@ -106,9 +121,6 @@ value is the one read back.
    * - ``TYPE2_WAIT``
      - 0
      - 1
-   * - ``CUT_LINES``
-     - 0
-     - 1
    * - ``MBX_TX_INFO`` length
      - above 1,024
      - 1,024
@@ -126,7 +138,10 @@ Every counter is a 16-bit flop that adds its events and saturates at FFFFh. A re
 setup cycle of the access, and the value returned is the count up to the cycle before. An event in the setup cycle
 or the access cycle is counted after the clear, so no event is lost or counted twice. ``HS_DROP`` adds every
 ``hs_drop_i`` bit that is set in a cycle, plus a header dropped by the mailbox. The per-port counter file has
-NP × 11 counters and a registered read through one multiplexer.
+NP × 16 counters, 128 in the large build, and a registered read through one multiplexer. Events are counted in the
+cycle they arrive, so each counter is one 16-bit increment and a saturation test between flops. The read path
+runs from ``paddr`` through the address decode and the multiplexer to ``prdata``, within the setup cycle, because
+the two-cycle access leaves no room for a second stage.
 
 Interrupts
 ----------
@@ -147,8 +162,40 @@ clear. ``irq_o`` is a flop that follows the OR of the enabled status bits one cy
      - every cycle in which ``MBX_RX_INFO.VALID`` is 1
    * - 3 MBX_TX_DONE
      - ``slot_free_i`` while the transmit side is busy
+   * - 4 LMP_RX
+     - every cycle in which the LMP receive queue is not empty
+   * - 5 LINK_CHANGE
+     - every cycle in which a ``PORT_CHANGE`` bit is set
+   * - 6 LMP_TX_DONE
+     - the cycle after ``lmp_tx_valid_o`` and ``lmp_tx_ready_i`` were both set
 
-MBX_RX therefore cannot be cleared while a packet is waiting. Software clears it after the release.
+MBX_RX, LMP_RX and LINK_CHANGE therefore cannot be cleared while their condition holds. Software clears them after
+releasing the packet, emptying the queue or clearing ``PORT_CHANGE``.
+
+Link state
+----------
+
+``link_i`` and ``lmp_state_i`` are registered once, and ``PORT_STATE`` and ``LMP_STATE`` read the registered copies.
+A port's ``PORT_CHANGE`` bit is set on the clock edge that loads a state different from the registered one, so the
+bit and the new ``PORT_STATE`` appear together. A flag that is cleared by reset masks the comparison in the first
+cycle after reset, because the registered copy then holds its reset value rather than a state the link reported.
+
+Power and link management registers
+-----------------------------------
+
+``lnh_hubctl_lmp`` decodes the window from 400h to 5FFh by word index. ``LPM_CFG`` holds the two timeouts and
+FORCE_PM_ACCEPT per port, and a write loads the U3_REQ and RESUME flops, which clear in the next cycle. The nine
+payload registers store DW0 bits 31:9 and the full DW1 and DW2, and drive ``lmp_cfg_o`` directly.
+
+A write to ``LMP_TX_CTRL`` with BUSY clear copies ``LMP_TX_DW0..2`` and the port into the flops behind
+``lmp_tx_o`` and sets ``lmp_tx_valid_o``, which is BUSY. The top level demultiplexes the request to the named port
+and returns that port's ready. A port number at or above NP is ignored, so ``lmp_tx_o.port`` is always a port of the
+build.
+
+The receive side is an ``lnh_rr_arb`` over ``lmp_rx_valid_i`` in front of an ``lnh_fifo`` of four entries of port
+and three doublewords. ``lmp_rx_ready_o`` is the grant gated by the FIFO's registered ready, so a port's handshake
+depends on the other ports' valid bits and on flops only. The arbiter pointer moves only when an LMP is taken.
+Each port's ``lmp_rx`` stream must hold valid and data until ready, which an assertion checks.
 
 Controller mailbox
 ------------------
@@ -195,15 +242,28 @@ counts it and ECC_UNCORR is set.
 Verification
 ------------
 
-``make test-hubctl_regs`` runs the unit testbench ``dv/hubctl/lnh_hubctl_tb.sv`` on the small build with
-Verilator assertions on and a fixed seed. An APB driver checks the two-cycle access on every transfer, and it
-allows a held ``MBX_RX_DATA`` read of up to 64 cycles. The expected values come from the register table of the
-interface specification and from the rules above. The
-testbench covers reset values, an access held through reset and an access in the first cycle after reset, read and
-write of every RW register with the range limits, read-only and write-only behavior, ``pslverr`` and zero data
-on unmapped addresses, ``PORT_STATE``, the tick period for several ``US_CYCLES`` values, retrain clearing,
-every counter, saturation, a read with an event in the cycle before, in the setup and in the access cycle, the
-interrupt sources, enables and W1C, and both mailbox sides. The pool writer, router, header store and pool reader
-are behavioral stand-ins written from the unit contracts. One directed case holds the stand-in reader back to
-check a held ``MBX_RX_DATA`` read. The testbench runs the small build only, and the large register block is
-simulated only inside the top-level tests.
+``make test-hubctl_regs`` runs the unit testbench ``dv/hubctl/lnh_hubctl_tb.sv`` on the small build and
+``make test-hubctl_regs_large`` runs it on the large build (``-GLARGE=1``), each with Verilator assertions on and a
+fixed seed. An APB driver checks the two-cycle access on every transfer, and it allows a held ``MBX_RX_DATA`` read
+of up to 64 cycles. The expected values come from the register table and register text of the interface
+specification and from the rules above.
+
+The testbench covers reset values, an access held through reset and an access in the first cycle after reset,
+read and write of every RW register with the range limits, read-only and write-only behavior, ``pslverr`` and zero
+data on unmapped addresses (including the counter blocks and ``LPM_CFG`` of missing ports and the old 068h),
+``PORT_STATE``, the tick period for several ``US_CYCLES`` values, and retrain clearing. It covers all sixteen
+counters of every port and the three global counters, saturation, a read with an event in the cycle before, in the
+setup and in the access cycle, the interrupt sources, enables and W1C, and both mailbox sides.
+
+For the new registers it checks ``ITP_UNIT`` and ``cfg_o.itp_unit``, ``PORT_CHANGE`` against state changes drawn at
+random (a speed change alone, a change on each port alone, W1C of other bits, a change before, in the setup and in
+the access cycle of the clear, and no change from the state seen after reset), the LINK_CHANGE level and
+``irq_o``, ``LMP_STATE``, ``LPM_CFG`` of every port with the fields on ``lpm_cfg_o`` and the U3_REQ and RESUME
+pulses counted in cycles on every port, the nine payload registers and ``lmp_cfg_o``, and ``LMP_TX_*`` on every
+port with the port holding ready low, a second send and a rewrite while busy, a send to a missing port, and twelve
+back-to-back sends taken at random. The LMP receive queue is checked against a model of the four entries and the
+round-robin rule in every cycle, with single LMPs, every port offering three at once and ports offering again
+while the queue drains. A reset with an LMP pending on each side ends with both sides empty.
+
+The pool writer, router, header store, pool reader and the ports' LMP streams are behavioral stand-ins written
+from the unit contracts. One directed case holds the stand-in reader back to check a held ``MBX_RX_DATA`` read.

@@ -1,15 +1,17 @@
 module lnh_hubctl_tb
   import lnh_pkg::*;
 #(
-    parameter lnh_cfg_t CFG = LNH_CFG_SMALL,
+    parameter bit LARGE = 1'b0,
     parameter int unsigned SEED = 7,
     parameter longint unsigned WATCHDOG = 2_000_000
 );
 
+  localparam lnh_cfg_t CFG = LARGE ? LNH_CFG_LARGE : LNH_CFG_SMALL;
   localparam int unsigned NP = lnh_num_ports(CFG);
   localparam int unsigned NUM_SLOTS = lnh_num_slots(CFG);
   localparam int unsigned CTL = lnh_ctl_ep(CFG);
-  localparam int unsigned PORT_CNTS = 11;
+  localparam int unsigned PORT_CNTS = 16;
+  localparam int unsigned GLOBAL_CNTS = 3;
   localparam int unsigned MAX_COUNT = 65535;
 
   // register map
@@ -21,13 +23,15 @@ module lnh_hubctl_tb
   localparam logic [11:0] TYPE2_WAIT = 12'h01C;
   localparam logic [11:0] CUT_LINES = 12'h020;
   localparam logic [11:0] IDLE_US = 12'h024;
+  localparam logic [11:0] ITP_UNIT = 12'h028;
   localparam logic [11:0] PORT_RETRAIN = 12'h040;
   localparam logic [11:0] PORT_STATE = 12'h044;
+  localparam logic [11:0] PORT_CHANGE = 12'h048;
+  localparam logic [11:0] LMP_STATE = 12'h04C;
   localparam logic [11:0] IRQ_STATUS = 12'h050;
   localparam logic [11:0] IRQ_ENABLE = 12'h054;
   localparam logic [11:0] MISROUTE = 12'h060;
   localparam logic [11:0] ITP_DROP = 12'h064;
-  localparam logic [11:0] LMP_DROP = 12'h068;
   localparam logic [11:0] HS_DROP = 12'h06C;
   localparam logic [11:0] MBX_TX_HDR0 = 12'h300;
   localparam logic [11:0] MBX_TX_INFO = 12'h30C;
@@ -38,11 +42,27 @@ module lnh_hubctl_tb
   localparam logic [11:0] MBX_RX_INFO = 12'h32C;
   localparam logic [11:0] MBX_RX_DATA = 12'h330;
   localparam logic [11:0] MBX_RX_CTRL = 12'h334;
+  localparam logic [11:0] LPM_CFG = 12'h400;
+  localparam logic [11:0] LMP_CAP_DW0 = 12'h500;
+  localparam logic [11:0] LMP_CFG_DW0 = 12'h510;
+  localparam logic [11:0] LMP_RSP_DW0 = 12'h520;
+  localparam logic [11:0] LMP_TX_DW0 = 12'h540;
+  localparam logic [11:0] LMP_TX_CTRL = 12'h54C;
+  localparam logic [11:0] LMP_TX_STATUS = 12'h550;
+  localparam logic [11:0] LMP_RX_DW0 = 12'h560;
+  localparam logic [11:0] LMP_RX_INFO = 12'h56C;
+  localparam logic [11:0] LMP_RX_CTRL = 12'h570;
+  localparam logic [11:0] GLOBAL_ADDR[GLOBAL_CNTS] = '{MISROUTE, ITP_DROP, HS_DROP};
+  localparam int HS_DROP_INDEX = 2;
 
   localparam int IRQ_ECC_UNCORR = 0;
   localparam int IRQ_RECOVERY = 1;
   localparam int IRQ_MBX_RX = 2;
   localparam int IRQ_MBX_TX_DONE = 3;
+  localparam int IRQ_LMP_RX = 4;
+  localparam int IRQ_LINK_CHANGE = 5;
+  localparam int IRQ_LMP_TX_DONE = 6;
+  localparam logic [31:0] IRQ_ALL = 32'h7F;
 
   function automatic logic [11:0] port_cnt(int p, int k);
     return 12'h100 + 12'(p * 'h40) + 12'(k * 4);
@@ -53,44 +73,52 @@ module lnh_hubctl_tb
 
   always #5 clk = !clk;
 
-  lnh_apb_req_t                      apb_req;
-  lnh_apb_rsp_t                      apb_rsp;
-  logic                              irq;
-  lnh_core_cfg_t                     cfg;
-  logic                              tick;
-  lnh_link_status_t [        NP-1:0] link;
-  logic             [        NP-1:0] retrain;
-  lnh_port_evt_t    [        NP-1:0] port_evt;
-  logic             [        NP-1:0] hs_drop;
-  logic                              misroute;
-  logic                              itp_drop;
-  logic                              lmp_drop;
-  lnh_rx_pkt_t                       ctl_pkt;
-  logic                              ctl_pkt_valid;
-  logic                              ctl_pkt_ready;
-  lnh_bind_t                         bind_out;
-  logic                              bind_valid;
-  lnh_dpp_beat_t                     dpp;
-  logic                              dpp_valid;
-  logic                              slot_free;
-  lnh_slot_stat_t   [ NUM_SLOTS-1:0] slot_stat;
-  lnh_enq_t                          enq;
-  logic                              enq_valid;
-  logic             [LNH_DESC_W-1:0] hs_req;
-  logic                              hs_req_valid;
-  logic                              hs_req_ready;
-  lnh_hs_rsp_t                       hs_rsp;
-  logic                              hs_rsp_valid;
-  lnh_rd_req_t                       rd_req;
-  logic                              rd_req_valid;
-  logic                              rd_req_ready;
-  lnh_rd_beat_t                      rd;
-  logic                              rd_valid;
-  logic                              rd_ready;
-  logic                              rd_abort;
-  logic             [LNH_DESC_W-1:0] release_desc;
-  logic                              release_valid;
-  logic                              ecc_uncorr;
+  lnh_apb_req_t                                 apb_req;
+  lnh_apb_rsp_t                                 apb_rsp;
+  logic                                         irq;
+  lnh_core_cfg_t                                cfg;
+  logic                                         tick;
+  lnh_link_status_t [        NP-1:0]            link;
+  logic             [        NP-1:0]            retrain;
+  lnh_port_evt_t    [        NP-1:0]            port_evt;
+  logic             [        NP-1:0]            hs_drop;
+  logic                                         misroute;
+  logic                                         itp_drop;
+  lnh_lpm_cfg_t     [        NP-1:0]            lpm_cfg;
+  lnh_lmp_cfg_t                                 lmp_cfg;
+  lnh_ctl_lmp_t                                 lmp_tx;
+  logic                                         lmp_tx_valid;
+  logic                                         lmp_tx_ready;
+  logic             [        NP-1:0][2:0][31:0] lmp_rx;
+  logic             [        NP-1:0]            lmp_rx_valid;
+  logic             [        NP-1:0]            lmp_rx_ready;
+  lnh_lmp_state_e   [        NP-1:0]            lmp_state;
+  lnh_rx_pkt_t                                  ctl_pkt;
+  logic                                         ctl_pkt_valid;
+  logic                                         ctl_pkt_ready;
+  lnh_bind_t                                    bind_out;
+  logic                                         bind_valid;
+  lnh_dpp_beat_t                                dpp;
+  logic                                         dpp_valid;
+  logic                                         slot_free;
+  lnh_slot_stat_t   [ NUM_SLOTS-1:0]            slot_stat;
+  lnh_enq_t                                     enq;
+  logic                                         enq_valid;
+  logic             [LNH_DESC_W-1:0]            hs_req;
+  logic                                         hs_req_valid;
+  logic                                         hs_req_ready;
+  lnh_hs_rsp_t                                  hs_rsp;
+  logic                                         hs_rsp_valid;
+  lnh_rd_req_t                                  rd_req;
+  logic                                         rd_req_valid;
+  logic                                         rd_req_ready;
+  lnh_rd_beat_t                                 rd;
+  logic                                         rd_valid;
+  logic                                         rd_ready;
+  logic                                         rd_abort;
+  logic             [LNH_DESC_W-1:0]            release_desc;
+  logic                                         release_valid;
+  logic                                         ecc_uncorr;
 
   lnh_hubctl #(
       .CFG(CFG)
@@ -108,7 +136,15 @@ module lnh_hubctl_tb
       .hs_drop_i      (hs_drop),
       .misroute_i     (misroute),
       .itp_drop_i     (itp_drop),
-      .lmp_drop_i     (lmp_drop),
+      .lpm_cfg_o      (lpm_cfg),
+      .lmp_cfg_o      (lmp_cfg),
+      .lmp_tx_o       (lmp_tx),
+      .lmp_tx_valid_o (lmp_tx_valid),
+      .lmp_tx_ready_i (lmp_tx_ready),
+      .lmp_rx_i       (lmp_rx),
+      .lmp_rx_valid_i (lmp_rx_valid),
+      .lmp_rx_ready_o (lmp_rx_ready),
+      .lmp_state_i    (lmp_state),
       .ctl_pkt_o      (ctl_pkt),
       .ctl_pkt_valid_o(ctl_pkt_valid),
       .ctl_pkt_ready_i(ctl_pkt_ready),
@@ -207,19 +243,36 @@ module lnh_hubctl_tb
 
   // counter model
 
-  int exp_port  [NP] [PORT_CNTS];
-  int exp_global[ 4];
+  int exp_port[NP][PORT_CNTS];
+  int exp_global[GLOBAL_CNTS];
 
   function automatic int sat(int value);
     return (value > int'(MAX_COUNT)) ? int'(MAX_COUNT) : value;
   endfunction
 
+  // counter k sits at +4k of the port's block
   function automatic lnh_port_evt_t evt_bit(int k);
-    logic [PORT_CNTS-1:0] bits;
-    bits = '0;
-    // counter k is field k of the register list, HDR_ERR first
-    bits[PORT_CNTS-1-k] = 1'b1;
-    return lnh_port_evt_t'(bits);
+    lnh_port_evt_t evt;
+    evt = '0;
+    case (k)
+      0: evt.hdr_err = 1'b1;
+      1: evt.seq_err = 1'b1;
+      2: evt.lbad_sent = 1'b1;
+      3: evt.replay = 1'b1;
+      4: evt.recovery = 1'b1;
+      5: evt.no_credit = 1'b1;
+      6: evt.lcmd_drop = 1'b1;
+      7: evt.dpp_bad = 1'b1;
+      8: evt.tx_edb = 1'b1;
+      9: evt.ecc_corr = 1'b1;
+      10: evt.ecc_uncorr = 1'b1;
+      11: evt.itp_miss = 1'b1;
+      12: evt.uncfg_drop = 1'b1;
+      13: evt.lmp_drop = 1'b1;
+      14: evt.lpm_entry = 1'b1;
+      default: evt.lpm_reject = 1'b1;
+    endcase
+    return evt;
   endfunction
 
   // drives one event for n cycles in a row
@@ -239,21 +292,19 @@ module lnh_hubctl_tb
       case (g)
         0: misroute = 1'b1;
         1: itp_drop = 1'b1;
-        2: lmp_drop = 1'b1;
         default: hs_drop = '1;
       endcase
     end
     @(negedge clk);
     misroute = 1'b0;
     itp_drop = 1'b0;
-    lmp_drop = 1'b0;
     hs_drop = '0;
-    exp_global[g] = sat(exp_global[g] + ((g == 3) ? n * int'(NP) : n));
+    exp_global[g] = sat(exp_global[g] + ((g == HS_DROP_INDEX) ? n * int'(NP) : n));
   endtask
 
   task automatic check_counters(input string what);
-    for (int g = 0; g < 4; g++) begin
-      expect_read(MISROUTE + 12'(4 * g), 32'(exp_global[g]), what);
+    for (int g = 0; g < int'(GLOBAL_CNTS); g++) begin
+      expect_read(GLOBAL_ADDR[g], 32'(exp_global[g]), what);
       exp_global[g] = 0;
     end
     for (int p = 0; p < int'(NP); p++) begin
@@ -480,8 +531,24 @@ module lnh_hubctl_tb
     expect_read(US_CYCLES, 450, "US_CYCLES reset");
     expect_read(TT_PERIODIC, 0, "TT_PERIODIC reset");
     expect_read(TYPE2_WAIT, 4, "TYPE2_WAIT reset");
-    expect_read(CUT_LINES, 2, "CUT_LINES reset");
+    expect_read(CUT_LINES, 0, "CUT_LINES reset");
     expect_read(IDLE_US, 10, "IDLE_US reset");
+    expect_read(ITP_UNIT, 32'h0001_0000, "ITP_UNIT reset");
+    expect_read(PORT_CHANGE, 0, "PORT_CHANGE reset");
+    expect_read(LMP_STATE, 0, "LMP_STATE reset");
+    for (int p = 0; p < int'(NP); p++) expect_read(LPM_CFG + 12'(4 * p), 0, "LPM_CFG reset");
+    for (int i = 0; i < 3; i++) begin
+      expect_read(LMP_CAP_DW0 + 12'(4 * i), 0, "LMP_CAP reset");
+      expect_read(LMP_CFG_DW0 + 12'(4 * i), 0, "LMP_CFG reset");
+      expect_read(LMP_RSP_DW0 + 12'(4 * i), 0, "LMP_RSP reset");
+      expect_read(LMP_TX_DW0 + 12'(4 * i), 0, "LMP_TX reset");
+      expect_read(LMP_RX_DW0 + 12'(4 * i), 0, "LMP_RX reset");
+    end
+    expect_read(LMP_TX_STATUS, 0, "LMP_TX_STATUS reset");
+    expect_read(LMP_RX_INFO, 0, "LMP_RX_INFO reset");
+    check(cfg.itp_unit == 24'h01_0000, "cfg_o itp_unit reset");
+    check(lpm_cfg == '0 && lmp_cfg == '0 && !lmp_tx_valid && lmp_rx_ready == '0,
+          "power and link management outputs after reset");
     expect_read(PORT_RETRAIN, 0, "PORT_RETRAIN reset");
     expect_read(IRQ_STATUS, 0, "IRQ_STATUS reset");
     expect_read(IRQ_ENABLE, 0, "IRQ_ENABLE reset");
@@ -491,7 +558,7 @@ module lnh_hubctl_tb
     check_counters("counter reset");
     check(
         cfg.hub_depth == 0 && !cfg.depth_valid && cfg.hub_addr == 0 && cfg.periodic_tt == 0 &&
-              cfg.type2_wait == 4 && cfg.cut_lines == 2 && cfg.idle_us == 10,
+              cfg.type2_wait == 4 && cfg.cut_lines == 0 && cfg.idle_us == 10,
         "cfg_o reset values");
     check(retrain == '0 && !irq, "retrain_o or irq_o after reset");
   endtask
@@ -513,15 +580,19 @@ module lnh_hubctl_tb
       expect_read(TYPE2_WAIT, {24'd0, (value[7:0] == 0) ? 8'd1 : value[7:0]}, "TYPE2_WAIT");
       value = $urandom;
       apb_write(CUT_LINES, value);
-      expect_read(CUT_LINES, {29'd0, (value[2:0] == 0) ? 3'd1 : value[2:0]}, "CUT_LINES");
-      check(cfg.cut_lines == ((value[2:0] == 0) ? 3'd1 : value[2:0]), "cfg_o cut_lines");
+      expect_read(CUT_LINES, {29'd0, value[2:0]}, "CUT_LINES");
+      check(cfg.cut_lines == value[2:0], "cfg_o cut_lines");
       value = $urandom;
       apb_write(IDLE_US, value);
       expect_read(IDLE_US, {16'd0, value[15:0]}, "IDLE_US");
       check(cfg.idle_us == value[15:0], "cfg_o idle_us");
       value = $urandom;
       apb_write(IRQ_ENABLE, value);
-      expect_read(IRQ_ENABLE, {28'd0, value[3:0]}, "IRQ_ENABLE");
+      expect_read(IRQ_ENABLE, {25'd0, value[6:0]}, "IRQ_ENABLE");
+      value = $urandom;
+      apb_write(ITP_UNIT, value);
+      expect_read(ITP_UNIT, {8'd0, value[23:0]}, "ITP_UNIT");
+      check(cfg.itp_unit == value[23:0], "cfg_o itp_unit");
       for (int i = 0; i < 3; i++) begin
         value = $urandom;
         apb_write(MBX_TX_HDR0 + 12'(4 * i), value);
@@ -539,7 +610,8 @@ module lnh_hubctl_tb
     apb_write(TYPE2_WAIT, 0);
     expect_read(TYPE2_WAIT, 1, "TYPE2_WAIT limit");
     apb_write(CUT_LINES, 8);
-    expect_read(CUT_LINES, 1, "CUT_LINES limit");
+    expect_read(CUT_LINES, 0, "CUT_LINES upper bits");
+    check(cfg.cut_lines == 0, "cfg_o cut_lines of zero");
     apb_write(MBX_TX_INFO, 32'h0001_07D0);
     expect_read(MBX_TX_INFO, 32'h0001_0400, "MBX_TX_INFO length limit");
     apb_write(MBX_TX_INFO, 32'hFFFE_F805);
@@ -563,7 +635,7 @@ module lnh_hubctl_tb
     apb_write(HUB_CFG, 32'h0000_2A0B);
     apb_write(TT_PERIODIC, 0);
     apb_write(TYPE2_WAIT, 4);
-    apb_write(CUT_LINES, 2);
+    apb_write(CUT_LINES, 0);
     apb_write(IDLE_US, 10);
     apb_write(IRQ_ENABLE, 0);
     apb_write(MBX_TX_INFO, 0);
@@ -576,28 +648,43 @@ module lnh_hubctl_tb
     holes = '{
         12'h008,
         12'h00C,
-        12'h028,
+        12'h02C,
         12'h03C,
-        12'h048,
-        12'h04C,
         12'h058,
         12'h05C,
+        12'h068,
         12'h070,
         12'h0FC,
-        12'h12C,
-        12'h13C,
         12'h31C,
         12'h338,
         12'h33C,
         12'h340,
-        12'h400,
+        12'h3FC,
+        12'h420,
+        12'h4FC,
+        12'h50C,
+        12'h51C,
+        12'h52C,
+        12'h530,
+        12'h53C,
+        12'h554,
+        12'h55C,
+        12'h574,
+        12'h580,
+        12'h5FC,
+        12'h600,
         12'hFFC,
         12'h011,
         12'h302,
-        12'h103
+        12'h103,
+        12'h402,
+        12'h561
     };
-    for (int p = NP; p < 8; p++) holes.push_back(port_cnt(p, 0));
-    holes.push_back(port_cnt(NP - 1, PORT_CNTS));
+    for (int p = NP; p < 8; p++) begin
+      holes.push_back(port_cnt(p, 0));
+      holes.push_back(port_cnt(p, PORT_CNTS - 1));
+      holes.push_back(LPM_CFG + 12'(4 * p));
+    end
     foreach (holes[i]) begin
       apb_access(1'b0, holes[i], '0, data, err);
       check(err && data == 0, $sformatf(
@@ -610,20 +697,422 @@ module lnh_hubctl_tb
     check(tx_binds.size() == 0 && tx_pkts.size() == 0, "unmapped write started a packet");
   endtask
 
+  // clears PORT_CHANGE and then LINK_CHANGE, which cannot clear while a PORT_CHANGE bit is set
+  task automatic clear_link_change();
+    apb_write(PORT_CHANGE, 32'hFFFF_FFFF);
+    apb_write(IRQ_STATUS, 32'(1 << IRQ_LINK_CHANGE));
+  endtask
+
   task automatic test_port_state();
     logic [31:0] expected;
-    for (int round = 0; round < 6; round++) begin
+    logic [NP-1:0] changed;
+    lnh_link_state_e state;
+    logic [31:0] status;
+    for (int round = 0; round < 10; round++) begin
       expected = '0;
+      changed  = '0;
       @(negedge clk);
       for (int p = 0; p < int'(NP); p++) begin
-        link[p].state = lnh_link_state_e'($urandom_range(0, 6));
-        link[p].speed = lnh_speed_e'($urandom_range(0, 1));
+        // the first round changes only the speed, which is not a change of state
+        state = (round == 0) ? link[p].state : lnh_link_state_e'($urandom_range(0, 6));
+        changed[p] = state != link[p].state;
+        link[p].state = state;
+        link[p].speed = (round == 0) ? lnh_speed_e'(!link[p].speed) :
+            lnh_speed_e'($urandom_range(0, 1));
         expected[4*p+:4] = {link[p].speed, link[p].state};
       end
       expect_read(PORT_STATE, expected, "PORT_STATE");
+      expect_read(PORT_CHANGE, 32'(changed), $sformatf("PORT_CHANGE round %0d", round));
+      apb_read(IRQ_STATUS, status);
+      check(status[IRQ_LINK_CHANGE] == (changed != '0), $sformatf(
+            "LINK_CHANGE round %0d: IRQ_STATUS %08h", round, status));
+      clear_link_change();
+      expect_read(PORT_CHANGE, 0, "PORT_CHANGE after W1C");
+      expect_read(IRQ_STATUS, 0, "IRQ_STATUS after PORT_CHANGE clear");
     end
     @(negedge clk);
     for (int p = 0; p < int'(NP); p++) link[p] = '{state: LNH_LS_U0, speed: LNH_GEN2};
+    clear_link_change();
+  endtask
+
+  // a change placed relative to a W1C write: 0 the cycle before setup, 1 setup, 2 access
+  task automatic race_change(input int phase, input int p);
+    fork
+      apb_write(PORT_CHANGE, 32'(1 << p));
+      begin
+        if (phase > 0) repeat (phase) @(negedge clk);
+        link[p].state = (link[p].state == LNH_LS_U0) ? LNH_LS_RECOVERY : LNH_LS_U0;
+      end
+    join
+  endtask
+
+  task automatic test_port_change();
+    logic [NP-1:0] all;
+    all = '1;
+
+    // one port at a time, W1C clears only the bits written as one
+    for (int p = 0; p < int'(NP); p++) begin
+      @(negedge clk);
+      link[p].state = LNH_LS_U1;
+      wait_cycles(1);
+      link[p].state = LNH_LS_U2;
+      expect_read(PORT_CHANGE, 32'(1 << p), "PORT_CHANGE single port");
+      apb_write(PORT_CHANGE, 32'(all) & ~32'(1 << p));
+      expect_read(PORT_CHANGE, 32'(1 << p), "PORT_CHANGE W1C of other bits");
+      apb_write(PORT_CHANGE, 0);
+      expect_read(PORT_CHANGE, 32'(1 << p), "PORT_CHANGE W1C of zero");
+      apb_write(PORT_CHANGE, 32'(1 << p));
+      expect_read(PORT_CHANGE, 0, "PORT_CHANGE W1C of its bit");
+      @(negedge clk);
+      link[p].state = LNH_LS_U0;
+      wait_cycles(1);
+      expect_read(PORT_CHANGE, 32'(1 << p), "PORT_CHANGE back to U0");
+      clear_link_change();
+    end
+
+    // a change in the setup or access cycle of the clear stays set
+    for (int phase = 0; phase < 3; phase++) begin
+      race_change(phase, 1);
+      expect_read(PORT_CHANGE, (phase == 0) ? 0 : 32'h2, $sformatf(
+                  "PORT_CHANGE change in phase %0d of its clear", phase));
+      clear_link_change();
+    end
+    @(negedge clk);
+    link[1].state = LNH_LS_U0;
+    wait_cycles(1);
+    clear_link_change();
+
+    // LINK_CHANGE follows PORT_CHANGE as a level
+    apb_write(IRQ_ENABLE, 32'(1 << IRQ_LINK_CHANGE));
+    wait_cycles(2);
+    check(!irq, "irq_o before a link change");
+    @(negedge clk);
+    link[NP-1].state = LNH_LS_RECOVERY;
+    wait_cycles(3);
+    check(irq, "irq_o not raised by a link change");
+    apb_write(IRQ_STATUS, 32'(1 << IRQ_LINK_CHANGE));
+    expect_read(IRQ_STATUS, 32'(1 << IRQ_LINK_CHANGE), "LINK_CHANGE cleared while PORT_CHANGE set");
+    check(irq, "irq_o lowered while PORT_CHANGE set");
+    apb_write(PORT_CHANGE, 32'(1 << (NP - 1)));
+    apb_write(IRQ_STATUS, 32'(1 << IRQ_LINK_CHANGE));
+    expect_read(IRQ_STATUS, 0, "LINK_CHANGE after PORT_CHANGE clear");
+    wait_cycles(2);
+    check(!irq, "irq_o after LINK_CHANGE clear");
+    apb_write(IRQ_ENABLE, 0);
+    @(negedge clk);
+    link[NP-1].state = LNH_LS_U0;
+    wait_cycles(1);
+    clear_link_change();
+  endtask
+
+  task automatic test_lmp_state();
+    logic [31:0] expected;
+    for (int round = 0; round < 8; round++) begin
+      expected = '0;
+      @(negedge clk);
+      for (int p = 0; p < int'(NP); p++) begin
+        lmp_state[p] = lnh_lmp_state_e'((round < 4) ? round : $urandom_range(0, 3));
+        expected[2*p+:2] = 2'(lmp_state[p]);
+      end
+      expect_read(LMP_STATE, expected, "LMP_STATE");
+    end
+    apb_write(LMP_STATE, 32'hFFFF_FFFF);
+    expect_read(LMP_STATE, expected, "LMP_STATE after write");
+  endtask
+
+  // power management settings
+
+  int u3_pulses[NP];
+  int resume_pulses[NP];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < int'(NP); p++) begin
+        if (lpm_cfg[p].u3_req) u3_pulses[p]++;
+        if (lpm_cfg[p].resume_req) resume_pulses[p]++;
+      end
+    end
+  end
+
+  task automatic test_lpm_cfg();
+    logic [31:0] model [NP];
+    logic [31:0] value;
+    for (int p = 0; p < int'(NP); p++) model[p] = 0;
+    for (int round = 0; round < 6; round++) begin
+      for (int p = 0; p < int'(NP); p++) begin
+        value = $urandom;
+        // the first rounds cover each request bit alone, both and neither
+        if (round < 4) value[18:17] = 2'(round);
+        for (int q = 0; q < int'(NP); q++) begin
+          u3_pulses[q] = 0;
+          resume_pulses[q] = 0;
+        end
+        apb_write(LPM_CFG + 12'(4 * p), value);
+        model[p] = {15'd0, value[16:0]};
+        wait_cycles(3);
+        for (int q = 0; q < int'(NP); q++) begin
+          check(u3_pulses[q] == ((q == p) ? int'(value[17]) : 0), $sformatf(
+                "U3_REQ pulse on port %0d after a write of port %0d: %0d cycles", q, p, u3_pulses[q]
+                ));
+          check(resume_pulses[q] == ((q == p) ? int'(value[18]) : 0), $sformatf(
+                "RESUME pulse on port %0d after a write of port %0d: %0d cycles",
+                q,
+                p,
+                resume_pulses[q]
+                ));
+          check(
+              lpm_cfg[q].u1_timeout == model[q][7:0] && lpm_cfg[q].u2_timeout == model[q][15:8] &&
+                    lpm_cfg[q].force_accept == model[q][16],
+              $sformatf("lpm_cfg_o of port %0d", q));
+        end
+      end
+      for (int p = 0; p < int'(NP); p++) expect_read(LPM_CFG + 12'(4 * p), model[p], "LPM_CFG");
+    end
+    for (int p = 0; p < int'(NP); p++) apb_write(LPM_CFG + 12'(4 * p), 0);
+  endtask
+
+  task automatic test_lmp_payload();
+    logic [2:0][2:0][31:0] model;
+    logic [31:0] value;
+    logic [11:0] base[3];
+    base  = '{LMP_CAP_DW0, LMP_CFG_DW0, LMP_RSP_DW0};
+    model = '0;
+    for (int round = 0; round < 4; round++) begin
+      for (int set = 0; set < 3; set++) begin
+        for (int dw = 0; dw < 3; dw++) begin
+          value = (round == 0) ? 32'hFFFF_FFFF : $urandom;
+          apb_write(base[set] + 12'(4 * dw), value);
+          model[set][dw] = (dw == 0) ? {value[31:9], 9'd0} : value;
+        end
+      end
+      for (int set = 0; set < 3; set++) begin
+        for (int dw = 0; dw < 3; dw++) begin
+          expect_read(base[set] + 12'(4 * dw), model[set][dw], $sformatf(
+                      "LMP payload set %0d DW%0d", set, dw));
+        end
+      end
+      check(lmp_cfg.cap == model[0] && lmp_cfg.cfg == model[1] && lmp_cfg.rsp == model[2],
+            "lmp_cfg_o payloads");
+    end
+  endtask
+
+  // controller lmp transmit
+
+  lnh_ctl_lmp_t lmp_taken[$];
+  bit lmp_ready_random = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && lmp_tx_valid && lmp_tx_ready) lmp_taken.push_back(lmp_tx);
+  end
+
+  always @(negedge clk) begin
+    if (lmp_ready_random) lmp_tx_ready = ($urandom_range(0, 3) == 0);
+  end
+
+  task automatic write_lmp_tx(output logic [2:0][31:0] hdr);
+    for (int i = 0; i < 3; i++) begin
+      hdr[i] = $urandom;
+      apb_write(LMP_TX_DW0 + 12'(4 * i), hdr[i]);
+    end
+  endtask
+
+  task automatic test_lmp_tx();
+    logic [2:0][31:0] sent;
+    logic [2:0][31:0] next;
+    logic [31:0] ctrl;
+    for (int p = 0; p < int'(NP); p++) begin
+      lmp_taken = {};
+      write_lmp_tx(sent);
+      ctrl = $urandom;
+      ctrl[2:0] = 3'(p);
+      apb_write(LMP_TX_CTRL, ctrl);
+      check(lmp_tx_valid && int'(lmp_tx.port) == p && lmp_tx.hdr == sent, $sformatf(
+            "LMP on port %0d not offered as written", p));
+      expect_read(LMP_TX_STATUS, 1, "LMP_TX_STATUS.BUSY after the send");
+
+      // the registers can be rewritten while busy, a second send is ignored
+      write_lmp_tx(next);
+      apb_write(LMP_TX_CTRL, 32'((p + 1) % NP));
+      for (int i = 0; i < 3; i++)
+      expect_read(LMP_TX_DW0 + 12'(4 * i), next[i], "LMP_TX_DW while busy");
+      check(lmp_tx_valid && int'(lmp_tx.port) == p && lmp_tx.hdr == sent,
+            "offered LMP changed while busy");
+      expect_read(IRQ_STATUS, 0, "LMP_TX_DONE before the port took the LMP");
+
+      @(negedge clk);
+      lmp_tx_ready = 1'b1;
+      @(negedge clk);
+      lmp_tx_ready = 1'b0;
+      wait_cycles(4);
+      check(lmp_taken.size() == 1, $sformatf("%0d LMPs taken after one send", lmp_taken.size()));
+      if (lmp_taken.size() == 1)
+        check(int'(lmp_taken[0].port) == p && lmp_taken[0].hdr == sent,
+              "LMP taken differs from the one written");
+      check(!lmp_tx_valid, "LMP still offered after it was taken");
+      expect_read(LMP_TX_STATUS, 0, "LMP_TX_STATUS.BUSY after the port took the LMP");
+      expect_read(IRQ_STATUS, 32'(1 << IRQ_LMP_TX_DONE), "LMP_TX_DONE");
+      apb_write(IRQ_STATUS, 32'(1 << IRQ_LMP_TX_DONE));
+      expect_read(IRQ_STATUS, 0, "LMP_TX_DONE after W1C");
+    end
+
+    // a port that the build does not have is ignored
+    for (int p = NP; p < 8; p++) begin
+      apb_write(LMP_TX_CTRL, 32'(p));
+      wait_cycles(2);
+      check(!lmp_tx_valid, $sformatf("LMP offered for port %0d", p));
+      expect_read(LMP_TX_STATUS, 0, "LMP_TX_STATUS after a send to a missing port");
+    end
+
+    // back to back sends with the port taking at random, each taken once and in order
+    lmp_taken = {};
+    lmp_ready_random = 1'b1;
+    for (int n = 0; n < 12; n++) begin
+      logic [31:0] status;
+      int port;
+      write_lmp_tx(sent);
+      port = $urandom_range(0, NP - 1);
+      apb_write(LMP_TX_CTRL, 32'(port));
+      do apb_read(LMP_TX_STATUS, status); while (status[0]);
+      check(lmp_taken.size() == n + 1, "back to back LMP not taken exactly once");
+      if (lmp_taken.size() == n + 1)
+        check(int'(lmp_taken[n].port) == port && lmp_taken[n].hdr == sent,
+              "back to back LMP differs");
+    end
+    lmp_ready_random = 1'b0;
+    @(negedge clk);
+    lmp_tx_ready = 1'b0;
+    apb_write(IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  // lmp receive queue: per-port sources and a model of the four-entry queue
+
+  typedef struct {
+    int port;
+    logic [2:0][31:0] hdr;
+  } lmp_entry_t;
+
+  logic [2:0][31:0] lmp_src[NP][$];
+  lmp_entry_t lmp_expected[$];
+  int lmp_queued = 0;
+  int lmp_next_port = 0;
+
+  always @(negedge clk) begin
+    for (int p = 0; p < int'(NP); p++) begin
+      lmp_rx_valid[p] = lmp_src[p].size() > 0;
+      lmp_rx[p] = lmp_rx_valid[p] ? lmp_src[p][0] : {32'($urandom), 32'($urandom), 32'($urandom)};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit pop;
+      automatic int pick = -1;
+      pop = apb_req.psel && !apb_req.penable && apb_req.pwrite && apb_req.paddr == LMP_RX_CTRL &&
+          apb_req.pwdata[0] && lmp_queued > 0;
+      // the first offering port at or after the one following the port taken last
+      for (int i = 0; i < int'(NP); i++) begin
+        automatic int q = (lmp_next_port + i) % NP;
+        if (pick < 0 && lmp_rx_valid[q]) pick = q;
+      end
+      if ((lmp_rx_ready & ~lmp_rx_valid) != '0 || !$onehot0(lmp_rx_ready))
+        fail($sformatf("lmp_rx_ready_o %b for valid %b", lmp_rx_ready, lmp_rx_valid));
+      if (pick >= 0 && lmp_queued < 4) begin
+        if (lmp_rx_ready != NP'(1) << pick) begin
+          fail($sformatf(
+               "LMP queue with %0d entries took %b, expected port %0d of %b",
+               lmp_queued,
+               lmp_rx_ready,
+               pick,
+               lmp_rx_valid
+               ));
+        end else begin
+          lmp_expected.push_back('{port: pick, hdr: lmp_src[pick][0]});
+          void'(lmp_src[pick].pop_front());
+          lmp_queued++;
+          lmp_next_port = (pick + 1) % NP;
+        end
+      end else if (lmp_rx_ready != '0) begin
+        fail($sformatf("LMP queue with %0d entries took %b", lmp_queued, lmp_rx_ready));
+      end
+      if (pop) lmp_queued--;
+    end else begin
+      lmp_queued = 0;
+      lmp_next_port = 0;
+      lmp_expected = {};
+      for (int p = 0; p < int'(NP); p++) lmp_src[p] = {};
+    end
+  end
+
+  function automatic logic [2:0][31:0] random_lmp();
+    return {32'($urandom), 32'($urandom), 32'($urandom)};
+  endfunction
+
+  // reads the oldest entry, checks it against the model and removes it
+  task automatic pop_lmp(input string what);
+    lmp_entry_t entry;
+    check(lmp_expected.size() > 0, {what, ": no LMP expected"});
+    if (lmp_expected.size() == 0) return;
+    entry = lmp_expected.pop_front();
+    expect_read(LMP_RX_INFO, 32'h8000_0000 | 32'(entry.port), {what, ": LMP_RX_INFO"});
+    for (int i = 0; i < 3; i++)
+      expect_read(LMP_RX_DW0 + 12'(4 * i), entry.hdr[i], {what, ": LMP_RX_DW"});
+    apb_write(LMP_RX_CTRL, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic test_lmp_rx();
+    logic [31:0] status;
+    int total;
+
+    // one LMP, the interrupt is a level while it waits
+    lmp_src[NP-2].push_back(random_lmp());
+    wait_cycles(4);
+    check(lmp_expected.size() == 1, "single LMP not taken");
+    expect_read(IRQ_STATUS, 32'(1 << IRQ_LMP_RX), "LMP_RX with one LMP waiting");
+    apb_write(IRQ_STATUS, 32'(1 << IRQ_LMP_RX));
+    expect_read(IRQ_STATUS, 32'(1 << IRQ_LMP_RX), "LMP_RX cleared while an LMP waits");
+    apb_write(LMP_RX_CTRL, 32'hFFFF_FFFE);
+    check(lmp_queued == 1, "LMP_RX_CTRL with bit 0 clear removed an LMP");
+    apb_write(IRQ_ENABLE, 32'(1 << IRQ_LMP_RX));
+    wait_cycles(2);
+    check(irq, "irq_o for LMP_RX");
+    pop_lmp("single LMP");
+    expect_read(LMP_RX_INFO, 0, "LMP_RX_INFO when empty");
+    expect_read(LMP_RX_DW0, 0, "LMP_RX_DW0 when empty");
+    apb_write(IRQ_STATUS, 32'(1 << IRQ_LMP_RX));
+    expect_read(IRQ_STATUS, 0, "LMP_RX after the queue emptied");
+    wait_cycles(2);
+    check(!irq, "irq_o after LMP_RX clear");
+    apb_write(IRQ_ENABLE, 0);
+    apb_write(LMP_RX_CTRL, 1);
+    expect_read(LMP_RX_INFO, 0, "removal from an empty queue");
+
+    // every port offers at once, the queue fills and the rest wait
+    total = 0;
+    for (int p = 0; p < int'(NP); p++) begin
+      for (int n = 0; n < 3; n++) begin
+        lmp_src[p].push_back(random_lmp());
+        total++;
+      end
+    end
+    wait_cycles(10);
+    check(lmp_queued == 4, $sformatf("%0d LMPs queued with every port offering", lmp_queued));
+    for (int n = 0; n < total; n++) begin
+      pop_lmp($sformatf("burst LMP %0d", n));
+      if ($urandom_range(0, 2) == 0) wait_cycles($urandom_range(1, 6));
+      // a port offers again while the queue drains
+      if (n == 5) begin
+        lmp_src[0].push_back(random_lmp());
+        lmp_src[NP-1].push_back(random_lmp());
+        total += 2;
+      end
+    end
+    wait_cycles(4);
+    check(lmp_queued == 0 && lmp_expected.size() == 0, "LMP queue not empty after the burst");
+    for (int p = 0; p < int'(NP); p++) check(lmp_src[p].size() == 0, "LMP never taken");
+    apb_read(IRQ_STATUS, status);
+    check(status == 32'(1 << IRQ_LMP_RX), "IRQ_STATUS after the burst");
+    apb_write(IRQ_STATUS, IRQ_ALL);
+    expect_read(IRQ_STATUS, 0, "IRQ_STATUS at the end of the LMP receive test");
   endtask
 
   task automatic test_tick();
@@ -675,46 +1164,46 @@ module lnh_hubctl_tb
     for (int p = 0; p < int'(NP); p++) begin
       for (int k = 0; k < int'(PORT_CNTS); k++) port_events(p, k, $urandom_range(1, 9));
     end
-    for (int g = 0; g < 4; g++) global_events(g, $urandom_range(1, 9));
+    for (int g = 0; g < int'(GLOBAL_CNTS); g++) global_events(g, $urandom_range(1, 9));
 
     // several header store drops in one cycle count each
     @(negedge clk);
     hs_drop = NP'(5'b10110);
     @(negedge clk);
     hs_drop = '0;
-    exp_global[3] += $countones(NP'(5'b10110));
+    exp_global[HS_DROP_INDEX] += $countones(NP'(5'b10110));
     check_counters("counters");
     check_counters("counters after clear");
     check(!irq, "irq_o without enable");
-    apb_write(IRQ_STATUS, 32'hF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
   endtask
 
   task automatic test_saturation();
     port_events(1, 3, 65540);
     global_events(0, 65537);
-    global_events(3, 65536 / NP + 3);
+    global_events(HS_DROP_INDEX, 65536 / NP + 3);
     expect_read(port_cnt(1, 3), 32'hFFFF, "REPLAY saturation");
     expect_read(port_cnt(1, 3), 0, "REPLAY clear after saturation");
     expect_read(MISROUTE, 32'hFFFF, "MISROUTE saturation");
     expect_read(HS_DROP, 32'hFFFF, "HS_DROP saturation");
     exp_port[1][3] = 0;
-    exp_global[0]  = 0;
-    exp_global[3]  = 0;
+    exp_global[0] = 0;
+    exp_global[HS_DROP_INDEX] = 0;
     check_counters("after saturation");
-    apb_write(IRQ_STATUS, 32'hF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
   endtask
 
   // an event placed relative to a counter read: 0 the cycle before setup, 1 setup, 2 access
   task automatic race_read(input int phase, input bit is_global, output logic [31:0] value);
     bit err;
     fork
-      apb_access(1'b0, is_global ? LMP_DROP : port_cnt(3, 0), '0, value, err);
+      apb_access(1'b0, is_global ? ITP_DROP : port_cnt(3, 15), '0, value, err);
       begin
         if (phase > 0) repeat (phase) @(negedge clk);
-        if (is_global) lmp_drop = 1'b1;
-        else port_evt[3] = evt_bit(0);
+        if (is_global) itp_drop = 1'b1;
+        else port_evt[3] = evt_bit(15);
         @(negedge clk);
-        lmp_drop = 1'b0;
+        itp_drop = 1'b0;
         port_evt[3] = '0;
       end
     join
@@ -724,22 +1213,22 @@ module lnh_hubctl_tb
     logic [31:0] value;
     for (int g = 0; g < 2; g++) begin
       for (int phase = 0; phase < 3; phase++) begin
-        if (g == 1) global_events(2, 5);
-        else port_events(3, 0, 5);
+        if (g == 1) global_events(1, 5);
+        else port_events(3, 15, 5);
         race_read(phase, g == 1, value);
         check(value == ((phase == 0) ? 6 : 5), $sformatf(
               "race phase %0d counter %0d: read %0d", phase, g, value));
-        expect_read((g == 1) ? LMP_DROP : port_cnt(3, 0), (phase == 0) ? 0 : 1, $sformatf(
+        expect_read((g == 1) ? ITP_DROP : port_cnt(3, 15), (phase == 0) ? 0 : 1, $sformatf(
                     "race phase %0d counter %0d: event lost or doubled", phase, g));
       end
     end
-    exp_port[3][0] = 0;
-    exp_global[2]  = 0;
+    exp_port[3][15] = 0;
+    exp_global[1]   = 0;
     check_counters("after race");
   endtask
 
   task automatic test_irq();
-    apb_write(IRQ_STATUS, 32'hF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
     expect_read(IRQ_STATUS, 0, "IRQ_STATUS clear");
     port_events(2, 4, 1);
     expect_read(IRQ_STATUS, 32'h2, "RECOVERY irq status");
@@ -780,11 +1269,11 @@ module lnh_hubctl_tb
       check(!irq, "irq_o after ECC_UNCORR clear");
     end
     exp_port[1][10] += 1;
-    exp_global[3] += 1;
+    exp_global[HS_DROP_INDEX] += 1;
 
     // an event in the cycle of the clear stays set
     fork
-      apb_write(IRQ_STATUS, 32'hF);
+      apb_write(IRQ_STATUS, IRQ_ALL);
       begin
         @(negedge clk);
         port_evt[0] = evt_bit(4);
@@ -794,7 +1283,7 @@ module lnh_hubctl_tb
     join
     exp_port[0][4] += 1;
     expect_read(IRQ_STATUS, 32'h2, "event during W1C");
-    apb_write(IRQ_STATUS, 32'hF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
     apb_write(IRQ_ENABLE, 0);
     check_counters("after irq");
   endtask
@@ -1071,8 +1560,8 @@ module lnh_hubctl_tb
     expect_read(MBX_RX_INFO, 0, "rx bad header shown");
     check(releases.size() > 0 && int'(releases[$]) == 4, "bad header not released");
     expect_read(IRQ_STATUS, 32'h1, "ECC_UNCORR for a bad header");
-    apb_write(IRQ_STATUS, 32'hF);
-    exp_global[3] += 1;
+    apb_write(IRQ_STATUS, IRQ_ALL);
+    exp_global[HS_DROP_INDEX] += 1;
     check_counters("after rx");
 
     // release with nothing waiting does nothing
@@ -1085,13 +1574,16 @@ module lnh_hubctl_tb
   initial begin
     void'($value$plusargs("name=%s", name));
     void'($urandom(SEED));
-    apb_req    = '0;
-    link       = '0;
-    port_evt   = '0;
-    hs_drop    = '0;
-    misroute   = 1'b0;
-    itp_drop   = 1'b0;
-    lmp_drop   = 1'b0;
+    apb_req      = '0;
+    link         = '0;
+    port_evt     = '0;
+    hs_drop      = '0;
+    misroute     = 1'b0;
+    itp_drop     = 1'b0;
+    lmp_tx_ready = 1'b0;
+    lmp_rx       = '0;
+    lmp_rx_valid = '0;
+    for (int p = 0; p < int'(NP); p++) lmp_state[p] = LNH_LMP_IDLE;
     slot_free  = 1'b0;
     slot_stat  = '0;
     enq        = '0;
@@ -1101,7 +1593,7 @@ module lnh_hubctl_tb
       link[p] = '{state: LNH_LS_U0, speed: LNH_GEN2};
       for (int k = 0; k < int'(PORT_CNTS); k++) exp_port[p][k] = 0;
     end
-    for (int g = 0; g < 4; g++) exp_global[g] = 0;
+    for (int g = 0; g < int'(GLOBAL_CNTS); g++) exp_global[g] = 0;
     tx_probe_hdr0 = '0;
 
     test_reset_access();
@@ -1111,22 +1603,37 @@ module lnh_hubctl_tb
     apb_read(MBX_TX_HDR0, tx_probe_hdr0);
     test_unmapped();
     test_port_state();
+    test_port_change();
+    test_lmp_state();
     test_retrain();
+    clear_link_change();
     test_counters();
     test_read_race();
     test_irq();
     test_saturation();
     test_mbx_tx();
     test_mbx_rx();
+    test_lpm_cfg();
+    test_lmp_payload();
+    test_lmp_tx();
+    test_lmp_rx();
 
     // reset in the middle of a transmit, then an access in the first cycle after it
     apb_write(MBX_TX_INFO, 32'h0001_0010);
     apb_write(MBX_TX_DATA, 32'hA5A5_A5A5);
+    apb_write(LMP_TX_CTRL, 0);
+    apb_write(LPM_CFG, 32'h0001_FFFF);
+    lmp_src[1].push_back(random_lmp());
+    wait_cycles(3);
+    check(lmp_tx_valid && lmp_queued == 1, "LMPs pending before reset");
     @(negedge clk);
     rst_n = 1'b0;
     wait_cycles(3);
     check(!apb_rsp.pready && !irq && !tick && !bind_valid && !dpp_valid && !ctl_pkt_valid,
           "outputs active during reset");
+    check(!lmp_tx_valid && lpm_cfg == '0 && lmp_rx_ready == '0, "LMP outputs active during reset");
+    // a state that differs from before the reset is not a change once reset ends
+    link[2].state = LNH_LS_RECOVERY;
     // the setup cycle below is the first cycle after reset
     @(posedge clk);
     #2 rst_n = 1'b1;
@@ -1136,6 +1643,10 @@ module lnh_hubctl_tb
     expect_read(MBX_TX_INFO, 0, "MBX_TX_INFO after reset");
     expect_read(US_CYCLES, 450, "US_CYCLES after reset");
     expect_read(MBX_TX_STATUS, 0, "MBX_TX_STATUS after reset");
+    expect_read(PORT_CHANGE, 0, "PORT_CHANGE after reset");
+    expect_read(LMP_TX_STATUS, 0, "LMP_TX_STATUS after reset");
+    expect_read(LMP_RX_INFO, 0, "LMP_RX_INFO after reset");
+    expect_read(LPM_CFG, 0, "LPM_CFG after reset");
     apb_write(MBX_TX_CTRL, 1);
     check_sent('0, 0, 1'b0, LNH_CLS_T1, tx_beats_none, 1'b0, "send after reset");
 

@@ -5,53 +5,61 @@ module lnh_hubctl
     localparam int unsigned NP = lnh_num_ports(CFG),
     localparam int unsigned NUM_SLOTS = lnh_num_slots(CFG)
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  lnh_apb_req_t                      apb_req_i,
-    output lnh_apb_rsp_t                      apb_rsp_o,
-    output logic                              irq_o,
-    output lnh_core_cfg_t                     cfg_o,
-    output logic                              tick_o,
-    input  lnh_link_status_t [        NP-1:0] link_i,
-    output logic             [        NP-1:0] retrain_o,
-    input  lnh_port_evt_t    [        NP-1:0] port_evt_i,
-    input  logic             [        NP-1:0] hs_drop_i,
-    input  logic                              misroute_i,
-    input  logic                              itp_drop_i,
-    input  logic                              lmp_drop_i,
-    output lnh_rx_pkt_t                       ctl_pkt_o,
-    output logic                              ctl_pkt_valid_o,
-    input  logic                              ctl_pkt_ready_i,
-    output lnh_bind_t                         bind_o,
-    output logic                              bind_valid_o,
-    output lnh_dpp_beat_t                     dpp_o,
-    output logic                              dpp_valid_o,
-    input  logic                              slot_free_i,
-    input  lnh_slot_stat_t   [ NUM_SLOTS-1:0] slot_stat_i,
-    input  lnh_enq_t                          enq_i,
-    input  logic                              enq_valid_i,
-    output logic             [LNH_DESC_W-1:0] hs_req_o,
-    output logic                              hs_req_valid_o,
-    input  logic                              hs_req_ready_i,
-    input  lnh_hs_rsp_t                       hs_rsp_i,
-    input  logic                              hs_rsp_valid_i,
-    output lnh_rd_req_t                       rd_req_o,
-    output logic                              rd_req_valid_o,
-    input  logic                              rd_req_ready_i,
-    input  lnh_rd_beat_t                      rd_i,
-    input  logic                              rd_valid_i,
-    output logic                              rd_ready_o,
-    output logic                              rd_abort_o,
-    output logic             [LNH_DESC_W-1:0] release_o,
-    output logic                              release_valid_o,
-    input  logic                              ecc_uncorr_i
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  lnh_apb_req_t                                 apb_req_i,
+    output lnh_apb_rsp_t                                 apb_rsp_o,
+    output logic                                         irq_o,
+    output lnh_core_cfg_t                                cfg_o,
+    output logic                                         tick_o,
+    input  lnh_link_status_t [        NP-1:0]            link_i,
+    output logic             [        NP-1:0]            retrain_o,
+    input  lnh_port_evt_t    [        NP-1:0]            port_evt_i,
+    input  logic             [        NP-1:0]            hs_drop_i,
+    input  logic                                         misroute_i,
+    input  logic                                         itp_drop_i,
+    output lnh_lpm_cfg_t     [        NP-1:0]            lpm_cfg_o,
+    output lnh_lmp_cfg_t                                 lmp_cfg_o,
+    output lnh_ctl_lmp_t                                 lmp_tx_o,
+    output logic                                         lmp_tx_valid_o,
+    input  logic                                         lmp_tx_ready_i,
+    input  logic             [        NP-1:0][2:0][31:0] lmp_rx_i,
+    input  logic             [        NP-1:0]            lmp_rx_valid_i,
+    output logic             [        NP-1:0]            lmp_rx_ready_o,
+    input  lnh_lmp_state_e   [        NP-1:0]            lmp_state_i,
+    output lnh_rx_pkt_t                                  ctl_pkt_o,
+    output logic                                         ctl_pkt_valid_o,
+    input  logic                                         ctl_pkt_ready_i,
+    output lnh_bind_t                                    bind_o,
+    output logic                                         bind_valid_o,
+    output lnh_dpp_beat_t                                dpp_o,
+    output logic                                         dpp_valid_o,
+    input  logic                                         slot_free_i,
+    input  lnh_slot_stat_t   [ NUM_SLOTS-1:0]            slot_stat_i,
+    input  lnh_enq_t                                     enq_i,
+    input  logic                                         enq_valid_i,
+    output logic             [LNH_DESC_W-1:0]            hs_req_o,
+    output logic                                         hs_req_valid_o,
+    input  logic                                         hs_req_ready_i,
+    input  lnh_hs_rsp_t                                  hs_rsp_i,
+    input  logic                                         hs_rsp_valid_i,
+    output lnh_rd_req_t                                  rd_req_o,
+    output logic                                         rd_req_valid_o,
+    input  logic                                         rd_req_ready_i,
+    input  lnh_rd_beat_t                                 rd_i,
+    input  logic                                         rd_valid_i,
+    output logic                                         rd_ready_o,
+    output logic                                         rd_abort_o,
+    output logic             [LNH_DESC_W-1:0]            release_o,
+    output logic                                         release_valid_o,
+    input  logic                                         ecc_uncorr_i
 );
 
   localparam int unsigned AddrW = LNH_APB_ADDR_W;
   localparam int unsigned CntW = 16;
-  localparam int unsigned PortCnts = 11;
-  localparam int unsigned GlobalCnts = 4;
-  localparam int unsigned IrqW = 4;
+  localparam int unsigned PortCnts = 16;
+  localparam int unsigned GlobalCnts = 3;
+  localparam int unsigned IrqW = 7;
 
   // register offsets
   localparam logic [AddrW-1:0] RegId = 12'h000;
@@ -62,14 +70,20 @@ module lnh_hubctl
   localparam logic [AddrW-1:0] RegType2Wait = 12'h01C;
   localparam logic [AddrW-1:0] RegCutLines = 12'h020;
   localparam logic [AddrW-1:0] RegIdleUs = 12'h024;
+  localparam logic [AddrW-1:0] RegItpUnit = 12'h028;
   localparam logic [AddrW-1:0] RegPortRetrain = 12'h040;
   localparam logic [AddrW-1:0] RegPortState = 12'h044;
+  localparam logic [AddrW-1:0] RegPortChange = 12'h048;
+  localparam logic [AddrW-1:0] RegLmpState = 12'h04C;
   localparam logic [AddrW-1:0] RegIrqStatus = 12'h050;
   localparam logic [AddrW-1:0] RegIrqEnable = 12'h054;
-  localparam logic [AddrW-1:0] RegCntBase = 12'h060;
+  localparam logic [AddrW-1:0] RegMisroute = 12'h060;
+  localparam logic [AddrW-1:0] RegItpDrop = 12'h064;
+  localparam logic [AddrW-1:0] RegHsDrop = 12'h06C;
   localparam logic [AddrW-1:0] RegPortCntBase = 12'h100;
   localparam logic [AddrW-1:0] RegPortCntEnd = 12'h300;
   localparam logic [AddrW-1:0] RegMbxBase = 12'h300;
+  localparam logic [AddrW-1:0] RegLmpBase = 12'h400;
 
   localparam logic [31:0] IdValue = 32'h4C4E_4801;
 
@@ -77,8 +91,9 @@ module lnh_hubctl
   localparam logic [9:0] UsCyclesReset = 10'd450;
   localparam logic [9:0] UsCyclesMin = 10'd2;
   localparam logic [7:0] Type2WaitReset = 8'd4;
-  localparam logic [2:0] CutLinesReset = 3'd2;
+  localparam logic [2:0] CutLinesReset = 3'd0;
   localparam logic [15:0] IdleUsReset = 16'd10;
+  localparam logic [LNH_ITP_UNIT_W-1:0] ItpUnitReset = LNH_ITP_UNIT_W'(1) << LNH_ITP_FRAC_W;
   localparam logic [2:0] HubDepthMax = 3'(LNH_MAX_DEPTH);
 
   // field positions
@@ -90,6 +105,9 @@ module lnh_hubctl
   localparam int unsigned IrqMbxRx = 2;
   localparam logic [3:0] MbxRxDataWord = 4'd12;
   localparam int unsigned IrqMbxTxDone = 3;
+  localparam int unsigned IrqLmpRx = 4;
+  localparam int unsigned IrqLinkChange = 5;
+  localparam int unsigned IrqLmpTxDone = 6;
 
   // apb access, one setup cycle and one access cycle
   logic             capture;
@@ -103,7 +121,7 @@ module lnh_hubctl
 
   // An access already waiting when reset ends is taken as if its setup cycle were now, so it
   // completes one cycle later with pready.
-  logic mbx_data_wait;
+  logic             mbx_data_wait;
 
   assign capture = apb_req_i.psel && !pready_q && !mbx_data_wait;
   assign reading = capture && !apb_req_i.pwrite;
@@ -127,13 +145,11 @@ module lnh_hubctl
   logic          [     2:0] depth_write;
   logic          [     9:0] us_cycles_write;
   logic          [     7:0] type2_wait_write;
-  logic          [     2:0] cut_lines_write;
   logic          [  NP-1:0] link_down;
 
   assign depth_write = (wdata[HubDepthLsb+:3] > HubDepthMax) ? HubDepthMax : wdata[HubDepthLsb+:3];
   assign us_cycles_write = (wdata[9:0] < UsCyclesMin) ? UsCyclesMin : wdata[9:0];
   assign type2_wait_write = (wdata[7:0] == '0) ? 8'd1 : wdata[7:0];
-  assign cut_lines_write = (wdata[2:0] == '0) ? 3'd1 : wdata[2:0];
 
   for (genvar p = 0; p < NP; p++) begin : g_down
     assign link_down[p] = link_i[p].state == LNH_LS_DOWN;
@@ -145,6 +161,7 @@ module lnh_hubctl
       cfg_q.type2_wait <= Type2WaitReset;
       cfg_q.cut_lines  <= CutLinesReset;
       cfg_q.idle_us    <= IdleUsReset;
+      cfg_q.itp_unit   <= ItpUnitReset;
       us_cycles_q      <= UsCyclesReset;
       irq_enable_q     <= '0;
     end else if (writing) begin
@@ -157,8 +174,9 @@ module lnh_hubctl
         RegUsCycles:   us_cycles_q <= us_cycles_write;
         RegTtPeriodic: cfg_q.periodic_tt <= wdata[7:0];
         RegType2Wait:  cfg_q.type2_wait <= type2_wait_write;
-        RegCutLines:   cfg_q.cut_lines <= cut_lines_write;
+        RegCutLines:   cfg_q.cut_lines <= wdata[2:0];
         RegIdleUs:     cfg_q.idle_us <= wdata[15:0];
+        RegItpUnit:    cfg_q.itp_unit <= wdata[LNH_ITP_UNIT_W-1:0];
         RegIrqEnable:  irq_enable_q <= wdata[IrqW-1:0];
         default:       ;
       endcase
@@ -178,6 +196,42 @@ module lnh_hubctl
 
   assign cfg_o     = cfg_q;
   assign retrain_o = retrain_q;
+
+  // link and configuration state as the registers show them
+  lnh_link_status_t [NP-1:0] link_q;
+  lnh_lmp_state_e   [NP-1:0] lmp_state_q;
+  logic                      link_seen_q;
+  logic             [NP-1:0] link_change;
+  logic             [NP-1:0] port_change_q;
+  logic             [NP-1:0] port_change_clear;
+
+  // the state held in the first cycle after reset is not a change
+  for (genvar p = 0; p < NP; p++) begin : g_change
+    assign link_change[p] = link_seen_q && link_i[p].state != link_q[p].state;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_q      <= '0;
+      lmp_state_q <= '0;
+      link_seen_q <= 1'b0;
+    end else begin
+      link_q      <= link_i;
+      lmp_state_q <= lmp_state_i;
+      link_seen_q <= 1'b1;
+    end
+  end
+
+  assign port_change_clear = (writing && addr == RegPortChange) ? wdata[NP-1:0] : '0;
+
+  // a change wins over a clear in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_change_q <= '0;
+    end else begin
+      port_change_q <= (port_change_q & ~port_change_clear) | link_change;
+    end
+  end
 
   // microsecond tick
   logic [9:0] us_count_q;
@@ -255,6 +309,38 @@ module lnh_hubctl
       .release_valid_o(release_valid_o)
   );
 
+  // link management and power registers, 400h to 5FFh
+  logic        lmp_window;
+  logic        lmp_hit;
+  logic [31:0] lmp_rdata;
+  logic        lmp_tx_done;
+  logic        lmp_rx_waiting;
+
+  assign lmp_window = addr[AddrW-1:9] == RegLmpBase[AddrW-1:9] && addr[1:0] == 2'b00;
+
+  lnh_hubctl_lmp #(
+      .CFG(CFG)
+  ) u_lmp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .access_i      (capture && lmp_window),
+      .write_i       (apb_req_i.pwrite),
+      .word_i        (addr[8:2]),
+      .wdata_i       (wdata),
+      .hit_o         (lmp_hit),
+      .rdata_o       (lmp_rdata),
+      .tx_done_o     (lmp_tx_done),
+      .rx_waiting_o  (lmp_rx_waiting),
+      .lpm_cfg_o     (lpm_cfg_o),
+      .lmp_cfg_o     (lmp_cfg_o),
+      .lmp_tx_o      (lmp_tx_o),
+      .lmp_tx_valid_o(lmp_tx_valid_o),
+      .lmp_tx_ready_i(lmp_tx_ready_i),
+      .lmp_rx_i      (lmp_rx_i),
+      .lmp_rx_valid_i(lmp_rx_valid_i),
+      .lmp_rx_ready_o(lmp_rx_ready_o)
+  );
+
   // interrupts
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_clear;
@@ -272,11 +358,14 @@ module lnh_hubctl
   end
 
   always_comb begin
-    irq_set               = '0;
-    irq_set[IrqEccUncorr] = any_ecc_uncorr;
-    irq_set[IrqRecovery]  = any_recovery;
-    irq_set[IrqMbxRx]     = mbx_rx_waiting;
-    irq_set[IrqMbxTxDone] = mbx_tx_done;
+    irq_set                = '0;
+    irq_set[IrqEccUncorr]  = any_ecc_uncorr;
+    irq_set[IrqRecovery]   = any_recovery;
+    irq_set[IrqMbxRx]      = mbx_rx_waiting;
+    irq_set[IrqMbxTxDone]  = mbx_tx_done;
+    irq_set[IrqLmpRx]      = lmp_rx_waiting;
+    irq_set[IrqLinkChange] = port_change_q != '0;
+    irq_set[IrqLmpTxDone]  = lmp_tx_done;
   end
 
   assign irq_clear = (writing && addr == RegIrqStatus) ? wdata[IrqW-1:0] : '0;
@@ -294,8 +383,9 @@ module lnh_hubctl
 
   assign irq_o = irq_q;
 
-  // global counters: MISROUTE, ITP_DROP, LMP_DROP, HS_DROP
+  // global counters: MISROUTE, ITP_DROP, HS_DROP
   localparam int unsigned HsDropW = $clog2(NP + 2);
+  localparam logic [GlobalCnts-1:0][AddrW-1:0] GlobalAddr = {RegHsDrop, RegItpDrop, RegMisroute};
 
   logic [GlobalCnts-1:0]           global_clear;
   logic [GlobalCnts-1:0][CntW-1:0] global_value;
@@ -309,7 +399,7 @@ module lnh_hubctl
   end
 
   for (genvar g = 0; g < GlobalCnts; g++) begin : g_global_clear
-    assign global_clear[g] = reading && addr == RegCntBase + AddrW'(4 * g);
+    assign global_clear[g] = reading && addr == GlobalAddr[g];
   end
 
   lnh_hubctl_counter #(
@@ -336,24 +426,13 @@ module lnh_hubctl
 
   lnh_hubctl_counter #(
       .WIDTH(CntW),
-      .INC_W(1)
-  ) u_lmp_drop (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .inc_i  (lmp_drop_i),
-      .clear_i(global_clear[2]),
-      .value_o(global_value[2])
-  );
-
-  lnh_hubctl_counter #(
-      .WIDTH(CntW),
       .INC_W(HsDropW)
   ) u_hs_drop (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .inc_i  (hs_drop_count),
-      .clear_i(global_clear[3]),
-      .value_o(global_value[3])
+      .clear_i(global_clear[2]),
+      .value_o(global_value[2])
   );
 
   // per-port counter file, 40h apart from 100h
@@ -366,12 +445,17 @@ module lnh_hubctl
   assign port_window = addr >= RegPortCntBase && addr < RegPortCntEnd && addr[1:0] == 2'b00;
   assign cnt_port = LNH_PORT_W'(addr[9:6] - 4'd4);
   assign cnt_index = addr[5:2];
-  assign cnt_hit = port_window && int'(cnt_port) < NP && int'(cnt_index) < PortCnts;
+  assign cnt_hit = port_window && int'(cnt_port) < NP;
 
   for (genvar p = 0; p < NP; p++) begin : g_port
     logic [PortCnts-1:0] events;
 
     assign events = {
+      port_evt_i[p].lpm_reject,
+      port_evt_i[p].lpm_entry,
+      port_evt_i[p].lmp_drop,
+      port_evt_i[p].uncfg_drop,
+      port_evt_i[p].itp_miss,
       port_evt_i[p].ecc_uncorr,
       port_evt_i[p].ecc_corr,
       port_evt_i[p].tx_edb,
@@ -409,6 +493,9 @@ module lnh_hubctl
     if (mbx_window) begin
       rdata  = mbx_rdata;
       mapped = mbx_hit;
+    end else if (lmp_window) begin
+      rdata  = lmp_rdata;
+      mapped = lmp_hit;
     end else if (port_window) begin
       mapped = cnt_hit;
       if (cnt_hit) begin
@@ -432,16 +519,24 @@ module lnh_hubctl
         RegType2Wait: rdata[7:0] = cfg_q.type2_wait;
         RegCutLines: rdata[2:0] = cfg_q.cut_lines;
         RegIdleUs: rdata[15:0] = cfg_q.idle_us;
+        RegItpUnit: rdata[LNH_ITP_UNIT_W-1:0] = cfg_q.itp_unit;
         RegPortRetrain: rdata[NP-1:0] = retrain_q;
         RegPortState: begin
           for (int p = 0; p < NP; p++) begin
-            rdata[4*p+:4] = {link_i[p].speed, link_i[p].state};
+            rdata[4*p+:4] = {link_q[p].speed, link_q[p].state};
+          end
+        end
+        RegPortChange: rdata[NP-1:0] = port_change_q;
+        RegLmpState: begin
+          for (int p = 0; p < NP; p++) begin
+            rdata[2*p+:2] = lmp_state_q[p];
           end
         end
         RegIrqStatus: rdata[IrqW-1:0] = irq_status_q;
         RegIrqEnable: rdata[IrqW-1:0] = irq_enable_q;
-        RegCntBase, RegCntBase + 12'h004, RegCntBase + 12'h008, RegCntBase + 12'h00C:
-        rdata[CntW-1:0] = global_value[addr[3:2]];
+        RegMisroute: rdata[CntW-1:0] = global_value[0];
+        RegItpDrop: rdata[CntW-1:0] = global_value[1];
+        RegHsDrop: rdata[CntW-1:0] = global_value[2];
         default: mapped = 1'b0;
       endcase
     end
@@ -499,8 +594,6 @@ module lnh_hubctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) us_cycles_q >= UsCyclesMin);
   a_type2_wait_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_q.type2_wait != '0);
-  a_cut_lines_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_q.cut_lines != '0);
 
   // tick and retrain
   a_tick_single :
@@ -509,6 +602,15 @@ module lnh_hubctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> (retrain_o & $past(
       link_down
   )) == '0);
+  for (genvar p = 0; p < NP; p++) begin : g_change_sva
+    a_change_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) link_change[p] |=> port_change_q[p]);
+    a_change_cause :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !port_change_q[p] ##1 port_change_q[p] |-> $past(
+        link_change[p]
+    ));
+  end
   a_irq_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |($past(
       irq_status_q

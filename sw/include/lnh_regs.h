@@ -10,13 +10,15 @@
 #define LNH_TYPE2_WAIT         0x01Cu
 #define LNH_CUT_LINES          0x020u
 #define LNH_IDLE_US            0x024u
+#define LNH_ITP_UNIT           0x028u
 #define LNH_PORT_RETRAIN       0x040u
 #define LNH_PORT_STATE         0x044u
+#define LNH_PORT_CHANGE        0x048u
+#define LNH_LMP_STATE          0x04Cu
 #define LNH_IRQ_STATUS         0x050u
 #define LNH_IRQ_ENABLE         0x054u
 #define LNH_MISROUTE           0x060u
 #define LNH_ITP_DROP           0x064u
-#define LNH_LMP_DROP           0x068u
 #define LNH_HS_DROP            0x06Cu
 #define LNH_MBX_TX_HDR(n)      (0x300u + 4u * (n))
 #define LNH_MBX_TX_INFO        0x30Cu
@@ -27,6 +29,16 @@
 #define LNH_MBX_RX_INFO        0x32Cu
 #define LNH_MBX_RX_DATA        0x330u
 #define LNH_MBX_RX_CTRL        0x334u
+#define LNH_LPM_CFG(p)         (0x400u + 4u * (p))
+#define LNH_LMP_CAP_DW(n)      (0x500u + 4u * (n))
+#define LNH_LMP_CFG_DW(n)      (0x510u + 4u * (n))
+#define LNH_LMP_RSP_DW(n)      (0x520u + 4u * (n))
+#define LNH_LMP_TX_DW(n)       (0x540u + 4u * (n))
+#define LNH_LMP_TX_CTRL        0x54Cu
+#define LNH_LMP_TX_STATUS      0x550u
+#define LNH_LMP_RX_DW(n)       (0x560u + 4u * (n))
+#define LNH_LMP_RX_INFO        0x56Cu
+#define LNH_LMP_RX_CTRL        0x570u
 
 #define LNH_ID_VALUE           0x4C4E4801u
 
@@ -45,6 +57,11 @@
 #define LNH_CNT_TX_EDB         0x20u
 #define LNH_CNT_ECC_CORR       0x24u
 #define LNH_CNT_ECC_UNCORR     0x28u
+#define LNH_CNT_ITP_MISS       0x2Cu
+#define LNH_CNT_UNCFG_DROP     0x30u
+#define LNH_CNT_LMP_DROP       0x34u
+#define LNH_CNT_LPM_ENTRY      0x38u
+#define LNH_CNT_LPM_REJECT     0x3Cu
 #define LNH_CNT_MASK           0xFFFFu
 
 /* BUILD */
@@ -69,6 +86,8 @@
 #define LNH_TYPE2_WAIT_MASK    0x000000FFu
 #define LNH_CUT_LINES_MASK     0x00000007u
 #define LNH_IDLE_US_MASK       0x0000FFFFu
+#define LNH_ITP_UNIT_MASK      0x00FFFFFFu
+#define LNH_ITP_UNIT_ONE       0x00010000u
 
 /* PORT_STATE, 4 bits per port */
 #define LNH_PORT_STATE_SHIFT(p)     (4u * (p))
@@ -82,11 +101,25 @@
 #define LNH_LINK_U3            5u
 #define LNH_LINK_RECOVERY      6u
 
+/* PORT_CHANGE, bit p per port */
+#define LNH_PORT_CHANGE_BIT(p)      (1u << (p))
+
+/* LMP_STATE, 2 bits per port */
+#define LNH_LMP_STATE_SHIFT(p)      (2u * (p))
+#define LNH_LMP_STATE_MASK          0x3u
+#define LNH_LMP_IDLE           0u
+#define LNH_LMP_CAP            1u
+#define LNH_LMP_CFG            2u
+#define LNH_LMP_DONE           3u
+
 /* IRQ_STATUS and IRQ_ENABLE */
 #define LNH_IRQ_ECC_UNCORR     0x1u
 #define LNH_IRQ_RECOVERY       0x2u
 #define LNH_IRQ_MBX_RX         0x4u
 #define LNH_IRQ_MBX_TX_DONE    0x8u
+#define LNH_IRQ_LMP_RX         0x10u
+#define LNH_IRQ_LINK_CHANGE    0x20u
+#define LNH_IRQ_LMP_TX_DONE    0x40u
 
 /* MBX_TX_INFO and MBX_RX_INFO */
 #define LNH_MBX_INFO_LEN_SHIFT      0u
@@ -102,5 +135,24 @@
 #define LNH_MBX_TX_CTRL_SEND        0x1u
 #define LNH_MBX_TX_STATUS_BUSY      0x1u
 #define LNH_MBX_RX_CTRL_RELEASE     0x1u
+
+/* LPM_CFG */
+#define LNH_LPM_U1_TIMEOUT_SHIFT    0u
+#define LNH_LPM_U1_TIMEOUT_MASK     0x000000FFu
+#define LNH_LPM_U2_TIMEOUT_SHIFT    8u
+#define LNH_LPM_U2_TIMEOUT_MASK     0x0000FF00u
+#define LNH_LPM_FORCE_PM_ACCEPT     0x00010000u
+#define LNH_LPM_U3_REQ              0x00020000u
+#define LNH_LPM_RESUME              0x00040000u
+
+/* LMP payload DW0 keeps bits 31:9, type and subtype are filled in by the port */
+#define LNH_LMP_PAYLOAD_DW0_MASK    0xFFFFFE00u
+
+/* LMP transmit and receive */
+#define LNH_LMP_TX_CTRL_PORT_MASK   0x00000007u
+#define LNH_LMP_TX_STATUS_BUSY      0x1u
+#define LNH_LMP_RX_INFO_PORT_MASK   0x00000007u
+#define LNH_LMP_RX_INFO_VALID_MASK  0x80000000u
+#define LNH_LMP_RX_CTRL_REMOVE      0x1u
 
 #endif
