@@ -30,7 +30,15 @@ module lnh_router_smoke_tb;
   logic [NP-1:0] wake;
   logic misroute;
   logic itp_drop;
-  logic lmp_drop;
+  logic [LNH_ITP_TIME_W-1:0] stamp = '0;
+  lnh_local_hdr_t itp;
+  logic itp_valid;
+  logic [NP-1:0][2:0][31:0] lmp;
+  logic [NP-1:0] lmp_valid;
+  logic [NP-1:0] uncfg_drop;
+  lnh_enq_t [NP-1:0] ret = '0;
+  logic [NP-1:0] ret_valid = '0;
+  logic [NP-1:0] ret_ready;
 
   lnh_router #(
       .CFG(CFG)
@@ -57,7 +65,15 @@ module lnh_router_smoke_tb;
       .wake_o         (wake),
       .misroute_o     (misroute),
       .itp_drop_o     (itp_drop),
-      .lmp_drop_o     (lmp_drop)
+      .pkt_stamp_i    (stamp),
+      .itp_o          (itp),
+      .itp_valid_o    (itp_valid),
+      .lmp_o          (lmp),
+      .lmp_valid_o    (lmp_valid),
+      .uncfg_drop_o   (uncfg_drop),
+      .ret_i          (ret),
+      .ret_valid_i    (ret_valid),
+      .ret_ready_o    (ret_ready)
   );
 
   always #5 clk = ~clk;
@@ -70,7 +86,9 @@ module lnh_router_smoke_tb;
     OUT_CTL,
     OUT_MISROUTE,
     OUT_ITP,
-    OUT_LMP
+    OUT_ITP_UNIT,
+    OUT_LMP,
+    OUT_UNCFG
   } outcome_e;
 
   typedef struct {
@@ -95,8 +113,10 @@ module lnh_router_smoke_tb;
       e.kind = OUT_UPSTREAM;
     end else if (kind == 5'b00000) begin
       e.kind = OUT_LMP;
+    end else if (!config_done[source]) begin
+      e.kind = OUT_UNCFG;
     end else if (kind == 5'b01100) begin
-      e.kind = OUT_ITP;
+      e.kind = (source == 0) ? OUT_ITP_UNIT : OUT_ITP;
     end else if (source != 0) begin
       e.kind = OUT_UPSTREAM;
     end else if (!cfg.depth_valid || cfg.hub_depth > 4) begin
@@ -109,7 +129,8 @@ module lnh_router_smoke_tb;
         e.kind = OUT_PORT;
         e.port = nibble;
         state  = link[nibble].state;
-        if (!(config_done[nibble] && (state == LNH_LS_U0 || state == LNH_LS_RECOVERY))) begin
+        // a port in U3 queues the header and returns it upstream itself
+        if (!(config_done[nibble] && state inside {LNH_LS_U0, LNH_LS_RECOVERY, LNH_LS_U3})) begin
           e.defer = 1;
           e.copy  = config_done[nibble] && (state == LNH_LS_U1 || state == LNH_LS_U2);
         end
@@ -153,9 +174,16 @@ module lnh_router_smoke_tb;
     logic [NP-1:0] wake;
     bit misroute;
     bit itp;
-    bit lmp;
+    bit itp_unit;
+    lnh_local_hdr_t itp_hdr;
+    logic [NP-1:0] lmp;
+    logic [2:0][31:0] lmp_hdr;
+    logic [NP-1:0] uncfg;
     int cycle;
   } observed_t;
+
+  // the stamp presented with each upstream header
+  logic [LNH_ITP_TIME_W-1:0] stamp_of_slot[int];
 
   observed_t seen[$];
   int cycle = 0;
@@ -169,10 +197,13 @@ module lnh_router_smoke_tb;
     if (rst_n && ((pkt_valid & pkt_ready) != '0 || (ctl_pkt_valid && ctl_pkt_ready))) begin
       handshake_cycle <= cycle;
     end
+    if (rst_n && pkt_valid[0] && pkt_ready[0]) stamp_of_slot[int'(pkt[0].slot)] = stamp;
     if (rst_n && (hs_wr_valid || release_valid || enq_valid != '0 || ctl_enq_valid ||
-                  wake != '0 || misroute || itp_drop || lmp_drop)) begin
+                  wake != '0 || misroute || itp_drop || itp_valid || lmp_valid != '0 ||
+                  uncfg_drop != '0)) begin
       seen.push_back('{hs_wr_valid, hs_wr, enq_valid, enq, ctl_enq_valid, ctl_enq, release_valid,
-                     release_desc, wake, misroute, itp_drop, lmp_drop, cycle});
+                     release_desc, wake, misroute, itp_drop, itp_valid, itp, lmp_valid, lmp[0],
+                     uncfg_drop, cycle});
     end
   end
 
@@ -205,8 +236,20 @@ module lnh_router_smoke_tb;
     if (o.misroute != (e.kind == OUT_MISROUTE))
       fail($sformatf("%s: misroute %0d", name, o.misroute));
     if (o.itp != (e.kind == OUT_ITP)) fail($sformatf("%s: itp drop %0d", name, o.itp));
-    if (o.lmp != (e.kind == OUT_LMP)) fail($sformatf("%s: lmp drop %0d", name, o.lmp));
-    if (e.kind inside {OUT_MISROUTE, OUT_ITP, OUT_LMP}) begin
+    if (o.itp_unit != (e.kind == OUT_ITP_UNIT))
+      fail($sformatf("%s: itp unit %0d", name, o.itp_unit));
+    if (o.lmp != (e.kind == OUT_LMP ? NP'(1) << source : '0))
+      fail($sformatf("%s: lmp valid %b", name, o.lmp));
+    if (o.uncfg != (e.kind == OUT_UNCFG ? NP'(1) << source : '0))
+      fail($sformatf("%s: unconfigured drop %b", name, o.uncfg));
+    if (e.kind == OUT_LMP && o.lmp_hdr != p.entry.hdr) fail($sformatf("%s: lmp header", name));
+    if (e.kind == OUT_ITP_UNIT) begin
+      if (o.itp_hdr.hdr != p.entry.hdr || o.itp_hdr.dl != p.entry.dl || !o.itp_hdr.itp)
+        fail($sformatf("%s: itp header", name));
+      if (!stamp_of_slot.exists(int'(p.slot)) || o.itp_hdr.stamp != stamp_of_slot[int'(p.slot)])
+        fail($sformatf("%s: itp stamp %0h", name, o.itp_hdr.stamp));
+    end
+    if (e.kind inside {OUT_MISROUTE, OUT_ITP, OUT_ITP_UNIT, OUT_LMP, OUT_UNCFG}) begin
       if (!o.rel_valid || o.rel != primary) fail($sformatf("%s: release missing", name));
       if (o.hs_valid) fail($sformatf("%s: header store written for a drop", name));
       return;
@@ -252,6 +295,7 @@ module lnh_router_smoke_tb;
 
   task automatic send(int source, lnh_rx_pkt_t p);
     @(negedge clk);
+    stamp = LNH_ITP_TIME_W'($urandom);
     if (source == CTL) begin
       ctl_pkt = p;
       ctl_pkt_valid = 1'b1;
@@ -263,6 +307,40 @@ module lnh_router_smoke_tb;
     @(negedge clk);
     ctl_pkt_valid = 1'b0;
     pkt_valid = '0;
+  endtask
+
+  // u3 returns, driven from one queue per port
+
+  lnh_enq_t ret_q[NP][$];
+  int ret_cycle = 0;
+
+  always @(posedge clk) begin
+    for (int q = 0; q < NP; q++) begin
+      if (rst_n && ret_valid[q] && ret_ready[q]) begin
+        void'(ret_q[q].pop_front());
+        ret_cycle <= cycle;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int q = 0; q < NP; q++) begin
+      ret_valid[q] = ret_q[q].size() > 0;
+      ret[q] = ret_q[q].size() > 0 ? ret_q[q][0] : '0;
+    end
+  end
+
+  // a return is enqueued upstream as deferred without its dpp and writes nothing
+  task automatic check_return(lnh_enq_t r, observed_t o, string name);
+    lnh_enq_t want;
+    want = r;
+    want.deferred = 1'b1;
+    want.has_dpp = 1'b0;
+    if (o.enq_valid != NP'(1)) fail($sformatf("%s: enqueue mask %b", name, o.enq_valid));
+    if (o.enq[0] != want) fail($sformatf("%s: enqueue %p, want %p", name, o.enq[0], want));
+    if (o.hs_valid || o.rel_valid || o.ctl_valid || o.wake != '0 || o.itp || o.itp_unit ||
+        o.misroute || o.lmp != '0 || o.uncfg != '0)
+      fail($sformatf("%s: other outcome", name));
   endtask
 
   task automatic route_one(int source, lnh_rx_pkt_t p, string name);
@@ -353,10 +431,10 @@ module lnh_router_smoke_tb;
       logic [4:0] kind;
       kind = 5'(code);
       if (kind inside {TP, DPH, ITP, LMP}) continue;
-      route_one(0, make_pkt(kind, 20'((code % 4 + 1) << 4), 7'd5, code % 3, 0),
-                $sformatf("upstream type %b to port %0d", kind, code % 4 + 1));
-      route_one(code % 4 + 1, make_pkt(kind, 20'h00000, 7'd3, code % 3, code % 4 + 1),
-                $sformatf("downstream type %b from port %0d", kind, code % 4 + 1));
+      route_one(0, make_pkt(kind, 20'((code % 4 + 1) << 4), 7'd5, code % 3, 0), $sformatf(
+                "upstream type %b to port %0d", kind, code % 4 + 1));
+      route_one(code % 4 + 1, make_pkt(kind, 20'h00000, 7'd3, code % 3, code % 4 + 1), $sformatf(
+                "downstream type %b from port %0d", kind, code % 4 + 1));
     end
     route_one(0, make_pkt(5'b00010, 20'h00003, 7'd9, 1, 0), "type 00010 nibble 0 hub address");
     route_one(0, make_pkt(5'b11111, 20'h00003, 7'd8, 1, 0), "type 11111 nibble 0 other address");
@@ -440,6 +518,145 @@ module lnh_router_smoke_tb;
       repeat (LATENCY + 4) @(posedge clk);
       if (seen.size() != 2 || seen[0].hs.slot != 5'd4 || seen[1].hs.slot != 5'd5)
         fail("same port order");
+    end
+
+    // lmps reach their own port whether it is configured or not
+    route_one(3, make_pkt(LMP, 20'h00000, 7'd0, 10, 3), "configured downstream lmp");
+    set_port(3, LNH_LS_U0, 1'b0);
+    route_one(3, make_pkt(LMP, 20'h00080, 7'd0, 11, 3), "unconfigured downstream lmp");
+    set_port(0, LNH_LS_U0, 1'b0);
+    route_one(0, make_pkt(LMP, 20'h00000, 7'd0, 1, 0), "unconfigured upstream lmp");
+
+    // traffic from an unconfigured port is dropped and counted there
+    route_one(0, make_pkt(TP, 20'h00020, 7'd5, 1, 0), "unconfigured upstream tp");
+    route_one(0, make_pkt(DPH, 20'h00020, 7'd5, 2, 0), "unconfigured upstream dph");
+    route_one(0, make_pkt(ITP, 20'h00000, 7'd0, 0, 0), "unconfigured upstream itp");
+    route_one(0, make_pkt(5'b10100, 20'h00020, 7'd5, 0, 0), "unconfigured upstream type 10100");
+    route_one(3, make_pkt(TP, 20'h00000, 7'd0, 10, 3), "unconfigured downstream tp");
+    route_one(3, make_pkt(DPH, 20'h00000, 7'd0, 11, 3), "unconfigured downstream dph");
+    route_one(3, make_pkt(ITP, 20'h00000, 7'd0, 9, 3), "unconfigured downstream itp");
+    route_one(CTL, make_pkt(TP, 20'h00000, 7'd3, 15, 0),
+              "controller with the upstream unconfigured");
+    set_port(0, LNH_LS_U0, 1'b1);
+    set_port(3, LNH_LS_U0, 1'b1);
+
+    // itps from the upstream port carry their dl and stamp to the itp unit
+    begin
+      lnh_rx_pkt_t p;
+      p = make_pkt(ITP, 20'h00000, 7'd0, 2, 0);
+      p.entry.dl = 1'b1;
+      p.entry.hdr[1] = 32'h001f_ff00;
+      route_one(0, p, "upstream itp with dl");
+    end
+
+    // a configured port in U3 queues the header
+    set_port(4, LNH_LS_U3, 1'b1);
+    route_one(0, make_pkt(DPH, 20'h00040, 7'd5, 2, 0), "u3 port enqueued");
+    route_one(0, make_pkt(TP, 20'h00040, 7'd5, 1, 0), "u3 port tp enqueued");
+    set_port(4, LNH_LS_U0, 1'b1);
+
+    // a single u3 return and its latency
+    begin
+      lnh_enq_t r;
+      r = '{
+          desc: 6'd4,
+          cls: LNH_CLS_T2,
+          src: 4'd0,
+          deferred: 1'b0,
+          has_dpp: 1'b1,
+          len_ok: 1'b1
+      };
+      seen.delete();
+      ret_q[2].push_back(r);
+      repeat (LATENCY + 6) @(posedge clk);
+      if (ret_q[2].size() != 0) fail("return not taken");
+      if (seen.size() != 1) fail($sformatf("return: %0d output cycles", seen.size()));
+      else begin
+        check_return(r, seen[0], "single return");
+        if (seen[0].cycle - ret_cycle != LATENCY)
+          fail($sformatf("return latency %0d", seen[0].cycle - ret_cycle));
+      end
+    end
+
+    // returns from every downstream port among headers, one outcome per cycle
+    begin
+      lnh_enq_t want[NP][$];
+      lnh_rx_pkt_t sent[NP+1];
+      bit matched[NP+1];
+      int got[NP];
+      seen.delete();
+      for (int q = 1; q < NP; q++) begin
+        for (int k = 0; k < 3; k++) begin
+          lnh_enq_t r;
+          r = '{
+              desc: LNH_DESC_W'(2 * k),
+              cls: lnh_class_e'(k % 2),
+              src: 4'd0,
+              deferred: 1'b0,
+              has_dpp: 1'(k == 1),
+              len_ok: 1'(q % 2)
+          };
+          r.desc = LNH_DESC_W'(2 * (3 * 0 + k)) + LNH_DESC_W'(q << 3);
+          want[q].push_back(r);
+          ret_q[q].push_back(r);
+        end
+        got[q] = 0;
+      end
+      @(negedge clk);
+      stamp = 24'h00abcd;
+      for (int e = 0; e <= NP; e++) begin
+        if (e == 0) sent[e] = make_pkt(ITP, 20'h00000, 7'd0, 1, 0);
+        else if (e == CTL) sent[e] = make_pkt(TP, 20'h0, 7'd1, 15, 0);
+        else sent[e] = make_pkt(TP, 20'h0, 7'd2, 3 * e + 1, e);
+        matched[e] = 0;
+        if (e == CTL) begin
+          ctl_pkt = sent[e];
+          ctl_pkt_valid = 1'b1;
+        end else begin
+          pkt[e] = sent[e];
+          pkt_valid[e] = 1'b1;
+        end
+      end
+      @(negedge clk);
+      // a second upstream itp waits in the skid buffer with its own stamp
+      sent[0] = make_pkt(ITP, 20'h00000, 7'd0, 2, 0);
+      pkt[0] = sent[0];
+      stamp = 24'h00beef;
+      pkt_valid = '0;
+      pkt_valid[0] = 1'b1;
+      ctl_pkt_valid = 1'b0;
+      do @(posedge clk); while (!pkt_ready[0]);
+      @(negedge clk);
+      pkt_valid = '0;
+      repeat (4 * NP + LATENCY + 10) @(posedge clk);
+      for (int k = 0; k < seen.size(); k++) begin
+        if (seen[k].enq_valid[0] && seen[k].enq[0].deferred && !seen[k].hs_valid) begin
+          int q;
+          q = int'(seen[k].enq[0].desc >> 3);
+          if (q < 1 || q >= NP || got[q] >= want[q].size()) begin
+            fail($sformatf("mixed: unexpected return desc %0d", seen[k].enq[0].desc));
+          end else begin
+            check_return(want[q][got[q]], seen[k], $sformatf(
+                         "mixed return %0d of port %0d", got[q], q));
+            got[q]++;
+          end
+        end else if (seen[k].itp_unit && seen[k].itp_hdr.stamp == 24'h00beef) begin
+          check(0, sent[0], seen[k], "mixed second itp");
+        end else begin
+          for (int e = 1; e <= NP; e++) begin
+            if (!matched[e] && seen[k].hs_valid && seen[k].hs.slot == sent[e].slot) begin
+              matched[e] = 1;
+              check(e, sent[e], seen[k], $sformatf("mixed input %0d", e));
+            end
+          end
+          if (seen[k].itp_unit && seen[k].itp_hdr.stamp == 24'h00abcd) matched[0] = 1;
+        end
+      end
+      for (int e = 0; e <= NP; e++) if (!matched[e]) fail($sformatf("mixed input %0d lost", e));
+      for (int q = 1; q < NP; q++)
+      if (got[q] != 3) fail($sformatf("mixed: %0d returns from port %0d", got[q], q));
+      if (seen.size() != NP + 2 + 3 * (NP - 1))
+        fail($sformatf("mixed: %0d outcomes, want %0d", seen.size(), NP + 2 + 3 * (NP - 1)));
     end
 
     if (errors == 0) $display("PASS router_smoke");

@@ -39,6 +39,16 @@ module lnh_sched_smoke_tb;
   logic release_valid[2];
   logic pending[2];
   logic hs_drop[2];
+  logic [2:0] hub_depth;
+  lnh_local_hdr_t lmp[2];
+  logic lmp_valid[2];
+  logic lmp_ready[2];
+  lnh_local_hdr_t itp[2];
+  logic itp_valid[2];
+  logic itp_ready[2];
+  lnh_enq_t ret[2];
+  logic ret_valid[2];
+  logic ret_ready[2];
 
   lnh_sched #(
       .CFG (CFG),
@@ -69,7 +79,17 @@ module lnh_sched_smoke_tb;
       .release_o      (release_desc[UP]),
       .release_valid_o(release_valid[UP]),
       .pending_o      (pending[UP]),
-      .hs_drop_o      (hs_drop[UP])
+      .hs_drop_o      (hs_drop[UP]),
+      .hub_depth_i    (hub_depth),
+      .lmp_i          (lmp[UP]),
+      .lmp_valid_i    (lmp_valid[UP]),
+      .lmp_ready_o    (lmp_ready[UP]),
+      .itp_i          (itp[UP]),
+      .itp_valid_i    (itp_valid[UP]),
+      .itp_ready_o    (itp_ready[UP]),
+      .ret_o          (ret[UP]),
+      .ret_valid_o    (ret_valid[UP]),
+      .ret_ready_i    (ret_ready[UP])
   );
 
   lnh_sched #(
@@ -101,7 +121,17 @@ module lnh_sched_smoke_tb;
       .release_o      (release_desc[DN]),
       .release_valid_o(release_valid[DN]),
       .pending_o      (pending[DN]),
-      .hs_drop_o      (hs_drop[DN])
+      .hs_drop_o      (hs_drop[DN]),
+      .hub_depth_i    (hub_depth),
+      .lmp_i          (lmp[DN]),
+      .lmp_valid_i    (lmp_valid[DN]),
+      .lmp_ready_o    (lmp_ready[DN]),
+      .itp_i          (itp[DN]),
+      .itp_valid_i    (itp_valid[DN]),
+      .itp_ready_o    (itp_ready[DN]),
+      .ret_o          (ret[DN]),
+      .ret_valid_o    (ret_valid[DN]),
+      .ret_ready_i    (ret_ready[DN])
   );
 
   always #5 clk = ~clk;
@@ -148,6 +178,7 @@ module lnh_sched_smoke_tb;
   // tx_replay model
 
   lnh_tx_pkt_t taken[2][$];
+  lnh_enq_t returns[2][$];
   int taken_cycle[2][$];
   int released[2][$];
   int drops[2];
@@ -169,6 +200,36 @@ module lnh_sched_smoke_tb;
       end
       if (rst_n && release_valid[u]) released[u].push_back(int'(release_desc[u]));
       if (rst_n && hs_drop[u]) drops[u]++;
+      if (rst_n && ret_valid[u] && ret_ready[u]) returns[u].push_back(ret[u]);
+    end
+  end
+
+  // local header sources, the head of each queue is offered
+
+  lnh_local_hdr_t lmp_q[2][$];
+  lnh_local_hdr_t itp_q[2][$];
+  int lmp_taken[2];
+  int itp_taken[2];
+
+  for (genvar u = 0; u < 2; u++) begin : g_locals
+    always @(posedge clk) begin
+      if (rst_n && lmp_valid[u] && lmp_ready[u]) begin
+        void'(lmp_q[u].pop_front());
+        lmp_taken[u]++;
+      end
+      if (rst_n && itp_valid[u] && itp_ready[u]) begin
+        void'(itp_q[u].pop_front());
+        itp_taken[u]++;
+      end
+    end
+
+    // a queue changed at a negedge is offered from the second rising edge after it
+    always @(posedge clk) begin
+      #1;
+      lmp_valid[u] = lmp_q[u].size() > 0;
+      lmp[u] = lmp_q[u].size() > 0 ? lmp_q[u][0] : '0;
+      itp_valid[u] = itp_q[u].size() > 0;
+      itp[u] = itp_q[u].size() > 0 ? itp_q[u][0] : '0;
     end
   end
 
@@ -176,6 +237,7 @@ module lnh_sched_smoke_tb;
   string first_error = "";
 
   task automatic fail(string why);
+    if ($test$plusargs("trace")) $display("error: %s", why);
     errors++;
     if (first_error == "") first_error = why;
   endtask
@@ -200,6 +262,12 @@ module lnh_sched_smoke_tb;
       taken_cycle[u].delete();
       released[u].delete();
       reads[u].delete();
+      returns[u].delete();
+      lmp_q[u].delete();
+      itp_q[u].delete();
+      lmp_taken[u] = 0;
+      itp_taken[u] = 0;
+      ret_ready[u] = 1'b1;
       requests[u] = 0;
       drops[u] = 0;
       spend_credit[u] = 0;
@@ -208,6 +276,7 @@ module lnh_sched_smoke_tb;
     for (int p = 0; p < NP; p++) speeds[p] = LNH_GEN2;
     slot_stat  = '0;
     type2_wait = 8'd2;
+    hub_depth  = 3'd0;
     for (int s = 0; s < NumSlots; s++) begin
       store[s] = '0;
       store_bad[s] = 0;
@@ -260,6 +329,48 @@ module lnh_sched_smoke_tb;
     ok = taken[u].size() == want.size();
     for (int k = 0; ok && k < want.size(); k++) ok = int'(taken[u][k].desc >> 1) == want[k];
     if (!ok) fail($sformatf("%s: slots taken%s", name, slots_of(u)));
+  endtask
+
+  // a local header as lnh_lmp or lnh_itp would offer it
+  function automatic lnh_local_hdr_t make_local(bit is_itp, int n);
+    lnh_local_hdr_t l;
+    l.hdr[0] = is_itp ? {27'h0, LNH_TYPE_ITP} : {23'(n), 4'(LNH_LMP_PORT_CAP), LNH_TYPE_LMP};
+    l.hdr[1] = 32'h7100_0000 + 32'(n);
+    l.hdr[2] = 32'h7200_0000 + 32'(n);
+    l.dl = 1'(n % 2);
+    l.itp = is_itp;
+    l.stamp = LNH_ITP_TIME_W'(1000 * n + 7);
+    return l;
+  endfunction
+
+  // a local header leaves as a type 1 header of its own port with no buffer and no dpp
+  task automatic check_local(int u, int k, lnh_local_hdr_t l, string name);
+    lnh_tx_pkt_t t;
+    int port;
+    port = (u == UP) ? 0 : 2;
+    if (k >= taken[u].size()) begin
+      fail($sformatf("%s: header %0d not taken", name, k));
+      return;
+    end
+    t = taken[u][k];
+    if (!t.local_hdr || t.entry.hdr != l.hdr || t.entry.dl != l.dl || t.entry.has_dpp ||
+        !t.entry.len_ok || t.entry.cls != LNH_CLS_T1 || t.entry.src != LNH_EP_W'(port) ||
+        t.desc != '0 || t.itp != l.itp || (l.itp && t.stamp != l.stamp))
+      fail($sformatf("%s: local header %0d fields %p", name, k, t));
+  endtask
+
+  // slots in order, -1 for a local header
+  task automatic expect_seq(int u, int want[$], string name);
+    bit ok;
+    string got = "";
+    ok = taken[u].size() == want.size();
+    for (int k = 0; ok && k < want.size(); k++) begin
+      if (want[k] < 0) ok = taken[u][k].local_hdr;
+      else ok = !taken[u][k].local_hdr && int'(taken[u][k].desc >> 1) == want[k];
+    end
+    foreach (taken[u][k])
+      got = {got, taken[u][k].local_hdr ? " L" : $sformatf(" %0d", taken[u][k].desc >> 1)};
+    if (!ok) fail($sformatf("%s: taken%s", name, got));
   endtask
 
   // port p owns slot 3p for type 1 and slots 3p+1 and 3p+2 for type 2, the controller owns 15
@@ -433,6 +544,7 @@ module lnh_sched_smoke_tb;
     settle(10);
     if (taken[DN].size() != 0) fail("gen 1 dph picked before cut_ready");
     slot_stat[1].cut_ready = 1'b1;
+    slot_stat[1].len = LNH_LEN_W'(LNH_MAX_DPP);
     settle(12);
     want = '{1};
     expect_order(DN, want, "gen 1 cut-through");
@@ -491,6 +603,361 @@ module lnh_sched_smoke_tb;
     if (pending[UP]) fail("flush: pending left");
     settle(10);
     if (requests[UP] != 2) fail("flush: picked during flush");
+
+
+    // an lmp goes first, configured or not
+    begin
+      lnh_local_hdr_t l;
+      restart();
+      l = make_local(0, 3);
+      link_state[UP] = LNH_LS_U1;
+      config_done[UP] = 1'b0;
+      put(UP, 4, LNH_CLS_T2, 1);
+      put(UP, 9, LNH_CLS_T1, 3);
+      lmp_q[UP].push_back(l);
+      settle(10);
+      if (lmp_taken[UP] != 0 || taken[UP].size() != 0) fail("lmp: taken outside U0");
+      link_state[UP] = LNH_LS_U0;
+      settle(20);
+      want = '{-1};
+      expect_seq(UP, want, "lmp unconfigured");
+      check_local(UP, 0, l, "lmp unconfigured");
+      if (requests[UP] != 0) fail("lmp: header store read");
+      config_done[UP] = 1'b1;
+      settle(30);
+      want = '{-1, 9, 4};
+      expect_seq(UP, want, "lmp then queued headers");
+      restart();
+      link_state[UP] = LNH_LS_U1;
+      put(UP, 4, LNH_CLS_T2, 1);
+      put(UP, 9, LNH_CLS_T1, 3);
+      lmp_q[UP].push_back(make_local(0, 4));
+      lmp_q[UP].push_back(make_local(0, 5));
+      settle(2);
+      link_state[UP] = LNH_LS_U0;
+      settle(40);
+      // the lmps count as type 1 picks for the type 2 wait of two
+      want = '{-1, -1, 4, 9};
+      expect_seq(UP, want, "lmps ahead of queued headers");
+      check_local(UP, 1, make_local(0, 5), "second lmp");
+    end
+
+    // an lmp needs the gate clear and a type 1 credit, and holds that credit until taken
+    begin
+      restart();
+      spend_credit[UP] = 1;
+      credit[UP] = {3'd2, 3'd0};
+      gate[UP] = 1'b1;
+      lmp_q[UP].push_back(make_local(0, 6));
+      settle(10);
+      if (lmp_taken[UP] != 0) fail("lmp: taken while gated");
+      gate[UP] = 1'b0;
+      settle(10);
+      if (lmp_taken[UP] != 0) fail("lmp: taken without a type 1 credit");
+      if (wait_credit[UP] != 2'b01)
+        fail($sformatf("lmp: wait_credit %b, want 01", wait_credit[UP]));
+      pkt_ready[UP] = 1'b0;
+      credit[UP][0] = 3'd1;
+      settle(10);
+      if (lmp_taken[UP] != 1) fail("lmp: not taken with a credit");
+      put(UP, 3, LNH_CLS_T1, 1);
+      settle(10);
+      if (requests[UP] != 0) fail("lmp: its credit was picked twice");
+      pkt_ready[UP] = 1'b1;
+      settle(10);
+      if (requests[UP] != 0) fail("lmp: credit not spent");
+      credit[UP][0] = 3'd1;
+      settle(12);
+      want = '{-1, 3};
+      expect_seq(UP, want, "lmp credit");
+    end
+
+    // an itp copy needs configuration and keeps its place among port 0 type 1 headers
+    begin
+      lnh_local_hdr_t l;
+      restart();
+      l = make_local(1, 7);
+      type2_wait = 8'd8;
+      link_state[DN] = LNH_LS_U1;
+      put(DN, 0, LNH_CLS_T1, 0);
+      itp_q[DN].push_back(l);
+      settle(3);
+      put(DN, 1, LNH_CLS_T1, 0);
+      put(DN, 2, LNH_CLS_T2, 0);
+      config_done[DN] = 1'b0;
+      link_state[DN]  = LNH_LS_U0;
+      settle(15);
+      if (itp_taken[DN] != 0 || taken[DN].size() != 0) fail("itp: taken unconfigured");
+      config_done[DN] = 1'b1;
+      settle(40);
+      want = '{0, -1, 1, 2};
+      expect_seq(DN, want, "itp order");
+      check_local(DN, 1, l, "itp order");
+      if (itp_taken[DN] != 1) fail("itp: not taken once");
+    end
+
+    // an itp copy alone waits for configuration and for the end of a flush
+    begin
+      restart();
+      config_done[DN] = 1'b0;
+      itp_q[DN].push_back(make_local(1, 15));
+      settle(10);
+      if (itp_taken[DN] != 0) fail("itp: taken while unconfigured");
+      config_done[DN] = 1'b1;
+      flush[DN] = 1'b1;
+      settle(10);
+      if (itp_taken[DN] != 0) fail("itp: taken during a flush");
+      flush[DN] = 1'b0;
+      settle(10);
+      want = '{-1};
+      expect_seq(DN, want, "itp after configuration");
+    end
+
+    // a replaced copy takes the place of the new itp
+    begin
+      lnh_local_hdr_t l;
+      restart();
+      l = make_local(1, 8);
+      link_state[DN] = LNH_LS_U1;
+      put(DN, 0, LNH_CLS_T1, 0);
+      itp_q[DN].push_back(make_local(1, 9));
+      settle(3);
+      put(DN, 1, LNH_CLS_T1, 0);
+      // lnh_itp drops valid for a cycle before a replacing copy, and slot 2 is enqueued in that cycle
+      itp_q[DN].delete();
+      settle(1);
+      itp_q[DN].push_back(l);
+      put(DN, 2, LNH_CLS_T1, 0);
+      link_state[DN] = LNH_LS_U0;
+      settle(40);
+      want = '{0, 1, -1, 2};
+      expect_seq(DN, want, "replaced itp order");
+      check_local(DN, 2, l, "replaced itp");
+    end
+
+    // a header enqueued while a waiting copy is replaced stays behind the new copy
+    begin
+      restart();
+      pkt_ready[DN] = 1'b0;
+      put(DN, 0, LNH_CLS_T1, 0);
+      settle(8);
+      itp_q[DN].push_back(make_local(1, 20));
+      settle(6);
+      if (itp_taken[DN] != 0) fail("window: copy picked behind a held header");
+      itp_q[DN].delete();
+      settle(1);
+      itp_q[DN].push_back(make_local(1, 21));
+      put(DN, 1, LNH_CLS_T1, 0);
+      settle(8);
+      pkt_ready[DN] = 1'b1;
+      settle(20);
+      want = '{0, -1, 1};
+      expect_seq(DN, want, "replacement window order");
+      check_local(DN, 1, make_local(1, 21), "replacement window");
+    end
+
+    // a replacing copy with the same stamp, as with ITP_UNIT 0, is still a new copy
+    begin
+      lnh_local_hdr_t first;
+      lnh_local_hdr_t second;
+      restart();
+      first = make_local(1, 18);
+      second = make_local(1, 19);
+      second.stamp = first.stamp;
+      link_state[DN] = LNH_LS_U1;
+      put(DN, 0, LNH_CLS_T1, 0);
+      itp_q[DN].push_back(first);
+      settle(3);
+      put(DN, 1, LNH_CLS_T1, 0);
+      itp_q[DN].delete();
+      settle(1);
+      itp_q[DN].push_back(second);
+      put(DN, 2, LNH_CLS_T1, 0);
+      link_state[DN] = LNH_LS_U0;
+      settle(40);
+      want = '{0, 1, -1, 2};
+      expect_seq(DN, want, "equal stamp replacement order");
+      check_local(DN, 2, second, "equal stamp replacement");
+    end
+
+    // an itp copy counts as type 1 for the type 2 wait
+    begin
+      restart();
+      type2_wait = 8'd1;
+      link_state[DN] = LNH_LS_U1;
+      put(DN, 1, LNH_CLS_T2, 0);
+      itp_q[DN].push_back(make_local(1, 10));
+      settle(3);
+      put(DN, 0, LNH_CLS_T1, 0);
+      link_state[DN] = LNH_LS_U0;
+      settle(40);
+      want = '{-1, 1, 0};
+      expect_seq(DN, want, "itp and type 2 wait");
+    end
+
+    // a picked copy survives Recovery and is lost in U1, U2 and U3, an lmp waits them out
+    begin
+      restart();
+      pkt_ready[DN] = 1'b0;
+      itp_q[DN].push_back(make_local(1, 11));
+      settle(8);
+      if (itp_taken[DN] != 1 || !pkt_valid[DN]) fail("itp in Recovery: copy not offered");
+      link_state[DN] = LNH_LS_RECOVERY;
+      settle(4);
+      link_state[DN] = LNH_LS_U0;
+      pkt_ready[DN]  = 1'b1;
+      settle(10);
+      want = '{-1};
+      expect_seq(DN, want, "itp kept through Recovery");
+      check_local(DN, 0, make_local(1, 11), "itp kept through Recovery");
+      restart();
+      pkt_ready[DN] = 1'b0;
+      itp_q[DN].push_back(make_local(1, 17));
+      settle(8);
+      link_state[DN] = LNH_LS_U1;
+      settle(4);
+      if (pending[DN]) fail("itp in U1: pending left");
+      link_state[DN] = LNH_LS_U0;
+      pkt_ready[DN]  = 1'b1;
+      settle(10);
+      if (taken[DN].size() != 0) fail("itp in U1: copy sent after U1");
+      restart();
+      pkt_ready[DN] = 1'b0;
+      itp_q[DN].push_back(make_local(1, 16));
+      settle(8);
+      link_state[DN] = LNH_LS_U3;
+      settle(4);
+      link_state[DN] = LNH_LS_U0;
+      pkt_ready[DN]  = 1'b1;
+      settle(10);
+      if (taken[DN].size() != 0) fail("itp in U3: copy sent after U3");
+      if (pending[DN]) fail("itp in U3: pending left");
+      if (released[DN].size() != 0 || returns[DN].size() != 0)
+        fail("itp in U3: released or returned");
+      pkt_ready[DN] = 1'b0;
+      lmp_q[DN].push_back(make_local(0, 12));
+      settle(8);
+      link_state[DN] = LNH_LS_U2;
+      settle(4);
+      if (!pending[DN]) fail("lmp in U2: not pending");
+      link_state[DN] = LNH_LS_U3;
+      settle(4);
+      if (returns[DN].size() != 0) fail("lmp in U3: returned");
+      link_state[DN] = LNH_LS_U0;
+      pkt_ready[DN]  = 1'b1;
+      settle(10);
+      want = '{-1};
+      expect_seq(DN, want, "lmp kept through U2 and U3");
+      check_local(DN, 0, make_local(0, 12), "lmp kept through U2 and U3");
+    end
+
+    // an upstream flush leaves the downstream link's lmps alone, a link reset drops them
+    begin
+      restart();
+      link_state[DN] = LNH_LS_U1;
+      put(DN, 0, LNH_CLS_T1, 0);
+      link_state[DN] = LNH_LS_U0;
+      flush[DN] = 1'b1;
+      lmp_q[DN].push_back(make_local(0, 13));
+      settle(15);
+      want = '{-1};
+      expect_seq(DN, want, "lmp during upstream flush");
+      if (released[DN].size() != 1 || released[DN][0] != 0)
+        fail("upstream flush: header not released");
+      pkt_ready[DN] = 1'b0;
+      lmp_q[DN].push_back(make_local(0, 14));
+      settle(8);
+      link_state[DN] = LNH_LS_DOWN;
+      settle(4);
+      link_state[DN] = LNH_LS_U0;
+      flush[DN] = 1'b0;
+      pkt_ready[DN] = 1'b1;
+      settle(10);
+      if (taken[DN].size() != 1) fail("link down: lmp sent after the link went down");
+      if (pending[DN]) fail("link down: pending left");
+    end
+
+    // the entry gate withdraws a prefetched header
+    begin
+      restart();
+      pkt_ready[UP] = 1'b0;
+      put(UP, 3, LNH_CLS_T1, 1);
+      settle(10);
+      if (!pkt_valid[UP]) fail("gate: header not offered");
+      gate[UP] = 1'b1;
+      @(posedge clk);
+      #1;
+      if (pkt_valid[UP]) fail("gate: header offered while gated");
+      pkt_ready[UP] = 1'b1;
+      settle(10);
+      if (taken[UP].size() != 0) fail("gate: header taken while gated");
+      gate[UP] = 1'b0;
+      settle(5);
+      want = '{3};
+      expect_order(UP, want, "gate withdrawal");
+    end
+
+    // a deferred header from the upstream scheduler gets DF and Hub Depth
+    begin
+      restart();
+      hub_depth = 3'd3;
+      put(UP, 1, LNH_CLS_T2, 0, 1, 1, 1);
+      store[1].df = 1'b0;
+      store[1].depth = 3'd0;
+      store[1].has_dpp = 1'b1;
+      settle(15);
+      if (taken[UP].size() != 1 || !taken[UP][0].entry.df || taken[UP][0].entry.depth != 3'd3 ||
+          taken[UP][0].entry.has_dpp)
+        fail("returned header: DF, Hub Depth or has_dpp");
+    end
+
+    // a port in U3 returns picked and queued headers in order and releases deferred copies
+    begin
+      int t1[$];
+      int t2[$];
+      restart();
+      pkt_ready[DN] = 1'b0;
+      put(DN, 0, LNH_CLS_T1, 0, 0, 0, 1, 0, 20);
+      put(DN, 1, LNH_CLS_T2, 0, 0, 1, 0);
+      slot_stat[1].closed = 1'b1;
+      settle(10);
+      if (requests[DN] != 2) fail($sformatf("u3: %0d headers picked, want 2", requests[DN]));
+      put(DN, 3, LNH_CLS_T1, 0, 1, 0, 1, 1);
+      put(DN, 2, LNH_CLS_T2, 0, 0, 1, 1);
+      put(DN, 4, LNH_CLS_T1, 0);
+      ret_ready[DN]  = 1'b0;
+      link_state[DN] = LNH_LS_U3;
+      settle(2);
+      pkt_ready[DN] = 1'b1;
+      settle(10);
+      if (!ret_valid[DN]) fail("u3: nothing returned");
+      ret_ready[DN] = 1'b1;
+      settle(20);
+      if (taken[DN].size() != 0) fail("u3: header sent in U3");
+      if (released[DN].size() != 1 || released[DN][0] != 7)
+        fail($sformatf("u3: released %p", released[DN]));
+      foreach (returns[DN][k]) begin
+        lnh_enq_t r;
+        r = returns[DN][k];
+        if (!r.deferred || r.has_dpp || r.src != '0 || r.desc[0])
+          fail($sformatf("u3: return %0d fields %p", k, r));
+        if (r.cls == LNH_CLS_T1) t1.push_back(int'(r.desc >> 1));
+        else t2.push_back(int'(r.desc >> 1));
+      end
+      want = '{0, 4};
+      if (t1 != want) fail($sformatf("u3: type 1 returns %p", t1));
+      want = '{1, 2};
+      if (t2 != want) fail($sformatf("u3: type 2 returns %p", t2));
+      if (returns[DN].size() != 4) fail($sformatf("u3: %0d returns", returns[DN].size()));
+      else if (returns[DN][0].desc != 0 || returns[DN][1].desc != 2)
+        fail("u3: picked headers not returned first");
+      if (pending[DN]) fail("u3: pending left");
+      link_state[DN] = LNH_LS_U0;
+      put(DN, 5, LNH_CLS_T1, 0);
+      settle(12);
+      want = '{5};
+      expect_order(DN, want, "after U3");
+    end
 
     if (errors == 0) $display("PASS sched_smoke");
     else $display("FAIL sched_smoke: %s (%0d errors)", first_error, errors);

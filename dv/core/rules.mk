@@ -1,5 +1,5 @@
 CORE_TB_BUILD := $(TEST_BUILD)/core
-CORE_TB_RTL := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/common/lnh_skid.sv \
+CORE_TB_RTL := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/common/lnh_skid.sv \
 	$(RTL_DIR)/common/lnh_rr_arb.sv
 CORE_TB_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style
 
