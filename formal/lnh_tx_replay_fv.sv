@@ -54,6 +54,8 @@ module lnh_tx_replay_fv
   logic recovery;
   logic replay;
   logic idle;
+  // the environment sends no local headers and no write-backs
+  logic local_ack;
 
   // link: DOWN, RECOVERY or U0, and never leaves U0 while a received link command is still to act
   lnh_link_state_e state_q;
@@ -205,7 +207,10 @@ module lnh_tx_replay_fv
       .release_valid_o(release_valid),
       .recovery_o     (recovery),
       .replay_o       (replay),
-      .idle_o         (idle)
+      .idle_o         (idle),
+      .local_ack_o    (local_ack),
+      .corr_wr_i      ('0),
+      .corr_wr_valid_i(1'b0)
   );
 
 `ifdef LNH_FORMAL
@@ -216,6 +221,11 @@ module lnh_tx_replay_fv
     if (!started_q)
       assume (!rst_ni);
       else assume (rst_ni);
+  end
+
+  // no local header is ever buffered, so none is acknowledged
+  always_comb begin
+    if (rst_ni) assert (!local_ack);
   end
 
   lnh_tx_replay_sva #(

@@ -1,13 +1,16 @@
 SBY ?= sby
 
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch tx_replay_gen1 tx_replay_gen2 tx_replay_switch
+FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch tx_replay_gen1 tx_replay_gen2 tx_replay_switch \
+	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large
 FORMAL_KNOWN := formal/known_failing.txt
 
 FORMAL_RX_SRC := formal/lnh_rx_ack.sby formal/lnh_rx_ack_fv.sv formal/lnh_rx_ack_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv
 FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_tx_replay_fv.sv formal/lnh_tx_replay_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv $(RTL_DIR)/link/lnh_tx_replay.sv
+FORMAL_ARB_SRC := formal/lnh_buf_arb.sby formal/lnh_buf_arb_fv.sv formal/lnh_buf_arb_sva.sv \
+	$(RTL_DIR)/common/lnh_rr_arb.sv $(RTL_DIR)/core/lnh_buf_arb.sv
 
 # $(call lnh_formal_result,job,status file): one line per job from the sby status and the known-failing list
 define lnh_formal_result
@@ -24,13 +27,18 @@ endef
 
 $(FORMAL_DIR)/rx_ack_%.line: $(FORMAL_RX_SRC)
 	@mkdir -p $(FORMAL_DIR)
-	-@cd formal && $(SBY) -f -d ../$(FORMAL_DIR)/rx_ack_$* lnh_rx_ack.sby $* > /dev/null 2>&1
+	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/rx_ack_$* lnh_rx_ack.sby $* > /dev/null 2>&1
 	@$(call lnh_formal_result,rx_ack_$*,$(FORMAL_DIR)/rx_ack_$*/status) > $@
 
 $(FORMAL_DIR)/tx_replay_%.line: $(FORMAL_TX_SRC)
 	@mkdir -p $(FORMAL_DIR)
-	-@cd formal && $(SBY) -f -d ../$(FORMAL_DIR)/tx_replay_$* lnh_tx_replay.sby $* > /dev/null 2>&1
+	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/tx_replay_$* lnh_tx_replay.sby $* > /dev/null 2>&1
 	@$(call lnh_formal_result,tx_replay_$*,$(FORMAL_DIR)/tx_replay_$*/status) > $@
+
+$(FORMAL_DIR)/buf_arb_%.line: $(FORMAL_ARB_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/buf_arb_$* lnh_buf_arb.sby $* > /dev/null 2>&1
+	@$(call lnh_formal_result,buf_arb_$*,$(FORMAL_DIR)/buf_arb_$*/status) > $@
 
 .PHONY: formal
 formal:

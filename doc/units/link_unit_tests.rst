@@ -210,6 +210,12 @@ Directed cases
      - both
      - held acknowledgments and credits discarded, the Rx buffer drains, a DPH at the reset edge gets its reject
        bind, the Tx buffer releases every descriptor, then traffic resumes
+   * - local headers
+     - tx_replay
+     - on Gen 2 and Gen 1, four LMPs draw four ``local_ack_o`` pulses and no release, and four ITP copies draw
+       neither. ITP copies whose first start is written back through ``corr_wr_i`` are then hit by an LBAD at
+       three positions, and each resend must carry the written-back Correction in DW1 with ``corr_fixed`` set.
+       A run of 40 mixed headers with 10 % corrupted follows.
 
 Timer expiries count ticks between the start event and ``recovery_o``, which must be exactly T+1 with the pulse at
 most six cycles after the last tick. The start events are placed away from a tick.
@@ -218,8 +224,10 @@ Random runs
 -----------
 
 ``rx_ack_random`` runs 12 phases of 3,000 to 6,000 cycles and ``tx_replay_random`` runs 30 phases of 4,000 to
-8,000 cycles. Each phase picks a speed, error rates, ready and busy rates, and ends with a link reset, a core reset
-or a drain with the quiet-point checks. The transmit partner loses at most three commands per phase. Both runs use
+8,000 cycles. Each phase picks a speed, error rates, ready and busy rates and a share of local headers (LMPs and
+ITP copies) up to 30 %, and ends with a link reset, a core reset or a drain with the quiet-point checks. The
+framer model writes back a random Correction one or two cycles after it starts each ITP copy whose
+``corr_fixed`` is clear, and the reference expects that value on every later read of the entry. The transmit partner loses at most three commands per phase. Both runs use
 seeds 11, 23 and 37, and every run starts from random values in unreset storage (``+verilator+rand+reset+2`` with
 a fixed ``+verilator+seed``). Assertions are compiled in (``--assert``).
 

@@ -56,6 +56,13 @@ Ports
    * - ``idle_o``
      - out
      - nothing buffered, nothing read out and no LRTY pending
+   * - ``local_ack_o``
+     - out
+     - pulse, an LMP made by ``lnh_lmp`` has been acknowledged
+   * - ``corr_wr_i``, ``corr_wr_valid_i``
+     - in
+     - Correction of an ITP copy at its first start, with the copy's sequence number (``lnh_corr_wr_t``), from
+       ``lnh_tx_itp_patch``
 
 Every output is registered except ``pkt_ready_o``, which selects one of two registered per-class flags by the class
 of ``pkt_i``, and ``credit_o[1]``, which ``speed_i`` switches to the one count on Gen 1.
@@ -134,6 +141,27 @@ is counted in C, and every ``hdr_start_i`` advances S.
 
 While the link is out of U0, at U0 entry and during link reset, ``hdr_valid_o`` and ``rty_valid_o`` are withdrawn
 and the read in flight is discarded. In U0 an offered header is always held until the framer takes it.
+
+Local headers
+-------------
+
+A header with ``local_hdr`` set was made inside the core by ``lnh_lmp`` or ``lnh_itp``. It holds no buffer, so its
+acknowledgment, by LGOOD_n or by an advertisement, releases no descriptor. When the acknowledged entry is an LMP
+(``itp`` clear), ``local_ack_o`` pulses one cycle later, in the cycle in which ``release_valid_o`` would have
+pulsed. A local header discarded by a link reset is not reported. The ``itp`` flag and the stamp of every entry
+are kept in the buffer word and passed on in ``hdr_o``.
+
+Each entry also has a Correction and a ``corr_fixed`` flag in flops. Accepting a header clears the flag. A
+write-back on ``corr_wr_i`` finds its entry from the sequence number, as the offset from the sequence number of O,
+and is ignored when that offset is outside the buffered entries or the buffer is draining. It is taken in every
+other state, including Recovery and the cycles of U0 entry. It sets the flag and
+stores the Correction. Every later read of the entry replaces DW1 bits 20:8 by the stored Correction and sets
+``corr_fixed`` in ``hdr_o``, so the framer computes the CRC-16 over the final value and the patch stage leaves the
+header alone. A resend can be read out before the first transmission of the same copy has left the framer, because
+LRTY is accepted into the framer as soon as the framer holds no header. A write-back therefore also updates the
+entry in the read stage and in the output register. It arrives two cycles after the start set's first symbol is
+taken, and the framer takes its next header no earlier than three cycles after that symbol, so a resend always
+leaves with the written-back value.
 
 Acknowledgment and credits
 --------------------------
@@ -254,6 +282,10 @@ Assertions
      - an offered header or LRTY is held until taken while in U0
    * - ``a_cursor_after_oldest``, ``a_one_release_source``, ``a_started_has_header``
      - the cursor entry is never released, one release source per cycle, ``hdr_start_i`` only for a header read out
+   * - ``a_local_is_type1``, ``a_itp_is_local``
+     - a local header is Type 1 without a DPP, and every ITP copy is a local header
+   * - ``a_corr_for_itp``, ``a_fixed_only_resend``
+     - a write-back lands only on an ITP entry, and a fixed Correction goes out only on a resend
 
 Verification
 ------------

@@ -10,6 +10,8 @@ module lnh_tx_replay_tb;
 
   localparam logic [4:0] TYPE_TP = 5'b00100;
   localparam logic [4:0] TYPE_DPH = 5'b01000;
+  localparam logic [4:0] TYPE_LMP = 5'b00000;
+  localparam logic [4:0] TYPE_ITP = 5'b01100;
 
   localparam int LS_DOWN = 0;
   localparam int LS_U0 = 1;
@@ -41,6 +43,9 @@ module lnh_tx_replay_tb;
   logic recovery_o;
   logic replay_o;
   logic idle_o;
+  logic local_ack_o;
+  lnh_corr_wr_t corr_wr_i = '0;
+  logic corr_wr_valid_i = 1'b0;
 
   always #1 clk_i = ~clk_i;
 
@@ -72,7 +77,10 @@ module lnh_tx_replay_tb;
       .release_valid_o(release_valid_o),
       .recovery_o     (recovery_o),
       .replay_o       (replay_o),
-      .idle_o         (idle_o)
+      .idle_o         (idle_o),
+      .local_ack_o    (local_ack_o),
+      .corr_wr_i      (corr_wr_i),
+      .corr_wr_valid_i(corr_wr_valid_i)
   );
 
   // test control
@@ -137,6 +145,11 @@ module lnh_tx_replay_tb;
     bit handed;
     bit started;
     longint taken;
+    bit local_hdr;
+    bit itp;
+    logic [LNH_ITP_TIME_W-1:0] stamp;
+    bit fixed;
+    logic [LNH_CORR_W-1:0] corr;
   } buffered_t;
 
   bit m_gen2 = 1'b1;
@@ -167,6 +180,10 @@ module lnh_tx_replay_tb;
   bit link_reset_seen;
   longint m_lbad_cycle;
   int m_handouts;
+  int m_local_ack_due;
+  int m_local_acks;
+  int m_fixed_resends;
+  int m_itp_first;
 
   function automatic int credit_class(lnh_hentry_t entry);
     return m_gen2 ? int'(entry.cls) : 0;
@@ -186,6 +203,7 @@ module lnh_tx_replay_tb;
   function automatic void model_reset();
     model_clear();
     m_release_q.delete();
+    m_local_ack_due   = 0;
     m_expect_recovery = 0;
     for (int d = 0; d < NUM_DESC; d++) m_desc_live[d] = 1'b0;
   endfunction
@@ -194,7 +212,7 @@ module lnh_tx_replay_tb;
     // a replay_o pulse may be lost when the link goes down right after the LRTY handshake
     if (!link_reset_seen && cycle - m_last_rty <= 2) m_replay_slack++;
     note($sformatf("link reset drains %0d", m_buf.size()));
-    foreach (m_buf[i]) m_release_q.push_back(m_buf[i].desc);
+    foreach (m_buf[i]) if (!m_buf[i].local_hdr) m_release_q.push_back(m_buf[i].desc);
     model_clear();
     m_last_change = cycle;
     m_last_entry  = cycle;
@@ -226,8 +244,10 @@ module lnh_tx_replay_tb;
     if (m_adv_wait || (m_lrty_due && cycle - m_lbad_cycle > 2))
       fail("header accepted while the replay or advertisement is pending");
     if (m_buf.size() >= (m_gen2 ? 8 : 7)) fail("header accepted with the buffer full");
-    if (int'(pkt.desc) >= NUM_DESC || m_desc_live[pkt.desc]) fail("testbench: descriptor reused");
-    m_desc_live[pkt.desc] = 1'b1;
+    if (!pkt.local_hdr) begin
+      if (int'(pkt.desc) >= NUM_DESC || m_desc_live[pkt.desc]) fail("testbench: descriptor reused");
+      m_desc_live[pkt.desc] = 1'b1;
+    end
     m_credit[c]--;
     item = '{
         desc: int'(pkt.desc),
@@ -237,7 +257,12 @@ module lnh_tx_replay_tb;
         needs_credit: 1'b0,
         handed: 1'b0,
         started: 1'b0,
-        taken: cycle
+        taken: cycle,
+        local_hdr: pkt.local_hdr,
+        itp: pkt.itp,
+        stamp: pkt.stamp,
+        fixed: 1'b0,
+        corr: '0
     };
     m_next_seq = (m_next_seq + 1) % m_mod;
     m_buf.push_back(item);
@@ -251,6 +276,7 @@ module lnh_tx_replay_tb;
     bit dl;
     bit dph_start;
     int c;
+    logic [2:0][31:0] words;
     if (m_adv_wait) fail("header sent before the advertisement");
     if (m_next_index >= m_buf.size()) begin
       fail($sformatf(
@@ -270,8 +296,16 @@ module lnh_tx_replay_tb;
          ));
     dl = item.entry.dl | item.marked;
     dph_start = m_gen2 && item.entry.hdr[0][4:0] == TYPE_DPH && !item.entry.df;
-    if (hdr.hdr[2:0] != item.entry.hdr)
-      fail($sformatf("header words differ for seq %0d", item.seq));
+    words = item.entry.hdr;
+    if (item.fixed) words[1][LNH_CORR_LSB+:LNH_CORR_W] = item.corr;
+    if (hdr.hdr[2:0] != words) fail($sformatf("header words differ for seq %0d", item.seq));
+    if (hdr.itp != item.itp || hdr.stamp != item.stamp)
+      fail($sformatf("itp flag or stamp not carried for seq %0d", item.seq));
+    if (hdr.corr_fixed != item.fixed)
+      fail($sformatf(
+           "corr_fixed %0b, expected %0b for seq %0d", hdr.corr_fixed, item.fixed, item.seq));
+    if (item.fixed) m_fixed_resends++;
+    else if (item.itp) m_itp_first++;
     if (int'(lcw[3:0]) != item.seq)
       fail($sformatf(
            "sequence number %0d, expected %0d (index %0d)", lcw[3:0], item.seq, m_next_index));
@@ -315,14 +349,14 @@ module lnh_tx_replay_tb;
         distance = (int'(lc[3:0]) - m_buf[0].seq + m_mod) % m_mod;
         if (distance < m_buf.size()) begin
           for (int i = 0; i <= distance; i++) begin
-            m_release_q.push_back(m_buf[0].desc);
+            model_ack_oldest();
             void'(m_buf.pop_front());
           end
         end
         return;
       end
       if (m_buf.size() != 0 && m_buf[0].started && m_buf[0].seq == int'(lc[3:0])) begin
-        m_release_q.push_back(m_buf[0].desc);
+        model_ack_oldest();
         void'(m_buf.pop_front());
         if (m_next_index > 0) m_next_index--;
       end else begin
@@ -346,6 +380,27 @@ module lnh_tx_replay_tb;
         m_after_lbad = 0;
       end
     end
+  endfunction
+
+  // a local header has no descriptor, and only an lmp reports its acknowledgment
+  function automatic void model_ack_oldest();
+    if (!m_buf[0].local_hdr) m_release_q.push_back(m_buf[0].desc);
+    else if (!m_buf[0].itp) m_local_ack_due++;
+  endfunction
+
+  // the Correction written back for a copy that started, found by sequence number like the unit does
+  function automatic void model_corr(lnh_corr_wr_t wr);
+    foreach (m_buf[i]) begin
+      if (m_buf[i].seq == int'(wr.seq)) begin
+        if (!m_buf[i].itp || m_buf[i].fixed)
+          fail($sformatf("testbench: write-back for seq %0d", wr.seq));
+        m_buf[i].fixed = 1'b1;
+        m_buf[i].corr  = wr.corr;
+        note($sformatf("corr write-back seq %0d corr %0h", wr.seq, wr.corr));
+        return;
+      end
+    end
+    note($sformatf("corr write-back seq %0d finds no entry", wr.seq));
   endfunction
 
   function automatic void unstart_all();
@@ -401,6 +456,8 @@ module lnh_tx_replay_tb;
   bit wait_mask = 1'b1;
   int sched_pct = 50;
   int sched_t2_pct = 60;
+  int sched_local_pct = 0;
+  int sched_itp_pct = 50;
 
   function automatic void sched_free(int desc);
     desc_free.push_back(desc);
@@ -426,6 +483,20 @@ module lnh_tx_replay_tb;
     type2 = chance(sched_t2_pct);
     pkt.entry.cls = (pick < 6 && type2) ? LNH_CLS_T2 : LNH_CLS_T1;
     pkt.entry.src = 4'(rnd(6));
+    if (chance(sched_local_pct)) begin
+      desc_free.push_back(int'(pkt.desc));
+      pkt.desc = '0;
+      pkt.local_hdr = 1'b1;
+      pkt.itp = chance(sched_itp_pct);
+      pkt.stamp = LNH_ITP_TIME_W'($urandom);
+      pkt.entry.hdr[0][4:0] = pkt.itp ? TYPE_ITP : TYPE_LMP;
+      pkt.entry.df = 1'b0;
+      pkt.entry.depth = '0;
+      pkt.entry.has_dpp = 1'b0;
+      pkt.entry.len_ok = 1'b1;
+      pkt.entry.cls = LNH_CLS_T1;
+      pkt.entry.src = LNH_EP_W'(PORT);
+    end
     return pkt;
   endfunction
 
@@ -569,8 +640,14 @@ module lnh_tx_replay_tb;
       return;
     end
     expect_pkt = p_deliver.pop_front();
-    if (item.hdr.hdr[2:0] != expect_pkt.entry.hdr)
-      fail($sformatf("header seq %0d delivered out of order", seq));
+    begin
+      logic [2:0][31:0] sent;
+      sent = item.hdr.hdr[2:0];
+      if (expect_pkt.itp)
+        sent[1][LNH_CORR_LSB+:LNH_CORR_W] = expect_pkt.entry.hdr[1][LNH_CORR_LSB+:LNH_CORR_W];
+      if (sent != expect_pkt.entry.hdr)
+        fail($sformatf("header seq %0d delivered out of order", seq));
+    end
     c = m_gen2 ? int'(expect_pkt.entry.cls) : 0;
     if (p_outstanding[c] <= 0)
       fail($sformatf("header seq %0d in class %0d arrived without a credit", seq, c));
@@ -649,6 +726,10 @@ module lnh_tx_replay_tb;
   bit rst_last = 1'b1;
   int out_of_u0 = 0;
   longint start_due = 0;
+  lnh_tx_hdr_t framer_hdr;
+  bit corr_wr_last = 1'b0;
+  longint wb_due[$];
+  lnh_corr_wr_t wb_q[$];
 
   always @(posedge clk_i) begin
     bit took_hdr;
@@ -669,7 +750,7 @@ module lnh_tx_replay_tb;
       if (!rst_last && (hdr_valid_o || rty_valid_o || release_valid_o || recovery_o || replay_o))
         fail("output valid during reset");
     end else begin
-      if (hdr_held && ls == LS_U0 && !u0_entry_i && (!hdr_valid_o || hdr_o != hdr_last))
+      if (hdr_held && ls == LS_U0 && !u0_entry_i && (!hdr_valid_o || (hdr_o != hdr_last && !corr_wr_last)))
         fail("hdr_o changed before it was taken");
       if (rty_held && ls == LS_U0 && !u0_entry_i && !rty_valid_o)
         fail("LRTY withdrawn before it was taken");
@@ -714,6 +795,17 @@ module lnh_tx_replay_tb;
       end
       if (rty_valid_o && rty_ready_i) model_rty();
       if (hdr_start_i) model_start();
+      if (corr_wr_valid_i) model_corr(corr_wr_i);
+      if (local_ack_o) begin
+        m_local_acks++;
+        if (m_local_ack_due > 0) m_local_ack_due--;
+        else fail("local_ack_o with no local header acknowledged");
+      end
+      // the patch stage writes back the Correction of an itp copy a few cycles after its start
+      if (hdr_start_i && framer_hdr.itp && !framer_hdr.corr_fixed) begin
+        wb_due.push_back(cycle + 1 + rnd(2));
+        wb_q.push_back('{seq: framer_hdr.hdr[3][19:16], corr: LNH_CORR_W'($urandom)});
+      end
 
       // inputs
       if (link_reset_i) model_link_reset();
@@ -741,6 +833,7 @@ module lnh_tx_replay_tb;
         fail("idle_o low with nothing buffered");
     end
     hdr_held = rst_ni && hdr_valid_o && !hdr_ready_i;
+    corr_wr_last = rst_ni && corr_wr_valid_i;
     rty_held = rst_ni && rty_valid_o && !rty_ready_i;
     hdr_last = hdr_o;
     rst_last = rst_ni;
@@ -749,13 +842,19 @@ module lnh_tx_replay_tb;
     if (rst_ni && took_hdr) begin
       wire_t item;
       corrupt = chance(p_corrupt_pct);
-      item = '{hdr: hdr_o, is_rty: 1'b0, bad: p_corrupt_next || p_corrupt_after == 0 || corrupt, due: 0};
+      item = '{
+          hdr: hdr_o,
+          is_rty: 1'b0,
+          bad: p_corrupt_next || p_corrupt_after == 0 || corrupt,
+          due: 0
+      };
       p_corrupt_next = 1'b0;
       if (p_corrupt_after >= 0) p_corrupt_after--;
       item.due = cycle + 4 + rnd(8);
       if (item.due <= wire_last) item.due = wire_last + 1;
       wire_last = item.due;
       wire_q.push_back(item);
+      framer_hdr = hdr_o;
       packet_cycles = rnd(60);
       framer_busy = 5 + (hdr_o.has_dpp ? packet_cycles : 0);
       start_pending = 1'b1;
@@ -792,6 +891,12 @@ module lnh_tx_replay_tb;
     end
 
     // next inputs
+    corr_wr_valid_i <= 1'b0;
+    if (wb_q.size() != 0 && wb_due[0] <= cycle) begin
+      corr_wr_i <= wb_q.pop_front();
+      void'(wb_due.pop_front());
+      corr_wr_valid_i <= 1'b1;
+    end
     u0_entry_i <= 1'b0;
     rx_lc_valid_i <= 1'b0;
     hdr_start_i <= 1'b0;
@@ -968,6 +1073,8 @@ module lnh_tx_replay_tb;
              ));
     end
     if (!idle_o) fail($sformatf("%s: idle_o low when drained", where));
+    if (m_local_ack_due != 0)
+      fail($sformatf("%s: %0d local_ack_o pulses missing", where, m_local_ack_due));
     if (p_deliver.size() != 0)
       fail($sformatf("%s: %0d headers never delivered", where, p_deliver.size()));
   endtask
@@ -1151,7 +1258,8 @@ module lnh_tx_replay_tb;
       step();
       waited++;
     end
-    expect_true(m_lbad_in_replay == lbad_before + 1, "an LBAD arrived while a replay was in progress");
+    expect_true(m_lbad_in_replay == lbad_before + 1,
+                "an LBAD arrived while a replay was in progress");
     hdr_hold = 1'b0;
 
     settle("LBAD during a replay");
@@ -1518,6 +1626,50 @@ module lnh_tx_replay_tb;
     case_traffic(10);
   endtask
 
+  // headers made but not yet offered are dropped, so the next ones follow the new mix
+  function automatic void flush_sched();
+    foreach (sched_q[i]) if (!sched_q[i].local_hdr) sched_free(int'(sched_q[i].desc));
+    sched_q.delete();
+  endfunction
+
+  // lmps are acknowledged without a release, itp copies keep the Correction of their first start
+  task automatic case_local_headers();
+    int acks_before = m_local_acks;
+    int released_before = m_released;
+    int fixed_before;
+    int first_before;
+    flush_sched();
+    sched_local_pct = 100;
+    sched_itp_pct   = 0;
+    send_headers(4);
+    settle("lmp headers");
+    expect_true(m_local_acks == acks_before + 4, "one local_ack_o per lmp");
+    expect_true(m_released == released_before, "no release for an lmp");
+    sched_itp_pct = 100;
+    flush_sched();
+    first_before = m_itp_first;
+    send_headers(4);
+    settle("itp headers");
+    expect_true(m_local_acks == acks_before + 4, "no local_ack_o for an itp copy");
+    expect_true(m_released == released_before, "no release for an itp copy");
+    expect_true(m_itp_first >= first_before + 4, "itp copies sent without a fixed Correction");
+    for (int after = 0; after < 3; after++) begin
+      fixed_before = m_fixed_resends;
+      p_corrupt_after = after;
+      send_headers(4);
+      settle("itp copy resent after LBAD");
+      expect_true(m_fixed_resends > fixed_before,
+                  "a resent itp copy carries its written-back Correction");
+    end
+    sched_itp_pct   = 50;
+    sched_local_pct = 40;
+    p_corrupt_pct   = 10;
+    send_headers(40);
+    p_corrupt_pct = 0;
+    settle("mixed local headers with errors");
+    sched_local_pct = 0;
+  endtask
+
   task automatic run_directed();
     case_advertise(LNH_GEN1);
     case_advertise(LNH_GEN2);
@@ -1546,6 +1698,10 @@ module lnh_tx_replay_tb;
     case_replay_after_entry(1);
     case_traffic(30);
     case_link_reset_mid_traffic();
+    case_local_headers();
+    link_down();
+    link_up(LNH_GEN1);
+    case_local_headers();
     case_core_reset();
   endtask
 
@@ -1560,6 +1716,7 @@ module lnh_tx_replay_tb;
       framer_pct = 30 + rnd(70);
       sched_pct = 20 + rnd(80);
       sched_t2_pct = rnd(100);
+      sched_local_pct = rnd(30);
       sched_stop = 1'b0;
       step(4000 + rnd(4000));
       case (rnd(
@@ -1584,12 +1741,16 @@ module lnh_tx_replay_tb;
     link_up(LNH_GEN2);
     case_traffic(20);
     note($sformatf(
-         "delivered %0d, released %0d, LRTY %0d, recovery %0d",
+         "delivered %0d, released %0d, LRTY %0d, recovery %0d, local acks %0d, fixed resends %0d",
          p_delivered,
          m_released,
          m_rty_taken,
-         m_recovery_seen
+         m_recovery_seen,
+         m_local_acks,
+         m_fixed_resends
          ));
+    expect_true(m_local_acks > 0 && m_fixed_resends > 0,
+                "random mix reached lmp acks and itp resends");
   endtask
 
 endmodule

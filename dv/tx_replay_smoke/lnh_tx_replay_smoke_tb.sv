@@ -31,6 +31,7 @@ module lnh_tx_replay_smoke_tb;
   logic recovery;
   logic replay;
   logic idle;
+  logic local_ack;
 
   lnh_tx_replay #(
       .PORT(1)
@@ -60,7 +61,10 @@ module lnh_tx_replay_smoke_tb;
       .release_valid_o(release_valid),
       .recovery_o     (recovery),
       .replay_o       (replay),
-      .idle_o         (idle)
+      .idle_o         (idle),
+      .local_ack_o    (local_ack),
+      .corr_wr_i      ('0),
+      .corr_wr_valid_i(1'b0)
   );
 
   // framer model and logs
@@ -104,6 +108,10 @@ module lnh_tx_replay_smoke_tb;
     failed = 1'b1;
     $finish(1);
   endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && local_ack) fail("local_ack_o without a local header");
+  end
 
   task automatic step(int n = 1);
     repeat (n) @(negedge clk);

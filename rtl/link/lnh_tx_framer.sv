@@ -36,6 +36,7 @@ module lnh_tx_framer
     input  logic            [15:0] idle_us_i,
     output lnh_tx_sym_t            sym_o,
     output logic                   hdr_start_o,
+    output lnh_tx_hdr_t            hdr_o,
     output logic                   tx_edb_o
 );
 
@@ -168,6 +169,8 @@ module lnh_tx_framer
   assign hdr_accept = hdr_valid_i && hdr_ready_q;
   assign hdr_ready_o = hdr_ready_q;
   assign hdr_start_o = hdr_start_q;
+  // the header in progress for the itp patch, held until its start set has left
+  assign hdr_o = hdr_q;
 
   always_comb begin
     hdr_full_d = (hdr_full_q && !hdr_done) || hdr_accept;

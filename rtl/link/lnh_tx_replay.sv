@@ -31,7 +31,10 @@ module lnh_tx_replay
     output logic                                  release_valid_o,
     output logic                                  recovery_o,
     output logic                                  replay_o,
-    output logic                                  idle_o
+    output logic                                  idle_o,
+    output logic                                  local_ack_o,
+    input  lnh_corr_wr_t                          corr_wr_i,
+    input  logic                                  corr_wr_valid_i
 );
 
   localparam int unsigned Depth = 8;
@@ -50,8 +53,10 @@ module lnh_tx_replay
   typedef logic [CreditW-1:0] credit_t;
 
   typedef struct packed {
-    lnh_hentry_t entry;
-    seq_t        seq;
+    lnh_hentry_t               entry;
+    seq_t                      seq;
+    logic                      itp;
+    logic [LNH_ITP_TIME_W-1:0] stamp;
   } entry_t;
 
   localparam int unsigned EntryW = $bits(entry_t);
@@ -115,6 +120,10 @@ module lnh_tx_replay
 
   logic [LNH_DESC_W-1:0] desc_q[Depth];
   logic [Depth-1:0] class_q;
+  logic [Depth-1:0] local_q;
+  logic [Depth-1:0] itp_q;
+  logic [Depth-1:0] corr_fixed_q;
+  logic [LNH_CORR_W-1:0] corr_q[Depth];
 
   logic [IndexW-1:0] oldest_index;
   logic [IndexW-1:0] cursor_index;
@@ -215,6 +224,10 @@ module lnh_tx_replay
   logic rd_pending_q;
   logic rd_resend_q;
   logic [LNH_SLOT_W-1:0] rd_slot_q;
+  logic rd_fixed_q;
+  logic [LNH_CORR_W-1:0] rd_corr_q;
+  logic [IndexW-1:0] rd_index_q;
+  logic [IndexW-1:0] hdr_index_q;
   entry_t rd_entry;
   logic hdr_valid_q;
   lnh_tx_hdr_t hdr_q;
@@ -442,7 +455,7 @@ module lnh_tx_replay
       .clk_i  (clk_i),
       .we_i   (accept),
       .waddr_i(write_index),
-      .wdata_i(entry_t'{entry: pkt_i.entry, seq: next_seq_q}),
+      .wdata_i(entry_t'{entry: pkt_i.entry, seq: next_seq_q, itp: pkt_i.itp, stamp: pkt_i.stamp}),
       .re_i   (read_issue),
       .raddr_i(cursor_index),
       .rdata_o(rd_entry)
@@ -457,8 +470,42 @@ module lnh_tx_replay
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       class_q <= '0;
+      local_q <= '0;
+      itp_q   <= '0;
     end else if (accept) begin
       class_q[write_index] <= pkt_class;
+      local_q[write_index] <= pkt_i.local_hdr;
+      itp_q[write_index]   <= pkt_i.itp;
+    end
+  end
+
+  // itp correction write-back, found by its sequence number within the unacknowledged window
+
+  seq_t corr_offset;
+  logic [IndexW-1:0] corr_index;
+  logic corr_hit;
+
+  assign corr_offset = (corr_wr_i.seq - oldest_seq_q) & seq_mask;
+  assign corr_index = oldest_index + IndexW'(corr_offset);
+  assign corr_hit = corr_wr_valid_i && !drain_mode && (ptr_t'(corr_offset) < used) &&
+      !(accept && (corr_index == write_index));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_fixed_q <= '0;
+    end else begin
+      if (accept) begin
+        corr_fixed_q[write_index] <= 1'b0;
+      end
+      if (corr_hit) begin
+        corr_fixed_q[corr_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (corr_hit) begin
+      corr_q[corr_index] <= corr_wr_i.corr;
     end
   end
 
@@ -466,6 +513,13 @@ module lnh_tx_replay
 
   lnh_tx_hdr_t hdr_next;
   lnh_lcw_t lcw;
+  logic rd_hit;
+  logic hdr_fixed;
+  logic [LNH_CORR_W-1:0] hdr_corr;
+
+  assign rd_hit = corr_hit && (corr_index == rd_index_q);
+  assign hdr_fixed = rd_fixed_q || rd_hit;
+  assign hdr_corr = rd_hit ? corr_wr_i.corr : rd_corr_q;
 
   always_comb begin
     lcw = '0;
@@ -475,12 +529,18 @@ module lnh_tx_replay
     lcw.seq = rd_entry.seq;
 
     hdr_next.hdr = {lcw, 16'h0000, rd_entry.entry.hdr};
+    if (hdr_fixed) begin
+      hdr_next.hdr[1][LNH_CORR_LSB+:LNH_CORR_W] = hdr_corr;
+    end
     hdr_next.has_dpp = rd_entry.entry.has_dpp;
     hdr_next.dph_start = gen2 && !rd_entry.entry.df &&
         (rd_entry.entry.hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W] == LNH_TYPE_DPH);
     hdr_next.len = rd_entry.entry.len;
     hdr_next.slot = rd_slot_q;
     hdr_next.resend = rd_resend_q;
+    hdr_next.itp = rd_entry.itp;
+    hdr_next.corr_fixed = hdr_fixed;
+    hdr_next.stamp = rd_entry.stamp;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -488,17 +548,35 @@ module lnh_tx_replay
       rd_pending_q <= 1'b0;
       rd_resend_q  <= 1'b0;
       rd_slot_q    <= '0;
+      rd_fixed_q   <= 1'b0;
+      rd_corr_q    <= '0;
+      rd_index_q   <= '0;
+      hdr_index_q  <= '0;
       hdr_valid_q  <= 1'b0;
       hdr_q        <= '0;
     end else begin
       rd_pending_q <= read_issue && !flush;
+      // A resend can be read out while the first transmission of the same itp copy is still waiting for
+      // tx_ready, so a write-back also reaches a copy in the read stage or in the output register.
       if (read_issue) begin
         rd_resend_q <= read_resend;
         rd_slot_q   <= desc_q[cursor_index][LNH_DESC_W-1:1];
+        rd_index_q  <= cursor_index;
+        if (corr_hit && (corr_index == cursor_index)) begin
+          rd_fixed_q <= 1'b1;
+          rd_corr_q  <= corr_wr_i.corr;
+        end else begin
+          rd_fixed_q <= corr_fixed_q[cursor_index];
+          rd_corr_q  <= corr_q[cursor_index];
+        end
       end
       hdr_valid_q <= hdr_valid_d;
       if (rd_pending_q) begin
-        hdr_q <= hdr_next;
+        hdr_q       <= hdr_next;
+        hdr_index_q <= rd_index_q;
+      end else if (hdr_valid_q && corr_hit && (corr_index == hdr_index_q)) begin
+        hdr_q.hdr[1][LNH_CORR_LSB+:LNH_CORR_W] <= corr_wr_i.corr;
+        hdr_q.corr_fixed <= 1'b1;
       end
     end
   end
@@ -600,6 +678,7 @@ module lnh_tx_replay
   logic idle_q;
   logic release_valid_q;
   logic [LNH_DESC_W-1:0] release_q;
+  logic local_ack_q;
   logic busy_state;
 
   assign busy_state = (state_d == StateFinish) || (state_d == StateLrty);
@@ -611,12 +690,15 @@ module lnh_tx_replay
       idle_q          <= 1'b1;
       release_valid_q <= 1'b0;
       release_q       <= '0;
+      local_ack_q     <= 1'b0;
       credit_wait_q   <= '0;
     end else begin
       recovery_q <= lgood_bad || lcrd_bad || pending_expired || (|credit_expired);
       replay_q <= retry_done;
       idle_q <= (oldest_d == write_d) && !read_issue && !hdr_valid_d && !busy_state;
-      release_valid_q <= advance;
+      // a local header holds no descriptor, and only an lmp's acknowledgment is reported
+      release_valid_q <= advance && !local_q[oldest_index];
+      local_ack_q <= (lgood_ok || drop_step) && local_q[oldest_index] && !itp_q[oldest_index];
       if (advance) begin
         release_q <= desc_q[oldest_index];
       end
@@ -629,6 +711,7 @@ module lnh_tx_replay
   assign idle_o = idle_q;
   assign release_valid_o = release_valid_q;
   assign release_o = release_q;
+  assign local_ack_o = local_ack_q;
 
 `ifndef LNH_NO_SVA
   // pointer order, as offsets from the oldest entry
@@ -666,9 +749,11 @@ module lnh_tx_replay
       started_q != cursor_q);
   a_hdr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hdr_valid_o && !hdr_ready_i && !flush |=> hdr_valid_o && $stable(
+      hdr_valid_o && !hdr_ready_i && !flush |=> hdr_valid_o && ($stable(
       hdr_o
-  ));
+  ) || $past(
+      corr_hit
+  )));
   a_rty_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rty_valid_o && !rty_ready_i && !flush |=> rty_valid_o);
@@ -687,16 +772,25 @@ module lnh_tx_replay
       if (release_valid_o) begin
         live_q[release_o] <= 1'b0;
       end
-      if (accept) begin
+      if (accept && !pkt_i.local_hdr) begin
         live_q[pkt_i.desc] <= 1'b1;
       end
     end
   end
   a_buffered_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> !live_q[pkt_i.desc] || (release_valid_o && release_o == pkt_i.desc));
+      accept && !pkt_i.local_hdr |-> !live_q[pkt_i.desc] || (release_valid_o && release_o == pkt_i.desc));
   a_release_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid_o |-> live_q[release_o]);
+  a_local_is_type1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && pkt_i.local_hdr |-> pkt_class == LNH_CLS_T1 && !pkt_i.entry.has_dpp);
+  a_itp_is_local :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && pkt_i.itp |-> pkt_i.local_hdr);
+  a_corr_for_itp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) corr_hit |-> itp_q[corr_index]);
+  a_fixed_only_resend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_valid_o && hdr_o.corr_fixed |-> hdr_o.resend);
   a_empty_none_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       oldest_q == write_q && !release_valid_o |-> live_q == '0);
