@@ -6,7 +6,9 @@ The header replay and credit protocol of one link is checked in Rumur by two mod
 model (``lnh_link.m``) runs the link-layer rules on both ends of one link at the level of whole messages. The
 pipeline model (``lnh_replay_pipe.m``) follows ``lnh_tx_replay`` cycle by cycle, with its pointers, tables and
 registers, against a partner that receives headers and returns link commands. Both are run by ``make model``,
-which is outside CI. Each model is run twice, once with Gen 1 constants and once with Gen 2 constants.
+which is outside CI. Each model is run twice, once with Gen 1 constants and once with Gen 2 constants. A third
+model (``lnh_lpm.m``), also run by ``make model``, checks the power management handshake of one link and is
+described under Power management model.
 
 Message model
 =============
@@ -263,10 +265,154 @@ The models leave out the following. They are not cut down for run time except wh
   boundaries are not modeled. In the message model a receiver's LGOOD_n or LBAD may follow or precede its own
   transmitter's next header in any order.
 * Both ends enter Recovery and U0 together, and Recovery loses every message in flight. The link going down
-  (DRAIN in ``lnh_tx_replay``), Polling with a reset partner, and the low-power states are not modeled.
+  (DRAIN in ``lnh_tx_replay``), Polling with a reset partner, and the low-power states are not modeled in
+  these two models.
 * A link command whose copies are both valid and differ needs an undetected CRC-5 error, which the channel does
   not produce. The copy rule for that case is in the model and never used.
 * Timers are events, not counts. A timer expiry before the link is quiet costs a fault, so the models do not
   show that 10 µs and 5,000 µs are long enough.
 * In the pipeline model the partner's link commands can be lost, while headers can only be corrupted and the
   LRTY is never lost. The partner is a protocol model, not ``lnh_rx_ack``.
+
+Power management model
+======================
+
+``lnh_lpm.m`` runs the power management rules of interface.rst on both ends of one link. End 0 follows the
+downstream port rules and end 1 the upstream port rules, so the model covers a hub's downstream port facing a
+hub's upstream port. Each end has the handshake states of ``lnh_lpm`` (IDLE, INIT_SETTLE, INIT_WAIT,
+RESP_SETTLE, ENTRY_WAIT and REQUEST), the entry gate, a held crossing request, the refusal marks of U1 and U2, U3_REQ, FORCE_PM_ACCEPT, its link request and its own LTSSM state.
+FORCE_PM_ACCEPT is chosen at the start for each end, so the run covers all four settings.
+
+Each direction of the link is a queue of up to four messages: LGO_U1, LGO_U2, LGO_U3, LAU, LXU, LPMA, a header
+and LGOOD_n. A message toward an end outside U0 is lost, and an end that leaves U0 loses its queue. Every send
+and receive is one atomic step, and the steps of the two ends interleave freely.
+
+Traffic is reduced to three flags per end. A header can be queued for an end at any time while its link is in
+U0, U1 or U2. The scheduler starts it when the link is in U0, the gate is clear and the previous header has been
+acknowledged. The partner receives it, holds it and acknowledges it with LGOOD_n as a separate step. An end is
+busy while a header is queued for it, its own header is unacknowledged, or, in U0, it holds a received header.
+The settle time is the step between setting the gate and deciding, so a header queued or received in between is
+seen as busy. An owed LGOOD_n is sent ahead of every power management command, as the link command order at a
+packet boundary requires. Entry to U0 acknowledges every received header and resends every unacknowledged one.
+
+The inactivity timeouts are free choices of U1 or U2 in U0 while the end is idle, not busy and not marked as
+refused for that state. U3_REQ can be written on end 0 at any time outside U3 and Recovery, and RESUME on
+either end in U3. PM_LC_TIMER expires in INIT_WAIT and PM_ENTRY_TIMER in ENTRY_WAIT, each only when its answer
+can no longer arrive (no answer, LGO_Ux or LPMA in flight and no partner about to answer). The LTSSM of an end
+takes U0 to U1, U2 or U3 on its request, U1 to U2 on the downstream inactivity timeout, and U1, U2 or U3 to U0
+through Recovery on a wake or RESUME. A Recovery request in U0 takes both ends to Recovery, and both enter U0
+together. A Recovery request takes precedence over a U1, U2 or U3 request.
+
+The channel can lose one link command per run or hit both copies of it, which the receiver cannot tell apart.
+A command with one hit copy is accepted and is not modeled. Headers and LGOOD_n are never lost here, because the
+link-layer models cover their loss.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Form
+   * - No deadlock
+     - Rumur deadlock detection (``stuck``)
+   * - Both ends in the same link state
+     - Invariant that the link states are equal whenever both ends are idle, neither requests a state and no
+       power management command is in flight
+   * - Crossing requests
+     - Assertion when the second of two crossing requests ends that at most one was accepted, and, in a run
+       without a lost command and with no header queued, started or received during the crossing, exactly one
+   * - No header started in a handshake
+     - Invariant that no header starts while the end has sent LGO_Ux or LAU and the handshake has not ended,
+       and invariant that the gate is set in every handshake state
+   * - No entry while busy
+     - Error when an end enters U1, U2 or U3 with its own header unacknowledged or a received header not yet
+       acknowledged, unless FORCE_PM_ACCEPT is set on that end (U1 and U2), or the end is the upstream end
+       entering U3
+   * - Every handshake ends
+     - Liveness property that from every reachable state a state is reachable in which both ends are idle
+
+Queued headers are left out of the entry check, because a header can be queued for the port at any time and
+the wake rule then takes the link back to U0. The upstream end is exempt in U3, because it answers LGO_U3 with
+LAU whatever its traffic. The model shows that it then enters U3 with its header unacknowledged, which is resent
+or acknowledged after the wake (scenario below).
+
+Each run must also reach these scenarios:
+
+* two crossing requests resolved
+* an LGO_Ux received in the initiator's settle time
+* the link in U3
+* the upstream end entering U3 with a header unacknowledged
+* an entry while busy with FORCE_PM_ACCEPT
+
+Rules decided for the model
+---------------------------
+
+Four rules of the Power management section, taken as written, fail a check. The model uses the rule in the
+middle column. The RTL of ``lnh_lpm`` keeps the gate set in the first case and holds a crossing LGO_U3 in the
+second, and it clears the gate at PM_LC_TIMER expiry as the fourth rule is written. Each result on the right was
+found on a copy of the model with only that rule changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Rule as written
+     - Rule in the model
+     - Result with the rule as written
+   * - The gate stays set until LXU is sent or received
+     - The LXU that a downstream port sends to a crossing request leaves the gate set
+     - The gate invariant fails, and the header invariant fails with the gate invariant taken out
+   * - The upstream port holds a crossing LGO_U1 or LGO_U2
+     - The upstream port also holds a crossing LGO_U3
+     - Neither request succeeds without a lost command. The LGO_U3 is never answered, and PM_LC_TIMER expiry
+       takes the link to Recovery
+   * - Exactly one of two crossing requests succeeds
+     - At most one, and exactly one without traffic or a lost command
+     - Both are refused without a lost command when a header is queued for the upstream end before it answers
+       the held request
+   * - The gate stays set until PM_LC_TIMER expires
+     - After the expiry the gate stays set until the link leaves U0
+     - With one lost LAU, the upstream end enters U1 with a received header unacknowledged
+
+The earlier rule that ignored an LGO_Ux received in the initiator's settle time or in the LGO_U3 quiet wait
+fails the crossing check without a lost command. The rule now in the specification passes. Each of these
+copies fails within 30,000 states and 2 s.
+
+Results
+-------
+
+The run below passed with no error, the liveness property proved and every scenario reached. The figures are
+those printed by ``make model-lnh_lpm`` on two threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - States
+     - Time (s)
+   * - ``lnh_lpm``
+     - 711,368
+     - 22
+
+Removing PM_LC_TIMER from a copy of the model gives a deadlock after one lost command, so the deadlock check can
+fail.
+
+Limits
+------
+
+* One lost command per run, one header in flight in each direction and four messages per queue. The run is not
+  cut down for time.
+* Timers are events. The model does not show that 4 µs and 8 µs are long enough, and a timer never expires
+  while its answer is on the way.
+* Settle and quiet times are single steps. A header picked in the cycle before the gate, the registered
+  ``busy_i`` and the 6-cycle quiet wait of ``lnh_lpm`` are not modeled.
+* An owed LGOOD_n always leaves ahead of LPMA. A header still being checked when LAU arrives, whose LGOOD_n is
+  not yet owed, is not modeled.
+* The upstream condition on the downstream ports' states, U1_TIMEOUT and U2_TIMEOUT values of 00h and FFh, the
+  inactivity count, the link going down, Polling, deferral at U3 and the advertisement wait after U0 entry are
+  not modeled. U1 and U2 are enabled on both ends.
+* Both ends run the rules of interface.rst. ``lnh_lpm`` itself is not modeled.

@@ -1,0 +1,157 @@
+Power management
+================
+
+``lnh_lpm`` runs the power management handshakes of one port. It answers LGO_U1, LGO_U2 and LGO_U3 from the
+partner, starts LGO_U1, LGO_U2 and LGO_U3 itself, sends LAU, LXU and LPMA through the framer's pm channel, holds
+the scheduler's entry gate and raises the link requests U1, U2, U3 and U0. Parameter ``UPSTREAM`` selects the
+upstream rules (LGO_U3 accepted, crossing requests held, initiation tied to the downstream ports, no U1 to U2 on
+inactivity, no LGO_U3 sent).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Use
+   * - ``link_reset_i``, ``link_state_i``, ``tick_i``
+     - in
+     - link down, link state and the microsecond tick
+   * - ``cfg_i``
+     - in
+     - ``lnh_lpm_cfg_t`` of the port. ``u3_req`` and ``resume_req`` are one-cycle pulses.
+   * - ``rx_lc_i``, ``rx_lc_valid_i``
+     - in
+     - link commands received on the port. LGO_Ux, LAU, LXU and LPMA are used while the link is in U0.
+   * - ``busy_i``
+     - in
+     - the port is busy as defined in the specification, registered in ``lnh_port``
+   * - ``inflight_i``
+     - in
+     - a header is in flight or unacknowledged in ``lnh_tx_replay``, registered in ``lnh_port``
+   * - ``ds_u1_i``, ``ds_u2_i``
+     - in
+     - every downstream port is in U1 (U2) or deeper, read only with ``UPSTREAM`` set
+   * - ``pm_lc_o``, ``pm_valid_o``, ``pm_ready_i``
+     - out, out, in
+     - pm channel of the framer. An offer is held until it is taken or the link leaves U0.
+   * - ``gate_o``
+     - out
+     - entry gate to ``lnh_sched``, registered
+   * - ``req_o``
+     - out
+     - link request (NONE, U0, U1, U2 or U3), registered
+   * - ``recovery_o``, ``lpm_entry_o``, ``lpm_reject_o``
+     - out
+     - event pulses. ``recovery_o`` is PM_LC_TIMER expiry, the other two count LAU and LXU.
+
+Handshake state
+---------------
+
+One state machine serves both roles, because a port never runs two handshakes at once. Every state other than
+IDLE sets the entry gate, and the machine returns to IDLE whenever the link is not in U0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - IDLE
+     - no handshake. A received LGO_Ux moves to RESP_SETTLE, a due timeout or a held U3_REQ to INIT_SETTLE.
+   * - INIT_SETTLE
+     - the gate is set and the port waits ``SETTLE_CYCLES`` (4) before it checks ``busy_i``, or for LGO_U3
+       until ``inflight_i`` has been low for ``QUIET_CYCLES`` in a row. A busy port returns to IDLE.
+   * - INIT_SEND
+     - LGO_Ux offered
+   * - INIT_WAIT
+     - PM_LC_TIMER runs until LAU, LXU or expiry
+   * - INIT_LPMA
+     - LPMA offered after LAU
+   * - RESP_SETTLE
+     - the gate is set, and after ``SETTLE_CYCLES`` the answer is chosen from the settings and ``busy_i``
+   * - RESP_SEND
+     - LAU or LXU offered
+   * - ENTRY_WAIT
+     - PM_ENTRY_TIMER runs after LAU until LPMA or expiry
+   * - REQUEST
+     - the state is requested until the link leaves U0
+
+A crossing LGO_Ux that arrives in INIT_SEND or INIT_WAIT sets a flag. On a downstream port the flag owes an LXU,
+which the pm channel sends once the own LGO_Ux has been taken. On the upstream port the flag holds the request, and
+LXU in INIT_WAIT moves to RESP_SETTLE for it. LAU and expiry clear the flag. A request refused with LXU, and both
+U1 and U2 after PM_LC_TIMER expiry, are marked so that they are not started again before ``busy_i`` is seen or the
+link leaves U0.
+
+Busy, in flight and the settle time
+-----------------------------------
+
+``lnh_port`` registers ``busy_i`` from the scheduler's ``pending_o`` (queued or picked and not yet taken by
+``lnh_tx_replay``), ``lnh_tx_replay``'s ``idle_o``, an enqueue in progress, an LMP waiting in ``lnh_lmp``, and, in
+U0 only, a received header record, a header waiting for the router and an LGOOD_n or LBAD owed. A header picked in
+the cycle before the gate rises reaches ``pending_o`` one cycle later and ``busy_i`` one cycle after that, so the
+decision 4 cycles after the gate sees it. ``inflight_i`` is ``lnh_tx_replay`` not idle, registered. While the
+gate is set the scheduler offers no header to ``lnh_tx_replay``, and a header it picked before stays with it and
+is returned upstream at U3. A header taken in the last cycle before the gate clears ``idle_o`` two cycles later,
+so ``QUIET_CYCLES`` is 6.
+
+Timers and requests
+-------------------
+
+The inactivity count is 17 bits, saturating, and counts ticks while the port is not busy and the link is in U0 or
+U1. Two registered compares against U1_TIMEOUT and U2_TIMEOUT × 256 mark each timeout as due. PM_LC_TIMER and
+PM_ENTRY_TIMER are ``lnh_tick_timer`` instances with limits 4 and 8, so they expire on the fifth and ninth tick.
+
+``req_o`` is U0 while the link is in U1 or U2 and ``busy_i`` or a held U3_REQ is set, and while RESUME is held in
+U3. A wake is kept through Recovery until U0. Otherwise it is U2 for a downstream link in U1 whose U2 timeout is
+due, and otherwise the target of the REQUEST state. ``lnh_port`` gives RETRAIN, link-layer RECOVERY (PM_LC_TIMER
+expiry included) and the router's wake precedence over ``req_o``.
+
+Assertions
+----------
+
+``lnh_lpm`` asserts that LGO_Ux and LAU are offered only with the gate set, that LGO_U3 is taken only with
+``inflight_i`` low and never on the upstream port, that an offer is held until taken, and that each PM timer runs
+only in its own state. ``lnh_port`` asserts that no header store request is issued after a cycle with the gate set
+(the scheduler starts no header), that no header starts from the LGO_U1 or LGO_U2 it sent until the gate falls, and
+that LGO_U3 leaves with ``lnh_tx_replay`` idle.
+
+Unit testbench
+--------------
+
+``dv/lpm`` drives ``lnh_lpm`` for a downstream port (``make test-lpm_downstream``) and for the upstream port
+(``make test-lpm_upstream``) with a tick every 10 cycles, a framer model that takes pm commands in 60 % of cycles,
+and an LTSSM model that follows ``req_o`` and goes through Recovery for a wake and after ``recovery_o``. The
+expected answers and times come from the rules of the interface specification, not from the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Check
+     - Cases
+   * - reset values
+     - no LGO_Ux over 60 µs, LXU to LGO_U1 and LGO_U2, LGO_U3 accepted on the upstream port and refused downstream
+   * - responder
+     - LAU with and without LPMA, PM_ENTRY_TIMER expiry on the ninth tick, LXU when busy, when busy rises inside
+       the settle window, and when the state is disabled, FORCE_PM_ACCEPT with traffic, stray LAU, LXU and LPMA
+   * - initiator
+     - LGO_U1 on the U1_TIMEOUT + 1-th tick, LXU followed by LGO_U2 on the 257th tick, busy at the decision,
+       PM_LC_TIMER expiry on the fifth tick and no new LGO_Ux before Recovery, U1 to U2 on the 257th tick
+       (downstream) and none (upstream), wake on traffic
+   * - upstream condition
+     - no LGO_U1 or LGO_U2 until ``ds_u1_i`` or ``ds_u2_i`` is set
+   * - U3
+     - LGO_U3 only after ``inflight_i`` has been low for the quiet time, queued headers allowed, no wake in U3 for
+       queued headers, RESUME, U3_REQ in U1 waking the link first, U3_REQ ignored upstream, RESUME ignored in U0
+   * - crossing
+     - downstream LXU to the crossing request and its own request completed, upstream answer held until LXU and
+       dropped after LAU
+   * - link down
+     - gate and request cleared in the middle of a handshake
+
+Every command taken is checked against the gate and the settle time, every request against the link state it
+may come from, and the LPM_ENTRY, LPM_REJECT and recovery pulses against the counts the cases expect.

@@ -1,0 +1,467 @@
+module lnh_lpm
+  import lnh_pkg::*;
+#(
+    parameter bit          UPSTREAM      = 1'b0,
+    parameter int unsigned SETTLE_CYCLES = 4,
+    parameter int unsigned QUIET_CYCLES  = 8
+) (
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            link_reset_i,
+    input lnh_link_state_e link_state_i,
+    input logic            tick_i,
+    input lnh_lpm_cfg_t    cfg_i,
+
+    // partner link commands
+    input lnh_lc_info_t rx_lc_i,
+    input logic         rx_lc_valid_i,
+
+    // port activity
+    input logic busy_i,
+    input logic inflight_i,
+    input logic ds_u1_i,
+    input logic ds_u2_i,
+
+    // framer pm channel
+    output lnh_lc_info_t pm_lc_o,
+    output logic         pm_valid_o,
+    input  logic         pm_ready_i,
+
+    output logic          gate_o,
+    output lnh_link_req_e req_o,
+    output logic          recovery_o,
+    output logic          lpm_entry_o,
+    output logic          lpm_reject_o
+);
+
+  localparam int unsigned IdleWidth = 17;
+  localparam int unsigned CountWidth = $clog2(QUIET_CYCLES + SETTLE_CYCLES + 1);
+  localparam logic [3:0] PmLcLimit = 4'd4;
+  localparam logic [3:0] PmEntryLimit = 4'd8;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StInitSettle,
+    StInitSend,
+    StInitWait,
+    StInitLpma,
+    StRespSettle,
+    StRespSend,
+    StEntryWait,
+    StRequest
+  } lnh_lpm_state_e;
+
+  typedef enum logic [1:0] {
+    TargetU1,
+    TargetU2,
+    TargetU3
+  } lnh_lpm_target_e;
+
+  logic in_u0;
+  logic in_u1;
+  logic in_u2;
+  logic in_u3;
+
+  assign in_u0 = !link_reset_i && link_state_i == LNH_LS_U0;
+  assign in_u1 = !link_reset_i && link_state_i == LNH_LS_U1;
+  assign in_u2 = !link_reset_i && link_state_i == LNH_LS_U2;
+  assign in_u3 = !link_reset_i && link_state_i == LNH_LS_U3;
+
+  // received commands
+
+  lnh_lc_kind_e rx_kind;
+  logic rx_lgo;
+  logic rx_lau;
+  logic rx_lxu;
+  logic rx_lpma;
+  lnh_lpm_target_e rx_target;
+
+  assign rx_kind = lnh_lc_kind(rx_lc_i);
+  assign rx_lgo = rx_lc_valid_i && in_u0 &&
+      rx_kind inside {LNH_LC_K_LGO_U1, LNH_LC_K_LGO_U2, LNH_LC_K_LGO_U3};
+  assign rx_lau = rx_lc_valid_i && in_u0 && rx_kind == LNH_LC_K_LAU;
+  assign rx_lxu = rx_lc_valid_i && in_u0 && rx_kind == LNH_LC_K_LXU;
+  assign rx_lpma = rx_lc_valid_i && in_u0 && rx_kind == LNH_LC_K_LPMA;
+
+  always_comb begin
+    unique case (rx_kind)
+      LNH_LC_K_LGO_U2: rx_target = TargetU2;
+      LNH_LC_K_LGO_U3: rx_target = TargetU3;
+      default:         rx_target = TargetU1;
+    endcase
+  end
+
+  // settings
+
+  logic u1_enabled;
+  logic u2_enabled;
+  logic u1_initiates;
+  logic u2_initiates;
+
+  assign u1_enabled   = cfg_i.u1_timeout != 8'h00;
+  assign u2_enabled   = cfg_i.u2_timeout != 8'h00;
+  assign u1_initiates = u1_enabled && cfg_i.u1_timeout != 8'hff;
+  assign u2_initiates = u2_enabled && cfg_i.u2_timeout != 8'hff;
+
+  // inactivity count, one tick per microsecond in U0 and U1
+
+  logic [IdleWidth-1:0] idle_count_q;
+  logic                 u1_due_q;
+  logic                 u2_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_count_q <= '0;
+      u1_due_q <= 1'b0;
+      u2_due_q <= 1'b0;
+    end else begin
+      if (busy_i || !(in_u0 || in_u1)) idle_count_q <= '0;
+      else if (tick_i && idle_count_q != '1) idle_count_q <= idle_count_q + 1'b1;
+
+      u1_due_q <= !busy_i && idle_count_q > IdleWidth'(cfg_i.u1_timeout);
+      u2_due_q <= !busy_i && idle_count_q > IdleWidth'({cfg_i.u2_timeout, 8'h00});
+    end
+  end
+
+  // held requests from the controller
+
+  logic u3_pending_q;
+  logic resume_q;
+  logic lgo_u3_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      u3_pending_q <= 1'b0;
+      resume_q <= 1'b0;
+    end else begin
+      if (UPSTREAM || link_reset_i || in_u3 || lgo_u3_taken) u3_pending_q <= 1'b0;
+      else if (cfg_i.u3_req) u3_pending_q <= 1'b1;
+
+      if (link_reset_i || in_u0) resume_q <= 1'b0;
+      else if (cfg_i.resume_req && in_u3) resume_q <= 1'b1;
+    end
+  end
+
+  // handshake state
+
+  lnh_lpm_state_e                   state_q;
+  lnh_lpm_state_e                   state_d;
+  lnh_lpm_target_e                  target_q;
+  lnh_lpm_target_e                  target_d;
+  logic                             answer_lau_q;
+  logic                             answer_lau_d;
+  logic            [CountWidth-1:0] settle_q;
+  logic                             held_q;
+  lnh_lpm_target_e                  held_target_q;
+  logic                             lxu_owed_q;
+  logic            [           1:0] refused_q;
+  logic                             gate_q;
+
+  logic                             pm_lc_expired;
+  logic                             pm_entry_expired;
+  logic                             fsm_taken;
+  logic                             lxu_taken;
+  logic                             settle_done;
+  logic                             lau_ok;
+  logic                             start_u1;
+  logic                             start_u2;
+  logic                             start_u3;
+
+  assign settle_done = (target_q == TargetU3 && state_q == StInitSettle) ?
+      settle_q >= CountWidth'(QUIET_CYCLES) : settle_q >= CountWidth'(SETTLE_CYCLES);
+
+  always_comb begin
+    unique case (target_q)
+      TargetU1: lau_ok = cfg_i.force_accept || (u1_enabled && !busy_i);
+      TargetU2: lau_ok = cfg_i.force_accept || (u2_enabled && !busy_i);
+      default:  lau_ok = UPSTREAM;
+    endcase
+  end
+
+  assign start_u3 = u3_pending_q;
+  assign start_u2 = u2_initiates && u2_due_q && !refused_q[1] && (!UPSTREAM || ds_u2_i);
+  assign start_u1 = u1_initiates && u1_due_q && !refused_q[0] && (!UPSTREAM || ds_u1_i);
+
+  always_comb begin
+    state_d = state_q;
+    target_d = target_q;
+    answer_lau_d = answer_lau_q;
+
+    unique case (state_q)
+      StIdle: begin
+        if (rx_lgo) begin
+          state_d  = StRespSettle;
+          target_d = rx_target;
+        end else if (in_u0 && (start_u3 || (!busy_i && (start_u2 || start_u1)))) begin
+          state_d  = StInitSettle;
+          target_d = start_u3 ? TargetU3 : start_u2 ? TargetU2 : TargetU1;
+        end
+      end
+      StInitSettle: begin
+        if (rx_lgo) begin
+          state_d  = StRespSettle;
+          target_d = rx_target;
+        end else if (settle_done) begin
+          state_d = (busy_i && target_q != TargetU3) ? StIdle : StInitSend;
+        end
+      end
+      StInitSend: if (fsm_taken) state_d = StInitWait;
+      StInitWait: begin
+        if (rx_lau) begin
+          state_d = StInitLpma;
+        end else if (rx_lxu && held_q) begin
+          state_d  = StRespSettle;
+          target_d = held_target_q;
+        end else if (rx_lxu) begin
+          state_d = StIdle;
+        end else if (pm_lc_expired) begin
+          state_d = StIdle;
+        end
+      end
+      StInitLpma: if (fsm_taken) state_d = StRequest;
+      StRespSettle: begin
+        if (settle_done) begin
+          state_d = StRespSend;
+          answer_lau_d = lau_ok;
+        end
+      end
+      StRespSend: if (fsm_taken) state_d = answer_lau_q ? StEntryWait : StIdle;
+      StEntryWait: if (rx_lpma || pm_entry_expired) state_d = StRequest;
+      default: ;
+    endcase
+
+    if (!in_u0) state_d = StIdle;
+  end
+
+  // crossing requests: the downstream port refuses, the upstream port holds the request
+
+  logic own_lgo_out;
+  logic own_lgo_next;
+  assign own_lgo_out  = state_q inside {StInitSend, StInitWait};
+  assign own_lgo_next = state_d inside {StInitSend, StInitWait};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      target_q <= TargetU1;
+      answer_lau_q <= 1'b0;
+      settle_q <= '0;
+      held_q <= 1'b0;
+      held_target_q <= TargetU1;
+      lxu_owed_q <= 1'b0;
+      refused_q <= '0;
+      gate_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      target_q <= target_d;
+      answer_lau_q <= answer_lau_d;
+      gate_q <= state_d != StIdle;
+
+      if (state_d != state_q || (state_q == StInitSettle && target_q == TargetU3 && inflight_i)) begin
+        settle_q <= '0;
+      end else if (!settle_done) begin
+        settle_q <= settle_q + 1'b1;
+      end
+
+      if (!own_lgo_next) held_q <= 1'b0;
+      else if (UPSTREAM && own_lgo_out && rx_lgo) held_q <= 1'b1;
+      if (UPSTREAM && own_lgo_out && rx_lgo) held_target_q <= rx_target;
+
+      if (!in_u0 || lxu_taken) lxu_owed_q <= 1'b0;
+      else if (!UPSTREAM && own_lgo_out && rx_lgo) lxu_owed_q <= 1'b1;
+
+      // after PM_LC_TIMER expiry nothing more is sent until the link has left U0
+      if (busy_i || !in_u0) begin
+        refused_q <= '0;
+      end else if (state_q == StInitWait && state_d == StIdle && !rx_lxu) begin
+        refused_q <= '1;
+      end else if (state_q == StInitWait && rx_lxu && !rx_lau) begin
+        if (target_q == TargetU1) refused_q[0] <= 1'b1;
+        if (target_q == TargetU2) refused_q[1] <= 1'b1;
+      end
+    end
+  end
+
+  assign gate_o = gate_q;
+
+  // pm channel: an offer stays until the framer takes it
+
+  logic         fsm_offer;
+  lnh_lc_info_t fsm_lc;
+  logic         lxu_active_q;
+  logic         pick_lxu;
+
+  always_comb begin
+    fsm_offer = 1'b1;
+    fsm_lc = LNH_LC_LXU;
+    unique case (state_q)
+      StInitSend: begin
+        unique case (target_q)
+          TargetU2: fsm_lc = LNH_LC_LGO_U2;
+          TargetU3: fsm_lc = LNH_LC_LGO_U3;
+          default:  fsm_lc = LNH_LC_LGO_U1;
+        endcase
+      end
+      StInitLpma: fsm_lc = LNH_LC_LPMA;
+      StRespSend: fsm_lc = answer_lau_q ? LNH_LC_LAU : LNH_LC_LXU;
+      default: fsm_offer = 1'b0;
+    endcase
+  end
+
+  assign pick_lxu = lxu_owed_q && (lxu_active_q || !fsm_offer);
+  assign pm_valid_o = pick_lxu || fsm_offer;
+  assign pm_lc_o = pick_lxu ? LNH_LC_LXU : fsm_lc;
+  assign lxu_taken = pick_lxu && pm_ready_i;
+  assign fsm_taken = !pick_lxu && fsm_offer && pm_ready_i;
+  assign lgo_u3_taken = fsm_taken && state_q == StInitSend && target_q == TargetU3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lxu_active_q <= 1'b0;
+    else lxu_active_q <= pick_lxu && !pm_ready_i && in_u0;
+  end
+
+  // pm timers
+
+  logic pm_lc_running;
+  logic pm_entry_running;
+
+  lnh_tick_timer #(
+      .WIDTH(4)
+  ) u_pm_lc_timer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .tick_i   (tick_i),
+      .start_i  (fsm_taken && state_q == StInitSend),
+      .stop_i   (state_q == StInitWait && state_d != StInitWait),
+      .limit_i  (PmLcLimit),
+      .running_o(pm_lc_running),
+      .expired_o(pm_lc_expired)
+  );
+
+  lnh_tick_timer #(
+      .WIDTH(4)
+  ) u_pm_entry_timer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .tick_i   (tick_i),
+      .start_i  (fsm_taken && state_q == StRespSend && answer_lau_q),
+      .stop_i   (state_q == StEntryWait && state_d != StEntryWait),
+      .limit_i  (PmEntryLimit),
+      .running_o(pm_entry_running),
+      .expired_o(pm_entry_expired)
+  );
+
+  // link requests: a wake goes ahead of U2 from U1
+
+  lnh_link_req_e req_d;
+  lnh_link_req_e req_q;
+  logic          wake;
+  logic          u1_to_u2;
+
+  assign wake = ((in_u1 || in_u2) && (busy_i || u3_pending_q)) || (resume_q && !in_u0);
+  assign u1_to_u2 = !UPSTREAM && in_u1 && u2_initiates && u2_due_q;
+
+  always_comb begin
+    req_d = LNH_REQ_NONE;
+    if (wake) begin
+      req_d = LNH_REQ_U0;
+    end else if (u1_to_u2) begin
+      req_d = LNH_REQ_U2;
+    end else if (state_q == StRequest && in_u0) begin
+      unique case (target_q)
+        TargetU2: req_d = LNH_REQ_U2;
+        TargetU3: req_d = LNH_REQ_U3;
+        default:  req_d = LNH_REQ_U1;
+      endcase
+    end
+  end
+
+  // a wake is held through Recovery until U0
+  logic wake_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= LNH_REQ_NONE;
+      wake_hold_q <= 1'b0;
+    end else begin
+      if (link_reset_i || in_u0) wake_hold_q <= 1'b0;
+      else if (wake) wake_hold_q <= 1'b1;
+
+      req_q <= (wake_hold_q && !in_u0 && !link_reset_i) ? LNH_REQ_U0 : req_d;
+    end
+  end
+
+  assign req_o = req_q;
+
+  // events
+
+  logic lxu_heard;
+  logic reject_extra_q;
+
+  assign lxu_heard = state_q == StInitWait && rx_lxu && !rx_lau;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recovery_o <= 1'b0;
+      lpm_entry_o <= 1'b0;
+      lpm_reject_o <= 1'b0;
+      reject_extra_q <= 1'b0;
+    end else begin
+      recovery_o <= state_q == StInitWait && pm_lc_expired && !rx_lau && !rx_lxu && in_u0;
+      lpm_entry_o <= (state_q == StInitWait && rx_lau) ||
+          (fsm_taken && state_q == StRespSend && answer_lau_q);
+      lpm_reject_o <= lxu_taken || lxu_heard || reject_extra_q ||
+          (fsm_taken && state_q == StRespSend && !answer_lau_q);
+      reject_extra_q <= lxu_taken && lxu_heard;
+    end
+  end
+
+`ifndef LNH_NO_SVA
+  logic         lgo_or_lau;
+  lnh_lc_info_t last_lc_q;
+  logic         last_u0_q;
+
+  assign lgo_or_lau = pm_lc_o inside {LNH_LC_LGO_U1, LNH_LC_LGO_U2, LNH_LC_LGO_U3, LNH_LC_LAU};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_lc_q <= '0;
+      last_u0_q <= 1'b0;
+    end else begin
+      last_lc_q <= pm_lc_o;
+      last_u0_q <= in_u0;
+    end
+  end
+
+  a_req_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(req_o));
+  a_gate_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(gate_o));
+  a_gate_before_entry_command :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pm_valid_o && lgo_or_lau |-> gate_o);
+  a_lgo_u3_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pm_valid_o && pm_ready_i && pm_lc_o == LNH_LC_LGO_U3 |-> !inflight_i);
+  a_offer_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pm_valid_o && !pm_ready_i && in_u0 |=> !in_u0 || (pm_valid_o && pm_lc_o == last_lc_q));
+  a_lc_timer_only_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pm_lc_running |-> state_q == StInitWait);
+  a_entry_timer_only_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pm_entry_running |-> state_q == StEntryWait);
+  a_request_in_u0_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_o inside {LNH_REQ_U1, LNH_REQ_U3} |-> last_u0_q);
+
+  if (UPSTREAM) begin : g_upstream_sva
+    a_no_lgo_u3 :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(pm_valid_o && pm_lc_o == LNH_LC_LGO_U3));
+    a_no_lxu_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !lxu_owed_q);
+  end else begin : g_downstream_sva
+    a_no_held_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !held_q);
+  end
+`endif
+
+endmodule
