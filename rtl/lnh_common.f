@@ -15,6 +15,10 @@ link/lnh_rx_dpp_strip.sv
 link/lnh_rx_ack.sv
 link/lnh_tx_replay.sv
 link/lnh_tx_framer.sv
+link/lnh_lpm.sv
+link/lnh_tx_itp_patch.sv
+link/lnh_lmp.sv
+core/lnh_buf_arb.sv
 core/lnh_buf_bank.sv
 core/lnh_buf_hstore.sv
 core/lnh_buf_reader.sv
@@ -23,8 +27,10 @@ core/lnh_buf_writer.sv
 core/lnh_buf.sv
 core/lnh_router.sv
 core/lnh_sched.sv
+core/lnh_itp.sv
 core/lnh_hubctl_counter.sv
 core/lnh_hubctl_mbx.sv
+core/lnh_hubctl_lmp.sv
 core/lnh_hubctl.sv
 top/lnh_port.sv
 top/lnh_hub.sv

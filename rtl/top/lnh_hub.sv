@@ -45,7 +45,6 @@ module lnh_hub
   logic          [NP-1:0]         hs_drop;
   logic                           misroute;
   logic                           itp_drop;
-  logic                           lmp_drop;
 
   // endpoints: ports 0 to NP-1, then the controller
   lnh_bind_t      [NE-1:0]        wr_bind;
@@ -97,6 +96,65 @@ module lnh_hub
     assign port_down[p] = !lnh_link_up(link_i[p].state);
   end
 
+  // itp, link management and power management
+  logic           [LNH_ITP_TIME_W-1:0] itp_time;
+  logic           [LNH_ITP_TIME_W-1:0] pkt_stamp [NP];
+  lnh_local_hdr_t                      router_itp;
+  logic                                router_itp_valid;
+  lnh_local_hdr_t                      itp_copy;
+  logic           [NP-1:0]             itp_valid;
+  logic           [NP-1:0]             itp_ready;
+  logic           [NP-1:0]             itp_miss;
+  logic           [NP-1:0][2:0][31:0]  lmp_rx;
+  logic           [NP-1:0]             lmp_rx_valid;
+  logic           [NP-1:0]             uncfg_drop;
+  lnh_lmp_cfg_t                        lmp_cfg;
+  lnh_ctl_lmp_t                        ctl_lmp;
+  logic                                ctl_lmp_valid;
+  logic           [NP-1:0]             ctl_lmp_ready;
+  logic           [NP-1:0][2:0][31:0]  lmp_up;
+  logic           [NP-1:0]             lmp_up_valid;
+  logic           [NP-1:0]             lmp_up_ready;
+  lnh_lmp_state_e [NP-1:0]             lmp_state;
+  lnh_lpm_cfg_t   [NP-1:0]             lpm_cfg;
+  logic                                ds_u1;
+  logic                                ds_u2;
+  lnh_enq_t       [NP-1:0]             ret;
+  logic           [NP-1:0]             ret_valid;
+  logic           [NP-1:0]             ret_ready;
+
+  // the controller's lmp is taken by the port it names
+  logic ctl_lmp_taken;
+
+  assign ctl_lmp_taken = |(ctl_lmp_ready & (NP'(1) << ctl_lmp.port));
+
+  lnh_itp #(
+      .CFG(CFG)
+  ) u_itp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .link_i       (link_i),
+      .config_done_i(config_done),
+      .itp_i        (router_itp),
+      .itp_valid_i  (router_itp_valid),
+      .time_o       (itp_time),
+      .itp_o        (itp_copy),
+      .itp_valid_o  (itp_valid),
+      .itp_ready_i  (itp_ready),
+      .itp_miss_o   (itp_miss)
+  );
+
+  // every downstream port in U1 or deeper, in U2 or deeper, a port that is down counting as deepest
+  always_comb begin
+    ds_u1 = 1'b1;
+    ds_u2 = 1'b1;
+    for (int p = 1; p < NP; p++) begin
+      if (link_i[p].state inside {LNH_LS_U0, LNH_LS_RECOVERY}) ds_u1 = 1'b0;
+      if (link_i[p].state inside {LNH_LS_U0, LNH_LS_RECOVERY, LNH_LS_U1}) ds_u2 = 1'b0;
+    end
+  end
+
   lnh_hubctl #(
       .CFG(CFG)
   ) u_hubctl (
@@ -113,7 +171,15 @@ module lnh_hub
       .hs_drop_i      (hs_drop),
       .misroute_i     (misroute),
       .itp_drop_i     (itp_drop),
-      .lmp_drop_i     (lmp_drop),
+      .lpm_cfg_o      (lpm_cfg),
+      .lmp_cfg_o      (lmp_cfg),
+      .lmp_tx_o       (ctl_lmp),
+      .lmp_tx_valid_o (ctl_lmp_valid),
+      .lmp_tx_ready_i (ctl_lmp_taken),
+      .lmp_rx_i       (lmp_up),
+      .lmp_rx_valid_i (lmp_up_valid),
+      .lmp_rx_ready_o (lmp_up_ready),
+      .lmp_state_i    (lmp_state),
       .ctl_pkt_o      (ctl_pkt),
       .ctl_pkt_valid_o(ctl_pkt_valid),
       .ctl_pkt_ready_i(ctl_pkt_ready),
@@ -167,7 +233,15 @@ module lnh_hub
       .wake_o         (wake),
       .misroute_o     (misroute),
       .itp_drop_o     (itp_drop),
-      .lmp_drop_o     (lmp_drop)
+      .pkt_stamp_i    (pkt_stamp[0]),
+      .itp_o          (router_itp),
+      .itp_valid_o    (router_itp_valid),
+      .lmp_o          (lmp_rx),
+      .lmp_valid_o    (lmp_rx_valid),
+      .uncfg_drop_o   (uncfg_drop),
+      .ret_i          (ret),
+      .ret_valid_i    (ret_valid),
+      .ret_ready_o    (ret_ready)
   );
 
   lnh_buf #(
@@ -252,7 +326,28 @@ module lnh_hub
         .ack_rel_o        (rel_desc[p]),
         .ack_rel_valid_o  (rel_valid[p]),
         .flush_rel_o      (rel_desc[NP+p]),
-        .flush_rel_valid_o(rel_valid[NP+p])
+        .flush_rel_valid_o(rel_valid[NP+p]),
+        .itp_time_i       (itp_time),
+        .pkt_stamp_o      (pkt_stamp[p]),
+        .itp_i            (itp_copy),
+        .itp_valid_i      (itp_valid[p]),
+        .itp_ready_o      (itp_ready[p]),
+        .lmp_cfg_i        (lmp_cfg),
+        .lmp_rx_i         (lmp_rx[p]),
+        .lmp_rx_valid_i   (lmp_rx_valid[p]),
+        .ctl_lmp_i        (ctl_lmp.hdr),
+        .ctl_lmp_valid_i  (ctl_lmp_valid && ctl_lmp.port == LNH_PORT_W'(p)),
+        .ctl_lmp_ready_o  (ctl_lmp_ready[p]),
+        .lmp_up_o         (lmp_up[p]),
+        .lmp_up_valid_o   (lmp_up_valid[p]),
+        .lmp_up_ready_i   (lmp_up_ready[p]),
+        .lmp_state_o      (lmp_state[p]),
+        .lpm_cfg_i        (lpm_cfg[p]),
+        .ds_u1_i          (ds_u1),
+        .ds_u2_i          (ds_u2),
+        .ret_o            (ret[p]),
+        .ret_valid_o      (ret_valid[p]),
+        .ret_ready_i      (ret_ready[p])
     );
 
     // pool ecc events are counted against the egress port that read the line
@@ -260,7 +355,19 @@ module lnh_hub
       port_evt[p] = unit_evt[p];
       port_evt[p].ecc_corr = ecc_corr[p];
       port_evt[p].ecc_uncorr = ecc_uncorr[p];
+      port_evt[p].itp_miss = itp_miss[p];
+      port_evt[p].uncfg_drop = uncfg_drop[p];
     end
   end
+
+`ifndef LNH_NO_SVA
+  // the scheduler orders an itp copy by the cycle its valid rises, so the rise must come one cycle after the
+  // router's itp, or two for a replacing copy
+  for (genvar p = 1; p < NP; p++) begin : g_itp_checks
+    a_itp_offer_timing :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        $rose(itp_valid[p]) |-> $past(router_itp_valid, 1) || $past(router_itp_valid, 2));
+  end
+`endif
 
 endmodule

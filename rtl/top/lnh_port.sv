@@ -61,7 +61,34 @@ module lnh_port
     output logic                  [LNH_DESC_W-1:0]  ack_rel_o,
     output logic                                    ack_rel_valid_o,
     output logic                  [LNH_DESC_W-1:0]  flush_rel_o,
-    output logic                                    flush_rel_valid_o
+    output logic                                    flush_rel_valid_o,
+
+    // itp
+    input  logic                  [LNH_ITP_TIME_W-1:0] itp_time_i,
+    output logic                  [LNH_ITP_TIME_W-1:0] pkt_stamp_o,
+    input  lnh_local_hdr_t                          itp_i,
+    input  logic                                    itp_valid_i,
+    output logic                                    itp_ready_o,
+
+    // link management
+    input  lnh_lmp_cfg_t                            lmp_cfg_i,
+    input  logic                  [2:0][31:0]       lmp_rx_i,
+    input  logic                                    lmp_rx_valid_i,
+    input  logic                  [2:0][31:0]       ctl_lmp_i,
+    input  logic                                    ctl_lmp_valid_i,
+    output logic                                    ctl_lmp_ready_o,
+    output logic                  [2:0][31:0]       lmp_up_o,
+    output logic                                    lmp_up_valid_o,
+    input  logic                                    lmp_up_ready_i,
+    output lnh_lmp_state_e                          lmp_state_o,
+
+    // power management
+    input  lnh_lpm_cfg_t                            lpm_cfg_i,
+    input  logic                                    ds_u1_i,
+    input  logic                                    ds_u2_i,
+    output lnh_enq_t                                ret_o,
+    output logic                                    ret_valid_o,
+    input  logic                                    ret_ready_i
 );
 
   // link state
@@ -70,7 +97,6 @@ module lnh_port
   logic            u0_entry;
   logic            in_u0;
   lnh_link_state_e state_q;
-  logic            configured_q;
 
   assign link_reset = !lnh_link_up(link_i.state);
   assign in_u0 = link_i.state == LNH_LS_U0;
@@ -79,16 +105,19 @@ module lnh_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= LNH_LS_DOWN;
-      configured_q <= 1'b0;
     end else begin
       state_q <= link_i.state;
-      if (link_reset) configured_q <= 1'b0;
-      else if (u0_entry) configured_q <= 1'b1;
     end
   end
 
-  // the port counts as configured from its first entry to U0 until the link goes down
-  assign config_done_o = configured_q;
+  // link management
+  lnh_local_hdr_t lmp_tx;
+  logic           lmp_tx_valid;
+  logic           lmp_tx_ready;
+  logic           lmp_config_done;
+  logic           rx_traffic;
+
+  assign config_done_o = lmp_config_done;
 
   // receive path
 
@@ -162,7 +191,47 @@ module lnh_port
       .no_credit_o  (evt_o.no_credit)
   );
 
+  // itp time and port 0's stamps
+
+  logic [LNH_ITP_TIME_W-1:0] itp_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) itp_time_q <= '0;
+    else itp_time_q <= itp_time_i;
+  end
+
+  if (PORT == 0) begin : g_stamp
+    // the deframer issues a header record three cycles after its last symbol is on rx_sym_i
+    localparam int unsigned RecordLag = 3;
+    logic [RecordLag-1:0][LNH_ITP_TIME_W-1:0] time_hist_q;
+    logic [2**LNH_TAG_W-1:0][LNH_ITP_TIME_W-1:0] tag_stamp_q;
+    logic [LNH_SLOTS_PER_PORT-1:0][LNH_ITP_TIME_W-1:0] slot_stamp_q;
+    logic [LNH_ITP_TIME_W-1:0] bind_stamp;
+
+    assign bind_stamp = tag_stamp_q[bind_o.tag];
+
+    always_ff @(posedge clk_i) begin
+      time_hist_q <= {time_hist_q[RecordLag-2:0], itp_time_q};
+      if (rx_hdr_valid) tag_stamp_q[rx_hdr.tag] <= time_hist_q[RecordLag-1];
+      if (bind_valid_o && bind_o.accept) slot_stamp_q[bind_o.slot[1:0]] <= bind_stamp;
+    end
+
+    // the header buffer can present a header in the cycle its bind is issued
+    always_comb begin
+      pkt_stamp_o = slot_stamp_q[pkt_o.slot[1:0]];
+      if (bind_valid_o && bind_o.accept && bind_o.slot == pkt_o.slot) pkt_stamp_o = bind_stamp;
+    end
+  end else begin : g_no_stamp
+    assign pkt_stamp_o = '0;
+  end
+
   // transmit path
+
+  lnh_tx_hdr_t              framer_hdr;
+  lnh_tx_sym_t              framer_sym;
+  lnh_corr_wr_t             corr_wr;
+  logic                     corr_wr_valid;
+  logic                     local_ack;
 
   lnh_tx_pkt_t              sched_pkt;
   logic                     sched_pkt_valid;
@@ -177,11 +246,9 @@ module lnh_port
   logic                     rty_valid;
   logic                     rty_ready;
   logic                     tx_recovery;
-  // for the power unit
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                     tx_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                     pending;
+  logic                     lpm_gate;
 
   lnh_sched #(
       .CFG (CFG),
@@ -193,9 +260,10 @@ module lnh_port
       .link_state_i    (link_i.state),
       .speed_i         (link_i.speed),
       .speeds_i        (speeds_i),
-      .config_done_i   (configured_q),
-      .gate_i          (1'b0),
+      .config_done_i   (lmp_config_done),
+      .gate_i          (lpm_gate),
       .type2_wait_i    (cfg_i.type2_wait),
+      .hub_depth_i     (cfg_i.hub_depth),
       .enq_i           (enq_i),
       .enq_valid_i     (enq_valid_i),
       .slot_stat_i     (slot_stat_i),
@@ -212,7 +280,16 @@ module lnh_port
       .release_o       (flush_rel_o),
       .release_valid_o (flush_rel_valid_o),
       .hs_drop_o       (hs_drop_o),
-      .pending_o       (pending)
+      .pending_o       (pending),
+      .lmp_i           (lmp_tx),
+      .lmp_valid_i     (lmp_tx_valid),
+      .lmp_ready_o     (lmp_tx_ready),
+      .itp_i           (itp_i),
+      .itp_valid_i     (itp_valid_i),
+      .itp_ready_o     (itp_ready_o),
+      .ret_o           (ret_o),
+      .ret_valid_o     (ret_valid_o),
+      .ret_ready_i     (ret_ready_i)
   );
 
   lnh_tx_replay #(
@@ -243,28 +320,104 @@ module lnh_port
       .release_valid_o(ack_rel_valid_o),
       .recovery_o     (tx_recovery),
       .replay_o       (evt_o.replay),
-      .idle_o         (tx_idle)
+      .idle_o         (tx_idle),
+      .local_ack_o    (local_ack),
+      .corr_wr_i      (corr_wr),
+      .corr_wr_valid_i(corr_wr_valid)
   );
 
-  // power management stand-in: every LGO_Ux is refused with LXU
-  lnh_lc_kind_e peer_kind;
-  logic         lxu_owed_q;
-  logic         pm_ready;
+  // a tp, dph or itp taken by the router
+  assign rx_traffic = pkt_valid_o && pkt_ready_i &&
+      pkt_o.entry.hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W] != LNH_TYPE_LMP;
 
-  assign peer_kind = lnh_lc_kind(peer_lc);
+  lnh_lmp #(
+      .PORT(PORT)
+  ) u_lmp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .link_reset_i (link_reset),
+      .u0_entry_i   (u0_entry),
+      .link_state_i (link_i.state),
+      .lmp_cfg_i    (lmp_cfg_i),
+      .rx_i         (lmp_rx_i),
+      .rx_valid_i   (lmp_rx_valid_i),
+      .rx_traffic_i (rx_traffic),
+      .tx_o         (lmp_tx),
+      .tx_valid_o   (lmp_tx_valid),
+      .tx_ready_i   (lmp_tx_ready),
+      .tx_ack_i     (local_ack),
+      .ctl_i        (ctl_lmp_i),
+      .ctl_valid_i  (ctl_lmp_valid_i),
+      .ctl_ready_o  (ctl_lmp_ready_o),
+      .up_o         (lmp_up_o),
+      .up_valid_o   (lmp_up_valid_o),
+      .up_ready_i   (lmp_up_ready_i),
+      .state_o      (lmp_state_o),
+      .config_done_o(lmp_config_done),
+      .lmp_drop_o   (evt_o.lmp_drop)
+  );
 
+  // power management
+
+  logic          busy_q;
+  logic          inflight_q;
+  lnh_lc_info_t  pm_lc;
+  logic          pm_valid;
+  logic          pm_ready;
+  lnh_link_req_e lpm_req;
+  logic          lpm_recovery;
+
+  // the first LGOOD_n after entry to U0 is the partner's advertisement
+  logic adv_wait_q;
+  logic peer_lgood;
+
+  assign peer_lgood = peer_lc_valid && lnh_lc_kind(peer_lc) == LNH_LC_K_LGOOD;
+
+  // the received side and both advertisements count only in U0, so that a link in U1 or U2 is not woken
+  // for them
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lxu_owed_q <= 1'b0;
-    end else if (link_reset) begin
-      lxu_owed_q <= 1'b0;
-    end else if (peer_lc_valid &&
-                 (peer_kind inside {LNH_LC_K_LGO_U1, LNH_LC_K_LGO_U2, LNH_LC_K_LGO_U3})) begin
-      lxu_owed_q <= 1'b1;
-    end else if (pm_ready) begin
-      lxu_owed_q <= 1'b0;
+      adv_wait_q <= 1'b0;
+      busy_q <= 1'b0;
+      inflight_q <= 1'b0;
+    end else begin
+      if (u0_entry) adv_wait_q <= !peer_lgood;
+      else if (!in_u0 || peer_lgood) adv_wait_q <= 1'b0;
+
+      busy_q <= pending || !tx_idle || enq_valid_i || lmp_tx_valid ||
+          (in_u0 && (u0_entry || adv_wait_q || rx_hdr_valid || pkt_valid_o || ack_valid || crd_valid));
+      inflight_q <= !tx_idle;
     end
   end
+
+  // the scheduler offers nothing to tx_replay while the gate is set, and a header it picked before stays
+  // with it and goes back upstream at U3, so only tx_replay has to be idle for LGO_U3
+  lnh_lpm #(
+      .UPSTREAM     (PORT == 0),
+      .SETTLE_CYCLES(4),
+      .QUIET_CYCLES (6)
+  ) u_lpm (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .link_reset_i (link_reset),
+      .link_state_i (link_i.state),
+      .tick_i       (tick_i),
+      .cfg_i        (lpm_cfg_i),
+      .rx_lc_i      (peer_lc),
+      .rx_lc_valid_i(peer_lc_valid),
+      .busy_i       (busy_q),
+      .inflight_i   (inflight_q),
+      .ds_u1_i      (ds_u1_i),
+      .ds_u2_i      (ds_u2_i),
+      .pm_lc_o      (pm_lc),
+      .pm_valid_o   (pm_valid),
+      .pm_ready_i   (pm_ready),
+      .gate_o       (lpm_gate),
+      .req_o        (lpm_req),
+      .recovery_o   (lpm_recovery),
+      .lpm_entry_o  (evt_o.lpm_entry),
+      .lpm_reject_o (evt_o.lpm_reject)
+  );
 
   lnh_tx_framer #(
       .UPSTREAM_FACING(PORT == 0)
@@ -286,13 +439,14 @@ module lnh_port
       .crd_lc_i      (crd_lc),
       .crd_valid_i   (crd_valid),
       .crd_ready_o   (crd_ready),
-      .pm_lc_i       (LNH_LC_LXU),
-      .pm_valid_i    (lxu_owed_q),
+      .pm_lc_i       (pm_lc),
+      .pm_valid_i    (pm_valid),
       .pm_ready_o    (pm_ready),
       .hdr_i         (tx_hdr),
       .hdr_valid_i   (tx_hdr_valid),
       .hdr_ready_o   (tx_hdr_ready),
       .hdr_start_o   (hdr_start),
+      .hdr_o         (framer_hdr),
       .rd_req_o      (rd_req_o),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
@@ -300,9 +454,22 @@ module lnh_port
       .rd_valid_i    (rd_valid_i),
       .rd_ready_o    (rd_ready_o),
       .rd_abort_o    (rd_abort_o),
-      .sym_o         (tx_sym_o),
+      .sym_o         (framer_sym),
       .sym_ready_i   (tx_ready_i),
       .tx_edb_o      (evt_o.tx_edb)
+  );
+
+  lnh_tx_itp_patch u_itp_patch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (link_reset || !in_u0),
+      .time_i         (itp_time_q),
+      .hdr_i          (framer_hdr),
+      .sym_i          (framer_sym),
+      .sym_ready_i    (tx_ready_i),
+      .sym_o          (tx_sym_o),
+      .corr_wr_o      (corr_wr),
+      .corr_wr_valid_o(corr_wr_valid)
   );
 
   // link requests
@@ -322,10 +489,10 @@ module lnh_port
       if (link_i.state == LNH_LS_DOWN) retrain_hold_q <= 1'b0;
 
       if (link_reset || link_i.state == LNH_LS_RECOVERY) recovery_q <= 1'b0;
-      else if ((rx_recovery || tx_recovery) && in_u0) recovery_q <= 1'b1;
+      else if ((rx_recovery || tx_recovery || lpm_recovery) && in_u0) recovery_q <= 1'b1;
 
       if (link_reset || in_u0) wake_q <= 1'b0;
-      else if (wake_i || (pending && link_i.state inside {LNH_LS_U1, LNH_LS_U2})) wake_q <= 1'b1;
+      else if (wake_i) wake_q <= 1'b1;
     end
   end
 
@@ -334,17 +501,25 @@ module lnh_port
     if (retrain_hold_q || retrain_i) link_req_o = LNH_REQ_RETRAIN;
     else if (recovery_q) link_req_o = LNH_REQ_RECOVERY;
     else if (wake_q) link_req_o = LNH_REQ_U0;
+    else link_req_o = lpm_req;
   end
 
   // events
 
-  assign evt_o.recovery = (rx_recovery || tx_recovery) && in_u0 && !recovery_q;
+  assign evt_o.recovery = (rx_recovery || tx_recovery || lpm_recovery) && in_u0 && !recovery_q;
   assign evt_o.lcmd_drop = lcmd_drop;
   assign evt_o.dpp_bad = dpp_bad;
   assign evt_o.ecc_corr = 1'b0;
   assign evt_o.ecc_uncorr = 1'b0;
+  assign evt_o.itp_miss = 1'b0;
+  assign evt_o.uncfg_drop = 1'b0;
 
 `ifndef LNH_NO_SVA
+  // until configuration completes only lmps leave, besides link commands
+  a_uncfg_lmp_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_hdr_valid && tx_hdr_ready && !lmp_config_done |-> lnh_hdr_type(tx_hdr.hdr) == LNH_TYPE_LMP);
+
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(link_req_o));
 
@@ -353,6 +528,24 @@ module lnh_port
   a_quiet_outside_u0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tx_sym_o.valid |-> in_u0 || state_q == LNH_LS_U0);
+
+  // entry gate
+  logic lgo_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lgo_sent_q <= 1'b0;
+    else if (!lpm_gate) lgo_sent_q <= 1'b0;
+    else if (pm_valid && pm_ready && pm_lc inside {LNH_LC_LGO_U1, LNH_LC_LGO_U2}) lgo_sent_q <= 1'b1;
+  end
+
+  a_gate_no_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lpm_gate && !(hs_req_valid_o && !hs_req_ready_i) |=> !hs_req_valid_o);
+  a_no_header_after_lgo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lgo_sent_q |-> !hdr_start);
+  a_lgo_u3_nothing_unacked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pm_valid && pm_ready && pm_lc == LNH_LC_LGO_U3 |-> tx_idle);
 `endif
 
 endmodule
