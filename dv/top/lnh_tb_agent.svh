@@ -134,6 +134,7 @@ class lnh_tb_agent;
 
   function void receive(lnh_tb_packet packet);
     int key;
+    if (packet.kind() == TypeItp) return;
     if (packet.df) begin
       if (host && mine(packet)) begin
         deferrals++;

@@ -8,6 +8,8 @@ class lnh_tb_link;
   lnh_tb_sb sb;
   lnh_tb_agent agent;
   lnh_tb_ltssm ltssm;
+  lnh_tb_lmp lmp;
+  lnh_tb_lpm lpm;
 
   // transmit state
   lnh_tb_sym_t txq[$];
@@ -30,6 +32,8 @@ class lnh_tb_link;
   bit pending_stopped;
   int pending_limit = 12 * CyclesPerUs;
   bit hold_credits;
+  bit [10:0] pmq[$];
+  bit pm_gate;
   int mark_byte;
 
   // receive state
@@ -111,6 +115,9 @@ class lnh_tb_link;
   function new(int port_index, string link_name);
     port = port_index;
     name = link_name;
+    lmp = new(port_index, link_name);
+    lpm = new(port_index, link_name);
+    lpm.link = this;
   endfunction
 
   function int modulus();
@@ -254,6 +261,10 @@ class lnh_tb_link;
         return 1;
       end
     end
+    if (pmq.size() != 0) begin
+      emit_command(lnh_tb_lc_word(pmq.pop_front()));
+      return 1;
+    end
     if (awaiting_entry) return 0;
 
     if (replay_active) begin
@@ -277,7 +288,21 @@ class lnh_tb_link;
       replay_active = 0;
     end
 
-    if (unacked.size() >= modulus() - 1) return 0;
+    if (unacked.size() >= modulus() - 1 || pm_gate) return 0;
+    packet = lmp.next_ready();
+    if (packet != null && remote[0] != 0) begin
+      remote[0]--;
+      lmp.taken(packet);
+      packet.seq = tx_seq;
+      packet.dl = 0;
+      tx_seq = seq_next(tx_seq);
+      if (unacked.size() == 0) pending_timer = 0;
+      unacked.push_back(packet);
+      packet.sent_at = lnh_tb_now;
+      push_packet(packet, 1);
+      return 1;
+    end
+    if (!lmp.may_send_traffic()) return 0;
     for (int c = 0; c < 2; c++) begin
       if (c == 0 && outq_t1.size() == 0) continue;
       if (c == 1 && outq_t2.size() == 0) continue;
@@ -305,6 +330,7 @@ class lnh_tb_link;
   function void header_in(int seq, bit busy);
     header_in_at[seq] = lnh_tb_now;
     header_in_busy[seq] = busy;
+    foreach (unacked[i]) if (int'(unacked[i].seq) == seq) unacked[i].in_at.push_back(lnh_tb_now);
   endfunction
 
   function int dpp_bytes_in();
@@ -363,6 +389,7 @@ class lnh_tb_link;
     txq.delete();
     ackq.delete();
     inject.delete();
+    pmq.delete();
     release_at.delete();
     release_pool.delete();
     tx_seq = 0;
@@ -393,10 +420,16 @@ class lnh_tb_link;
     if (old == LNH_LS_U0 && state != LNH_LS_U0) begin
       up = 0;
       txq.delete();
+      pmq.delete();
       rx_reset();
     end
-    if (state == LNH_LS_DOWN || state == LNH_LS_POLLING) reset_layer();
+    if (state == LNH_LS_DOWN || state == LNH_LS_POLLING) begin
+      reset_layer();
+      lmp.link_down();
+    end
+    lpm.link_state(old, state);
     if (state == LNH_LS_U0 && old != LNH_LS_U0) enter_u0();
+    if (state == LNH_LS_U0 && old == LNH_LS_POLLING) lmp.trained();
   endfunction
 
   function void enter_u0();
@@ -548,6 +581,7 @@ class lnh_tb_link;
     if (lnh_tb_debug) $display("%0d %s got header, ignoring %0d, expect %0d", lnh_tb_now, name, ignoring, rx_expect);
     foreach (words[i]) words[i] = {held_bytes[4*i+3], held_bytes[4*i+2], held_bytes[4*i+1], held_bytes[4*i]};
     lcw = words[3][31:16];
+    if (sb != null) sb.itp.seen(port, words, set_at);
     if (rx_corrupt_headers > 0 || (rx_corrupt_resends > 0 && lcw[9])) begin
       if (rx_corrupt_headers > 0) rx_corrupt_headers--;
       else rx_corrupt_resends--;
@@ -586,6 +620,7 @@ class lnh_tb_link;
     packet.depth = lcw[8:6];
     packet.dl = lcw[9];
     packet.df = lcw[10];
+    packet.start_at = set_at;
     packet.cls = lnh_ref_class(words[0], words[1]);
     pool = pool_of(packet);
 
@@ -610,6 +645,12 @@ class lnh_tb_link;
       rx_ids.push_back(packet.id());
     end
 
+    lpm.header_seen(packet);
+    if (lnh_tb_lmp::is_lmp(packet)) begin
+      lmp.receive(packet);
+      return;
+    end
+    lmp.traffic_seen(packet);
     if (sb != null) sb.delivered(port, packet);
     if (packet.has_dpp()) begin
       dpp_pending = 1;
@@ -710,7 +751,7 @@ class lnh_tb_link;
       if (awaiting_entry) begin
         found = -1;
         foreach (unacked[i]) if (found < 0 && unacked[i].seq == info[3:0]) found = i;
-        for (int i = 0; i <= found; i++) void'(unacked.pop_front());
+        for (int i = 0; i <= found; i++) lmp.acknowledged(unacked.pop_front());
         awaiting_entry = 0;
         pending_timer = 0;
         if (unacked.size() != 0) begin
@@ -727,7 +768,7 @@ class lnh_tb_link;
           if (!header_in_busy[info[3:0]] && latency > ack_worst_idle) ack_worst_idle = latency;
         end
         header_in_at[info[3:0]] = 0;
-        void'(unacked.pop_front());
+        lmp.acknowledged(unacked.pop_front());
         if (replay_active && replay_index > 0) replay_index--;
         pending_timer = 0;
       end else begin
@@ -750,6 +791,8 @@ class lnh_tb_link;
     end else if (info == LcLrty) begin
       lrty_received++;
       ignoring = 0;
+    end else if (info[10:9] == 2'b01) begin
+      lpm.command(info);
     end else if (info == LcLup || info == LcLdn) begin
       idle_command(info == LcLup);
     end else if (info == LcLbad) begin

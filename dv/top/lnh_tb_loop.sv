@@ -23,11 +23,16 @@ module lnh_tb_loop;
     repeat (count) @(negedge clk);
   endtask
 
+  // the host stands in for the hub in the power handshake and requests the state it agreed
   function automatic void step();
     lnh_link_state_e old;
     lnh_rx_sym_t word;
+    lnh_link_req_e request;
     lnh_tb_now++;
-    if (host.ltssm.step(LNH_REQ_NONE, old)) begin
+    request = host.link.lpm.phase == lnh_tb_lpm::Entering ? lnh_tb_lpm::req_of(host.link.lpm.target) : LNH_REQ_NONE;
+    host.link.lpm.cycle(request);
+    device.link.lpm.cycle(request);
+    if (host.ltssm.step(request, old)) begin
       host.notify(old, host.ltssm.state);
       device.notify(old, host.ltssm.state);
     end
@@ -189,6 +194,85 @@ module lnh_tb_loop;
     sb.check_drained(speed);
   endtask
 
+  // the exchange between the two models, one damaged lmp each way
+  task automatic run_lmp();
+    int waited = 0;
+    int host_lbad = host.link.lbad_sent;
+    int device_lbad = device.link.lbad_sent;
+    host.link.lmp.enabled = 1;
+    device.link.lmp.enabled = 1;
+    host.link.lmp.hub_payload[lnh_tb_lmp::LmpCapability] = device.link.lmp.own_payload(lnh_tb_lmp::LmpCapability);
+    host.link.lmp.hub_payload[lnh_tb_lmp::LmpResponse] = device.link.lmp.own_payload(lnh_tb_lmp::LmpResponse);
+    device.link.lmp.hub_payload[lnh_tb_lmp::LmpCapability] = host.link.lmp.own_payload(lnh_tb_lmp::LmpCapability);
+    device.link.lmp.hub_payload[lnh_tb_lmp::LmpConfiguration] =
+        host.link.lmp.own_payload(lnh_tb_lmp::LmpConfiguration);
+    host.link.lmp.corrupt[lnh_tb_lmp::LmpConfiguration] = 1;
+    device.link.lmp.corrupt[lnh_tb_lmp::LmpCapability] = 1;
+    host.ltssm.hold_down = 1;
+    cycles(10);
+    host.ltssm.hold_down = 0;
+    while (!(host.link.lmp.configured && device.link.lmp.configured)) begin
+      cycles(1);
+      if (++waited > 50_000) begin
+        fail("lmp: the models did not complete the exchange");
+        return;
+      end
+    end
+    if (host.link.lmp.received.size() != 2 || device.link.lmp.received.size() != 2) begin
+      fail($sformatf("lmp: host received %0d LMPs and device %0d, expected 2 each", host.link.lmp.received.size(),
+                     device.link.lmp.received.size()));
+    end
+    if (host.link.lbad_sent != host_lbad + 1 || device.link.lbad_sent != device_lbad + 1) begin
+      fail("lmp: a damaged LMP did not draw one LBAD");
+    end
+    traffic(60, 512, "lmp");
+    sb.check_drained("lmp");
+  endtask
+
+  task automatic wait_state(lnh_link_state_e state, string where);
+    int waited = 0;
+    while (host.ltssm.state != state) begin
+      cycles(1);
+      if (++waited > 20_000) begin
+        fail($sformatf("%s: link in %s, expected %s", where, host.ltssm.state.name(), state.name()));
+        return;
+      end
+    end
+  endtask
+
+  // the handshake both ways, a refusal and a request left unanswered
+  task automatic run_lpm();
+    int recoveries;
+    void'(host.link.lpm.request(LNH_LS_U1));
+    wait_state(LNH_LS_U1, "host U1");
+    host.ltssm.wake = 1;
+    wait_u0(20_000);
+    void'(device.link.lpm.request(LNH_LS_U2));
+    wait_state(LNH_LS_U2, "device U2");
+    host.ltssm.wake = 1;
+    wait_u0(20_000);
+    if (host.link.lpm.entries != 2) fail($sformatf("lpm: %0d entries, expected 2", host.link.lpm.entries));
+
+    device.link.lpm.accept_u1 = 0;
+    void'(host.link.lpm.request(LNH_LS_U1));
+    cycles(3000);
+    if (host.link.lpm.refusals != 1 || host.ltssm.state != LNH_LS_U0) fail("lpm: LXU did not keep the link in U0");
+    device.link.lpm.accept_u1 = 1;
+
+    recoveries = host.ltssm.recoveries;
+    device.link.lpm.answer = 0;
+    void'(host.link.lpm.request(LNH_LS_U2));
+    wait_u0(20_000);
+    cycles(3000);
+    wait_u0(20_000);
+    if (host.link.lpm.lc_expiries != 1 || host.ltssm.recoveries != recoveries + 1) begin
+      fail("lpm: an unanswered LGO_U2 did not end in one Recovery");
+    end
+    device.link.lpm.answer = 1;
+    traffic(40, 256, "lpm");
+    sb.check_drained("lpm");
+  endtask
+
   initial begin
     int code;
     void'($value$plusargs("name=%s", name));
@@ -202,11 +286,14 @@ module lnh_tb_loop;
     device = new(1, 0, sb, 64'd23, 0);
     device.ltssm = host.ltssm;
     device.link.ltssm = host.ltssm;
+    device.link.lpm.ltssm = host.ltssm;
     host.agent.depth = 0;
     stepping = 1'b1;
 
     run_speed(1'b1);
     run_speed(1'b0);
+    run_lmp();
+    run_lpm();
 
     if (host.agent.abandoned + device.agent.abandoned != 0) fail("a transfer ran out of retries");
     if (host.link.credit_overruns + device.link.credit_overruns != 0) fail("a sender overran the credits");

@@ -28,6 +28,11 @@ package lnh_tb_pkg;
     input int state,
     input int gen2
   );
+  import "DPI-C" function void lnh_ref_configured(
+    input int port,
+    input int configured
+  );
+  import "DPI-C" function void lnh_ref_power_mix(input int on);
   import "DPI-C" function int lnh_ref_class(
     input int unsigned dw0,
     input int unsigned dw1
@@ -57,6 +62,19 @@ package lnh_tb_pkg;
   import "DPI-C" function int lnh_ref_pending(input int egress);
   import "DPI-C" function int unsigned lnh_ref_oldest(input int egress);
   import "DPI-C" function int lnh_ref_count(input int what);
+  import "DPI-C" function void lnh_ref_expect_itp(
+    input int egress,
+    input int unsigned id
+  );
+  import "DPI-C" function void lnh_ref_itp_supersede(input int egress);
+  import "DPI-C" function void lnh_ref_itp_unit(input int unsigned unit);
+  import "DPI-C" function int lnh_ref_itp_targets(input int ingress);
+  import "DPI-C" function int lnh_ref_itp_window(
+    input int unsigned corr_in,
+    input int unsigned cycles,
+    output int low,
+    output int high
+  );
 
   localparam int CyclesPerUs = 450;
   localparam int ControllerPort = 8;
@@ -69,6 +87,7 @@ package lnh_tb_pkg;
   localparam int RouteDefer = 3;
   localparam int RouteLmpDrop = 4;
   localparam int RouteItpDrop = 5;
+  localparam int RouteItp = 6;
   localparam int DeliverOk = 0;
   localparam int DeliverUnknown = 1;
   localparam int DeliverDuplicate = 2;
@@ -186,6 +205,8 @@ package lnh_tb_pkg;
     int fault;
     int dpp_status;
     int unsigned sent_at;
+    int unsigned in_at[$];
+    int unsigned start_at;
 
     function bit [4:0] kind();
       return dw0[4:0];
@@ -255,6 +276,11 @@ package lnh_tb_pkg;
       tx_num = rx_num;
     endfunction
 
+    // a word toward the hub in every cycle while the partner has symbols, tx_ready_i stays at the link rate
+    function void word_per_cycle();
+      rx_num = den;
+    endfunction
+
     function lnh_tb_sym_t corrupt(lnh_tb_sym_t sym, int ppm, ref int counter);
       int kind;
       if (!rng.chance_ppm(ppm)) return sym;
@@ -314,8 +340,11 @@ package lnh_tb_pkg;
     endfunction
   endclass
 
+  typedef class lnh_tb_lpm;
+
   class lnh_tb_ltssm;
     lnh_link_state_e state = LNH_LS_DOWN;
+    lnh_tb_lpm pm;
     bit gen2 = 1;
     int timer;
     bit train_enable = 1;
@@ -369,16 +398,17 @@ package lnh_tb_pkg;
             if (req == LNH_REQ_RECOVERY) hub_recoveries++;
             go(LNH_LS_RECOVERY);
           end
-          else if (req == LNH_REQ_U1) go(LNH_LS_U1);
-          else if (req == LNH_REQ_U2) go(LNH_LS_U2);
-          else if (req == LNH_REQ_U3) go(LNH_LS_U3);
+          else if (req inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3} && (pm == null || pm.allow(req))) begin
+            go(req == LNH_REQ_U1 ? LNH_LS_U1 : req == LNH_REQ_U2 ? LNH_LS_U2 : LNH_LS_U3);
+          end
           else if (pm_target != LNH_LS_U0 && timer >= pm_cycles) go(pm_target);
         end
         LNH_LS_RECOVERY: begin
           if (timer >= recovery_cycles) go(LNH_LS_U0);
         end
         default: begin
-          if ((req == LNH_REQ_U0 || wake) && timer >= pm_cycles) begin
+          if (state == LNH_LS_U1 && req == LNH_REQ_U2) go(LNH_LS_U2);
+          else if ((req == LNH_REQ_U0 || wake) && timer >= pm_cycles) begin
             pm_target = LNH_LS_U0;
             go(LNH_LS_RECOVERY);
           end
@@ -388,8 +418,11 @@ package lnh_tb_pkg;
     endfunction
   endclass
 
+  `include "lnh_tb_lmp.svh"
+  `include "lnh_tb_lpm.svh"
   `include "lnh_tb_link.svh"
   `include "lnh_tb_agent.svh"
+  `include "lnh_tb_itp.svh"
   `include "lnh_tb_sb.svh"
   `include "lnh_tb_port.svh"
 

@@ -10,6 +10,7 @@ class lnh_tb_port;
   int unsigned last_header_in_at;
   int unsigned first_header_out_at;
   int unsigned tagged_in_at;
+  bit ref_configured;
 
   function new(int port_index, bit is_host, lnh_tb_sb board, longint unsigned seed, bit behind_hub);
     index = port_index;
@@ -20,6 +21,10 @@ class lnh_tb_port;
     link = new(port_index, is_host ? "host" : $sformatf("device %0d", port_index));
     link.sb = board;
     link.ltssm = ltssm;
+    link.lmp.sb = board;
+    link.lpm.sb = board;
+    link.lpm.ltssm = ltssm;
+    ltssm.pm = link.lpm;
     agent = new(port_index, is_host, link, board);
     link.agent = agent;
   endfunction
@@ -35,14 +40,21 @@ class lnh_tb_port;
     link.link_state(old, state);
     if (hub_side) begin
       lnh_ref_port(index, int'(state), int'(ltssm.gen2));
+      if (link.lmp.enabled) lnh_ref_configured(index, int'(link.lmp.hub_configured));
+      ref_configured = link.lmp.hub_configured;
       if (state == LNH_LS_DOWN || state == LNH_LS_POLLING) sb.egress_down(index);
     end
   endfunction
 
   function void advance(lnh_link_req_e request);
     lnh_link_state_e old;
+    link.lpm.cycle(request);
     if (ltssm.step(request, old)) notify(old, ltssm.state);
     link.cycle();
+    if (hub_side && link.lmp.enabled && link.lmp.hub_configured != ref_configured) begin
+      ref_configured = link.lmp.hub_configured;
+      lnh_ref_configured(index, int'(ref_configured));
+    end
   endfunction
 
   function lnh_rx_sym_t rx_word();

@@ -18,15 +18,21 @@ class lnh_tb_sb;
   int copies;
   int lmp_drops;
   int itp_drops;
+  lnh_tb_itp itp;
   int delivered_headers;
   int late;
   int stray_deferrals;
   int dpp_good;
   int dpp_caught;
+  int dpp_aborts;
   int dpp_lost;
   longint good_bytes;
   int unsigned first_good_at;
   int unsigned last_good_at;
+
+  function new();
+    itp = new(this);
+  endfunction
 
   function void error(string text);
     if (errors == 0) first_error = text;
@@ -72,6 +78,7 @@ class lnh_tb_sb;
       end
       RouteLmpDrop: lmp_drops++;
       RouteItpDrop: itp_drops++;
+      RouteItp: itp.host_sent(packet);
       default: error($sformatf("reference model returned route %0d", decision));
     endcase
   endfunction
@@ -81,6 +88,10 @@ class lnh_tb_sb;
     int ingress;
     longint slot;
     int bits;
+    if (packet.kind() == TypeItp) begin
+      itp.delivered(egress, packet);
+      return;
+    end
     result = lnh_ref_deliver(egress, packet.cls, packet.id(), ingress);
     case (result)
       DeliverOk: delivered_headers++;
@@ -126,6 +137,7 @@ class lnh_tb_sb;
       end
       if (packet.dpp_status == DppLost) dpp_lost++;
       else dpp_caught++;
+      if (packet.dpp_status == DppAbort) dpp_aborts++;
       if (clean) begin
         clean_aborts++;
         if (int'(packet.dw1[26:16]) <= whole_bytes) begin

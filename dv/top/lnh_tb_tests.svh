@@ -222,12 +222,16 @@ task automatic test_random();
     ports[p].link.process_cycles = 20 + rng.below(2000);
   end
   mailbox_on = 1'b1;
+  itp_stream_start();
+  power_mix_start(rng);
   for (int round = 0; round < 4; round++) begin
     random_traffic(rng, count > 0 ? count : 250, 1024, 400);
     if (rng.below(2) == 0) mailbox_send(rng.below(200), 1);
     ports[0].link.queue(ports[0].agent.make(ports[0].agent.route_to(0), HubAddr, TypeTp, SubData, 0, '0));
   end
+  power_mix_stop();
   wait_idle(3_000_000, "random");
+  itp_stream_stop("random");
   cycles(20_000);
   mailbox_on = 1'b0;
   sb.check_drained("random");
@@ -370,6 +374,7 @@ endtask
 task automatic test_defer();
   int u3_port;
   int down_port;
+  int received;
   int deferred_before;
   start_hub(8'hff);
   u3_port = NumDs >= 3 ? 3 : 1;
@@ -381,12 +386,14 @@ task automatic test_defer();
   defer_round(0, "TP to U1 and DP to U2");
   defer_round(1, "DP to U1 and TP to U2");
 
-  // U3 and down, no copy and no wake
+  // U3 and down, no copy and no wake; the port has received its LMPs before U3
+  if (ports[u3_port].ltssm.state != LNH_LS_U3) fail("the port meant for U3 is not in U3");
+  received = ports[u3_port].link.headers_received;
   host_to(u3_port, 0, 0);
   host_to(down_port, 1, 32);
   cycles(40_000);
   if (ports[u3_port].ltssm.state != LNH_LS_U3) fail("a port in U3 left U3 for a deferred header");
-  if (ports[u3_port].link.headers_received != 0) fail("a port in U3 received a header");
+  if (ports[u3_port].link.headers_received != received) fail("a port in U3 received a header");
   if (lnh_ref_pending(0) != 0) fail("headers deferred from U3 or a down port did not come back");
   ports[0].agent.outstanding.delete();
 
@@ -470,7 +477,6 @@ task automatic test_perf();
         for (int p = 0; p < NumPorts; p++) ports[p].ltssm.hold_down = 0;
         wait_ready(0, NumDs);
       end
-      reg_write(RegCutLines, 32'd1);
       cycles(500);
       measure_latency(0, 1, 0, {"forward_tp_", speeds[up], "_to_", speeds[down]});
       measure_latency(0, 1, 1, {"forward_dph_", speeds[up], "_to_", speeds[down]});
@@ -603,9 +609,14 @@ task automatic test_goodput();
   int transfers;
   transfers = count > 0 ? count : 600;
   start_hub(8'hff);
+  itp_stream_start();
   goodput_run(transfers, 0, clean, done_clean);
+  itp_stream_stop("goodput, clean links");
   sb.clean = 0;
+  sb.itp.exact = 0;
+  itp_stream_start();
   goodput_run(transfers, 100, noisy, done_noisy);
+  itp_stream_stop("goodput, errors");
   corrupted = 0;
   for (int p = 0; p < NumPorts; p++) corrupted += ports[p].pcs.corrupted_rx + ports[p].pcs.corrupted_tx;
   $display("goodput: %0d transfers, clean %0.3f GB/s, at 1e-4 %0.3f GB/s, %0d symbols corrupted, %0d DPPs caught",
@@ -744,8 +755,12 @@ task automatic test_timers();
   int received;
   int waited;
   int unsigned start;
+  int credit_us;
   bit seen;
 
+  // make test-long runs the credit timer at the reset tick of 450 cycles
+  credit_us = 45;
+  void'($value$plusargs("credit_us_cycles=%d", credit_us));
   start_hub(8'hff);
   for (int p = 0; p < NumPorts; p++) counter(p, CntRecovery, value);
 
@@ -770,8 +785,8 @@ task automatic test_timers();
   counter(2, CntRecovery, value);
   if (value != 1) fail($sformatf("pending timer: RECOVERY of port 2 is %0d, expected 1", value));
 
-  // credit timer at a tenth of the tick, the partner holds back its credits
-  reg_write(RegUsCycles, 32'd45);
+  // credit timer at a tenth of the tick unless told otherwise, the partner holds back its credits
+  reg_write(RegUsCycles, 32'(credit_us));
   ports[1].link.hold_credits = 1;
   received = ports[1].link.headers_received;
   for (int i = 0; i < LNH_MAX_CREDITS; i++) ports[0].link.queue(ports[0].agent.make_to(1, TypeTp, SubData, 0, '0));
@@ -789,10 +804,13 @@ task automatic test_timers();
     waited++;
   end
   start = ports[0].last_header_in_at;
-  wait_hub_recovery(1, earlier, 5100 * 45, "credit timer", seen);
+  wait_hub_recovery(1, earlier, 5100 * credit_us, "credit timer", seen);
 
   // the header is routed before it waits, so the 40-cycle forwarding target is allowed past the tick
-  if (seen) check_window("CREDIT_HP_TIMER", int'(ports[1].ltssm.recovery_at - start), 5000 * 45, 5001 * 45 + 40);
+  if (seen) begin
+    check_window("CREDIT_HP_TIMER", int'(ports[1].ltssm.recovery_at - start), 5000 * credit_us,
+                 5001 * credit_us + 40);
+  end
   ports[1].link.hold_credits = 0;
   wait_idle(200_000, "credit timer");
   if (ports[1].link.headers_received != received + 8) begin
@@ -806,6 +824,7 @@ task automatic test_timers();
     if (value != 0) fail($sformatf("credit timer: RECOVERY of port %0d is %0d", p, value));
   end
   reg_write(RegUsCycles, 32'd450);
+  timer_missing_advertisement();
   sb.check_drained("timers");
   check_partners("timers");
 endtask
@@ -1206,24 +1225,33 @@ task automatic cut_measure(int ingress, int egress, int length, int tag, string 
   wait_idle(100_000, label);
 endtask
 
+// start threshold of a cut-through DPH in bytes, from the Forwarding table of the specification
+function automatic int cut_threshold(bit src_gen2, bit dst_gen2);
+  if (src_gen2 && dst_gen2) return NumDs < 7 ? 44 : 60;
+  if (src_gen2) return NumDs < 7 ? 24 : 40;
+  return NumDs < 7 ? 40 : 48;
+endfunction
+
 task automatic test_cut_lines();
-  int settings[4] = '{1, 3, 7, 2};
+  int settings[5] = '{0, 1, 3, 7, 2};
   bit [31:0] value;
+  int start;
   start_hub(8'hff);
   reg_read(RegCutLines, value);
-  if (value[2:0] != 3'd2) fail($sformatf("CUT_LINES reads %0d after reset", value[2:0]));
+  if (value[2:0] != 3'd0) fail($sformatf("CUT_LINES reads %0d after reset", value[2:0]));
   foreach (settings[i]) begin
     int lines;
     lines = settings[i];
     reg_write(RegCutLines, 32'(lines));
-    cut_measure(0, 1, 1024, 32 * lines, $sformatf("CUT_LINES %0d, host to port 1", lines));
-    cut_measure(2, 0, 1024, 32 * lines, $sformatf("CUT_LINES %0d, port 2 to host", lines));
+    start = 32 * lines > cut_threshold(1, 1) ? 32 * lines : cut_threshold(1, 1);
+    cut_measure(0, 1, 1024, start, $sformatf("CUT_LINES %0d, host to port 1", lines));
+    cut_measure(2, 0, 1024, start, $sformatf("CUT_LINES %0d, port 2 to host", lines));
   end
 
   // a DPP shorter than the lines waits whole, up to its last CRC-32 byte
   reg_write(RegCutLines, 32'd7);
   cut_measure(0, 3, 100, 104, "CUT_LINES 7, 100-byte DPP");
-  reg_write(RegCutLines, 32'd2);
+  reg_write(RegCutLines, 32'd0);
   sb.check_drained("cut lines");
   check_partners("cut lines");
 endtask

@@ -218,7 +218,8 @@ module lnh_tb_top;
   endtask
 
   function automatic bit port_ready(int p);
-    return ports[p].link.up && !ports[p].link.awaiting_entry && ports[p].ltssm.state == LNH_LS_U0;
+    return ports[p].link.up && !ports[p].link.awaiting_entry && ports[p].ltssm.state == LNH_LS_U0 &&
+        ports[p].link.lmp.may_send_traffic();
   endfunction
 
   task automatic wait_ready(int first, int last, int limit = 50_000);
@@ -396,6 +397,9 @@ module lnh_tb_top;
   endtask
 
   `include "lnh_tb_tests.svh"
+  `include "lnh_tb_tests_link.svh"
+  `include "lnh_tb_tests_itp.svh"
+  `include "lnh_tb_tests_stress.svh"
 
   // reset behaviour seen at the ports, from the second cycle because the event-driven model of an
   // asynchronous reset only acts on an edge
@@ -414,6 +418,188 @@ module lnh_tb_top;
   assert property (@(posedge clk) reset_checks && !rst_n |-> !irq && !apb_rsp.pready)
   else fail("irq or pready high during reset");
 
+  // test groups
+  bit tests_go = 1'b0;
+  bit test_claimed = 1'b0;
+  bit tests_done = 1'b0;
+
+  // routing and recovery
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_smoke": begin
+        test_claimed = 1'b1;
+        test_smoke();
+        tests_done = 1'b1;
+      end
+      "top_routing": begin
+        test_claimed = 1'b1;
+        test_routing();
+        tests_done = 1'b1;
+      end
+      "top_errors": begin
+        test_claimed = 1'b1;
+        test_errors();
+        tests_done = 1'b1;
+      end
+      "top_reset": begin
+        test_claimed = 1'b1;
+        test_reset();
+        tests_done = 1'b1;
+      end
+      "top_defer": begin
+        test_claimed = 1'b1;
+        test_defer();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // random traffic
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_random", "top_random_lpm": begin
+        test_claimed = 1'b1;
+        power_mix = test == "top_random_lpm";
+        test_random();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // targets and timers
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_perf": begin
+        test_claimed = 1'b1;
+        test_perf();
+        tests_done = 1'b1;
+      end
+      "top_goodput": begin
+        test_claimed = 1'b1;
+        test_goodput();
+        tests_done = 1'b1;
+      end
+      "top_slow_egress": begin
+        test_claimed = 1'b1;
+        test_slow_egress();
+        tests_done = 1'b1;
+      end
+      "top_timers": begin
+        test_claimed = 1'b1;
+        test_timers();
+        tests_done = 1'b1;
+      end
+      "top_idle": begin
+        test_claimed = 1'b1;
+        test_idle();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // registers and scheduling
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_irq": begin
+        test_claimed = 1'b1;
+        test_irq();
+        tests_done = 1'b1;
+      end
+      "top_egress_down": begin
+        test_claimed = 1'b1;
+        test_egress_down();
+        tests_done = 1'b1;
+      end
+      "top_type2_wait": begin
+        test_claimed = 1'b1;
+        test_type2_wait();
+        tests_done = 1'b1;
+      end
+      "top_cut_lines": begin
+        test_claimed = 1'b1;
+        test_cut_lines();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // link management
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_lmp": begin
+        test_claimed = 1'b1;
+        test_lmp();
+        tests_done = 1'b1;
+      end
+      "top_lpm": begin
+        test_claimed = 1'b1;
+        test_lpm();
+        tests_done = 1'b1;
+      end
+      "top_u3_stranded": begin
+        test_claimed = 1'b1;
+        test_u3_stranded();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // power entry and itp
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_lgo_crossing": begin
+        test_claimed = 1'b1;
+        test_lgo_crossing();
+        tests_done = 1'b1;
+      end
+      "top_lgo_gate": begin
+        test_claimed = 1'b1;
+        test_lgo_gate();
+        tests_done = 1'b1;
+      end
+      "top_itp": begin
+        test_claimed = 1'b1;
+        test_itp();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // pool stress
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_stream": begin
+        test_claimed = 1'b1;
+        test_stream();
+        tests_done = 1'b1;
+      end
+      "top_wire_rate": begin
+        test_claimed = 1'b1;
+        test_wire_rate();
+        tests_done = 1'b1;
+      end
+      "top_ecc": begin
+        test_claimed = 1'b1;
+        test_ecc();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
   initial begin
     void'($value$plusargs("name=%s", name));
     void'($value$plusargs("test=%s", test));
@@ -429,31 +615,20 @@ module lnh_tb_top;
     link = '0;
     sb = new();
     sb.num_ds = NumDs;
+    sb.itp.num_ds = NumDs;
     lnh_ref_reset(NumDs);
     if (lnh_ref_selftest() != 0) fail("reference crc self test failed");
     for (int p = 0; p < NumPorts; p++) begin
       ports[p] = new(p, p == 0, sb, 64'(seed) * 1000 + 64'(p), 1);
+      ports[p].link.lmp.enabled = 1;
       lnh_ref_port(p, int'(LNH_LS_DOWN), 1);
     end
 
-    case (test)
-      "top_smoke": test_smoke();
-      "top_routing": test_routing();
-      "top_errors": test_errors();
-      "top_random": test_random();
-      "top_reset": test_reset();
-      "top_defer": test_defer();
-      "top_perf": test_perf();
-      "top_goodput": test_goodput();
-      "top_slow_egress": test_slow_egress();
-      "top_timers": test_timers();
-      "top_idle": test_idle();
-      "top_irq": test_irq();
-      "top_egress_down": test_egress_down();
-      "top_type2_wait": test_type2_wait();
-      "top_cut_lines": test_cut_lines();
-      default: fail($sformatf("unknown test %s", test));
-    endcase
+    // each group of tests runs from an initial block of its own, so that no one coroutine holds every test
+    tests_go = 1'b1;
+    @(posedge clk);
+    if (!test_claimed) fail($sformatf("unknown test %s", test));
+    wait (tests_done);
 
     if (lnh_tb_debug) begin
       for (int p = 0; p < NumPorts; p++) begin

@@ -65,8 +65,41 @@ test-top_random: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 		reason=$$(grep -h -m1 "^FAIL" $(DV_TOP_BUILD)/top_random_small.log $(DV_TOP_BUILD)/top_random_large.log | head -1); \
 		echo "FAIL top_random: $${reason:-no result line, see $(DV_TOP_BUILD)/top_random_*.log}"; exit 1; fi
 
-# the full goodput run, outside make test
+# $(call lnh_top_both,name): the test on both builds, one result line
+define lnh_top_both
+.PHONY: test-$(1)
+test-$(1): DV_TOP_TEST := $(1)
+test-$(1): $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
+	@status=0; \
+	for build in small large; do \
+		$(DV_TOP_BUILD)/$$$$build/sim +name=$(1)_$$$$build +test=$(1) $(DV_TOP_RUN) \
+			> $(DV_TOP_BUILD)/$(1)_$$$$build.log 2>&1 || status=1; \
+		grep -qx "PASS $(1)_$$$$build" $(DV_TOP_BUILD)/$(1)_$$$$build.log || status=1; \
+	done; \
+	if [ $$$$status = 0 ]; then echo "PASS $(1)"; else \
+		reason=$$$$(grep -h -m1 "^FAIL" $(DV_TOP_BUILD)/$(1)_small.log $(DV_TOP_BUILD)/$(1)_large.log | head -1); \
+		echo "FAIL $(1): $$$${reason:-no result line, see $(DV_TOP_BUILD)/$(1)_*.log}"; exit 1; fi
+endef
+
+TESTS += top_itp top_stream top_wire_rate top_ecc
+$(foreach test,top_itp top_stream top_ecc,$(eval $(call lnh_top_both,$(test))))
+$(eval $(call lnh_top_test,top_wire_rate,large))
+
+DV_TOP_LINK_TESTS := top_lmp top_lpm top_u3_stranded top_lgo_crossing top_lgo_gate top_random_lpm
+TESTS += $(DV_TOP_LINK_TESTS)
+$(foreach test,$(DV_TOP_LINK_TESTS),$(eval $(call lnh_top_both,$(test))))
+
+# the full goodput run and CREDIT_HP_TIMER at the reset tick, outside make test
 .PHONY: test-long
 test-long: DV_TOP_TEST := top_goodput_long
 test-long: $(DV_TOP_BUILD)/small/sim
-	@$< +name=top_goodput_long +test=top_goodput +count=20000 +watchdog=60000000 $(DV_TOP_RUN)
+	@status=0; \
+	$< +name=top_goodput_long +test=top_goodput +count=20000 +watchdog=60000000 $(DV_TOP_RUN) || status=1; \
+	$< +name=top_timers_long +test=top_timers +credit_us_cycles=450 +watchdog=4000000 $(DV_TOP_RUN) || status=1; \
+	exit $$status
+
+# the forwarding latencies on the large build, outside make test
+.PHONY: test-top_perf_large
+test-top_perf_large: DV_TOP_TEST := top_perf_large
+test-top_perf_large: $(DV_TOP_BUILD)/large/sim
+	@$< +name=top_perf_large +test=top_perf $(DV_TOP_RUN)

@@ -85,6 +85,8 @@ static struct {
   int state[LNH_REF_MAX_PORTS];
   int gen2[LNH_REF_MAX_PORTS];
   int configured[LNH_REF_MAX_PORTS];
+  int power_mix;
+  uint32_t itp_unit;
 } lnh_ref_hub;
 
 void lnh_ref_config(int depth, int depth_valid, int hub_addr, int tt_periodic) {
@@ -98,8 +100,21 @@ void lnh_ref_port(int port, int state, int gen2) {
   if (port < 0 || port >= LNH_REF_MAX_PORTS) return;
   lnh_ref_hub.state[port] = state;
   lnh_ref_hub.gen2[port] = gen2;
+  if (state != LNH_REF_U0) lnh_ref_itp_supersede(port);
   if (state == LNH_REF_U0) lnh_ref_hub.configured[port] = 1;
   if (state == LNH_REF_DOWN || state == LNH_REF_POLLING) lnh_ref_hub.configured[port] = 0;
+}
+
+/* configuration as completed by the lmp exchange, which lnh_ref_port otherwise assumes at u0 */
+void lnh_ref_configured(int port, int configured) {
+  if (port < 0 || port >= LNH_REF_MAX_PORTS) return;
+  lnh_ref_hub.configured[port] = configured != 0;
+}
+
+/* with power transitions mixed into traffic a header to a port in u1 or u2 is predicted as forwarded, and its
+   deferred copy stands for it */
+void lnh_ref_power_mix(int on) {
+  lnh_ref_hub.power_mix = on != 0;
 }
 
 /* class 0 is type 1, class 1 is type 2 */
@@ -118,7 +133,7 @@ int lnh_ref_route(int ingress, uint32_t dw0, uint32_t dw1, int *egress, int *cop
   *lcw_bits = 0;
 
   if (type == 0x00u) return LNH_REF_LMP_DROP;
-  if (type == 0x0cu) return LNH_REF_ITP_DROP;
+  if (type == 0x0cu) return ingress == 0 ? LNH_REF_ITP : LNH_REF_ITP_DROP;
 
   if (ingress != 0) {
     *egress = 0;
@@ -142,7 +157,9 @@ int lnh_ref_route(int ingress, uint32_t dw0, uint32_t dw1, int *egress, int *cop
   if (nibble > lnh_ref_hub.num_ds) return LNH_REF_MISROUTE;
 
   int state = lnh_ref_hub.state[nibble];
-  int ready = lnh_ref_hub.configured[nibble] && (state == LNH_REF_U0 || state == LNH_REF_RECOVERY);
+  int awake = state == LNH_REF_U0 || state == LNH_REF_RECOVERY ||
+              (lnh_ref_hub.power_mix && (state == LNH_REF_U1 || state == LNH_REF_U2));
+  int ready = lnh_ref_hub.configured[nibble] && awake;
   if (ready) {
     *egress = nibble;
     return LNH_REF_FORWARD;
@@ -166,6 +183,8 @@ typedef struct {
   int egress;
   int cls;
   int state;
+  int itp;
+  int may_skip;
 } lnh_ref_record_t;
 
 typedef struct {
@@ -217,6 +236,7 @@ void lnh_ref_reset(int num_ds) {
   memset(&lnh_ref_hub, 0, sizeof(lnh_ref_hub));
   lnh_ref_hub.num_ds = num_ds;
   lnh_ref_hub.tt_periodic = 0;
+  lnh_ref_hub.itp_unit = 0x10000u;
   for (int i = 0; i < LNH_REF_ENDS; i++) {
     for (int j = 0; j < LNH_REF_ENDS; j++) {
       for (int c = 0; c < 2; c++) {
@@ -242,7 +262,7 @@ void lnh_ref_expect(int ingress, int egress, int cls, uint32_t id) {
     lnh_ref_records = (lnh_ref_record_t *)realloc(lnh_ref_records, (size_t)lnh_ref_capacity * sizeof(lnh_ref_record_t));
   }
   int index = lnh_ref_used++;
-  lnh_ref_records[index] = (lnh_ref_record_t){id, ingress, egress, cls & 1, LNH_REF_PENDING};
+  lnh_ref_records[index] = (lnh_ref_record_t){id, ingress, egress, cls & 1, LNH_REF_PENDING, 0, 0};
   uint32_t slot = lnh_ref_key(egress, id);
   while (lnh_ref_hash[slot] >= 0) slot = (slot + 1) & ((1u << LNH_REF_HASH_BITS) - 1u);
   lnh_ref_hash[slot] = index;
@@ -275,7 +295,10 @@ int lnh_ref_deliver(int egress, int cls, uint32_t id, int *ingress) {
   while (fifo->head < fifo->tail) {
     int head = fifo->slots[fifo->head];
     if (head == index) break;
-    if (lnh_ref_records[head].state == LNH_REF_PENDING) {
+    if (lnh_ref_records[head].state == LNH_REF_PENDING && lnh_ref_records[head].may_skip) {
+      lnh_ref_records[head].state = LNH_REF_LOSSY;
+      lnh_ref_counts[7]++;
+    } else if (lnh_ref_records[head].state == LNH_REF_PENDING) {
       result = LNH_REF_REORDER;
       lnh_ref_records[head].state = LNH_REF_LOSSY;
     }
@@ -339,5 +362,55 @@ uint32_t lnh_ref_oldest(int egress) {
   return 0;
 }
 
-/* 0 expected, 1 delivered, 2 unknown, 3 duplicate, 4 reorder, 5 late, 6 flushed */
+/* 0 expected, 1 delivered, 2 unknown, 3 duplicate, 4 reorder, 5 late, 6 flushed, 7 itp copies skipped */
 int lnh_ref_count(int what) { return (what >= 0 && what < 8) ? lnh_ref_counts[what] : 0; }
+
+/* itp copies and their correction */
+
+/*
+ * An itp copy is queued like a type 1 header from the upstream port, so that it is checked against the host's
+ * headers to the same port. A copy that may never be sent (replaced by a later itp, or withdrawn because its
+ * port left u0) is skipped without a reorder.
+ */
+void lnh_ref_expect_itp(int egress, uint32_t id) {
+  lnh_ref_expect(0, egress, 0, id);
+  lnh_ref_records[lnh_ref_used - 1].itp = 1;
+}
+
+void lnh_ref_itp_supersede(int egress) {
+  for (int first = 1; first <= lnh_ref_hub.num_ds && first < LNH_REF_ENDS; first++) {
+    if (egress >= 0 && first != egress) continue;
+    lnh_ref_fifo_t *fifo = &lnh_ref_fifos[0][first][0];
+    for (int k = fifo->head; k < fifo->tail; k++) {
+      lnh_ref_record_t *record = &lnh_ref_records[fifo->slots[k]];
+      if (record->itp && record->state == LNH_REF_PENDING) record->may_skip = 1;
+    }
+  }
+}
+
+#define LNH_REF_CORR_MAX 0x1fffu
+
+void lnh_ref_itp_unit(uint32_t unit) { lnh_ref_hub.itp_unit = unit & 0xffffffu; }
+
+/* bit p set for every downstream port that gets a copy of an itp from this ingress */
+int lnh_ref_itp_targets(int ingress) {
+  int targets = 0;
+  if (ingress != 0) return 0;
+  for (int port = 1; port <= lnh_ref_hub.num_ds && port < LNH_REF_MAX_PORTS; port++) {
+    if (lnh_ref_hub.state[port] == LNH_REF_U0 && lnh_ref_hub.configured[port]) targets |= 1 << port;
+  }
+  return targets;
+}
+
+/*
+ * The counter's integer part moves by floor(cycles x unit / 2^16) or one more over a residence of that many
+ * cycles, whatever its fraction was at the start. Returns 1 when the residence is past the counter's range.
+ */
+int lnh_ref_itp_window(uint32_t corr_in, uint32_t cycles, int *low, int *high) {
+  uint64_t units = ((uint64_t)cycles * lnh_ref_hub.itp_unit) >> 16;
+  uint64_t least = (uint64_t)(corr_in & LNH_REF_CORR_MAX) + units;
+  uint64_t most = least + 1;
+  *low = (int)(least > LNH_REF_CORR_MAX ? LNH_REF_CORR_MAX : least);
+  *high = (int)(most > LNH_REF_CORR_MAX ? LNH_REF_CORR_MAX : most);
+  return units >= (1ull << 24);
+}

@@ -14,7 +14,8 @@ enum {
   LNH_REF_MISROUTE = 2,
   LNH_REF_DEFER = 3,
   LNH_REF_LMP_DROP = 4,
-  LNH_REF_ITP_DROP = 5
+  LNH_REF_ITP_DROP = 5,
+  LNH_REF_ITP = 6
 };
 
 /* delivery results */
@@ -50,6 +51,8 @@ int lnh_ref_selftest(void);
 void lnh_ref_reset(int num_ds);
 void lnh_ref_config(int depth, int depth_valid, int hub_addr, int tt_periodic);
 void lnh_ref_port(int port, int state, int gen2);
+void lnh_ref_configured(int port, int configured);
+void lnh_ref_power_mix(int on);
 int lnh_ref_class(uint32_t dw0, uint32_t dw1);
 int lnh_ref_route(int ingress, uint32_t dw0, uint32_t dw1, int *egress, int *copy, int *lcw_bits);
 
@@ -60,6 +63,12 @@ void lnh_ref_forget(uint32_t id);
 int lnh_ref_pending(int egress);
 uint32_t lnh_ref_oldest(int egress);
 int lnh_ref_count(int what);
+
+void lnh_ref_expect_itp(int egress, uint32_t id);
+void lnh_ref_itp_supersede(int egress);
+void lnh_ref_itp_unit(uint32_t unit);
+int lnh_ref_itp_targets(int ingress);
+int lnh_ref_itp_window(uint32_t corr_in, uint32_t cycles, int *low, int *high);
 
 #ifdef __cplusplus
 }

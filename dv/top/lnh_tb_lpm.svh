@@ -1,0 +1,290 @@
+typedef class lnh_tb_link;
+
+class lnh_tb_lpm;
+  localparam bit [10:0] LcLgoU1 = 11'b01_00_0000001;
+  localparam bit [10:0] LcLgoU2 = 11'b01_00_0000010;
+  localparam bit [10:0] LcLgoU3 = 11'b01_00_0000011;
+  localparam bit [10:0] LcLau = 11'b01_01_0000000;
+  localparam bit [10:0] LcLpma = 11'b01_11_0000000;
+
+  localparam int Idle = 0;
+  localparam int Requested = 1;
+  localparam int Answered = 2;
+  localparam int Entering = 3;
+
+  localparam int PmLcUs = 4;
+  localparam int PmEntryUs = 8;
+
+  int port;
+  string name;
+  bit facing_hub_ds;
+  lnh_tb_sb sb;
+  lnh_tb_ltssm ltssm;
+  lnh_tb_link link;
+
+  // answers of the partner
+  bit accept_u1 = 1;
+  bit accept_u2 = 1;
+  bit answer = 1;
+  bit send_lpma = 1;
+
+  // handshake state
+  int phase;
+  lnh_link_state_e target;
+  int unsigned phase_at;
+  bit crossed;
+  bit held_lgo;
+  bit [10:0] held_info;
+  bit hub_gate;
+  bit hub_gate_lau;
+  bit [10:0] hub_gate_cause;
+  bit request_flagged;
+  bit follow_flagged;
+
+  // times of the last events, in cycles
+  int unsigned lgo_sent_at;
+  int unsigned hub_lgo_at;
+  int unsigned lau_sent_at;
+  int unsigned lau_received_at;
+  int unsigned hub_request_at;
+  int unsigned entered_at;
+  lnh_link_req_e last_req;
+
+  // counts
+  int lgo_sent;
+  int lgo_received[4];
+  int lau_sent;
+  int lau_received;
+  int lxu_sent;
+  int lxu_received;
+  int lpma_sent;
+  int lpma_received;
+  int answers_withheld;
+  int entries;
+  int refusals;
+  int lc_expiries;
+  int entry_expiries;
+  int gate_violations;
+  int crossings;
+  int errors;
+
+  function new(int port_index, string link_name);
+    port = port_index;
+    name = link_name;
+    facing_hub_ds = port_index != 0;
+  endfunction
+
+  function void error(string text);
+    errors++;
+    if (sb != null) sb.error($sformatf("%s power: %s", name, text));
+  endfunction
+
+  // the partner's timers run on its own clock, whatever US_CYCLES the hub is given
+  function int us_cycles(int microseconds);
+    return microseconds * CyclesPerUs;
+  endfunction
+
+  static function lnh_link_state_e state_of(bit [10:0] info);
+    case (info)
+      LcLgoU1: return LNH_LS_U1;
+      LcLgoU2: return LNH_LS_U2;
+      default: return LNH_LS_U3;
+    endcase
+  endfunction
+
+  static function lnh_link_req_e req_of(lnh_link_state_e state);
+    case (state)
+      LNH_LS_U1: return LNH_REQ_U1;
+      LNH_LS_U2: return LNH_REQ_U2;
+      LNH_LS_U3: return LNH_REQ_U3;
+      default: return LNH_REQ_NONE;
+    endcase
+  endfunction
+
+  function void send(bit [10:0] info);
+    link.pmq.push_back(info);
+  endfunction
+
+  function void clear();
+    phase = Idle;
+    crossed = 0;
+    held_lgo = 0;
+    hub_gate = 0;
+    hub_gate_lau = 0;
+    request_flagged = 0;
+    follow_flagged = 0;
+    link.pm_gate = 0;
+  endfunction
+
+  // initiator
+
+  function bit request(lnh_link_state_e state);
+    if (phase != Idle || ltssm.state != LNH_LS_U0 || !link.up) return 0;
+    send(state == LNH_LS_U1 ? LcLgoU1 : state == LNH_LS_U2 ? LcLgoU2 : LcLgoU3);
+    lgo_sent++;
+    lgo_sent_at = lnh_tb_now;
+    phase = Requested;
+    target = state;
+    phase_at = lnh_tb_now;
+    crossed = 0;
+    link.pm_gate = 1;
+    return 1;
+  endfunction
+
+  // responder
+
+  function bit would_accept(lnh_link_state_e state);
+    if (state == LNH_LS_U3) return 1;
+    if (state == LNH_LS_U1 && !accept_u1) return 0;
+    if (state == LNH_LS_U2 && !accept_u2) return 0;
+    return link.backlog() == 0 && link.lmp.queue.size() == 0;
+  endfunction
+
+  function void answer_lgo(bit [10:0] info);
+    lnh_link_state_e state;
+    if (!answer) begin
+      answers_withheld++;
+      return;
+    end
+    state = state_of(info);
+    if (would_accept(state)) begin
+      send(LcLau);
+      lau_sent++;
+      lau_sent_at = lnh_tb_now;
+      phase = Answered;
+      target = state;
+      phase_at = lnh_tb_now;
+      link.pm_gate = 1;
+    end else begin
+      send(LcLxu);
+      lxu_sent++;
+      hub_gate = 0;
+    end
+  endfunction
+
+  function void command(bit [10:0] info);
+    if (lnh_tb_debug) $display("%0d %s got power command %03h", lnh_tb_now, name, info);
+    case (info)
+      LcLgoU1, LcLgoU2, LcLgoU3: begin
+        lgo_received[int'(info[1:0])]++;
+        hub_lgo_at = lnh_tb_now;
+        hub_gate = 1;
+        hub_gate_lau = 0;
+        hub_gate_cause = info;
+        if (info == LcLgoU3 && port == 0) error("LGO_U3 from the upstream port");
+        if (phase == Requested) begin
+          crossed = 1;
+          crossings++;
+          if (facing_hub_ds) begin
+            held_lgo = 1;
+            held_info = info;
+          end else begin
+            send(LcLxu);
+            lxu_sent++;
+            hub_gate = 0;
+          end
+        end else if (phase != Idle) begin
+          error($sformatf("LGO %03h arrived during a handshake in phase %0d", info, phase));
+        end else begin
+          answer_lgo(info);
+        end
+      end
+      LcLau: begin
+        lau_received++;
+        lau_received_at = lnh_tb_now;
+        if (phase != Requested) begin
+          error("LAU without an LGO_Ux outstanding");
+        end else begin
+          if (crossed && facing_hub_ds) error("a downstream port accepted an LGO_Ux while its own request crossed it");
+          hub_gate = 1;
+          hub_gate_lau = 1;
+          hub_gate_cause = LcLau;
+          if (send_lpma) begin
+            send(LcLpma);
+            lpma_sent++;
+          end
+          phase = Entering;
+          phase_at = lnh_tb_now;
+          held_lgo = 0;
+        end
+      end
+      LcLxu: begin
+        lxu_received++;
+        if (phase != Requested) begin
+          error("LXU without an LGO_Ux outstanding");
+        end else begin
+          refusals++;
+          phase = Idle;
+          link.pm_gate = 0;
+          if (!held_lgo) hub_gate = 0;
+          if (held_lgo) begin
+            held_lgo = 0;
+            answer_lgo(held_info);
+          end
+        end
+      end
+      LcLpma: begin
+        lpma_received++;
+        if (phase == Answered) begin
+          phase = Entering;
+          phase_at = lnh_tb_now;
+        end else if (phase != Entering) begin
+          error("LPMA without an LAU sent");
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // a header from the hub
+  function void header_seen(lnh_tb_packet packet);
+    if (!hub_gate) return;
+    gate_violations++;
+    error($sformatf("header %08h arrived after the hub sent %s and before the link left U0 or the request was refused",
+                    packet.id(), hub_gate_lau ? "LAU" : "LGO_Ux"));
+  endfunction
+
+  // the link enters a low-power state only with both ends agreed
+  function bit allow(lnh_link_req_e req);
+    return phase == Entering && req == req_of(target);
+  endfunction
+
+  function void cycle(lnh_link_req_e req);
+    if (req != last_req && req inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3}) hub_request_at = lnh_tb_now;
+    last_req = req;
+    if (ltssm.state != LNH_LS_U0) return;
+
+    // pm timers of the partner
+    if (phase == Requested && lnh_tb_now - phase_at > 32'(us_cycles(PmLcUs + 1))) begin
+      lc_expiries++;
+      clear();
+      ltssm.partner_recovery = 1;
+      return;
+    end
+    if (phase == Answered && lnh_tb_now - phase_at > 32'(us_cycles(PmEntryUs + 1))) begin
+      entry_expiries++;
+      phase = Entering;
+      phase_at = lnh_tb_now;
+    end
+
+    if (req inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3} && !request_flagged) begin
+      if (!(phase inside {Answered, Entering}) || req != req_of(target)) begin
+        request_flagged = 1;
+        error($sformatf("hub requested %s without an accepted LGO_Ux for it", req.name()));
+      end
+    end
+    if (phase == Entering && !follow_flagged && req != req_of(target) &&
+        lnh_tb_now - phase_at > 32'(us_cycles(PmEntryUs + 2))) begin
+      follow_flagged = 1;
+      error($sformatf("hub did not request %s within PM_ENTRY_TIMER of the handshake", target.name()));
+    end
+  endfunction
+
+  function void link_state(lnh_link_state_e old, lnh_link_state_e state);
+    if (old == LNH_LS_U0 && state inside {LNH_LS_U1, LNH_LS_U2, LNH_LS_U3}) begin
+      entries++;
+      entered_at = lnh_tb_now;
+    end
+    if (state != LNH_LS_U0) clear();
+  endfunction
+endclass
