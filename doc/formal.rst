@@ -60,7 +60,8 @@ The transmit harness assumes the following.
 * The link moves freely between DOWN, Recovery and U0, with at least one cycle outside U0 before each entry.
   The link stays in U0 in the cycle after a link command arrives, so every command acts in U0. ``speed_i``
   changes only while the link is down.
-* The scheduler offers a header in any cycle, of either class, with free DL, DF and DPP flags.
+* The scheduler offers a header in any cycle, of either class, with free DL, DF and DPP flags. It offers no local
+  header, and no Correction is written back, so ``local_ack_o`` must stay low.
 * Link commands arrive only in U0 and never in the cycle of ``u0_entry_i``. LBAD, LCRD_x with any letter and
   class, and unrelated codes arrive at any time. LGOOD_n names the sequence number of a started entry or the
   number just before the oldest entry, because a partner can only acknowledge what it has received. On Gen 1
@@ -206,6 +207,47 @@ the advertisement that follows.
 Every receive job includes deferred DPHs (type DPH, DF set, framed by HPSTART), so the checker also covers their
 credit class, which follows the header type and the TT rule.
 
+Pool bank arbitration
+=====================
+
+``lnh_buf_arb`` is the arbiter of one pool bank. The harness ``formal/lnh_buf_arb_fv.sv`` lets every requester
+raise a request in any cycle and hold it until it is granted, as the writers and readers of ``lnh_buf`` do. The
+checker ``formal/lnh_buf_arb_sva.sv`` counts the cycles each request waits without a grant and states that no
+request waits more than NUM_REQ - 1 cycles, that at most one requester is granted, only a requester that asks,
+that some requester is granted in every cycle with a request, and that ``grant_idx_o`` names the granted one. The
+properties exist in both forms, as for the link units. The Verilator test ``buf_arb_sva`` binds the concurrent
+form to the harness for bank 1 of the small build and bank 3 of the large build and runs 200,000 cycles of random
+load from seed 1. It fails if fewer than 50,000 grants are seen or if no request waits at least half the bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Requesters, banks, bank
+     - Engine
+     - Result
+   * - ``buf_arb_four_bank0``
+     - 4, 2, 0
+     - abc pdr
+     - proved unbounded
+   * - ``buf_arb_four_bank1``
+     - 4, 2, 1
+     - abc pdr
+     - proved unbounded
+   * - ``buf_arb_small``
+     - 12, 2, 1 (the small build)
+     - abc pdr
+     - proved unbounded
+   * - ``buf_arb_large``
+     - 18, 4, 3 (the large build)
+     - abc pdr
+     - proved unbounded
+
+A copy of the checker with the bound lowered by one cycle fails ``buf_arb_four_bank0``, so the bound is exact. The
+proof covers the arbiter alone. That a writer's line queue never holds back its assembler at a word per cycle
+rests on the argument in the packet buffer section and on the assertion ``a_line_queue_room``, which every
+simulation checks, and it is not proved.
+
 Not proved
 ==========
 
@@ -219,6 +261,8 @@ Not proved
   only checked to be withdrawn one cycle after the link leaves U0 or goes down, because every output is
   registered. In that cycle ``crd_valid_o``, ``hdr_valid_o`` and ``rty_valid_o`` can still be high, and only the
   framer's own check of the link state keeps them from being sent.
+* Local headers, ``local_ack_o`` and the Correction write-back of ``lnh_tx_replay`` are not proved. They are
+  checked only by the ``tx_replay_directed`` and ``tx_replay_random`` simulations.
 * The timers are free to expire in the transmit jobs, but their lengths are not checked, and neither is the
   effect of ``wait_credit_i``. Recovery requests of ``lnh_tx_replay`` are not checked.
 * Header and DPP contents beyond the stamped bits, the replica length, ``bind_o.slot`` of rejected binds and

@@ -163,9 +163,12 @@ There are no false paths, multicycle paths or clock groups. The following except
 Results
 =======
 
-The figures below come from one run of each target named in the table on the RTL as it stands. Synthesis slack is
-the worst setup slack at the named corner before placement, with ideal clocks and no wire parasitics. The
-internal figure is the worst path between two registers.
+The figures below come from one run of each target named in the table. Every run was made before ITP multicast,
+link management, power management and the pool's bank arbiter were added, and none has been repeated since, so
+the figures of ``lnh_tx_replay``, ``lnh_router``, ``lnh_sched``, ``lnh_buf``, ``lnh_tx_framer`` and both hubs
+describe an earlier version of those units. ``lnh_itp``, ``lnh_lmp``, ``lnh_lpm``, ``lnh_tx_itp_patch`` and
+``lnh_hubctl`` have no recorded synthesis. Synthesis slack is the worst setup slack at the named corner before
+placement, with ideal clocks and no wire parasitics. The internal figure is the worst path between two registers.
 
 .. list-table::
    :header-rows: 1
@@ -268,8 +271,16 @@ and hold slack at both corners.
      - 1,522.6
      - 35.8
      - 19.3
+   * - ``make pnr-unit UNIT=lnh_rx_ack``
+     - 9,241
+     - 689
+     - 1,052.1
+     - 1,228.2
+     - 10.9
+     - 9.3
 
-The cell counts include the tap, filler and buffer cells that the flow adds. The other units and the hubs have not
-been laid out. The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the
+The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
+``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
+Correction write-back. The other units and the hubs have not been laid out. The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the
 layout of a hub must be made at reduced sizes or unit by unit, and neither has been done for ``lnh_buf``. The
 synthesized netlists have not been simulated.

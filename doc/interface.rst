@@ -36,7 +36,7 @@ Ports
    * - ``rx_sym_i[NP]``
      - in
      - ``lnh_rx_sym_t``
-     - Received symbols from each PCS, four per cycle. No backpressure.
+     - Received symbols from each PCS, at most one word of four per cycle. No backpressure (see Rates).
    * - ``tx_sym_o[NP]``
      - out
      - ``lnh_tx_sym_t``
@@ -85,6 +85,21 @@ offers as the link leaves U0 is then never taken and is discarded by the core. T
 PCS inserts its own. A packet may start in any lane, and symbols are packed back to back within a burst.
 
 Symbol kinds are delivered decoded. The byte of a control symbol is ignored on receive and sent as zero.
+
+Rates
+-----
+
+The link rate R is 1,210 words in 1,800 cycles of ``clk_i`` on Gen 2 and 500 words in 1,800 cycles on Gen 1
+(1.21 GB/s and 0.5 GB/s at 450 MHz). A PCS may deliver a word on ``rx_sym_i`` in every cycle for any length of
+time, and the core takes a word per cycle on every port at once without loss. Cut-through forwarding rests on two
+further rules.
+
+* Inside a DPP, from SDPSTART to DPPEND, the PCS delivers in any n consecutive cycles at least ⌊4·n·R⌋ - 16
+  symbols other than SKP. The 16 symbols are the margin for SKP inside a DPP.
+* ``tx_ready_i`` is set in at most ⌈n·R⌉ of any n consecutive cycles while the link is in U0.
+
+A PCS that breaks either rule can cause a cut-through DPP to be ended with DPPABORT, as described under
+Forwarding. No other function depends on them.
 
 Framing
 -------
@@ -140,13 +155,13 @@ the CRC-16 and DW3 bits 31:16 the Link Control Word (LCW).
      - Compared with the hub address when the nibble is 0.
    * - LMP SubType
      - DW0 8:5
-     - Not used in this release.
+     - Selects the LMP (see Link management).
    * - TT
      - DW1 14:12
      - Periodic mask selects the credit class of a DPH.
    * - ITP Correction
      - DW1 20:8
-     - Not used in this release.
+     - Increased by the residence time on every copy of an ITP (see Isochronous timestamp packets).
    * - Header Sequence Number
      - LCW 3:0
      - 0 to 7 on Gen 1 (bit 3 is zero), 0 to 15 on Gen 2.
@@ -254,10 +269,14 @@ until the LTSSM reports the matching state (``DOWN`` for ``RETRAIN``), then drop
 requests in this order of priority:
 
 1. ``RETRAIN`` from the core reset until the link reports ``DOWN``, and while ``PORT_RETRAIN`` bit p is set.
-2. ``RECOVERY`` after a link-layer error or timer expiry on that port (see Errors).
-3. ``U0`` when a header is deferred to a downstream port in U1 or U2, or queued for it while it is in U1 or U2.
+2. ``RECOVERY`` after a link-layer error or timer expiry on that port (see Errors), PM_LC_TIMER included.
+3. ``U0`` when a header is deferred to a downstream port in U1 or U2, while a port in U1 or U2 is busy or holds
+   U3_REQ, and after RESUME on a port in U3 (see Power management).
+4. ``U1``, ``U2`` or ``U3`` after a power management handshake, and ``U2`` from U1 on the U2 inactivity timeout.
 
-The LTSSM model takes a link from Recovery back to U0 or down, and from U1 or U2 to U0 through Recovery.
+A request of item 4 is also dropped when the link moves to any state other than the requested one. The LTSSM model
+takes a link from Recovery back to U0 or down, from U0 to U1, U2 or U3 and from U1 to U2 on request, and from U1,
+U2 or U3 to U0 through Recovery.
 
 Link layer
 ==========
@@ -359,13 +378,257 @@ starts, which stays within the 0 to +50 % tolerance.
      - 5,000 µs
      - while a header waits for a credit of its class
      - Recovery
+   * - PM_LC_TIMER
+     - 4 µs
+     - from the cycle the port's framer takes LGO_Ux until LAU or LXU is received
+     - Recovery
+   * - PM_ENTRY_TIMER
+     - 8 µs
+     - from the cycle the port's framer takes LAU until LPMA is received
+     - the state is requested
+
+Power management
+----------------
+
+Every port runs power management on its own link, as initiator and as responder. It sends and receives LGO_U1,
+LGO_U2, LGO_U3, LAU, LXU and LPMA, holds the entry gate of its scheduler and raises the link requests U1, U2, U3
+and U0. Its settings are the fields of its ``LPM_CFG`` register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - U1_TIMEOUT
+     - 00h disables U1. The port answers LGO_U1 with LXU and never sends it. 01h to FEh enable U1, and the port
+       sends LGO_U1 after that many µs of inactivity. FFh enables U1, and the port accepts LGO_U1 but never sends
+       it.
+   * - U2_TIMEOUT
+     - The same encoding for U2, in units of 256 µs (01h is 256 µs, FEh is 65,024 µs). On a downstream port the
+       value is also the U2 inactivity timeout in U1.
+   * - FORCE_PM_ACCEPT
+     - The port answers every LGO_U1 and LGO_U2 with LAU, whatever U1_TIMEOUT, U2_TIMEOUT and its traffic.
+   * - U3_REQ
+     - Writing 1 asks a downstream port to send LGO_U3.
+   * - RESUME
+     - Writing 1 asks a port in U3 to return to U0.
+
+With every field at its reset value a port refuses LGO_U1 and LGO_U2 and sends no LGO_Ux. The controller decodes
+Set Link Function and U2 Inactivity Timeout LMPs, which reach it raw, and writes FORCE_PM_ACCEPT and U2_TIMEOUT.
+
+A port is busy while a header is queued for it (deferred copies and LMPs included), a header it has picked is not
+yet sent, a header it has sent is unacknowledged, or, in U0, a header it has received is not yet acknowledged and
+passed to the router, an LCRD_x is owed, or its own advertisement or the partner's is not complete since the
+entry to U0. An ITP copy waiting for the port does not make it busy. The inactivity count of a port
+restarts while the port is busy and in every link state other than U0 and U1, and otherwise advances on each
+microsecond tick. A timeout of T µs expires on the T+1-th tick of the count, as for every timer.
+
+**Responder.** A port that receives LGO_U1 or LGO_U2 answers LAU when that state is enabled and the port is not
+busy, and LXU otherwise. With FORCE_PM_ACCEPT set the answer is LAU. The upstream port answers LGO_U3 with LAU
+whatever its traffic, and a downstream port answers LGO_U3 with LXU. After LAU the port runs PM_ENTRY_TIMER and
+requests the state when LPMA arrives or the timer expires.
+
+**Initiator.** A port sends LGO_U2 when U2_TIMEOUT is 01h to FEh and the inactivity count has reached it, and
+otherwise LGO_U1 when U1_TIMEOUT is 01h to FEh and the count has reached it. The upstream port also requires
+every downstream port to be in U1, U2 or U3 or down for LGO_U1, and in U2 or U3 or down for LGO_U2. On LAU the
+port sends LPMA and requests the state once LPMA is taken by its framer. On LXU the link stays in U0. If neither
+arrives before PM_LC_TIMER expires, the port requests Recovery and counts it in ``RECOVERY``. A request refused
+with LXU is not sent again until the port has been busy or the link has left U0. The inactivity count carries on
+through a refusal, so a refused LGO_U1 is followed by LGO_U2 when U2_TIMEOUT is reached. A downstream port in U1
+requests U2 when the inactivity count reaches U2_TIMEOUT while it is not busy.
+
+**Entry gate.** The gate is set when the port decides to send LGO_Ux or to answer a received LGO_Ux, and stays set
+until LXU is sent or received, PM_LC_TIMER expires or the link is back in U0. While it is set the scheduler starts
+no header on the port, ITPs, LMPs and deferred copies included. The port decides between LAU and LXU, or whether to
+send its LGO_Ux at all, only after the gate has been set for 4 cycles, so that a header picked just before the gate
+counts as busy. An initiator that is then busy clears the gate and sends nothing. An LGO_Ux received while the
+port is still deciding whether to send its own, or waits before LGO_U3, ends the initiation unsent and is answered
+by the responder rule with the gate kept set and the 4 cycles counted again. A held U3_REQ stays held. Link
+commands other than LGO_Ux, LAU and LPMA still flow while the gate is set.
+
+**Wake.** A port in U1 or U2 requests U0 while it is busy or holds U3_REQ, so a link that reaches U1 or U2 with
+anything queued for it is woken at once. A header deferred to a downstream port in U1 or U2 wakes it as stated
+under Deferral.
+
+**U3.** U3_REQ on a downstream port is held from the write until LGO_U3 is taken by the framer, and is dropped when
+the link goes down or is in U3. The port sets the entry gate, waits until nothing is in flight or unacknowledged
+on it (headers may stay queued), and sends LGO_U3. PM_LC_TIMER, LAU, LPMA and LXU then follow the initiator rules.
+U3_REQ on the upstream port is ignored. When a downstream port reaches U3, every header still queued for it, and
+any header picked but not yet sent, is returned upstream as deferred, with DF and Hub Depth set and no DPP, and its
+buffer is freed (Deferral gives the order and the exceptions). Headers routed to it while it is in U3 are
+deferred without a copy. RESUME on a port in U3 requests U0 until the link reports U0 or goes down, and is ignored
+in every other state. On the upstream port this is a remote wake, which the controller requests only when the host
+has enabled it. A wake started by the partner is seen as a change of the port's link state in ``PORT_STATE``,
+with its ``PORT_CHANGE`` bit and the LINK_CHANGE interrupt, as for every change of link state.
+
+**Crossing requests.** A downstream port that has sent LGO_Ux and receives LGO_U1 or LGO_U2 before its answer
+replies LXU and keeps waiting for its own answer. The upstream port in the same position holds the received
+request until the partner answers its own. After LXU it answers the held request by the responder rule, and after
+LAU or PM_LC_TIMER expiry it drops the held request unanswered. With both ends following these rules exactly one
+of two crossing requests succeeds, and both ends reach the same state.
+
+LAU, LXU and LPMA that arrive with no request of the port outstanding are ignored, and so is LGO_Ux while the port
+answers an earlier one or completes an accepted handshake. ``LPM_ENTRY`` counts every LAU the port sends or receives, and ``LPM_REJECT`` every LXU it
+sends or receives. A move from U1 to U2 on the inactivity timeout is not counted.
+
+Link management
+===============
+
+Link management packets (LMPs) are headers with Type 00000b. They pass between the two ends of one link and are
+never routed to another port or to the controller's mailbox. The hub sends and receives them as Type 1 headers
+under the link layer rules above, so each LMP waits for a Type 1 credit, carries a sequence number, is
+acknowledged with LGOOD_n and is resent after LBAD or Recovery like any other header. A received LMP is
+acknowledged on its link and its buffer is released at once.
+
+The SubType in DW0 bits 8:5 selects the LMP. The digest lays out no LMP field beyond Type and SubType, so the core
+reads nothing else, and every payload is passed to the controller raw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SubType
+     - LMP
+     - On receive
+   * - 0001b
+     - Set Link Function
+     - captured for the controller
+   * - 0010b
+     - U2 Inactivity Timeout
+     - captured for the controller
+   * - 0011b
+     - Vendor Device Test
+     - captured for the controller
+   * - 0100b
+     - Port Capability
+     - port configuration, captured for the controller
+   * - 0101b
+     - Port Configuration
+     - port configuration, captured for the controller
+   * - 0110b
+     - Port Configuration Response
+     - port configuration, captured for the controller
+   * - 0111b
+     - Precision Time Management
+     - captured for the controller
+   * - 0000b, 1000b to 1111b
+     - reserved
+     - dropped and counted (``LMP_DROP`` of the port)
+
+The controller decodes Set Link Function and U2 Inactivity Timeout and applies them by writing ``LPM_CFG`` of the
+port.
+
+Port configuration
+------------------
+
+Every entry of a port to U0 from Polling starts the exchange below. Until it completes the port is not
+configured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 30 26
+
+   * - Port
+     - At entry to U0
+     - Then
+     - Configured when
+   * - downstream
+     - sends Port Capability
+     - sends Port Configuration when the partner's Port Capability is received
+     - Port Configuration Response is received
+   * - upstream
+     - sends Port Capability
+     - sends Port Configuration Response when the host's Port Configuration is received
+     - the partner acknowledges that Response with LGOOD_n
+
+The upstream port also becomes configured when it receives a good TP, DPH or ITP after it has handed its
+Response to its link layer, because the host sends one only once it has received the Response. That header is
+routed as coming from a configured port. A lost LGOOD_n for the Response therefore costs no traffic.
+
+The progress of each port is shown in ``LMP_STATE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - State
+     - Downstream port
+     - Upstream port
+   * - IDLE
+     - link down, or up and not yet in U0 since Polling
+     - as downstream
+   * - CAP
+     - Port Capability sent or waiting to be sent, partner's Port Capability awaited
+     - Port Capability sent or waiting to be sent, Port Configuration awaited
+   * - CFG
+     - Port Configuration sent or waiting to be sent, Response awaited
+     - Response sent or waiting to be sent, its LGOOD_n or a TP, DPH or ITP awaited
+   * - DONE
+     - configured
+     - configured
+
+Configuration survives Recovery, U1, U2 and U3. An exchange that is interrupted by Recovery continues after it,
+because its LMPs are resent like any header. When the link goes down (``DOWN`` or ``POLLING``) the configuration is
+lost, ``LMP_STATE`` returns to IDLE and every LMP the port has not yet handed to its link layer is discarded.
+
+A configuration LMP that the table does not expect has no effect on the state and is captured like any other LMP.
+This covers the following cases:
+
+* a Port Capability received by a downstream port after its first one, and every Port Capability received by the
+  upstream port,
+* a Port Configuration received by a downstream port, or by the upstream port after its first one,
+* a Port Configuration Response with no Port Configuration outstanding, that is, received by the upstream port,
+  or by a downstream port before its Port Configuration has been handed to its link layer or after it is
+  configured.
+
+LMPs the hub sends
+------------------
+
+Each LMP of the exchange has DW0 bits 4:0 set to 00000b, bits 8:5 set to its SubType and bits 31:9 taken from
+bits 31:9 of the first payload register. DW1 and DW2 are the second and third payload registers. The payload
+registers are ``LMP_CAP_DW0..2`` for Port Capability, ``LMP_CFG_DW0..2`` for Port Configuration and
+``LMP_RSP_DW0..2`` for Port Configuration Response. An LMP takes the register values of the cycle in which the
+port prepares it for sending, at the earliest one cycle after the exchange calls for it. The controller therefore
+writes them before the link trains. The reset values are zero, so configuration completes with no access by the
+controller.
+
+The controller sends any LMP on any port by writing ``LMP_TX_DW0..2`` and then ``LMP_TX_CTRL`` with the port
+number. The port sends DW0 to DW2 as written, except that DW0 bits 4:0 are sent as 00000b. The port takes the LMP
+into a buffer of one entry, which clears ``LMP_TX_STATUS.BUSY``. The LMP waits while the link is up and outside
+U0. A port whose link is down takes the LMP and discards it, and the same happens to an LMP still waiting in the
+port when its link goes down.
+
+The port prepares its LMPs one at a time and offers each to its link layer. When it prepares the next one, an
+exchange LMP that is owed goes ahead of the controller's. LMPs leave in U0 ahead of every other header, whether the
+port is configured or not, and only while the power management entry gate is clear. An LMP waiting to be sent
+counts as a queued header for power management.
+
+Capture for the controller
+--------------------------
+
+Every received LMP of a defined SubType is captured raw (DW0 to DW2) into the LMP receive queue of four entries
+with the number of its port, and sets ``IRQ_STATUS.LMP_RX``. The controller reads it through ``LMP_RX_DW0..2`` and
+``LMP_RX_INFO`` and removes it with ``LMP_RX_CTRL``. Each port holds one captured LMP on its way to the queue. An
+LMP that arrives while that entry is still occupied is not captured and counts in the port's ``LMP_DROP``. Its
+effect on the port configuration applies all the same.
+
+Traffic before configuration
+----------------------------
+
+Only link commands and LMPs leave a port that is not configured. A header routed to a downstream port that is not
+configured is deferred (see Deferral). A header queued for the upstream port waits until the upstream port is
+configured.
+
+A TP, DPH or ITP received on a port that is not configured is acknowledged on its link, dropped and counted in
+the port's ``UNCFG_DROP``. Its buffer is released at once and its DPP is discarded. The one exception is the
+header that completes the upstream port's configuration, described under Port configuration.
 
 Routing
 =======
 
 Every stored header is routed by the core in the order its port received it.
 
-From the upstream port, LMPs stay on the link and ITPs are handled as described under Not in this release. A TP or
+From the upstream port, LMPs stay on the link and ITPs are copied as described under Isochronous timestamp packets. A TP or
 DPH goes to the hub's controller while ``HUB_CFG.DEPTH_VALID`` is 0. Otherwise the Route String nibble at the hub's
 depth d (DW0 bits 8+4d to 5+4d) decides. A nibble of 0 with a Device Address equal to ``HUB_CFG.HUB_ADDR`` goes to
 the controller. A nibble from 1 to N goes to that downstream port. Any other nibble, and a nibble of 0 with
@@ -373,6 +636,11 @@ another Device Address, is dropped and counted (``MISROUTE``). A Hub Depth above
 
 From a downstream port, TPs and DPHs go to the upstream port. ITPs from a downstream port are dropped and counted
 (``ITP_DROP``). Headers written by the controller go to the upstream port.
+
+Every LMP goes to the link management of the port that received it. A TP, DPH or ITP from a port that is not
+configured is dropped before any of the rules above (see Traffic before configuration). On a downstream port, a
+header received after the Port Configuration Response that completes the configuration counts as coming from a
+configured port.
 
 Deferral
 --------
@@ -383,13 +651,99 @@ in U1 or U2 a copy with the same DF and Hub Depth values and no DPP is also queu
 port is in U0, in order with the port's other headers. A header routed to a port in Recovery is not deferred. It
 waits in the port's queue like every header already queued for a port that leaves U0.
 
+When a downstream port reaches U3, the headers queued for it and those picked but not yet sent go back upstream
+in the same way, one per cycle, in the order in which they were queued. A header routed to the port while it is
+in U3 follows them. A deferred copy queued for the port is released instead, because its header has already gone
+upstream. An ITP copy is withdrawn (see Isochronous timestamp packets), and an LMP waits for the port to return
+to U0. If the link leaves U3
+before every header has gone back, the rest stay queued and are sent when the port is in U0.
+
 Forwarding
 ----------
 
-A DPH and its DPP leave together. A DPH is sent as soon as it is routed when its source port runs at the speed of
-the egress port or faster, the egress is Gen 1 or the DPH had a valid replica, and ``CUT_LINES`` lines (32 bytes
-each) of its DPP are stored or the DPP is complete. Otherwise the DPH waits until its whole DPP is stored. A DPP
-that the egress overtakes, or that arrived bad, is ended with DPPABORT.
+A DPH and its DPP leave together. A DPH may start before its DPP is complete (cut-through) when its source port
+runs at the speed of the egress port or faster, the egress is Gen 1 or the DPH had a valid replica, and the
+ingress has received the start threshold of the speed pair in bytes of the DPP, or ``CUT_LINES`` x 32 bytes if
+that is more. Otherwise the DPH waits until its whole DPP is stored. A DPP that arrived bad, or that the egress
+overtakes because a PCS broke the rate rules of the symbol interface, is ended with DPPABORT. While both PCSs keep
+those rules, a cut-through DPP on a clean link is never ended with DPPABORT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ingress to egress
+     - Start threshold, small build
+     - Start threshold, large build
+   * - Gen 2 to Gen 2
+     - 44 bytes
+     - 60 bytes
+   * - Gen 2 to Gen 1
+     - 24 bytes
+     - 40 bytes
+   * - Gen 1 to Gen 1
+     - 40 bytes
+     - 48 bytes
+
+The thresholds count DPP data bytes, without SDPSTART. With the hub idle, the DPH's start set leaves between 1 and
+40 cycles after the threshold byte is on ``rx_sym_i``.
+
+Isochronous timestamp packets
+-----------------------------
+
+Every ITP received correctly on the upstream port is acknowledged on its link like any header, and its receive
+buffer is freed at once. The core holds the ITP in its own registers and sends one copy on every eligible
+downstream port. ITPs are not routed, so the Route String, the Device Address and ``HUB_CFG`` play no part. An ITP
+from a downstream port is dropped and counted (``ITP_DROP``).
+
+The core takes the ITP between 1 and 64 cycles after its last symbol is on ``rx_sym_i``, and in that cycle a
+downstream port is eligible when its link is in U0 and its configuration is complete. A port whose link state or
+configuration changes within that window may or may not get a copy. An ITP is never deferred and never wakes a
+link, so a port in U1, U2, U3, Recovery or down, or not yet configured, gets no copy.
+
+Each copy is a Type 1 header of its egress. It waits for a Type 1 credit and for the port's scheduler and counts as
+Type 1 for ``TYPE2_WAIT``. A copy leaves after every Type 1 header that the upstream port received before the ITP
+and that is routed to the same port, and ahead of every Type 1 header that the upstream port received after the
+ITP. Its order against headers from other sources is free.
+
+A copy that has not been sent is withdrawn when its link leaves U0 or its configuration is lost, and a withdrawn
+copy is not counted. The one exception is a copy that the port's scheduler has already picked when its link enters
+Recovery. Such a copy can instead be sent after the Recovery, with DL set like every resend. Once sent, the copy is
+a header of the link like any other. It carries a sequence number, is acknowledged by LGOOD_n, is resent after LBAD
+or Recovery, and is discarded when the link goes down.
+
+When a new ITP arrives while a port still holds a copy of the previous one that the scheduler has not picked, the
+new ITP replaces that copy, and the replaced copy is counted in the port's ``ITP_MISS``. The port then gets the new
+ITP if it is eligible.
+
+Correction
+~~~~~~~~~~
+
+A time counter advances by ``ITP_UNIT`` every cycle of ``clk_i``. It is an unsigned fixed-point number with 24
+integer and 16 fraction bits, and it wraps. The core records the integer part T0 in the cycle in which the last
+symbol of the ITP is on ``rx_sym_i`` of the upstream port, and the integer part T1 in the cycle in which the first
+symbol of a copy's start set is taken on ``tx_sym_o`` of its port (``valid`` and ``tx_ready_i`` both set). The
+Correction field of the copy is
+
+    min(1FFFh, C + ((T1 - T0) mod 2^24))
+
+where C is the Correction of the received ITP. For a residence of R cycles, T1 - T0 is floor(R x ``ITP_UNIT`` /
+2^16) or one more, so the Correction is accurate to one unit. The residence includes every delay at the egress: a
+packet already leaving, ``tx_ready_i`` held low, an LBAD and its LRTY, and a Recovery before the first
+transmission. The rule holds while R x ``ITP_UNIT`` / 2^16 stays below 2^24, which is 37 ms at the reset value of
+``ITP_UNIT``. A longer residence, possible only through long Recovery, can give a Correction that is too small.
+
+The copy's first transmission is the first one whose start set's first symbol is taken. Every later transmission
+of that copy carries the same Correction and has DL set, as every resend does, also when the link enters Recovery
+in the cycles right after that symbol. A copy that was picked but never
+started before its link left U0 takes its Correction at the first transmission after the link returns, with DL
+set. Every copy carries the DL bit of the received ITP. The core recomputes the CRC-16 of every copy whose
+Correction it changes. Every other field of the ITP, including Bus Interval Adjustment Control and the
+Isochronous Timestamp, is sent as received.
+
+``ITP_UNIT`` holds the Correction units per cycle of ``clk_i`` with 16 fraction bits. The controller sets it to the
+period of ``clk_i`` divided by the Correction unit (the isochronous timestamp granularity). Its reset value of
+010000h counts one unit per cycle. A new value takes effect in the cycle after the write, and a copy in the hub at
+that moment is measured partly at the old rate and partly at the new.
 
 Ordering
 ========
@@ -401,6 +755,11 @@ A header is ready when it is queued for the egress, its DPP is far enough along 
 and the link holds a credit of its class. It counts as sent when the egress picks it for transmission.
 Among ingress ports of one class the order is round robin, so it is free between ports. Nothing is sent to a port
 outside U0. Remote credits stay between 0 and the advertised count.
+
+LMPs and ITP copies are Type 1 headers of their egress. An LMP goes ahead of every header of its port that is not
+yet picked, and it counts as a Type 1 header for ``TYPE2_WAIT``. Headers that go back upstream as deferred keep the
+order of their arrival among those routed to one downstream port. A header returned from a port in U3 can follow
+deferred headers that the upstream port received after it for other downstream ports.
 
 Packet release
 ==============
@@ -451,6 +810,12 @@ Errors
    * - Route String nibble out of range
      - dropped
      - ``MISROUTE``
+   * - TP, DPH or ITP received on a port that is not configured
+     - dropped
+     - ``UNCFG_DROP``
+   * - LMP with a reserved SubType, or received while the port's captured LMP still waits for the queue
+     - dropped, not captured
+     - ``LMP_DROP`` of the port
 
 Every LBAD sent counts in ``LBAD_SENT``, every replay in ``REPLAY`` and every Recovery request in ``RECOVERY``.
 
@@ -514,11 +879,16 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
    * - 020h
      - CUT_LINES
      - RW
-     - 2:0 lines of a DPP stored before a cut-through DPH may start (1 to 7). Reset 2.
+     - 2:0 lines (32 bytes each) of a DPP that must have been received before a cut-through DPH may start, where
+       that is more than the start threshold of the speed pair (0 to 7). Reset 0.
    * - 024h
      - IDLE_US
      - RW
      - 15:0 idle interval before LUP or LDN, in µs. Reset 10.
+   * - 028h
+     - ITP_UNIT
+     - RW
+     - 23:0 Correction units per cycle of ``clk_i``, unsigned with 16 fraction bits (8.16). Reset 010000h.
    * - 040h
      - PORT_RETRAIN
      - RW
@@ -528,10 +898,21 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
      - RO
      - 4 bits per port from bit 4p: 2:0 link state (encoding of ``lnh_link_state_e``), 3 speed (1 = Gen 2).
        Follows ``link_i`` within three cycles.
+   * - 048h
+     - PORT_CHANGE
+     - W1C
+     - bit p is set when the link state of port p changes (see Link state). Reset 0.
+   * - 04Ch
+     - LMP_STATE
+     - RO
+     - 2 bits per port from bit 2p: 0 IDLE, 1 CAP, 2 CFG, 3 DONE (encoding of ``lnh_lmp_state_e``). Port p is
+       configured while its field is DONE.
    * - 050h
      - IRQ_STATUS
      - W1C
-     - 0 ECC_UNCORR, 1 RECOVERY (any port), 2 MBX_RX (a packet for the controller is waiting), 3 MBX_TX_DONE.
+     - 0 ECC_UNCORR, 1 RECOVERY (any port), 2 MBX_RX (a packet for the controller is waiting), 3 MBX_TX_DONE,
+       4 LMP_RX (an LMP is waiting in the LMP receive queue), 5 LINK_CHANGE (any bit of PORT_CHANGE),
+       6 LMP_TX_DONE.
    * - 054h
      - IRQ_ENABLE
      - RW
@@ -544,10 +925,6 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
      - ITP_DROP
      - RC
      - Counter
-   * - 068h
-     - LMP_DROP
-     - RC
-     - Counter
    * - 06Ch
      - HS_DROP
      - RC
@@ -556,7 +933,8 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
      - port p counters
      - RC
      - +00h HDR_ERR, +04h SEQ_ERR, +08h LBAD_SENT, +0Ch REPLAY, +10h RECOVERY, +14h NO_CREDIT, +18h LCMD_DROP,
-       +1Ch DPP_BAD, +20h TX_EDB, +24h ECC_CORR, +28h ECC_UNCORR
+       +1Ch DPP_BAD, +20h TX_EDB, +24h ECC_CORR, +28h ECC_UNCORR, +2Ch ITP_MISS, +30h UNCFG_DROP,
+       +34h LMP_DROP, +38h LPM_ENTRY, +3Ch LPM_REJECT
    * - 300h, 304h, 308h
      - MBX_TX_HDR0..2
      - RW
@@ -593,25 +971,108 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
      - MBX_RX_CTRL
      - WO
      - Writing bit 0 releases the current packet and moves to the next.
+   * - 400h + 4p
+     - LPM_CFG port p
+     - RW
+     - 7:0 U1_TIMEOUT, 15:8 U2_TIMEOUT, 16 FORCE_PM_ACCEPT. Reset 0. 17 U3_REQ and 18 RESUME are write-only
+       request bits that read as zero.
+   * - 500h, 504h, 508h
+     - LMP_CAP_DW0..2
+     - RW
+     - Payload of the Port Capability LMP the hub sends: DW0 bits 31:9, DW1 and DW2. DW0 bits 8:0 read as zero.
+       Reset 0.
+   * - 510h, 514h, 518h
+     - LMP_CFG_DW0..2
+     - RW
+     - Payload of the Port Configuration LMP a downstream port sends, as above. Reset 0.
+   * - 520h, 524h, 528h
+     - LMP_RSP_DW0..2
+     - RW
+     - Payload of the Port Configuration Response LMP the upstream port sends, as above. Reset 0.
+   * - 540h, 544h, 548h
+     - LMP_TX_DW0..2
+     - RW
+     - DW0 to DW2 of an LMP the controller sends (see LMPs the hub sends). Reset 0.
+   * - 54Ch
+     - LMP_TX_CTRL
+     - WO
+     - 2:0 port. Writing sends the LMP of LMP_TX_DW0..2 on that port. Ignored while BUSY is 1 and for a port
+       the build does not have.
+   * - 550h
+     - LMP_TX_STATUS
+     - RO
+     - 0 BUSY (an LMP written to LMP_TX_CTRL has not yet been taken by its port).
+   * - 560h, 564h, 568h
+     - LMP_RX_DW0..2
+     - RO
+     - DW0 to DW2 of the oldest LMP in the LMP receive queue.
+   * - 56Ch
+     - LMP_RX_INFO
+     - RO
+     - 2:0 port it arrived on, 31 VALID.
+   * - 570h
+     - LMP_RX_CTRL
+     - WO
+     - Writing bit 0 removes the oldest LMP from the queue.
 
 Counters are 16 bits, saturate at FFFFh, and clear when read (RC). A counter event in the cycle of the read is
 counted after the clear.
 
-Not in this release
-===================
+A write takes effect at the clock edge that ends its setup cycle. Where an event sets a W1C bit in the setup cycle
+of a write that clears it, the event wins and the bit stays set. This holds for ``IRQ_STATUS`` and
+``PORT_CHANGE``.
 
-The following parts of the hub are not built, and the core behaves as stated instead.
+Link state
+----------
 
-* LMP exchange (Port Capability, Port Configuration and Response). A port counts as configured from its entry to
-  U0. Received LMPs are acknowledged on the link and dropped (``LMP_DROP``).
-* Power management. The core never sends LGO_Ux and answers every LGO_U1, LGO_U2 and LGO_U3 with LXU.
-* ITP multicast and Correction. Received ITPs are acknowledged and dropped (``ITP_DROP``).
+``PORT_STATE`` and ``LMP_STATE`` show ``link_i`` and each port's configuration state one cycle late. Bit p of
+``PORT_CHANGE`` is set in the cycle in which ``PORT_STATE`` first shows a new link state of port p, so a read of
+``PORT_STATE`` after the bit is seen returns that state or a later one. A change of ``link_i.speed`` alone is not a
+change. The state that ``link_i`` reports in the first cycle after reset is taken as the starting point and is not
+a change.
 
-The power unit, when it is built, follows these rules in addition to the ones above.
+Interrupts
+----------
 
-* LGO_U3 is sent on a downstream port only with nothing unacknowledged on it. When the port reaches U3, every
-  header still queued for it is returned upstream as deferred, with DF and Hub Depth set and no DPP, and its
-  buffer is freed.
-* A downstream port that has sent LGO_U1 or LGO_U2 and receives a crossing LGO_U1 or LGO_U2 answers it with LXU.
-  The upstream port in the same position waits for the partner's answer to its own request before it answers
-  the partner's.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Bit
+     - Set
+   * - 0 ECC_UNCORR
+     - by every uncorrectable ECC error of the Errors table, in the cycle it is found
+   * - 1 RECOVERY
+     - by every Recovery request of any port
+   * - 2 MBX_RX
+     - in every cycle in which ``MBX_RX_INFO.VALID`` is 1
+   * - 3 MBX_TX_DONE
+     - when the buffer of the packet sent through ``MBX_TX_CTRL`` is released
+   * - 4 LMP_RX
+     - in every cycle in which ``LMP_RX_INFO.VALID`` is 1
+   * - 5 LINK_CHANGE
+     - in every cycle in which any bit of ``PORT_CHANGE`` is 1
+   * - 6 LMP_TX_DONE
+     - when the port named in ``LMP_TX_CTRL`` takes the LMP, one cycle after BUSY clears
+
+MBX_RX, LMP_RX and LINK_CHANGE are levels, so writing one to them has no lasting effect until the packet is
+released, the LMP receive queue is empty or ``PORT_CHANGE`` is cleared.
+
+Power and link management registers
+-----------------------------------
+
+``LPM_CFG`` exists for every port of the build, upstream port included. Its fields reach the port in the access
+cycle of the write, and their meaning is given under Power management. A write with U3_REQ or RESUME set gives the
+port a request of one cycle, the access cycle of the write, and the register keeps no trace of it. Both bits may be
+set in one write, and both requests are then given.
+
+``LMP_CAP_DW0..2``, ``LMP_CFG_DW0..2`` and ``LMP_RSP_DW0..2`` store what is written, except DW0 bits 8:0, which
+are not stored. A write to ``LMP_TX_CTRL`` while BUSY is 0 copies ``LMP_TX_DW0..2`` and the port number and sets
+BUSY, so the three registers can be rewritten for the next LMP at once. BUSY clears when the port takes the LMP.
+
+The LMP receive queue holds four LMPs in arrival order, each with the number of its port. While it holds fewer
+than four, it takes one LMP per cycle from the ports that offer one. When several offer at once, it takes the
+first of them at or after the port that follows the one taken last, in increasing port number with wrap-around,
+and port 0 comes first after reset. A port whose LMP is not taken keeps offering it. ``LMP_RX_DW0..2`` and
+``LMP_RX_INFO`` show the oldest LMP and read as zero while the queue is empty. Writing one to bit 0 of
+``LMP_RX_CTRL`` removes the oldest LMP, and such a write to an empty queue is ignored.

@@ -28,12 +28,17 @@ Models
        the partner it paces ``tx_ready_i`` at the same rate and can drop a set share of the remaining slots as
        backpressure. In either direction it corrupts symbols at a set rate in parts per million. A corrupted data
        symbol has one bit flipped in three cases out of four and otherwise becomes a control symbol, and a
-       corrupted control symbol changes kind. Corrupted symbols are counted.
+       corrupted control symbol changes kind. Corrupted symbols are counted. In word-per-cycle mode it delivers a
+       word toward the hub in every cycle while its partner has symbols to send, so that every packet arrives as
+       one burst of back-to-back words. ``tx_ready_i`` keeps the link rate, as the rate rules of the
+       specification require.
    * - LTSSM
      - Trains from DOWN through POLLING (900 cycles) to U0, runs Recovery for 1,350 cycles (3 µs) and returns to
-       U0, and answers every ``link_req_o`` value. U1, U2 and U3 are left through Recovery. ``RETRAIN`` takes the
-       link to DOWN, where it stays while the request is held, and the link then trains again. A test can take a
-       link down, keep it down, send it to U1, U2 or U3, or wake it.
+       U0, and answers every ``link_req_o`` value. It enters U1, U2 or U3 on a request of the hub only once the
+       partner has agreed to that state in the power management handshake (see below), and it goes from U1 to
+       U2 on a U2 request. U1, U2 and U3 are left through Recovery. ``RETRAIN`` takes the link to DOWN, where it
+       stays while the request is held, and the link then trains again. A test can take a link down, keep it
+       down, send it to U1, U2 or U3 without a handshake, or wake it from the partner's side.
    * - Link partner
      - Implements the link layer of the interface specification on its own side: framing with three of four
        symbols, CRC-16, CRC-5 and CRC-32, the Gen 2 Length replica, sequence numbers, LGOOD_n and LBAD in header
@@ -43,12 +48,38 @@ Models
        number of cycles after the header arrives. On request it drops a set number of its LGOOD_n, holds its
        LGOOD_n back until a test lets them go, withholds its LCRD_x, or tags one DPP byte so that the cycle it
        enters the hub is recorded.
+   * - LMP exchange
+     - After every training from Polling the host and each device run port configuration from their own side.
+       Each sends Port Capability. The host sends Port Configuration once the hub's Port Capability has arrived
+       and counts as configured when the hub's Response arrives. A device answers the hub's Port Configuration
+       with a Response and counts as configured when that Response is acknowledged. Neither sends a TP, DP or
+       ITP before it is configured, and each LMP goes ahead of other headers as a Type 1 header with its own
+       sequence number and credit. The partner checks the order and subtype of every LMP from the hub, its DW0
+       bits 31:9, DW1 and DW2 against the payload registers as last written, and that no TP, DPH or ITP arrives
+       before its side of the exchange is complete. A test can delay, withhold, corrupt (bad CRC-16) or lose
+       (damaged start set) the next LMP of a subtype, or send any LMP. The exchange runs in every top-level
+       test, so no test relies on a port being configured from its entry to U0.
+   * - Power management
+     - The host and each device answer LGO_U1 and LGO_U2 with LAU when the state is enabled in the model and
+       nothing is queued or unacknowledged on their side, and with LXU otherwise, and always accept LGO_U3.
+       After LAU they enter the state on LPMA or on PM_ENTRY_TIMER expiry (9 µs). As initiators they send
+       LGO_Ux at a test's request, answer LAU with LPMA (unless told to withhold it), stay in U0 on LXU, and
+       request Recovery when neither arrives within PM_LC_TIMER (5 µs). Their own headers wait from LGO_Ux or
+       LAU until the handshake ends. A device holds a crossing LGO_Ux until the hub answers its own request, and
+       the host answers a crossing LGO_Ux with LXU. A test can make the partner refuse, withhold its answer or
+       its LPMA. The partner reports a hub request for U1, U2 or U3 without an accepted handshake for that
+       state, a handshake after which the hub does not request the state within PM_ENTRY_TIMER (10 µs allowed),
+       a header that arrives after the hub's LGO_Ux or LAU while the link is still in U0 and the request was not
+       refused, LAU, LXU or LPMA with no request outstanding, and LAU from a downstream port whose own request
+       crossed the device's.
    * - Host and devices
      - The host sends TPs and DPs to a device by Route String and Device Address and answers every DP from a
        device with an acknowledgment TP, or with a retry TP when its CRC-32 failed, it ended with DPPABORT or it
        was lost. Devices answer requests, acknowledge or retry DPs in the same way, and send their own DPs
        upstream. A deferred header that comes back to the host marks its transfer as deferred, and a device that
-       receives a DF copy answers with an ERDY TP, after which the host sends the transfer again.
+       receives a DF copy answers with an ERDY TP, after which the host sends the transfer again. In top_random
+       and top_goodput the host also sends an ITP every 2,250 cycles, which is the bus interval of 125 µs scaled
+       down by 25. Each device model checks the ITP copies it receives (see Scoreboard checks).
    * - APB driver and mailbox
      - Accesses registers from the register table and checks that every access outside reset completes in two
        cycles. A polling task drains ``MBX_RX`` into the scoreboard and a task sends controller packets through
@@ -62,9 +93,10 @@ Simplifications
 ---------------
 
 The partner runs PENDING_HP_TIMER at 12 µs (within the +50 % tolerance of 10 µs) and requests Recovery on
-expiry. It does not run CREDIT_HP_TIMER and sends no LUP, LDN or power management commands. It ignores the power
-management commands it receives and checks every LUP and LDN (see Scoreboard checks). Polling and Recovery are
-much shorter than on a real link, so that tests stay short.
+expiry. It does not run CREDIT_HP_TIMER and sends no LUP or LDN, and it checks every LUP and LDN (see Scoreboard
+checks). It sends LGO_Ux only when a test asks and runs no inactivity timers of its own. The payloads of the LMPs
+it sends are test patterns, because the digest lays out no LMP field. Polling and Recovery are much shorter than on
+a real link, so that tests stay short.
 
 Reference model
 ===============
@@ -78,9 +110,10 @@ the residuals of the specification and by the CRC-32 of the usual nine-digit che
 
    * - Function
      - Use
-   * - ``lnh_ref_config``, ``lnh_ref_port``
-     - Hub Depth, DEPTH_VALID, HUB_ADDR and TT_PERIODIC, and the state and speed of each link. A port counts as
-       configured from its entry to U0 until it goes down.
+   * - ``lnh_ref_config``, ``lnh_ref_port``, ``lnh_ref_configured``
+     - Hub Depth, DEPTH_VALID, HUB_ADDR and TT_PERIODIC, and the state and speed of each link. A downstream port
+       counts as configured from the cycle its device sends the Port Configuration Response
+       (``lnh_ref_configured``) until its link goes down.
    * - ``lnh_ref_route``
      - Predicts forwarding to a port, delivery to the controller, a MISROUTE drop, deferral with or without a
        copy (and the DF and Hub Depth values), and the LMP and ITP drops.
@@ -89,9 +122,22 @@ the residuals of the specification and by the CRC-32 of the usual nine-digit che
    * - ``lnh_ref_expect``, ``lnh_ref_deliver``
      - Keep one queue per ingress, egress and class in arrival order. A delivery is accepted only at the head of
        its queue. A header that arrives twice, out of its queue order or where it was not expected is reported.
+   * - ``lnh_ref_power_mix``
+     - While set, a header to a downstream port in U1 or U2 is predicted as forwarded, because in
+       top_random_lpm the state a header meets at routing is not known when it is sent. The deferred copy then
+       stands for the forwarded header and the DF header at the host is tolerated.
    * - ``lnh_ref_flush``, ``lnh_ref_forget``
      - Mark headers that the hub may discard (a link that goes down, a core reset) or that may never have been
        stored (unacknowledged when the ingress link went down).
+   * - ``lnh_ref_itp_unit``, ``lnh_ref_itp_targets``
+     - ``ITP_UNIT`` as last written, and the set of downstream ports that get a copy of an ITP from a given
+       ingress. A port gets one when it is in U0 and configured, and an ITP from a downstream port gets none.
+   * - ``lnh_ref_expect_itp``, ``lnh_ref_itp_supersede``
+     - Queue a copy with the host's Type 1 headers to its port, and let the waiting copies be skipped once a
+       later ITP is sent or their port leaves U0.
+   * - ``lnh_ref_itp_window``
+     - The Correction window of a copy from the received Correction C and the residence of R cycles:
+       C + floor(R × ``ITP_UNIT`` / 2^16) and one more, each limited to 1FFFh.
 
 Route predictions are taken when the partner first sends a header, so tests change link states only while the
 affected ports carry no traffic, except where a test says so. A header that wakes a port from U1 or U2 changes the
@@ -116,6 +162,27 @@ Scoreboard checks
 * While ``rst_ni`` is low, ``tx_sym_o`` is not valid, ``link_req_o`` is ``RETRAIN``, and ``irq_o`` and
   ``pready`` are low (concurrent assertions).
 * At the end of each phase every expected header has arrived.
+* Every LMP from the hub comes in the order of the exchange for its port, with the expected subtype and with DW0
+  bits 31:9, DW1 and DW2 equal to the payload registers. No TP, DPH or ITP reaches a partner before its side of
+  the exchange is complete.
+* The hub requests U1, U2 or U3 only after a handshake that accepted that state, and within PM_ENTRY_TIMER of it.
+  No header reaches a partner after the hub's LGO_Ux or LAU while the link is still in U0, unless the request was
+  refused.
+* Every ITP copy arrives at most once at each port. The reference model queues it as a Type 1 header from the
+  upstream port, so it must leave after every Type 1 header the host sent to that port before the ITP and
+  ahead of every one sent after it. A copy may be skipped only once the host has sent a later ITP or the port
+  has left U0. Its DW0, DW2 and
+  every DW1 bit outside Correction are as sent, and DF is clear. A copy that a port skips, because a later ITP
+  reached it first, counts as replaced, and on clean links the replaced copies of each port must equal its
+  ``ITP_MISS``. On clean links every port that the reference model names gets each ITP or a counted
+  replacement, and no other port gets one.
+* The Correction of a copy's first transmission lies in the window of ``lnh_ref_itp_window``, with R counted
+  from the cycle the last symbol of the ITP is on ``rx_sym_i`` of port 0 to the cycle the first symbol of the
+  copy's start set is taken. On clean links the host's accepted (last) transmission is used. Under corruption R
+  is counted from the host's first transmission and the lower end of the window is the received Correction,
+  because the device may miss a transmission whose start set was hit. Every later transmission of a copy must
+  carry DL and the Correction of the first, and on clean links the first transmission carries the DL of the
+  host's accepted transmission.
 
 Test plan
 =========
@@ -134,7 +201,9 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
    * - top_models_loopback
      - Host and device models back to back over two PCS models, no hub. Clean and corrupted traffic at Gen 2 and
        Gen 1, a lost header, an LBAD during a replay, a lost LGOOD at the wrap, a lost LRTY, commands with one bad
-       copy and with copies that disagree, and a hit Length field.
+       copy and with copies that disagree, and a hit Length field. Then the LMP exchange between the two models
+       with one LMP hit by a CRC error each way, and the power management handshake with the host in the hub's
+       place: U1 from the host, U2 from the device, a refusal, and an LGO_U2 left unanswered until PM_LC_TIMER.
      - The models themselves
    * - top_smoke
      - One TP and one DP from the host to port 1 and one DP back, small build.
@@ -153,8 +222,8 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
      - Required corner cases 1 to 4, R7, R8, R12
    * - top_random
      - Random traffic on fixed seeds with random speeds, backpressure, SKP insertion and slow partner buffers,
-       plus controller traffic, in both builds.
-     - Ordering and credits under load
+       plus controller traffic and ITPs, in both builds.
+     - Ordering and credits under load, ITP under load
    * - top_reset
      - A link taken down in mid-traffic and two core resets in mid-traffic. Links retrain, traffic resumes, an
        access is held over reset, and an access starts in the first cycle after the reset ends.
@@ -166,6 +235,71 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
        at zero on both ports. Then ports in U3 and down without copy, a header to a port in Recovery (queued,
        not deferred), and a port entering U2 while a DP is on its way to it.
      - Deferral, R2, R3 (in part), required corner case 5
+   * - top_lmp
+     - Both builds. The exchange on every port at the reset payloads with every link at Gen 2, then with new
+       values in the nine payload registers after every link is taken down in mid-traffic and trained at Gen 1.
+       Each partner checks the order, subtypes and payloads, and ``LMP_STATE`` must read DONE on every port 64
+       cycles after the partners see the exchange complete. A device withholds its Response: ``LMP_STATE`` must
+       not read DONE, a TP and a DP from the host come back deferred without a copy, and a TP from that device
+       is acknowledged, dropped and counted (``UNCFG_DROP`` 1) and does not reach the host. The host withholds
+       its Port Configuration: a TP and a DP from two devices must not reach it until it sends it.
+       A device's Port Capability with a bad CRC-16 (one ``LBAD_SENT``), the hub's Port Capability hit at the
+       partner (one LBAD, resent with DL), and the host's Port Configuration lost whole (resent after the host's
+       PENDING_HP_TIMER and Recovery). Each defined subtype from the host and from a device reaches the LMP
+       receive queue raw with its port and sets ``LMP_RX``, subtypes 0, 9 and 15 count one ``LMP_DROP`` each, and
+       configuration LMPs out of order are captured and leave ``LMP_STATE`` at DONE. LMPs written to
+       ``LMP_TX_DW0..2`` arrive as written on two downstream ports and the upstream port and set
+       ``LMP_TX_DONE``. ``UNCFG_DROP`` reads zero elsewhere.
+     - Port configuration, LMP dispatch and capture, LMP payload registers
+   * - top_lpm
+     - Both builds, ports 0, 1 and 3 at Gen 2 and the others at Gen 1. At the reset ``LPM_CFG`` the hub refuses
+       LGO_U1 from a device and LGO_U2 from the host (``LPM_REJECT`` 1 each). With U1 and U2 accepted, every
+       downstream port enters U1 and U2 from its device and U1 from the hub's U1 timeout, each left by a device
+       wake, and ``LPM_ENTRY`` must read 3. The host takes port 0 to U1 and U2. The hub refuses with a header
+       unacknowledged, with headers queued behind withheld credits and with a 1,024-byte DP on its way out, and
+       accepts with ``FORCE_PM_ACCEPT`` set and a header unacknowledged. A device refuses the hub (``LPM_REJECT``
+       1), and after the port has been busy a device leaves LGO_U1 unanswered: the hub must request Recovery 4 to
+       5 µs after the LGO_U1 (100 cycles allowed each way) and count one ``RECOVERY``. A device that withholds
+       LPMA must see the hub request U1 8 to 9 µs after its LAU. At ``US_CYCLES`` 45, LGO_U1 must follow the end
+       of the last header by 3 to 4 µs at a U1_TIMEOUT of 3, U2 must follow in U1 at 256 to 257 µs for a
+       U2_TIMEOUT of 1, and with U1 disabled LGO_U2 must follow at 256 to 257 µs (100 cycles allowed for the
+       handshake). These timings start 900 cycles after the write of ``US_CYCLES``, because the first tick after
+       a write is not timed. The upstream port sends no LGO_U1 while downstream ports are in U0 and sends it once
+       all are in U1. ``U3_REQ`` takes a downstream port to U3 with one LGO_U3, ``RESUME`` brings it back, and a
+       device wake from U3 sets its ``PORT_CHANGE`` bit and ``LINK_CHANGE``. The host's LGO_U3 is accepted with
+       a header queued. PM_LC_TIMER and PM_ENTRY_TIMER run at ``US_CYCLES`` 450.
+     - Power management, both PM timers at full length
+   * - top_u3_stranded
+     - Both builds, port 1 at Gen 2 in the small build and Gen 1 in the large. ``U3_REQ`` while a header to port 1
+       is unacknowledged: no LGO_U3 may leave until the device lets its LGOOD_n go. Then the device withholds its
+       credits, seven TPs from the host leave three queued, and ``U3_REQ`` takes the port to U3: exactly those
+       three must come back to the host deferred, the device must receive nothing more, and traffic to the port
+       passes after a device wake.
+     - U3 with headers queued (S2), LGO_U3 with nothing unacknowledged
+   * - top_lgo_crossing
+     - Both builds, ``US_CYCLES`` 45 and a Recovery of 300 cycles in the LTSSM model. Port 1's device sends LGO_U1
+       at 51 points 4 cycles apart after the write of a U1_TIMEOUT of 2, around the hub's own LGO_U1, and the host
+       sends LGO_U1 at 31 points 4 cycles apart after the last downstream port reaches U1. At least one request
+       per port must cross the hub's, every round must end with exactly one entry to U1, and a downstream port
+       must answer a crossing request with LXU.
+     - Crossing requests (S5)
+   * - top_lgo_gate
+     - Both builds, port 1 at Gen 2 in the small build and Gen 1 in the large, ``US_CYCLES`` 20 and a Recovery of
+       300 cycles in the LTSSM model. A TP from the host to port 1 in every cycle from 24 before to 48 after the
+       device's LGO_U2, and in every cycle from 20 before to 20 after the hub's LGO_U2 from its U2 inactivity
+       timeout (timed from a primer TP, the delay taken from a round without a probe). Each TP must reach the
+       device exactly once, directly or as a deferred copy after a wake, no header may arrive after the hub's
+       LGO_U2 or LAU while the link is still in U0, and no word may be sent to the port outside U0.
+     - Entry gate (R3), required corner case 5 with the request from the hub and from the device
+   * - top_random_lpm
+     - top_random in both builds with power transitions and errors mixed in. One symbol in 2 × 10^4 is corrupted
+       on every link in both directions. Each downstream port has a U1_TIMEOUT of 1 to 3 µs and a U2_TIMEOUT of
+       256 µs, and every 200 to 2,200 cycles a random partner sends LGO_U1 or LGO_U2, while partners in U1 or U2
+       wake their link when they have something to send or at random. The reference model predicts a header to a
+       port in U1 or U2 as forwarded (``lnh_ref_power_mix``), so its deferred copy stands for it and the DF header
+       at the host is tolerated. Every header must arrive exactly once and in order, no word may reach a port
+       outside U0, no entry gate may be broken, and every port must have left U0 at least once.
+     - Power management under load and errors
    * - top_perf
      - Prints forwarding latency for a TP and a DPH at each speed pair, acknowledgment latency with every port
        loaded (worst case, and worst case with no packet in progress on that link), LBAD latency on idle links
@@ -174,10 +308,10 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
        the upstream link trained first.
      - Targets, R9, R10, R11
    * - top_goodput
-     - Bulk IN and OUT with 1,024-byte DPs on every port plus control TPs, first clean and then with one symbol
-       in 10^4 corrupted on every link in both directions, on the same seed. Every transfer must complete and no
-       header may be lost, duplicated or reordered.
-     - Recovery under errors, R12
+     - Bulk IN and OUT with 1,024-byte DPs on every port plus control TPs and ITPs, first clean and then with one
+       symbol in 10^4 corrupted on every link in both directions, on the same seed. Every transfer must complete
+       and no header may be lost, duplicated or reordered.
+     - Recovery under errors, R12, ITP under errors
    * - top_goodput_long
      - The same with 20,000 transfers, run by ``make test-long`` outside ``make test``.
      - Recovery under errors at full count
@@ -193,8 +327,48 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
        Recovery within the PENDING_HP_TIMER window. Then, at ``US_CYCLES`` 45, the partner of port 1 withholds
        its LCRD_x, four TPs use up the hub's Type 1 credits and a fifth waits, and the hub must request Recovery
        within the CREDIT_HP_TIMER window. Every TP before and after each Recovery arrives exactly once and in
-       order, and ``RECOVERY`` reads 1 on the two ports and 0 on the others.
+       order, and ``RECOVERY`` reads 1 on the two ports and 0 on the others. Then the partner of port 3 damages
+       both copies of the LGOOD_n it sends on entry to U0 after a Recovery, so that the hub never gets the
+       advertisement and must request Recovery within the PENDING_HP_TIMER window. ``RECOVERY`` and
+       ``LCMD_DROP`` of port 3 must read 1, and TPs both ways pass afterwards.
      - PENDING_HP_TIMER, CREDIT_HP_TIMER
+   * - top_timers_long
+     - top_timers with CREDIT_HP_TIMER at ``US_CYCLES`` 450 (2.25 million cycles), run by ``make test-long``
+       outside ``make test``.
+     - CREDIT_HP_TIMER at full length
+   * - top_itp
+     - Both builds, Gen 1 on ports 1 and 3 and Gen 2 elsewhere. Single ITPs with each egress idle at ``ITP_UNIT``
+       010000h and 034000h, behind a 1,024-byte DP already leaving on each port in turn, with ``tx_ready_i`` held
+       low in 70 % of the slots on every egress, and with each device rejecting its first copy (the resend must
+       keep the Correction and set DL). Received Corrections of 1FFEh and 1FFFh must saturate. An ITP that the
+       hub takes only on the host's resend carries DL to every copy. Port 1 withholds its credits while a copy
+       waits, so that the next ITP replaces it (``ITP_MISS`` 1), once at the reset ``ITP_UNIT`` and once at
+       ``ITP_UNIT`` 0, where both ITPs carry the same stamp. An ITP from port 2 is dropped (``ITP_DROP``).
+       Ports in U1, U2, U3 and down, and then a port in Recovery, get no copy and stay in their state. A port
+       whose partner withholds its Port Capability after a retrain gets no copy. Last, ITPs between TPs on every
+       link. Every copy is checked as under Scoreboard checks.
+     - ITP multicast and Correction
+   * - top_stream
+     - Both builds. Every downstream port streams 1,024-byte DPs to the host and receives them from it, with SKP
+       inside the DPPs, first with a Gen 2 host and then a Gen 1 host, with ports 1, 3, 5 and 7 at Gen 1 and the
+       others at Gen 2, so that every speed pair is crossed. Any DPP that ends with DPPABORT or a bad CRC-32 fails
+       the test, as do a retry and a nonzero ``TX_EDB`` or ``DPP_BAD``.
+     - DPPABORT of a clean DPP under load
+   * - top_wire_rate
+     - Large build, every link at Gen 2 with its PCS in word-per-cycle mode and no SKP, so that every port
+       receives a word in every cycle while its partner has packets, and every egress reads the pool at the link
+       rate. Every downstream port streams 1,024-byte DPs both ways. Every DP must arrive whole without a retry, and every port must have seen a burst of at least
+       260 words, one whole DP. The FIFO assertions of the pool writers stop the run on an overflow.
+     - Bank wait and pool writer queues at a word per cycle
+   * - top_ecc
+     - Both builds. A single-bit error in every stored word of the pool and the header store, repeated every
+       700 to 1,300 cycles during bulk traffic on every port: every DPP arrives good, ``ECC_CORR`` counts, and
+       ``ECC_UNCORR`` and ``HS_DROP`` stay at zero. Then single-bit and double-bit errors in a DP and in a TP held
+       for port 1 while its link is in Recovery (see ECC backdoor). A single-bit error is corrected. A double-bit
+       error in the DP ends its DPP with DPPABORT, counts ``ECC_UNCORR`` of port 1 and sets the interrupt, and the
+       host's retry completes. A double-bit error in the TP drops it, counts ``HS_DROP`` 1 and ``ECC_UNCORR`` 1 of
+       port 1 and sets the interrupt, and the host gets its credit back. Traffic on every port follows.
+     - ``ECC_CORR``, ``ECC_UNCORR``, ``HS_DROP``, the ``ECC_UNCORR`` interrupt
    * - top_idle
      - Idle links at ``IDLE_US`` 3 and 20 with ``US_CYCLES`` 450, and 20 with ``US_CYCLES`` 45, ports at Gen 1 and
        Gen 2. Over eight intervals every port must receive at least seven LUP (port 0) or LDN (ports 1 to 4), each
@@ -222,10 +396,12 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
        3 and 4 (see Arbitration check).
      - ``TYPE2_WAIT``
    * - top_cut_lines
-     - A 1,024-byte DP from the host to port 1 and from port 2 to the host, Gen 2 throughout, at ``CUT_LINES`` 1, 3,
-       7 and 2, and a 100-byte DP at 7. The DPH must leave after the cycle in which the last byte of line
-       ``CUT_LINES`` (or the last CRC-32 byte of a shorter DPP) is on ``rx_sym_i``, and at most 40 cycles later.
-     - ``CUT_LINES``
+     - ``CUT_LINES`` reads 0 after reset. A 1,024-byte DP from the host to port 1 and from port 2 to the host, Gen 2
+       throughout, at ``CUT_LINES`` 0, 1, 3, 7 and 2, and a 100-byte DP at 7. The DPH must leave after the cycle in
+       which the start byte is on ``rx_sym_i``, and at most 40 cycles later. The start byte is the larger of the
+       Gen 2 to Gen 2 start threshold of the specification and 32 x ``CUT_LINES``, or the last CRC-32 byte of a
+       shorter DPP.
+     - start threshold, ``CUT_LINES``
 
 Metrics
 -------
@@ -235,9 +411,9 @@ missed. ``top_slow_egress`` prints its throughputs in the same format with the t
 specification sets none for them, and only its ordering and data checks decide the result. Latency is counted in
 cycles from the cycle the last header symbol is presented on ``rx_sym_i``. The forwarding latency ends at the
 cycle the first symbol of the header is taken at the egress, and the acknowledgment latency at the cycle the
-partner holds the complete LGOOD_n or LBAD. The DPH is measured with a 1,024-byte DP and ``CUT_LINES`` at 1, so
-that a same-speed DPH may start after 32 bytes. Throughput and goodput count the data bytes of DPPs that arrive with a
-good CRC-32, at 450 MHz.
+partner holds the complete LGOOD_n or LBAD. The DPH is measured with a 1,024-byte DP and the registers at their
+reset values, so that a cut-through DPH starts at the threshold of its speed pair. Throughput and goodput count
+the data bytes of DPPs that arrive with a good CRC-32, at 450 MHz.
 
 .. list-table::
    :header-rows: 1
@@ -278,14 +454,17 @@ window by the cycles between a visible event and the start.
    * - PENDING_HP_TIMER
      - first symbol of the header taken at the egress, to the cycle the LTSSM model sees ``RECOVERY`` requested
      - 10 × U to 11 × U + 20, the 20 cycles covering the time the header takes to leave
+   * - PENDING_HP_TIMER, advertisement missing
+     - the LTSSM model's entry to U0, to the cycle it sees ``RECOVERY`` requested
+     - 10 × U to 11 × U + 20, the 20 cycles covering the hub's view of the link state
    * - CREDIT_HP_TIMER
      - last symbol of the header at the ingress, to the Recovery request on the egress
      - 5,000 × U to 5,001 × U + 40, the 40 cycles being the forwarding target for the routing of the header
    * - idle interval
      - previous symbol taken from the hub, to the first symbol of LUP or LDN
      - ``IDLE_US`` × U to (``IDLE_US`` + 1) × U + 8, the 8 cycles covering the pacing of a Gen 1 PCS
-   * - ``CUT_LINES``
-     - last byte of line ``CUT_LINES`` of the DPP on ``rx_sym_i``, to the first symbol of the DPH taken
+   * - cut-through start
+     - start byte of the DPP (see top_cut_lines) on ``rx_sym_i``, to the first symbol of the DPH taken
      - 1 to 40
 
 The specification gives no figure for "as soon as" in the cut-through rule and no tolerance for the idle
@@ -305,12 +484,30 @@ fewer than ``TYPE2_WAIT`` Type 1 headers have gone since the last Type 2 header,
 goes. The check relies on the hub's window toward the host holding fewer than the ten fill headers, and the test
 fails if it held all of them.
 
+ECC backdoor
+------------
+
+top_ecc writes errors into the behavioural arrays of ``lnh_ram_1p`` (one per pool bank,
+``u_hub.u_buf.g_bank[b].u_bank.u_ram``) and ``lnh_ram_1r1w`` (the header store, ``u_hub.u_buf.u_hstore.u_ram``)
+through their ``flip_bit`` tasks, by hierarchical reference from the testbench. The RTL has no switch for it.
+The layout of a RAM word is not read from the design. A single-bit error flips bit 2 of a word and a double-bit
+error bits 2 and 4, which lie in one codeword whether the word holds its codewords side by side or interleaved
+two ways. Flipping every word again at bit 2 restores a word that was not rewritten in between, so the repeated
+single-bit rounds never make a double error.
+
+To hit exactly one packet, the link of port 1 is held in Recovery, so that a DP or TP from the host for it is
+stored and waits (a header for a port in Recovery is queued, not deferred). The testbench copies the arrays,
+lets the host send, waits until the hub has acknowledged the header and the DPP is in, and then flips only the
+words that changed. No other traffic runs in that window, so the changed words belong to that packet. The link
+is then let back to U0.
+
 Results
 -------
 
 The figures below were measured by ``make test-top_perf`` on the small build, with the per-test random
-initial state of ``dv/top/rules.mk``. Speeds are given as ingress to egress. Every DPH figure includes the time
-to receive SDPSTART and the first ``CUT_LINES`` line of its DPP, about 32 cycles at Gen 1 and 13 at Gen 2.
+initial state of ``dv/top/rules.mk``. Speeds are given as ingress to egress. Every cut-through DPH figure
+includes the time to receive SDPSTART and the start threshold of its DPP, about 44 cycles at Gen 1 and 24 at
+Gen 2 in the small build.
 
 .. list-table::
    :header-rows: 1
@@ -329,9 +526,9 @@ to receive SDPSTART and the first ``CUT_LINES`` line of its DPP, about 32 cycles
      - 40
    * - DPH forwarding latency (cycles)
      - 75
-     - 969 to 977
+     - 962 to 969
+     - 48
      - 53
-     - 51 to 52
      - 40
 
 .. list-table::
@@ -395,8 +592,8 @@ figures of the timer, idle and cut-through tests are below.
      - 940 to 945 cycles
      - 900 to 953
      - ``make test-top_idle``
-   * - DPH after the last byte of line ``CUT_LINES``, 1 to 7
-     - 35 to 37 cycles
+   * - DPH after the start byte, ``CUT_LINES`` 0 to 7
+     - 26 to 29 cycles
      - 1 to 40
      - ``make test-top_cut_lines``
 
@@ -425,6 +622,49 @@ not observed. The IN stream stays above the 1.10 GB/s bulk IN target.
    * - IN throughput from the Gen 2 port
      - 1.126 GB/s
      - none
+
+The ITP, streaming, wire-rate and ECC figures below were printed by the runs of the simulation binaries that
+``make test-top_itp``, ``make test-top_stream``, ``make test-top_ecc``, ``make test-top_wire_rate`` and
+``make test-top_random`` build, with the seeds and plusargs of ``dv/top/rules.mk``. Every run listed passed. The
+ITP counts of top_goodput are cumulative over the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Run
+     - Small build
+     - Large build
+   * - top_itp
+     - 34 ITPs, 120 copies checked, 4 resent, 8 saturated, 2 replaced, residence 19 to 2,018 cycles
+     - 34 ITPs, 223 copies checked, 7 resent, 14 saturated, 1 replaced, residence 19 to 2,014 cycles
+   * - top_random
+     - 122 ITPs, 430 copies, 58 replaced (each counted in ``ITP_MISS``), residence 19 to 1,161 cycles
+     - 117 ITPs, 782 copies, 37 replaced, residence 19 to 1,234 cycles
+   * - top_goodput
+     - clean links: 62 ITPs, 248 copies, none replaced, residence 19 to 50 cycles. With errors: 214 ITPs and
+       856 copies in all. Goodput ratio 0.823
+     - not run
+   * - top_stream, Gen 2 host then Gen 1 host
+     - 48 and 48 good DPPs, 1.414 and 0.707 GB/s through the hub, no DPPABORT
+     - 84 and 84 good DPPs, 1.568 and 0.830 GB/s through the hub, no DPPABORT
+   * - top_ecc, words hit by a double-bit error
+     - 32 pool words (``ECC_UNCORR`` 32 on port 1) and 1 header store word (``HS_DROP`` 1, ``ECC_UNCORR`` 1 on
+       port 1)
+     - the same
+   * - top_wire_rate
+     - not run (large build only)
+     - 168 DPs whole, longest burst 529 to 829 words per port, port 0 received a word in 23,353 of 37,335
+       cycles
+
+A corrected single-bit error counts ``ECC_CORR`` once for every word read, so a DP of 1,024 bytes with one error
+in each of its lines and in its header counted 33 on port 1. top_timers measured 4,766 cycles for
+PENDING_HP_TIMER with the advertisement missing (allowed 4,500 to 4,970), and top_timers_long measured 2,250,290
+cycles for CREDIT_HP_TIMER at ``US_CYCLES`` 450 (allowed 2,250,000 to 2,250,490, 221 s of simulation) on the
+RTL before ITP, LMP and power management were added. It has not been run since.
+
+The large-build runs used a testbench without the ``ITP_UNIT`` 0 round of top_itp, because the large binary
+was built before that round was added.
 
 Coverage
 ========
@@ -543,21 +783,22 @@ These tests belong to parts that are not built yet and are written when the part
 Not covered
 ===========
 
-* ITP multicast and Correction, LMP exchange and power management commands are not in this release, and no
-  test sends an ITP or an LMP.
-* ECC errors in the pool and the header store (``ECC_CORR``, ``ECC_UNCORR``, ``HS_DROP``) are not injected,
-  because they need access inside the design.
-* CREDIT_HP_TIMER runs only at ``US_CYCLES`` 45 (225,045 cycles), and only for Type 1 on a Gen 2 link. It is
-  not run at full length, because 2.25 million cycles would take the test past its time budget. PENDING_HP_TIMER
-  runs at full length, but only for a held-back LGOOD_n, not for a missing advertisement.
+* ECC errors are injected only into the pool banks and the header store, not into the replay buffers of
+  ``lnh_tx_replay``. Which port counts ``ECC_CORR`` for a corrected word is not checked, only that one does.
+  The double-bit cases run with the hub otherwise idle.
+* CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
+  Type 1 on a Gen 2 link.
+* An ITP whose port leaves U0 or loses its configuration while its copy waits (a withdrawn copy), and a copy
+  picked before a Recovery and sent after it, are not provoked on clean links. Under corruption such copies are
+  let go without a check. A write of ``ITP_UNIT`` while a copy is in the hub, and a residence long enough for
+  the time counter to wrap, are not tested.
 * ``US_CYCLES`` is checked through the two timers and the idle interval at 45 and 450 only, not at its limits.
-* The ``ECC_UNCORR`` and ``MBX_TX_DONE`` interrupt causes are not checked, and neither is a Recovery that the
-  partner starts. Whether ``MBX_RX`` can be cleared while a packet still waits is not specified and not tested.
+* The ``MBX_TX_DONE`` interrupt cause is not checked, and neither is a Recovery that the partner starts. Whether ``MBX_RX`` can be cleared while a packet still waits is not specified and not tested.
   The delay of one cycle from status to ``irq_o`` is checked only as "within two cycles of the write".
 * ``TYPE2_WAIT`` is checked only at 1 to 4, at the upstream egress, in the large build, and with at most four
   Type 1 headers waiting. Values above 4 and a downstream egress are not checked.
-* ``CUT_LINES`` is checked only between Gen 2 ports and only on the time of the DPH, not on a Gen 1 egress or
-  with a slower ingress, where the DPH must wait for the whole DPP.
+* The start threshold and ``CUT_LINES`` are checked only between Gen 2 ports of the small build and only on the
+  time of the DPH, not on a Gen 1 egress or with a slower ingress, where the DPH must wait for the whole DPP.
 * R5 is checked through the credits the partners hold and through later full-size traffic. Pool lines are not
   visible at the ports, so a leak that leaves the credits whole and stays below the traffic's needs is not seen.
 

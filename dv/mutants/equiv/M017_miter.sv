@@ -20,6 +20,9 @@ module lnh_buf_writer_miter
   lnh_line_t                  gold_wdata;
   logic                       gold_commit_valid;
   lnh_buf_commit_t            gold_commit;
+  logic                       gold_fill_valid;
+  logic [LNH_SLOT_W-1:0]      gold_fill_slot;
+  logic [LNH_LEN_W-1:0]       gold_fill_bytes;
 
   logic                       mutant_req_valid;
   logic [$clog2(BANKS)-1:0]   mutant_req_bank;
@@ -27,6 +30,9 @@ module lnh_buf_writer_miter
   lnh_line_t                  mutant_wdata;
   logic                       mutant_commit_valid;
   lnh_buf_commit_t            mutant_commit;
+  logic                       mutant_fill_valid;
+  logic [LNH_SLOT_W-1:0]      mutant_fill_slot;
+  logic [LNH_LEN_W-1:0]       mutant_fill_bytes;
 
   lnh_buf_writer #(
       .BANKS(BANKS)
@@ -44,7 +50,10 @@ module lnh_buf_writer_miter
       .wdata_o       (gold_wdata),
       .grant_i       (grant_i),
       .commit_valid_o(gold_commit_valid),
-      .commit_o      (gold_commit)
+      .commit_o      (gold_commit),
+      .fill_valid_o  (gold_fill_valid),
+      .fill_slot_o   (gold_fill_slot),
+      .fill_bytes_o  (gold_fill_bytes)
   );
 
   lnh_buf_writer_mutant #(
@@ -63,7 +72,10 @@ module lnh_buf_writer_miter
       .wdata_o       (mutant_wdata),
       .grant_i       (grant_i),
       .commit_valid_o(mutant_commit_valid),
-      .commit_o      (mutant_commit)
+      .commit_o      (mutant_commit),
+      .fill_valid_o  (mutant_fill_valid),
+      .fill_slot_o   (mutant_fill_slot),
+      .fill_bytes_o  (mutant_fill_bytes)
   );
 
   // fifo state
@@ -95,7 +107,7 @@ module lnh_buf_writer_miter
         gold.u_lines.count_q == mutant.u_lines.count_q &&
         gold.u_lines.in_ready_q == mutant.u_lines.in_ready_q &&
         gold.u_lines.out_valid_q == mutant.u_lines.out_valid_q;
-    for (int entry = 0; entry < 3; entry++) begin
+    for (int entry = 0; entry < 4; entry++) begin
       if (gold.u_lines.storage[entry] != mutant.u_lines.storage[entry]) same_lines = 1'b0;
     end
   end
@@ -144,15 +156,11 @@ module lnh_buf_writer_miter
     assert (gold_wdata == mutant_wdata);
     assert (gold_commit_valid == mutant_commit_valid);
     assert (gold_commit == mutant_commit);
+    assert (gold_fill_valid == mutant_fill_valid);
+    assert (gold_fill_slot == mutant_fill_slot);
+    assert (gold_fill_bytes == mutant_fill_bytes);
     assert (same_state);
     assert (!gold.in_stream_q || gold.overflow_q == mutant.overflow_q);
-  end
-
-  // The line queue has three entries behind two-bit pointers. A pointer at 3 would
-  // read an entry that does not exist, so the bound is kept as an invariant for
-  // the induction.
-  always_comb begin
-    assert (gold.u_lines.write_ptr_q <= 2'd2 && gold.u_lines.read_ptr_q <= 2'd2);
   end
 
 endmodule
