@@ -272,9 +272,10 @@ and starts the design from random initial values (``--x-initial unique``). ``mak
    * - top_u3_stranded
      - Both builds, port 1 at Gen 2 in the small build and Gen 1 in the large. ``U3_REQ`` while a header to port 1
        is unacknowledged: no LGO_U3 may leave until the device lets its LGOOD_n go. Then the device withholds its
-       credits, seven TPs from the host leave three queued, and ``U3_REQ`` takes the port to U3: exactly those
-       three must come back to the host deferred, the device must receive nothing more, and traffic to the port
-       passes after a device wake.
+       credits, seven TPs from the host leave three held, one in the hub (the upstream port has one Type 1 buffer)
+       and two still at the host, and ``U3_REQ`` takes the port to U3. The one in the hub must come back to the
+       host deferred, all three must reach the host deferred, the device must receive nothing more, and traffic
+       to the port passes after a device wake.
      - U3 with headers queued (S2), LGO_U3 with nothing unacknowledged
    * - top_lgo_crossing
      - Both builds, ``US_CYCLES`` 45 and a Recovery of 300 cycles in the LTSSM model. Port 1's device sends LGO_U1

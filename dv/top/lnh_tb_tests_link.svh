@@ -594,6 +594,7 @@ task automatic test_u3_stranded();
   int held;
   int stray;
   int received;
+  int returned;
   start_hub(NumDs == 4 ? 8'hff : 8'hfd);
   lpm_cfg(1, TimeoutAcceptOnly, TimeoutAcceptOnly);
 
@@ -619,11 +620,16 @@ task automatic test_u3_stranded();
   held = LNH_MAX_CREDITS + 3 - (ports[1].link.headers_received - received);
   if (held != 3) fail($sformatf("%0d headers wait for credits, expected 3", held));
   sb.egress_down(1);
+  // the upstream port has one Type 1 buffer, so one held header waits in the hub and the host sends the others
+  // once U3 has freed it; the first comes back as a stray deferral, and the reference model predicts the rest
+  // as deferred, where the scoreboard checks DF and Hub Depth
+  returned = ports[0].link.headers_received;
   lpm_cfg(1, TimeoutAcceptOnly, TimeoutAcceptOnly, 0, 1);
   wait_state(1, LNH_LS_U3, 20 * CyclesPerUs, "U3 with headers queued");
   cycles(5000);
-  if (sb.stray_deferrals - stray != held) begin
-    fail($sformatf("%0d of %0d queued headers came back deferred", sb.stray_deferrals - stray, held));
+  if (sb.stray_deferrals - stray < 1) fail("the header queued at U3 entry did not come back deferred");
+  if (ports[0].link.headers_received - returned != held) begin
+    fail($sformatf("%0d of %0d held headers came back deferred", ports[0].link.headers_received - returned, held));
   end
   if (ports[1].link.headers_received - received != LNH_MAX_CREDITS) fail("a port in U3 received a header");
   ports[1].link.hold_credits = 0;

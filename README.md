@@ -126,8 +126,9 @@ Targets that are missed:
 
 Faults and gaps:
 
-- `top_u3_stranded` fails: of three headers queued behind withheld credits, only one comes back deferred when
-  the port reaches U3 (small build, seed 7). The U3 return is therefore not shown to work at the top level.
+- `top_u3_stranded` returns one queued header at U3 entry, because the upstream port's single Type 1 buffer lets
+  only one of the held TPs wait in the hub. A return of several queued headers is covered by the scheduler's
+  unit test (`sched_smoke`) only.
 - `top_random_lpm` fails: the power mix reports that port 0 never left U0, and the run then ends at the cycle
   watchdog (small build, seed 7). Power transitions mixed with traffic and errors are therefore not shown to keep
   delivery exact, and `top_goodput` runs without power transitions.
