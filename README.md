@@ -163,6 +163,6 @@ Faults and gaps:
   the pool reader's early start begins.
 - ECC errors are injected at the top level (`top_ecc`) only into the pool banks and the header store, and the
   double-bit cases only with the hub otherwise idle. The replay buffers of `lnh_tx_replay` get no injected error.
-- `make ci` was not timed on two cores for this release against its aim of ten minutes (the previous release took
-  30 to 40 minutes). Each top-level testbench binary took about eight minutes to build on a busy eight-core
-  machine, and the two known failures that end at their watchdog add several minutes of simulation.
+- `make ci` took 46 minutes in a clean-clone run of `.ci/run` (`make -j2` on an eight-core machine) against an aim
+  of ten minutes. It was not timed on a two-core machine. Most of it is compiling the two top-level testbench
+  binaries and the mutant copies, and `top_random_lpm`, which ends at its watchdog, adds several minutes.
