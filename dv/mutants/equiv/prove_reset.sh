@@ -25,8 +25,8 @@ cmp -s <(sed "${line}d" "$file") <(sed "${line}d" "$copy") \
 module=$(basename "$file" .sv)
 rm -rf "$work"
 mkdir -p "$work"
-sed -e "s/^module $module\$/module ${module}_mutant/" "$copy" > "$work/${module}_mutant.sv"
-[[ $(grep -c "^module ${module}_mutant\$" "$work/${module}_mutant.sv") == 1 ]] \
+sed -E "s/^module $module( |\$)/module ${module}_mutant\1/" "$copy" > "$work/${module}_mutant.sv"
+[[ $(grep -cE "^module ${module}_mutant( |\$)" "$work/${module}_mutant.sv") == 1 ]] \
   || { echo "FAIL equiv-$id: could not rename module $module in $copy"; exit 1; }
 
 depth=$(sed -n 's/^depth *//p' "dv/mutants/equiv/$id.sby")
