@@ -65,6 +65,10 @@ Checks
    * - line wait
      - a reader that has handed out every byte ahead of a line when the writer delivers the line's last beat
        gives the line's first byte at most 9 + 2·NE-1 cycles after that beat
+   * - bank owner
+     - a requester that asks a bank in a cycle it owns (Bank arbitration in ``doc/units/buf.rst``, with t
+       counted from the first cycle out of reset) is granted in that cycle. This check reads the requests and
+       grants of each bank's arbiter by hierarchical reference and is sampled on the falling edge.
 
 The timing figures are those of the table in ``doc/units/buf.rst`` (Reader and writer timing), with K from Bank
 arbitration. The line wait is checked under a condition the ports show. A reader that has handed out every byte
@@ -157,7 +161,8 @@ Measured with the targets above. All three pass on this revision. The small buil
      - 1,701, 12 cycles (26)
 
 ``buf_directed`` checks 24 early starts, every one at 2 cycles. The bank wait is inferred from the ports as the
-first-beat latency under contention minus the idle latency, because the testbench does not look inside the
-unit. With mutant M031 of ``dv/mutants/mutants.tsv`` applied (a slot counts as live for the early start only
-while both of its descriptors are live), ``buf_directed`` fails, because a slot without a copy then gives its
-first beat 10 cycles after the request.
+first-beat latency under contention minus the idle latency, because apart from the bank owner check the testbench
+does not look inside the unit. With mutant M031 of ``dv/mutants/mutants.tsv`` applied (a slot counts as live for the
+early start only while both of its descriptors are live), ``buf_directed`` fails, because a slot without a copy then
+gives its first beat 10 cycles after the request. With M052 applied (the owner of every bank cycle stays at
+requester 0), ``buf_directed`` fails on the bank owner check, while no wait it sees exceeds the bound.

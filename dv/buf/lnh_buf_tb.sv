@@ -480,6 +480,25 @@ module lnh_buf_tb;
     end
   end
 
+  // bank owner rotation
+  // Requester j owns bank b in the cycles t with (t - b * OwnedStep) mod 2 * NE == j, where t counts from the
+  // first cycle out of reset. Sampled on the falling edge, when requests and grants have settled.
+  for (genvar b = 0; b < Banks; b++) begin : g_owner
+    int step = 0;
+    always @(negedge clk_i) begin
+      int owned;
+      if (!rst_ni) begin
+        step = 0;
+      end else begin
+        owned = ((step - b * OwnedStep) % (2 * NE) + 2 * NE) % (2 * NE);
+        if (dut.g_bank[b].u_bank.arb_req[owned] && !dut.g_bank[b].u_bank.arb_grant[owned]) begin
+          error($sformatf("bank %0d: requester %0d asked in its owned cycle and was not granted", b, owned));
+        end
+        step = (step + 1) % (2 * NE);
+      end
+    end
+  end
+
   task automatic hs_flip_bit(int slot, int bit_index);
     dut.u_hstore.u_ram.flip_bit(slot, bit_index);
   endtask
