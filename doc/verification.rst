@@ -849,6 +849,289 @@ from continuous assignments, yet Verilator counts no hit in it. The cause was no
 stays counted as uncovered. The test plan defines no cover points and no ``cover property`` exists in the RTL or
 the testbenches, so that part of the coverage requirement is not measured yet.
 
+Mutants
+=======
+
+A mutant is a deliberate one-line fault, applied to a copy of ``rtl/`` and never to ``rtl/`` itself. The table
+``dv/mutants/mutants.tsv`` holds one row per mutant with its unit, file and line, its class (control or data), the
+old and the new text of the line and the test that must fail with it. ``make mutants``, which ``make ci`` runs,
+hands each row to ``dv/mutants/run.sh``. The script copies ``rtl/`` to ``build/mutants/<id>``, replaces the line,
+builds the row's test against the copy through ``RTL_DIR`` and runs it. A row is killed when its test fails. A
+build error, a line that no longer holds the old text and a run past 900 s count as not run and fail the target.
+
+Drawing rows
+------------
+
+Rows are drawn only by ``dv/mutants/draw.sh``, for one unit, class and test at a time. It lists the logic lines
+of ``lnh_<unit>.sv`` and ``lnh_<unit>_*.sv`` (or of ``lnh_<unit>.sv`` alone with ``only``) and leaves out
+comments, declarations and assertion blocks. A line is a control line when it names a valid, ready, state, count,
+pointer, request, grant, start, stop, flush, reset or enable, and a data line otherwise. Lines that already have a
+row are left out, and ``shuf`` draws from the rest with the fixed random source ``dv/mutants/seed_bytes``. The
+fault is the first operator of the list below that fits the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Old text
+     - New text
+   * - ``==``, ``!=``
+     - ``!=``, ``==``
+   * - ``&&``, ``||``
+     - ``||``, ``&&``
+   * - ``+``, ``-``
+     - ``-``, ``+``
+   * - ``if (c) begin``
+     - ``if (!(c)) begin``
+   * - ``c ? a : b``
+     - ``c ? b : a``
+   * - ``1'b1``, ``1'b0``, ``'0``
+     - ``1'b0``, ``1'b1``, ``'1``
+   * - ``>=``, ``<``, ``>``
+     - ``>``, ``<=``, ``>=``
+   * - ``&``, ``|`` (bitwise)
+     - ``|``, ``&``
+   * - ``N'dK``
+     - ``N'd(K+1)``
+
+Later draws only add rows, and a row leaves the table only when it does not build or its line is gone. The
+``unit`` column holds the name given to the draw, so the early rows of the parts of ``lnh_buf`` and
+``lnh_hubctl`` are listed under ``buf`` and ``hubctl``. No operator swaps two branches of a priority chain,
+because such a chain spans several lines.
+
+Survivors
+---------
+
+A row that passes its test is proved equivalent, waived or listed as open. A proof is entered in
+``dv/mutants/equivalent.txt`` with its reason and command. It is run with eqy, or with SymbiYosys through
+``dv/mutants/equiv/prove_reset.sh`` when the mutant changes only a reset value, and needs the copy that ``run.sh``
+leaves in ``build/mutants``. ``dv/mutants/waived.txt`` holds at most two waivers, each with its reason.
+``dv/mutants/open.txt`` lists every other survivor with its reason, and these are known issues. ``run.sh`` reports
+such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor fails ``make mutants``.
+
+Results
+-------
+
+The table has 90 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row, and each proof was
+run with the command in ``equivalent.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Rows
+     - Control
+     - Killed
+     - Equivalent
+     - Waived
+     - Open
+   * - ``lnh_buf_arb``
+     - 3
+     - 2
+     - 3
+     - 0
+     - 0
+     - 0
+   * - ``lnh_buf_bank``
+     - 4
+     - 2
+     - 2
+     - 1
+     - 0
+     - 1
+   * - ``lnh_buf_hstore``
+     - 2
+     - 1
+     - 2
+     - 0
+     - 0
+     - 0
+   * - ``lnh_buf_slots``
+     - 4
+     - 2
+     - 3
+     - 0
+     - 0
+     - 1
+   * - ``lnh_buf_writer``
+     - 4
+     - 2
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``lnh_fifo``
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_hubctl_counter``
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_hubctl_lmp``
+     - 4
+     - 2
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``lnh_hubctl_mbx``
+     - 5
+     - 3
+     - 3
+     - 0
+     - 1
+     - 1
+   * - ``lnh_hubctl``
+     - 3
+     - 1
+     - 2
+     - 1
+     - 0
+     - 0
+   * - ``lnh_itp``
+     - 5
+     - 3
+     - 5
+     - 0
+     - 0
+     - 0
+   * - ``lnh_lmp``
+     - 5
+     - 3
+     - 5
+     - 0
+     - 0
+     - 0
+   * - ``lnh_lpm``
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_router``
+     - 4
+     - 2
+     - 4
+     - 0
+     - 0
+     - 0
+   * - ``lnh_rr_arb``
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_rx_ack``
+     - 6
+     - 3
+     - 4
+     - 0
+     - 1
+     - 1
+   * - ``lnh_rx_deframer``
+     - 8
+     - 4
+     - 7
+     - 1
+     - 0
+     - 0
+   * - ``lnh_rx_dpp_strip``
+     - 2
+     - 1
+     - 1
+     - 0
+     - 0
+     - 1
+   * - ``lnh_sched``
+     - 7
+     - 4
+     - 6
+     - 1
+     - 0
+     - 0
+   * - ``lnh_secded_dec``
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_secded_enc``
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_secded_pkg``
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_skid``
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_tick_timer``
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+   * - ``lnh_tx_framer``
+     - 3
+     - 2
+     - 2
+     - 1
+     - 0
+     - 0
+   * - ``lnh_tx_itp_patch``
+     - 4
+     - 2
+     - 3
+     - 0
+     - 0
+     - 1
+   * - ``lnh_tx_replay``
+     - 8
+     - 4
+     - 7
+     - 1
+     - 0
+     - 0
+   * - total
+     - 90
+     - 49
+     - 73
+     - 9
+     - 2
+     - 6
+
+Of the 17 survivors, ten change the reset value of a register that no port shows while it matters, or a default
+that is overwritten wherever it is read. Five run a loop one step past its last lane, class or port, M012 adds
+where the design subtracts in a field that wraps to the same value, and M039 moves the CRC-16 update of a
+patched ITP into a cycle of slack. M052, which gives every bank cycle to requester 0, passed the earlier checks
+of ``buf_directed`` and is killed by the bank owner check added for it.
+
+The 90 rows take 74 CPU minutes in all, of which the rows M033 to M091 take 49 (user and system time of
+``run.sh``, summed over the rows). A row of ``rtl/common`` takes about 5 s, and a row of ``hubctl_regs`` or
+``buf_directed`` 60 to 100 s. Every row runs a unit test, so none waits for a top-level build.
+
 Not covered
 ===========
 
