@@ -936,9 +936,9 @@ run with the command in ``equivalent.txt``.
      - 4
      - 2
      - 2
-     - 1
+     - 2
      - 0
-     - 1
+     - 0
    * - ``lnh_buf_hstore``
      - 2
      - 1
@@ -1118,9 +1118,9 @@ run with the command in ``equivalent.txt``.
      - 90
      - 49
      - 73
-     - 9
+     - 10
      - 2
-     - 6
+     - 5
 
 Of the 17 survivors, ten change the reset value of a register that no port shows while it matters, or a default
 that is overwritten wherever it is read. Five run a loop one step past its last lane, class or port, M012 adds

@@ -72,7 +72,7 @@ packages and runs it.
 | `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
-| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 90 rows 73 are killed, 9 are proved equivalent, 2 are waived and 6 are open known issues (`doc/verification.rst`, Mutants). |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 90 rows 73 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
 | `make test-NAME` | One test. |
 
 ## Measured results
@@ -198,7 +198,7 @@ Faults and gaps:
   rows added since (M033 to M091) take 49 CPU minutes more, summed from their own runs of `dv/mutants/run.sh`,
   and `make ci` has not been timed with them. Added to the runs above they give 97 to 108 CPU minutes, so at
   least 49 to 54 minutes of wall time on two cores.
-- Six mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M048,
-  M059, M061, M079 and M084). Four change a reset value that no port shows while it is valid, M039 moves the
-  CRC-16 update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. None of them is
+- Five mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
+  M061, M079 and M084). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
+  update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. None of them is
   proved equivalent.
