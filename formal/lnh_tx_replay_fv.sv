@@ -1,5 +1,6 @@
 module lnh_tx_replay_fv
   import lnh_pkg::*;
+  import lnh_tx_replay_fv_pkg::*;
 #(
     parameter int unsigned PORT  = 1,
     // 0 Gen 1, 1 Gen 2, 2 either, chosen while the link is down
@@ -14,6 +15,8 @@ module lnh_tx_replay_fv
     input logic        dl_choice_i,
     input logic        df_choice_i,
     input logic        dpp_choice_i,
+    input logic        local_choice_i,
+    input logic        itp_choice_i,
     input logic        lc_choice_i,
     input logic [ 1:0] lc_kind_choice_i,
     input logic [ 3:0] lgood_offset_i,
@@ -24,13 +27,16 @@ module lnh_tx_replay_fv
     input logic        tick_choice_i,
     input logic        hdr_ready_choice_i,
     input logic        start_choice_i,
-    input logic        rty_ready_choice_i
+    input logic        rty_ready_choice_i,
+    input logic        stale_corr_choice_i
 );
 
   localparam logic [1:0] LinkStay = 2'd0;
   localparam logic [1:0] LinkDown = 2'd1;
   localparam logic [1:0] LinkUp = 2'd2;
   localparam logic [1:0] LinkRecover = 2'd3;
+
+  typedef logic [LNH_DESC_W-1:0] id_t;
 
   logic link_reset;
   logic u0_entry;
@@ -49,13 +55,14 @@ module lnh_tx_replay_fv
   lnh_lc_info_t rty_lc;
   logic rty_valid;
   logic rty_ready;
-  logic [LNH_DESC_W-1:0] release_desc;
+  id_t release_desc;
   logic release_valid;
   logic recovery;
   logic replay;
   logic idle;
-  // the environment sends no local headers and no write-backs
   logic local_ack;
+  lnh_corr_wr_t corr_wr;
+  logic corr_wr_valid;
 
   // link: DOWN, RECOVERY or U0, and never leaves U0 while a received link command is still to act
   lnh_link_state_e state_q;
@@ -86,42 +93,83 @@ module lnh_tx_replay_fv
     end
   end
 
-  // scheduler: descriptors in sequence, stamped into DW2
-  logic [LNH_DESC_W-1:0] accept_count_q;
-  logic [3:0] seq_next_q;
+  // acknowledgment as the unit pages give it, so that the partner knows its window
+  id_t accepted;
+  id_t acked;
+  logic [3:0] oldest_seq;
+  logic advance;
+  logic unused_drain;
+  logic unused_release_valid;
+  id_t unused_release;
+  logic unused_local_ack;
+  logic [7:0] unused_local;
+  logic [7:0] unused_itp;
+  logic [7:0] unused_fixed;
+
+  lnh_tx_replay_ref u_ref (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .link_reset_i   (link_reset),
+      .u0_entry_i     (u0_entry),
+      .speed_i        (speed),
+      .link_state_i   (link_state),
+      .accept_i       (pkt_valid && pkt_ready),
+      .local_i        (pkt.local_hdr),
+      .itp_i          (pkt.itp),
+      .rx_lc_i        (rx_lc),
+      .rx_lc_valid_i  (rx_lc_valid),
+      .hdr_start_i    (hdr_start),
+      .rty_take_i     (rty_valid && rty_ready),
+      .corr_seq_i     (corr_wr.seq),
+      .corr_valid_i   (corr_wr_valid),
+      .accepted_o     (accepted),
+      .acked_o        (acked),
+      .oldest_seq_o   (oldest_seq),
+      .drain_o        (unused_drain),
+      .advance_o      (advance),
+      .release_valid_o(unused_release_valid),
+      .release_o      (unused_release),
+      .local_ack_o    (unused_local_ack),
+      .local_o        (unused_local),
+      .itp_o          (unused_itp),
+      .fixed_o        (unused_fixed)
+  );
+
+  // scheduler: headers in sequence, each made from its stamp. A local header is a Type 1 LMP or ITP
+  // copy without a DPP.
+  stamp_t stamp;
   logic [3:0] seq_mask;
 
   assign seq_mask = speed == LNH_GEN2 ? 4'hf : 4'h7;
 
   always_comb begin
+    stamp = '0;
+    stamp.id = accepted;
+    stamp.local_hdr = local_choice_i;
+    stamp.itp = local_choice_i && itp_choice_i;
+    stamp.type2 = class_choice_i && !local_choice_i;
+    stamp.dl = dl_choice_i;
+    stamp.dpp = dpp_choice_i && !local_choice_i;
+    stamp.df = df_choice_i && !local_choice_i;
+
     pkt = '0;
-    pkt.desc = accept_count_q;
-    pkt.entry.hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W] = dpp_choice_i ? LNH_TYPE_DPH : LNH_TYPE_TP;
-    pkt.entry.hdr[2][LNH_DESC_W-1:0] = accept_count_q;
-    pkt.entry.hdr[2][LNH_DESC_W] = class_choice_i;
-    pkt.entry.hdr[2][LNH_DESC_W+1] = dl_choice_i;
-    pkt.entry.dl = dl_choice_i;
-    pkt.entry.df = df_choice_i;
-    pkt.entry.has_dpp = dpp_choice_i && !df_choice_i;
-    pkt.entry.cls = lnh_class_e'(class_choice_i);
-    pkt.entry.src = LNH_EP_W'(PORT);
+    pkt.desc = accepted;
+    pkt.entry = header_entry(stamp, PORT);
+    pkt.local_hdr = stamp.local_hdr;
+    pkt.itp = stamp.itp;
+    pkt.stamp = time_stamp(accepted);
   end
   assign pkt_valid = pkt_choice_i;
 
   // the partner acknowledges only headers the framer has started, so an LGOOD_n names the
   // sequence number of a started entry or the one before the oldest entry
-  logic [LNH_DESC_W-1:0] release_count_q;
-  logic [LNH_DESC_W-1:0] outstanding;
   logic [3:0] started_ahead_q;
   logic taken_valid_q;
-  logic [LNH_DESC_W-1:0] taken_id_q;
-  logic [LNH_DESC_W-1:0] taken_offset;
-  logic [3:0] oldest_seq;
+  id_t taken_id_q;
+  logic taken_patch_q;
+  logic [3:0] taken_seq_q;
   logic lgood_ok;
 
-  assign outstanding = accept_count_q - release_count_q;
-  assign taken_offset = taken_id_q - release_count_q;
-  assign oldest_seq = (seq_next_q - 4'(outstanding)) & seq_mask;
   assign lgood_ok = lgood_offset_i <= started_ahead_q;
 
   always_comb begin
@@ -147,35 +195,57 @@ module lnh_tx_replay_fv
   assign hdr_start = start_choice_i && taken_valid_q && state_q == LNH_LS_U0;
   assign rty_ready = rty_ready_choice_i && state_q == LNH_LS_U0;
 
+  // patch stage: the Correction of an ITP copy that starts without one comes back two cycles later.
+  // Now and then it also names the entry just acknowledged, which must change nothing.
+  logic [1:0] patch_valid_q;
+  logic [1:0][3:0] patch_seq_q;
+  id_t [1:0] patch_id_q;
+
+  always_comb begin
+    corr_wr = '0;
+    corr_wr_valid = 1'b0;
+    if (patch_valid_q[1]) begin
+      corr_wr_valid = 1'b1;
+      corr_wr.seq   = patch_seq_q[1];
+      corr_wr.corr  = corr_written(patch_id_q[1]);
+    end else if (stale_corr_choice_i) begin
+      corr_wr_valid = 1'b1;
+      corr_wr.seq   = (oldest_seq - 4'd1) & seq_mask;
+      corr_wr.corr  = corr_written(acked - id_t'(1));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accept_count_q <= '0;
-      release_count_q <= '0;
-      seq_next_q <= '0;
       started_ahead_q <= '0;
       taken_valid_q <= 1'b0;
       taken_id_q <= '0;
+      taken_patch_q <= 1'b0;
+      taken_seq_q <= '0;
+      patch_valid_q <= '0;
+      patch_seq_q <= '0;
+      patch_id_q <= '0;
     end else begin
-      accept_count_q  <= accept_count_q + LNH_DESC_W'(pkt_valid && pkt_ready);
-      release_count_q <= release_count_q + LNH_DESC_W'(release_valid);
-      if (link_reset) seq_next_q <= '0;
-      else if (pkt_valid && pkt_ready) seq_next_q <= (seq_next_q + 4'd1) & seq_mask;
-
       begin
         logic [3:0] ahead;
         ahead = started_ahead_q;
-        if (hdr_start && taken_valid_q && 4'(taken_offset) >= ahead)
-          ahead = 4'(taken_offset) + 4'd1;
-        if (release_valid && ahead != 4'd0) ahead = ahead - 4'd1;
+        if (hdr_start && 4'(taken_id_q - acked) >= ahead) ahead = 4'(taken_id_q - acked) + 4'd1;
+        if (advance && ahead != 4'd0) ahead = ahead - 4'd1;
         started_ahead_q <= ahead;
       end
 
       if (hdr_valid && hdr_ready) begin
         taken_valid_q <= 1'b1;
         taken_id_q <= hdr.hdr[2][LNH_DESC_W-1:0];
+        taken_patch_q <= hdr.itp && !hdr.corr_fixed;
+        taken_seq_q <= lnh_lcw(hdr.hdr).seq;
       end else if (hdr_start || state_q != LNH_LS_U0 || u0_entry) begin
         taken_valid_q <= 1'b0;
       end
+
+      patch_valid_q <= {patch_valid_q[0], hdr_start && taken_patch_q};
+      patch_seq_q <= {patch_seq_q[0], taken_seq_q};
+      patch_id_q <= {patch_id_q[0], taken_id_q};
     end
   end
 
@@ -209,9 +279,305 @@ module lnh_tx_replay_fv
       .replay_o       (replay),
       .idle_o         (idle),
       .local_ack_o    (local_ack),
-      .corr_wr_i      ('0),
-      .corr_wr_valid_i(1'b0)
+      .corr_wr_i      (corr_wr),
+      .corr_wr_valid_i(corr_wr_valid)
   );
+
+  // strengthening invariants
+  // They tie the unit's state to the model's and the checker's so that k-induction closes. The checker
+  // is bound into the unit in the Verilator test, hence two paths to it.
+
+`ifdef LNH_FORMAL
+  `define LNH_TX_CHECKER u_sva
+`else
+  `define LNH_TX_CHECKER u_dut.u_sva
+`endif
+
+  localparam logic [2:0] StDrain = 3'd0;
+  localparam logic [2:0] StOff = 3'd1;
+  localparam logic [2:0] StAdvWait = 3'd2;
+  localparam logic [2:0] StAdvDrop = 3'd3;
+  localparam logic [2:0] StNormal = 3'd4;
+  localparam logic [2:0] StFinish = 3'd5;
+  localparam logic [2:0] StLrty = 3'd6;
+  localparam logic [2:0] StReplay = 3'd7;
+
+  typedef struct packed {
+    lnh_hentry_t               entry;
+    logic [3:0]                seq;
+    logic                      itp;
+    logic [LNH_ITP_TIME_W-1:0] stamp;
+  } word_t;
+
+  logic [2:0] unit_state;
+  logic [3:0] oldest_ptr;
+  logic [3:0] used;
+  logic [3:0] started_offset;
+  logic [3:0] cursor_offset;
+  logic [3:0] paid_offset;
+  logic [3:0] end_offset;
+  logic [3:0] drop_offset;
+  logic in_flight;
+  logic flight_resend;
+  logic [2:0] flight_index;
+  logic gen2;
+  logic sending;
+  word_t [7:0] word;
+  stamp_t [7:0] word_stamp;
+  logic [7:0] live;
+  id_t [7:0] live_id;
+
+  assign unit_state = u_dut.state_q;
+  assign oldest_ptr = u_dut.oldest_q;
+  assign used = u_dut.write_q - u_dut.oldest_q;
+  assign started_offset = u_dut.started_q - u_dut.oldest_q;
+  assign cursor_offset = u_dut.cursor_q - u_dut.oldest_q;
+  assign paid_offset = u_dut.paid_q - u_dut.oldest_q;
+  assign end_offset = u_dut.replay_end_q - u_dut.oldest_q;
+  assign drop_offset = u_dut.drop_end_q - u_dut.oldest_q;
+  assign in_flight = u_dut.rd_pending_q || u_dut.hdr_valid_q;
+  assign flight_resend = u_dut.rd_pending_q ? u_dut.rd_resend_q : u_dut.hdr_q.resend;
+  assign flight_index = u_dut.rd_pending_q ? u_dut.rd_index_q : u_dut.hdr_index_q;
+  assign gen2 = speed == LNH_GEN2;
+  assign sending = unit_state inside {StNormal, StFinish, StLrty, StReplay};
+
+  for (genvar k = 0; k < 8; k++) begin : g_word
+    assign word[k] = word_t'(u_dut.u_buffer.g_array.mem[k]);
+    assign word_stamp[k] = stamp_t'(word[k].entry.hdr[2][StampW-1:0]);
+    assign live[k] = 4'(3'(k - oldest_ptr[2:0])) < used;
+    assign live_id[k] = acked + id_t'(3'(k - oldest_ptr[2:0]));
+  end
+
+  // a buffered entry as the scheduler gave it
+  function automatic logic entry_ok(word_t w, id_t id, logic [3:0] seq);
+    stamp_t st;
+    st = stamp_t'(w.entry.hdr[2][StampW-1:0]);
+    return st.id == id && stamp_ok(
+        st
+    ) && w.entry == header_entry(
+        st, PORT
+    ) && w.seq == seq && w.itp == st.itp && w.stamp == time_stamp(
+        id
+    );
+  endfunction
+
+  // credits consumed since U0 entry by headers not yet taken in this U0 period
+  function automatic logic [3:0] owed(logic [7:0] cls_bits, logic [3:0] from, logic [3:0] upto,
+                                      logic [2:0] base, logic cls);
+    logic [3:0] count;
+    count = '0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (4'(i) >= from && 4'(i) < upto && cls_bits[3'(base+3'(i))] == cls) count = count + 4'd1;
+    end
+    return count;
+  endfunction
+
+  logic inv_model_copy;
+  logic inv_window;
+  logic inv_mode;
+  logic inv_pointers;
+  logic inv_state_pointers;
+  logic inv_entries;
+  logic inv_flight;
+  logic inv_sent;
+  logic inv_credit;
+  logic inv_framer;
+  logic inv_patch;
+  logic inv_history;
+  logic inv_watch;
+
+  assign inv_model_copy = u_ref.mode_q == `LNH_TX_CHECKER.u_ref.mode_q &&
+      u_ref.accepted_q == `LNH_TX_CHECKER.u_ref.accepted_q && u_ref.acked_q == `LNH_TX_CHECKER.u_ref.acked_q &&
+      u_ref.drop_end_q == `LNH_TX_CHECKER.u_ref.drop_end_q &&
+      u_ref.oldest_seq_q == `LNH_TX_CHECKER.u_ref.oldest_seq_q &&
+      u_ref.started_q == `LNH_TX_CHECKER.u_ref.started_q &&
+      u_ref.u0_pending_q == `LNH_TX_CHECKER.u_ref.u0_pending_q &&
+      u_ref.lgood_q == `LNH_TX_CHECKER.u_ref.lgood_q && u_ref.lc_seq_q == `LNH_TX_CHECKER.u_ref.lc_seq_q &&
+      u_ref.release_valid_q == `LNH_TX_CHECKER.u_ref.release_valid_q &&
+      u_ref.release_q == `LNH_TX_CHECKER.u_ref.release_q &&
+      u_ref.local_ack_q == `LNH_TX_CHECKER.u_ref.local_ack_q &&
+      u_ref.local_q == `LNH_TX_CHECKER.u_ref.local_q && u_ref.itp_q == `LNH_TX_CHECKER.u_ref.itp_q &&
+      u_ref.fixed_q == `LNH_TX_CHECKER.u_ref.fixed_q &&
+      started_ahead_q == `LNH_TX_CHECKER.started_ahead_q &&
+      taken_valid_q == `LNH_TX_CHECKER.taken_valid_q &&
+      (!taken_valid_q || taken_id_q == `LNH_TX_CHECKER.taken_id_q);
+
+  assign inv_window = oldest_ptr == acked[3:0] && u_dut.write_q == accepted[3:0] &&
+      accepted - acked <= id_t'(8) && (gen2 || unit_state == StDrain || accepted - acked <= id_t'(7)) &&
+      u_dut.oldest_seq_q == oldest_seq &&
+      u_dut.next_seq_q == `LNH_TX_CHECKER.seq_next_q &&
+      (unit_state == StDrain || u_dut.next_seq_q == ((oldest_seq + used) & seq_mask)) &&
+      u_dut.lc_lgood_q == u_ref.lgood_q && u_dut.lc_low_q == u_ref.lc_seq_q &&
+      u_dut.release_valid_q == u_ref.release_valid_q &&
+      (!u_dut.release_valid_q || u_dut.release_q == u_ref.release_q) &&
+      u_dut.local_ack_q == u_ref.local_ack_q;
+
+  assign inv_mode = (unit_state != StOff || state_prev_q != LNH_LS_U0) &&
+      (state_prev_q != LNH_LS_DOWN || unit_state inside {StDrain, StOff}) &&
+      (unit_state != StDrain || state_prev_q == LNH_LS_DOWN || u_dut.u0_pending_q) &&
+      (unit_state != StDrain || (!u_dut.lc_lgood_q && !u_dut.lc_lbad_q && !u_dut.lc_lcrd_q)) &&
+      (unit_state == StDrain) == (u_ref.mode_q == 2'd1) &&
+      (unit_state == StAdvWait) == (u_ref.mode_q == 2'd2) && (unit_state == StAdvDrop) == (u_ref.mode_q == 2'd3) &&
+      u_dut.u0_pending_q == u_ref.u0_pending_q && 4'(u_ref.started_q) == started_offset &&
+      (unit_state != StAdvDrop ||
+       (drop_offset == 4'(u_ref.drop_end_q - acked) && u_ref.drop_end_q - acked >= id_t'(1) &&
+        u_ref.drop_end_q - acked <= accepted - acked && 4'(u_ref.drop_end_q - acked) <= started_ahead_q)) &&
+      started_offset <= started_ahead_q &&
+      (!u_ref.lgood_q || unit_state != StAdvWait || ((u_ref.lc_seq_q - oldest_seq) & seq_mask) == seq_mask ||
+       ((u_ref.lc_seq_q - oldest_seq) & seq_mask) < started_ahead_q);
+
+  assign inv_pointers = used <= 4'd8 && started_offset <= cursor_offset && cursor_offset <= paid_offset &&
+      paid_offset <= used && end_offset <= used && !(u_dut.rd_pending_q && u_dut.hdr_valid_q) &&
+      (!u_dut.rty_valid_q || unit_state == StLrty) &&
+      (!(unit_state inside {StFinish, StLrty}) || `LNH_TX_CHECKER.lbad_pending_q);
+
+  assign inv_state_pointers =
+      (unit_state != StDrain || (cursor_offset == 4'd0 && end_offset == 4'd0 && !in_flight)) &&
+      (!(unit_state inside {StAdvWait, StAdvDrop}) ||
+       (cursor_offset == 4'd0 && paid_offset == 4'd0 && end_offset == used && !in_flight)) &&
+      (unit_state != StNormal || (paid_offset == used && end_offset <= cursor_offset)) &&
+      (!(unit_state inside {StReplay, StFinish, StLrty}) || cursor_offset <= end_offset) &&
+      (unit_state != StLrty || (started_offset == cursor_offset && !in_flight)) &&
+      (!sending || paid_offset == used ||
+       end_offset == used);
+
+  logic [7:0] entries_ok;
+  for (genvar k = 0; k < 8; k++) begin : g_entry_ok
+    // sequence numbers restart and the speed can change during the drain
+    assign entries_ok[k] = !live[k] ||
+        (u_dut.desc_q[k] == live_id[k] && u_dut.local_q[k] == word_stamp[k].local_hdr &&
+         u_dut.itp_q[k] == word_stamp[k].itp && u_ref.local_q[k] == word_stamp[k].local_hdr &&
+         u_ref.itp_q[k] == word_stamp[k].itp && u_dut.corr_fixed_q[k] == u_ref.fixed_q[k] &&
+         (!u_dut.corr_fixed_q[k] || (word_stamp[k].itp && u_dut.corr_q[k] == corr_written(
+        live_id[k]
+    ) && 4'(3'(k - oldest_ptr[2:0])) < `LNH_TX_CHECKER.started_ahead_q)) &&
+        (unit_state == StDrain || !word_stamp[k].itp ||
+         4'(3'(k - oldest_ptr[2:0])) >= started_ahead_q || u_dut.corr_fixed_q[k] ||
+         (patch_valid_q[0] && patch_id_q[0] == live_id[k]) ||
+         (patch_valid_q[1] && patch_id_q[1] == live_id[k])) && (unit_state == StDrain || (entry_ok(
+        word[k], live_id[k], (oldest_seq + 4'(3'(k - oldest_ptr[2:0]))) & seq_mask
+    ) && u_dut.class_q[k] == (gen2 && word_stamp[k].type2))));
+  end
+  assign inv_entries = entries_ok == 8'hff;
+
+  word_t flight_word;
+  lnh_tx_hdr_t flight_hdr;
+  assign flight_word = word[flight_index];
+
+  always_comb begin
+    lnh_lcw_t lcw;
+    lcw = '0;
+    lcw.df = flight_word.entry.df;
+    lcw.dl = flight_word.entry.dl || flight_resend;
+    lcw.depth = flight_word.entry.depth;
+    lcw.seq = flight_word.seq;
+    flight_hdr = '0;
+    flight_hdr.hdr = {
+      lcw,
+      16'h0000,
+      header_body(stamp_t'(flight_word.entry.hdr[2][StampW-1:0]), u_dut.corr_fixed_q[flight_index])
+    };
+    flight_hdr.has_dpp = flight_word.entry.has_dpp;
+    flight_hdr.dph_start = gen2 && !flight_word.entry.df &&
+        flight_word.entry.hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W] == LNH_TYPE_DPH;
+    flight_hdr.len = flight_word.entry.len;
+    flight_hdr.slot = u_dut.desc_q[flight_index][LNH_DESC_W-1:1];
+    flight_hdr.resend = flight_resend;
+    flight_hdr.itp = flight_word.itp;
+    flight_hdr.corr_fixed = u_dut.corr_fixed_q[flight_index];
+    flight_hdr.stamp = flight_word.stamp;
+  end
+
+  assign inv_flight = !in_flight || (sending && state_prev_q == LNH_LS_U0 && cursor_offset != 4'd0 &&
+      flight_index == 3'(u_dut.cursor_q - 4'd1) && started_offset < cursor_offset &&
+      (!u_dut.rd_pending_q || (u_dut.u_buffer.g_array.rdata_q == u_dut.u_buffer.g_array.mem[flight_index] &&
+                               u_dut.rd_slot_q == u_dut.desc_q[flight_index][LNH_DESC_W-1:1] &&
+                               u_dut.rd_fixed_q == u_dut.corr_fixed_q[flight_index] &&
+                               (!u_dut.rd_fixed_q || u_dut.rd_corr_q == u_dut.corr_q[flight_index]))) &&
+      (!u_dut.hdr_valid_q || u_dut.hdr_q == flight_hdr));
+
+  // the checker's count of headers ever offered, against the replay end and the cursor
+  logic [3:0] sent;
+  assign sent = `LNH_TX_CHECKER.sent_ahead_q;
+  assign inv_sent = sent <= used && started_ahead_q <= sent &&
+      (unit_state == StDrain || sent <= cursor_offset || sent <= end_offset) &&
+      (!in_flight || flight_resend || sent == cursor_offset - 4'd1) &&
+      (!(unit_state == StNormal || (sending && cursor_offset > end_offset)) ||
+       (sent <= cursor_offset && sent + 4'(in_flight) >= cursor_offset)) &&
+      (!in_flight || !(4'(3'(flight_index - oldest_ptr[2:0])) < sent) || flight_resend);
+
+  // credit granted since U0 entry, less the headers taken, against the unit's count and what it owes
+  logic [3:0] session;
+  logic [1:0] credit_sum_ok;
+  assign session = `LNH_TX_CHECKER.session_ahead_q;
+  for (genvar c = 0; c < 2; c++) begin : g_credit_sum
+    assign credit_sum_ok[c] = `LNH_TX_CHECKER.advance_q[c] == $signed(
+        {3'b000, u_dut.credit_q[c]}
+    ) + $signed(
+        {2'b00, owed(u_dut.class_q, session, paid_offset, oldest_ptr[2:0], 1'(c))}
+    );
+  end
+  assign inv_credit = `LNH_TX_CHECKER.letter_q == u_dut.letter_q && session <= used && session <= sent &&
+      started_offset <= session && (!sending || cursor_offset - 4'(in_flight) <= session) &&
+      (unit_state == StDrain ||
+       (session <= paid_offset && credit_sum_ok == 2'b11)) &&
+      (unit_state != StDrain ||
+       (`LNH_TX_CHECKER.advance_q == '0 && u_dut.credit_q == '0)) &&
+      (gen2 || (u_dut.credit_q[1] == '0 && `LNH_TX_CHECKER.advance_q[1] == '0 && u_dut.letter_q[1] == '0 &&
+                u_dut.ready_q[1] == u_dut.ready_q[0])) &&
+      (!u_dut.ready_q[0] || (u_dut.credit_q[0] != '0 && unit_state == StNormal && used < (gen2 ? 4'd8 : 4'd7))) &&
+      (!u_dut.ready_q[1] || (u_dut.credit_q[gen2] != '0 && unit_state == StNormal && used < (gen2 ? 4'd8 : 4'd7)));
+
+  // the framer holds the header after the in-flight one, read out and not yet started
+  assign inv_framer = (!taken_valid_q || (state_prev_q == LNH_LS_U0 && sending && taken_id_q - acked < accepted - acked &&
+                                          4'(taken_id_q - acked) == started_offset &&
+                                          4'(taken_id_q - acked) < `LNH_TX_CHECKER.sent_ahead_q &&
+                                          (!taken_patch_q || 4'(taken_id_q - acked) >= started_ahead_q) &&
+                                          taken_patch_q == (u_dut.itp_q[taken_id_q[2:0]] &&
+                                                            !u_dut.corr_fixed_q[taken_id_q[2:0]]) &&
+                                          taken_seq_q == ((oldest_seq + started_offset) & seq_mask) &&
+                                          (!taken_patch_q || u_ref.itp_q[taken_id_q[2:0]]))) &&
+      (!sending || cursor_offset - started_offset == 4'(in_flight) + 4'(taken_valid_q));
+
+  logic [1:0] patch_ok;
+  for (genvar j = 0; j < 2; j++) begin : g_patch
+    assign patch_ok[j] = !patch_valid_q[j] || u_ref.mode_q == 2'd1 || u_dut.link_reset_i ||
+        (patch_id_q[j] - acked < accepted - acked && 4'(patch_id_q[j] - acked) < started_ahead_q &&
+         patch_seq_q[j] == ((oldest_seq + 4'(patch_id_q[j] - acked)) & seq_mask) &&
+         u_ref.itp_q[patch_id_q[j][2:0]] && !(in_flight && flight_index == patch_id_q[j][2:0]) &&
+         !(taken_valid_q && taken_id_q == patch_id_q[j]));
+  end
+  assign inv_patch = patch_ok == 2'b11 && (!patch_valid_q[1] || !patch_valid_q[0] || patch_id_q[1] != patch_id_q[0]);
+
+  assign inv_history = `LNH_TX_CHECKER.in_u0_q == (state_prev_q == LNH_LS_U0) &&
+      (!(unit_state inside {StDrain, StAdvWait, StAdvDrop}) ||
+       (`LNH_TX_CHECKER.restart_q && !taken_valid_q)) &&
+      (unit_state != StDrain || !`LNH_TX_CHECKER.lbad_pending_q) &&
+      (!`LNH_TX_CHECKER.offer_pending_q || state_prev_q == LNH_LS_U0) &&
+      (!`LNH_TX_CHECKER.offer_pending_q || state_q != LNH_LS_U0 || u0_entry ||
+       (u_dut.hdr_valid_q && `LNH_TX_CHECKER.offer == `LNH_TX_CHECKER.offer_q)) &&
+      (!`LNH_TX_CHECKER.rty_pending_q || state_q != LNH_LS_U0 || u0_entry || u_dut.rty_valid_q) &&
+      (`LNH_TX_CHECKER.restart_q || `LNH_TX_CHECKER.last_id_q + id_t'(1) - acked <= accepted - acked) &&
+      (!sending || (`LNH_TX_CHECKER.restart_q ? cursor_offset - 4'(in_flight) == 4'd0 :
+                    cursor_offset - 4'(in_flight) == 4'(`LNH_TX_CHECKER.last_id_q + id_t'(1) - acked)));
+
+  // the watched header and the ready cycles it still needs
+  logic [3:0] watch_offset;
+  logic [3:0] watch_left;
+  assign watch_offset = 4'(`LNH_TX_CHECKER.watch_id_q - acked);
+  always_comb begin
+    if (in_flight && flight_index == 3'(oldest_ptr[2:0] + watch_offset[2:0]) && cursor_offset == watch_offset + 4'd1)
+      watch_left = u_dut.rd_pending_q ? 4'd1 : 4'd0;
+    else if (u_dut.rd_pending_q) watch_left = 4'd3;
+    else if (u_dut.hdr_valid_q) watch_left = 4'd2;
+    else if (taken_valid_q) watch_left = 4'd1;
+    else watch_left = 4'd2;
+  end
+  assign inv_watch = !`LNH_TX_CHECKER.watch_q ||
+      (unit_state == StNormal && state_prev_q == LNH_LS_U0 && `LNH_TX_CHECKER.watch_id_q - acked < accepted - acked &&
+       (cursor_offset == watch_offset + 4'(in_flight && flight_index == 3'(oldest_ptr[2:0] + watch_offset[2:0])) ||
+        cursor_offset == watch_offset) &&
+       `LNH_TX_CHECKER.watch_wait_q + watch_left <= 4'd3);
 
 `ifdef LNH_FORMAL
   // start in reset, then stay out of it
@@ -223,10 +589,32 @@ module lnh_tx_replay_fv
       else assume (rst_ni);
   end
 
-  // no local header is ever buffered, so none is acknowledged
-  always_comb begin
-    if (rst_ni) assert (!local_ack);
-  end
+  i_model_copy :
+  assert property (@(posedge clk_i) !rst_ni || inv_model_copy);
+  i_window :
+  assert property (@(posedge clk_i) !rst_ni || inv_window);
+  i_mode :
+  assert property (@(posedge clk_i) !rst_ni || inv_mode);
+  i_pointers :
+  assert property (@(posedge clk_i) !rst_ni || inv_pointers);
+  i_state_pointers :
+  assert property (@(posedge clk_i) !rst_ni || inv_state_pointers);
+  i_entries :
+  assert property (@(posedge clk_i) !rst_ni || inv_entries);
+  i_flight :
+  assert property (@(posedge clk_i) !rst_ni || inv_flight);
+  i_sent :
+  assert property (@(posedge clk_i) !rst_ni || inv_sent);
+  i_credit :
+  assert property (@(posedge clk_i) !rst_ni || inv_credit);
+  i_framer :
+  assert property (@(posedge clk_i) !rst_ni || inv_framer);
+  i_patch :
+  assert property (@(posedge clk_i) !rst_ni || inv_patch);
+  i_history :
+  assert property (@(posedge clk_i) !rst_ni || inv_history);
+  i_watch :
+  assert property (@(posedge clk_i) !rst_ni || inv_watch);
 
   lnh_tx_replay_sva #(
       .PORT(PORT)
@@ -252,8 +640,40 @@ module lnh_tx_replay_fv
       .rty_ready_i    (rty_ready),
       .release_o      (release_desc),
       .release_valid_o(release_valid),
-      .idle_o         (idle)
+      .idle_o         (idle),
+      .local_ack_o    (local_ack),
+      .corr_wr_i      (corr_wr),
+      .corr_wr_valid_i(corr_wr_valid)
   );
+`else
+  a_model_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_model_copy);
+  a_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_window);
+  a_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_mode);
+  a_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_pointers);
+  a_state_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_state_pointers);
+  a_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_entries);
+  a_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_flight);
+  a_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_sent);
+  a_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_credit);
+  a_framer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_framer);
+  a_patch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_patch);
+  a_history :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_history);
+  a_watch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch);
 `endif
+
+  `undef LNH_TX_CHECKER
 
 endmodule

@@ -1,5 +1,6 @@
 module lnh_tx_replay_sva
   import lnh_pkg::*;
+  import lnh_tx_replay_fv_pkg::*;
 #(
     parameter int unsigned PORT = 1,
     parameter int unsigned HEADER_WAIT = 3
@@ -25,11 +26,14 @@ module lnh_tx_replay_sva
     input logic                                  rty_ready_i,
     input logic            [LNH_DESC_W-1:0]      release_o,
     input logic                                  release_valid_o,
-    input logic                                  idle_o
+    input logic                                  idle_o,
+    input logic                                  local_ack_o,
+    input lnh_corr_wr_t                          corr_wr_i,
+    input logic                                  corr_wr_valid_i
 );
 
-  // the environment hands out descriptors 0, 1, 2 and so on and copies the descriptor, the class
-  // and DL of each entry into DW2 bits 5:0, 6 and 7, so every check below is on counters
+  // the environment hands out descriptors 0, 1, 2 and so on to every header, local or not, and
+  // builds each header from its stamp in DW2, so every check below is on counters
   localparam int unsigned IdW = LNH_DESC_W;
 
   typedef logic [IdW-1:0] id_t;
@@ -47,6 +51,7 @@ module lnh_tx_replay_sva
   logic pkt_take;
   logic pkt_class;
   logic hdr_take;
+  stamp_t hdr_stamp;
   id_t hdr_id;
   logic hdr_class;
   logic hdr_entry_dl;
@@ -56,26 +61,64 @@ module lnh_tx_replay_sva
   assign pkt_take = pkt_valid_i && pkt_ready_o;
   assign pkt_class = gen2 && pkt_i.entry.cls == LNH_CLS_T2;
   assign hdr_take = hdr_valid_o && hdr_ready_i;
-  assign hdr_id = hdr_o.hdr[2][IdW-1:0];
-  assign hdr_class = gen2 && hdr_o.hdr[2][IdW];
-  assign hdr_entry_dl = hdr_o.hdr[2][IdW+1];
+  assign hdr_stamp = stamp_t'(hdr_o.hdr[2][StampW-1:0]);
+  assign hdr_id = hdr_stamp.id;
+  assign hdr_class = gen2 && hdr_stamp.type2;
+  assign hdr_entry_dl = hdr_stamp.dl;
   assign hdr_lcw = lnh_lcw(hdr_o.hdr);
   assign rty_take = rty_valid_o && rty_ready_i;
 
+  // acknowledgment, release and write-back as the unit pages give them
+
+  id_t accept_count;
+  id_t ack_count;
+  logic [3:0] oldest_seq;
+  logic draining;
+  logic advance;
+  logic release_expected;
+  id_t release_id;
+  logic local_ack_expected;
+  logic [7:0] unused_local;
+  logic [7:0] unused_itp;
+  logic [7:0] fixed;
+
+  lnh_tx_replay_ref u_ref (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .link_reset_i   (link_reset_i),
+      .u0_entry_i     (u0_entry_i),
+      .speed_i        (speed_i),
+      .link_state_i   (link_state_i),
+      .accept_i       (pkt_take),
+      .local_i        (pkt_i.local_hdr),
+      .itp_i          (pkt_i.itp),
+      .rx_lc_i        (rx_lc_i),
+      .rx_lc_valid_i  (rx_lc_valid_i),
+      .hdr_start_i    (hdr_start_i),
+      .rty_take_i     (rty_take),
+      .corr_seq_i     (corr_wr_i.seq),
+      .corr_valid_i   (corr_wr_valid_i),
+      .accepted_o     (accept_count),
+      .acked_o        (ack_count),
+      .oldest_seq_o   (oldest_seq),
+      .drain_o        (draining),
+      .advance_o      (advance),
+      .release_valid_o(release_expected),
+      .release_o      (release_id),
+      .local_ack_o    (local_ack_expected),
+      .local_o        (unused_local),
+      .itp_o          (unused_itp),
+      .fixed_o        (fixed)
+  );
+
   // buffer window, counted in entries from the oldest
 
-  id_t accept_count_q;
-  id_t release_count_q;
   id_t outstanding;
-  id_t buffered;
   id_t hdr_offset;
-  assign outstanding = accept_count_q - release_count_q;
-  // release_o is registered, so the entry it names has already left the buffer
-  assign buffered = outstanding - id_t'(release_valid_o);
-  assign hdr_offset = hdr_id - release_count_q;
+  assign outstanding = accept_count - ack_count;
+  assign hdr_offset  = hdr_id - ack_count;
 
   logic [3:0] seq_next_q;
-  logic draining_q;
   logic [3:0] started_ahead_q;
   logic [3:0] sent_ahead_q;
   logic [3:0] session_ahead_q;
@@ -84,16 +127,19 @@ module lnh_tx_replay_sva
   logic restart_q;
   id_t last_id_q;
 
-  // received link commands act one cycle after they arrive
+  // received link commands act one cycle after they arrive, and those that arrive or would act during
+  // the drain or in the cycle of U0 entry are discarded
 
   lnh_lc_info_t act_lc_q;
   logic act_valid_q;
+  logic act_enable;
   logic act_lbad;
   logic act_lcrd;
   logic act_class;
-  assign act_lbad  = act_valid_q && lnh_lc_kind(act_lc_q) == LNH_LC_K_LBAD;
-  assign act_lcrd  = act_valid_q && lnh_lc_kind(act_lc_q) == LNH_LC_K_LCRD;
-  assign act_class = gen2 && act_lc_q[3];
+  assign act_enable = act_valid_q && !draining && !u0_entry_i;
+  assign act_lbad   = act_enable && lnh_lc_kind(act_lc_q) == LNH_LC_K_LBAD;
+  assign act_lcrd   = act_enable && lnh_lc_kind(act_lc_q) == LNH_LC_K_LCRD;
+  assign act_class  = gen2 && act_lc_q[3];
 
   logic [1:0][1:0] letter_q;
   credit_t [1:0] advance_q;
@@ -120,10 +166,7 @@ module lnh_tx_replay_sva
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accept_count_q <= '0;
-      release_count_q <= '0;
       seq_next_q <= '0;
-      draining_q <= 1'b0;
       started_ahead_q <= '0;
       sent_ahead_q <= '0;
       session_ahead_q <= '0;
@@ -137,22 +180,15 @@ module lnh_tx_replay_sva
       advance_q <= '0;
       lbad_pending_q <= 1'b0;
     end else begin
-      accept_count_q  <= accept_count_q + id_t'(pkt_take);
-      release_count_q <= release_count_q + id_t'(release_valid_o);
       if (link_reset_i) seq_next_q <= '0;
       else if (pkt_take) seq_next_q <= (seq_next_q + 4'd1) & seq_mask;
-      draining_q <= link_reset_i ||
-          (draining_q && accept_count_q + id_t'(pkt_take) != release_count_q + id_t'(release_valid_o));
 
       started_ahead_q <= ahead_after(
-          started_ahead_q,
-          hdr_start_i && taken_valid_q,
-          taken_id_q - release_count_q,
-          release_valid_o
+          started_ahead_q, hdr_start_i && taken_valid_q, taken_id_q - ack_count, advance
       );
-      sent_ahead_q <= ahead_after(sent_ahead_q, hdr_take, hdr_offset, release_valid_o);
+      sent_ahead_q <= ahead_after(sent_ahead_q, hdr_take, hdr_offset, advance);
       session_ahead_q <= u0_entry_i ? 4'd0 : ahead_after(
-          session_ahead_q, hdr_take, hdr_offset, release_valid_o
+          session_ahead_q, hdr_take, hdr_offset, advance
       );
 
       // the framer holds at most one header and drops it outside U0
@@ -170,7 +206,7 @@ module lnh_tx_replay_sva
       if (rty_take || u0_entry_i || link_reset_i) restart_q <= 1'b1;
 
       act_lc_q <= rx_lc_i;
-      act_valid_q <= rx_lc_valid_i;
+      act_valid_q <= rx_lc_valid_i && !draining && !u0_entry_i;
 
       for (int unsigned c = 0; c < 2; c++) begin
         advance_q[c] <= advance_q[c] + credit_t'(lcrd_good[c]) - credit_t'(session_new && hdr_class == c[0]);
@@ -189,7 +225,7 @@ module lnh_tx_replay_sva
   // offered header and LRTY history
 
   typedef struct packed {
-    logic [IdW+1:0]        stamp;
+    stamp_t                stamp;
     lnh_lcw_t              lcw;
     logic                  resend;
     logic [LNH_SLOT_W-1:0] slot;
@@ -204,7 +240,7 @@ module lnh_tx_replay_sva
   logic   in_u0_q;
 
   assign offer = '{
-          stamp: hdr_o.hdr[2][IdW+1:0],
+          stamp: hdr_stamp,
           lcw: hdr_lcw,
           resend: hdr_o.resend,
           slot: hdr_o.slot,
@@ -246,7 +282,7 @@ module lnh_tx_replay_sva
       watch_wait_q <= '0;
     end else if (watch_start) begin
       watch_q <= 1'b1;
-      watch_id_q <= accept_count_q;
+      watch_id_q <= accept_count;
       watch_wait_q <= '0;
     end else if (watch_q && (watch_done || watch_abort)) begin
       watch_q <= 1'b0;
@@ -257,18 +293,31 @@ module lnh_tx_replay_sva
 
   // combined conditions
 
+  logic release_ok;
   logic order_ok;
   logic seq_ok;
   logic first_ok;
   logic resend_ok;
+  logic body_ok;
   logic credit_ok;
   logic offer_held;
+  logic hdr_fixed;
+
+  assign release_ok = release_valid_o == release_expected && (!release_valid_o || release_o == release_id);
   assign order_ok = 4'(hdr_offset) < 4'(outstanding) &&
-      hdr_id == (restart_q ? release_count_q : last_id_q + id_t'(1));
-  assign seq_ok = hdr_lcw.seq == ((seq_next_q - 4'(accept_count_q - hdr_id)) & seq_mask);
+      hdr_id == (restart_q ? ack_count : last_id_q + id_t'(1));
+  assign seq_ok = hdr_lcw.seq == ((seq_next_q - 4'(accept_count - hdr_id)) & seq_mask);
   assign first_ok = hdr_o.resend || 4'(hdr_offset) == sent_ahead_q;
   assign resend_ok = (4'(hdr_offset) >= sent_ahead_q || hdr_o.resend) &&
       hdr_lcw.dl == (hdr_entry_dl || hdr_o.resend) && hdr_o.slot == LNH_SLOT_W'(hdr_id >> 1);
+  // the header as accepted, with only the Correction replaced once it has been written back
+  assign hdr_fixed = fixed[hdr_id[2:0]];
+  assign body_ok = hdr_o.hdr[2:0] == header_body(
+      hdr_stamp, hdr_fixed
+  ) && hdr_o.corr_fixed == hdr_fixed && hdr_o.itp == hdr_stamp.itp && hdr_o.stamp == time_stamp(
+      hdr_id
+  ) && hdr_o.has_dpp == (hdr_stamp.dpp && !hdr_stamp.df) &&
+      hdr_o.dph_start == (gen2 && hdr_stamp.dpp && !hdr_stamp.df);
   // advance counts the valid LCRD_x received less the headers sent since entry to U0
   logic [1:0] advance_ok;
   always_comb begin
@@ -284,17 +333,17 @@ module lnh_tx_replay_sva
 
 `ifdef LNH_FORMAL
 
-  p_release_order :
-  assert property (@(posedge clk_i) !rst_ni || !release_valid_o ||
-                   (release_o == release_count_q && outstanding != '0));
+  p_release :
+  assert property (@(posedge clk_i) !rst_ni || release_ok);
+  p_local_ack :
+  assert property (@(posedge clk_i) !rst_ni || local_ack_o == local_ack_expected);
   p_release_sent :
-  assert property (@(posedge clk_i) !rst_ni || !release_valid_o || draining_q || link_reset_i ||
-                   started_ahead_q != '0);
+  assert property (@(posedge clk_i) !rst_ni || !advance || draining || started_ahead_q != '0);
   p_idle :
-  assert property (@(posedge clk_i) !rst_ni || !idle_o || outstanding == id_t'(release_valid_o));
+  assert property (@(posedge clk_i) !rst_ni || !idle_o || outstanding == '0);
   p_capacity :
   assert property (@(posedge clk_i) !rst_ni ||
-                   (buffered <= id_t'(8) && (!pkt_take || buffered < (gen2 ? id_t'(8) : id_t'(7)))));
+                   (outstanding <= id_t'(8) && (!pkt_take || outstanding < (gen2 ? id_t'(8) : id_t'(7)))));
   p_hdr_order :
   assert property (@(posedge clk_i) !rst_ni || !hdr_take || order_ok);
   p_hdr_seq :
@@ -303,6 +352,10 @@ module lnh_tx_replay_sva
   assert property (@(posedge clk_i) !rst_ni || !hdr_take || first_ok);
   p_resend_dl :
   assert property (@(posedge clk_i) !rst_ni || !hdr_take || resend_ok);
+  p_hdr_body :
+  assert property (@(posedge clk_i) !rst_ni || !hdr_take || body_ok);
+  p_corr_resend :
+  assert property (@(posedge clk_i) !rst_ni || !hdr_valid_o || !hdr_o.corr_fixed || hdr_o.resend);
   p_credit :
   assert property (@(posedge clk_i) !rst_ni || credit_ok);
   p_accept_credit :
@@ -320,23 +373,32 @@ module lnh_tx_replay_sva
 
 `else
 
-  a_release_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   release_valid_o |-> release_o == release_count_q && outstanding != '0)
-  else $error("released descriptor %0d, expected %0d", release_o, release_count_q);
+  a_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_ok)
+  else
+    $error(
+        "release %0d of descriptor %0d, expected %0d of %0d",
+        release_valid_o,
+        release_o,
+        release_expected,
+        release_id
+    );
+  a_local_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) local_ack_o == local_ack_expected)
+  else $error("local_ack_o %0d, expected %0d", local_ack_o, local_ack_expected);
   a_release_sent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   release_valid_o && !draining_q && !link_reset_i |-> started_ahead_q != '0)
-  else $error("descriptor %0d released before its header was sent", release_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance && !draining |-> started_ahead_q != '0)
+  else $error("header %0d acknowledged before it was sent", ack_count);
   a_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> outstanding == id_t'(release_valid_o))
-  else $error("idle_o with %0d descriptors not released", outstanding);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> outstanding == '0)
+  else $error("idle_o with %0d headers buffered", outstanding);
   a_capacity :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buffered <= id_t'(8))
-  else $error("buffer holds %0d headers", buffered);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding <= id_t'(8))
+  else $error("buffer holds %0d headers", outstanding);
   a_capacity_accept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_take |-> buffered < (gen2 ? id_t'(8) : id_t'(7)))
-  else $error("header accepted with %0d headers buffered", buffered);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pkt_take |-> outstanding < (gen2 ? id_t'(8) : id_t'(7)))
+  else $error("header accepted with %0d headers buffered", outstanding);
   a_hdr_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> order_ok)
   else $error("header %0d sent out of order", hdr_id);
@@ -349,6 +411,13 @@ module lnh_tx_replay_sva
   a_resend_dl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> resend_ok)
   else $error("header %0d resent without DL or with the wrong slot", hdr_id);
+  a_hdr_body :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> body_ok)
+  else
+    $error("header %0d differs from the accepted one, Correction written %0d", hdr_id, hdr_fixed);
+  a_corr_resend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_valid_o && hdr_o.corr_fixed |-> hdr_o.resend)
+  else $error("header %0d offered with a written Correction and without the resend flag", hdr_id);
   a_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_ok)
   else

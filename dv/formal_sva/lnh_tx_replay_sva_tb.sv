@@ -14,6 +14,9 @@ module lnh_tx_replay_sva_tb;
   logic dl_choice;
   logic df_choice;
   logic dpp_choice;
+  logic local_choice;
+  logic itp_choice;
+  logic stale_corr_choice;
   logic lc_choice;
   logic [1:0] lc_kind_choice;
   logic [3:0] lgood_offset;
@@ -28,31 +31,36 @@ module lnh_tx_replay_sva_tb;
 
   int unsigned release_count = 0;
   int unsigned replay_count = 0;
+  int unsigned local_ack_count = 0;
+  int unsigned corr_count = 0;
 
   lnh_tx_replay_fv #(
       .PORT (1),
       .SPEED(2)
   ) u_fv (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .link_choice_i     (link_choice),
-      .speed_choice_i    (speed_choice),
-      .pkt_choice_i      (pkt_choice),
-      .class_choice_i    (class_choice),
-      .dl_choice_i       (dl_choice),
-      .df_choice_i       (df_choice),
-      .dpp_choice_i      (dpp_choice),
-      .lc_choice_i       (lc_choice),
-      .lc_kind_choice_i  (lc_kind_choice),
-      .lgood_offset_i    (lgood_offset),
-      .lcrd_type2_i      (lcrd_type2),
-      .lcrd_letter_i     (lcrd_letter),
-      .lc_other_i        (lc_other),
-      .wait_credit_i     (wait_credit),
-      .tick_choice_i     (tick_choice),
-      .hdr_ready_choice_i(hdr_ready_choice),
-      .start_choice_i    (start_choice),
-      .rty_ready_choice_i(rty_ready_choice)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .link_choice_i      (link_choice),
+      .speed_choice_i     (speed_choice),
+      .pkt_choice_i       (pkt_choice),
+      .class_choice_i     (class_choice),
+      .dl_choice_i        (dl_choice),
+      .df_choice_i        (df_choice),
+      .dpp_choice_i       (dpp_choice),
+      .local_choice_i     (local_choice),
+      .itp_choice_i       (itp_choice),
+      .lc_choice_i        (lc_choice),
+      .lc_kind_choice_i   (lc_kind_choice),
+      .lgood_offset_i     (lgood_offset),
+      .lcrd_type2_i       (lcrd_type2),
+      .lcrd_letter_i      (lcrd_letter),
+      .lc_other_i         (lc_other),
+      .wait_credit_i      (wait_credit),
+      .tick_choice_i      (tick_choice),
+      .hdr_ready_choice_i (hdr_ready_choice),
+      .start_choice_i     (start_choice),
+      .rty_ready_choice_i (rty_ready_choice),
+      .stale_corr_choice_i(stale_corr_choice)
   );
 
   bind lnh_tx_replay lnh_tx_replay_sva #(.PORT(PORT)) u_sva (.*);
@@ -77,6 +85,9 @@ module lnh_tx_replay_sva_tb;
     dl_choice <= chance(10);
     df_choice <= chance(10);
     dpp_choice <= 1'($urandom);
+    local_choice <= chance(20);
+    itp_choice <= chance(60);
+    stale_corr_choice <= chance(5);
     lc_choice <= chance(25);
     lc_kind_choice <= chance(50) ? 2'd0 : (chance(15) ? 2'd1 : (chance(85) ? 2'd2 : 2'd3));
     lgood_offset <= chance(85) ? 4'd1 : 4'($urandom % 4);
@@ -99,15 +110,18 @@ module lnh_tx_replay_sva_tb;
     end
     if (u_fv.release_valid) release_count <= release_count + 1;
     if (u_fv.replay) replay_count <= replay_count + 1;
+    if (u_fv.local_ack) local_ack_count <= local_ack_count + 1;
+    if (u_fv.hdr_valid && u_fv.hdr_ready && u_fv.hdr.corr_fixed) corr_count <= corr_count + 1;
   end
 
   initial begin
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (Cycles) @(posedge clk);
-    if (release_count < 2000 || replay_count < 20) begin
-      $display("FAIL %s: only %0d releases and %0d replays, stimulus too weak", name,
-               release_count, replay_count);
+    if (release_count < 2000 || replay_count < 20 || local_ack_count < 200 || corr_count < 20) begin
+      $display(
+          "FAIL %s: only %0d releases, %0d replays, %0d local acknowledgments and %0d resends with a written Correction, stimulus too weak",
+          name, release_count, replay_count, local_ack_count, corr_count);
       $finish;
     end
     $display("PASS %s", name);
