@@ -7,32 +7,46 @@ Formal properties
 the pool, the scheduler, the LTSSM and the link partner would. A checker module (``formal/lnh_rx_ack_sva.sv``,
 ``formal/lnh_tx_replay_sva.sv``) rebuilds the expected state from the unit's ports alone, as the unit pages and
 the Link layer section of the interface specification describe it, and states the properties. No property reads
-a signal inside the unit.
+a signal inside the unit. The strengthening invariants of the transmit proof do (see Invariants).
 
 Every property exists in two forms. With ``LNH_FORMAL`` defined it is a clocked ``assert property`` of one
 boolean expression, which Yosys reads through ``read_slang``, and any history it needs is held in registers of
 the checker. Without the define the checker holds the same property as concurrent SVA, and it is bound to the
 unit in the Verilator tests ``rx_ack_sva`` and ``tx_replay_sva`` (``dv/formal_sva``). These tests run the same
 harness with random choices for 200,000 cycles from seed 1. A run fails if the random partner leads to fewer
-than 1,000 accepted headers (receive) or fewer than 2,000 releases and 20 replays (transmit).
+than 1,000 accepted headers (receive), or to fewer than 2,000 releases, 20 replays, 200 LMP acknowledgments and 20
+resends with a written-back Correction (transmit). The transmit test also checks every invariant of the transmit
+proof in every cycle.
 
 Method
 ======
 
 The harnesses stamp each header with an identity, so order and duplication are checked on counters instead of
 stored headers. The receive harness writes a running record number into DW2 bits 3:0 and uses its low two bits
-as the tag. The transmit harness hands out descriptors 0, 1, 2 and so on and copies the descriptor, the class
-and DL into DW2 bits 5:0, 6 and 7. Neither unit interprets these bits, so the stamp does not change what it does.
+as the tag. The transmit harness numbers every header it offers, local or not, 0, 1, 2 and so on, and uses the
+number as the descriptor. DW2 bits 11:0 carry the number and the choices the header was made from (bits 5:0 the
+number, 6 Type 2, 7 DL, 8 local, 9 ITP, 10 DPH, 11 DF). DW0, DW1 with its Correction field and the ITP time stamp
+are fixed functions of the number (``formal/lnh_tx_replay_fv_pkg.sv``), so the checker can rebuild the whole
+header from DW2. Neither unit interprets these bits, so the stamp does not change what it does.
 
 The receive checker contains a model of the header decision of ``lnh_rx_ack``. It delays each record by two
 cycles, so it decides in the same cycle as the unit, and it keeps the expected sequence number, the ignore state,
 the failure count, the credits handed out per class, the held slots, the letters, the acknowledgment queue and
 the Rx header buffer. Its outputs are compared with the unit's outputs in every cycle.
 
-The transmit checker keeps the number of descriptors accepted and released, how many of the oldest buffered
-entries have ever been started or offered, and how many have been offered since the last entry to U0. It counts
-the valid LCRD_x per class (expected letter and a count below four) less the headers sent for the first time in
-the current U0 period, which is the credit the partner has actually granted.
+The transmit checker contains a model of the acknowledgment path (``formal/lnh_tx_replay_ref.sv``), written from
+the Acknowledgment, Entry to U0 and Local headers sections of the unit page. From the unit's ports it keeps the
+number of headers accepted and acknowledged, the sequence number of the oldest, the drain after a link reset, the
+wait for the advertisement and the release of the entries it acknowledges, and the headers started since the last
+restart of the cursor. It predicts in every cycle whether the oldest entry is acknowledged and so what
+``release_o``, ``release_valid_o`` and ``local_ack_o`` must show one cycle later. It also marks each buffered ITP
+copy that a write-back has reached. The harness holds a second copy of the model, from which its partner takes
+the window for LGOOD_n and its patch stage the sequence numbers.
+
+The checker further keeps how many of the oldest buffered entries have ever been started or offered, and how many
+have been offered since the last entry to U0. It counts the valid LCRD_x per class (expected letter and a count
+below four) less the headers sent for the first time in the current U0 period, which is the credit the partner has
+actually granted.
 
 Environment
 ===========
@@ -60,14 +74,17 @@ The transmit harness assumes the following.
 * The link moves freely between DOWN, Recovery and U0, with at least one cycle outside U0 before each entry.
   The link stays in U0 in the cycle after a link command arrives, so every command acts in U0. ``speed_i``
   changes only while the link is down.
-* The scheduler offers a header in any cycle, of either class, with free DL, DF and DPP flags. It offers no local
-  header, and no Correction is written back, so ``local_ack_o`` must stay low.
+* The scheduler offers a header in any cycle, of either class, with free DL, DF and DPP flags, or a local header
+  (an LMP or an ITP copy, Type 1 without DPP, with free DL).
+* The patch stage writes back the Correction of an ITP copy two cycles after the copy starts, when its header was
+  offered with ``corr_fixed`` clear, with the copy's sequence number. In any other cycle it can write back for the
+  sequence number just before the oldest entry, which names a header already acknowledged.
 * Link commands arrive only in U0 and never in the cycle of ``u0_entry_i``. LBAD, LCRD_x with any letter and
   class, and unrelated codes arrive at any time. LGOOD_n names the sequence number of a started entry or the
   number just before the oldest entry, because a partner can only acknowledge what it has received. On Gen 1
   LCRD_x carries the Type 1 encoding.
 * The framer holds at most one header. It takes a header only when it holds none, starts it in a later cycle,
-  and drops it when the link leaves U0. ``rty_ready_i`` and ``tick_i`` are free.
+  and drops it when the link leaves U0. ``rty_ready_i``, ``tick_i`` and ``wait_credit_i`` are free.
 
 Properties
 ==========
@@ -115,12 +132,17 @@ Properties
 
    * - Property
      - Checks
-   * - ``p_release_order``
-     - descriptors are released in the order they were accepted, each once, and only while one is buffered
+   * - ``p_release``
+     - ``release_valid_o`` and ``release_o`` equal the model in every cycle, so every descriptor is released once,
+       in the order accepted, one cycle after its header is acknowledged by LGOOD_n or an advertisement or is
+       discarded by the drain, and a local header releases nothing
+   * - ``p_local_ack``
+     - ``local_ack_o`` equals the model in every cycle. It pulses one cycle after an LMP is acknowledged, never
+       for an ITP copy and never for a header discarded by the drain.
    * - ``p_release_sent``
-     - outside link reset and its drain, a descriptor is released only after its header was started
+     - outside link reset and its drain, a header is acknowledged only after it was started
    * - ``p_idle``
-     - ``idle_o`` only when every accepted descriptor has been released
+     - ``idle_o`` only when every accepted header has been acknowledged
    * - ``p_capacity``
      - at most eight headers are buffered, and a header is accepted only below eight (seven on Gen 1)
    * - ``p_hdr_order``
@@ -133,6 +155,13 @@ Properties
    * - ``p_resend_dl``
      - a header offered before carries the resend flag, DL equals the entry's DL or the resend flag, and the
        slot is the descriptor divided by two
+   * - ``p_hdr_body``
+     - DW0 to DW2 of every header taken are those accepted, except that the Correction field of an ITP copy holds
+       the written-back value once a write-back has named the copy while it was buffered. ``corr_fixed``, ``itp``,
+       the time stamp, ``has_dpp`` and ``dph_start`` follow the entry. A write-back that names an acknowledged
+       header or arrives during the drain changes nothing.
+   * - ``p_corr_resend``
+     - a header offered with ``corr_fixed`` set carries the resend flag
    * - ``p_credit``
      - each credit count stays at or below four and at or below the credit granted since the last entry to U0,
        the granted credit never goes below zero (no header is sent without a credit), and on Gen 1 both counts
@@ -149,15 +178,81 @@ Properties
      - a header accepted when every older entry has been offered and no replay is pending is taken within
        three cycles in which the framer is ready, unless an LBAD acts or the link leaves U0
 
+Invariants
+==========
+
+The transmit properties are proved by k-induction, which needs every reachable relation between the unit, the
+model and the checker that can persist for more than three cycles stated as an invariant. The invariants are in
+``formal/lnh_tx_replay_fv.sv``. Like the properties they are one-expression assertions in the formal jobs and
+concurrent SVA in ``tx_replay_sva``, so they are checked in simulation too. They are the only assertions that read
+signals inside the unit (pointers, state, side arrays, the buffer words and the read and output stages).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Invariant
+     - States
+   * - ``i_model_copy``
+     - the harness's copy of the model and its partner and framer counters equal the checker's
+   * - ``i_window``
+     - O and W are the low bits of the model's acknowledged and accepted counts, at most eight entries are
+       buffered (seven on Gen 1 outside the drain), the sequence numbers, the captured LGOOD_n and the registered
+       release and ``local_ack_o`` equal the model's
+   * - ``i_mode``
+     - DRAIN, ADV_WAIT and ADV_DROP and the held U0 entry equal the model's state, S is the model's count of
+       starts since the restart, the drop end lies within the started entries, an awaited advertisement names a
+       started entry or the one before the oldest, OFF never follows a cycle in U0, and no link command waits to
+       act in DRAIN
+   * - ``i_pointers``
+     - S ≤ C ≤ P ≤ W and E ≤ W from O, at most one header in the read stage and the output register together,
+       LRTY offered only in the LRTY state, and an LBAD behind FINISH and LRTY
+   * - ``i_state_pointers``
+     - the pointers each state allows (C and E at O in DRAIN, C and P at O and E at W while the advertisement is
+       awaited or applied, P at W and E ≤ C in NORMAL, C ≤ E in REPLAY, FINISH and LRTY, S at C in LRTY, and P at W
+       or E at W while sending)
+   * - ``i_entries``
+     - every buffered word, descriptor, class, local and ITP flag is the one accepted for its number, with the
+       sequence number O's plus its offset outside the drain, the written-back Correction and flag match the
+       model, and an ITP copy started before has its Correction or a write-back on its way
+   * - ``i_flight``
+     - a header in the read stage or the output register is the entry at C - 1, started after S, while sending
+       and after a cycle in U0, and the output register holds exactly the header formatted from that entry
+   * - ``i_sent``
+     - the checker's count of entries ever offered against C and E, so that a read without the resend flag is the
+       next never offered
+   * - ``i_credit``
+     - the letters equal the checker's, and per class the credit granted less the headers taken in this U0
+       period equals the count plus the entries that consumed a credit and have not yet been taken. A ready flag
+       implies a credit, NORMAL and room.
+   * - ``i_framer``
+     - a header held by the framer is the entry at S, and C - S is the number held or in flight while sending
+   * - ``i_patch``
+     - a write-back on its way names a started, buffered ITP copy with its sequence number that is neither in
+       flight nor held by the framer
+   * - ``i_history``
+     - the checker's registered offer and LRTY history matches the unit, and C follows the last header taken
+   * - ``i_watch``
+     - a watched header is at or after C in NORMAL, and its wait plus the ready cycles it still needs stays within
+       three
+
 Results
 =======
 
 ``make formal`` runs every job, two at a time, and fails on any failure, error, time-out or undecided proof. A
 job that runs past 900 s is stopped and counts as failed. Jobs listed in ``formal/known_failing.txt`` are
 reported as known failures and do not fail the target, and the list is empty. A
-proof with ``abc pdr`` holds for every depth. A bounded run with ``smtbmc`` (bitwuzla) checks every trace of up to
-the stated number of cycles from reset. Every property of a unit is in every job of that unit. The times are
-those of one ``make formal`` run with two jobs in parallel, which took 8 minutes 5 seconds in all.
+proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth. A bounded run with
+``smtbmc`` checks every trace of up to the stated number of cycles from reset. Every property of a unit is in every
+job of that unit.
+
+The times are those of one ``taskset -c 0,1 make formal`` run, two jobs in parallel on two cores, which took
+1,236 s (20 minutes 36 seconds) in all. The machine was shared with other jobs at a load average of 18 to 21 on
+eight cores throughout, so each job got less than its core. The limit of 900 s is wall time, and
+``rx_ack_gen1`` came within 170 s of it at this load.
+
+``make formal`` is not part of ``make ci``. Together with ``make model`` it took far more than the five minutes
+that CI on two cores can spare (see the README).
 
 .. list-table::
    :header-rows: 1
@@ -172,37 +267,40 @@ those of one ``make formal`` run with two jobs in parallel, which took 8 minutes
      - Gen 1
      - abc pdr
      - proved
-     - 218
+     - 733
    * - ``rx_ack_gen2``
      - Gen 2
      - abc pdr
      - proved
-     - 269
+     - 711
    * - ``rx_ack_switch``
      - either, chosen at each link-up
      - smtbmc
      - no failure to depth 24
-     - 73
+     - 180
    * - ``tx_replay_gen1``
      - Gen 1
-     - smtbmc
-     - no failure to depth 20
-     - 138
+     - smtbmc, k-induction of depth 3
+     - proved
+     - 157
    * - ``tx_replay_gen2``
      - Gen 2
-     - smtbmc
-     - no failure to depth 20
-     - 193
+     - smtbmc, k-induction of depth 3
+     - proved
+     - 296
    * - ``tx_replay_switch``
      - either, chosen while down
-     - smtbmc
-     - no failure to depth 16
-     - 14
+     - smtbmc, k-induction of depth 3
+     - proved
+     - 290
 
 In the receive harness the first header can arrive nine cycles after reset, so depth 24 leaves a link-down and
-a second link-up at another speed with a few headers after it. In the transmit harness the link can be in U0 two
-cycles after reset, so depth 20 covers a few headers with an LBAD, the LRTY and the resends, or a Recovery with
-the advertisement that follows.
+a second link-up at another speed with a few headers after it. ``rx_ack_switch`` is the one job that stays
+bounded, because no unbounded run of it has been tried.
+
+The transmit jobs use k-induction of depth 3: the properties and invariants hold in the first three cycles from
+reset, and any three consecutive cycles in which they all hold are followed by a cycle in which they hold. Depth 2
+leaves the induction step undecided for ``tx_replay_gen2``.
 
 Every receive job includes deferred DPHs (type DPH, DF set, framed by HPSTART), so the checker also covers their
 credit class, which follows the header type and the TT rule.
@@ -243,6 +341,8 @@ load from seed 1. It fails if fewer than 50,000 grants are seen or if no request
      - abc pdr
      - proved unbounded
 
+In the ``make formal`` run of the Results section the four jobs took 1, 1, 11 and 43 s.
+
 A copy of the checker with the bound lowered by one cycle fails ``buf_arb_four_bank0``, so the bound is exact. The
 proof covers the arbiter alone. That a writer's line queue never holds back its assembler at a word per cycle
 rests on the argument in the packet buffer section and on the assertion ``a_line_queue_room``, which every
@@ -251,9 +351,12 @@ simulation checks, and it is not proved.
 Not proved
 ==========
 
-* ``lnh_tx_replay`` is only checked to depth 20 (16 with speed changes). Unbounded ``abc pdr`` runs were tried
-  and stopped undecided, the Gen 2 job after ten minutes and the Gen 1 job with ``tick_i`` held low after seven,
-  so neither is part of ``make formal``.
+* ``rx_ack_switch`` is checked to depth 24 only.
+* In ``lnh_tx_replay`` a write-back also updates a copy in the read stage or the output register. The harness's
+  framer starts every header before it takes the next, so no resend of a copy can be read out before the
+  write-back of its first start arrives (``i_patch`` states this), and those two paths are never taken in the
+  proofs. The framer of the core can take LRTY before the start set of the header it holds has left, which is the
+  case the paths exist for, and that case is not proved.
 * Same-cycle cases that the environment excludes are not checked: an LCRD_x taken in the cycle a header is decided,
   a header in the cycle of ``u0_entry_i``, a link command that acts outside U0, an LRTY that no LBAD has drawn, and
   an LGOOD_n for a header that was never started.
@@ -261,13 +364,15 @@ Not proved
   only checked to be withdrawn one cycle after the link leaves U0 or goes down, because every output is
   registered. In that cycle ``crd_valid_o``, ``hdr_valid_o`` and ``rty_valid_o`` can still be high, and only the
   framer's own check of the link state keeps them from being sent.
-* Local headers, ``local_ack_o`` and the Correction write-back of ``lnh_tx_replay`` are not proved. They are
-  checked only by the ``tx_replay_directed`` and ``tx_replay_random`` simulations.
 * The timers are free to expire in the transmit jobs, but their lengths are not checked, and neither is the
-  effect of ``wait_credit_i``. Recovery requests of ``lnh_tx_replay`` are not checked.
-* Header and DPP contents beyond the stamped bits, the replica length, ``bind_o.slot`` of rejected binds and
-  ``dph_start`` of transmitted headers are not checked.
-* The checkers have not been run against deliberately broken copies of the units, so no run shows that each
-  property can fail.
+  effect of ``wait_credit_i``. Recovery requests of ``lnh_tx_replay`` are not checked. No property names the start
+  of PENDING_HP_TIMER, so moving it does not change the proofs.
+* Header and DPP contents beyond the stamped bits in the receive jobs, the replica length, ``bind_o.slot`` of
+  rejected binds and ``len`` of transmitted headers are not checked.
+* Four deliberately broken copies of ``lnh_tx_replay`` were run once, outside the project, in ``tx_replay_gen2``.
+  An LMP acknowledgment also reported for ITP copies failed ``p_local_ack`` in a bounded run, and a release also
+  for local headers failed ``p_release``. A write-back stored one entry too far failed ``i_entries`` in a bounded
+  run before any property, and a ``corr_fixed`` flag not cleared on acceptance left the induction step undecided
+  at ``i_entries``. The receive checker has not been run against broken copies.
 * The checkers rebuild the expected state from the unit pages, so a rule that both the page and the unit get
   wrong in the same way is not found.

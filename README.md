@@ -64,8 +64,8 @@ packages and runs it.
 | `make lint` | Verilator `-Wall` and slang on both builds. Waivers are in `lint/verilator.vlt`, each with its reason. |
 | `make test` | Every unit and top-level test, ending with a `N passed, M failed` line. Tests listed in `dv/known_failing.txt` are reported as KNOWN-FAIL and do not fail the run. |
 | `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net. |
-| `make model` | The Rumur models of the link protocol, of the replay pipeline and of the power management handshake (not in CI). |
-| `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay` and the pool's bank arbiter (not in CI). |
+| `make model` | The Rumur models of the link protocol, of the replay pipeline and of the power management handshake (not in CI, see below). |
+| `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay` and the pool's bank arbiter, failing on any undecided or timed-out proof (not in CI, see below). |
 | `make coverage` | Line and branch coverage of `rtl/` from the unit and top-level tests, with Verilator's coverage (not in CI). |
 | `make test-long` | The goodput test at its full count of 20,000 transactions, and the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450 (not in CI). |
 | `make test-top_perf_large` | The latency and throughput test on the large build (not in CI). |
@@ -74,6 +74,13 @@ packages and runs it.
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. |
 | `make test-NAME` | One test. |
+
+`make formal` and `make model` stay out of `make ci` because on two cores they take far longer than the five
+minutes that CI can spare. Each was run alone on two cores (`taskset -c 0,1`) of an eight-core machine that other
+jobs kept at a load average of 12 to 25. `make formal` passed in 1,236 s, every job proved except `rx_ack_switch`,
+which is bounded to depth 24. `make model` took 702 s and failed, because `model-lnh_link_gen2` did not finish
+within its limit of 300 s, while the other four models passed in 292 s together. Run again alone at a load average
+of 15 to 18, `model-lnh_link_gen2` passed in 227 s. The limit is wall time, so a loaded machine can fail it.
 
 ## Measured results
 
@@ -166,8 +173,9 @@ Faults and gaps:
 - `lnh_rx_ack` gates `ack_valid_o` and `crd_valid_o` with `u0_entry_i` instead of driving them straight from
   registers. The entry to U0 is known only in its own cycle, so a registered valid would offer a command left from
   before the entry in that cycle, and the unit has no input that shows the link leaving U0.
-- `lnh_tx_replay` is proved only to a bounded depth (20 cycles, 16 for the speed-change job), and its local headers
-  and Correction write-back are covered by simulation only, see `doc/formal.rst`.
+- `make formal` proves `lnh_tx_replay` unbounded, local headers and the Correction write-back included, but its
+  framer model starts each header before it takes the next, so the write-back into the unit's read stage and
+  output register is never exercised there. `rx_ack_switch` is checked to depth 24 only (`doc/formal.rst`).
 - PM_LC_TIMER and PM_ENTRY_TIMER start when the framer takes the command, so behind a packet that is already
   leaving they run short of the 0 to +50 % tolerance by up to about 2.1 µs on Gen 1 (`doc/interface.rst`, Timers).
 - On the upstream port U2_TIMEOUT is both the U2 inactivity timeout in U1 and the enable of the port's own LGO_U2,
