@@ -28,6 +28,7 @@ module lnh_tx_replay_fv
     input logic        hdr_ready_choice_i,
     input logic        start_choice_i,
     input logic        rty_ready_choice_i,
+    input logic        symbol_choice_i,
     input logic        stale_corr_choice_i
 );
 
@@ -161,16 +162,16 @@ module lnh_tx_replay_fv
   end
   assign pkt_valid = pkt_choice_i;
 
-  // the partner acknowledges only headers the framer has started, so an LGOOD_n names the
-  // sequence number of a started entry or the one before the oldest entry
-  logic [3:0] started_ahead_q;
+  // the partner acknowledges only headers whose start set has begun to leave, so an LGOOD_n names
+  // the sequence number of such an entry or the one before the oldest entry
+  logic [3:0] wire_ahead_q;
   logic taken_valid_q;
   id_t taken_id_q;
   logic taken_patch_q;
   logic [3:0] taken_seq_q;
   logic lgood_ok;
 
-  assign lgood_ok = lgood_offset_i <= started_ahead_q;
+  assign lgood_ok = lgood_offset_i <= wire_ahead_q;
 
   always_comb begin
     case (lc_kind_choice_i)
@@ -190,13 +191,31 @@ module lnh_tx_replay_fv
   assign rx_lc_valid = lc_choice_i && state_q == LNH_LS_U0 && state_prev_q == LNH_LS_U0 &&
       (lc_kind_choice_i != 2'd0 || lgood_ok);
 
-  // framer: takes a header when it holds none, starts it later, drops it outside U0
-  assign hdr_ready = hdr_ready_choice_i && !taken_valid_q && state_q == LNH_LS_U0;
+  // framer: takes a header when it holds none and starts it later. The first symbol of its start set
+  // leaves in the cycle of the start or later, and the next header is taken no earlier than three
+  // cycles after that symbol. LRTY is taken at any time. Everything held is dropped outside U0.
+  logic pending_q;
+  id_t pending_id_q;
+  logic pending_patch_q;
+  logic [3:0] pending_seq_q;
+  logic [1:0] cool_q;
+  logic busy;
+  logic symbol;
+  id_t symbol_id;
+  logic symbol_patch;
+  logic [3:0] symbol_seq;
+
+  assign busy = taken_valid_q || pending_q || cool_q != 2'd0;
+  assign hdr_ready = hdr_ready_choice_i && !busy && state_q == LNH_LS_U0;
   assign hdr_start = start_choice_i && taken_valid_q && state_q == LNH_LS_U0;
   assign rty_ready = rty_ready_choice_i && state_q == LNH_LS_U0;
+  assign symbol = symbol_choice_i && (pending_q || hdr_start) && state_q == LNH_LS_U0;
+  assign symbol_id = pending_q ? pending_id_q : taken_id_q;
+  assign symbol_patch = pending_q ? pending_patch_q : taken_patch_q;
+  assign symbol_seq = pending_q ? pending_seq_q : taken_seq_q;
 
-  // patch stage: the Correction of an ITP copy that starts without one comes back two cycles later.
-  // Now and then it also names the entry just acknowledged, which must change nothing.
+  // patch stage: the Correction of an ITP copy that starts without one comes back two cycles after
+  // the first symbol. Now and then it also names the entry just acknowledged, which must change nothing.
   logic [1:0] patch_valid_q;
   logic [1:0][3:0] patch_seq_q;
   id_t [1:0] patch_id_q;
@@ -217,21 +236,28 @@ module lnh_tx_replay_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_ahead_q <= '0;
+      wire_ahead_q <= '0;
       taken_valid_q <= 1'b0;
       taken_id_q <= '0;
       taken_patch_q <= 1'b0;
       taken_seq_q <= '0;
+      pending_q <= 1'b0;
+      pending_id_q <= '0;
+      pending_patch_q <= 1'b0;
+      pending_seq_q <= '0;
+      cool_q <= '0;
       patch_valid_q <= '0;
       patch_seq_q <= '0;
       patch_id_q <= '0;
     end else begin
       begin
         logic [3:0] ahead;
-        ahead = started_ahead_q;
-        if (hdr_start && 4'(taken_id_q - acked) >= ahead) ahead = 4'(taken_id_q - acked) + 4'd1;
+        ahead = wire_ahead_q;
+        if (symbol && symbol_id - acked < accepted - acked && 4'(symbol_id - acked) >= ahead) begin
+          ahead = 4'(symbol_id - acked) + 4'd1;
+        end
         if (advance && ahead != 4'd0) ahead = ahead - 4'd1;
-        started_ahead_q <= ahead;
+        wire_ahead_q <= ahead;
       end
 
       if (hdr_valid && hdr_ready) begin
@@ -243,9 +269,20 @@ module lnh_tx_replay_fv
         taken_valid_q <= 1'b0;
       end
 
-      patch_valid_q <= {patch_valid_q[0], hdr_start && taken_patch_q};
-      patch_seq_q <= {patch_seq_q[0], taken_seq_q};
-      patch_id_q <= {patch_id_q[0], taken_id_q};
+      if (hdr_start && !symbol) begin
+        pending_q <= 1'b1;
+        pending_id_q <= taken_id_q;
+        pending_patch_q <= taken_patch_q;
+        pending_seq_q <= taken_seq_q;
+      end else if (symbol || state_q != LNH_LS_U0 || u0_entry) begin
+        pending_q <= 1'b0;
+      end
+      if (symbol) cool_q <= 2'd2;
+      else if (cool_q != 2'd0) cool_q <= cool_q - 2'd1;
+
+      patch_valid_q <= {patch_valid_q[0], symbol && symbol_patch};
+      patch_seq_q <= {patch_seq_q[0], symbol_seq};
+      patch_id_q <= {patch_id_q[0], symbol_id};
     end
   end
 
@@ -398,7 +435,7 @@ module lnh_tx_replay_fv
       u_ref.local_ack_q == `LNH_TX_CHECKER.u_ref.local_ack_q &&
       u_ref.local_q == `LNH_TX_CHECKER.u_ref.local_q && u_ref.itp_q == `LNH_TX_CHECKER.u_ref.itp_q &&
       u_ref.fixed_q == `LNH_TX_CHECKER.u_ref.fixed_q &&
-      started_ahead_q == `LNH_TX_CHECKER.started_ahead_q &&
+      wire_ahead_q <= `LNH_TX_CHECKER.started_ahead_q &&
       taken_valid_q == `LNH_TX_CHECKER.taken_valid_q &&
       (!taken_valid_q || taken_id_q == `LNH_TX_CHECKER.taken_id_q);
 
@@ -421,10 +458,10 @@ module lnh_tx_replay_fv
       u_dut.u0_pending_q == u_ref.u0_pending_q && 4'(u_ref.started_q) == started_offset &&
       (unit_state != StAdvDrop ||
        (drop_offset == 4'(u_ref.drop_end_q - acked) && u_ref.drop_end_q - acked >= id_t'(1) &&
-        u_ref.drop_end_q - acked <= accepted - acked && 4'(u_ref.drop_end_q - acked) <= started_ahead_q)) &&
-      started_offset <= started_ahead_q &&
+        u_ref.drop_end_q - acked <= accepted - acked && 4'(u_ref.drop_end_q - acked) <= wire_ahead_q)) &&
+      started_offset <= `LNH_TX_CHECKER.started_ahead_q &&
       (!u_ref.lgood_q || unit_state != StAdvWait || ((u_ref.lc_seq_q - oldest_seq) & seq_mask) == seq_mask ||
-       ((u_ref.lc_seq_q - oldest_seq) & seq_mask) < started_ahead_q);
+       ((u_ref.lc_seq_q - oldest_seq) & seq_mask) < wire_ahead_q);
 
   assign inv_pointers = used <= 4'd8 && started_offset <= cursor_offset && cursor_offset <= paid_offset &&
       paid_offset <= used && end_offset <= used && !(u_dut.rd_pending_q && u_dut.hdr_valid_q) &&
@@ -450,10 +487,9 @@ module lnh_tx_replay_fv
          u_ref.itp_q[k] == word_stamp[k].itp && u_dut.corr_fixed_q[k] == u_ref.fixed_q[k] &&
          (!u_dut.corr_fixed_q[k] || (word_stamp[k].itp && u_dut.corr_q[k] == corr_written(
         live_id[k]
-    ) && 4'(3'(k - oldest_ptr[2:0])) < `LNH_TX_CHECKER.started_ahead_q)) &&
-        (unit_state == StDrain || !word_stamp[k].itp ||
-         4'(3'(k - oldest_ptr[2:0])) >= started_ahead_q || u_dut.corr_fixed_q[k] ||
-         (patch_valid_q[0] && patch_id_q[0] == live_id[k]) ||
+    ) && 4'(3'(k - oldest_ptr[2:0])) < wire_ahead_q)) &&
+        (unit_state == StDrain || !word_stamp[k].itp || 4'(3'(k - oldest_ptr[2:0])) >= wire_ahead_q
+         || u_dut.corr_fixed_q[k] || (patch_valid_q[0] && patch_id_q[0] == live_id[k]) ||
          (patch_valid_q[1] && patch_id_q[1] == live_id[k])) && (unit_state == StDrain || (entry_ok(
         word[k], live_id[k], (oldest_seq + 4'(3'(k - oldest_ptr[2:0]))) & seq_mask
     ) && u_dut.class_q[k] == (gen2 && word_stamp[k].type2))));
@@ -499,7 +535,7 @@ module lnh_tx_replay_fv
   // the checker's count of headers ever offered, against the replay end and the cursor
   logic [3:0] sent;
   assign sent = `LNH_TX_CHECKER.sent_ahead_q;
-  assign inv_sent = sent <= used && started_ahead_q <= sent &&
+  assign inv_sent = sent <= used && `LNH_TX_CHECKER.started_ahead_q <= sent &&
       (unit_state == StDrain || sent <= cursor_offset || sent <= end_offset) &&
       (!in_flight || flight_resend || sent == cursor_offset - 4'd1) &&
       (!(unit_state == StNormal || (sending && cursor_offset > end_offset)) ||
@@ -532,26 +568,40 @@ module lnh_tx_replay_fv
   assign inv_framer = (!taken_valid_q || (state_prev_q == LNH_LS_U0 && sending && taken_id_q - acked < accepted - acked &&
                                           4'(taken_id_q - acked) == started_offset &&
                                           4'(taken_id_q - acked) < `LNH_TX_CHECKER.sent_ahead_q &&
-                                          (!taken_patch_q || 4'(taken_id_q - acked) >= started_ahead_q) &&
+                                          (!taken_patch_q || 4'(taken_id_q - acked) >= wire_ahead_q) &&
+                                          4'(taken_id_q - acked) <= wire_ahead_q &&
                                           taken_patch_q == (u_dut.itp_q[taken_id_q[2:0]] &&
                                                             !u_dut.corr_fixed_q[taken_id_q[2:0]]) &&
                                           taken_seq_q == ((oldest_seq + started_offset) & seq_mask) &&
                                           (!taken_patch_q || u_ref.itp_q[taken_id_q[2:0]]))) &&
-      (!sending || cursor_offset - started_offset == 4'(in_flight) + 4'(taken_valid_q));
+      (!sending || cursor_offset - started_offset == 4'(in_flight) + 4'(taken_valid_q)) &&
+      // a resend can be acknowledged before its own start set leaves, never a first transmission
+      (!pending_q || (state_prev_q == LNH_LS_U0 && !taken_valid_q && cool_q == 2'd0 &&
+                      (!pending_patch_q || pending_id_q - acked < accepted - acked) &&
+                      ((pending_id_q == acked - id_t'(1) && started_offset == 4'd0) ||
+                       (pending_id_q - acked < accepted - acked && pending_seq_q == ((oldest_seq + 4'(pending_id_q - acked)) & seq_mask) &&
+                        pending_patch_q == (u_dut.itp_q[pending_id_q[2:0]] && !u_dut.corr_fixed_q[pending_id_q[2:0]]) &&
+                        (!pending_patch_q || 4'(pending_id_q - acked) >= wire_ahead_q) &&
+                        4'(pending_id_q - acked) < `LNH_TX_CHECKER.started_ahead_q &&
+                        4'(pending_id_q - acked) <= wire_ahead_q &&
+                        started_offset <= 4'(pending_id_q - acked) + 4'd1)))) &&
+      (started_offset <= wire_ahead_q + 4'd1) && (!sending || started_offset <= wire_ahead_q + 4'(pending_q)) &&
+      (cool_q == 2'd0 || !taken_valid_q);
 
   logic [1:0] patch_ok;
   for (genvar j = 0; j < 2; j++) begin : g_patch
     assign patch_ok[j] = !patch_valid_q[j] || u_ref.mode_q == 2'd1 || u_dut.link_reset_i ||
-        (patch_id_q[j] - acked < accepted - acked && 4'(patch_id_q[j] - acked) < started_ahead_q &&
+        (patch_id_q[j] - acked < accepted - acked && 4'(patch_id_q[j] - acked) < wire_ahead_q &&
          patch_seq_q[j] == ((oldest_seq + 4'(patch_id_q[j] - acked)) & seq_mask) &&
-         u_ref.itp_q[patch_id_q[j][2:0]] && !(in_flight && flight_index == patch_id_q[j][2:0]) &&
-         !(taken_valid_q && taken_id_q == patch_id_q[j]));
+         u_ref.itp_q[patch_id_q[j][2:0]] && !(taken_valid_q && taken_id_q == patch_id_q[j]) &&
+         !(pending_q && pending_id_q == patch_id_q[j]));
   end
-  assign inv_patch = patch_ok == 2'b11 && (!patch_valid_q[1] || !patch_valid_q[0] || patch_id_q[1] != patch_id_q[0]);
+  assign inv_patch = patch_ok == 2'b11 && (!patch_valid_q[0] || cool_q == 2'd2) &&
+      (!patch_valid_q[1] || cool_q == 2'd1) && (!patch_valid_q[1] || !patch_valid_q[0] || patch_id_q[1] != patch_id_q[0]);
 
   assign inv_history = `LNH_TX_CHECKER.in_u0_q == (state_prev_q == LNH_LS_U0) &&
       (!(unit_state inside {StDrain, StAdvWait, StAdvDrop}) ||
-       (`LNH_TX_CHECKER.restart_q && !taken_valid_q)) &&
+       (`LNH_TX_CHECKER.restart_q && !taken_valid_q && !pending_q)) &&
       (unit_state != StDrain || !`LNH_TX_CHECKER.lbad_pending_q) &&
       (!`LNH_TX_CHECKER.offer_pending_q || state_prev_q == LNH_LS_U0) &&
       (!`LNH_TX_CHECKER.offer_pending_q || state_q != LNH_LS_U0 || u0_entry ||
@@ -570,7 +620,7 @@ module lnh_tx_replay_fv
       watch_left = u_dut.rd_pending_q ? 4'd1 : 4'd0;
     else if (u_dut.rd_pending_q) watch_left = 4'd3;
     else if (u_dut.hdr_valid_q) watch_left = 4'd2;
-    else if (taken_valid_q) watch_left = 4'd1;
+    else if (busy) watch_left = 4'd1;
     else watch_left = 4'd2;
   end
   assign inv_watch = !`LNH_TX_CHECKER.watch_q ||

@@ -17,6 +17,7 @@ module lnh_tx_replay_sva_tb;
   logic local_choice;
   logic itp_choice;
   logic stale_corr_choice;
+  logic symbol_choice;
   logic lc_choice;
   logic [1:0] lc_kind_choice;
   logic [3:0] lgood_offset;
@@ -33,6 +34,7 @@ module lnh_tx_replay_sva_tb;
   int unsigned replay_count = 0;
   int unsigned local_ack_count = 0;
   int unsigned corr_count = 0;
+  int unsigned late_corr_count = 0;
 
   lnh_tx_replay_fv #(
       .PORT (1),
@@ -60,6 +62,7 @@ module lnh_tx_replay_sva_tb;
       .hdr_ready_choice_i (hdr_ready_choice),
       .start_choice_i     (start_choice),
       .rty_ready_choice_i (rty_ready_choice),
+      .symbol_choice_i    (symbol_choice),
       .stale_corr_choice_i(stale_corr_choice)
   );
 
@@ -88,6 +91,7 @@ module lnh_tx_replay_sva_tb;
     local_choice <= chance(20);
     itp_choice <= chance(60);
     stale_corr_choice <= chance(5);
+    symbol_choice <= chance(20);
     lc_choice <= chance(25);
     lc_kind_choice <= chance(50) ? 2'd0 : (chance(15) ? 2'd1 : (chance(85) ? 2'd2 : 2'd3));
     lgood_offset <= chance(85) ? 4'd1 : 4'($urandom % 4);
@@ -112,19 +116,28 @@ module lnh_tx_replay_sva_tb;
     if (u_fv.replay) replay_count <= replay_count + 1;
     if (u_fv.local_ack) local_ack_count <= local_ack_count + 1;
     if (u_fv.hdr_valid && u_fv.hdr_ready && u_fv.hdr.corr_fixed) corr_count <= corr_count + 1;
+    // write-backs that reach a resend already in the read stage or the output register
+    if (u_fv.u_dut.corr_hit &&
+        ((u_fv.u_dut.read_issue && u_fv.u_dut.corr_index == u_fv.u_dut.cursor_index) ||
+         (u_fv.u_dut.rd_pending_q && u_fv.u_dut.rd_hit) ||
+         (u_fv.u_dut.hdr_valid_q && u_fv.u_dut.corr_index == u_fv.u_dut.hdr_index_q)))
+      late_corr_count <= late_corr_count + 1;
   end
 
   initial begin
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (Cycles) @(posedge clk);
-    if (release_count < 2000 || replay_count < 20 || local_ack_count < 200 || corr_count < 20) begin
-      $display(
-          "FAIL %s: only %0d releases, %0d replays, %0d local acknowledgments and %0d resends with a written Correction, stimulus too weak",
-          name, release_count, replay_count, local_ack_count, corr_count);
-      $finish;
+    if (release_count < 2000 || replay_count < 20 || local_ack_count < 200 || corr_count < 20 ||
+        late_corr_count < 20) begin
+      $display("FAIL %s: stimulus too weak", name);
+    end else begin
+      $display("PASS %s", name);
     end
-    $display("PASS %s", name);
+    $display(
+        "%0d releases, %0d replays, %0d LMP acknowledgments, %0d resends with a written Correction,",
+        release_count, replay_count, local_ack_count, corr_count);
+    $display("%0d write-backs into the read stage or the output register", late_corr_count);
     $finish;
   end
 
