@@ -1,17 +1,14 @@
 [tasks]
-gen1 proof
-gen2 proof
-switch bounded
+gen1
+gen2
+switch
 
 [options]
-timeout 900
-proof: mode prove
-switch: mode bmc
-switch: depth 24
+timeout 1800
+mode prove
 
 [engines]
-proof: abc pdr
-bounded: smtbmc bitwuzla
+abc pdr
 
 [script]
 gen1: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=0 --top lnh_rx_ack_fv lnh_pkg.sv lnh_fifo.sv lnh_rx_ack.sv lnh_rx_ack_sva.sv lnh_rx_ack_fv.sv
