@@ -14,8 +14,9 @@ boolean expression, which Yosys reads through ``read_slang``, and any history it
 the checker. Without the define the checker holds the same property as concurrent SVA, and it is bound to the
 unit in the Verilator tests ``rx_ack_sva`` and ``tx_replay_sva`` (``dv/formal_sva``). These tests run the same
 harness with random choices for 200,000 cycles from seed 1. A run fails if the random partner leads to fewer
-than 1,000 accepted headers (receive), or to fewer than 2,000 releases, 20 replays, 200 LMP acknowledgments and 20
-resends with a written-back Correction (transmit). The transmit test also checks every invariant of the transmit
+than 1,000 accepted headers (receive), or to fewer than 2,000 releases, 20 replays, 200 LMP acknowledgments, 20
+resends with a written-back Correction and 20 write-backs that reach a resend already in the read stage or the
+output register of ``lnh_tx_replay`` (transmit). The transmit test also checks every invariant of the transmit
 proof in every cycle.
 
 Method
@@ -76,15 +77,21 @@ The transmit harness assumes the following.
   changes only while the link is down.
 * The scheduler offers a header in any cycle, of either class, with free DL, DF and DPP flags, or a local header
   (an LMP or an ITP copy, Type 1 without DPP, with free DL).
-* The patch stage writes back the Correction of an ITP copy two cycles after the copy starts, when its header was
-  offered with ``corr_fixed`` clear, with the copy's sequence number. In any other cycle it can write back for the
-  sequence number just before the oldest entry, which names a header already acknowledged.
+* The patch stage writes back the Correction of an ITP copy, with the copy's sequence number, two cycles after
+  the first symbol of its start set leaves, when its header was taken with ``corr_fixed`` clear. In any other
+  cycle it can write back for the sequence number just before the oldest entry, which names a header already
+  acknowledged.
 * Link commands arrive only in U0 and never in the cycle of ``u0_entry_i``. LBAD, LCRD_x with any letter and
-  class, and unrelated codes arrive at any time. LGOOD_n names the sequence number of a started entry or the
-  number just before the oldest entry, because a partner can only acknowledge what it has received. On Gen 1
-  LCRD_x carries the Type 1 encoding.
-* The framer holds at most one header. It takes a header only when it holds none, starts it in a later cycle,
-  and drops it when the link leaves U0. ``rty_ready_i``, ``tick_i`` and ``wait_credit_i`` are free.
+  class, and unrelated codes arrive at any time. LGOOD_n names the sequence number of an entry whose start set has
+  begun to leave or the number just before the oldest entry, because a partner can only acknowledge what it has
+  received. On Gen 1 LCRD_x carries the Type 1 encoding.
+* The framer holds at most one header. It takes a header only when it holds none and starts it
+  (``hdr_start_i``) in a later cycle. The first symbol of the start set leaves in the cycle of the start or in
+  any later one, and the framer takes its next header no earlier than three cycles after that symbol. LRTY is
+  taken at any time in U0, so a resend can be read out and wait in the unit while the first transmission of the
+  same copy has not yet begun to leave. The framer drops what it holds when the link leaves U0, and a start set
+  whose first symbol has not left by then draws no write-back. ``rty_ready_i``, ``tick_i`` and
+  ``wait_credit_i`` are free.
 
 Properties
 ==========
@@ -226,10 +233,11 @@ signals inside the unit (pointers, state, side arrays, the buffer words and the 
        period equals the count plus the entries that consumed a credit and have not yet been taken. A ready flag
        implies a credit, NORMAL and room.
    * - ``i_framer``
-     - a header held by the framer is the entry at S, and C - S is the number held or in flight while sending
+     - a header held by the framer is the entry at S, C - S is the number held or in flight while sending, and a
+       started header whose first symbol has not left is the last one started, or an acknowledged resend
    * - ``i_patch``
-     - a write-back on its way names a started, buffered ITP copy with its sequence number that is neither in
-       flight nor held by the framer
+     - a write-back on its way names a buffered ITP copy whose first symbol has left, with its sequence number,
+       and the framer takes no header before it arrives
    * - ``i_history``
      - the checker's registered offer and LRTY history matches the unit, and C follows the last header taken
    * - ``i_watch``
@@ -240,16 +248,17 @@ Results
 =======
 
 ``make formal`` runs every job, two at a time, and fails on any failure, error, time-out or undecided proof. A
-job that runs past 900 s is stopped and counts as failed. Jobs listed in ``formal/known_failing.txt`` are
+job that runs past its limit of wall time (1,800 s for the receive jobs, 900 s for the others) is stopped and
+counts as failed. Jobs listed in ``formal/known_failing.txt`` are
 reported as known failures and do not fail the target, and the list is empty. A
-proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth. A bounded run with
-``smtbmc`` checks every trace of up to the stated number of cycles from reset. Every property of a unit is in every
-job of that unit.
+proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth, and every job is such
+a proof. ``formal/rules.mk`` reports a job run with ``mode bmc`` as bounded to its depth, and none is left. Every
+property of a unit is in every job of that unit.
 
 The times are those of one ``taskset -c 0,1 make formal`` run, two jobs in parallel on two cores, which took
-1,236 s (20 minutes 36 seconds) in all. The machine was shared with other jobs at a load average of 18 to 21 on
-eight cores throughout, so each job got less than its core. The limit of 900 s is wall time, and
-``rx_ack_gen1`` came within 170 s of it at this load.
+1,297 s (21 minutes 37 seconds) in all. The machine was shared with other jobs at a load average of 16 to 20 on
+eight cores throughout, so each job got less than its core. In an earlier run at the same load, with
+``rx_ack_switch`` still bounded, ``rx_ack_gen1`` took 733 s, which is why the receive jobs have the longer limit.
 
 ``make formal`` is not part of ``make ci``. Together with ``make model`` it took far more than the five minutes
 that CI on two cores can spare (see the README).
@@ -267,40 +276,35 @@ that CI on two cores can spare (see the README).
      - Gen 1
      - abc pdr
      - proved
-     - 733
+     - 409
    * - ``rx_ack_gen2``
      - Gen 2
      - abc pdr
      - proved
-     - 711
+     - 717
    * - ``rx_ack_switch``
      - either, chosen at each link-up
-     - smtbmc
-     - no failure to depth 24
-     - 180
+     - abc pdr
+     - proved
+     - 702
    * - ``tx_replay_gen1``
      - Gen 1
      - smtbmc, k-induction of depth 3
      - proved
-     - 157
+     - 185
    * - ``tx_replay_gen2``
      - Gen 2
      - smtbmc, k-induction of depth 3
      - proved
-     - 296
+     - 240
    * - ``tx_replay_switch``
      - either, chosen while down
      - smtbmc, k-induction of depth 3
      - proved
-     - 290
-
-In the receive harness the first header can arrive nine cycles after reset, so depth 24 leaves a link-down and
-a second link-up at another speed with a few headers after it. ``rx_ack_switch`` is the one job that stays
-bounded, because no unbounded run of it has been tried.
+     - 182
 
 The transmit jobs use k-induction of depth 3: the properties and invariants hold in the first three cycles from
-reset, and any three consecutive cycles in which they all hold are followed by a cycle in which they hold. Depth 2
-leaves the induction step undecided for ``tx_replay_gen2``.
+reset, and any three consecutive cycles in which they all hold are followed by a cycle in which they hold.
 
 Every receive job includes deferred DPHs (type DPH, DF set, framed by HPSTART), so the checker also covers their
 credit class, which follows the header type and the TT rule.
@@ -341,7 +345,7 @@ load from seed 1. It fails if fewer than 50,000 grants are seen or if no request
      - abc pdr
      - proved unbounded
 
-In the ``make formal`` run of the Results section the four jobs took 1, 1, 11 and 43 s.
+In the ``make formal`` run of the Results section the four jobs took under 1, under 1, 9 and 54 s.
 
 A copy of the checker with the bound lowered by one cycle fails ``buf_arb_four_bank0``, so the bound is exact. The
 proof covers the arbiter alone. That a writer's line queue never holds back its assembler at a word per cycle
@@ -351,12 +355,9 @@ simulation checks, and it is not proved.
 Not proved
 ==========
 
-* ``rx_ack_switch`` is checked to depth 24 only.
-* In ``lnh_tx_replay`` a write-back also updates a copy in the read stage or the output register. The harness's
-  framer starts every header before it takes the next, so no resend of a copy can be read out before the
-  write-back of its first start arrives (``i_patch`` states this), and those two paths are never taken in the
-  proofs. The framer of the core can take LRTY before the start set of the header it holds has left, which is the
-  case the paths exist for, and that case is not proved.
+* A write-back for a copy arrives no later than the cycle in which the acknowledgment of the copy acts, so the
+  rule that a write-back after the acknowledgment changes nothing is exercised only by the write-backs that
+  name the number before the oldest entry.
 * Same-cycle cases that the environment excludes are not checked: an LCRD_x taken in the cycle a header is decided,
   a header in the cycle of ``u0_entry_i``, a link command that acts outside U0, an LRTY that no LBAD has drawn, and
   an LGOOD_n for a header that was never started.

@@ -76,11 +76,11 @@ packages and runs it.
 | `make test-NAME` | One test. |
 
 `make formal` and `make model` stay out of `make ci` because on two cores they take far longer than the five
-minutes that CI can spare. Each was run alone on two cores (`taskset -c 0,1`) of an eight-core machine that other
-jobs kept at a load average of 12 to 25. `make formal` passed in 1,236 s, every job proved except `rx_ack_switch`,
-which is bounded to depth 24. `make model` took 702 s and failed, because `model-lnh_link_gen2` did not finish
-within its limit of 300 s, while the other four models passed in 292 s together. Run again alone at a load average
-of 15 to 18, `model-lnh_link_gen2` passed in 227 s. The limit is wall time, so a loaded machine can fail it.
+minutes that CI can spare. Each was run by itself on two cores (`taskset -c 0,1`) of an eight-core machine that
+other jobs kept at a load average of 12 to 25. `make formal` passed in 1,297 s with every job proved unbounded.
+`make model` took 702 s and failed, because `model-lnh_link_gen2` did not finish within its limit of 300 s, while
+the other four models passed in 292 s together. Run again by itself at a load average of 15 to 18,
+`model-lnh_link_gen2` passed in 227 s. The limit is wall time, so a loaded machine can fail it.
 
 ## Measured results
 
@@ -173,9 +173,9 @@ Faults and gaps:
 - `lnh_rx_ack` gates `ack_valid_o` and `crd_valid_o` with `u0_entry_i` instead of driving them straight from
   registers. The entry to U0 is known only in its own cycle, so a registered valid would offer a command left from
   before the entry in that cycle, and the unit has no input that shows the link leaving U0.
-- `make formal` proves `lnh_tx_replay` unbounded, local headers and the Correction write-back included, but its
-  framer model starts each header before it takes the next, so the write-back into the unit's read stage and
-  output register is never exercised there. `rx_ack_switch` is checked to depth 24 only (`doc/formal.rst`).
+- The formal jobs run at PORT 1 with the harnesses of `formal/`, and what they leave out is listed in
+  `doc/formal.rst` (Not proved). The strengthening invariants of the `lnh_tx_replay` proof read the unit's
+  internal signals, so a change to its state or pointers needs them revised.
 - PM_LC_TIMER and PM_ENTRY_TIMER start when the framer takes the command, so behind a packet that is already
   leaving they run short of the 0 to +50 % tolerance by up to about 2.1 µs on Gen 1 (`doc/interface.rst`, Timers).
 - On the upstream port U2_TIMEOUT is both the U2 inactivity timeout in U1 and the enable of the port's own LGO_U2,
