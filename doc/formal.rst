@@ -370,10 +370,12 @@ Not proved
   of PENDING_HP_TIMER, so moving it does not change the proofs.
 * Header and DPP contents beyond the stamped bits in the receive jobs, the replica length, ``bind_o.slot`` of
   rejected binds and ``len`` of transmitted headers are not checked.
-* Four deliberately broken copies of ``lnh_tx_replay`` were run once, outside the project, in ``tx_replay_gen2``.
-  An LMP acknowledgment also reported for ITP copies failed ``p_local_ack`` in a bounded run, and a release also
-  for local headers failed ``p_release``. A write-back stored one entry too far failed ``i_entries`` in a bounded
-  run before any property, and a ``corr_fixed`` flag not cleared on acceptance left the induction step undecided
-  at ``i_entries``. The receive checker has not been run against broken copies.
+* Five deliberately broken copies of ``lnh_tx_replay`` were run once, outside the project, in ``tx_replay_gen2``.
+  In bounded runs of 16 cycles an LMP acknowledgment also reported for ITP copies failed ``p_local_ack``, a
+  release also for local headers failed ``p_release``, and a write-back stored one entry too far failed
+  ``i_entries`` before any property. A ``corr_fixed`` flag not cleared on acceptance and a write-back that skips
+  the output register passed the bounded run and left the induction step undecided at ``i_entries`` and
+  ``i_flight``, so ``make formal`` fails on them without a trace from reset. The receive checker has not been run
+  against broken copies.
 * The checkers rebuild the expected state from the unit pages, so a rule that both the page and the unit get
   wrong in the same way is not found.
