@@ -360,7 +360,7 @@ Not proved
   name the number before the oldest entry.
 * Same-cycle cases that the environment excludes are not checked: an LCRD_x taken in the cycle a header is decided,
   a header in the cycle of ``u0_entry_i``, a link command that acts outside U0, an LRTY that no LBAD has drawn, and
-  an LGOOD_n for a header that was never started.
+  an LGOOD_n for a header whose start set never began to leave.
 * The acknowledgment output of ``lnh_rx_ack`` is not compared while ``link_reset_i`` is high. Other offers are
   only checked to be withdrawn one cycle after the link leaves U0 or goes down, because every output is
   registered. In that cycle ``crd_valid_o``, ``hdr_valid_o`` and ``rty_valid_o`` can still be high, and only the
@@ -377,5 +377,5 @@ Not proved
   the output register passed the bounded run and left the induction step undecided at ``i_entries`` and
   ``i_flight``, so ``make formal`` fails on them without a trace from reset. The receive checker has not been run
   against broken copies.
-* The checkers rebuild the expected state from the unit pages, so a rule that both the page and the unit get
-  wrong in the same way is not found.
+* The checkers and the model of the acknowledgment path rebuild the expected state from the unit pages, so a
+  rule that both the page and the unit get wrong in the same way is not found.
