@@ -14,6 +14,10 @@ module lnh_tx_replay_sva_tb;
   logic dl_choice;
   logic df_choice;
   logic dpp_choice;
+  logic local_choice;
+  logic itp_choice;
+  logic stale_corr_choice;
+  logic symbol_choice;
   logic lc_choice;
   logic [1:0] lc_kind_choice;
   logic [3:0] lgood_offset;
@@ -28,31 +32,38 @@ module lnh_tx_replay_sva_tb;
 
   int unsigned release_count = 0;
   int unsigned replay_count = 0;
+  int unsigned local_ack_count = 0;
+  int unsigned corr_count = 0;
+  int unsigned late_corr_count = 0;
 
   lnh_tx_replay_fv #(
       .PORT (1),
       .SPEED(2)
   ) u_fv (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .link_choice_i     (link_choice),
-      .speed_choice_i    (speed_choice),
-      .pkt_choice_i      (pkt_choice),
-      .class_choice_i    (class_choice),
-      .dl_choice_i       (dl_choice),
-      .df_choice_i       (df_choice),
-      .dpp_choice_i      (dpp_choice),
-      .lc_choice_i       (lc_choice),
-      .lc_kind_choice_i  (lc_kind_choice),
-      .lgood_offset_i    (lgood_offset),
-      .lcrd_type2_i      (lcrd_type2),
-      .lcrd_letter_i     (lcrd_letter),
-      .lc_other_i        (lc_other),
-      .wait_credit_i     (wait_credit),
-      .tick_choice_i     (tick_choice),
-      .hdr_ready_choice_i(hdr_ready_choice),
-      .start_choice_i    (start_choice),
-      .rty_ready_choice_i(rty_ready_choice)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .link_choice_i      (link_choice),
+      .speed_choice_i     (speed_choice),
+      .pkt_choice_i       (pkt_choice),
+      .class_choice_i     (class_choice),
+      .dl_choice_i        (dl_choice),
+      .df_choice_i        (df_choice),
+      .dpp_choice_i       (dpp_choice),
+      .local_choice_i     (local_choice),
+      .itp_choice_i       (itp_choice),
+      .lc_choice_i        (lc_choice),
+      .lc_kind_choice_i   (lc_kind_choice),
+      .lgood_offset_i     (lgood_offset),
+      .lcrd_type2_i       (lcrd_type2),
+      .lcrd_letter_i      (lcrd_letter),
+      .lc_other_i         (lc_other),
+      .wait_credit_i      (wait_credit),
+      .tick_choice_i      (tick_choice),
+      .hdr_ready_choice_i (hdr_ready_choice),
+      .start_choice_i     (start_choice),
+      .rty_ready_choice_i (rty_ready_choice),
+      .symbol_choice_i    (symbol_choice),
+      .stale_corr_choice_i(stale_corr_choice)
   );
 
   bind lnh_tx_replay lnh_tx_replay_sva #(.PORT(PORT)) u_sva (.*);
@@ -77,6 +88,10 @@ module lnh_tx_replay_sva_tb;
     dl_choice <= chance(10);
     df_choice <= chance(10);
     dpp_choice <= 1'($urandom);
+    local_choice <= chance(20);
+    itp_choice <= chance(60);
+    stale_corr_choice <= chance(5);
+    symbol_choice <= chance(20);
     lc_choice <= chance(25);
     lc_kind_choice <= chance(50) ? 2'd0 : (chance(15) ? 2'd1 : (chance(85) ? 2'd2 : 2'd3));
     lgood_offset <= chance(85) ? 4'd1 : 4'($urandom % 4);
@@ -99,18 +114,30 @@ module lnh_tx_replay_sva_tb;
     end
     if (u_fv.release_valid) release_count <= release_count + 1;
     if (u_fv.replay) replay_count <= replay_count + 1;
+    if (u_fv.local_ack) local_ack_count <= local_ack_count + 1;
+    if (u_fv.hdr_valid && u_fv.hdr_ready && u_fv.hdr.corr_fixed) corr_count <= corr_count + 1;
+    // write-backs that reach a resend already in the read stage or the output register
+    if (u_fv.u_dut.corr_hit &&
+        ((u_fv.u_dut.read_issue && u_fv.u_dut.corr_index == u_fv.u_dut.cursor_index) ||
+         (u_fv.u_dut.rd_pending_q && u_fv.u_dut.rd_hit) ||
+         (u_fv.u_dut.hdr_valid_q && u_fv.u_dut.corr_index == u_fv.u_dut.hdr_index_q)))
+      late_corr_count <= late_corr_count + 1;
   end
 
   initial begin
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (Cycles) @(posedge clk);
-    if (release_count < 2000 || replay_count < 20) begin
-      $display("FAIL %s: only %0d releases and %0d replays, stimulus too weak", name,
-               release_count, replay_count);
-      $finish;
+    if (release_count < 2000 || replay_count < 20 || local_ack_count < 200 || corr_count < 20 ||
+        late_corr_count < 20) begin
+      $display("FAIL %s: stimulus too weak", name);
+    end else begin
+      $display("PASS %s", name);
     end
-    $display("PASS %s", name);
+    $display(
+        "%0d releases, %0d replays, %0d LMP acknowledgments, %0d resends with a written Correction,",
+        release_count, replay_count, local_ack_count, corr_count);
+    $display("%0d write-backs into the read stage or the output register", late_corr_count);
     $finish;
   end
 
