@@ -53,6 +53,7 @@ class lnh_tb_itp;
     record.sent_at = lnh_tb_now;
     records[packet.id()] = record;
     lnh_ref_itp_supersede(-1);
+    sb.cov.itp_sent();
     for (int p = 1; p <= num_ds; p++) begin
       if (record.targets[p]) begin
         expected[p].push_back(packet.id());
@@ -108,6 +109,7 @@ class lnh_tb_itp;
     end
     delivered_ids[slot] = 1;
     copies++;
+    sb.cov.itp_copy(port);
 
     // in order with the host's Type 1 headers to the port, and every ITP skipped before it is a miss
     result = lnh_ref_deliver(port, 0, packet.id(), ingress);
@@ -126,6 +128,7 @@ class lnh_tb_itp;
     foreach (expected[port][i]) if (found < 0 && expected[port][i] == packet.id()) found = i;
     if (found >= 0) begin
       missed[port] += found;
+      if (found > 0) sb.cov.itp_event(lnh_tb_cov::ItpReplaced);
       repeat (found + 1) void'(expected[port].pop_front());
     end
 
@@ -172,7 +175,10 @@ class lnh_tb_itp;
     end
     if (!exact) low = int'(source.dw1[20:8]);
     windows++;
-    if (first_corr[slot] == 'h1fff) saturated++;
+    if (first_corr[slot] == 'h1fff) begin
+      saturated++;
+      sb.cov.itp_event(lnh_tb_cov::ItpSaturated);
+    end
     if (first_corr[slot] < low || first_corr[slot] > high) begin
       sb.error($sformatf("port %0d: ITP %08h left with Correction %04h after %0d cycles, received %04h, allowed %04h to %04h at ITP_UNIT %06h",
                          port, packet.id(), first_corr[slot], residence, source.dw1[20:8], low, high, unit));

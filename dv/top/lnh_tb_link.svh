@@ -149,6 +149,7 @@ class lnh_tb_link;
   endfunction
 
   function void push_command(bit [15:0] first, bit [15:0] second);
+    if (sb != null) sb.cov.copies(port, first, second);
     push_set(LNH_K_SLC);
     push_sym(LNH_K_DATA, first[7:0]);
     push_sym(LNH_K_DATA, first[15:8]);
@@ -179,7 +180,10 @@ class lnh_tb_link;
 
     case (fault)
       FaultHeaderCrc: bytes[9] ^= 8'h04;
-      FaultLength: bytes[6] ^= 8'h01;
+      FaultLength: begin
+        bytes[6] ^= 8'h01;
+        if (gen2 && packet.has_dpp() && sb != null) sb.cov.length_hit(port);
+      end
       FaultLcwCrc: bytes[14] ^= 8'h01;
       FaultHeaderKind: kinds[5] = LNH_K_EDB;
       default: ;
@@ -219,6 +223,7 @@ class lnh_tb_link;
   // a flipped crc bit makes a copy fail its check
   function void emit_command(bit [15:0] word);
     if (word[10:4] == 0 && tx_drop_lgood == int'(word[3:0])) begin
+      if (sb != null) sb.cov.lgood_lost(port, 1, int'(word[3:0]));
       tx_drop_lgood = -1;
       push_command(word ^ 16'h0800, word ^ 16'h1000);
     end else if (word[10:0] == LcLrty && tx_drop_lrty > 0) begin
@@ -256,6 +261,7 @@ class lnh_tb_link;
     for (int c = 0; c < 2 && !hold_credits; c++) begin
       if (lcrd_pending[c] != 0) begin
         lcrd_pending[c]--;
+        if (lcrd_pending[c] == 0 && free_buffers[c] == capacity[c] && sb != null) sb.cov.credits(port, 1, c, 1);
         emit_command(lnh_tb_lc_word(LcLcrd | {7'd0, 1'(c), 1'b0, 2'(lcrd_letter[c])}));
         lcrd_letter[c] = (lcrd_letter[c] + 1) % 4;
         return 1;
@@ -274,6 +280,7 @@ class lnh_tb_link;
         if (replay_needs_credit) begin
           if (remote[pool] == 0) return 0;
           remote[pool]--;
+          if (remote[pool] == 0 && sb != null) sb.cov.credits(port, 0, pool, 0);
         end
         packet.dl = 1;
         push_packet(packet, 0);
@@ -312,6 +319,7 @@ class lnh_tb_link;
       if (c == 0) void'(outq_t1.pop_front());
       else void'(outq_t2.pop_front());
       remote[pool]--;
+      if (remote[pool] == 0 && sb != null) sb.cov.credits(port, 0, pool, 0);
       packet.seq = tx_seq;
       packet.dl = 0;
       tx_seq = seq_next(tx_seq);
@@ -606,6 +614,7 @@ class lnh_tb_link;
       if (has_replica && !replica_ok && !(crc16_ok && crc5_ok)) request_recovery();
       else if (fail_count >= 3) request_recovery();
       else begin
+        if (crc5_ok && lcw[9] && sb != null) sb.cov.lbad_in_replay(1);
         lbad_sent++;
         ackq.push_back(LcLbad);
       end
@@ -632,6 +641,7 @@ class lnh_tb_link;
       return;
     end
     free_buffers[pool]--;
+    if (free_buffers[pool] == 0 && sb != null) sb.cov.credits(port, 1, pool, 0);
     release_at.push_back(lnh_tb_now + 32'(process_cycles));
     release_pool.push_back(pool);
     if (hold_lgood > 0) hold_lgood--;
@@ -742,8 +752,10 @@ class lnh_tb_link;
     int pool;
     int found;
     if (lnh_tb_debug) $display("%0d %s got command %03h", lnh_tb_now, name, info);
+    if (sb != null) sb.cov.command(port, 0, info);
     if (info[10:4] == 7'd0) begin
       if (rx_drop_lgood == int'(info[3:0])) begin
+        if (sb != null) sb.cov.lgood_lost(port, 0, int'(info[3:0]));
         rx_drop_lgood = -1;
         return;
       end
@@ -785,6 +797,7 @@ class lnh_tb_link;
         request_recovery();
       end else begin
         remote[pool]++;
+        if (remote[pool] == (gen2 ? pool + 1 : 3) && sb != null) sb.cov.credits(port, 0, pool, 1);
         if (remote[pool] > max_remote[pool]) max_remote[pool] = remote[pool];
         remote_letter[pool] = (remote_letter[pool] + 1) % 4;
       end
@@ -797,6 +810,7 @@ class lnh_tb_link;
       idle_command(info == LcLup);
     end else if (info == LcLbad) begin
       lbad_received++;
+      if (unacked.size() != 0 && unacked[0].dl && sb != null) sb.cov.lbad_in_replay(0);
       if (measure_lbad && unacked.size() != 0 && header_in_at[unacked[0].seq] != 0) begin
         int latency;
         latency = int'(lnh_tb_now - header_in_at[unacked[0].seq]);

@@ -156,12 +156,14 @@ class lnh_tb_lpm;
     lnh_link_state_e state;
     if (!answer) begin
       answers_withheld++;
+      if (sb != null) sb.cov.handshake(port, 1, state_of(info), lnh_tb_cov::PmLcTimer);
       return;
     end
     state = state_of(info);
     if (would_accept(state)) begin
       send(LcLau);
       lau_sent++;
+      if (sb != null) sb.cov.handshake(port, 1, state, lnh_tb_cov::PmAccept);
       lau_sent_at = lnh_tb_now;
       phase = Answered;
       target = state;
@@ -171,6 +173,7 @@ class lnh_tb_lpm;
       send(LcLxu);
       lxu_sent++;
       hub_gate = 0;
+      if (sb != null) sb.cov.handshake(port, 1, state, lnh_tb_cov::PmReject);
     end
   endfunction
 
@@ -187,6 +190,10 @@ class lnh_tb_lpm;
         if (phase == Requested) begin
           crossed = 1;
           crossings++;
+          if (sb != null) begin
+            sb.cov.handshake(port, 1, state_of(info), lnh_tb_cov::PmCrossing);
+            sb.cov.handshake(port, 0, target, lnh_tb_cov::PmCrossing);
+          end
           if (facing_hub_ds) begin
             held_lgo = 1;
             held_info = info;
@@ -211,6 +218,7 @@ class lnh_tb_lpm;
           hub_gate = 1;
           hub_gate_lau = 1;
           hub_gate_cause = LcLau;
+          if (sb != null) sb.cov.handshake(port, 0, target, send_lpma ? lnh_tb_cov::PmAccept : lnh_tb_cov::PmEntryTimer);
           if (send_lpma) begin
             send(LcLpma);
             lpma_sent++;
@@ -226,6 +234,7 @@ class lnh_tb_lpm;
           error("LXU without an LGO_Ux outstanding");
         end else begin
           refusals++;
+          if (sb != null) sb.cov.handshake(port, 0, target, lnh_tb_cov::PmReject);
           phase = Idle;
           link.pm_gate = 0;
           if (!held_lgo) hub_gate = 0;
@@ -269,12 +278,14 @@ class lnh_tb_lpm;
     // pm timers of the partner
     if (phase == Requested && lnh_tb_now - phase_at > 32'(us_cycles(PmLcUs + 1))) begin
       lc_expiries++;
+      if (sb != null) sb.cov.handshake(port, 0, target, lnh_tb_cov::PmLcTimer);
       clear();
       ltssm.partner_recovery = 1;
       return;
     end
     if (phase == Answered && lnh_tb_now - phase_at > 32'(us_cycles(PmEntryUs + 1))) begin
       entry_expiries++;
+      if (sb != null) sb.cov.handshake(port, 1, target, lnh_tb_cov::PmEntryTimer);
       phase = Entering;
       phase_at = lnh_tb_now;
     end

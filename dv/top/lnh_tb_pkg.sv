@@ -423,6 +423,7 @@ package lnh_tb_pkg;
   `include "lnh_tb_link.svh"
   `include "lnh_tb_agent.svh"
   `include "lnh_tb_itp.svh"
+  `include "lnh_tb_cov.svh"
   `include "lnh_tb_sb.svh"
   `include "lnh_tb_port.svh"
 

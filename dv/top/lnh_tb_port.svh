@@ -20,6 +20,7 @@ class lnh_tb_port;
     pcs = new(seed);
     link = new(port_index, is_host ? "host" : $sformatf("device %0d", port_index));
     link.sb = board;
+    if (board != null) board.cov.links[port_index] = link;
     link.ltssm = ltssm;
     link.lmp.sb = board;
     link.lpm.sb = board;
@@ -36,6 +37,7 @@ class lnh_tb_port;
   endfunction
 
   function void notify(lnh_link_state_e old, lnh_link_state_e state);
+    if (sb != null) sb.cov.link_state(index, old, state);
     if (old == LNH_LS_U0) pcs.flush();
     link.link_state(old, state);
     if (hub_side) begin

@@ -19,6 +19,7 @@ class lnh_tb_sb;
   int lmp_drops;
   int itp_drops;
   lnh_tb_itp itp;
+  lnh_tb_cov cov;
   int delivered_headers;
   int late;
   int stray_deferrals;
@@ -32,6 +33,7 @@ class lnh_tb_sb;
 
   function new();
     itp = new(this);
+    cov = new();
   endfunction
 
   function void error(string text);
@@ -65,11 +67,13 @@ class lnh_tb_sb;
       RouteForward: expect_at(ingress, egress, packet, 0);
       RouteController: begin
         to_controller++;
+        cov.to_controller(packet);
         expect_at(ingress, ControllerPort, packet, 0);
       end
       RouteMisroute: misroutes++;
       RouteDefer: begin
         deferred++;
+        cov.deferred(packet, lcw_bits);
         expect_at(ingress, 0, packet, lcw_bits);
         if (copy != 0) begin
           copies++;
@@ -94,7 +98,10 @@ class lnh_tb_sb;
     end
     result = lnh_ref_deliver(egress, packet.cls, packet.id(), ingress);
     case (result)
-      DeliverOk: delivered_headers++;
+      DeliverOk: begin
+        delivered_headers++;
+        cov.delivered(ingress, egress, packet);
+      end
       DeliverLate: late++;
       DeliverUnknown: begin
         if (tolerate_deferrals && packet.df && egress == 0) stray_deferrals++;

@@ -897,6 +897,25 @@ task automatic test_idle();
     end
   end
 
+  // idle commands from the partners, which the hub accepts and ignores
+  for (int p = 0; p < NumPorts; p++) begin
+    int value;
+    counter(p, CntLcmdDrop, value);
+    counter(p, CntRecovery, value);
+    repeat (2) ports[p].link.inject.push_back(lnh_tb_lc_word(p == 0 ? LcLdn : LcLup));
+  end
+  cycles(3000);
+  for (int p = 0; p < NumPorts; p++) begin
+    int drops;
+    int recoveries;
+    counter(p, CntLcmdDrop, drops);
+    counter(p, CntRecovery, recoveries);
+    if (drops != 0 || recoveries != 0) begin
+      fail($sformatf("port %0d: %s from its partner gave LCMD_DROP %0d and RECOVERY %0d", p, p == 0 ? "LDN" : "LUP",
+                     drops, recoveries));
+    end
+  end
+
   // traffic after the idle commands, with the partners checking every LUP and LDN
   for (int p = 1; p < NumPorts; p++) begin
     host_to(p, 1, 256);

@@ -230,6 +230,7 @@ task automatic ecc_apply(int target, int op, int flips, output int flipped);
   ->ecc_go;
   wait (ecc_done == int'(Cfg.pool_banks) + 1);
   flipped = ecc_flipped;
+  if (op != EccSnapshot && flipped != 0) sb.cov.ecc(target == EccStore, flips);
 endtask
 
 function automatic int sum_of(int values[MaxPorts]);

@@ -194,6 +194,7 @@ module lnh_tb_top;
   task automatic reg_read(bit [11:0] address, output bit [31:0] value);
     bit slverr;
     apb_access(1'b0, address, 32'd0, value, slverr);
+    if (address == RegIrqStatus) sb.cov.irq_status(value);
     if (slverr) fail($sformatf("read of %03h answered with pslverr", address));
   endtask
 
