@@ -149,6 +149,10 @@ Directed cases
      - LGOOD_0 arriving while 15 is oldest requests Recovery. With the partner holding both, the advertisement
        releases 15 and 0. With the partner holding 15 only, LGOOD_15 releases one descriptor and 0 is resent with
        DL on a new credit.
+   * - lost LGOOD at the 7 to 0 wrap
+     - tx_replay
+     - At Gen 1, LGOOD_0 arriving while 7 is oldest requests Recovery, and with the partner holding both the
+       advertisement releases 7 and 0.
    * - Gen 2 DPH with a bad CRC-16
      - rx_ack
      - a valid replica draws LBAD and no Recovery, an invalid replica requests Recovery and draws no LBAD

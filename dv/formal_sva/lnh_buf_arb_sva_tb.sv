@@ -50,6 +50,13 @@ module lnh_buf_arb_sva_tb;
 
   always #1 clk = !clk;
 
+  // a request that has waited the bound of NUM_REQ - 1 cycles
+  covergroup lnh_buf_arb_sva_tb_wait_cg with function sample (int arbiter);
+    cp_wait_at_bound: coverpoint arbiter {bins small_bank1 = {0}; bins large_bank3 = {1};}
+  endgroup
+
+  lnh_buf_arb_sva_tb_wait_cg wait_cg = new();
+
   // load changes every 1,000 cycles, up to every requester asking at once
   always @(posedge clk) begin
     if ($urandom % 1000 == 0) load <= $urandom % 101;
@@ -63,9 +70,11 @@ module lnh_buf_arb_sva_tb;
       large_grants += $countones(u_large.grant);
       for (int r = 0; r < SmallReq; r++) begin
         if (u_small.u_sva.wait_q[r] > small_worst) small_worst = u_small.u_sva.wait_q[r];
+        if (int'(u_small.u_sva.wait_q[r]) == SmallReq - 1) wait_cg.sample(0);
       end
       for (int r = 0; r < LargeReq; r++) begin
         if (u_large.u_sva.wait_q[r] > large_worst) large_worst = u_large.u_sva.wait_q[r];
+        if (int'(u_large.u_sva.wait_q[r]) == LargeReq - 1) wait_cg.sample(1);
       end
     end
   end

@@ -222,10 +222,25 @@ module lnh_hubctl_tb
     check(!apb_rsp.pready && !apb_rsp.pslverr, $sformatf("response held after %03h", addr));
   endtask
 
+  covergroup lnh_hubctl_tb_irq_cg with function sample (int cause);
+    cp_cause: coverpoint cause {
+      bins ecc_uncorr = {IRQ_ECC_UNCORR};
+      bins recovery = {IRQ_RECOVERY};
+      bins mbx_rx = {IRQ_MBX_RX};
+      bins mbx_tx_done = {IRQ_MBX_TX_DONE};
+      bins lmp_rx = {IRQ_LMP_RX};
+      bins link_change = {IRQ_LINK_CHANGE};
+      bins lmp_tx_done = {IRQ_LMP_TX_DONE};
+    }
+  endgroup
+
+  lnh_hubctl_tb_irq_cg irq_cg = new();
+
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] rdata);
     bit err;
     apb_access(1'b0, addr, '0, rdata, err);
     check(!err, $sformatf("pslverr on read of %03h", addr));
+    if (addr == IRQ_STATUS) for (int cause = 0; cause < 7; cause++) if (rdata[cause]) irq_cg.sample(cause);
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] wdata);

@@ -247,6 +247,19 @@ module lnh_link_tb;
     put_byte(word[15:8]);
   endfunction
 
+  // functional coverage
+  covergroup lnh_link_tb_copies_cg with function sample (int copies);
+    cp_copies: coverpoint copies {bins agree = {0}; bins one_good = {1}; bins disagree = {2}; bins neither = {3};}
+  endgroup
+
+  // gen 2 dph: 1 length field hit under an intact replica, 2 replica hit
+  covergroup lnh_link_tb_replica_cg with function sample (int outcome);
+    cp_replica: coverpoint outcome {bins length_hit_replica_intact = {1}; bins replica_hit = {2};}
+  endgroup
+
+  lnh_link_tb_copies_cg copies_cg = new();
+  lnh_link_tb_replica_cg replica_cg = new();
+
   // link command, flip = bit to invert in copy a (0..15) and copy b (16..31), -1 for none
   function automatic void send_lcmd(logic [10:0] info_a, logic [10:0] info_b, int flip_a,
                                     int flip_b, int k_lane = -1);
@@ -266,6 +279,7 @@ module lnh_link_tb;
     end
     ok_a = (a[15:11] == tb_crc5(a[10:0])) && !(k_lane inside {0, 1});
     ok_b = (b[15:11] == tb_crc5(b[10:0])) && !(k_lane inside {2, 3});
+    copies_cg.sample((ok_a && ok_b) ? (a == b ? 0 : 2) : (ok_a || ok_b) ? 1 : 3);
     if (ok_a && ok_b && a == b) exp_lc.push_back(a[10:0]);
     else if (ok_a && !ok_b) exp_lc.push_back(a[10:0]);
     else if (!ok_a && ok_b) exp_lc.push_back(b[10:0]);
@@ -349,6 +363,8 @@ module lnh_link_tb;
       if (r.dph_start) begin
         r.replica_len = rep_a[10:0];
         r.replica_ok  = rep_a == rep_b && rep_a[15:11] == tb_crc5(rep_a[10:0]);
+        if (!r.replica_ok) replica_cg.sample(2);
+        else if (o.is_dph && o.flip_bit >= 48 && o.flip_bit <= 58) replica_cg.sample(1);
       end
     end
     if ($test$plusargs("trace")) begin

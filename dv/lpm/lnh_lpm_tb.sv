@@ -195,6 +195,96 @@ module lnh_lpm_tb
 
   always @(negedge clk) pm_ready <= $urandom_range(99) < ready_percent;
 
+  // functional coverage of the handshakes, followed from the commands at the ports. The timer is the one the
+  // port runs in its role, PM_LC_TIMER as initiator and PM_ENTRY_TIMER as responder.
+  localparam int OutcomeAccept = 0;
+  localparam int OutcomeReject = 1;
+  localparam int OutcomeTimer = 2;
+  localparam int OutcomeCrossing = 3;
+
+  covergroup lnh_lpm_tb_handshake_cg with function sample (bit upstream, bit hub_initiated, int target, int outcome);
+    cp_side: coverpoint upstream {bins downstream = {0}; bins upstream = {1};}
+    cp_initiator: coverpoint hub_initiated {bins partner = {0}; bins hub = {1};}
+    cp_target: coverpoint target {bins u1 = {1}; bins u2 = {2}; bins u3 = {3};}
+    cp_outcome: coverpoint outcome {
+      bins accept = {OutcomeAccept};
+      bins reject = {OutcomeReject};
+      bins timer = {OutcomeTimer};
+      bins crossing = {OutcomeCrossing};
+    }
+    x_handshake: cross cp_side, cp_initiator, cp_target, cp_outcome;
+  endgroup
+
+  lnh_lpm_tb_handshake_cg handshake_cg = new();
+  int hub_target = 0;
+  int partner_target = 0;
+  bit partner_accepted = 1'b0;
+
+  function automatic int lgo_target(input lnh_lc_info_t lc);
+    case (lc)
+      LNH_LC_LGO_U1: return 1;
+      LNH_LC_LGO_U2: return 2;
+      LNH_LC_LGO_U3: return 3;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic void handshake(input bit hub_initiated, input int target, input int outcome);
+    handshake_cg.sample(UPSTREAM, hub_initiated, target, outcome);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset || link_state != LNH_LS_U0) begin
+      hub_target = 0;
+      partner_target = 0;
+      partner_accepted = 1'b0;
+    end else begin
+      if (pm_valid && pm_ready) begin
+        if (lgo_target(pm_lc) != 0) begin
+          if (partner_target != 0) begin
+            handshake(1'b1, lgo_target(pm_lc), OutcomeCrossing);
+            handshake(1'b0, partner_target, OutcomeCrossing);
+          end
+          hub_target = lgo_target(pm_lc);
+        end else if (pm_lc == LNH_LC_LAU && partner_target != 0) begin
+          partner_accepted = 1'b1;
+        end else if (pm_lc == LNH_LC_LXU && partner_target != 0) begin
+          handshake(1'b0, partner_target, OutcomeReject);
+          partner_target = 0;
+        end
+      end
+      if (rx_lc_valid) begin
+        if (lgo_target(rx_lc) != 0) begin
+          if (hub_target != 0) begin
+            handshake(1'b1, hub_target, OutcomeCrossing);
+            handshake(1'b0, lgo_target(rx_lc), OutcomeCrossing);
+          end
+          partner_target = lgo_target(rx_lc);
+          partner_accepted = 1'b0;
+        end else if (rx_lc == LNH_LC_LAU && hub_target != 0) begin
+          handshake(1'b1, hub_target, OutcomeAccept);
+          hub_target = 0;
+        end else if (rx_lc == LNH_LC_LXU && hub_target != 0) begin
+          handshake(1'b1, hub_target, OutcomeReject);
+          hub_target = 0;
+        end else if (rx_lc == LNH_LC_LPMA && partner_accepted) begin
+          handshake(1'b0, partner_target, OutcomeAccept);
+          partner_target = 0;
+          partner_accepted = 1'b0;
+        end
+      end
+      if (recovery && hub_target != 0) begin
+        handshake(1'b1, hub_target, OutcomeTimer);
+        hub_target = 0;
+      end
+      if (partner_accepted && int'(req) == partner_target) begin
+        handshake(1'b0, partner_target, OutcomeTimer);
+        partner_target = 0;
+        partner_accepted = 1'b0;
+      end
+    end
+  end
+
   // ltssm model: follows the requests, and goes through Recovery for a wake or a recovery
 
   bit ltssm_auto = 1'b1;

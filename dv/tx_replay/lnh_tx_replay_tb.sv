@@ -397,6 +397,26 @@ module lnh_tx_replay_tb;
     m_last_change = cycle;
   endfunction
 
+  // functional coverage
+  // a lost LGOOD_n, its sequence number plus 16 at Gen 2
+  covergroup lnh_tx_replay_tb_wrap_cg with function sample (int point);
+    cp_wrap: coverpoint point {bins wrap_7_0 = {7}; bins wrap_15_0 = {31};}
+  endgroup
+
+  covergroup lnh_tx_replay_tb_replay_cg with function sample (bit gen2);
+    cp_lbad_in_replay: coverpoint gen2 {bins gen1 = {0}; bins gen2 = {1};}
+  endgroup
+
+  covergroup lnh_tx_replay_tb_credit_cg with function sample (int credit_class, int count);
+    cp_class: coverpoint credit_class {bins type1 = {0}; bins type2 = {1}; bins gen1 = {2};}
+    cp_count: coverpoint count {bins zero = {0}; bins max = {4};}
+    x_credit: cross cp_class, cp_count;
+  endgroup
+
+  lnh_tx_replay_tb_wrap_cg wrap_cg = new();
+  lnh_tx_replay_tb_replay_cg replay_cg = new();
+  lnh_tx_replay_tb_credit_cg credit_cg = new();
+
   function automatic void model_lc(lnh_lc_info_t lc);
     int c;
     int distance;
@@ -434,7 +454,10 @@ module lnh_tx_replay_tb;
       end
     end else if (lc == LC_LBAD) begin
       if (!m_adv_wait && !m_lrty_due) begin
-        if (m_replay_left > 0) m_lbad_in_replay++;
+        if (m_replay_left > 0) begin
+          m_lbad_in_replay++;
+          replay_cg.sample(m_gen2);
+        end
         m_lbad_cycle = cycle;
         m_lrty_due   = 1'b1;
         m_after_lbad = 0;
@@ -720,6 +743,7 @@ module lnh_tx_replay_tb;
     p_frees_class.push_back(c);
     if (p_manual) return;
     if (p_drop_lgood == seq) begin
+      wrap_cg.sample(m_gen2 ? seq + 16 : seq);
       p_drop_lgood = -1;
       p_loss_seen  = 1'b1;
       note($sformatf("LGOOD_%0d lost", seq));
@@ -728,6 +752,7 @@ module lnh_tx_replay_tb;
     lose = chance(p_lose_pct);
     if (p_lose_budget > 0 && lose) begin
       p_lose_budget--;
+      wrap_cg.sample(m_gen2 ? seq + 16 : seq);
       p_loss_seen = 1'b1;
       note($sformatf("LGOOD_%0d lost at random", seq));
       return;
@@ -825,6 +850,10 @@ module lnh_tx_replay_tb;
                ));
       end
       if (!m_gen2 && credit_o[0] != credit_o[1]) fail("Gen 1 credit counts differ");
+      if (ls == LS_U0 && !u0_entry_i) begin
+        if (m_gen2) for (int c = 0; c < 2; c++) credit_cg.sample(c, int'(credit_o[c]));
+        else credit_cg.sample(2, int'(credit_o[0]));
+      end
 
       // outputs
       if (release_valid_o) model_release();
@@ -1365,23 +1394,25 @@ module lnh_tx_replay_tb;
     expect_true(m_recovery_seen == rec_before + 2, "a fifth LCRD requests Recovery");
   endtask
 
-  // lost LGOOD at the 15 to 0 wrap, the partner holds both headers
-  task automatic case_wrap_lost_lgood();
+  // lost LGOOD at the wrap to 0 (15 at Gen 2, 7 at Gen 1), the partner holds both headers
+  task automatic case_wrap_lost_lgood(lnh_speed_e speed = LNH_GEN2);
     int rec_before;
     int rel_before;
+    int last;
+    last = (speed == LNH_GEN2) ? 15 : 7;
     link_down();
-    link_up(LNH_GEN2);
-    send_headers(15);
-    settle("up to seq 14");
+    link_up(speed);
+    send_headers(last);
+    settle($sformatf("up to seq %0d", last - 1));
     rec_before   = m_recovery_seen;
     rel_before   = m_released;
-    p_drop_lgood = 15;
+    p_drop_lgood = last;
     send_headers(2);
-    settle("LGOOD_15 lost");
+    settle($sformatf("LGOOD_%0d lost", last));
     expect_true(m_recovery_seen == rec_before + 1,
-                "wrap: LGOOD_0 without LGOOD_15 requests Recovery");
+                $sformatf("wrap: LGOOD_0 without LGOOD_%0d requests Recovery", last));
     expect_true(m_released == rel_before + 2,
-                "wrap: the advertisement releases 15 and 0 once each");
+                $sformatf("wrap: the advertisement releases %0d and 0 once each", last));
   endtask
 
   // the partner took 15 only, the advertisement after Recovery names 15 and 0 is resent
@@ -1742,6 +1773,7 @@ module lnh_tx_replay_tb;
     case_duplicate_lgood();
     case_lcrd_errors();
     case_wrap_lost_lgood();
+    case_wrap_lost_lgood(LNH_GEN1);
     case_wrap_lost_lgood_resend();
     case_entry_ends_replay();
     case_lgood_at_lrty();
