@@ -44,6 +44,13 @@ test-$(1): $(TEST_BUILD)/$(1)/sim
 	@$(TEST_BUILD)/$(1)/sim +name=$(1) +verilator+quiet $(5)
 
 $(RESULTS)/$(1).rc: $(TEST_BUILD)/$(1)/sim
+
+# kept for the coverage builds
+LNH_UNIT_TESTS += $(1)
+lnh_unit_top_$(1) := $(2)
+lnh_unit_src_$(1) := $(3)
+lnh_unit_flags_$(1) := $(4)
+lnh_unit_args_$(1) := $(5)
 endef
 
 # A test's result depends on the binaries that its rules name, so that a binary shared by several tests

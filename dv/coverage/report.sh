@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
-# usage: report.sh OUT_DIR EXCLUSIONS TARGET_PERCENT DATA...
+# usage: report.sh OUT_DIR EXCLUSIONS LINE_PERCENT BRANCH_PERCENT DATA...
+# PROTECTED_BINS holds patterns of functional bins that no exclusion may match.
 set -euo pipefail
 export LC_ALL=C
 
 out=$1
 exclusions=$2
-target=$3
-shift 3
+line_target=$3
+arm_target=$4
+shift 4
 
 fail() {
   echo "FAIL coverage: $*"
@@ -17,12 +19,14 @@ command -v verilator_coverage > /dev/null || fail "verilator_coverage is not ins
 [[ -f $exclusions ]] || fail "exclusion list $exclusions is missing"
 (($# > 0)) || fail "no coverage data"
 
-rm -rf "$out/filtered"
-mkdir -p "$out/filtered"
+rm -rf "$out/filtered" "$out/functional"
+mkdir -p "$out/filtered" "$out/functional"
 
 # resolve the exclusion list into line ranges
 ranges=$out/excluded_ranges.txt
+bin_patterns=$out/excluded_bins.txt
 : > "$ranges"
+: > "$bin_patterns"
 while read -r pattern region reason; do
   [[ -z $pattern || $pattern == \#* ]] && continue
   [[ -n $reason ]] || fail "exclusion '$pattern $region' has no reason"
@@ -49,6 +53,10 @@ while read -r pattern region reason; do
         echo "$file ${region%-*} ${region#*-}" >> "$ranges"
         found=$((found + 1))
         ;;
+      bin:*)
+        printf '%s\t%s\n' "$file" "${region#bin:}" >> "$bin_patterns"
+        found=$((found + 1))
+        ;;
       *) fail "exclusion '$pattern' has an unknown region '$region'" ;;
     esac
   done
@@ -67,7 +75,8 @@ for data in "$@"; do
         last[field[1], count[field[1]]] = field[3]
       }
     }
-    !/^C / { print; next }
+    !/^C / { print; print > functional; next }
+    /\001t\002(covergroup|user)\001/ { print > functional; next }
     {
       if (!match($0, /\001f\002[^\001]*/)) { print "unparsed coverage line: " $0 > "/dev/stderr"; exit 1 }
       file = substr($0, RSTART + 3, RLENGTH - 3)
@@ -79,7 +88,8 @@ for data in "$@"; do
       }
       print
     }
-    END { print excluded + 0 > "/dev/stderr" }' "$data" > "$out/filtered/$(basename "$data")" \
+    END { print excluded + 0 > "/dev/stderr" }' functional="$out/functional/$(basename "$data")" "$data" \
+    > "$out/filtered/$(basename "$data")" \
     2> "$out/filtered/$(basename "$data" .dat).excluded" || fail "could not filter $data"
 done
 
@@ -91,6 +101,56 @@ verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" >> "$out/me
 verilator_coverage --report summary "$out/merged.dat" > "$out/summary.txt" 2>> "$out/merge.log" \
   || fail "verilator_coverage --report failed, see $out/merge.log"
 grep -q '^SF:rtl/' "$out/merged.info" || fail "the merged data holds no RTL file"
+
+# functional bins, every covergroup bin and cover statement named by its hierarchy
+verilator_coverage --write "$out/functional.dat" "$out"/functional/*.dat >> "$out/merge.log" 2>&1 \
+  || fail "verilator_coverage --write of the functional points failed, see $out/merge.log"
+awk -v patterns="$bin_patterns" -v protected="${PROTECTED_BINS:-}" '
+  BEGIN {
+    protected_count = split(protected, protected_glob, " ")
+    while ((getline entry < patterns) > 0) {
+      split(entry, field, "\t")
+      count++
+      file_glob[count] = field[1]
+      name_glob[count] = field[2]
+    }
+  }
+  function glob(pattern) {
+    gsub(/[.+^$(){}|\[\]\\]/, "\\\\&", pattern)
+    gsub(/\*/, ".*", pattern)
+    gsub(/\?/, ".", pattern)
+    return "^" pattern "$"
+  }
+  /^#/ { next }
+  !/^C / { print "unparsed functional point: " $0 > "/dev/stderr"; exit 1 }
+  {
+    if (!match($0, /\001h\002[^\001\047]*/)) { print "unparsed functional point: " $0 > "/dev/stderr"; exit 1 }
+    name = substr($0, RSTART + 3, RLENGTH - 3)
+    if (!match($0, /\001f\002[^\001\047]*/)) { print "unparsed functional point: " $0 > "/dev/stderr"; exit 1 }
+    file = substr($0, RSTART + 3, RLENGTH - 3)
+    if ($NF !~ /^[0-9]+$/) { print "unparsed functional point: " $0 > "/dev/stderr"; exit 1 }
+    kind = /\001t\002user\001/ ? "cover" : "bin"
+    hits[name] += $NF
+    kinds[name] = kind
+    for (i = 1; i <= count; i++) {
+      if (file ~ glob(file_glob[i]) && name ~ glob(name_glob[i])) { excluded[name] = 1; used[i] = 1 }
+    }
+  }
+  END {
+    for (i = 1; i <= count; i++) {
+      if (!(i in used)) { print "exclusion " name_glob[i] " matches no functional point" > "/dev/stderr"; exit 1 }
+    }
+    for (name in excluded) {
+      for (i = 1; i <= protected_count; i++) {
+        if (name ~ glob(protected_glob[i])) { print "bin " name " may not be excluded" > "/dev/stderr"; exit 1 }
+      }
+    }
+    for (name in hits) {
+      state = (name in excluded) ? "excluded" : (hits[name] > 0 ? "hit" : "missed")
+      print kinds[name], state, hits[name], name
+    }
+  }' "$out/functional.dat" | sort -k4,4 > "$out/bins.txt" || fail "could not read the functional points"
+[[ -s $out/bins.txt ]] || fail "the data holds no functional point"
 
 # lines from the lcov records, branch arms by source position
 awk '
@@ -124,6 +184,9 @@ read -r lines lines_hit arms arms_hit < <(awk '{ a += $2; b += $3; c += $4; d +=
 line_percent=$(percent "$lines_hit" "$lines")
 arm_percent=$(percent "$arms_hit" "$arms")
 excluded=$(cat "$out"/filtered/*.excluded | awk '{ total += $1 } END { print total + 0 }')
+read -r bins bins_hit bins_excluded < <(awk '{ total++; if ($2 == "hit") hit++; if ($2 == "excluded") skip++ }
+  END { print total + 0, hit + 0, skip + 0 }' "$out/bins.txt")
+bins_missed=$((bins - bins_hit - bins_excluded))
 
 {
   echo "Line and branch coverage of rtl/, merged from $# runs"
@@ -134,6 +197,11 @@ excluded=$(cat "$out"/filtered/*.excluded | awk '{ total += $1 } END { print tot
       "$arm_hit/$arm_total" "$(percent "$arm_hit" "$arm_total")"
   done
   printf '%-36s %16s %8s %16s %8s\n' total "$lines_hit/$lines" "$line_percent" "$arms_hit/$arms" "$arm_percent"
+  echo
+  echo "Functional coverage: $bins_hit of $((bins - bins_excluded)) bins and cover statements hit, $bins_excluded excluded"
+  echo
+  printf '%-6s %-9s %10s  %s\n' kind state hits name
+  awk '{ printf "%-6s %-9s %10s  %s\n", $1, $2, $3, $4 }' "$out/bins.txt"
   echo
   echo "Least covered files by lines"
   echo
@@ -164,14 +232,17 @@ excluded=$(cat "$out"/filtered/*.excluded | awk '{ total += $1 } END { print tot
   cat "$out/summary.txt"
 } > "$out/report.txt"
 
-# the target is met only when lines and branch arms both reach it and every run passed
+# the target is met only when lines and branch arms reach theirs, every bin not excluded is hit and every run passed
+figures="$line_percent% of lines, $arm_percent% of branch arms, $bins_hit of $((bins - bins_excluded)) functional bins"
 if [[ -n ${FAILED_RUNS:-} ]]; then
-  result="FAIL coverage: $line_percent% of lines, $arm_percent% of branch arms, runs failed: $FAILED_RUNS"
-elif awk -v a="$lines_hit" -v b="$lines" -v c="$arms_hit" -v d="$arms" -v t="$target" \
-  'BEGIN { exit !(b > 0 && d > 0 && 100 * a >= t * b && 100 * c >= t * d) }'; then
-  result="PASS coverage: $line_percent% of lines, $arm_percent% of branch arms"
+  result="FAIL coverage: $figures, runs failed: $FAILED_RUNS"
+elif ! awk -v a="$lines_hit" -v b="$lines" -v c="$arms_hit" -v d="$arms" -v t="$line_target" -v u="$arm_target" \
+  'BEGIN { exit !(b > 0 && d > 0 && 100 * a >= t * b && 100 * c >= u * d) }'; then
+  result="FAIL coverage: $figures, targets $line_target% of lines and $arm_target% of branch arms"
+elif ((bins_missed > 0)); then
+  result="FAIL coverage: $figures, $bins_missed not hit and not excluded"
 else
-  result="FAIL coverage: $line_percent% of lines, $arm_percent% of branch arms, target $target%"
+  result="PASS coverage: $figures"
 fi
 printf '\n%s\n' "$result" >> "$out/report.txt"
 echo "$result"

@@ -1,16 +1,34 @@
 COV_DIR := $(BUILD_DIR)/coverage
-COV_TARGET := 90
+COV_LINE_TARGET := 98
+COV_BRANCH_TARGET := 95
 COV_JOBS ?= 2
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_RANDOM_SEEDS := 11 23 37
 
 # This fragment is read before the fragments of the testbenches, so their variables
 # are used only in recipes and in recursive variables, which expand late.
-COV_SOURCES := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv dv/*/*.sv dv/*/*.svh) lint/verilator.vlt
+COV_SOURCES := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv dv/*/*.sv dv/*/*.svh formal/*.sv) lint/verilator.vlt
+COV_TOP_SOURCES := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv dv/top/*.sv dv/top/*.svh) lint/verilator.vlt
+COV_FLAGS := --coverage-line --coverage-user
 
-# builds
-COV_BUILDS := top_small top_large link rx_ack tx_replay buf_small buf_large \
-	hubctl router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke
+# The required corner cases, which no exclusion may name
+COV_PROTECTED_BINS := __vlAnonCG_cg_lbad_replay.* lnh_tx_replay_tb_replay_cg.* \
+	__vlAnonCG_cg_lgood_wrap.*wrap_15_0* lnh_tx_replay_tb_wrap_cg.*wrap_15_0* \
+	*copies*disagree* __vlAnonCG_cg_length_hit.* lnh_link_tb_replica_cg.*length_hit_replica_intact \
+	__vlAnonCG_cg_u2_forward.*
+
+# builds, the unit tests of lnh_verilator_test named by their test
+COV_SVA_TESTS := rx_ack_sva tx_replay_sva buf_arb_sva
+COV_BUILDS = top_small top_large link rx_ack tx_replay buf_small buf_large \
+	hubctl router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke $(LNH_UNIT_TESTS) $(COV_SVA_TESTS)
+
+cov_unit_flags = $(VERILATOR_TEST) $(VERILATOR_UNIT) $(lnh_unit_flags_$(1)) --top-module $(lnh_unit_top_$(1)) \
+	$(lnh_unit_src_$(1))
+cov_sva_flags = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+	-Wno-style
+cov_flags_rx_ack_sva = $(cov_sva_flags) --top-module lnh_rx_ack_sva_tb $(RX_ACK_SVA_SRC)
+cov_flags_tx_replay_sva = $(cov_sva_flags) --top-module lnh_tx_replay_sva_tb $(TX_REPLAY_SVA_SRC)
+cov_flags_buf_arb_sva = $(cov_sva_flags) --top-module lnh_buf_arb_sva_tb $(BUF_ARB_SVA_SRC)
 
 cov_flags_link = $(VERILATOR_TEST) $(VERILATOR_UNIT) -Idv/link --top-module lnh_link_tb $(LINK_TB_SRC)
 cov_flags_rx_ack = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
@@ -35,17 +53,17 @@ cov_flags_tx_replay_smoke = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --a
 # each build runs on one thread, so that COV_JOBS builds run side by side
 $(COV_DIR)/%/sim: $(COV_SOURCES)
 	@mkdir -p $(@D)
-	@$(cov_flags_$*) -j 1 --coverage-line --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+	@$(or $(cov_flags_$*),$(call cov_unit_flags,$*)) -j 1 $(COV_FLAGS) --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 		|| { echo "FAIL coverage: build $* failed, see $(@D)/build.log"; exit 1; }
 
 $(COV_DIR)/lnh_ref.o: dv/top/model/lnh_ref.c dv/top/model/lnh_ref.h
 	@mkdir -p $(@D)
 	@$(CC) -O2 -Wall -c -o $@ $<
 
-$(COV_DIR)/top_%/sim: $(COV_SOURCES) $(COV_DIR)/lnh_ref.o
+$(COV_DIR)/top_%/sim: $(COV_TOP_SOURCES) $(COV_DIR)/lnh_ref.o
 	@mkdir -p $(@D)
 	@test -f "$(LIST_$*)" || { echo "FAIL coverage: file list $(LIST_$*) is missing"; exit 1; }
-	@$(VERILATOR_TEST) $(DV_TOP_FLAGS) -j 1 --coverage-line $(if $(filter large,$*),-DLNH_TB_LARGE) -F $(LIST_$*) \
+	@$(VERILATOR_TEST) $(DV_TOP_FLAGS) -j 1 $(COV_FLAGS) $(if $(filter large,$*),-DLNH_TB_LARGE) -F $(LIST_$*) \
 		--top-module lnh_tb_top --Mdir $(@D) -o sim \
 		$(DV_TOP_DIR)/lnh_tb_pkg.sv $(DV_TOP_DIR)/lnh_tb_top.sv $(abspath $(COV_DIR)/lnh_ref.o) \
 		> $(@D)/build.log 2>&1 \
@@ -61,15 +79,17 @@ COV_UNIT_RUNS = deframer_directed link_loopback \
 	rx_ack_directed $(addprefix rx_ack_random_,$(COV_RANDOM_SEEDS)) \
 	tx_replay_directed $(addprefix tx_replay_random_,$(COV_RANDOM_SEEDS)) \
 	buf_directed buf_random buf_random_large \
-	hubctl_regs router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke
+	hubctl_regs router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke tx_replay_ecc \
+	$(LNH_UNIT_TESTS) $(COV_SVA_TESTS)
 COV_RUNS = $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 
 # $(call cov_build,run), $(call cov_name,run), $(call cov_args,run)
-cov_build = $(or $(cov_build_$(1)),$(if $(or $(filter $(1),$(DV_TOP_LARGE_TESTS) top_wire_rate),$(filter %_large,$(1))),top_large,top_small))
+cov_build = $(or $(cov_build_$(1)),$(filter $(1),$(LNH_UNIT_TESTS) $(COV_SVA_TESTS)),$(if $(or $(filter $(1),$(DV_TOP_LARGE_TESTS) top_wire_rate),$(filter %_large,$(1))),top_large,top_small))
 cov_name = $(or $(cov_name_$(1)),$(1))
 cov_stem = $(patsubst %_small,%,$(patsubst %_large,%,$(1)))
 cov_test = $(if $(filter $(call cov_stem,$(1)),$(COV_BOTH_TESTS)),+test=$(call cov_stem,$(1)))
-cov_args = $(if $(filter $(1),$(COV_TOP_RUNS)),$(or $(cov_args_$(1)),+name=$(1) $(call cov_test,$(1)) $(DV_TOP_RUN)),$(cov_args_$(1)))
+cov_args = $(if $(filter $(1),$(COV_TOP_RUNS)),$(or $(cov_args_$(1)),+name=$(1) $(call cov_test,$(1)) $(DV_TOP_RUN)),$(or \
+	$(cov_args_$(1)),$(if $(filter $(1),$(LNH_UNIT_TESTS)),+name=$(1) +verilator+quiet $(lnh_unit_args_$(1)))))
 
 cov_args_top_random_small = +name=top_random_small +test=top_random +seed=3 $(DV_TOP_RUN)
 cov_args_top_random_large = +name=top_random_large +test=top_random +seed=3 $(DV_TOP_RUN)
@@ -83,6 +103,8 @@ cov_build_rx_ack_directed := rx_ack
 cov_args_rx_ack_directed = +name=rx_ack_directed +mode=directed +seed=1 $(RX_ACK_RUN_ARGS)
 cov_build_tx_replay_directed := tx_replay
 cov_args_tx_replay_directed = +name=tx_replay_directed +seed=1 $(TX_REPLAY_RUN_ARGS)
+cov_build_tx_replay_ecc := tx_replay
+cov_args_tx_replay_ecc = +name=tx_replay_ecc +ecc +seed=1 $(TX_REPLAY_RUN_ARGS)
 
 define cov_random_seed
 cov_build_rx_ack_random_$(1) := rx_ack
@@ -106,6 +128,7 @@ cov_build_hubctl_regs := hubctl
 cov_args_hubctl_regs := +name=hubctl_regs
 cov_args_router_smoke := +verilator+quiet
 cov_args_sched_smoke := +verilator+quiet
+$(foreach test,$(COV_SVA_TESTS),$(eval cov_args_$(test) := +verilator+seed+1))
 $(foreach run,router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke,$(eval cov_build_$(run) := $(run)))
 
 # A run counts only with a zero exit and its own PASS line. A failing test stops at
@@ -138,4 +161,5 @@ coverage:
 		fi; \
 	done; \
 	printf '%s\n' $(COV_RUNS) > $(COV_DIR)/merge/runs.txt; \
-	FAILED_RUNS="$${failed# }" dv/coverage/report.sh $(COV_DIR)/merge $(COV_EXCLUSIONS) $(COV_TARGET) $$data
+	FAILED_RUNS="$${failed# }" PROTECTED_BINS='$(COV_PROTECTED_BINS)' dv/coverage/report.sh $(COV_DIR)/merge \
+		$(COV_EXCLUSIONS) $(COV_LINE_TARGET) $(COV_BRANCH_TARGET) $$data
