@@ -5,9 +5,8 @@ COV_JOBS ?= 2
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_RANDOM_SEEDS := 11 23 37
 
-# This fragment is read before the fragments of the testbenches, so their variables
-# are used only in recipes and in recursive variables, which expand late.
-COV_SOURCES := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv dv/*/*.sv dv/*/*.svh formal/*.sv) lint/verilator.vlt
+# This fragment is read before the fragments of the testbenches, so their variables are used only in recipes,
+# in recursive variables and in prerequisites of second expansion, which expand late.
 COV_TOP_SOURCES := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv dv/top/*.sv dv/top/*.svh) lint/verilator.vlt
 COV_FLAGS := --coverage-line --coverage-user
 
@@ -50,8 +49,12 @@ cov_flags_rx_ack_smoke = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --asse
 cov_flags_tx_replay_smoke = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style --top-module lnh_tx_replay_smoke_tb $(TX_REPLAY_SMOKE_SRC)
 
-# each build runs on one thread, so that COV_JOBS builds run side by side
-$(COV_DIR)/%/sim: $(COV_SOURCES)
+# each build runs on one thread, so that COV_JOBS builds run side by side, and depends on the sources in its
+# flags and the include files beside them
+cov_build_files = $(filter %.sv,$(or $(cov_flags_$(1)),$(call cov_unit_flags,$(1))))
+.SECONDEXPANSION:
+$(COV_DIR)/%/sim: $$(call cov_build_files,$$*) $$(wildcard $$(addsuffix *.svh,$$(dir $$(call cov_build_files,$$*)))) \
+		lint/verilator.vlt
 	@mkdir -p $(@D)
 	@$(or $(cov_flags_$*),$(call cov_unit_flags,$*)) -j 1 $(COV_FLAGS) --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 		|| { echo "FAIL coverage: build $* failed, see $(@D)/build.log"; exit 1; }
@@ -132,8 +135,10 @@ $(foreach test,$(COV_SVA_TESTS),$(eval cov_args_$(test) := +verilator+seed+1))
 $(foreach run,router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke,$(eval cov_build_$(run) := $(run)))
 
 # A run counts only with a zero exit and its own PASS line. A failing test stops at
-# $fatal, which writes no coverage data.
-$(COV_DIR)/runs/%.rc:
+# $fatal, which writes no coverage data. A run is repeated only when its binary or these rules change, because
+# every run has a fixed seed.
+$(COV_DIR)/runs/%.rc: $(COV_DIR)/$$(call cov_build,$$*)/sim dv/coverage/rules.mk
+	@rm -f $(COV_DIR)/runs/$*.dat
 	@$(COV_DIR)/$(call cov_build,$*)/sim $(call cov_args,$*) +verilator+coverage+file+$(COV_DIR)/runs/$*.dat \
 		> $(COV_DIR)/runs/$*.log 2>&1; status=$$?; \
 		if [ $$status -eq 0 ] && grep -qx 'PASS $(call cov_name,$*)' $(COV_DIR)/runs/$*.log; then echo 0; \
@@ -142,7 +147,7 @@ $(COV_DIR)/runs/%.rc:
 .PHONY: coverage
 coverage:
 	@command -v $(VERILATOR) > /dev/null || { echo "FAIL coverage: $(VERILATOR) is not installed"; exit 1; }
-	@rm -rf $(COV_DIR)/runs $(COV_DIR)/merge
+	@rm -rf $(COV_DIR)/merge
 	@mkdir -p $(COV_DIR)/runs $(COV_DIR)/merge
 	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix $(COV_DIR)/,$(addsuffix /sim,$(COV_BUILDS))) \
 		> $(COV_DIR)/builds.log 2>&1 \

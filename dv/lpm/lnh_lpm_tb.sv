@@ -230,10 +230,16 @@ module lnh_lpm_tb
   endfunction
 
   function automatic void handshake(input bit hub_initiated, input int target, input int outcome);
+    if (trace) $display("%0d: handshake %0d %0d %0d", cycle, hub_initiated, target, outcome);
     handshake_cg.sample(UPSTREAM, hub_initiated, target, outcome);
   endfunction
 
+  // the ltssm model may leave U0 on the recovery request in the same time step
   always @(posedge clk) begin
+    if (rst_n && recovery && hub_target != 0) begin
+      handshake(1'b1, hub_target, OutcomeTimer);
+      hub_target = 0;
+    end
     if (!rst_n || link_reset || link_state != LNH_LS_U0) begin
       hub_target = 0;
       partner_target = 0;
@@ -272,10 +278,6 @@ module lnh_lpm_tb
           partner_target = 0;
           partner_accepted = 1'b0;
         end
-      end
-      if (recovery && hub_target != 0) begin
-        handshake(1'b1, hub_target, OutcomeTimer);
-        hub_target = 0;
       end
       if (partner_accepted && int'(req) == partner_target) begin
         handshake(1'b0, partner_target, OutcomeTimer);
@@ -808,6 +810,103 @@ module lnh_lpm_tb
     check_counts("crossing");
   endtask
 
+  // outcomes left by the other tests: LGO_U2 from the port refused, crossed and unanswered, and the partner's
+  // requests ended by PM_ENTRY_TIMER or by LPMA
+  task automatic test_outcomes();
+    lnh_tb_take_t item;
+    int idle_start;
+    bit lau;
+    ds_u1 = 1'b1;
+    ds_u2 = 1'b1;
+
+    // refused
+    idle_restart(8'h00, 8'd1, idle_start);
+    initiate_case(LNH_LC_LGO_U2, 256, LNH_LC_LXU, idle_start, "outcomes, refused U2");
+    set_cfg(8'h00, 8'h00, 1'b0);
+    expect_silence(40, "outcomes, refused U2");
+
+    // crossed by LGO_U1 from the partner
+    idle_restart(8'h00, 8'd1, idle_start);
+    expect_take(LNH_LC_LGO_U2, 300 * TickCycles, item, "outcomes, crossed U2");
+    send_lc(LNH_LC_LGO_U1);
+    if (!UPSTREAM) begin
+      expect_take(LNH_LC_LXU, 40, item, "outcomes, crossed U2, downstream refuses");
+      exp_reject++;
+      send_lc(LNH_LC_LAU);
+      exp_entry++;
+      clear_visits();
+      expect_take(LNH_LC_LPMA, 40, item, "outcomes, crossed U2, own request accepted");
+      wait_state(LNH_LS_U2, 10, "outcomes, crossed U2, own request accepted");
+      set_cfg(8'h00, 8'h00, 1'b0);
+      step(10);
+      wake_to_u0("outcomes, crossed U2");
+    end else begin
+      expect_silence(20, "outcomes, crossed U2, upstream holds the request");
+      send_lc(LNH_LC_LXU);
+      exp_reject++;
+      set_cfg(8'h00, 8'h00, 1'b0);
+      answer_check(LNH_LC_LGO_U1, "outcomes, crossed U2, upstream answers after LXU", lau, item);
+      if (lau) fail("outcomes, crossed U2: LAU with U1 disabled");
+      step(4);
+    end
+    expect_silence(40, "outcomes, crossed U2");
+
+    // unanswered, PM_LC_TIMER requests Recovery
+    ltssm_auto = 1'b0;
+    idle_restart(8'h00, 8'd1, idle_start);
+    expect_take(LNH_LC_LGO_U2, 300 * TickCycles, item, "outcomes, unanswered U2");
+    while (recovery_seen == exp_recovery && tick_count - item.ticks <= int'(PmLcUs) + 2) step();
+    exp_recovery++;
+    if (recovery_seen != exp_recovery) fail("outcomes, unanswered U2: no recovery");
+    else if (recovery_tick - item.ticks != int'(PmLcUs) + 1)
+      fail($sformatf("outcomes, unanswered U2: PM_LC_TIMER expired after %0d ticks", recovery_tick - item.ticks));
+    link_state = LNH_LS_RECOVERY;
+    step(10);
+    set_cfg(8'h00, 8'h00, 1'b0);
+    link_state = LNH_LS_U0;
+    ltssm_auto = 1'b1;
+    step(10);
+
+    // the partner's requests
+    set_cfg(8'hff, 8'hff, 1'b0);
+    respond_case(LNH_LC_LGO_U1, 1'b0, "outcomes, LGO_U1 without LPMA");
+    respond_case(LNH_LC_LGO_U2, 1'b1, "outcomes, LGO_U2 with LPMA");
+    if (UPSTREAM) respond_case(LNH_LC_LGO_U3, 1'b0, "outcomes, LGO_U3 without LPMA");
+    set_cfg(8'h00, 8'h00, 1'b0);
+
+    // U3 crossed by LGO_U1 from the device, and LGO_U3 from the host crossing LGO_U1 of the upstream port
+    if (!UPSTREAM) begin
+      pulse_cfg(1'b1, 1'b0);
+      expect_take(LNH_LC_LGO_U3, 60 + int'(QuietCycles), item, "outcomes, crossed U3");
+      send_lc(LNH_LC_LGO_U1);
+      expect_take(LNH_LC_LXU, 40, item, "outcomes, crossed U3, downstream refuses");
+      exp_reject++;
+      clear_visits();
+      send_lc(LNH_LC_LAU);
+      exp_entry++;
+      expect_take(LNH_LC_LPMA, 60, item, "outcomes, crossed U3, own request accepted");
+      wait_state(LNH_LS_U3, 10, "outcomes, crossed U3, own request accepted");
+      step(20);
+      wake_to_u0("outcomes, crossed U3");
+    end else begin
+      idle_restart(8'd2, 8'hff, idle_start);
+      expect_take(LNH_LC_LGO_U1, 8 * TickCycles, item, "outcomes, LGO_U3 crossing");
+      send_lc(LNH_LC_LGO_U3);
+      expect_silence(20, "outcomes, LGO_U3 crossing, upstream holds the request");
+      send_lc(LNH_LC_LXU);
+      exp_reject++;
+      set_cfg(8'h00, 8'h00, 1'b0);
+      clear_visits();
+      answer_check(LNH_LC_LGO_U3, "outcomes, LGO_U3 crossing, answered after LXU", lau, item);
+      if (!lau) fail("outcomes, LGO_U3 crossing: LXU");
+      send_lc(LNH_LC_LPMA);
+      wait_state(LNH_LS_U3, 10, "outcomes, LGO_U3 crossing, accepted");
+      step(20);
+      wake_to_u0("outcomes, LGO_U3 crossing");
+    end
+    check_counts("outcomes");
+  endtask
+
   // an LGO_Ux that arrives before the own one is sent ends the initiation and is answered
   task automatic test_settle_request();
     lnh_tb_take_t item;
@@ -996,6 +1095,7 @@ module lnh_lpm_tb
     if (UPSTREAM) test_upstream_condition();
     test_u3();
     test_crossing();
+    test_outcomes();
     test_settle_request();
     test_decision();
     test_take_at_exit();
