@@ -96,10 +96,10 @@ Simplifications
 ---------------
 
 The partner runs PENDING_HP_TIMER at 12 µs (within the +50 % tolerance of 10 µs) and requests Recovery on
-expiry. It does not run CREDIT_HP_TIMER and sends no LUP or LDN, and it checks every LUP and LDN (see Scoreboard
-checks). It sends LGO_Ux only when a test asks and runs no inactivity timers of its own. The payloads of the LMPs
-it sends are test patterns, because the digest lays out no LMP field. Polling and Recovery are much shorter than on
-a real link, so that tests stay short.
+expiry. It does not run CREDIT_HP_TIMER, sends LUP or LDN only when top_idle asks, and checks every LUP and LDN
+(see Scoreboard checks). It sends LGO_Ux only when a test asks and runs no inactivity timers of its own. The
+payloads of the LMPs it sends are test patterns, because the digest lays out no LMP field. Polling and Recovery
+are much shorter than on a real link, so that tests stay short.
 
 Reference model
 ===============
@@ -430,7 +430,8 @@ table in the design review document.
    * - top_idle
      - Idle links at ``IDLE_US`` 3 and 20 with ``US_CYCLES`` 450, and 20 with ``US_CYCLES`` 45, ports at Gen 1 and
        Gen 2. Over eight intervals every port must receive at least seven LUP (port 0) or LDN (ports 1 to 4), each
-       within the idle window. Traffic follows with the partners checking every LUP and LDN.
+       within the idle window. The host then sends LDN and every device LUP, and ``LCMD_DROP`` and ``RECOVERY``
+       must stay at zero. Traffic follows with the partners checking every LUP and LDN.
      - ``IDLE_US``, LUP, LDN
    * - top_irq
      - ``IRQ_ENABLE`` at reset, clear of ``IRQ_STATUS``, a Recovery request while masked (``irq_o`` must stay low
@@ -758,13 +759,21 @@ Entries count moves from U0 to U1 and to U2, and moves from U1 to U2 are counted
 Coverage
 ========
 
-``make coverage`` measures the line and branch coverage of ``rtl/`` with Verilator's own line coverage
-(``--coverage-line``). It builds the top-level testbench of the small and the large build and the unit
-testbenches once more with coverage, each in its own folder under ``build/coverage``. Every test of these
-testbenches then runs with the seeds and plusargs of ``make test`` and writes its own coverage data, which
-``verilator_coverage`` merges. The target is 90 % of lines and 90 % of branch arms, and it is met only when both
-figures reach it and every run passed. The result and the per-file table are written to
-``build/coverage/merge/report.txt``. The target is not part of ``make ci``.
+``make coverage`` measures line, branch and functional coverage with Verilator's own coverage
+(``--coverage-line`` and ``--coverage-user``). It builds the top-level testbench of the small and the large build
+and every unit testbench once more with coverage, each in its own folder under ``build/coverage``. The unit
+testbenches are those of the link units, ``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_buf``, ``lnh_hubctl``,
+``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_lpm``, the tests of the common blocks, the five smoke
+tests and the three SVA testbenches of ``dv/formal_sva``. Every test then runs with the seeds and plusargs of
+``make test`` and writes its own coverage data, and ``verilator_coverage`` merges them. A run is repeated only
+when its binary or ``dv/coverage/rules.mk`` has changed, because every run has a fixed seed. The per-file table,
+every functional bin with its count and the result are written to ``build/coverage/merge/report.txt``. The target
+is not part of ``make ci``.
+
+The requirement asks for 90 % of lines and branches. ``make coverage`` fails below 98 % of lines or below 95 % of
+branch arms, when a functional bin or cover statement is not hit and not excluded, when a run fails that is not
+listed in ``dv/known_failing.txt``, when a build fails, and when a coverage file is missing or holds a line that
+cannot be parsed.
 
 Verilator places a line point on every block of statements, every ``case`` item and every branch of an
 ``else if`` chain. It places a branch point on each arm of every ``if`` (an ``if`` without ``else`` gets an
@@ -773,17 +782,100 @@ any run, as ``verilator_coverage --write-info`` reports it. A branch arm counts 
 any instance in any run. Case items are counted only as lines, and conditions inside an expression, toggles and
 FSM arcs are not measured.
 
+Functional coverage
+-------------------
+
+Verilator's ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the bins are read from the coverage data,
+and crosses hold every combination of their coverpoints. A covergroup bin is named by its covergroup, coverpoint
+or cross and bin, and Verilator gives a covergroup declared in a class the prefix ``__vlAnonCG_``. Bins of the
+same name are merged over instances and runs. Every cover statement (``cover property``) found in the data is a
+bin of its own, named by its hierarchy, including those in the ``ifndef LNH_NO_SVA`` regions that line coverage
+leaves out. The bins of the required corner cases are listed in ``dv/coverage/rules.mk``
+(``COV_PROTECTED_BINS``), and ``make coverage`` fails when an exclusion names one of them.
+
+The top-level covergroups are in ``dv/top/lnh_tb_cov.svh``. They are sampled by the partner models, the
+scoreboard and the ITP checker, so they see the hub from its ports. The unit covergroups sample the ports of
+the unit or the stimulus of the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_forward``
+     - Each TP and DPH delivered by a downstream port or the host without DF
+     - Type (TP, DPH), ingress and egress speed (four pairs), egress (upstream, ports 1 to 7), crossed
+   * - ``cg_itp_path``
+     - Each ITP copy accepted by a device
+     - Speed pair, port 1 to 7, crossed
+   * - ``cg_local``
+     - A TP or DPH routed to the hub address (at its send), and a deferred header at the host
+     - Type, speed of port 0, hub address or deferral, crossed
+   * - ``cg_command``
+     - Each link command accepted by a partner (sent by the hub) or sent by a partner with a good copy
+       (received by the hub)
+     - Direction, port side (upstream, downstream), class (LGOOD_n, LCRD_x, LRTY, LBAD, LGO_U1, LGO_U2, LGO_U3,
+       LAU, LXU, LPMA, LUP, LDN), crossed
+   * - ``cg_copies``, ``lnh_link_tb_copies_cg``
+     - Each link command sent to the hub, and to ``lnh_rx_deframer``
+     - Both copies good and equal, one good, both good and different, neither good
+   * - ``cg_lbad_replay``, ``lnh_tx_replay_tb_replay_cg``
+     - An LBAD from a partner for a header resent with DL, an LBAD from the hub while the oldest header of
+       the partner has been resent, and an LBAD to ``lnh_tx_replay`` with resends left
+     - Replaying side (hub, partner), and Gen 1 or Gen 2 in the unit
+   * - ``cg_lgood_wrap``, ``lnh_tx_replay_tb_wrap_cg``
+     - A lost LGOOD_15 at Gen 2 in each direction, and a lost LGOOD_n in the unit
+     - 15 to 0 both ways at the top, 15 to 0 at Gen 2 and 7 to 0 at Gen 1 in the unit
+   * - ``cg_length_hit``, ``lnh_link_tb_replica_cg``
+     - A Gen 2 DPH whose Length field is hit while its replica is sent intact, and a hit replica
+       (``lnh_rx_deframer``)
+     - Length hit with the replica intact, replica hit
+   * - ``cg_u2_forward``
+     - A downstream port entering U2 from U0 while the reference model holds a header for it
+     - Handshake started by the device or by the hub
+   * - ``cg_credits``, ``lnh_tx_replay_tb_credit_cg``
+     - The remote credits of the hub (from the free buffers of the partner) and those of the partner, and
+       ``credit_o`` of ``lnh_tx_replay``
+     - Holder, class (Type 1, Type 2, the Gen 1 class), zero or the advertised maximum, crossed
+   * - ``cg_deferral``
+     - Each header that the reference model defers, with the state of the port it is routed to
+     - Type, cause (U1, U2, U3, link down, not configured), crossed
+   * - ``cg_handshake``, ``lnh_lpm_tb_handshake_cg``
+     - Each power management handshake as a partner sees it, and at the ports of ``lnh_lpm``
+     - Initiator, port side, target state, outcome (accept, reject, PM_LC_TIMER expiry, PM_ENTRY_TIMER expiry,
+       crossing), crossed. In the unit the timer is the one the port runs in its role.
+   * - ``cg_itp``
+     - A copy with Correction 1FFFh, a replaced copy, and an ITP sent while a port in U0 is not configured
+     - One bin each
+   * - ``cg_ecc``
+     - Each backdoor injection of ``top_ecc``
+     - Pool or header store, single or double error, crossed
+   * - ``cg_irq``, ``lnh_hubctl_tb_irq_cg``
+     - Each read of ``IRQ_STATUS``
+     - Every cause bit
+   * - ``lnh_buf_arb_sva_tb_wait_cg``
+     - A request that has waited the bound of NUM_REQ - 1 cycles, in the small and the large arbiter
+     - One bin each
+
+The partner sees the hub only from outside, so a few bins stand for the event one step early or late. The hub's
+remote credits are taken at their maximum when the partner sends the last LCRD_x with every buffer free, and a
+handshake that the partner leaves unanswered counts as a PM_LC_TIMER expiry of the hub. LMPs are not routed and
+are left out of the path covergroups. The cut-through window and its fallbacks to the pool are covered by cover
+statements in the buffer reader, which count as bins once they are in the RTL.
+
 Exclusions
 ----------
 
-The exclusions are listed in ``dv/coverage/exclusions.txt``, one region with its reason per line. They are applied
-to the coverage data by file and line before the merge, and no pragma is placed in the RTL.
+The exclusions are listed in ``dv/coverage/exclusions.txt``, one region or bin with its reason per line. Regions
+are applied to the coverage data by file and line before the merge, and no pragma is placed in the RTL.
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Region
+   * - Region or bin
      - Reason
    * - ``ifndef LNH_NO_SVA`` blocks of every RTL file
      - Assertions and the shadow state they check, left out of synthesis
@@ -791,13 +883,49 @@ to the coverage data by file and line before the merge, and no pragma is placed 
      - Backdoor tasks of the behavioural arrays for testbenches
    * - Size helpers and CRC mask functions of ``lnh_pkg``
      - Called only for localparams, so they run at elaboration and never in simulation
+   * - ``cg_command``, the hub sending LGO_U3 or LDN on port 0, or LUP on a downstream port
+     - Port 0 faces upstream and sends LUP, and never LGO_U3. Downstream ports send LDN.
+   * - ``cg_command``, the hub receiving LUP on port 0, or LDN or LGO_U3 on a downstream port
+     - The host's port faces downstream and sends LDN. A device's port faces upstream, sends LUP and never
+       sends LGO_U3.
+   * - ``cg_handshake``, U3 started by port 0 or by a device (every outcome)
+     - Only a downstream-facing port sends LGO_U3. The hub's refusal of a device's LGO_U3 is covered in
+       ``lnh_lpm_tb``.
+   * - ``cg_handshake``, U3 refused by a device or by port 0
+     - LGO_U3 must be accepted, and the device models and the upstream port always accept it
+   * - ``lnh_lpm_tb_handshake_cg``, U3 started by the upstream port, or refused by it
+     - The upstream port never sends LGO_U3 and accepts every LGO_U3
+   * - ``lnh_lpm_tb_handshake_cg``, U3 accepted by a downstream port, or ended by its PM_ENTRY_TIMER
+     - A downstream port refuses every LGO_U3, so no LAU starts its PM_ENTRY_TIMER
+   * - ``lnh_lpm_tb_handshake_cg``, LGO_U3 from a device crossing a request of the port
+     - A device never sends LGO_U3, and the test sends one only to check that the port refuses it
 
 Results
 -------
 
-The figures below were measured by ``make coverage`` from 59 runs. They are the top-level tests on both builds,
-the tests that run on both builds once per build, the unit tests of the link units and of ``lnh_buf``,
-``hubctl_regs`` and the five smoke tests.
+The figures below were measured by ``make coverage`` (``COV_JOBS=2``) from 88 runs. They are the top-level tests
+on both builds, the tests that run on both builds once per build, and every unit test named above.
+``top_perf`` and ``tx_replay_ecc`` are known failures and stop at ``$fatal``, which writes no coverage data, so
+they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - Lines
+     - 98.7 % (2,775 of 2,812)
+     - 98 %
+   * - Branch arms
+     - 98.9 % (904 of 914)
+     - 95 %
+   * - Functional bins and cover statements
+     - 347 of 395 hit, 26 more excluded
+     - every bin not excluded
+
+``make coverage`` reports FAIL with these figures, because 48 functional bins are not hit. Every file of ``rtl/``
+not listed below has 100 % of its lines and branch arms.
 
 .. list-table::
    :header-rows: 1
@@ -805,9 +933,6 @@ the tests that run on both builds once per build, the unit tests of the link uni
    * - File
      - Lines
      - Branch arms
-   * - total
-     - 98.7 % (2,761 of 2,798)
-     - 98.3 % (887 of 902)
    * - ``pkg/lnh_pkg.sv``
      - 75.5 %
      - none
@@ -832,22 +957,53 @@ the tests that run on both builds once per build, the unit tests of the link uni
    * - ``core/lnh_hubctl_mbx.sv``
      - 99.5 %
      - 98.1 %
-   * - ``link/lnh_lpm.sv``
-     - 100 %
-     - 93.1 %
-   * - every other file of ``rtl/``
-     - 100 %
-     - 100 %
-
-``make coverage`` reports PASS with these figures. ``top_perf`` is a known failure and stops at ``$fatal``, which
-writes no coverage data, so it adds nothing. ``top_models_loopback`` is not run because it contains no RTL. The
-unit tests of ``rtl/common``, of ``lnh_lpm``, ``lnh_lmp``, ``lnh_itp`` and ``lnh_tx_itp_patch``, ``tx_replay_ecc``
-and the SVA testbenches are not run under coverage.
 
 The uncovered lines of ``lnh_pkg`` are the body of ``lnh_lc_kind``. It decodes every link command at run time
 from continuous assignments, yet Verilator counts no hit in it. The cause was not investigated, and the function
-stays counted as uncovered. The test plan defines no cover points and no ``cover property`` exists in the RTL or
-the testbenches, so that part of the coverage requirement is not measured yet.
+stays counted as uncovered. No ``cover property`` exists in the RTL yet.
+
+Every bin of the required corner cases is hit: an LBAD during a replay of the hub (top level and
+``lnh_tx_replay``), a lost LGOOD_15 at the wrap in both directions (top level) and a lost LGOOD_15 and LGOOD_7 in
+``lnh_tx_replay``, link command copies that disagree (top level and ``lnh_rx_deframer``), a Gen 2 DPH with a hit
+Length field and an intact replica (top level and ``lnh_rx_deframer``), and a downstream port entering U2 while a
+header is on its way to it, after a handshake started by the device and by the hub. Every unit bin is hit or
+excluded. The bins not hit are all top-level ones:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bins not hit
+     - Cause
+   * - ``cg_itp_path``, every ITP copy from a Gen 1 upstream link (14 crossed bins and the two speed pairs), and
+       Gen 2 to Gen 1 copies for ports 2, 5 and 6
+     - No test sends ITPs with port 0 at Gen 1. top_random draws port 0 at Gen 2, and top_itp runs port 0 at Gen 2
+       with ports 1 and 3 at Gen 1.
+   * - ``cg_handshake``, started by the hub on a downstream port: refusal of LGO_U2, PM_LC_TIMER expiry for U2
+       and U3, PM_ENTRY_TIMER expiry at the device for U1, U2 and U3, and crossings of LGO_U2 and LGO_U3
+     - The devices refuse or leave unanswered only LGO_U1 of the hub (top_lpm, top_random_lpm), no LPMA of the
+       hub was lost in these runs, and top_lgo_crossing crosses LGO_U1 only.
+   * - ``cg_handshake``, started by port 0: refusal and PM_LC_TIMER expiry for U1 and U2, PM_ENTRY_TIMER expiry
+       at the host for U1 and U2, and a crossing of LGO_U2
+     - The host model accepts and answers every LGO_U1 and LGO_U2 of port 0 in the quiet windows of
+       top_random_lpm, no LPMA of port 0 was lost, and top_lgo_crossing crosses LGO_U1 only.
+   * - ``cg_handshake``, started by a device: PM_LC_TIMER expiry at the device for U1 and U2, PM_ENTRY_TIMER
+       expiry of the hub for U2, and a crossing of LGO_U2
+     - No answer of the hub was lost in these runs, top_lpm withholds LPMA only after LGO_U1, and
+       top_lgo_crossing crosses LGO_U1 only.
+   * - ``cg_handshake``, started by the host: PM_LC_TIMER expiry at the host and PM_ENTRY_TIMER expiry of port 0
+       for U1, U2 and U3, and crossings of LGO_U2 and LGO_U3
+     - No answer of port 0 was lost in these runs, the host model always sends LPMA, and its LGO_U2 and LGO_U3
+       never meet a request of port 0.
+   * - ``cg_irq``, ``MBX_TX_DONE``
+     - top_irq reads ``IRQ_STATUS`` with no mailbox transmission. ``lnh_hubctl_tb_irq_cg`` hits it.
+   * - ``cg_lbad_replay``, an LBAD from the hub while a partner is replaying
+     - The corruption of top_errors, top_goodput and top_random_lpm hit no resent header toward the hub, and the
+       directed case of top_errors hits a replay of the hub.
+
+The unit covergroup of ``lnh_lpm`` hits every combination of outcome, target and side that the port can meet,
+so the handshake bins not hit at the top level are covered at the port of ``lnh_lpm`` but not with the hub and
+the partner models around it.
 
 Not covered
 ===========
@@ -862,6 +1018,8 @@ Not covered
   picked before a Recovery and sent after it, are not provoked on clean links. Under corruption such copies are
   let go without a check. A write of ``ITP_UNIT`` while a copy is in the hub, and a residence long enough for
   the time counter to wrap, are not tested.
+* No ITP is sent with the upstream link at Gen 1, and ports 2, 5 and 6 receive no ITP copy at Gen 1 (see
+  Coverage).
 * ``US_CYCLES`` is checked through the two timers and the idle interval at 45 and 450 only, not at its limits.
 * The ``MBX_TX_DONE`` interrupt cause is not checked, and neither is a Recovery that the partner starts. Whether ``MBX_RX`` can be cleared while a packet still waits is not specified and not tested.
   The delay of one cycle from status to ``irq_o`` is checked only as "within two cycles of the write".

@@ -164,6 +164,11 @@ expected answers and times come from the rules of the interface specification, n
    * - crossing
      - downstream LXU to the crossing request and its own request completed, upstream answer held until LXU and
        dropped after LAU
+   * - outcomes
+     - LGO_U2 sent on the 257th tick with U1 disabled and refused, crossed by LGO_U1 (downstream LXU and its own
+       request completed, upstream answer held until LXU) and left unanswered (PM_LC_TIMER expiry), LGO_U1 ended by
+       PM_ENTRY_TIMER, LGO_U2 with LPMA, upstream LGO_U3 ended by PM_ENTRY_TIMER, downstream U3_REQ crossed by
+       LGO_U1, and upstream LGO_U3 crossing the port's own LGO_U1
    * - decision
      - no LGO_Ux after U1_TIMEOUT is written to 00h in the settle time, or (upstream) after ``ds_u1_i`` falls in it
    * - take at the exit

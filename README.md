@@ -66,7 +66,7 @@ packages and runs it.
 | `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make model` | The Rumur models of the link protocol, of the replay pipeline and of the power management handshake (not in CI). |
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay` and the pool's bank arbiter (not in CI). |
-| `make coverage` | Line and branch coverage of `rtl/` from the unit and top-level tests, with Verilator's coverage (not in CI). |
+| `make coverage` | Line, branch and functional coverage of `rtl/` from every unit and top-level test, with Verilator's coverage. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded (not in CI). |
 | `make test-long` | The goodput test at its full count of 20,000 transactions, and the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450 (not in CI). |
 | `make test-top_perf_large` | The latency and throughput test on the large build (not in CI). |
 | `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
@@ -180,9 +180,13 @@ Faults and gaps:
   UNIT=lnh_lmp` stops in clock tree synthesis in two attempts, because hold repair of the 96 flops that take the
   received LMP words straight from the unit's inputs needs more buffers than the flow allows, so `lnh_lmp` has no
   layout figure. The synthesized netlist has not been simulated.
-- `make coverage` measures 98.7 % of lines and 98.3 % of branch arms. The test plan defines no cover points yet,
-  and the tests of the common blocks, the unit tests of the new link and ITP units and the SVA testbenches are
-  not run under coverage.
+- `make coverage` measures 98.7 % of lines and 98.9 % of branch arms of `rtl/` over every unit and top-level
+  test, and hits 347 of the 395 functional bins that are not excluded, so it fails. The 48 bins not hit are all
+  at the top level: ITP copies from a Gen 1 upstream link (no test sends one) and to ports 2, 5 and 6 at Gen 1, 27
+  combinations of power management handshake, target state and outcome (mostly timer expiries after a lost
+  command, refusals of LGO_U2 and crossings of LGO_U2 and LGO_U3, which the unit test of `lnh_lpm` hits), the
+  `MBX_TX_DONE` interrupt cause and an LBAD from the hub during a partner's replay (`doc/verification.rst`,
+  Coverage).
 - ECC errors are injected at the top level (`top_ecc`) only into the pool banks and the header store, and the
   double-bit cases only with the hub otherwise idle.
 - The Tx header buffer of `lnh_tx_replay` (eight words of 148 bits per port) is built from flops and has no
