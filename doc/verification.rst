@@ -805,7 +805,8 @@ the unit or the stimulus of the testbench.
      - Sampled
      - Bins
    * - ``cg_forward``
-     - Each TP and DPH delivered by a downstream port or the host without DF
+     - Each TP and DPH that reaches a partner where the reference model expects it, except a deferred header
+       at the host
      - Type (TP, DPH), ingress and egress speed (four pairs), egress (upstream, ports 1 to 7), crossed
    * - ``cg_itp_path``
      - Each ITP copy accepted by a device
@@ -925,7 +926,8 @@ they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
      - every bin not excluded
 
 ``make coverage`` reports FAIL with these figures, because 48 functional bins are not hit. Every file of ``rtl/``
-not listed below has 100 % of its lines and branch arms.
+not listed below has 100 % of its lines and branch arms, except seven that hold no coverage point (the two build
+tops, the SECDED package, encoder and decoder, the buffer package and the fakeram stubs).
 
 .. list-table::
    :header-rows: 1
