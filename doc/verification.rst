@@ -885,20 +885,28 @@ are applied to the coverage data by file and line before the merge, and no pragm
    * - Size helpers and CRC mask functions of ``lnh_pkg``
      - Called only for localparams, so they run at elaboration and never in simulation
    * - ``cg_command``, the hub sending LGO_U3 or LDN on port 0, or LUP on a downstream port
+       (``hub_sent_x_upstream_x_lgo_u3``, ``hub_sent_x_upstream_x_ldn``, ``hub_sent_x_downstream_x_lup``)
      - Port 0 faces upstream and sends LUP, and never LGO_U3. Downstream ports send LDN.
    * - ``cg_command``, the hub receiving LUP on port 0, or LDN or LGO_U3 on a downstream port
+       (``hub_received_x_upstream_x_lup``, ``hub_received_x_downstream_x_ldn``,
+       ``hub_received_x_downstream_x_lgo_u3``)
      - The host's port faces downstream and sends LDN. A device's port faces upstream, sends LUP and never
        sends LGO_U3.
-   * - ``cg_handshake``, U3 started by port 0 or by a device (every outcome)
+   * - ``cg_handshake``, U3 started by port 0 or by a device, every outcome (``hub_x_upstream_x_u3_x_*``,
+       ``partner_x_downstream_x_u3_x_*``)
      - Only a downstream-facing port sends LGO_U3. The hub's refusal of a device's LGO_U3 is covered in
        ``lnh_lpm_tb``.
-   * - ``cg_handshake``, U3 refused by a device or by port 0
+   * - ``cg_handshake``, U3 refused by a device or by port 0 (``hub_x_downstream_x_u3_x_reject``,
+       ``partner_x_upstream_x_u3_x_reject``)
      - LGO_U3 must be accepted, and the device models and the upstream port always accept it
    * - ``lnh_lpm_tb_handshake_cg``, U3 started by the upstream port, or refused by it
+       (``upstream_x_hub_x_u3_x_*``, ``upstream_x_partner_x_u3_x_reject``)
      - The upstream port never sends LGO_U3 and accepts every LGO_U3
    * - ``lnh_lpm_tb_handshake_cg``, U3 accepted by a downstream port, or ended by its PM_ENTRY_TIMER
+       (``downstream_x_partner_x_u3_x_accept``, ``downstream_x_partner_x_u3_x_timer``)
      - A downstream port refuses every LGO_U3, so no LAU starts its PM_ENTRY_TIMER
    * - ``lnh_lpm_tb_handshake_cg``, LGO_U3 from a device crossing a request of the port
+       (``downstream_x_partner_x_u3_x_crossing``)
      - A device never sends LGO_U3, and the test sends one only to check that the port refuses it
 
 Results
