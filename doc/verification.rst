@@ -762,9 +762,9 @@ Coverage
 ``make coverage`` measures line, branch and functional coverage with Verilator's own coverage
 (``--coverage-line`` and ``--coverage-user``). It builds the top-level testbench of the small and the large build
 and every unit testbench once more with coverage, each in its own folder under ``build/coverage``. The unit
-testbenches are those of the link units, ``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_buf``, ``lnh_hubctl``,
-``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_lpm``, the tests of the common blocks, the five smoke
-tests and the three SVA testbenches of ``dv/formal_sva``. Every test then runs with the seeds and plusargs of
+testbenches are those of the link units, ``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_buf``, ``lnh_hubctl`` (both
+sizes), ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_lpm``, the tests of the common blocks, the five
+smoke tests and the three SVA testbenches of ``dv/formal_sva``. Every test then runs with the seeds and plusargs of
 ``make test`` and writes its own coverage data, and ``verilator_coverage`` merges them. A run is repeated only
 when its binary or ``dv/coverage/rules.mk`` has changed, because every run has a fixed seed. The per-file table,
 every functional bin with its count and the result are written to ``build/coverage/merge/report.txt``. The target
@@ -912,7 +912,7 @@ are applied to the coverage data by file and line before the merge, and no pragm
 Results
 -------
 
-The figures below were measured by ``make coverage`` (``COV_JOBS=2``) from 88 runs. They are the top-level tests
+The figures below were measured by ``make coverage`` (``COV_JOBS=2``) from 89 runs. They are the top-level tests
 on both builds, the tests that run on both builds once per build, and every unit test named above.
 ``top_perf`` and ``tx_replay_ecc`` are known failures and stop at ``$fatal``, which writes no coverage data, so
 they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
@@ -927,7 +927,7 @@ they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
      - 98.7 % (2,775 of 2,812)
      - 98 %
    * - Branch arms
-     - 98.9 % (904 of 914)
+     - 99.0 % (905 of 914)
      - 95 %
    * - Functional bins and cover statements
      - 347 of 395 hit, 26 more excluded
@@ -966,7 +966,7 @@ tops, the SECDED package, encoder and decoder, the buffer package and the fakera
      - 100 %
    * - ``core/lnh_hubctl_mbx.sv``
      - 99.5 %
-     - 98.1 %
+     - 100 %
 
 The uncovered lines of ``lnh_pkg`` are the body of ``lnh_lc_kind``. It decodes every link command at run time
 from continuous assignments, yet Verilator counts no hit in it. The cause was not investigated, and the function

@@ -19,7 +19,8 @@ COV_PROTECTED_BINS := __vlAnonCG_cg_lbad_replay.* lnh_tx_replay_tb_replay_cg.* \
 # builds, the unit tests of lnh_verilator_test named by their test
 COV_SVA_TESTS := rx_ack_sva tx_replay_sva buf_arb_sva
 COV_BUILDS = top_small top_large link rx_ack tx_replay buf_small buf_large \
-	hubctl router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke $(LNH_UNIT_TESTS) $(COV_SVA_TESTS)
+	hubctl hubctl_large router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke $(LNH_UNIT_TESTS) \
+	$(COV_SVA_TESTS)
 
 cov_unit_flags = $(VERILATOR_TEST) $(VERILATOR_UNIT) $(lnh_unit_flags_$(1)) --top-module $(lnh_unit_top_$(1)) \
 	$(lnh_unit_src_$(1))
@@ -38,6 +39,7 @@ cov_flags_buf_small = $(VERILATOR) $(VERILATOR_UNIT) $(BUF_DV_FLAGS) $(BUF_DV_SR
 cov_flags_buf_large = $(VERILATOR) $(VERILATOR_UNIT) $(BUF_DV_FLAGS) -DLNH_BUF_TB_LARGE $(BUF_DV_SRC)
 cov_flags_hubctl = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert -Wno-fatal lint/verilator.vlt \
 	--top-module lnh_hubctl_tb $(HUBCTL_SRC)
+cov_flags_hubctl_large = $(cov_flags_hubctl) -GLARGE=1
 cov_flags_router_smoke = $(VERILATOR) $(VERILATOR_UNIT) $(CORE_TB_FLAGS) --top-module lnh_router_smoke_tb \
 	$(CORE_TB_RTL) $(RTL_DIR)/core/lnh_router.sv dv/core/lnh_router_smoke_tb.sv
 cov_flags_sched_smoke = $(VERILATOR) $(VERILATOR_UNIT) $(CORE_TB_FLAGS) --top-module lnh_sched_smoke_tb \
@@ -82,7 +84,7 @@ COV_UNIT_RUNS = deframer_directed link_loopback \
 	rx_ack_directed $(addprefix rx_ack_random_,$(COV_RANDOM_SEEDS)) \
 	tx_replay_directed $(addprefix tx_replay_random_,$(COV_RANDOM_SEEDS)) \
 	buf_directed buf_random buf_random_large \
-	hubctl_regs router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke tx_replay_ecc \
+	hubctl_regs hubctl_regs_large router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke tx_replay_ecc \
 	$(LNH_UNIT_TESTS) $(COV_SVA_TESTS)
 COV_RUNS = $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 
@@ -129,6 +131,8 @@ cov_args_buf_random_large := +name=buf_random_large +mode=random +seed=1 +cycles
 
 cov_build_hubctl_regs := hubctl
 cov_args_hubctl_regs := +name=hubctl_regs
+cov_build_hubctl_regs_large := hubctl_large
+cov_args_hubctl_regs_large := +name=hubctl_regs_large
 cov_args_router_smoke := +verilator+quiet
 cov_args_sched_smoke := +verilator+quiet
 $(foreach test,$(COV_SVA_TESTS),$(eval cov_args_$(test) := +verilator+seed+1))
@@ -152,7 +156,7 @@ coverage:
 	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix $(COV_DIR)/,$(addsuffix /sim,$(COV_BUILDS))) \
 		> $(COV_DIR)/builds.log 2>&1 \
 		|| { grep '^FAIL' $(COV_DIR)/builds.log; echo "FAIL coverage: a build failed, see $(COV_DIR)/builds.log"; exit 1; }
-	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix $(COV_DIR)/runs/,$(addsuffix .rc,$(COV_RUNS)))
+	@$(MAKE) --no-print-directory -s -k -j $(COV_JOBS) $(addprefix $(COV_DIR)/runs/,$(addsuffix .rc,$(COV_RUNS)))
 	@failed=; data=; \
 	for entry in $(foreach run,$(COV_RUNS),$(run):$(call cov_name,$(run))); do \
 		run=$${entry%%:*}; name=$${entry#*:}; \

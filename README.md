@@ -180,7 +180,7 @@ Faults and gaps:
   UNIT=lnh_lmp` stops in clock tree synthesis in two attempts, because hold repair of the 96 flops that take the
   received LMP words straight from the unit's inputs needs more buffers than the flow allows, so `lnh_lmp` has no
   layout figure. The synthesized netlist has not been simulated.
-- `make coverage` measures 98.7 % of lines and 98.9 % of branch arms of `rtl/` over every unit and top-level
+- `make coverage` measures 98.7 % of lines and 99.0 % of branch arms of `rtl/` over every unit and top-level
   test, and hits 347 of the 395 functional bins that are not excluded, so it fails. The 48 bins not hit are all
   at the top level: ITP copies from a Gen 1 upstream link (no test sends one) and to ports 2, 5 and 6 at Gen 1, 27
   combinations of power management handshake, target state and outcome (mostly timer expiries after a lost
