@@ -1,16 +1,34 @@
 COV_DIR := $(BUILD_DIR)/coverage
-COV_TARGET := 90
+COV_LINE_TARGET := 98
+COV_BRANCH_TARGET := 95
 COV_JOBS ?= 2
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_RANDOM_SEEDS := 11 23 37
 
-# This fragment is read before the fragments of the testbenches, so their variables
-# are used only in recipes and in recursive variables, which expand late.
-COV_SOURCES := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv dv/*/*.sv dv/*/*.svh) lint/verilator.vlt
+# This fragment is read before the fragments of the testbenches, so their variables are used only in recipes,
+# in recursive variables and in prerequisites of second expansion, which expand late.
+COV_TOP_SOURCES := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv dv/top/*.sv dv/top/*.svh) lint/verilator.vlt
+COV_FLAGS := --coverage-line --coverage-user
 
-# builds
-COV_BUILDS := top_small top_large link rx_ack tx_replay buf_small buf_large \
-	hubctl router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke
+# The required corner cases, which no exclusion may name
+COV_PROTECTED_BINS := __vlAnonCG_cg_lbad_replay.* lnh_tx_replay_tb_replay_cg.* \
+	__vlAnonCG_cg_lgood_wrap.*wrap_15_0* lnh_tx_replay_tb_wrap_cg.*wrap_15_0* \
+	*copies*disagree* __vlAnonCG_cg_length_hit.* lnh_link_tb_replica_cg.*length_hit_replica_intact \
+	__vlAnonCG_cg_u2_forward.*
+
+# builds, the unit tests of lnh_verilator_test named by their test
+COV_SVA_TESTS := rx_ack_sva tx_replay_sva buf_arb_sva
+COV_BUILDS = top_small top_large link rx_ack tx_replay buf_small buf_large \
+	hubctl hubctl_large router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke $(LNH_UNIT_TESTS) \
+	$(COV_SVA_TESTS)
+
+cov_unit_flags = $(VERILATOR_TEST) $(VERILATOR_UNIT) $(lnh_unit_flags_$(1)) --top-module $(lnh_unit_top_$(1)) \
+	$(lnh_unit_src_$(1))
+cov_sva_flags = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+	-Wno-style
+cov_flags_rx_ack_sva = $(cov_sva_flags) --top-module lnh_rx_ack_sva_tb $(RX_ACK_SVA_SRC)
+cov_flags_tx_replay_sva = $(cov_sva_flags) --top-module lnh_tx_replay_sva_tb $(TX_REPLAY_SVA_SRC)
+cov_flags_buf_arb_sva = $(cov_sva_flags) --top-module lnh_buf_arb_sva_tb $(BUF_ARB_SVA_SRC)
 
 cov_flags_link = $(VERILATOR_TEST) $(VERILATOR_UNIT) -Idv/link --top-module lnh_link_tb $(LINK_TB_SRC)
 cov_flags_rx_ack = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
@@ -21,6 +39,7 @@ cov_flags_buf_small = $(VERILATOR) $(VERILATOR_UNIT) $(BUF_DV_FLAGS) $(BUF_DV_SR
 cov_flags_buf_large = $(VERILATOR) $(VERILATOR_UNIT) $(BUF_DV_FLAGS) -DLNH_BUF_TB_LARGE $(BUF_DV_SRC)
 cov_flags_hubctl = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert -Wno-fatal lint/verilator.vlt \
 	--top-module lnh_hubctl_tb $(HUBCTL_SRC)
+cov_flags_hubctl_large = $(cov_flags_hubctl) -GLARGE=1
 cov_flags_router_smoke = $(VERILATOR) $(VERILATOR_UNIT) $(CORE_TB_FLAGS) --top-module lnh_router_smoke_tb \
 	$(CORE_TB_RTL) $(RTL_DIR)/core/lnh_router.sv dv/core/lnh_router_smoke_tb.sv
 cov_flags_sched_smoke = $(VERILATOR) $(VERILATOR_UNIT) $(CORE_TB_FLAGS) --top-module lnh_sched_smoke_tb \
@@ -32,20 +51,24 @@ cov_flags_rx_ack_smoke = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --asse
 cov_flags_tx_replay_smoke = $(VERILATOR) $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style --top-module lnh_tx_replay_smoke_tb $(TX_REPLAY_SMOKE_SRC)
 
-# each build runs on one thread, so that COV_JOBS builds run side by side
-$(COV_DIR)/%/sim: $(COV_SOURCES)
+# each build runs on one thread, so that COV_JOBS builds run side by side, and depends on the sources in its
+# flags and the include files beside them
+cov_build_files = $(filter %.sv,$(or $(cov_flags_$(1)),$(call cov_unit_flags,$(1))))
+.SECONDEXPANSION:
+$(COV_DIR)/%/sim: $$(call cov_build_files,$$*) $$(wildcard $$(addsuffix *.svh,$$(dir $$(call cov_build_files,$$*)))) \
+		lint/verilator.vlt
 	@mkdir -p $(@D)
-	@$(cov_flags_$*) -j 1 --coverage-line --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+	@$(or $(cov_flags_$*),$(call cov_unit_flags,$*)) -j 1 $(COV_FLAGS) --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 		|| { echo "FAIL coverage: build $* failed, see $(@D)/build.log"; exit 1; }
 
 $(COV_DIR)/lnh_ref.o: dv/top/model/lnh_ref.c dv/top/model/lnh_ref.h
 	@mkdir -p $(@D)
 	@$(CC) -O2 -Wall -c -o $@ $<
 
-$(COV_DIR)/top_%/sim: $(COV_SOURCES) $(COV_DIR)/lnh_ref.o
+$(COV_DIR)/top_%/sim: $(COV_TOP_SOURCES) $(COV_DIR)/lnh_ref.o
 	@mkdir -p $(@D)
 	@test -f "$(LIST_$*)" || { echo "FAIL coverage: file list $(LIST_$*) is missing"; exit 1; }
-	@$(VERILATOR_TEST) $(DV_TOP_FLAGS) -j 1 --coverage-line $(if $(filter large,$*),-DLNH_TB_LARGE) -F $(LIST_$*) \
+	@$(VERILATOR_TEST) $(DV_TOP_FLAGS) -j 1 $(COV_FLAGS) $(if $(filter large,$*),-DLNH_TB_LARGE) -F $(LIST_$*) \
 		--top-module lnh_tb_top --Mdir $(@D) -o sim \
 		$(DV_TOP_DIR)/lnh_tb_pkg.sv $(DV_TOP_DIR)/lnh_tb_top.sv $(abspath $(COV_DIR)/lnh_ref.o) \
 		> $(@D)/build.log 2>&1 \
@@ -61,15 +84,17 @@ COV_UNIT_RUNS = deframer_directed link_loopback \
 	rx_ack_directed $(addprefix rx_ack_random_,$(COV_RANDOM_SEEDS)) \
 	tx_replay_directed $(addprefix tx_replay_random_,$(COV_RANDOM_SEEDS)) \
 	buf_directed buf_random buf_random_large \
-	hubctl_regs router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke
+	hubctl_regs hubctl_regs_large router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke tx_replay_ecc \
+	$(LNH_UNIT_TESTS) $(COV_SVA_TESTS)
 COV_RUNS = $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 
 # $(call cov_build,run), $(call cov_name,run), $(call cov_args,run)
-cov_build = $(or $(cov_build_$(1)),$(if $(or $(filter $(1),$(DV_TOP_LARGE_TESTS) top_wire_rate),$(filter %_large,$(1))),top_large,top_small))
+cov_build = $(or $(cov_build_$(1)),$(filter $(1),$(LNH_UNIT_TESTS) $(COV_SVA_TESTS)),$(if $(or $(filter $(1),$(DV_TOP_LARGE_TESTS) top_wire_rate),$(filter %_large,$(1))),top_large,top_small))
 cov_name = $(or $(cov_name_$(1)),$(1))
 cov_stem = $(patsubst %_small,%,$(patsubst %_large,%,$(1)))
 cov_test = $(if $(filter $(call cov_stem,$(1)),$(COV_BOTH_TESTS)),+test=$(call cov_stem,$(1)))
-cov_args = $(if $(filter $(1),$(COV_TOP_RUNS)),$(or $(cov_args_$(1)),+name=$(1) $(call cov_test,$(1)) $(DV_TOP_RUN)),$(cov_args_$(1)))
+cov_args = $(if $(filter $(1),$(COV_TOP_RUNS)),$(or $(cov_args_$(1)),+name=$(1) $(call cov_test,$(1)) $(DV_TOP_RUN)),$(or \
+	$(cov_args_$(1)),$(if $(filter $(1),$(LNH_UNIT_TESTS)),+name=$(1) +verilator+quiet $(lnh_unit_args_$(1)))))
 
 cov_args_top_random_small = +name=top_random_small +test=top_random +seed=3 $(DV_TOP_RUN)
 cov_args_top_random_large = +name=top_random_large +test=top_random +seed=3 $(DV_TOP_RUN)
@@ -83,6 +108,8 @@ cov_build_rx_ack_directed := rx_ack
 cov_args_rx_ack_directed = +name=rx_ack_directed +mode=directed +seed=1 $(RX_ACK_RUN_ARGS)
 cov_build_tx_replay_directed := tx_replay
 cov_args_tx_replay_directed = +name=tx_replay_directed +seed=1 $(TX_REPLAY_RUN_ARGS)
+cov_build_tx_replay_ecc := tx_replay
+cov_args_tx_replay_ecc = +name=tx_replay_ecc +ecc +seed=1 $(TX_REPLAY_RUN_ARGS)
 
 define cov_random_seed
 cov_build_rx_ack_random_$(1) := rx_ack
@@ -104,13 +131,18 @@ cov_args_buf_random_large := +name=buf_random_large +mode=random +seed=1 +cycles
 
 cov_build_hubctl_regs := hubctl
 cov_args_hubctl_regs := +name=hubctl_regs
+cov_build_hubctl_regs_large := hubctl_large
+cov_args_hubctl_regs_large := +name=hubctl_regs_large
 cov_args_router_smoke := +verilator+quiet
 cov_args_sched_smoke := +verilator+quiet
+$(foreach test,$(COV_SVA_TESTS),$(eval cov_args_$(test) := +verilator+seed+1))
 $(foreach run,router_smoke sched_smoke buf_smoke rx_ack_smoke tx_replay_smoke,$(eval cov_build_$(run) := $(run)))
 
 # A run counts only with a zero exit and its own PASS line. A failing test stops at
-# $fatal, which writes no coverage data.
-$(COV_DIR)/runs/%.rc:
+# $fatal, which writes no coverage data. A run is repeated only when its binary or these rules change, because
+# every run has a fixed seed.
+$(COV_DIR)/runs/%.rc: $(COV_DIR)/$$(call cov_build,$$*)/sim dv/coverage/rules.mk
+	@rm -f $(COV_DIR)/runs/$*.dat
 	@$(COV_DIR)/$(call cov_build,$*)/sim $(call cov_args,$*) +verilator+coverage+file+$(COV_DIR)/runs/$*.dat \
 		> $(COV_DIR)/runs/$*.log 2>&1; status=$$?; \
 		if [ $$status -eq 0 ] && grep -qx 'PASS $(call cov_name,$*)' $(COV_DIR)/runs/$*.log; then echo 0; \
@@ -119,12 +151,12 @@ $(COV_DIR)/runs/%.rc:
 .PHONY: coverage
 coverage:
 	@command -v $(VERILATOR) > /dev/null || { echo "FAIL coverage: $(VERILATOR) is not installed"; exit 1; }
-	@rm -rf $(COV_DIR)/runs $(COV_DIR)/merge
+	@rm -rf $(COV_DIR)/merge
 	@mkdir -p $(COV_DIR)/runs $(COV_DIR)/merge
 	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix $(COV_DIR)/,$(addsuffix /sim,$(COV_BUILDS))) \
 		> $(COV_DIR)/builds.log 2>&1 \
 		|| { grep '^FAIL' $(COV_DIR)/builds.log; echo "FAIL coverage: a build failed, see $(COV_DIR)/builds.log"; exit 1; }
-	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix $(COV_DIR)/runs/,$(addsuffix .rc,$(COV_RUNS)))
+	@$(MAKE) --no-print-directory -s -k -j $(COV_JOBS) $(addprefix $(COV_DIR)/runs/,$(addsuffix .rc,$(COV_RUNS)))
 	@failed=; data=; \
 	for entry in $(foreach run,$(COV_RUNS),$(run):$(call cov_name,$(run))); do \
 		run=$${entry%%:*}; name=$${entry#*:}; \
@@ -138,4 +170,5 @@ coverage:
 		fi; \
 	done; \
 	printf '%s\n' $(COV_RUNS) > $(COV_DIR)/merge/runs.txt; \
-	FAILED_RUNS="$${failed# }" dv/coverage/report.sh $(COV_DIR)/merge $(COV_EXCLUSIONS) $(COV_TARGET) $$data
+	FAILED_RUNS="$${failed# }" PROTECTED_BINS='$(COV_PROTECTED_BINS)' dv/coverage/report.sh $(COV_DIR)/merge \
+		$(COV_EXCLUSIONS) $(COV_LINE_TARGET) $(COV_BRANCH_TARGET) $$data
