@@ -365,9 +365,16 @@ Timers
 ------
 
 Timers count a microsecond tick made from ``US_CYCLES``. A timer of T µs expires on the T+1-th tick after it
-starts, which stays within the 0 to +50 % tolerance. PM_LC_TIMER and PM_ENTRY_TIMER start when the framer takes
-the command, which can be before it is on the wire when a packet is already leaving, so measured from the wire they
-can be short by up to one header and a 1,024-byte DPP (about 2.1 µs on Gen 1).
+starts, which stays within the 0 to +50 % tolerance.
+
+A timer that covers a header or link command sent by the hub starts on the wire, in the cycle in which the PCS
+takes the word on ``tx_sym_o`` that holds the last symbol of that header or command (``tx_sym_o.valid`` and
+``tx_ready_i`` both set). The last symbol of a header is the high byte of its LCW, and that of a link command is
+the high byte of its second copy. A header or command that waits in the core behind a DP already leaving starts
+its timer only once it has left. Measured from that cycle to the cycle in which ``link_req_o`` shows the action
+on expiry, a timer of T µs takes at least T × ``US_CYCLES`` + 1 cycles and at most (T + 1) × ``US_CYCLES`` + 4
+cycles. A request of U1 or U2 on PM_ENTRY_TIMER expiry can wait longer, for the quiet transmitter of Link status
+and requests.
 
 .. list-table::
    :header-rows: 1
@@ -378,8 +385,10 @@ can be short by up to one header and a 1,024-byte DPP (about 2.1 µs on Gen 1).
      - On expiry
    * - PENDING_HP_TIMER
      - 10 µs
-     - in U0 while a header is unacknowledged or the advertisement is awaited. Stopped from LBAD until the first
-       resend, restarted by each LGOOD_n that leaves headers outstanding.
+     - in U0 while the advertisement is awaited, from the entry to U0, and while a header that has left is
+       unacknowledged. Started when a header leaves and the timer is not running. Restarted by each LGOOD_n that
+       leaves a header outstanding that has left, and stopped by one that leaves none. Stopped from LBAD until the
+       first resend leaves.
      - Recovery
    * - CREDIT_HP_TIMER
      - 5,000 µs
@@ -387,11 +396,11 @@ can be short by up to one header and a 1,024-byte DPP (about 2.1 µs on Gen 1).
      - Recovery
    * - PM_LC_TIMER
      - 4 µs
-     - from the cycle the port's framer takes LGO_Ux until LAU or LXU is received
+     - from the cycle LGO_Ux leaves until LAU or LXU is received
      - Recovery
    * - PM_ENTRY_TIMER
      - 8 µs
-     - from the cycle the port's framer takes LAU until LPMA is received
+     - from the cycle LAU leaves until LPMA is received
      - the state is requested
 
 Power management
@@ -408,24 +417,31 @@ and U0. Its settings are the fields of its ``LPM_CFG`` register.
    * - Field
      - Meaning
    * - U1_TIMEOUT
-     - 00h disables U1. The port answers LGO_U1 with LXU and never sends it. 01h to FEh enable U1, and the port
-       sends LGO_U1 after that many µs of inactivity. FFh enables U1, and the port accepts LGO_U1 but never sends
-       it.
+     - 00h disables U1, and the port answers LGO_U1 with LXU and never sends it. 01h to FEh enable U1 and give
+       the inactivity time in µs after which the port may send its own LGO_U1 (on the upstream port, its own
+       LGO_U1 or LGO_U2). FFh enables U1, and the port accepts LGO_U1 but never sends it (the upstream port then
+       sends neither LGO_U1 nor LGO_U2).
    * - U2_TIMEOUT
-     - The same encoding for U2, in units of 256 µs (01h is 256 µs, FEh is 65,024 µs). The value is also the U2
-       inactivity timeout in U1.
+     - The same encoding for U2, in units of 256 µs (01h is 256 µs, FEh is 65,024 µs). 01h to FEh also give the
+       U2 inactivity timeout in U1. On a downstream port 01h to FEh let the port send LGO_U2 after that
+       inactivity time. On the upstream port the field never lets the port send LGO_U2.
    * - FORCE_PM_ACCEPT
      - The port answers every LGO_U1 and LGO_U2 with LAU, whatever U1_TIMEOUT, U2_TIMEOUT and its traffic.
    * - U3_REQ
      - Writing 1 asks a downstream port to send LGO_U3.
    * - RESUME
      - Writing 1 asks a port in U3 to return to U0.
+   * - U1_ENABLE
+     - The hub's U1 enable. It lets the upstream port send LGO_U1, and is ignored on a downstream port.
+   * - U2_ENABLE
+     - The hub's U2 enable. It lets the upstream port send LGO_U2, and is ignored on a downstream port.
 
 With every field at its reset value a port refuses LGO_U1 and LGO_U2 and sends no LGO_Ux. The controller decodes
 Set Link Function and U2 Inactivity Timeout LMPs, which reach it raw, and writes FORCE_PM_ACCEPT and U2_TIMEOUT.
 On the upstream port a received timeout of 00h is written as FFh, so that the port keeps accepting LGO_U2 and runs
-no U2 inactivity timeout. Note that U2_TIMEOUT of 01h to FEh on the upstream port also lets it send LGO_U2 once
-every downstream port is in U2 or deeper.
+no U2 inactivity timeout. The controller writes U1_ENABLE and U2_ENABLE of the upstream port when the host enables
+or disables the hub's U1 and U2, and chooses the upstream port's U1_TIMEOUT itself, because the host gives a hub
+no U1 timeout.
 
 A port is busy while a header is queued for it (deferred copies and LMPs included), a header it has picked is not
 yet sent, a header it has sent is unacknowledged, or, in U0, a header it has received is not yet acknowledged and
@@ -439,15 +455,18 @@ busy, and LXU otherwise. With FORCE_PM_ACCEPT set the answer is LAU. The upstrea
 whatever its traffic, and a downstream port answers LGO_U3 with LXU. After LAU the port runs PM_ENTRY_TIMER and
 requests the state when LPMA arrives or the timer expires.
 
-**Initiator.** A port sends LGO_U2 when U2_TIMEOUT is 01h to FEh and the inactivity count has reached it, and
-otherwise LGO_U1 when U1_TIMEOUT is 01h to FEh and the count has reached it. The upstream port also requires every
-downstream port to be in U1, U2 or U3 or down for LGO_U1, and in U2 or U3 or down for LGO_U2. On LAU the port sends
-LPMA and requests the state once LPMA has left (see Link status and requests). On LXU the link stays in U0. If
+**Initiator.** A downstream port sends LGO_U2 when U2_TIMEOUT is 01h to FEh and the inactivity count has reached
+it, and otherwise LGO_U1 when U1_TIMEOUT is 01h to FEh and the count has reached it. The upstream port sends
+LGO_U2 when U2_ENABLE is set, U2_TIMEOUT is not 00h and every downstream port is in U2 or U3 or down, and otherwise
+LGO_U1 when U1_ENABLE is set and every downstream port is in U1, U2 or U3 or down. Either needs U1_TIMEOUT of 01h
+to FEh and the inactivity count to have reached it. On LAU the port sends LPMA and requests the state once LPMA has
+left (see Link status and requests). On LXU the link stays in U0. If
 neither arrives before PM_LC_TIMER expires, the port requests Recovery and counts it in ``RECOVERY``. A request
 refused with LXU is not sent again until the port has been busy or the link has left U0. The inactivity count
-carries on through a refusal, so a refused LGO_U1 is followed by LGO_U2 when U2_TIMEOUT is reached. A port in U1
-requests U2 when the inactivity count reaches U2_TIMEOUT while it is not busy, so both ends of the link leave U1 for
-U2 after the same inactivity time.
+carries on through a refusal, so on a downstream port a refused LGO_U1 is followed by LGO_U2 when U2_TIMEOUT is
+reached. A port in U1 requests U2 when U2_TIMEOUT is 01h to FEh and the inactivity count reaches it while the port
+is not busy, so both ends of the link leave U1 for U2 after the same inactivity time. On the upstream port this
+needs neither U2_ENABLE nor U1_ENABLE.
 
 **Entry gate.** The gate is set when the port decides to send LGO_Ux or to answer a received LGO_Ux, and stays set
 until LXU is sent or received (the LXU a downstream port sends to a crossing request excepted) or the link leaves
@@ -490,9 +509,10 @@ the same state.
 LAU, LXU and LPMA that arrive with no request of the port outstanding are ignored, and so is LGO_Ux while the port
 answers an earlier one or completes an accepted handshake. ``LPM_ENTRY`` counts every LAU the port sends or
 receives in a handshake, and ``LPM_REJECT`` every LXU it sends or receives in one. An ignored LAU or LXU is not
-counted, and neither is a move from U1 to U2 on the inactivity timeout. A command counts, and its timer starts,
-when the framer takes it in U0, even if the link leaves U0 before it is on the wire. A command offered in the cycle
-the link leaves U0 is not taken.
+counted, and neither is a move from U1 to U2 on the inactivity timeout. A command counts when the framer takes it
+in U0, even if the link leaves U0 before it is on the wire. Its timer starts only when it leaves (see Timers), so a
+command cut off by the link leaving U0 starts none. A command offered in the cycle the link leaves U0 is not
+taken.
 
 Link management
 ===============
@@ -1000,8 +1020,8 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
    * - 400h + 4p
      - LPM_CFG port p
      - RW
-     - 7:0 U1_TIMEOUT, 15:8 U2_TIMEOUT, 16 FORCE_PM_ACCEPT. Reset 0. 17 U3_REQ and 18 RESUME are write-only
-       request bits that read as zero.
+     - 7:0 U1_TIMEOUT, 15:8 U2_TIMEOUT, 16 FORCE_PM_ACCEPT, 19 U1_ENABLE, 20 U2_ENABLE. Reset 0. 17 U3_REQ
+       and 18 RESUME are write-only request bits that read as zero.
    * - 500h, 504h, 508h
      - LMP_CAP_DW0..2
      - RW

@@ -144,6 +144,8 @@
 #define LNH_LPM_FORCE_PM_ACCEPT     0x00010000u
 #define LNH_LPM_U3_REQ              0x00020000u
 #define LNH_LPM_RESUME              0x00040000u
+#define LNH_LPM_U1_ENABLE           0x00080000u
+#define LNH_LPM_U2_ENABLE           0x00100000u
 
 /* LMP payload DW0 keeps bits 31:9, type and subtype are filled in by the port */
 #define LNH_LMP_PAYLOAD_DW0_MASK    0xFFFFFE00u
