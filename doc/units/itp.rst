@@ -17,8 +17,9 @@ longest path of the unit and sits alone between two registers.
 Stamping on the upstream port
 -----------------------------
 
-The deframer issues a header record three cycles after the last symbol of the header is on ``rx_sym_i``. Port 0
-keeps the last three values of ``itp_time_q``, writes the value of the last-symbol cycle into a four-entry table
+The deframer issues a header record ``LNH_RX_RECORD_LAG`` (three) cycles after the last symbol of the header is on
+``rx_sym_i``, and its assertion ``a_record_lag`` checks that lag for every record that needs no replica in every
+simulation, the hub's included. Port 0 keeps the last three values of ``itp_time_q``, writes the value of the last-symbol cycle into a four-entry table
 indexed by the record's tag, and copies it into a three-entry table indexed by slot when ``lnh_rx_ack`` binds the
 header to a buffer. ``pkt_stamp_o`` reads the slot table with ``pkt_o.slot``, and a bind in the same cycle is
 bypassed, because the Rx header buffer can present the header in the cycle of its bind. The router copies the

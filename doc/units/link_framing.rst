@@ -95,6 +95,10 @@ as it does on ``link_reset_i``, and the first framing set of the new U0 period i
 owed or open is closed with one bad last beat, so the pool writer still sees one stream per ``dph`` record. The
 record tag keeps counting across an entry to U0 and restarts at zero on a link reset.
 
+A record that needs no replica is issued ``LNH_RX_RECORD_LAG`` (3) cycles after the last symbol of its header was
+on ``sym_i``, whatever the SKP and gaps before it, and port 0 takes its ITP stamps from that lag. The assertion
+``a_record_lag`` checks it in every simulation by carrying, for each buffered symbol, the cycle in which it arrived.
+
 Decided cases
 ~~~~~~~~~~~~~
 

@@ -669,6 +669,35 @@ module lnh_rx_deframer
   a_skip_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       skip_left_q <= SkipW'(2 ** LNH_LEN_W + 3));
+
+  // record lag: every buffered symbol carries the cycle it was on sym_i, moved exactly as the symbol is, so
+  // that a header record without a replica can be checked against the fixed lag that port 0's itp stamps use
+  localparam int unsigned CycleW = 4;
+
+  logic [CycleW-1:0] cycle_q;
+  logic [CycleW-1:0] pack_cycle_q;
+  logic [BufSlots-1:0][CycleW-1:0] buf_cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cycle_q <= '0;
+    else cycle_q <= cycle_q + 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    pack_cycle_q <= cycle_q;
+    for (int slot = 0; slot < BufSlots; slot++) begin
+      buf_cycle_q[slot] <= '0;
+      if (slot + int'(consume) < int'(count_q)) begin
+        buf_cycle_q[slot] <= buf_cycle_q[slot+int'(consume)];
+      end else if (slot >= int'(kept) && slot < int'(kept) + int'(pack_count_q)) begin
+        buf_cycle_q[slot] <= pack_cycle_q;
+      end
+    end
+  end
+
+  a_record_lag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || restart)
+      rec_issue && state_q == StHdr |-> cycle_q - buf_cycle_q[3] == CycleW'(LNH_RX_RECORD_LAG - 1));
 `endif
 
 endmodule

@@ -56,6 +56,9 @@ package lnh_pkg;
 
   localparam int unsigned LNH_LANES = 4;
 
+  // cycles from the last symbol of a header on rx_sym_i to its record, when no replica follows
+  localparam int unsigned LNH_RX_RECORD_LAG = 3;
+
   typedef struct packed {
     logic [LNH_LANES-1:0][7:0] data;
     lnh_kind_e [LNH_LANES-1:0] kind;

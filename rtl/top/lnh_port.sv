@@ -201,8 +201,8 @@ module lnh_port
   end
 
   if (PORT == 0) begin : g_stamp
-    // the deframer issues a header record three cycles after its last symbol is on rx_sym_i
-    localparam int unsigned RecordLag = 3;
+    // the deframer asserts that it issues a header record this many cycles after its last symbol
+    localparam int unsigned RecordLag = LNH_RX_RECORD_LAG;
     logic [RecordLag-1:0][LNH_ITP_TIME_W-1:0] time_hist_q;
     logic [2**LNH_TAG_W-1:0][LNH_ITP_TIME_W-1:0] tag_stamp_q;
     logic [LNH_SLOTS_PER_PORT-1:0][LNH_ITP_TIME_W-1:0] slot_stamp_q;
