@@ -183,8 +183,8 @@ cycle after reset, because the registered copy then holds its reset value rather
 Power and link management registers
 -----------------------------------
 
-``lnh_hubctl_lmp`` decodes the window from 400h to 5FFh by word index. ``LPM_CFG`` holds the two timeouts and
-FORCE_PM_ACCEPT per port, and a write loads the U3_REQ and RESUME flops, which clear in the next cycle. The nine
+``lnh_hubctl_lmp`` decodes the window from 400h to 5FFh by word index. ``LPM_CFG`` holds the two timeouts,
+FORCE_PM_ACCEPT and the U1 and U2 enables per port, and a write loads the U3_REQ and RESUME flops, which clear in the next cycle. The nine
 payload registers store DW0 bits 31:9 and the full DW1 and DW2, and drive ``lmp_cfg_o`` directly.
 
 A write to ``LMP_TX_CTRL`` with BUSY clear copies ``LMP_TX_DW0..2`` and the port into the flops behind

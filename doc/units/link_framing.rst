@@ -125,6 +125,12 @@ when the generator has nothing to follow, so a packet that follows at once start
 whole datapath advances when the output register is empty or ``sym_ready_i`` is high, so the generator never
 stalls inside a packet for any other reason.
 
+The last item of a header and of a power management command carries a mark through the packer, into the output
+word or into the symbols left over. ``hdr_sent_o`` and ``pm_sent_o`` pulse in the cycle in which the PCS takes the
+word with the marked symbol, and ``pm_sent_lc_o`` names the command. PENDING_HP_TIMER, PM_LC_TIMER and
+PM_ENTRY_TIMER start on these reports, so a header or command held behind a DP starts its timer only when it has
+left.
+
 Pool reader interface
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -186,4 +192,6 @@ seeds and a cycle watchdog.
    * - ``make test-link_loopback``
      - The framer feeds a lane packer with random ``sym_ready_i``, which feeds the deframer. 600 random headers,
        DPPs of 0 to 1,024 bytes and link commands on all four channels, stalled pool reads that must end in
-       DPPABORT, link command priority behind a 1,024-byte DPP, and LDN after the idle interval.
+       DPPABORT, link command priority behind a 1,024-byte DPP, and LDN after the idle interval. The symbols taken
+       are parsed, and ``hdr_sent_o`` and ``pm_sent_o`` must pulse exactly in the cycles that carry the last symbol
+       of a header and of a power management command, with that command on ``pm_sent_lc_o``.

@@ -89,8 +89,10 @@ model with a random delay to the link partner, which runs the receive rules and 
        holds it until taken, raises ``wait_credit_i`` for a head without credit, and reuses a descriptor only after
        its release
    * - framer
-     - takes LRTY ahead of a header, pulses ``hdr_start_i`` one cycle after each header it takes, and stays busy
-       for the length of the packet
+     - takes LRTY ahead of a header, pulses ``hdr_start_i`` one cycle after each header it takes, stays busy for
+       the length of the packet, and pulses ``hdr_sent_i`` for each started header in order, 1 to 8 cycles after
+       its start unless a case sets a longer delay. A header not yet started or sent is dropped when the link
+       leaves U0.
    * - link partner
      - checks the sequence number, the credit of each header it accepts, and delivery of every header exactly
        once in the order taken. It answers with LGOOD_n, LBAD (three strikes, ignore until LRTY) and LCRD_x from
@@ -193,9 +195,11 @@ Directed cases
      - the oldest is released and only the second header is resent, no Recovery, at three relative timings
    * - PENDING_HP_TIMER
      - tx_replay
-     - expiry on the 11th tick after the first header starts (tick of 32 and of 450 cycles), after the
+     - expiry on the 11th tick after the first header leaves (tick of 32 and of 450 cycles), after the
        entry with no advertisement, after the last LGOOD_n that leaves a header outstanding, and after the first
-       resend when held from LBAD through a 20-tick LRTY stall, during which it must not expire
+       resend leaves when held from LBAD through a 20-tick LRTY stall, during which it must not expire. A header
+       that leaves two to four ticks after its start, and an LGOOD_n that leaves outstanding only a header that
+       leaves three to six ticks later, give expiry on the 11th tick after that header leaves.
    * - CREDIT_HP_TIMER
      - tx_replay
      - expiry on the 5,001st tick after ``wait_credit_i`` rises with no credit of the class (tick of 8 cycles), on

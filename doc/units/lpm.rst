@@ -4,8 +4,8 @@ Power management
 ``lnh_lpm`` runs the power management handshakes of one port. It answers LGO_U1, LGO_U2 and LGO_U3 from the
 partner, starts LGO_U1, LGO_U2 and LGO_U3 itself, sends LAU, LXU and LPMA through the framer's pm channel, holds
 the scheduler's entry gate and raises the link requests U1, U2, U3 and U0. Parameter ``UPSTREAM`` selects the
-upstream rules (LGO_U3 accepted, crossing requests held, initiation tied to the downstream ports, no LGO_U3
-sent).
+upstream rules (LGO_U3 accepted, crossing requests held, initiation tied to the downstream ports and to the hub's
+U1 and U2 enables, no LGO_U3 sent).
 
 Ports
 -----
@@ -38,6 +38,9 @@ Ports
    * - ``pm_lc_o``, ``pm_valid_o``, ``pm_ready_i``
      - out, out, in
      - pm channel of the framer. An offer is held until it is taken or the link leaves U0.
+   * - ``pm_sent_lc_i``, ``pm_sent_i``
+     - in
+     - the framer's report that the PCS took the last symbol of a pm channel command, and that command
    * - ``gate_o``
      - out
      - entry gate to ``lnh_sched``, registered
@@ -89,9 +92,13 @@ U1 and U2 after PM_LC_TIMER expiry, are marked so that they are not started agai
 link leaves U0. A third flag set by PM_LC_TIMER expiry keeps the gate set and blocks every start, LGO_U3 included,
 until the link has left U0, since a busy port would otherwise clear the refusal marks while Recovery is pending.
 
-A command counts as sent only when the framer takes it in U0. The framer's ready is registered from the previous
+A command counts as sent when the framer takes it in U0. The framer's ready is registered from the previous
 cycle's link state and the framer drops a held command when the link leaves U0, so a take in the first cycle out
-of U0 would otherwise start a PM timer in IDLE and count an LAU or LXU that never left. U3_REQ is held until the
+of U0 would otherwise count an LAU or LXU that never left. PM_LC_TIMER starts on ``pm_sent_i`` for LGO_Ux in
+INIT_WAIT and PM_ENTRY_TIMER on ``pm_sent_i`` for LAU in ENTRY_WAIT. The report comes in order and names the
+command, so an LXU owed to a crossing request, or one left from an earlier answer, that leaves ahead of LGO_Ux
+does not start PM_LC_TIMER. A command cut off by the link leaving U0 is never reported, and the state machine is
+back in IDLE by then. U3_REQ is held until the
 link is in U3 or down, LXU refuses LGO_U3, or PM_LC_TIMER expires for LGO_U3 a second time in a row, so an LGO_U3
 lost to Recovery or to one expiry is sent again in U0.
 
@@ -114,7 +121,10 @@ Timers and requests
 -------------------
 
 The inactivity count is 17 bits, saturating, and counts ticks while the port is not busy and the link is in U0 or
-U1. Two registered compares against U1_TIMEOUT and U2_TIMEOUT × 256 mark each timeout as due. PM_LC_TIMER and
+U1. Two registered compares against U1_TIMEOUT and U2_TIMEOUT × 256 mark each timeout as due. A downstream port
+starts LGO_U1 and LGO_U2 on these compares. The upstream port starts either only with its enable (``u1_enable``,
+``u2_enable``) and its downstream condition, on the U1_TIMEOUT compare, and uses the U2_TIMEOUT compare only for
+the move from U1 to U2. PM_LC_TIMER and
 PM_ENTRY_TIMER are ``lnh_tick_timer`` instances with limits 4 and 8, so they expire on the fifth and ninth tick.
 
 ``req_o`` is U0 while the link is in U1 or U2 and ``busy_i`` or a held U3_REQ is set, and while RESUME is held in
@@ -128,8 +138,9 @@ Assertions
 ----------
 
 ``lnh_lpm`` asserts that LGO_Ux and LAU are offered only with the gate set, that LGO_U3 is taken only with
-``inflight_i`` low and never on the upstream port, that an offer is held until taken, and that each PM timer runs
-only in its own state. ``lnh_port`` asserts that no header store request is issued after a cycle with the gate set
+``inflight_i`` low and never on the upstream port, that an offer is held until taken, that each PM timer runs
+only in its own state, and that PM_LC_TIMER and PM_ENTRY_TIMER start only in the cycle LGO_Ux or LAU is reported
+on the wire. ``lnh_port`` asserts that no header store request is issued after a cycle with the gate set
 (the scheduler starts no header), that no header starts from the LGO_U1 or LGO_U2 it sent until the gate falls, and
 that LGO_U3 leaves with ``lnh_tx_replay`` idle.
 
@@ -137,7 +148,8 @@ Unit testbench
 --------------
 
 ``dv/lpm`` drives ``lnh_lpm`` for a downstream port (``make test-lpm_downstream``) and for the upstream port
-(``make test-lpm_upstream``) with a tick every 10 cycles, a framer model that takes pm commands in 60 % of cycles,
+(``make test-lpm_upstream``) with a tick every 10 cycles, a framer model that takes pm commands in 60 % of cycles
+and reports each on the wire 2 to 5 cycles later, or 10 to 40 cycles later for three in ten as if behind a DP,
 and an LTSSM model that follows ``req_o`` and goes through Recovery for a wake and after ``recovery_o``. The
 expected answers and times come from the rules of the interface specification, not from the unit.
 
@@ -150,14 +162,20 @@ expected answers and times come from the rules of the interface specification, n
    * - reset values
      - no LGO_Ux over 60 µs, LXU to LGO_U1 and LGO_U2, LGO_U3 accepted on the upstream port and refused downstream
    * - responder
-     - LAU with and without LPMA, PM_ENTRY_TIMER expiry on the ninth tick, LXU when busy, when busy rises inside
+     - LAU with and without LPMA, PM_ENTRY_TIMER expiry on the ninth tick after LAU left, LXU when busy, when busy rises inside
        the settle window, and when the state is disabled, FORCE_PM_ACCEPT with traffic, stray LAU, LXU and LPMA
    * - initiator
      - LGO_U1 on the U1_TIMEOUT + 1-th tick, LXU followed by LGO_U2 on the 257th tick, busy at the decision,
-       PM_LC_TIMER expiry on the fifth tick with the gate held and no new LGO_Ux before Recovery, U1 to U2 on the
-       257th tick, wake on traffic
+       PM_LC_TIMER expiry on the fifth tick after LGO_U1 left with the gate held and no new LGO_Ux before Recovery,
+       U1 to U2 on the 257th tick, wake on traffic. On the upstream port, with the U1 enable only, no LGO_U2 after
+       the refused LGO_U1 and U1 to U2 on the 257th tick without the U2 enable
    * - upstream condition
-     - no LGO_U1 or LGO_U2 until ``ds_u1_i`` or ``ds_u2_i`` is set
+     - no LGO_U1 or LGO_U2 until ``ds_u1_i`` or ``ds_u2_i`` is set, nothing from the timeouts without the
+       enables, LGO_U2 on the U2 enable alone with U2_TIMEOUT FFh on the U1_TIMEOUT + 1-th tick, LGO_U1 and never
+       LGO_U2 on the U1 enable alone with U2_TIMEOUT 01h, no LGO_U2 with U2_TIMEOUT 00h, nothing with U1_TIMEOUT
+       FFh
+   * - downstream enables
+     - no LGO_Ux from the enables with both timeouts FFh
    * - U3
      - LGO_U3 only after ``inflight_i`` has been low for the quiet time, queued headers allowed, no wake in U3 for
        queued headers, RESUME, U3_REQ in U1 waking the link first, U3_REQ ignored upstream, RESUME ignored in U0
@@ -168,8 +186,8 @@ expected answers and times come from the rules of the interface specification, n
      - no LGO_Ux after U1_TIMEOUT is written to 00h in the settle time, or (upstream) after ``ds_u1_i`` falls in it
    * - take at the exit
      - LAU and LGO_U3 reported taken in the first cycle of Recovery are neither counted nor timed, LGO_U3 sent
-       again after that and after one PM_LC_TIMER expiry, U3_REQ dropped once the link is in U3, and dropped after
-       two expiries in a row
+       again after that and after one PM_LC_TIMER expiry on the fifth tick after it left, U3_REQ dropped once the
+       link is in U3, and dropped after two expiries in a row
    * - link down
      - gate and request cleared in the middle of a handshake
 

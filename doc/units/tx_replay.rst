@@ -38,6 +38,9 @@ Ports
    * - ``hdr_start_i``
      - in
      - pulse, the framer starts sending a header it has taken
+   * - ``hdr_sent_i``
+     - in
+     - pulse, the PCS has taken the last symbol of a header, in the order of ``hdr_start_i``
    * - ``credit_o[1:0]``
      - out
      - remote credits per class, 0 to 4. On Gen 1 both report the one class.
@@ -215,8 +218,11 @@ Timers
 Both timers count ``tick_i`` in ``lnh_tick_timer`` instances and fire on the T+1-th tick after they start.
 
 PENDING_HP_TIMER (10 µs) starts at U0 entry and stops when the advertisement arrives. In NORMAL and REPLAY it
-starts with the first ``hdr_start_i`` while it is stopped. A valid LGOOD_n restarts it when started headers remain
-unacknowledged and stops it otherwise. An LBAD stops it, and it stays stopped through FINISH and LRTY until the
+starts with the first ``hdr_sent_i`` while it is stopped. The framer holds one header and can still be sending
+the end of the one before, so a two-bit count keeps the started headers that have not yet left, and a second
+count marks those still there when LRTY is passed on as left before the LBAD, so their ``hdr_sent_i`` starts
+nothing. A valid LGOOD_n restarts the timer when a header that has left remains unacknowledged and stops it
+otherwise, and the next ``hdr_sent_i`` then starts it. An LBAD stops it, and it stays stopped through FINISH and LRTY until the
 first resend starts. It is stopped whenever the link is not in U0.
 
 CREDIT_HP_TIMER (5,000 µs) runs per class while the class has no credit and either ``wait_credit_i`` is set for it
@@ -240,8 +246,8 @@ Cycle interactions
      - the read header is offered, started, and then resent by the replay
    * - LGOOD_n and the LRTY handshake
      - C and S restart at O after the release
-   * - LGOOD_n and ``hdr_start_i``
-     - the restart decision counts the newly started header
+   * - LGOOD_n and ``hdr_sent_i``
+     - the restart decision counts the header that has just left
    * - LBAD and ``hdr_start_i``
      - PENDING_HP_TIMER stops
    * - LCRD_x and a consumed credit

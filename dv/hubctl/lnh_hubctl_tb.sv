@@ -841,14 +841,18 @@ module lnh_hubctl_tb
     for (int round = 0; round < 6; round++) begin
       for (int p = 0; p < int'(NP); p++) begin
         value = $urandom;
-        // the first rounds cover each request bit alone, both and neither
-        if (round < 4) value[18:17] = 2'(round);
+        // the first rounds cover each request bit alone, both and neither, and each enable alone, both and
+        // neither
+        if (round < 4) begin
+          value[18:17] = 2'(round);
+          value[20:19] = 2'(3 - round);
+        end
         for (int q = 0; q < int'(NP); q++) begin
           u3_pulses[q] = 0;
           resume_pulses[q] = 0;
         end
         apb_write(LPM_CFG + 12'(4 * p), value);
-        model[p] = {15'd0, value[16:0]};
+        model[p] = {11'd0, value[20:19], 2'b00, value[16:0]};
         wait_cycles(3);
         for (int q = 0; q < int'(NP); q++) begin
           check(u3_pulses[q] == ((q == p) ? int'(value[17]) : 0), $sformatf(
@@ -862,7 +866,8 @@ module lnh_hubctl_tb
                 ));
           check(
               lpm_cfg[q].u1_timeout == model[q][7:0] && lpm_cfg[q].u2_timeout == model[q][15:8] &&
-                    lpm_cfg[q].force_accept == model[q][16],
+                    lpm_cfg[q].force_accept == model[q][16] && lpm_cfg[q].u1_enable == model[q][19] &&
+                    lpm_cfg[q].u2_enable == model[q][20],
               $sformatf("lpm_cfg_o of port %0d", q));
         end
       end
@@ -1622,7 +1627,7 @@ module lnh_hubctl_tb
     apb_write(MBX_TX_INFO, 32'h0001_0010);
     apb_write(MBX_TX_DATA, 32'hA5A5_A5A5);
     apb_write(LMP_TX_CTRL, 0);
-    apb_write(LPM_CFG, 32'h0001_FFFF);
+    apb_write(LPM_CFG, 32'h0019_FFFF);
     lmp_src[1].push_back(random_lmp());
     wait_cycles(3);
     check(lmp_tx_valid && lmp_queued == 1, "LMPs pending before reset");

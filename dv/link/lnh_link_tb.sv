@@ -438,6 +438,9 @@ module lnh_link_tb;
   logic sym_ready;
   lnh_tx_sym_t tx_sym;
   logic hdr_start;
+  logic hdr_sent;
+  lnh_lc_info_t pm_sent_lc;
+  logic pm_sent;
   logic tx_edb;
   logic [15:0] idle_us = 16'd3;
 
@@ -477,10 +480,99 @@ module lnh_link_tb;
       .idle_us_i     (idle_us),
       .sym_o         (tx_sym),
       .hdr_start_o   (hdr_start),
+      .hdr_sent_o    (hdr_sent),
+      .pm_sent_lc_o  (pm_sent_lc),
+      .pm_sent_o     (pm_sent),
       .tx_edb_o      (tx_edb)
   );
 
   int unsigned ready_percent = 70;
+
+  // the framer must report a header or pm channel command in the cycle in which the word holding its last
+  // symbol is taken, found here by parsing what was taken
+  typedef enum {
+    WireHunt,
+    WireSet,
+    WireHdr,
+    WireCmd,
+    WireDpp
+  } wire_state_e;
+
+  wire_state_e wire_state = WireHunt;
+  lnh_kind_e wire_set_kind;
+  int wire_count = 0;
+  logic [31:0] wire_cmd;
+  int unsigned hdr_ends_seen = 0;
+  int unsigned pm_ends_seen = 0;
+
+  always @(posedge clk) begin
+    bit hdr_end;
+    bit pm_end;
+    logic [10:0] pm_info;
+    hdr_end = 1'b0;
+    pm_end  = 1'b0;
+    pm_info = '0;
+    if (!rst_n || link_reset) begin
+      wire_state = WireHunt;
+    end else if (tx_sym.valid && sym_ready) begin
+      for (int lane = 0; lane < int'(tx_sym.count); lane++) begin
+        lnh_kind_e k;
+        k = tx_sym.word.kind[lane];
+        unique case (wire_state)
+          WireHunt, WireDpp: begin
+            if (k != LNH_K_DATA) begin
+              wire_set_kind = k;
+              wire_count = 1;
+              wire_state = WireSet;
+            end
+          end
+          WireSet: begin
+            wire_count++;
+            if (wire_count == 4) begin
+              wire_count = 0;
+              unique case (wire_set_kind)
+                LNH_K_SHP, LNH_K_DPHP: wire_state = WireHdr;
+                LNH_K_SLC:             wire_state = WireCmd;
+                LNH_K_SDP:             wire_state = WireDpp;
+                default:               wire_state = WireHunt;
+              endcase
+            end
+          end
+          WireHdr: begin
+            wire_count++;
+            if (wire_count == 16) begin
+              hdr_end = 1'b1;
+              wire_state = WireHunt;
+            end
+          end
+          WireCmd: begin
+            wire_cmd[8*wire_count+:8] = tx_sym.word.data[lane];
+            wire_count++;
+            if (wire_count == 4) begin
+              wire_state = WireHunt;
+              if (wire_cmd[10:9] == 2'd3) begin
+                pm_end  = 1'b1;
+                pm_info = wire_cmd[10:0];
+              end
+            end
+          end
+          default: wire_state = WireHunt;
+        endcase
+      end
+    end
+    if (loopback && rst_n && !link_reset) begin
+      if (hdr_sent != hdr_end)
+        fail($sformatf(
+             "cycle %0d: header end reported %0d, on the wire %0d", cycle, hdr_sent, hdr_end));
+      if (pm_sent != pm_end)
+        fail($sformatf(
+             "cycle %0d: pm command end reported %0d, on the wire %0d", cycle, pm_sent, pm_end));
+      else if (pm_end && pm_sent_lc != pm_info)
+        fail($sformatf("cycle %0d: pm command %03h reported as %03h", cycle, pm_info, pm_sent_lc));
+      if (hdr_end) hdr_ends_seen++;
+      if (pm_end) pm_ends_seen++;
+    end
+  end
 
   always @(posedge clk) begin
     if (loopback && rst_n && tx_sym.valid && sym_ready) begin

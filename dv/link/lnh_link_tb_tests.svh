@@ -438,6 +438,10 @@ task automatic run_loopback();
     end
   end
   exp_lc = got_lc;
+  if (hdr_ends_seen != exp_hdr.size())
+    fail($sformatf("%0d header ends seen on the wire, %0d headers sent", hdr_ends_seen, exp_hdr.size()));
+  if (pm_ends_seen != sent_lc[3].size())
+    fail($sformatf("%0d pm command ends seen on the wire, %0d sent", pm_ends_seen, sent_lc[3].size()));
   if (edb_seen != stalls) fail($sformatf("%0d edb for %0d stalled reads", edb_seen, stalls));
   if (aborts_seen != stalls)
     fail($sformatf("%0d aborts for %0d stalled reads", aborts_seen, stalls));

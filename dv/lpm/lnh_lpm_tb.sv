@@ -26,6 +26,8 @@ module lnh_lpm_tb
   lnh_lc_info_t    pm_lc;
   logic            pm_valid;
   logic            pm_ready;
+  lnh_lc_info_t    pm_sent_lc;
+  logic            pm_sent;
   logic            gate;
   lnh_link_req_e   req;
   logic            recovery;
@@ -52,6 +54,8 @@ module lnh_lpm_tb
       .pm_lc_o      (pm_lc),
       .pm_valid_o   (pm_valid),
       .pm_ready_i   (pm_ready),
+      .pm_sent_lc_i (pm_sent_lc),
+      .pm_sent_i    (pm_sent),
       .gate_o       (gate),
       .req_o        (req),
       .recovery_o   (recovery),
@@ -93,7 +97,19 @@ module lnh_lpm_tb
     int           gate_ticks;
     bit           busy_at_decision;
     bit           force_accept;
+    int           index;
   } lnh_tb_take_t;
+
+  // wire model: a command leaves a few cycles after the take, or much later when it waits behind a DP
+  typedef struct {
+    lnh_lc_info_t lc;
+    int           index;
+    int           leave;
+  } lnh_tb_wire_t;
+
+  lnh_tb_wire_t on_wire[$];
+  int left_at[int];
+  int take_index = 0;
 
   lnh_tb_take_t taken[$];
   int ready_percent = 60;
@@ -129,6 +145,10 @@ module lnh_lpm_tb
     if (!rst_n) begin
       offer_open = 1'b0;
     end else begin
+      if (pm_sent) begin
+        if (on_wire.size() == 0) fail($sformatf("cycle %0d: wire model out of step", cycle));
+        else left_at[on_wire.pop_front().index] = tick_count + int'(tick);
+      end
       if (lpm_entry) entry_seen++;
       if (lpm_reject) reject_seen++;
       if (recovery) begin
@@ -154,7 +174,10 @@ module lnh_lpm_tb
         item.busy_at_decision = busy_hist.exists(gate_rise + SettleCycles) ?
             busy_hist[gate_rise+SettleCycles] : 1'b1;
         item.force_accept = cfg.force_accept;
+        item.index = ++take_index;
         taken.push_back(item);
+        on_wire.push_back('{lc: pm_lc, index: item.index,
+                         leave: cycle + ($urandom_range(99) < 30 ? $urandom_range(10, 40) : $urandom_range(2, 5))});
 
         // the gate is set, and has been for the settle time, whenever LGO_Ux or LAU leaves
         if (pm_lc inside {LNH_LC_LGO_U1, LNH_LC_LGO_U2, LNH_LC_LGO_U3, LNH_LC_LAU}) begin
@@ -194,6 +217,32 @@ module lnh_lpm_tb
   end
 
   always @(negedge clk) pm_ready <= $urandom_range(99) < ready_percent;
+
+  // like the framer, commands not yet on the wire are dropped when the link leaves U0
+  always @(negedge clk) begin
+    pm_sent <= 1'b0;
+    if (link_state != LNH_LS_U0 || link_reset) begin
+      on_wire.delete();
+    end else if (on_wire.size() != 0 && on_wire[0].leave <= cycle) begin
+      pm_sent <= 1'b1;
+      pm_sent_lc <= on_wire[0].lc;
+    end
+  end
+
+  // the tick count at which a taken command left
+  task automatic left_ticks(input lnh_tb_take_t item, output int ticks, input string what);
+    int waited = 0;
+    while (!left_at.exists(item.index) && waited < 80) begin
+      step();
+      waited++;
+    end
+    if (!left_at.exists(item.index)) begin
+      fail($sformatf("%s: %03h never left", what, item.lc));
+      ticks = tick_count;
+    end else begin
+      ticks = left_at[item.index];
+    end
+  endtask
 
   // ltssm model: follows the requests, and goes through Recovery for a wake or a recovery
 
@@ -254,7 +303,7 @@ module lnh_lpm_tb
     if (taken.size() == 0) begin
       fail($sformatf("%s: nothing sent in %0d cycles, expected %03h", what, limit, lc));
       item = '{lc: '0, cycle: cycle, ticks: tick_count, gate_age: 0, gate_ticks: 0, busy_at_decision: 0,
-                force_accept: 0};
+                force_accept: 0, index: 0};
     end else begin
       item = taken.pop_front();
       if (item.lc != lc) fail($sformatf("%s: sent %03h, expected %03h", what, item.lc, lc));
@@ -382,7 +431,6 @@ module lnh_lpm_tb
       if (gate) fail($sformatf("%s: gate still set after LXU", what));
       return;
     end
-    lau_ticks = item.ticks;
     clear_visits();
     want = (lgo == LNH_LC_LGO_U1) ? LNH_REQ_U1 : (lgo == LNH_LC_LGO_U2) ? LNH_REQ_U2 : LNH_REQ_U3;
     reached = (lgo == LNH_LC_LGO_U1) ? LNH_LS_U1 : (lgo == LNH_LC_LGO_U2) ? LNH_LS_U2 : LNH_LS_U3;
@@ -393,7 +441,8 @@ module lnh_lpm_tb
       send_lc(LNH_LC_LPMA);
       wait_req(want, 6, what);
     end else begin
-      // PM_ENTRY_TIMER of 8 us expires on the ninth tick
+      // PM_ENTRY_TIMER of 8 us expires on the ninth tick after LAU has left
+      left_ticks(item, lau_ticks, what);
       while (req != want && tick_count - lau_ticks <= int'(PmEntryUs) + 2) step();
       if (req != want) fail($sformatf("%s: no request after PM_ENTRY_TIMER", what));
       else if (tick_count - lau_ticks != int'(PmEntryUs) + 1)
@@ -430,13 +479,16 @@ module lnh_lpm_tb
   endtask
 
   // the settings change while the port is busy, so the inactivity count starts afresh; returns the ticks
-  // counted before the first idle cycle
-  task automatic idle_restart(input logic [7:0] u1, input logic [7:0] u2, output int idle_start);
+  // counted before the first idle cycle. The upstream port gets the U1 enable unless told otherwise.
+  task automatic idle_restart(input logic [7:0] u1, input logic [7:0] u2, output int idle_start,
+                              input bit u1_enable = UPSTREAM, input bit u2_enable = 1'b0);
     @(negedge clk);
     busy = 1'b1;
     cfg.u1_timeout = u1;
     cfg.u2_timeout = u2;
     cfg.force_accept = 1'b0;
+    cfg.u1_enable = u1_enable;
+    cfg.u2_enable = u2_enable;
     step(2);
     busy = 1'b0;
     idle_start = tick_count;
@@ -511,6 +563,7 @@ module lnh_lpm_tb
   task automatic test_initiator();
     lnh_tb_take_t item;
     int idle_start;
+    int lgo_ticks;
     ds_u1 = 1'b1;
     ds_u2 = 1'b1;
     idle_restart(8'd3, 8'h00, idle_start);
@@ -518,19 +571,24 @@ module lnh_lpm_tb
     step(20);
     wake_to_u0("initiator, U1 timeout");
 
-    // LXU: no second LGO_U1, and LGO_U2 follows on the U2 timeout that kept counting
+    // LXU: no second LGO_U1, and on a downstream port LGO_U2 follows on the U2 timeout that kept counting.
+    // The upstream port without its U2 enable sends no LGO_U2 for U2_TIMEOUT.
     idle_restart(8'd2, 8'd1, idle_start);
     initiate_case(LNH_LC_LGO_U1, 2, LNH_LC_LXU, idle_start, "initiator, refused U1");
-    expect_take(LNH_LC_LGO_U2, 300 * TickCycles, item, "initiator, U2 after a refused U1");
-    if (item.gate_ticks - idle_start != 257)
-      fail($sformatf("initiator, U2 after a refused U1: gate after %0d ticks, expected 257",
-                     item.gate_ticks - idle_start));
-    clear_visits();
-    send_lc(LNH_LC_LAU);
-    exp_entry++;
-    expect_take(LNH_LC_LPMA, 60, item, "initiator, U2 after a refused U1");
-    wait_state(LNH_LS_U2, 10, "initiator, U2 after a refused U1");
-    wake_to_u0("initiator, U2 after a refused U1");
+    if (UPSTREAM) begin
+      expect_silence(300 * TickCycles, "initiator, U2_TIMEOUT without the U2 enable");
+    end else begin
+      expect_take(LNH_LC_LGO_U2, 300 * TickCycles, item, "initiator, U2 after a refused U1");
+      if (item.gate_ticks - idle_start != 257)
+        fail($sformatf("initiator, U2 after a refused U1: gate after %0d ticks, expected 257",
+                       item.gate_ticks - idle_start));
+      clear_visits();
+      send_lc(LNH_LC_LAU);
+      exp_entry++;
+      expect_take(LNH_LC_LPMA, 60, item, "initiator, U2 after a refused U1");
+      wait_state(LNH_LS_U2, 10, "initiator, U2 after a refused U1");
+      wake_to_u0("initiator, U2 after a refused U1");
+    end
 
     // busy at the decision: the gate drops and nothing is sent
     idle_restart(8'd1, 8'h00, idle_start);
@@ -549,11 +607,12 @@ module lnh_lpm_tb
     ltssm_auto = 1'b0;
     idle_restart(8'd1, 8'h00, idle_start);
     expect_take(LNH_LC_LGO_U1, 6 * TickCycles + 40, item, "initiator, PM_LC_TIMER");
-    while (recovery_seen == exp_recovery && tick_count - item.ticks <= int'(PmLcUs) + 2) step();
+    left_ticks(item, lgo_ticks, "initiator, PM_LC_TIMER");
+    while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= int'(PmLcUs) + 2) step();
     exp_recovery++;
     if (recovery_seen != exp_recovery) fail("initiator, PM_LC_TIMER: no recovery");
-    else if (recovery_tick - item.ticks != int'(PmLcUs) + 1)
-      fail($sformatf("initiator, PM_LC_TIMER expired after %0d ticks", recovery_tick - item.ticks));
+    else if (recovery_tick - lgo_ticks != int'(PmLcUs) + 1)
+      fail($sformatf("initiator, PM_LC_TIMER expired after %0d ticks", recovery_tick - lgo_ticks));
     step(3);
     if (!gate) fail("initiator, PM_LC_TIMER: gate clear before the link left U0");
     expect_silence(8 * TickCycles, "initiator, PM_LC_TIMER, still in U0");
@@ -589,7 +648,7 @@ module lnh_lpm_tb
     int idle_start;
     ds_u1 = 1'b0;
     ds_u2 = 1'b0;
-    idle_restart(8'd1, 8'd1, idle_start);
+    idle_restart(8'd1, 8'd1, idle_start, 1'b1, 1'b1);
     expect_silence(20 * TickCycles, "upstream, downstream ports in U0");
     ds_u1 = 1'b1;
     expect_take(LNH_LC_LGO_U1, 60, item, "upstream, downstream ports in U1");
@@ -600,8 +659,68 @@ module lnh_lpm_tb
     expect_take(LNH_LC_LGO_U2, 60, item, "upstream, downstream ports in U2");
     send_lc(LNH_LC_LXU);
     exp_reject++;
+
+    // neither enable: the timeouts alone start nothing
+    idle_restart(8'd1, 8'd1, idle_start, 1'b0, 1'b0);
+    expect_silence(300 * TickCycles, "upstream, timeouts without the enables");
+
+    // the U2 enable alone, with the host's U2 timeout of 00h written as FFh, after U1_TIMEOUT
+    idle_restart(8'd2, 8'hff, idle_start, 1'b0, 1'b1);
+    initiate_case(LNH_LC_LGO_U2, 2, LNH_LC_LXU, idle_start, "upstream, U2 enable alone");
+    expect_silence(40 * TickCycles, "upstream, U2 enable alone after LXU");
+
+    // the U1 enable alone: LGO_U1 and never LGO_U2, even with U2_TIMEOUT set
+    idle_restart(8'd2, 8'd1, idle_start, 1'b1, 1'b0);
+    initiate_case(LNH_LC_LGO_U1, 2, LNH_LC_LXU, idle_start, "upstream, U1 enable alone");
+    expect_silence(300 * TickCycles, "upstream, U1 enable alone after LXU");
+
+    // the U2 enable with U2 refused
+    idle_restart(8'd2, 8'h00, idle_start, 1'b0, 1'b1);
+    expect_silence(40 * TickCycles, "upstream, U2 enable with U2_TIMEOUT 00h");
+
+    // an enable with U1_TIMEOUT FFh
+    idle_restart(8'hff, 8'hff, idle_start, 1'b1, 1'b1);
+    expect_silence(300 * TickCycles, "upstream, enables with U1_TIMEOUT FFh");
+    cfg.u1_enable = 1'b0;
+    cfg.u2_enable = 1'b0;
     set_cfg(8'h00, 8'h00, 1'b0);
     check_counts("upstream condition");
+  endtask
+
+  // both timeouts due at once: LGO_U2 goes first, and LGO_U1 follows its refusal
+  task automatic test_priority();
+    lnh_tb_take_t item;
+    ds_u1 = 1'b1;
+    ds_u2 = 1'b1;
+    set_cfg(8'h00, 8'h00, 1'b0);
+    step(300 * TickCycles);
+    @(negedge clk);
+    cfg.u1_enable = UPSTREAM;
+    cfg.u2_enable = UPSTREAM;
+    set_cfg(8'h01, 8'h01, 1'b0);
+    expect_take(LNH_LC_LGO_U2, 20 * TickCycles, item, "both timeouts due");
+    send_lc(LNH_LC_LXU);
+    exp_reject++;
+    expect_take(LNH_LC_LGO_U1, 20 * TickCycles, item, "both timeouts due, after LXU to LGO_U2");
+    send_lc(LNH_LC_LXU);
+    exp_reject++;
+    cfg.u1_enable = 1'b0;
+    cfg.u2_enable = 1'b0;
+    set_cfg(8'h00, 8'h00, 1'b0);
+    check_counts("both timeouts due");
+  endtask
+
+  // the enables mean nothing on a downstream port
+  task automatic test_downstream_enables();
+    int idle_start;
+    ds_u1 = 1'b1;
+    ds_u2 = 1'b1;
+    idle_restart(8'hff, 8'hff, idle_start, 1'b1, 1'b1);
+    expect_silence(300 * TickCycles, "downstream, enables with timeouts FFh");
+    cfg.u1_enable = 1'b0;
+    cfg.u2_enable = 1'b0;
+    set_cfg(8'h00, 8'h00, 1'b0);
+    check_counts("downstream enables");
   endtask
 
   // headers stay queued for the whole U3 request
@@ -811,6 +930,7 @@ module lnh_lpm_tb
   task automatic test_take_at_exit();
     lnh_tb_take_t item;
     bit lau;
+    int lgo_ticks;
     set_cfg(8'hff, 8'h00, 1'b0);
     ready_percent = 0;
     send_lc(LNH_LC_LGO_U1);
@@ -828,9 +948,12 @@ module lnh_lpm_tb
     expect_take(LNH_LC_LGO_U3, 60 + int'(QuietCycles), item, "U3_REQ after a dropped LGO_U3");
 
     // no answer: PM_LC_TIMER, Recovery, and LGO_U3 again
-    while (recovery_seen == exp_recovery && tick_count - item.ticks <= int'(PmLcUs) + 2) step();
+    left_ticks(item, lgo_ticks, "U3_REQ, lost answer");
+    while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= int'(PmLcUs) + 2) step();
     exp_recovery++;
     if (recovery_seen != exp_recovery) fail("U3_REQ, lost answer: no recovery");
+    else if (recovery_tick - lgo_ticks != int'(PmLcUs) + 1)
+      fail($sformatf("U3_REQ, lost answer: PM_LC_TIMER expired after %0d ticks", recovery_tick - lgo_ticks));
     expect_take(LNH_LC_LGO_U3, 20 * TickCycles, item, "U3_REQ after PM_LC_TIMER expiry");
     clear_visits();
     send_lc(LNH_LC_LAU);
@@ -847,7 +970,8 @@ module lnh_lpm_tb
       string what;
       what = $sformatf("U3_REQ unanswered, LGO_U3 %0d", round + 1);
       expect_take(LNH_LC_LGO_U3, 20 * TickCycles, item, what);
-      while (recovery_seen == exp_recovery && tick_count - item.ticks <= int'(PmLcUs) + 2) step();
+      left_ticks(item, lgo_ticks, what);
+      while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= int'(PmLcUs) + 2) step();
       exp_recovery++;
       if (recovery_seen != exp_recovery) fail("U3_REQ unanswered: no recovery");
     end
@@ -895,6 +1019,8 @@ module lnh_lpm_tb
     ds_u2 = 1'b0;
     tick = 1'b0;
     pm_ready = 1'b0;
+    pm_sent = 1'b0;
+    pm_sent_lc = '0;
 
     step(4);
     rst_n = 1'b1;
@@ -904,6 +1030,8 @@ module lnh_lpm_tb
     test_responder();
     test_initiator();
     if (UPSTREAM) test_upstream_condition();
+    else test_downstream_enables();
+    test_priority();
     test_u3();
     test_crossing();
     test_settle_request();

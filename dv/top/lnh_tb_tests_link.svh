@@ -344,8 +344,9 @@ endtask
 
 // power management
 
-task automatic lpm_cfg(int port, int u1, int u2, bit force_accept = 0, bit u3_req = 0, bit resume = 0);
-  reg_write(RegLpmCfg + 12'(4 * port), {13'd0, resume, u3_req, force_accept, 8'(u2), 8'(u1)});
+task automatic lpm_cfg(int port, int u1, int u2, bit force_accept = 0, bit u3_req = 0, bit resume = 0,
+                       bit u1_enable = 0, bit u2_enable = 0);
+  reg_write(RegLpmCfg + 12'(4 * port), {11'd0, u2_enable, u1_enable, resume, u3_req, force_accept, 8'(u2), 8'(u1)});
 endtask
 
 task automatic wait_state(int port, lnh_link_state_e state, int limit, string where);
@@ -394,7 +395,7 @@ endtask
 
 // hub-initiated entry by the U1 timeout, then initiation switched off again
 task automatic hub_u1(int port, string where);
-  lpm_cfg(port, 2, TimeoutAcceptOnly);
+  lpm_cfg(port, 2, TimeoutAcceptOnly, .u1_enable(1));
   wait_state(port, LNH_LS_U1, 40 * lnh_tb_us_cycles, where);
   lpm_cfg(port, TimeoutAcceptOnly, TimeoutAcceptOnly);
 endtask
@@ -545,7 +546,7 @@ task automatic test_lpm();
   reg_write(RegUsCycles, 32'd450);
 
   // the upstream port starts U1 only with every downstream port in U1 or deeper
-  lpm_cfg(0, 2, TimeoutAcceptOnly);
+  lpm_cfg(0, 2, TimeoutAcceptOnly, .u1_enable(1));
   cycles(10 * CyclesPerUs);
   if (ports[0].link.lpm.lgo_received[1] != 0) fail("upstream port sent LGO_U1 with downstream ports in U0");
   for (int p = 1; p <= NumDs; p++) partner_request(p, LNH_LS_U1, 1, "downstream ports to U1");
@@ -732,7 +733,7 @@ task automatic crossing_round(int port, int offset, output bit crossed);
   lgo_at = pm.hub_lgo_at;
   entries = pm.entries;
   crossings = pm.crossings;
-  lpm_cfg(port, 2, TimeoutAcceptOnly);
+  lpm_cfg(port, 2, TimeoutAcceptOnly, .u1_enable(1));
   if (port == 0) for (int p = 1; p <= NumDs; p++) partner_request(p, LNH_LS_U1, 1, "crossing setup");
   while (pm.hub_lgo_at == lgo_at && offset > 0) begin
     cycles(1);
@@ -1007,8 +1008,8 @@ task automatic power_upstream_window(lnh_link_state_e state, int limit);
   where = $sformatf("power mix, %s from the upstream port", state.name());
   wake(0, where);
   lgo_seen = pm.lgo_received;
-  if (state == LNH_LS_U1) lpm_cfg(0, 2, TimeoutAcceptOnly);
-  else lpm_cfg(0, TimeoutAcceptOnly, 1);
+  if (state == LNH_LS_U1) lpm_cfg(0, 2, TimeoutAcceptOnly, .u1_enable(1));
+  else lpm_cfg(0, 2, TimeoutAcceptOnly, .u2_enable(1));
   waited = 0;
   while (ports[0].ltssm.state != state && waited++ < limit) begin
     cycles(1);

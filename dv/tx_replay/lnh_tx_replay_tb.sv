@@ -81,6 +81,7 @@ module lnh_tx_replay_tb;
   logic rx_lc_valid_i = 1'b0;
   logic [1:0] wait_credit_i = '0;
   logic hdr_start_i = 1'b0;
+  logic hdr_sent_i = 1'b0;
   logic [1:0][2:0] credit_o;
   lnh_tx_hdr_t hdr_o;
   logic hdr_valid_o;
@@ -116,6 +117,7 @@ module lnh_tx_replay_tb;
       .rx_lc_valid_i  (rx_lc_valid_i),
       .wait_credit_i  (wait_credit_i),
       .hdr_start_i    (hdr_start_i),
+      .hdr_sent_i     (hdr_sent_i),
       .credit_o       (credit_o),
       .hdr_o          (hdr_o),
       .hdr_valid_o    (hdr_valid_o),
@@ -773,6 +775,11 @@ module lnh_tx_replay_tb;
   longint recovery_ticks = 0;
   longint recovery_last_tick = 0;
   longint start_ticks = 0;
+  longint sent_ticks = 0;
+  // a started header leaves in order after a few cycles, or later when it waits behind a DP
+  longint sent_due[$];
+  int sent_delay_min = 0;
+  int sent_delay_max = 8;
   longint entry_ticks = 0;
   longint wait_ticks = 0;
   longint lc_ticks = 0;
@@ -880,6 +887,7 @@ module lnh_tx_replay_tb;
         last_start  = cycle;
         start_ticks = tick_count;
       end
+      if (hdr_sent_i) sent_ticks = tick_count;
       if (u0_entry_i) entry_ticks = tick_count;
       if (wait_credit_i != 0 && !wait_last) wait_ticks = tick_count;
       if (rx_lc_valid_i) lc_ticks = tick_count;
@@ -960,6 +968,7 @@ module lnh_tx_replay_tb;
     u0_entry_i <= 1'b0;
     rx_lc_valid_i <= 1'b0;
     hdr_start_i <= 1'b0;
+    hdr_sent_i <= 1'b0;
     if (req_reset) begin
       req_reset = 1'b0;
       reset_cycles = 3;
@@ -1010,9 +1019,22 @@ module lnh_tx_replay_tb;
     end
     if (ls != LS_REC) req_entry = 1'b0;
 
+    // like the framer, nothing taken before the link left U0 starts or leaves afterwards
+    if (ls != LS_U0) begin
+      sent_due.delete();
+      start_pending = 1'b0;
+    end
+    if (ls == LS_U0 && sent_due.size() != 0 && sent_due[0] <= cycle) begin
+      hdr_sent_i <= 1'b1;
+      void'(sent_due.pop_front());
+    end
     if (ls == LS_U0 && start_pending && cycle >= start_due) begin
+      longint due;
       hdr_start_i <= 1'b1;
       start_pending = 1'b0;
+      due = cycle + 1 + sent_delay_min + rnd(sent_delay_max - sent_delay_min);
+      if (sent_due.size() != 0 && due <= sent_due[$]) due = sent_due[$] + 1;
+      sent_due.push_back(due);
     end
     if (ls == LS_U0 && cmd_q.size() != 0 && cmd_q[0].due <= cycle) begin
       rx_lc_i <= cmd_q.pop_front().lc;
@@ -1500,7 +1522,7 @@ module lnh_tx_replay_tb;
     align_tick(period / 3);
     offer_headers(1);
     wait_for("recovery", (PENDING_US + 3) * period);
-    check_expiry("PENDING_HP_TIMER from the first header", start_ticks, PENDING_US);
+    check_expiry("PENDING_HP_TIMER from the first header", sent_ticks, PENDING_US);
     p_manual = 1'b0;
     rewind_partner(1, 1'b0);
     settle("pending timer");
@@ -1535,6 +1557,50 @@ module lnh_tx_replay_tb;
     tick_period = 64;
   endtask
 
+  // a header that waits behind a DP starts the timer only when it leaves, and an LGOOD that leaves only such
+  // a header outstanding stops the timer until it has left
+  task automatic case_pending_from_wire();
+    int period = 32;
+    tick_period = period;
+    settle("pending from the wire setup");
+    p_manual = 1'b1;
+    m_recovery_free = 1;
+    sent_delay_min = 2 * period;
+    sent_delay_max = 4 * period;
+    align_tick(period / 3);
+    offer_headers(1);
+    wait_for("recovery", (PENDING_US + 8) * period);
+    check_expiry("PENDING_HP_TIMER from a header behind a DP", sent_ticks, PENDING_US);
+    p_manual = 1'b0;
+    sent_delay_min = 0;
+    sent_delay_max = 8;
+    rewind_partner(1, 1'b0);
+    settle("pending from the wire");
+
+    p_manual = 1'b1;
+    m_recovery_free = 1;
+    align_tick(period / 3);
+    offer_headers(1);
+    wait_for("buffered_started", 400);
+    step(20);
+    sent_delay_min = 3 * period;
+    sent_delay_max = 6 * period;
+    offer_headers(1);
+    wait_for("buffered_started", 400);
+    step(2);
+    partner_send(lc_lgood(m_buf[0].seq));
+    wait_for("recovery", (PENDING_US + 10) * period);
+    check_expiry("PENDING_HP_TIMER after an LGOOD that leaves only a header not yet sent", sent_ticks,
+                 PENDING_US);
+    sent_delay_min = 0;
+    sent_delay_max = 8;
+    p_manual = 1'b0;
+    rewind_partner(1, 1'b0);
+    settle("pending after an LGOOD");
+    m_recovery_free = 0;
+    tick_period = 64;
+  endtask
+
   task automatic case_pending_stopped_by_lbad();
     int period = 32;
     int rec_before;
@@ -1554,7 +1620,7 @@ module lnh_tx_replay_tb;
     align_tick(period / 3);
     rty_hold = 1'b0;
     wait_for("recovery", (PENDING_US + 3) * period);
-    check_expiry("PENDING_HP_TIMER from the first resend", start_ticks, PENDING_US);
+    check_expiry("PENDING_HP_TIMER from the first resend", sent_ticks, PENDING_US);
     p_manual = 1'b0;
     rewind_partner(1, 1'b0);
     settle("pending LBAD");
@@ -1749,6 +1815,7 @@ module lnh_tx_replay_tb;
     case_pending_timer(450);
     case_pending_restart();
     case_pending_stopped_by_lbad();
+    case_pending_from_wire();
     case_advertisement_timer();
     case_credit_timer(LNH_GEN2);
     case_credit_timer(LNH_GEN1);

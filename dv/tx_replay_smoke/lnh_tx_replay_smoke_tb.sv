@@ -50,6 +50,7 @@ module lnh_tx_replay_smoke_tb;
       .rx_lc_valid_i  (rx_lc_valid),
       .wait_credit_i  (wait_credit),
       .hdr_start_i    (hdr_start),
+      .hdr_sent_i     (hdr_start),
       .credit_o       (credit),
       .hdr_o          (hdr),
       .hdr_valid_o    (hdr_valid),

@@ -44,6 +44,8 @@ module lnh_hubctl_lmp
   localparam int unsigned ForceAcceptBit = 16;
   localparam int unsigned U3ReqBit = 17;
   localparam int unsigned ResumeBit = 18;
+  localparam int unsigned U1EnableBit = 19;
+  localparam int unsigned U2EnableBit = 20;
   localparam int unsigned InfoValid = 31;
 
   logic write_hit;
@@ -88,6 +90,8 @@ module lnh_hubctl_lmp
           lpm_cfg_q[p].force_accept <= wdata_i[ForceAcceptBit];
           lpm_cfg_q[p].u3_req       <= wdata_i[U3ReqBit];
           lpm_cfg_q[p].resume_req   <= wdata_i[ResumeBit];
+          lpm_cfg_q[p].u1_enable    <= wdata_i[U1EnableBit];
+          lpm_cfg_q[p].u2_enable    <= wdata_i[U2EnableBit];
         end
       end
     end
@@ -223,6 +227,8 @@ module lnh_hubctl_lmp
           rdata_o[U1TimeoutLsb+:8] = lpm_cfg_q[p].u1_timeout;
           rdata_o[U2TimeoutLsb+:8] = lpm_cfg_q[p].u2_timeout;
           rdata_o[ForceAcceptBit]  = lpm_cfg_q[p].force_accept;
+          rdata_o[U1EnableBit]     = lpm_cfg_q[p].u1_enable;
+          rdata_o[U2EnableBit]     = lpm_cfg_q[p].u2_enable;
         end
       end
     end else if (payload_hit) begin

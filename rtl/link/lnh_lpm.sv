@@ -26,6 +26,8 @@ module lnh_lpm
     output lnh_lc_info_t pm_lc_o,
     output logic         pm_valid_o,
     input  logic         pm_ready_i,
+    input  lnh_lc_info_t pm_sent_lc_i,
+    input  logic         pm_sent_i,
 
     output logic          gate_o,
     output lnh_link_req_e req_o,
@@ -95,13 +97,27 @@ module lnh_lpm
 
   logic u1_enabled;
   logic u2_enabled;
+  logic u1_timed;
+  logic u2_timed;
   logic u1_initiates;
   logic u2_initiates;
 
-  assign u1_enabled   = cfg_i.u1_timeout != 8'h00;
-  assign u2_enabled   = cfg_i.u2_timeout != 8'h00;
-  assign u1_initiates = u1_enabled && cfg_i.u1_timeout != 8'hff;
-  assign u2_initiates = u2_enabled && cfg_i.u2_timeout != 8'hff;
+  assign u1_enabled = cfg_i.u1_timeout != 8'h00;
+  assign u2_enabled = cfg_i.u2_timeout != 8'h00;
+  assign u1_timed   = u1_enabled && cfg_i.u1_timeout != 8'hff;
+  assign u2_timed   = u2_enabled && cfg_i.u2_timeout != 8'hff;
+
+  // the upstream port starts U1 and U2 on the hub's own enables after U1_TIMEOUT, and keeps U2_TIMEOUT for
+  // the host's U2 inactivity timeout
+  if (UPSTREAM) begin : g_upstream_start
+    assign u1_initiates = cfg_i.u1_enable && u1_timed;
+    assign u2_initiates = cfg_i.u2_enable && u2_enabled && u1_timed;
+  end else begin : g_downstream_start
+    logic unused_enables;
+    assign unused_enables = cfg_i.u1_enable ^ cfg_i.u2_enable;
+    assign u1_initiates   = u1_timed;
+    assign u2_initiates   = u2_timed;
+  end
 
   // inactivity count, one tick per microsecond in U0 and U1
 
@@ -195,7 +211,8 @@ module lnh_lpm
   end
 
   assign start_u3 = u3_pending_q && !expired_q;
-  assign start_u2 = u2_initiates && u2_due_q && !refused_q[1] && !expired_q && (!UPSTREAM || ds_u2_i);
+  assign start_u2 = u2_initiates && (UPSTREAM ? u1_due_q : u2_due_q) && !refused_q[1] && !expired_q &&
+      (!UPSTREAM || ds_u2_i);
   assign start_u1 = u1_initiates && u1_due_q && !refused_q[0] && !expired_q && (!UPSTREAM || ds_u1_i);
 
   // the start condition is checked again at the decision, so a downstream port that left U1 or a timeout
@@ -356,10 +373,17 @@ module lnh_lpm
     else lxu_active_q <= pick_lxu && !pm_ready_i && in_u0;
   end
 
-  // pm timers
+  // pm timers, started when the command's last symbol has left
 
-  logic pm_lc_running;
-  logic pm_entry_running;
+  logic         pm_lc_running;
+  logic         pm_entry_running;
+  lnh_lc_kind_e sent_kind;
+  logic         lgo_left;
+  logic         lau_left;
+
+  assign sent_kind = lnh_lc_kind(pm_sent_lc_i);
+  assign lgo_left = pm_sent_i && sent_kind inside {LNH_LC_K_LGO_U1, LNH_LC_K_LGO_U2, LNH_LC_K_LGO_U3};
+  assign lau_left = pm_sent_i && sent_kind == LNH_LC_K_LAU;
 
   lnh_tick_timer #(
       .WIDTH(4)
@@ -367,7 +391,7 @@ module lnh_lpm
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .tick_i   (tick_i),
-      .start_i  (fsm_taken && state_q == StInitSend),
+      .start_i  (lgo_left && state_q == StInitWait && !pm_lc_running),
       .stop_i   (state_q == StInitWait && state_d != StInitWait),
       .limit_i  (PmLcLimit),
       .running_o(pm_lc_running),
@@ -380,7 +404,7 @@ module lnh_lpm
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .tick_i   (tick_i),
-      .start_i  (fsm_taken && state_q == StRespSend && answer_lau_q),
+      .start_i  (lau_left && state_q == StEntryWait && !pm_entry_running),
       .stop_i   (state_q == StEntryWait && state_d != StEntryWait),
       .limit_i  (PmEntryLimit),
       .running_o(pm_entry_running),
@@ -395,7 +419,7 @@ module lnh_lpm
   logic          u1_to_u2;
 
   assign wake = ((in_u1 || in_u2) && (busy_i || u3_pending_q)) || (resume_q && !in_u0);
-  assign u1_to_u2 = in_u1 && u2_initiates && u2_due_q;
+  assign u1_to_u2 = in_u1 && u2_timed && u2_due_q;
 
   always_comb begin
     req_d = LNH_REQ_NONE;
@@ -456,6 +480,10 @@ module lnh_lpm
   logic         lgo_or_lau;
   lnh_lc_info_t last_lc_q;
   logic         last_u0_q;
+  logic         lc_running_q;
+  logic         entry_running_q;
+  logic         lgo_left_q;
+  logic         lau_left_q;
 
   assign lgo_or_lau = pm_lc_o inside {LNH_LC_LGO_U1, LNH_LC_LGO_U2, LNH_LC_LGO_U3, LNH_LC_LAU};
 
@@ -463,9 +491,17 @@ module lnh_lpm
     if (!rst_ni) begin
       last_lc_q <= '0;
       last_u0_q <= 1'b0;
+      lc_running_q <= 1'b0;
+      entry_running_q <= 1'b0;
+      lgo_left_q <= 1'b0;
+      lau_left_q <= 1'b0;
     end else begin
       last_lc_q <= pm_lc_o;
       last_u0_q <= in_u0;
+      lc_running_q <= pm_lc_running;
+      entry_running_q <= pm_entry_running;
+      lgo_left_q <= lgo_left;
+      lau_left_q <= lau_left;
     end
   end
 
@@ -485,6 +521,12 @@ module lnh_lpm
   assert property (@(posedge clk_i) disable iff (!rst_ni) pm_lc_running |-> state_q == StInitWait);
   a_entry_timer_only_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pm_entry_running |-> state_q == StEntryWait);
+  a_lc_timer_from_wire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pm_lc_running && !lc_running_q |-> lgo_left_q);
+  a_entry_timer_from_wire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pm_entry_running && !entry_running_q |-> lau_left_q);
   a_request_in_u0_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_o inside {LNH_REQ_U1, LNH_REQ_U3} |-> last_u0_q);

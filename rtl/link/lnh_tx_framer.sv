@@ -36,6 +36,9 @@ module lnh_tx_framer
     input  logic            [15:0] idle_us_i,
     output lnh_tx_sym_t            sym_o,
     output logic                   hdr_start_o,
+    output logic                   hdr_sent_o,
+    output lnh_lc_info_t           pm_sent_lc_o,
+    output logic                   pm_sent_o,
     output lnh_tx_hdr_t            hdr_o,
     output logic                   tx_edb_o
 );
@@ -56,11 +59,18 @@ module lnh_tx_framer
     ItTail2
   } item_e;
 
+  // the ends of headers and pm commands are marked so that their timers start as they leave
+  typedef struct packed {
+    logic hdr;
+    logic pm;
+  } end_mark_t;
+
   typedef struct packed {
     item_e                     kind;
     logic [LNH_LANES-1:0][7:0] data;
     lnh_kind_e [LNH_LANES-1:0] sym_kind;
     logic [2:0]                count;
+    end_mark_t                 mark;
   } item_t;
 
   typedef enum logic [3:0] {
@@ -88,6 +98,7 @@ module lnh_tx_framer
     item.kind  = ItPlain;
     item.data  = '0;
     item.count = 3'd4;
+    item.mark  = '0;
     for (int lane = 0; lane < LNH_LANES - 1; lane++) item.sym_kind[lane] = lead;
     item.sym_kind[LNH_LANES-1] = LNH_K_EPF;
     return item;
@@ -98,6 +109,7 @@ module lnh_tx_framer
     item.kind  = ItPlain;
     item.data  = word;
     item.count = 3'd4;
+    item.mark  = '0;
     for (int lane = 0; lane < LNH_LANES; lane++) item.sym_kind[lane] = LNH_K_DATA;
     return item;
   endfunction
@@ -249,6 +261,8 @@ module lnh_tx_framer
   logic [1:0] word_index_d;
   lnh_lc_info_t lcmd_q;
   lnh_lc_info_t lcmd_d;
+  logic lcmd_pm_q;
+  logic lcmd_pm_d;
   logic pkt_dpp_q;
   logic pkt_dpp_d;
   logic pkt_replica_q;
@@ -295,6 +309,7 @@ module lnh_tx_framer
     gen_d = gen_q;
     word_index_d = word_index_q;
     lcmd_d = lcmd_q;
+    lcmd_pm_d = lcmd_pm_q;
     pkt_dpp_d = pkt_dpp_q;
     pkt_replica_d = pkt_replica_q;
     pkt_len_d = pkt_len_q;
@@ -318,6 +333,7 @@ module lnh_tx_framer
                 lc_take = '0;
                 lc_take[ch] = 1'b1;
                 lcmd_d = lc_hold_q[ch];
+                lcmd_pm_d = ch == NumChannels - 1;
               end
             end
             item_d = set_item(LNH_K_SLC);
@@ -334,6 +350,7 @@ module lnh_tx_framer
           end else if (idle_pending_q) begin
             item_d = set_item(LNH_K_SLC);
             lcmd_d = IdleCommand;
+            lcmd_pm_d = 1'b0;
             idle_taken = 1'b1;
             gen_d = GenLcmd;
           end
@@ -341,7 +358,8 @@ module lnh_tx_framer
 
         GenLcmd: begin
           item_d = word_item({lcmd_word, lcmd_word});
-          gen_d  = GenIdle;
+          item_d.mark.pm = lcmd_pm_q;
+          gen_d = GenIdle;
         end
 
         GenHdr: begin
@@ -349,6 +367,7 @@ module lnh_tx_framer
           word_index_d = word_index_q + 1'b1;
           if (word_index_q == 2'd3) begin
             hdr_done = 1'b1;
+            item_d.mark.hdr = 1'b1;
             if (pkt_replica_q) begin
               gen_d = GenReplica;
             end else if (pkt_dpp_q) begin
@@ -454,6 +473,11 @@ module lnh_tx_framer
 
   always_ff @(posedge clk_i) begin
     lcmd_q <= lcmd_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lcmd_pm_q <= 1'b0;
+    else lcmd_pm_q <= lcmd_pm_d;
   end
 
   // read request and abort
@@ -609,6 +633,15 @@ module lnh_tx_framer
   logic [1:0] left_count_d;
   logic [2:0][7:0] left_data_d;
   lnh_kind_e [2:0] left_kind_d;
+  end_mark_t left_mark_q;
+  end_mark_t left_mark_d;
+  end_mark_t out_mark_q;
+  end_mark_t out_mark_d;
+  logic chunk_end_out;
+  lnh_lc_info_t left_lc_q;
+  lnh_lc_info_t left_lc_d;
+  lnh_lc_info_t out_lc_q;
+  lnh_lc_info_t out_lc_d;
 
   always_comb begin
     join_count = 3'(left_count_q) + chunk_count;
@@ -632,6 +665,11 @@ module lnh_tx_framer
     left_count_d = left_count_q;
     left_data_d = left_data_q;
     left_kind_d = left_kind_q;
+    out_mark_d = out_mark_q;
+    left_mark_d = left_mark_q;
+    out_lc_d = out_lc_q;
+    left_lc_d = left_lc_q;
+    chunk_end_out = 1'b0;
     if (advance) begin
       out_d.valid = 1'b0;
       for (int lane = 0; lane < LNH_LANES; lane++) begin
@@ -658,10 +696,26 @@ module lnh_tx_framer
         end
         left_count_d = 2'(join_count);
       end
+
+      // a mark follows the last symbol of its item, into the output word or into the symbols left over
+      chunk_end_out = out_d.valid && (join_count <= 3'd4);
+      out_mark_d = '0;
+      if (out_d.valid) out_mark_d = left_mark_q;
+      left_mark_d = out_d.valid ? '0 : left_mark_q;
+      if (chunk_end_out) begin
+        out_mark_d = out_mark_d | item_q.mark;
+      end else begin
+        left_mark_d = left_mark_d | item_q.mark;
+      end
+      if (out_d.valid && left_mark_q.pm) out_lc_d = left_lc_q;
+      if (item_q.mark.pm && chunk_end_out) out_lc_d = lcmd_q;
+      if (item_q.mark.pm && !chunk_end_out) left_lc_d = lcmd_q;
     end
     if (flush) begin
       out_d.valid  = 1'b0;
       left_count_d = '0;
+      out_mark_d   = '0;
+      left_mark_d  = '0;
     end
   end
 
@@ -674,6 +728,25 @@ module lnh_tx_framer
       left_count_q <= left_count_d;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_mark_q  <= '0;
+      left_mark_q <= '0;
+    end else begin
+      out_mark_q  <= out_mark_d;
+      left_mark_q <= left_mark_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_lc_q  <= out_lc_d;
+    left_lc_q <= left_lc_d;
+  end
+
+  assign hdr_sent_o   = sent && out_mark_q.hdr;
+  assign pm_sent_o    = sent && out_mark_q.pm;
+  assign pm_sent_lc_o = out_lc_q;
 
   always_ff @(posedge clk_i) begin
     out_q       <= out_d;

@@ -20,6 +20,7 @@ module lnh_tx_replay
     input  logic                                  rx_lc_valid_i,
     input  logic            [           1:0]      wait_credit_i,
     input  logic                                  hdr_start_i,
+    input  logic                                  hdr_sent_i,
     output logic            [           1:0][2:0] credit_o,
     output lnh_tx_hdr_t                           hdr_o,
     output logic                                  hdr_valid_o,
@@ -599,6 +600,48 @@ module lnh_tx_replay
   assign rty_lc_o = LNH_LC_LRTY;
   assign rty_valid_o = rty_valid_q;
 
+  // headers the framer has taken that are not yet on the wire, in order. Those still there when LRTY is
+  // passed on left before the LBAD and are stale, so they start no timer.
+
+  localparam int unsigned UnsentW = 2;
+
+  logic [UnsentW-1:0] unsent_q;
+  logic [UnsentW-1:0] unsent_d;
+  logic [UnsentW-1:0] stale_q;
+  logic [UnsentW-1:0] stale_d;
+  logic               sent_step;
+  logic               sent_fresh;
+  logic [UnsentW-1:0] fresh_unsent;
+  logic               left_outstanding;
+
+  assign sent_step  = hdr_sent_i && (unsent_q != '0 || started_step);
+  assign sent_fresh = sent_step && stale_q == '0;
+
+  always_comb begin
+    unsent_d = unsent_q + UnsentW'(started_step) - UnsentW'(sent_step);
+    stale_d  = stale_q - UnsentW'(sent_step && !sent_fresh);
+    if (flush) begin
+      unsent_d = '0;
+      stale_d  = '0;
+    end else if (retry_done) begin
+      stale_d = unsent_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsent_q <= '0;
+      stale_q  <= '0;
+    end else begin
+      unsent_q <= unsent_d;
+      stale_q  <= stale_d;
+    end
+  end
+
+  // a header outstanding after this cycle that has left
+  assign fresh_unsent = unsent_d - stale_d;
+  assign left_outstanding = (started_d - oldest_d) > ptr_t'(fresh_unsent);
+
   // pending_hp_timer
 
   logic enter_wait;
@@ -621,9 +664,9 @@ module lnh_tx_replay
     end else if (lbad_act || (advert && table_enable)) begin
       pending_stop = 1'b1;
     end else if (lgood_ok && sending_state) begin
-      pending_start = (oldest_d != started_d);
-      pending_stop  = (oldest_d == started_d);
-    end else if (hdr_start_i && !pending_running && sending_state) begin
+      pending_start = left_outstanding;
+      pending_stop  = !left_outstanding;
+    end else if (sent_fresh && !pending_running && sending_state) begin
       pending_start = 1'b1;
     end
   end
@@ -747,6 +790,11 @@ module lnh_tx_replay
   a_started_has_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_start_i && in_u0 && !flush |->
       started_q != cursor_q);
+  a_sent_was_started :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hdr_sent_i && !flush |-> unsent_q != '0 || started_step);
+  a_unsent_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unsent_q <= UnsentW'(2) && stale_q <= unsent_q);
   a_hdr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hdr_valid_o && !hdr_ready_i && !flush |=> hdr_valid_o && ($stable(

@@ -545,6 +545,8 @@ package lnh_pkg;
     logic       force_accept;
     logic       u3_req;
     logic       resume_req;
+    logic       u1_enable;
+    logic       u2_enable;
   } lnh_lpm_cfg_t;
 
   localparam int unsigned LNH_U2_TIMEOUT_US = 256;

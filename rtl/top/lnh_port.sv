@@ -242,6 +242,9 @@ module lnh_port
   logic                    tx_hdr_valid;
   logic                    tx_hdr_ready;
   logic                    hdr_start;
+  logic                    hdr_sent;
+  lnh_lc_info_t            pm_sent_lc;
+  logic                    pm_sent;
   lnh_lc_info_t            rty_lc;
   logic                    rty_valid;
   logic                    rty_ready;
@@ -313,6 +316,7 @@ module lnh_port
       .hdr_valid_o    (tx_hdr_valid),
       .hdr_ready_i    (tx_hdr_ready),
       .hdr_start_i    (hdr_start),
+      .hdr_sent_i     (hdr_sent),
       .rty_lc_o       (rty_lc),
       .rty_valid_o    (rty_valid),
       .rty_ready_i    (rty_ready),
@@ -431,6 +435,8 @@ module lnh_port
       .pm_lc_o      (pm_lc),
       .pm_valid_o   (pm_valid),
       .pm_ready_i   (pm_ready),
+      .pm_sent_lc_i (pm_sent_lc),
+      .pm_sent_i    (pm_sent),
       .gate_o       (lpm_gate),
       .req_o        (lpm_req),
       .recovery_o   (lpm_recovery),
@@ -465,6 +471,9 @@ module lnh_port
       .hdr_valid_i   (tx_hdr_valid),
       .hdr_ready_o   (tx_hdr_ready),
       .hdr_start_o   (hdr_start),
+      .hdr_sent_o    (hdr_sent),
+      .pm_sent_lc_o  (pm_sent_lc),
+      .pm_sent_o     (pm_sent),
       .hdr_o         (framer_hdr),
       .rd_req_o      (rd_req_o),
       .rd_req_valid_o(rd_req_valid_o),
