@@ -167,7 +167,9 @@ is ended with ``rd_abort_o`` when the link leaves U0 and stays up. When the link
 stopped by the port's own link-down signal instead. An accepted header or link command lost this way is treated
 like one lost on the wire, which the replay buffer and the advertisement on entry to U0 recover. ``hdr_ready_o``
 and the link command ready signals are low outside U0. LUP (upstream-facing port) or LDN (downstream-facing port)
-is sent on the ``idle_us_i`` + 1-th tick with nothing sent.
+is sent on the ``idle_us_i`` + 1-th tick with nothing sent. The interval restarts with every word taken by the
+PCS and with every item the generator takes, because an expiry between the take of a command and its last
+symbol would otherwise send LUP or LDN right behind it.
 
 Verification
 ------------
@@ -194,4 +196,6 @@ seeds and a cycle watchdog.
        DPPs of 0 to 1,024 bytes and link commands on all four channels, stalled pool reads that must end in
        DPPABORT, link command priority behind a 1,024-byte DPP, and LDN after the idle interval. The symbols taken
        are parsed, and ``hdr_sent_o`` and ``pm_sent_o`` must pulse exactly in the cycles that carry the last symbol
-       of a header and of a power management command, with that command on ``pm_sent_lc_o``.
+       of a header and of a power management command, with that command on ``pm_sent_lc_o``. A link command
+       offered at every third cycle across the expiry of the idle interval, and every LDN must start a word of
+       its own at least ``idle_us_i`` ticks after the word before it.

@@ -505,6 +505,13 @@ module lnh_link_tb;
   int unsigned hdr_ends_seen = 0;
   int unsigned pm_ends_seen = 0;
 
+  // LDN must start a word of its own after idle_us ticks with nothing taken
+  int unsigned ticks_seen = 0;
+  int unsigned last_word_ticks = 0;
+  int unsigned set_gap;
+  int set_lane;
+  int unsigned ldn_taken = 0;
+
   always @(posedge clk) begin
     bit hdr_end;
     bit pm_end;
@@ -515,6 +522,9 @@ module lnh_link_tb;
     if (!rst_n || link_reset) begin
       wire_state = WireHunt;
     end else if (tx_sym.valid && sym_ready) begin
+      int unsigned word_gap;
+      word_gap = ticks_seen - last_word_ticks;
+      last_word_ticks = ticks_seen;
       for (int lane = 0; lane < int'(tx_sym.count); lane++) begin
         lnh_kind_e k;
         k = tx_sym.word.kind[lane];
@@ -524,6 +534,8 @@ module lnh_link_tb;
               wire_set_kind = k;
               wire_count = 1;
               wire_state = WireSet;
+              set_gap = word_gap;
+              set_lane = lane;
             end
           end
           WireSet: begin
@@ -550,6 +562,16 @@ module lnh_link_tb;
             wire_count++;
             if (wire_count == 4) begin
               wire_state = WireHunt;
+              if (wire_cmd[10:0] == LNH_LC_LDN) begin
+                ldn_taken++;
+                if (set_lane != 0 || set_gap < int'(idle_us))
+                  fail($sformatf(
+                       "cycle %0d: LDN %0d ticks after the word before, in lane %0d",
+                       cycle,
+                       set_gap,
+                       set_lane
+                       ));
+              end
               if (wire_cmd[10:9] == 2'd3) begin
                 pm_end  = 1'b1;
                 pm_info = wire_cmd[10:0];
@@ -560,6 +582,7 @@ module lnh_link_tb;
         endcase
       end
     end
+    if (tick) ticks_seen++;
     if (loopback && rst_n && !link_reset) begin
       if (hdr_sent != hdr_end)
         fail($sformatf(

@@ -405,6 +405,19 @@ task automatic run_loopback();
     sent_lc[ch].push_back(priority_lc[ch]);
   end
   repeat (2000) @(posedge clk);
+
+  // a link command offered at every offset around the expiry of the idle interval
+  for (int offset = 3 * 50 - 20; offset <= 5 * 50 + 20; offset += 3) begin
+    int unsigned seen;
+    logic [10:0] info;
+    seen = ldn_taken;
+    while (ldn_taken == seen) @(posedge clk);
+    repeat (offset) @(posedge clk);
+    info = random_info(2);
+    lc_queue[2].push_back(info);
+    sent_lc[2].push_back(info);
+  end
+  repeat (2000) @(posedge clk);
   wait_line_empty();
 
   // link commands per channel, idle commands apart

@@ -240,13 +240,15 @@ module lnh_tx_framer
 
   assign sent = out_valid_q && sym_ready_i;
 
+  // the interval also restarts when an item is taken, because an expiry before that item's last symbol has
+  // left would send LUP or LDN right behind it
   lnh_tick_timer #(
       .WIDTH(IdleTimerW)
   ) u_idle_timer (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .tick_i   (tick_i),
-      .start_i  (sent || u0_entry_i || (in_u0 && !idle_running && !idle_pending_q)),
+      .start_i  (sent || idle_taken || u0_entry_i || (in_u0 && !idle_running && !idle_pending_q)),
       .stop_i   (flush),
       .limit_i  (idle_us_i),
       .running_o(idle_running),
