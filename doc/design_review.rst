@@ -291,9 +291,10 @@ V12 to V14 were found in the fixes of earlier cases of this review.
        LXU.
      - medium
      - A port in U1 moves to U2 on the U2 inactivity timeout on both port kinds, and the controller writes a
-       received 00h as FFh on the upstream port. On the upstream port a U2_TIMEOUT of 01h to FEh still also
-       enables its own LGO_U2.
-     - ``lpm`` (upstream port, U2 on the 257th tick)
+       received 00h as FFh on the upstream port. The upstream port's own LGO_U1 and LGO_U2 need the hub's U1 and
+       U2 enables (U1_ENABLE and U2_ENABLE of ``LPM_CFG``), so U2_TIMEOUT no longer lets it send LGO_U2.
+     - ``lpm`` (upstream port, U2 on the 257th tick without U2_ENABLE, nothing from the timeouts without the
+       enables, each enable alone), ``hubctl_regs`` (the enables read back and reach ``lpm_cfg_o``)
    * - V4
      - The initiator requests U1 or U2 in the cycle after its framer takes LPMA. An LTSSM that leaves U0 before
        both words of LPMA have been taken by the PCS cuts the command off, and the framer discards the rest. The
@@ -346,9 +347,11 @@ V12 to V14 were found in the fixes of earlier cases of this review.
        wire, it expires after 3 to 4 µs, below the 0 to +50 % tolerance of the digest. PM_ENTRY_TIMER starts
        early behind a DPP in the same way.
      - low
-     - Kept. The Timers section states that, measured from the wire, the timers can be short by up to one header
-       and a 1,024-byte DPP (about 2.1 µs at Gen 1). Listed as a known issue.
-     - not covered
+     - The framer reports the cycle in which the PCS takes the last symbol of a header or power management
+       command, and PENDING_HP_TIMER, PM_LC_TIMER and PM_ENTRY_TIMER start on that report.
+     - ``lpm`` (commands reported 2 to 40 cycles after the take, expiry counted from the report),
+       ``link_loopback`` (reports checked against the symbols taken), ``tx_replay_directed`` (headers that leave
+       up to six ticks after their start)
    * - V11
      - A header is enqueued for a downstream port two cycles before the port decides how to answer the device's
        LGO_U1. The enqueue itself makes the port busy for one cycle, and the scheduler reports the queued header

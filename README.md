@@ -41,8 +41,10 @@ and has an APB4 register block for the hub's embedded controller.
 - Port Capability, Port Configuration and Port Configuration Response on every link, traffic gated until
   configuration completes, raw LMP capture and transmit for the controller.
 - LGO_U1, LGO_U2, LGO_U3, LAU, LXU and LPMA on every link in both directions, PM_LC_TIMER and PM_ENTRY_TIMER, U1
-  and U2 timeouts, Force_LinkPM_Accept, the entry gate, crossing requests, and the return of headers queued for a
-  port that reaches U3.
+  and U2 timeouts, the hub's own U1 and U2 enables on the upstream port, Force_LinkPM_Accept, the entry gate,
+  crossing requests, and the return of headers queued for a port that reaches U3.
+- PENDING_HP_TIMER, PM_LC_TIMER and PM_ENTRY_TIMER start when the header or command leaves on `tx_sym_o`, also
+  behind a DP already leaving.
 - APB4 registers, per-port error and power counters, interrupts and a controller mailbox. The C register header
   is `sw/include/lnh_regs.h`.
 
@@ -144,9 +146,7 @@ Faults and gaps:
   ITP stream held, because an ITP every 2,250 cycles restarts its inactivity count. Each power test runs on one
   seed per build.
 - The Correction of an ITP copy is right only while its residence stays below 2^24 time units (37 ms at the reset
-  value of `ITP_UNIT`), because the time counter wraps. Port 0 takes the stamp of a header three cycles before the
-  deframer issues its record. `make test-itp_record_lag` checks that lag for random alignments, SKP patterns and
-  gaps, but no assertion checks it inside the hub.
+  value of `ITP_UNIT`), because the time counter wraps.
 - Review case T6 (a lost advertisement with a timeout set) is tested at the top level (`top_lost_advertisement`)
   with U1_TIMEOUT only, not with U2_TIMEOUT.
 - In `top_goodput` each ITP lengthens the loaded measurement window by about 90 to 100 cycles, far more than its
@@ -168,11 +168,6 @@ Faults and gaps:
   before the entry in that cycle, and the unit has no input that shows the link leaving U0.
 - `lnh_tx_replay` is proved only to a bounded depth (20 cycles, 16 for the speed-change job), and its local headers
   and Correction write-back are covered by simulation only, see `doc/formal.rst`.
-- PM_LC_TIMER and PM_ENTRY_TIMER start when the framer takes the command, so behind a packet that is already
-  leaving they run short of the 0 to +50 % tolerance by up to about 2.1 µs on Gen 1 (`doc/interface.rst`, Timers).
-- On the upstream port U2_TIMEOUT is both the U2 inactivity timeout in U1 and the enable of the port's own LGO_U2,
-  so the controller cannot apply the host's U2 Inactivity Timeout without letting the port start LGO_U2 once every
-  downstream port is in U2.
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks "at most one of two crossing
   requests succeeds" always, but "exactly one" only without traffic or a lost command during the crossing, because
   the rules refuse both when a header arrives meanwhile.
@@ -194,4 +189,8 @@ Faults and gaps:
   minutes of CPU time (user and system) in two runs on an eight-core machine that other jobs shared, against an
   aim of ten minutes. On two
   cores it cannot take less than half its CPU time. Most of it is the two top-level testbench builds, the 31
-  mutant copies and the top-level runs. It was not timed on a two-core machine.
+  mutant copies and the top-level runs. It was not timed on a two-core machine. The table has had 18 rows more
+  since (M033 to M050). Sixteen of them run unit tests. M048 and M049 (the entry gate and the configuration
+  gating in `lnh_port`) can only be killed by top-level tests (`top_lgo_gate`, `top_lmp`), so each builds both
+  top-level testbenches of its own copy, about 20 minutes of CPU time per build here, and a clean-clone run of
+  `make ci` with them has not been timed.
