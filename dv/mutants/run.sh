@@ -9,7 +9,7 @@ waived_file=dv/mutants/waived.txt
 equivalent_file=dv/mutants/equivalent.txt
 open_file=dv/mutants/open.txt
 scratch=${MUTANT_SCRATCH:-build/mutants}
-limit=${MUTANT_TIMEOUT:-900}
+limit=${MUTANT_TIMEOUT:-1800}
 
 # waived: at most two, each with a reason; equivalent: proved by eqy; open: survivors still owed a
 # test, listed as known issues
@@ -56,8 +56,10 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   fi
   OLD=$old NEW=$new perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$target"
 
+  # a mutant's top-level testbench is built without optimization, which builds three times faster for runs
+  # that last seconds
   timeout "$limit" make --no-print-directory "test-$test" RTL_DIR="$copy/rtl" TEST_BUILD="$copy/test" \
-    > "$copy/run.log" 2>&1
+    DV_TOP_OPT=-O0 > "$copy/run.log" 2>&1
   status=$?
   if grep -qE "^FAIL [^:]*: build (error|failed)" "$copy/run.log"; then
     echo "NO-BUILD $id $file:$line, see $copy/run.log"

@@ -111,6 +111,15 @@ $(foreach test,$(DV_TOP_LINK_TESTS),$(eval $(call lnh_top_both,$(test))))
 TESTS += top_goodput_lpm
 $(eval $(call lnh_top_both,top_goodput_lpm))
 
+# one build of a test that runs on both, for mutants, which then build one testbench of their own
+# $(call lnh_top_one,name,build)
+define lnh_top_one
+.PHONY: test-$(1)-$(2)
+test-$(1)-$(2): $(DV_TOP_BUILD)/$(2)/sim
+	@$$< +name=$(1)-$(2) +test=$(1) $(DV_TOP_RUN)
+endef
+$(foreach test,top_lgo_gate top_lmp,$(eval $(call lnh_top_one,$(test),small)))
+
 # the full goodput run and CREDIT_HP_TIMER at the reset tick, outside make test
 .PHONY: test-long
 test-long: $(DV_TOP_BUILD)/small/sim
