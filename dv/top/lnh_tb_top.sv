@@ -620,6 +620,8 @@ module lnh_tb_top;
     endcase
   end
 
+  `include "lnh_tb_tests_pm.svh"
+
   initial begin
     void'($value$plusargs("name=%s", name));
     void'($value$plusargs("test=%s", test));

@@ -111,12 +111,27 @@ $(foreach test,$(DV_TOP_LINK_TESTS),$(eval $(call lnh_top_both,$(test))))
 TESTS += top_goodput_lpm
 $(eval $(call lnh_top_both,top_goodput_lpm))
 
-# the full goodput run and CREDIT_HP_TIMER at the reset tick, outside make test
+DV_TOP_PM_TESTS := top_pm_timers top_u3_picked top_lpm_enable top_lost_advertisement_u2
+TESTS += $(DV_TOP_PM_TESTS)
+$(foreach test,$(DV_TOP_PM_TESTS),$(eval $(call lnh_top_both,$(test))))
+
+# the register header against the field positions of the specification
+TESTS += regs_header
+
+.PHONY: test-regs_header
+test-regs_header: $(DV_TOP_DIR)/lnh_regs_check.c sw/include/lnh_regs.h
+	@mkdir -p $(DV_TOP_BUILD)
+	@$(CC) -Wall -Werror -Isw/include -o $(DV_TOP_BUILD)/regs_check $< \
+		|| { echo "FAIL regs_header: build error"; exit 1; }
+	@$(DV_TOP_BUILD)/regs_check
+
+# the full goodput run, CREDIT_HP_TIMER and the timers behind a DP at the reset tick, outside make test
 .PHONY: test-long
 test-long: $(DV_TOP_BUILD)/small/sim
 	@status=0; \
 	$< +name=top_goodput_long +test=top_goodput +count=20000 +watchdog=60000000 $(DV_TOP_RUN) || status=1; \
 	$< +name=top_timers_long +test=top_timers +credit_us_cycles=450 +watchdog=4000000 $(DV_TOP_RUN) || status=1; \
+	$< +name=top_pm_timers_long +test=top_pm_timers +pm_us_cycles=450 $(DV_TOP_RUN) || status=1; \
 	exit $$status
 
 # the forwarding latencies on the large build, outside make test
