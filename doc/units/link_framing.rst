@@ -95,6 +95,10 @@ as it does on ``link_reset_i``, and the first framing set of the new U0 period i
 owed or open is closed with one bad last beat, so the pool writer still sees one stream per ``dph`` record. The
 record tag keeps counting across an entry to U0 and restarts at zero on a link reset.
 
+A record that needs no replica is issued ``LNH_RX_RECORD_LAG`` (3) cycles after the last symbol of its header was
+on ``sym_i``, whatever the SKP and gaps before it, and port 0 takes its ITP stamps from that lag. The assertion
+``a_record_lag`` checks it in every simulation by carrying, for each buffered symbol, the cycle in which it arrived.
+
 Decided cases
 ~~~~~~~~~~~~~
 
@@ -120,6 +124,12 @@ A lane packer joins up to three symbols left from the previous word with the nex
 when the generator has nothing to follow, so a packet that follows at once starts in the middle of a word. The
 whole datapath advances when the output register is empty or ``sym_ready_i`` is high, so the generator never
 stalls inside a packet for any other reason.
+
+The last item of a header and of a power management command carries a mark through the packer, into the output
+word or into the symbols left over. ``hdr_sent_o`` and ``pm_sent_o`` pulse in the cycle in which the PCS takes the
+word with the marked symbol, and ``pm_sent_lc_o`` names the command. PENDING_HP_TIMER, PM_LC_TIMER and
+PM_ENTRY_TIMER start on these reports, so a header or command held behind a DP starts its timer only when it has
+left.
 
 Pool reader interface
 ~~~~~~~~~~~~~~~~~~~~~
@@ -182,4 +192,6 @@ seeds and a cycle watchdog.
    * - ``make test-link_loopback``
      - The framer feeds a lane packer with random ``sym_ready_i``, which feeds the deframer. 600 random headers,
        DPPs of 0 to 1,024 bytes and link commands on all four channels, stalled pool reads that must end in
-       DPPABORT, link command priority behind a 1,024-byte DPP, and LDN after the idle interval.
+       DPPABORT, link command priority behind a 1,024-byte DPP, and LDN after the idle interval. The symbols taken
+       are parsed, and ``hdr_sent_o`` and ``pm_sent_o`` must pulse exactly in the cycles that carry the last symbol
+       of a header and of a power management command, with that command on ``pm_sent_lc_o``.
