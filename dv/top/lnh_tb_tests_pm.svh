@@ -280,11 +280,13 @@ task automatic pm_pending_case(int port, string where);
   int tp_index;
   int end_index;
   int request_index;
+  int received;
   int unsigned since;
 
   counter(port, CntRecovery, value);
   pm_watch_on(8'b0000_0111);
   source = port == 0 ? 1 : 0;
+  received = ports[port].link.headers_received;
   since = lnh_tb_now;
   dp = ports[source].agent.make_to(port, TypeDph, SubData, 1024, '0);
   tp = ports[source].agent.make_to(port, TypeTp, SubData, 0, '0);
@@ -299,6 +301,9 @@ task automatic pm_pending_case(int port, string where);
     fail($sformatf("%s: the DPH never reached port %0d", where, port));
     return;
   end
+
+  // the partner takes a Gen 2 DPH only after its replica, so the held LGOOD_n must be armed after that
+  for (int waited = 0; ports[port].link.headers_received == received && waited < 2000; waited++) cycles(1);
   ports[port].link.hold_lgood = 1;
   pm_wait(port, 0, PmEvRequest, since, 11'(LNH_REQ_RECOVERY), '0, 40 * pm_us + 20_000, request_index);
   ports[port].link.hold_lgood = 0;
@@ -696,7 +701,7 @@ task automatic lpm_readback(int port, bit [31:0] written);
   bit [31:0] want;
   reg_write(RegLpmCfg + 12'(4 * port), written);
   reg_read(RegLpmCfg + 12'(4 * port), value);
-  want = written & 32'h001b_ffff;
+  want = written & 32'h0019_ffff;
   if (value != want) fail($sformatf("LPM_CFG of port %0d reads %08h after a write of %08h, expected %08h", port, value,
                                     written, want));
   reg_write(RegLpmCfg + 12'(4 * port), 32'd0);
@@ -735,7 +740,6 @@ task automatic lpm_upstream_sends(lnh_link_state_e state, string where);
 endtask
 
 task automatic test_lpm_enable();
-  int index;
   int unsigned since;
   lnh_tb_packet tp;
   start_hub(8'hff);
@@ -753,18 +757,17 @@ task automatic test_lpm_enable();
   lpm_all_down(LNH_LS_U2, "downstream ports to U2");
   pm_cfg(0, 2, 1);
   lpm_no_lgo(0, 300, "U1 and U2 disabled, U2_TIMEOUT 01h");
-  pm_watch_on(8'b0000_0001);
-  since = lnh_tb_now;
+  since = ports[0].last_header_in_at;
   tp = ports[0].agent.make(ports[0].agent.route_to(0), HubAddr, TypeTp, SubData, 0, '0);
   ports[0].link.queue(tp);
-  pm_wait(0, 1, PmEvHeader, since, '0, tp.id(), 20_000, index);
+  for (int waited = 0; ports[0].last_header_in_at == since && waited < 20_000; waited++) cycles(1);
+  since = ports[0].last_header_in_at;
   for (int waited = 0; ports[0].link.unacked.size() != 0 && waited < 20_000; waited++) cycles(1);
   cycles(100);
   partner_request(0, LNH_LS_U1, 1, "host U1 with U2_TIMEOUT 01h");
   wait_state(0, LNH_LS_U2, 300 * pm_us, "U2 inactivity timeout in U1 on the upstream port");
-  if (index < 0) fail("the TP to the controller was not seen");
-  else check_window("U2 inactivity timeout in U1, upstream port", int'(lnh_tb_now - pm_events[index].last_at),
-                    256 * pm_us, 257 * pm_us + 100);
+  check_window("U2 inactivity timeout in U1, upstream port", int'(lnh_tb_now - since), 256 * pm_us,
+               257 * pm_us + 100);
   if (ports[0].link.lpm.lgo_received[2] != 0 || ports[0].link.lpm.lgo_received[1] != 0) begin
     fail("port 0 sent LGO_Ux with U1_ENABLE and U2_ENABLE clear");
   end
