@@ -129,7 +129,8 @@ Second review
        returned upstream as deferred and their buffers freed.
      - ``lpm`` (LGO_U3 only with nothing in flight), the LGO_U3 assertions of ``lnh_lpm`` and ``lnh_port``,
        ``sched_smoke`` (the return of picked and queued headers, deferred copies released) and ``router_smoke``
-       (returns enqueued upstream). The return is not covered yet at the top level.
+       (returns enqueued upstream), ``top_u3_stranded`` (queued headers), ``top_u3_picked`` (a TP ready behind a
+       full replay window, behind a DP, with ``tx_ready_i`` low and around the write of ``U3_REQ``)
    * - S3
      - Idle links kept shared buffer space they had been granted, which starved the streaming port and left the
        controller with no buffer.
@@ -242,7 +243,8 @@ Third review
      - A port counts as busy in U0 until it has sent its own advertisement and received the partner's.
        ``lnh_port`` holds busy from U0 entry until the first LGOOD_n received and while an LGOOD_n, LBAD or
        LCRD_x is owed.
-     - ``top_lost_advertisement`` (U1_TIMEOUT of 01h at Gen 1 and Gen 2, not U2_TIMEOUT)
+     - ``top_lost_advertisement`` (U1_TIMEOUT of 01h at Gen 1 and Gen 2), ``top_lost_advertisement_u2``
+       (U2_TIMEOUT of 01h and the device's LGO_U2 at Gen 1 and Gen 2)
 
 Fourth review
 =============
@@ -348,7 +350,8 @@ V12 to V14 were found in the fixes of earlier cases of this review.
      - low
      - Kept. The Timers section states that, measured from the wire, the timers can be short by up to one header
        and a 1,024-byte DPP (about 2.1 µs at Gen 1). Listed as a known issue.
-     - not covered
+     - ``top_pm_timers`` (PENDING_HP_TIMER, PM_LC_TIMER and PM_ENTRY_TIMER behind a 1,024-byte DP at Gen 1 and
+       Gen 2, ``US_CYCLES`` 45), ``top_pm_timers_long`` (``US_CYCLES`` 450, without PM_LC_TIMER)
    * - V11
      - A header is enqueued for a downstream port two cycles before the port decides how to answer the device's
        LGO_U1. The enqueue itself makes the port busy for one cycle, and the scheduler reports the queued header

@@ -87,6 +87,11 @@ Models
      - Accesses registers from the register table and checks that every access outside reset completes in two
        cycles. A polling task drains ``MBX_RX`` into the scoreboard and a task sends controller packets through
        ``MBX_TX``.
+   * - Wire monitor
+     - Parses the symbols taken on ``tx_sym_o`` and those presented on ``rx_sym_i`` of chosen ports into headers,
+       link commands and DPP start and end sets, each with the cycles of its first and last symbol, and records
+       every change of ``link_req_o``. The power management tests of ``lnh_tb_tests_pm.svh`` time the timers and
+       check the order on the wire from these records.
 
 Each header carries a unique identifier in DW2 (the origin in bits 31:28 and a serial number below it). The
 testbench protocol uses DW1 bits 3:0 for its own message kind and bits 31:16 for a DPP length or for the serial
@@ -319,6 +324,67 @@ table in the design review document.
        send LGO_U1 at least 1 µs after the U0 entry and the link must reach U1. ``RECOVERY``, ``LCMD_DROP`` and
        ``LPM_ENTRY`` must read 1, and ``LPM_REJECT`` 1 in the second round and 0 in the first.
      - T6
+   * - top_lost_advertisement_u2
+     - Both builds, ``US_CYCLES`` 45, port 1 at Gen 2 and port 2 at Gen 1. As top_lost_advertisement, with U1
+       disabled and a U2_TIMEOUT of 01h written while the link is in Recovery. The device sends LGO_U2 100 cycles
+       after the U0 entry, and the hub must answer LXU and send no LGO_U2 until PENDING_HP_TIMER has taken the link
+       through Recovery again (10 to 11 µs after the U0 entry, 20 cycles allowed). After the second Recovery the
+       hub's LGO_U2 must follow the U0 entry by 256 to 257 µs (100 cycles allowed) and the link must reach U2.
+       ``RECOVERY``, ``LCMD_DROP``, ``LPM_REJECT`` and ``LPM_ENTRY`` must read 1. The hub's own LGO_U2 is not
+       tried with the advertisement missing, because the shortest U2 timeout (256 µs) is far longer than
+       PENDING_HP_TIMER.
+     - T6 with U2_TIMEOUT
+   * - top_pm_timers
+     - Both builds, ``US_CYCLES`` 45, port 1 at Gen 1 and the others at Gen 2. Each timer is started behind a
+       1,024-byte DP that is leaving on the same link, on a Gen 1 and on a Gen 2 link. PENDING_HP_TIMER: a TP
+       follows the DP (from the Gen 2 host to port 1 by cut-through, and from device 1 at Gen 1 to the upstream
+       port, stored whole) and the partner withholds the TP's LGOOD_n. PM_LC_TIMER: a U1_TIMEOUT of 01h is
+       written once the DPH has left, on ports 1 and 2, and the device leaves the hub's LGO_U1 unanswered.
+       PM_ENTRY_TIMER: with ``FORCE_PM_ACCEPT`` the device sends LGO_U1 20 cycles after the DPH has arrived, on
+       ports 1 and 2, and withholds LPMA. The time from the word that holds the last symbol of the TP, LGO_U1 or
+       LAU to the first cycle of ``RECOVERY`` or ``U1`` on ``link_req_o`` must lie in the window of Timer and
+       register checks. Each case also checks that it was reached: the TP or the received LGO_U1 was in the hub,
+       or the hub's U1 timeout was due, at least 40 cycles before the DPP's end set, and the TP, LGO_U1 or LAU
+       followed that set on the wire within 24 cycles. ``RECOVERY`` must read 1 on the port after each Recovery
+       case, and every header must arrive exactly once.
+     - Timers from the wire (V10)
+   * - top_pm_timers_long
+     - top_pm_timers on the small build at ``US_CYCLES`` 450, run by ``make test-long``, without the PM_LC_TIMER
+       cases, because the shortest U1 timeout (2 ticks of 900 cycles at most) then outlasts a Gen 2 DP and
+       LGO_U1 is no longer decided while the DP leaves.
+     - The timers behind a DP at full length
+   * - top_u3_picked
+     - Both builds, port 1 at Gen 1, Hub Depth 2. In each round a TP for port 1 is ready in the hub (the link in
+       U0 with a credit for it) when ``U3_REQ`` is written. First the device holds back its LGOOD_n while the host
+       sends one ITP after another, each after the copy of the one before has reached port 1, until a copy does
+       not come, which finds the hub's replay window (7 headers at Gen 1). In the next round the copies fill
+       exactly that window, the host sends a TP and a 64-byte DP to port 1, ``U3_REQ`` is written 100 cycles after
+       the DP is in, and the LGOOD_n are let go 50 cycles later. Then the TP waits behind a 1,024-byte DP to
+       port 1 that is still leaving, with a 64-byte DP behind it, the PCS of port 1 holds ``tx_ready_i`` low from
+       before the TP arrives until 100 cycles after the write, and the write follows the TP's last symbol on
+       ``rx_sym_i`` by 8 to 20 cycles in steps of 2. Every header must reach the device before LGO_U3 or come
+       back to the host with DF and Hub Depth 2 and no DPP, never both, and the device must receive nothing after
+       LGO_U3. A round reaches the case when its TP had been ready for at least 40 cycles (the forwarding target)
+       without being on the wire at the write and came back, and the test fails unless at least one round reaches
+       it. The count of such rounds is printed. Only the round behind the full window reaches it, because the hub
+       sends the TP in the rounds behind a DP and with ``tx_ready_i`` low, and in the sweep the TP comes back only
+       for writes up to 12 cycles after it, before it has been ready for 40.
+     - U3 return of a header picked but not yet sent (S2)
+   * - top_lpm_enable
+     - Both builds, ``US_CYCLES`` 45. ``LPM_CFG`` of ports 0, 1 and N reads back every field as written, with
+       U3_REQ and RESUME as zero. With every downstream port in U2, the upstream port at a U1_TIMEOUT of 02h and a
+       U2_TIMEOUT of 01h with U1_ENABLE and U2_ENABLE clear must send no LGO_Ux in 300 ticks, and after the host's
+       LGO_U1 it must go from U1 to U2 256 to 257 µs (100 cycles allowed) after a TP to the controller.
+       U2_ENABLE with U2_TIMEOUT FFh (the host's 00h) must give LGO_U2 and U2, both enables with U2_TIMEOUT 00h
+       must give LGO_U1 and U1 and no U2 in 300 ticks, and U1_ENABLE alone with every downstream port in U1 and
+       U2_TIMEOUT FFh must give LGO_U1 and no U2 in 300 ticks. Both enables on a downstream port with U1_TIMEOUT
+       FFh give no LGO_Ux in 40 ticks.
+     - U1_ENABLE, U2_ENABLE, the upstream U2 inactivity timeout (V3)
+   * - regs_header
+     - Compiles ``sw/include/lnh_regs.h`` with every register offset, the port counters used by the power tests
+       and every ``LPM_CFG`` field typed in from the register table of the specification, and fails on any
+       difference.
+     - Register header
    * - top_random_lpm
      - top_random in both builds with power transitions and errors mixed in, four rounds of 150 transfers. One
        symbol in 2 × 10^4 is corrupted on every link in both directions. Each downstream port has a U1_TIMEOUT of
@@ -499,8 +565,9 @@ Timer and register checks
 -------------------------
 
 A timer of T µs expires on the T+1-th tick after it starts, so with a tick of U cycles the expiry falls between
-T × U and (T+1) × U cycles after the start. The start is not visible at the ports, and each check widens the
-window by the cycles between a visible event and the start.
+T × U and (T+1) × U cycles after the start. Where the start is not visible at the ports, each check widens the
+window by the cycles between a visible event and the start. The timers of top_pm_timers start on the wire, as
+the Timers section of the specification states, and are checked against its window without widening.
 
 .. list-table::
    :header-rows: 1
@@ -515,6 +582,11 @@ window by the cycles between a visible event and the start.
    * - PENDING_HP_TIMER, advertisement missing
      - the LTSSM model's entry to U0, to the cycle it sees ``RECOVERY`` requested
      - 10 × U to 11 × U + 20, the 20 cycles covering the hub's view of the link state
+   * - PENDING_HP_TIMER, PM_LC_TIMER and PM_ENTRY_TIMER behind a DP (top_pm_timers)
+     - the word that holds the last symbol of the TP, LGO_U1 or LAU taken at the egress, to the first cycle of
+       ``RECOVERY`` or ``U1`` on ``link_req_o``
+     - T × U + 1 to (T + 1) × U + 4, and for the U1 request on PM_ENTRY_TIMER expiry T × U + 1 to 1.5 × T × U
+       (the +50 % tolerance), because that request also waits for a quiet transmitter
    * - CREDIT_HP_TIMER
      - last symbol of the header at the ingress, to the Recovery request on the egress
      - 5,000 × U to 5,001 × U + 40, the 40 cycles being the forwarding target for the routing of the header

@@ -67,7 +67,7 @@ packages and runs it.
 | `make model` | The Rumur models of the link protocol, of the replay pipeline and of the power management handshake (not in CI). |
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay` and the pool's bank arbiter (not in CI). |
 | `make coverage` | Line and branch coverage of `rtl/` from the unit and top-level tests, with Verilator's coverage (not in CI). |
-| `make test-long` | The goodput test at its full count of 20,000 transactions, and the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450 (not in CI). |
+| `make test-long` | The goodput test at its full count of 20,000 transactions, the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450, and `top_pm_timers` at `US_CYCLES` 450 without its PM_LC_TIMER cases (not in CI). |
 | `make test-top_perf_large` | The latency and throughput test on the large build (not in CI). |
 | `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
@@ -130,8 +130,11 @@ Targets that are missed:
 Faults and gaps:
 
 - `top_u3_stranded` holds at most three headers for a port at U3 entry, one in each receive buffer of the
-  upstream port (a TP and two DPHs). A header that the port has picked but not yet sent when it reaches U3 is not
-  provoked at the top level.
+  upstream port (a TP and two DPHs). `top_u3_picked` provokes a header that is ready but not yet sent at U3 entry
+  only behind a full replay window (seven unacknowledged ITP copies at Gen 1). Behind a DP that is still leaving,
+  and with `tx_ready_i` held low, the hub takes the header for sending before the entry gate rises, so those
+  rounds end with the header at the device, as the specification allows. Whether the scheduler had picked the
+  returned header or only queued it cannot be seen at the ports.
 - In `top_random_lpm` and `top_goodput_lpm` the partners refuse LGO_U1 and LGO_U2 while one of their transfers
   waits for a reply. Partners that accept whenever their link is idle, with U1_TIMEOUT at 1 to 3 µs, made the
   traffic drain too slowly for the test. A reply deferred to a device in U1 was sent again after the device's
@@ -147,8 +150,9 @@ Faults and gaps:
   value of `ITP_UNIT`), because the time counter wraps. Port 0 takes the stamp of a header three cycles before the
   deframer issues its record. `make test-itp_record_lag` checks that lag for random alignments, SKP patterns and
   gaps, but no assertion checks it inside the hub.
-- Review case T6 (a lost advertisement with a timeout set) is tested at the top level (`top_lost_advertisement`)
-  with U1_TIMEOUT only, not with U2_TIMEOUT.
+- Review case T6 with U2_TIMEOUT (`top_lost_advertisement_u2`) is tested with the device's LGO_U2 only. The
+  hub's own LGO_U2 cannot fall due with the advertisement missing, because the shortest U2 timeout (256 µs)
+  is longer than PENDING_HP_TIMER.
 - In `top_goodput` each ITP lengthens the loaded measurement window by about 90 to 100 cycles, far more than its
   time on the wire. The likely cause, not yet measured, is that the scheduler takes a local header only with
   nothing outstanding at its egress, so every ITP copy first drains the egress prefetch on each downstream port.
@@ -168,11 +172,10 @@ Faults and gaps:
   before the entry in that cycle, and the unit has no input that shows the link leaving U0.
 - `lnh_tx_replay` is proved only to a bounded depth (20 cycles, 16 for the speed-change job), and its local headers
   and Correction write-back are covered by simulation only, see `doc/formal.rst`.
-- PM_LC_TIMER and PM_ENTRY_TIMER start when the framer takes the command, so behind a packet that is already
-  leaving they run short of the 0 to +50 % tolerance by up to about 2.1 µs on Gen 1 (`doc/interface.rst`, Timers).
-- On the upstream port U2_TIMEOUT is both the U2 inactivity timeout in U1 and the enable of the port's own LGO_U2,
-  so the controller cannot apply the host's U2 Inactivity Timeout without letting the port start LGO_U2 once every
-  downstream port is in U2.
+- In one run of `top_pm_timers` on the small build the upstream port sent LUP two cycles after an LCRD_x, because
+  the LUP fell due in about the cycle the LCRD_x was offered. The host model requires `IDLE_US` of idle link
+  before LUP (`doc/interface.rst`, Transmitting headers). The run was before a change of the test's own timing,
+  and the registered runs of both builds no longer meet it, so no test provokes the case now.
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks "at most one of two crossing
   requests succeeds" always, but "exactly one" only without traffic or a lost command during the crossing, because
   the rules refuse both when a header arrives meanwhile.
