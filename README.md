@@ -172,10 +172,6 @@ Faults and gaps:
   before the entry in that cycle, and the unit has no input that shows the link leaving U0.
 - `lnh_tx_replay` is proved only to a bounded depth (20 cycles, 16 for the speed-change job), and its local headers
   and Correction write-back are covered by simulation only, see `doc/formal.rst`.
-- The upstream port once sent LUP two cycles after an LCRD_x, because the LUP fell due in about the cycle the
-  LCRD_x was offered, while the host model requires `IDLE_US` of idle link before LUP (`doc/interface.rst`,
-  Transmitting headers). It was seen in a small-build run of `top_pm_timers` before a fix to the test's own
-  timing. The registered runs of both builds no longer meet that timing, so no test provokes the case now.
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks "at most one of two crossing
   requests succeeds" always, but "exactly one" only without traffic or a lost command during the crossing, because
   the rules refuse both when a header arrives meanwhile.
