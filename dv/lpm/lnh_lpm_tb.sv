@@ -931,21 +931,34 @@ module lnh_lpm_tb
 
   // outcomes left by the other tests: LGO_U2 from the port refused, crossed and unanswered, and the partner's
   // requests ended by PM_ENTRY_TIMER or by LPMA
+  // LGO_U2 from the port: a downstream port after U2_TIMEOUT, the upstream port on U2_ENABLE after U1_TIMEOUT
+  task automatic u2_restart(output int idle_start, output int timeout_us);
+    if (UPSTREAM) begin
+      idle_restart(8'd1, 8'd1, idle_start, 1'b0, 1'b1);
+      timeout_us = 1;
+    end else begin
+      idle_restart(8'h00, 8'd1, idle_start);
+      timeout_us = 256;
+    end
+  endtask
+
   task automatic test_outcomes();
     lnh_tb_take_t item;
     int idle_start;
+    int u2_us;
+    int lgo_ticks;
     bit lau;
     ds_u1 = 1'b1;
     ds_u2 = 1'b1;
 
     // refused
-    idle_restart(8'h00, 8'd1, idle_start);
-    initiate_case(LNH_LC_LGO_U2, 256, LNH_LC_LXU, idle_start, "outcomes, refused U2");
+    u2_restart(idle_start, u2_us);
+    initiate_case(LNH_LC_LGO_U2, u2_us, LNH_LC_LXU, idle_start, "outcomes, refused U2");
     set_cfg(8'h00, 8'h00, 1'b0);
     expect_silence(40, "outcomes, refused U2");
 
     // crossed by LGO_U1 from the partner
-    idle_restart(8'h00, 8'd1, idle_start);
+    u2_restart(idle_start, u2_us);
     expect_take(LNH_LC_LGO_U2, 300 * TickCycles, item, "outcomes, crossed U2");
     send_lc(LNH_LC_LGO_U1);
     if (!UPSTREAM) begin
@@ -972,13 +985,14 @@ module lnh_lpm_tb
 
     // unanswered, PM_LC_TIMER requests Recovery
     ltssm_auto = 1'b0;
-    idle_restart(8'h00, 8'd1, idle_start);
+    u2_restart(idle_start, u2_us);
     expect_take(LNH_LC_LGO_U2, 300 * TickCycles, item, "outcomes, unanswered U2");
-    while (recovery_seen == exp_recovery && tick_count - item.ticks <= int'(PmLcUs) + 2) step();
+    left_ticks(item, lgo_ticks, "outcomes, unanswered U2");
+    while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= int'(PmLcUs) + 2) step();
     exp_recovery++;
     if (recovery_seen != exp_recovery) fail("outcomes, unanswered U2: no recovery");
-    else if (recovery_tick - item.ticks != int'(PmLcUs) + 1)
-      fail($sformatf("outcomes, unanswered U2: PM_LC_TIMER expired after %0d ticks", recovery_tick - item.ticks));
+    else if (recovery_tick - lgo_ticks != int'(PmLcUs) + 1)
+      fail($sformatf("outcomes, unanswered U2: PM_LC_TIMER expired after %0d ticks", recovery_tick - lgo_ticks));
     link_state = LNH_LS_RECOVERY;
     step(10);
     set_cfg(8'h00, 8'h00, 1'b0);
