@@ -116,6 +116,13 @@ and maximum delay. Every port is assumed to meet a register of a neighbouring bl
      - 4.0 fF
      -
 
+The unit run of ``lnh_lmp`` times the minimum delay of ``rx_i`` and ``ctl_i`` from the clock at one of the
+unit's own registers instead of the clock port (``set_input_delay -reference_pin``), with the same 30 ps. In the
+hub these inputs come straight from registers of ``lnh_router`` and ``lnh_hubctl_lmp`` on the same clock tree,
+so their data leaves one clock latency and one clock-to-output after the edge. Timed from the clock port, the 96
+flops of ``up_o`` and the 96 of the controller's words would need hold buffers for the whole clock latency of
+the unit, which the hub does not need. The maximum delays of these inputs are unchanged.
+
 The reset input ``rst_ni`` has the same input delays as the other inputs. In the hubs it only drives the
 reset synchronizer, and the synchronized reset drives every other register. In a unit, ``rst_ni`` drives every
 register directly.
@@ -153,6 +160,9 @@ There are no false paths, multicycle paths or clock groups. The following except
   says nothing about the laid-out design. ``lnh.sdc`` turns the checks off when no instance is placed. The flow
   writes its own SDC after synthesis, which does not keep this tool setting, so ``PRE_FLOORPLAN_TCL`` turns the
   checks off again for the floorplan step. From placement on, the reset pins are timed at both corners.
+- In the unit run of ``lnh_lmp``, ``rx_i`` and ``ctl_i`` have their minimum input delay referred to a register
+  clock pin of the unit, as described under Constraints. Every other unit and both hubs time every input from
+  the clock port.
 - The fakeram macros have a single timing view, which is read at both corners. Paths through a macro are
   therefore not scaled between WC and BC.
 - Synthesis timing uses ideal clocks and no wire parasitics, so it is optimistic. Only ``make pnr`` gives
