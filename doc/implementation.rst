@@ -116,12 +116,17 @@ and maximum delay. Every port is assumed to meet a register of a neighbouring bl
      - 4.0 fF
      -
 
-The unit run of ``lnh_lmp`` times the minimum delay of ``rx_i`` and ``ctl_i`` from the clock at one of the
-unit's own registers instead of the clock port (``set_input_delay -reference_pin``), with the same 30 ps. In the
-hub these inputs come straight from registers of ``lnh_router`` and ``lnh_hubctl_lmp`` on the same clock tree,
-so their data leaves one clock latency and one clock-to-output after the edge. Timed from the clock port, the 96
-flops of ``up_o`` and the 96 of the controller's words would need hold buffers for the whole clock latency of
-the unit, which the hub does not need. The maximum delays of these inputs are unchanged.
+A unit run (``make pnr-unit`` and ``make synth-unit``) times the minimum delay of its inputs from the clock at
+one of its own registers instead of the clock port (``set_input_delay -reference_pin``), with the same 30 ps.
+Inside the hub, the inputs of a unit are launched by registers of other units on the same clock tree, so their
+data changes one clock latency and one clock-to-output after the edge. Timed from the clock port, every flop
+that takes an input without logic in between would need hold buffers for the whole clock latency of the unit,
+which the hub does not need. In ``lnh_lmp`` these are the 96 flops of ``up_o``, fed in the hub from registers of
+``lnh_router``, and the 96 flops of the controller's words, fed from ``lnh_hubctl_lmp``. Their hold repair needed
+393 buffers, more than the flow allows for a unit of that size (20 % of its cells), so clock tree synthesis
+stopped. The hubs time their ports from ``clk_i``, and the inputs of a unit that come straight from a hub port
+(``link_i``, for example) meet the port's 30 ps from the clock port only in a hub run. The maximum delays are
+unchanged.
 
 The reset input ``rst_ni`` has the same input delays as the other inputs. In the hubs it only drives the
 reset synchronizer, and the synchronized reset drives every other register. In a unit, ``rst_ni`` drives every
@@ -160,9 +165,9 @@ There are no false paths, multicycle paths or clock groups. The following except
   says nothing about the laid-out design. ``lnh.sdc`` turns the checks off when no instance is placed. The flow
   writes its own SDC after synthesis, which does not keep this tool setting, so ``PRE_FLOORPLAN_TCL`` turns the
   checks off again for the floorplan step. From placement on, the reset pins are timed at both corners.
-- In the unit run of ``lnh_lmp``, ``rx_i`` and ``ctl_i`` have their minimum input delay referred to a register
-  clock pin of the unit, as described under Constraints. Every other unit and both hubs time every input from
-  the clock port.
+- In a unit run the minimum input delays are referred to a register clock pin of the unit, as described under
+  Constraints. The runs of ``lnh_tx_replay``, ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_lpm`` were made
+  before this rule, with every input timed from the clock port.
 - The fakeram macros have a single timing view, which is read at both corners. Paths through a macro are
   therefore not scaled between WC and BC.
 - Synthesis timing uses ideal clocks and no wire parasitics, so it is optimistic. Only ``make pnr`` gives

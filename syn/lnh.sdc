@@ -20,15 +20,13 @@ set_input_delay -clock clk_i -min $input_min $inputs
 set_output_delay -clock clk_i -max $output_max $outputs
 set_output_delay -clock clk_i -min $output_min $outputs
 
-# lmp words of the unit run
-# In the hub, rx_i and ctl_i of lnh_lmp come straight from registers of
-# lnh_router and lnh_hubctl_lmp on the same clock tree. Their minimum delay is
-# therefore taken from the clock at a register of the unit, so that the
-# launching register's clock latency counts as it does in the hub.
-if {$::env(DESIGN_NAME) eq "lnh_lmp"} {
+# unit runs
+# Inside the hub the inputs of a unit are launched by registers of other units
+# on the same clock tree, so a unit run takes their minimum delay from the
+# clock at one of its own registers. The hubs time their ports from clk_i.
+if {![string match lnh_hub_* $::env(DESIGN_NAME)]} {
   set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
-  set_input_delay -clock clk_i -min $input_min -reference_pin $reference_pin \
-    [get_ports {rx_i[*] ctl_i[*]}]
+  set_input_delay -clock clk_i -min $input_min -reference_pin $reference_pin $inputs
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
