@@ -181,6 +181,13 @@ function automatic bit ecc_flip_here(logic [511:0] word, longint slot);
   return 0;
 endfunction
 
+`ifdef LNH_GLS
+// the netlist has no RAM arrays to reach
+always @(ecc_go) begin
+  fail("the RAM backdoor of test_ecc does not exist in the netlist");
+  ecc_done += int'(Cfg.pool_banks) + 1;
+end
+`else
 for (genvar b = 0; b < int'(Cfg.pool_banks); b++) begin : g_pool_backdoor
   always @(ecc_go) begin
     if (ecc_target == EccPool) begin
@@ -216,6 +223,7 @@ always @(ecc_go) begin
   end
   ecc_done++;
 end
+`endif
 
 // bits 2 and 4 lie in the first codeword of a RAM word under a plain or a two-way interleaved layout
 task automatic ecc_apply(int target, int op, int flips, output int flipped);
