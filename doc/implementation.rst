@@ -123,7 +123,7 @@ data changes one clock latency and one clock-to-output after the edge. Timed fro
 that takes an input without logic in between would need hold buffers for the whole clock latency of the unit,
 which the hub does not need. In ``lnh_lmp`` these are the 96 flops of ``up_o``, fed in the hub from registers of
 ``lnh_router``, and the 96 flops of the controller's words, fed from ``lnh_hubctl_lmp``. Their hold repair needed
-393 buffers, more than the flow allows for a unit of that size (20 % of its cells), so clock tree synthesis
+393 buffers, more than the flow allows for a unit of that size, so clock tree synthesis
 stopped. The hubs time their ports from ``clk_i``, and the inputs of a unit that come straight from a hub port
 (``link_i``, for example) meet the port's 30 ps from the clock port only in a hub run. The maximum delays are
 unchanged.
@@ -178,12 +178,13 @@ There are no false paths, multicycle paths or clock groups. The following except
 Results
 =======
 
-The figures below come from one run of each target named in the table. The runs of both hubs and of
+The figures below come from one run of each target named in the table. The runs of the large hub and of
 ``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_router``, ``lnh_sched``, ``lnh_buf``, ``lnh_rx_deframer`` and
 ``lnh_tx_framer`` were made before ITP multicast, link management, power management and the pool's bank arbiter
-were added, and none has been repeated since, so the figures of the hubs, ``lnh_tx_replay``, ``lnh_router``,
-``lnh_sched``, ``lnh_buf`` and ``lnh_tx_framer`` describe an earlier version of those units. The runs of
-``lnh_hubctl``, ``lnh_hubctl_lmp``, ``lnh_itp`` and ``lnh_tx_itp_patch`` were made on this release's RTL.
+were added, and none has been repeated since, so the figures of the large hub, ``lnh_tx_replay``,
+``lnh_router``, ``lnh_sched``, ``lnh_buf`` and ``lnh_tx_framer`` describe an earlier version of those units. The
+runs of the small hub, ``lnh_hubctl``, ``lnh_hubctl_lmp``, ``lnh_itp`` and ``lnh_tx_itp_patch`` were made on
+this release's RTL. The small hub took 43 minutes on three cores of a shared machine.
 Synthesis slack is the worst setup slack at the named corner before
 placement, with ideal clocks and no wire parasitics. The internal figure is the worst path between two registers.
 
@@ -198,11 +199,11 @@ placement, with ideal clocks and no wire parasitics. The internal figure is the 
      - BC slack (ps)
      - WC internal slack (ps)
    * - ``make synth BUILD=small``
-     - 240,835
-     - 40,650
-     - 942.6
-     - 1,377.0
-     - 1,259.1
+     - 301,107
+     - 51,938
+     - 796.7
+     - 1,125.9
+     - 1,078.3
    * - ``make synth BUILD=large``
      - 393,599
      - 63,897
@@ -276,8 +277,9 @@ placement, with ideal clocks and no wire parasitics. The internal figure is the 
      - 1,250.9
      - 1,637.9
 
-The worst paths of both hubs are port paths into ``lnh_tx_replay`` (small build) and into the ``lnh_hubctl``
-counters (large build), which carry the estimated 444 ps input delay.
+The worst paths of both hubs are port paths, which carry the estimated 444 ps input delay. In the small build
+it runs from ``link_i`` into ``lnh_tx_replay`` (21 cells), and in the large build into the ``lnh_hubctl``
+counters. The worst internal path of the small build runs inside a pool reader (19 cells).
 
 Layout
 ------

@@ -101,12 +101,12 @@ one corrupted symbol in 10^4). It lost, duplicated or reordered no header and ca
 or DPPABORT. Its CREDIT_HP_TIMER run at `US_CYCLES` 450 passes.
 
 Synthesis and timing before placement (`make synth`, ASAP7, WC corner, 2.22 ns clock, ideal clocks, no wire
-parasitics), run on the design before ITP multicast, link management, power management and the new pool
-arbiter were added, and not rerun since:
+parasitics). The small build was run on this release. The large build was run before ITP multicast, link
+management, power management and the new pool arbiter were added, and not rerun since.
 
 | Build | Cells | Registers | RAM macros | WC setup slack |
 |---|---|---|---|---|
-| `lnh_hub_small` | 240,835 | 40,650 | 18 | 942.6 ps |
+| `lnh_hub_small` | 301,107 | 51,938 | 18 | 796.7 ps |
 | `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
 
 Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). The units laid out so
