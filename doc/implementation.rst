@@ -327,14 +327,38 @@ and hold slack at both corners.
      - 1,533.4
      - 2.9
      - 13.6
+   * - ``make pnr-unit UNIT=lnh_itp``
+     - 2,716
+     - 173
+     - 1,003.1
+     - 1,177.1
+     - 42.8
+     - 31.7
 
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
-Correction write-back. ``lnh_lpm`` was laid out on this release's RTL. ``make pnr-unit UNIT=lnh_lmp`` stops in
-clock tree synthesis, twice, the second time at a core utilization of 55 % and a placement density of 0.70. The
-96 flops of ``up_o`` take the received LMP words straight from the inputs, and with the 30 ps minimum input delay
-their hold repair needs 393 buffers, more than the flow allows for a unit of that size. In the hub these flops
-are fed from registers of ``lnh_router``, so the failure is one of the unit's boundary, but no layout figure
-exists for ``lnh_lmp``. The other units and the hubs have not been laid out. The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the
-layout of a hub must be made at reduced sizes or unit by unit, and neither has been done for ``lnh_buf``. The
-synthesized netlists have not been simulated.
+Correction write-back. ``lnh_lpm`` and ``lnh_itp`` were laid out on this release's RTL, ``lnh_lpm`` with every
+input timed from the clock port and ``lnh_itp`` with the unit rule of Constraints.
+
+Runs that did not reach a routed design are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Outcome
+   * - ``make pnr-unit UNIT=lnh_router``
+     - On this release's RTL with every input timed from the clock port, clock tree synthesis stopped. Hold
+       repair found 1,624 endpoints in violation and stopped at the flow's buffer limit after 2,409 buffers.
+       The router is not laid out again here because its RTL is being changed.
+   * - ``make pnr-unit UNIT=lnh_itp``
+     - The first run, with every input timed from the clock port, stopped in clock tree synthesis with 202
+       endpoints in hold violation (worst -72.8 ps) after 250 buffers. The second run, with the unit rule,
+       found no hold violation after clock tree synthesis and is the one in the table above.
+   * - ``make pnr-unit UNIT=lnh_lmp``
+     - Two earlier runs, with every input timed from the clock port, stopped in clock tree synthesis, the second
+       at a core utilization of 55 % and a placement density of 0.70. See Constraints for the cause.
+
+The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the layout of a hub
+must be made at reduced sizes or unit by unit, and neither has been done for ``lnh_buf``.

@@ -755,6 +755,90 @@ Entries count moves from U0 to U1 and to U2, and moves from U1 to U2 are counted
      - Clean 1.497 GB/s, with power transitions and errors 0.735 GB/s (0.491 of clean). Port 0 entered U2
        twice and never U1. 8 replies of the host were sent again after an ERDY.
 
+Gate-level simulation
+=====================
+
+``make gls`` simulates the synthesized netlist of ``lnh_hub_small`` (``1_2_yosys.v`` of the flow's synthesis
+step, which it runs first when the netlist is missing or out of date). The cells are the platform's behavioural
+models, the ``*RVT*.v`` files and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they
+lie. The fakeram macros are modelled in ``dv/gls/lnh_gls_fakeram.v`` from the ports and timing arcs of their LEF
+and Liberty views. Both ports of a macro act at the rising clock edge, and a read returns the word before a
+write at the same edge. The read port drives X after a cycle without a read, and an unknown enable or address
+makes the addressed word or the whole array unknown. ``make gls`` is not part of ``make ci``.
+
+The top-level testbench cannot run in Icarus 13. Icarus stops with a syntax error at the first named assignment
+pattern of a struct in ``lnh_pkg`` (``LNH_CFG_SMALL``), and it has no DPI-C, which ``lnh_tb_pkg`` imports for
+the reference model. The RTL cannot be read by Icarus for the same first reason. The work is therefore split
+between two simulators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Check
+     - Simulator
+     - What it does
+   * - ``gls-xcheck``
+     - Icarus 13
+     - ``dv/gls/lnh_gls_tb.v``, plain Verilog. Every register of the netlist starts at X, and those without a
+       reset stay at X until they are written. After reset every control output (``tx_sym_o`` valid,
+       ``link_req_o``, ``apb_rsp_o`` ready and error, ``irq_o``) and every valid symbol word must be known in
+       every cycle. Ports 0 and 1 are wired to each other over three cycles and port 2 to itself at Gen 1, so
+       that the link commands, the LMP exchange and the credits run between the hub's own ports. The controller
+       reads ``ID``, writes ``HUB_CFG`` and sends a DPH with a 16-byte DPP upstream through ``MBX_TX``. The DPH
+       comes back on port 1, is routed upstream again and keeps circulating, and its DW0 and a DPP word must each
+       be seen at least twice on port 0. The counters of ports 0 to 2 are read at the end.
+   * - ``gls-xcheck``
+     - Verilator
+     - The same testbench on the RTL, from random initial values. Every output of the netlist must match the
+       RTL's in every cycle (``trace.txt``), with symbol words compared only while valid and APB read data only
+       in the access phase.
+   * - ``gls-top_smoke``, ``gls-top_errors``
+     - Verilator
+     - top_smoke and top_errors of ``dv/top`` on the netlist, built with ``LNH_GLS`` defined. Registers start
+       from random values (``--x-initial unique``, ``+verilator+rand+reset+2``), because Verilator has no X.
+       ``LNH_GLS`` replaces the RAM backdoor of top_ecc, which has no arrays to reach in the netlist.
+
+Results
+-------
+
+The netlist used for the figures below comes from ``make synth BUILD=small`` on this release (301,107 cells,
+of which 44,244 are flip-flops without reset and 7,676 with an asynchronous reset, and 18 ``fakeram7_256x32``
+macros). The Icarus run of 2,035 cycles takes 28 minutes on a shared machine, including about three minutes to load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Check
+     - Result line
+     - Finding
+   * - ``make gls-xcheck``
+     - ``FAIL gls-xcheck``
+     - The RTL run passes, and two runs from different random initial states (seeds 3 and 11) gave the same trace. The netlist matches it in every
+       output for the first 703 cycles, through reset, the link commands, the LMP exchange and the credits of
+       ports 0 to 2 and the start of the controller's DPH. In cycle 704 the last DPP word of the DPH leaves
+       port 0 as X, and from cycle 705 on port 0's ``tx_sym_o`` valid and count are X, so the netlist reports
+       3,987 unknown outputs and sees the DPH once instead of twice.
+   * - ``make gls-top_smoke``, ``make gls-top_errors``
+     - not run
+     - The Verilator build of the netlist with the top-level testbench had not finished when these figures
+       were recorded.
+
+The X of ``gls-xcheck`` was traced in a waveform of cycles 688 to 708. The controller's writer
+(``u_buf.g_writer[5]``) keeps the line it assembles in ``line_q``, which has no reset, and writes the whole line
+to the pool when the 16-byte DPP ends. Bytes 16 to 31 of that line were never written since reset, so two of
+the line's four SECDED codewords are X, and so are their check bits. When a pool reader takes the line back,
+``corr`` and ``uncorr`` are the OR of the single and double error flags of all four codewords, so they are X,
+and with them the reader's ``snap_bad_q`` and the bad flag of the DPP's last beat. The framer's choice between
+END and DPPABORT and its state after it become X. In silicon the bytes past a DPP hold old but consistent
+values, so the flags are 0 and the DPP leaves intact, but two things follow. The error flags of a DPP depend on
+pool bytes that do not belong to it, so a double error in those bytes marks a good DPP bad. And a
+four-state simulation, of the RTL or of the netlist, cannot pass any DPP whose length is not a multiple of 32
+bytes from a writer that has not yet filled a whole line since reset. Zeroing the bytes past the end in the last
+line of a stream, or taking the flags only from codewords that hold DPP bytes, would remove both. The writer
+and the reader are outside this change, so the fault is listed in the README's known issues.
+
 Coverage
 ========
 
