@@ -36,6 +36,10 @@ Targets
    * - ``make pnr-unit UNIT=name``
      - one unit
      - As ``pnr``, for designs too large to lay out whole.
+   * - ``make gls``
+     - ``lnh_hub_small``
+     - The flow's synthesis, then simulation of the netlist (see Gate-level simulation). Fails when any of its
+       three checks fails.
 
 Each top has its own work folder, ``build/syn/<top>``, with the flow's ``logs``, ``reports``, ``results`` and
 ``objects`` below it. The flow runs on four cores (``SYN_CORES``). The timing script writes two files to the
@@ -362,3 +366,25 @@ Runs that did not reach a routed design are listed below.
 
 The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the layout of a hub
 must be made at reduced sizes or unit by unit, and neither has been done for ``lnh_buf``.
+
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the netlist of ``make synth BUILD=small`` (301,107 cells, 18 fakeram macros) with the
+platform's cell models and the macro models of ``dv/gls``. The checks and their simulators are described in
+``doc/verification.rst`` (Gate-level simulation).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Result line
+     - Run
+   * - ``make gls-xcheck``
+     - ``FAIL gls-xcheck``
+     - Icarus 13, 2,035 cycles from X, 28 minutes. Outputs match the RTL for 703 cycles, then the last word of a
+       16-byte DPP from the controller and port 0's symbol valid become X.
+   * - ``make gls-top_smoke``, ``make gls-top_errors``
+     - not run
+     - The Verilator build of the netlist had not finished.

@@ -72,6 +72,7 @@ packages and runs it.
 | `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
+| `make gls` | Synthesis of `lnh_hub_small`, then its netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. |
 | `make test-NAME` | One test. |
 
@@ -109,8 +110,9 @@ management, power management and the new pool arbiter were added, and not rerun 
 | `lnh_hub_small` | 301,107 | 51,938 | 18 | 796.7 ps |
 | `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
 
-Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). The units laid out so
-far and their figures are listed in `doc/implementation.rst`.
+Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_tx_replay`,
+`lnh_rx_deframer`, `lnh_rx_ack`, `lnh_lpm` and `lnh_itp` are routed with no DRC violation and positive setup and
+hold slack at both corners. Their figures, and the runs that stopped, are listed in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -176,10 +178,17 @@ Faults and gaps:
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks "at most one of two crossing
   requests succeeds" always, but "exactly one" only without traffic or a lost command during the crossing, because
   the rules refuse both when a header arrives meanwhile.
-- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. `make pnr-unit
-  UNIT=lnh_lmp` stops in clock tree synthesis in two attempts, because hold repair of the 96 flops that take the
-  received LMP words straight from the unit's inputs needs more buffers than the flow allows, so `lnh_lmp` has no
-  layout figure. The synthesized netlist has not been simulated.
+- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. A unit run now times the
+  minimum delay of its inputs from a register clock of the unit, because inside the hub they are launched by
+  registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp` and
+  `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed straight from the inputs needed
+  more buffers than the flow allows. The inputs that come straight from a hub port are checked against the
+  port's delay only in a hub run, which has not been made.
+- `make gls-xcheck` fails. In the netlist started from X, the controller's pool writer leaves bytes 16 to 31 of
+  the line of a 16-byte DPP unwritten, so two SECDED codewords of the line are X. The pool reader takes its error
+  flags from all four codewords of the line, so the DPP's bad flag is X and port 0's output becomes X from cycle
+  705 on (`doc/verification.rst`, Gate-level simulation). In silicon the flags are 0, but a double error in the
+  bytes past a DPP marks the DPP bad, and no four-state simulation can pass such a DPP.
 - `make coverage` measures 98.7 % of lines and 98.3 % of branch arms. The test plan defines no cover points yet,
   and the tests of the common blocks, the unit tests of the new link and ITP units and the SVA testbenches are
   not run under coverage.
