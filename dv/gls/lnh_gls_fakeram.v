@@ -1,9 +1,7 @@
-// Gate-level models of the ASAP7 fakeram macros. Names and pins follow the
-// platform LEF and Liberty, which is why they lack the lnh_ prefix. Both ports
-// read at the rising clock edge, before a write at the same edge. The read
-// port drives X after a cycle without a read, and an unknown enable or address
-// makes the word or the whole array unknown, so that the netlist is checked for
-// holding the last read word and for known controls.
+// Names and pins follow the platform LEF and Liberty, which is why they lack the
+// lnh_ prefix. The read port drives X after a cycle without a read, and an
+// unknown enable or address spoils the word or the whole array, so that the
+// netlist is checked for holding the last read word and for known controls.
 
 module fakeram7_256x32 (
     input             clk,

@@ -1,8 +1,5 @@
-// Netlist check of lnh_hub_small in plain Verilog, so that Icarus can run it.
-// Every control output must be known from a few cycles after reset on. Ports 0
-// and 1 are wired to each other and port 2 to itself, the controller sends a
-// DPH with a DPP upstream, and the registers read at the end are compared
-// with the RTL through the trace of every output.
+// Plain Verilog, because Icarus reads neither lnh_pkg nor the testbench of
+// dv/top. Struct ports are taken as flat vectors in their packed order.
 
 `timescale 1ns / 1ps
 

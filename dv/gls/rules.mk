@@ -11,8 +11,8 @@ GLS_VERILATOR_WAIVERS := -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
 .PHONY: gls gls-netlist gls-xcheck $(GLS_TESTS:%=gls-%)
 
-# The netlist check runs in Icarus, which starts every register at X. The testbench of dv/top needs classes,
-# mailboxes and DPI-C, which Icarus does not take, so its tests run on the netlist in Verilator.
+# The netlist check runs in Icarus, which starts every register at X. Icarus reads neither lnh_pkg nor the
+# DPI-C imports of dv/top, so the tests of dv/top run on the netlist in Verilator.
 gls:
 	@status=0; \
 	$(MAKE) --no-print-directory gls-netlist || exit 1; \
