@@ -338,11 +338,18 @@ and hold slack at both corners.
      - 1,177.1
      - 42.8
      - 31.7
+   * - ``make pnr-unit UNIT=lnh_tx_itp_patch``
+     - 2,696
+     - 79
+     - 988.5
+     - 1,191.8
+     - 22.6
+     - 24.4
 
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
-Correction write-back. ``lnh_lpm`` and ``lnh_itp`` were laid out on this release's RTL, ``lnh_lpm`` with every
-input timed from the clock port and ``lnh_itp`` with the unit rule of Constraints.
+Correction write-back. ``lnh_lpm``, ``lnh_itp`` and ``lnh_tx_itp_patch`` were laid out on this release's RTL,
+``lnh_lpm`` with every input timed from the clock port and the others with the unit rule of Constraints.
 
 Runs that did not reach a routed design are listed below.
 

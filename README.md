@@ -111,7 +111,7 @@ management, power management and the new pool arbiter were added, and not rerun 
 | `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
 
 Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_tx_replay`,
-`lnh_rx_deframer`, `lnh_rx_ack`, `lnh_lpm` and `lnh_itp` are routed with no DRC violation and positive setup and
+`lnh_rx_deframer`, `lnh_rx_ack`, `lnh_lpm`, `lnh_itp` and `lnh_tx_itp_patch` are routed with no DRC violation and positive setup and
 hold slack at both corners. Their figures, and the runs that stopped, are listed in `doc/implementation.rst`.
 
 ## Known issues
