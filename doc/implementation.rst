@@ -345,11 +345,19 @@ and hold slack at both corners.
      - 1,191.8
      - 22.6
      - 24.4
+   * - ``make pnr-unit UNIT=lnh_lmp``
+     - 4,374
+     - 297
+     - 924.8
+     - 1,140.7
+     - 43.0
+     - 35.2
 
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
 Correction write-back. ``lnh_lpm``, ``lnh_itp`` and ``lnh_tx_itp_patch`` were laid out on this release's RTL,
-``lnh_lpm`` with every input timed from the clock port and the others with the unit rule of Constraints.
+``lnh_lpm`` with every input timed from the clock port and the others with the unit rule of Constraints. With
+that rule, clock tree synthesis of ``lnh_itp``, ``lnh_tx_itp_patch`` and ``lnh_lmp`` found no hold violation.
 
 Runs that did not reach a routed design are listed below.
 
@@ -369,7 +377,8 @@ Runs that did not reach a routed design are listed below.
        found no hold violation after clock tree synthesis and is the one in the table above.
    * - ``make pnr-unit UNIT=lnh_lmp``
      - Two earlier runs, with every input timed from the clock port, stopped in clock tree synthesis, the second
-       at a core utilization of 55 % and a placement density of 0.70. See Constraints for the cause.
+       at a core utilization of 55 % and a placement density of 0.70. See Constraints for the cause. The third
+       run, with the unit rule, is the one in the table above.
 
 The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the layout of a hub
 must be made at reduced sizes or unit by unit, and neither has been done for ``lnh_buf``.

@@ -111,7 +111,7 @@ management, power management and the new pool arbiter were added, and not rerun 
 | `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
 
 Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_tx_replay`,
-`lnh_rx_deframer`, `lnh_rx_ack`, `lnh_lpm`, `lnh_itp` and `lnh_tx_itp_patch` are routed with no DRC violation and positive setup and
+`lnh_rx_deframer`, `lnh_rx_ack`, `lnh_lpm`, `lnh_itp`, `lnh_tx_itp_patch` and `lnh_lmp` are routed with no DRC violation and positive setup and
 hold slack at both corners. Their figures, and the runs that stopped, are listed in `doc/implementation.rst`.
 
 ## Known issues
@@ -182,8 +182,9 @@ Faults and gaps:
   minimum delay of its inputs from a register clock of the unit, because inside the hub they are launched by
   registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp` and
   `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed straight from the inputs needed
-  more buffers than the flow allows. The inputs that come straight from a hub port are checked against the
-  port's delay only in a hub run, which has not been made.
+  more buffers than the flow allows. `lnh_itp` and `lnh_lmp` then passed with the new rule, and `lnh_router`,
+  whose RTL is being changed, has not been run with it. The inputs that come straight from a hub port are checked
+  against the port's delay only in a hub run, which has not been made.
 - `make gls-xcheck` fails. In the netlist started from X, the controller's pool writer leaves bytes 16 to 31 of
   the line of a 16-byte DPP unwritten, so two SECDED codewords of the line are X. The pool reader takes its error
   flags from all four codewords of the line, so the DPP's bad flag is X and port 0's output becomes X from cycle
