@@ -380,8 +380,10 @@ Runs that did not reach a routed design are listed below.
        at a core utilization of 55 % and a placement density of 0.70. See Constraints for the cause. The third
        run, with the unit rule, is the one in the table above.
 
-The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the layout of a hub
-must be made at reduced sizes or unit by unit, and neither has been done for ``lnh_buf``.
+``lnh_hubctl_lmp``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_buf_slots``, ``lnh_router``, ``lnh_sched``,
+``lnh_tx_framer``, ``lnh_hubctl`` and the pool's writer and reader have no layout figure. The small build
+contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the layout of a hub must be made at
+reduced sizes or unit by unit, and neither has been done for ``lnh_buf``.
 
 Gate-level simulation
 ---------------------
