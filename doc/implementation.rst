@@ -36,6 +36,10 @@ Targets
    * - ``make pnr-unit UNIT=name``
      - one unit
      - As ``pnr``, for designs too large to lay out whole.
+   * - ``make gls``
+     - ``lnh_hub_small``
+     - The flow's synthesis, then simulation of the netlist (see Gate-level simulation). Fails when any of its
+       three checks fails.
 
 Each top has its own work folder, ``build/syn/<top>``, with the flow's ``logs``, ``reports``, ``results`` and
 ``objects`` below it. The flow runs on four cores (``SYN_CORES``). The timing script writes two files to the
@@ -116,6 +120,18 @@ and maximum delay. Every port is assumed to meet a register of a neighbouring bl
      - 4.0 fF
      -
 
+A unit run (``make pnr-unit`` and ``make synth-unit``) times the minimum delay of its inputs from the clock at
+one of its own registers instead of the clock port (``set_input_delay -reference_pin``), with the same 30 ps.
+Inside the hub, the inputs of a unit are launched by registers of other units on the same clock tree, so their
+data changes one clock latency and one clock-to-output after the edge. Timed from the clock port, every flop
+that takes an input without logic in between would need hold buffers for the whole clock latency of the unit,
+which the hub does not need. In ``lnh_lmp`` these are the 96 flops of ``up_o``, fed in the hub from registers of
+``lnh_router``, and the 96 flops of the controller's words, fed from ``lnh_hubctl_lmp``. Their hold repair needed
+393 buffers, more than the flow allows for a unit of that size, so clock tree synthesis
+stopped. The hubs time their ports from ``clk_i``, and the inputs of a unit that come straight from a hub port
+(``link_i``, for example) meet the port's 30 ps from the clock port only in a hub run. The maximum delays are
+unchanged.
+
 The reset input ``rst_ni`` has the same input delays as the other inputs. In the hubs it only drives the
 reset synchronizer, and the synchronized reset drives every other register. In a unit, ``rst_ni`` drives every
 register directly.
@@ -153,6 +169,9 @@ There are no false paths, multicycle paths or clock groups. The following except
   says nothing about the laid-out design. ``lnh.sdc`` turns the checks off when no instance is placed. The flow
   writes its own SDC after synthesis, which does not keep this tool setting, so ``PRE_FLOORPLAN_TCL`` turns the
   checks off again for the floorplan step. From placement on, the reset pins are timed at both corners.
+- In a unit run the minimum input delays are referred to a register clock pin of the unit, as described under
+  Constraints. The runs of ``lnh_tx_replay``, ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_lpm`` were made
+  before this rule, with every input timed from the clock port.
 - The fakeram macros have a single timing view, which is read at both corners. Paths through a macro are
   therefore not scaled between WC and BC.
 - Synthesis timing uses ideal clocks and no wire parasitics, so it is optimistic. Only ``make pnr`` gives
@@ -163,12 +182,13 @@ There are no false paths, multicycle paths or clock groups. The following except
 Results
 =======
 
-The figures below come from one run of each target named in the table. The runs of both hubs and of
+The figures below come from one run of each target named in the table. The runs of the large hub and of
 ``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_router``, ``lnh_sched``, ``lnh_buf``, ``lnh_rx_deframer`` and
 ``lnh_tx_framer`` were made before ITP multicast, link management, power management and the pool's bank arbiter
-were added, and none has been repeated since, so the figures of the hubs, ``lnh_tx_replay``, ``lnh_router``,
-``lnh_sched``, ``lnh_buf`` and ``lnh_tx_framer`` describe an earlier version of those units. The runs of
-``lnh_hubctl``, ``lnh_hubctl_lmp``, ``lnh_itp`` and ``lnh_tx_itp_patch`` were made on this release's RTL.
+were added, and none has been repeated since, so the figures of the large hub, ``lnh_tx_replay``,
+``lnh_router``, ``lnh_sched``, ``lnh_buf`` and ``lnh_tx_framer`` describe an earlier version of those units. The
+runs of the small hub, ``lnh_hubctl``, ``lnh_hubctl_lmp``, ``lnh_itp`` and ``lnh_tx_itp_patch`` were made on
+this release's RTL. The small hub took 43 minutes on three cores of a shared machine.
 Synthesis slack is the worst setup slack at the named corner before
 placement, with ideal clocks and no wire parasitics. The internal figure is the worst path between two registers.
 
@@ -183,11 +203,11 @@ placement, with ideal clocks and no wire parasitics. The internal figure is the 
      - BC slack (ps)
      - WC internal slack (ps)
    * - ``make synth BUILD=small``
-     - 240,835
-     - 40,650
-     - 942.6
-     - 1,377.0
-     - 1,259.1
+     - 301,107
+     - 51,938
+     - 796.7
+     - 1,125.9
+     - 1,078.3
    * - ``make synth BUILD=large``
      - 393,599
      - 63,897
@@ -261,8 +281,9 @@ placement, with ideal clocks and no wire parasitics. The internal figure is the 
      - 1,250.9
      - 1,637.9
 
-The worst paths of both hubs are port paths into ``lnh_tx_replay`` (small build) and into the ``lnh_hubctl``
-counters (large build), which carry the estimated 444 ps input delay.
+The worst paths of both hubs are port paths, which carry the estimated 444 ps input delay. In the small build
+it runs from ``link_i`` into ``lnh_tx_replay`` (21 cells), and in the large build into the ``lnh_hubctl``
+counters. The worst internal path of the small build runs inside a pool reader (19 cells).
 
 Layout
 ------
@@ -310,14 +331,78 @@ and hold slack at both corners.
      - 1,533.4
      - 2.9
      - 13.6
+   * - ``make pnr-unit UNIT=lnh_itp``
+     - 2,716
+     - 173
+     - 1,003.1
+     - 1,177.1
+     - 42.8
+     - 31.7
+   * - ``make pnr-unit UNIT=lnh_tx_itp_patch``
+     - 2,696
+     - 79
+     - 988.5
+     - 1,191.8
+     - 22.6
+     - 24.4
+   * - ``make pnr-unit UNIT=lnh_lmp``
+     - 4,374
+     - 297
+     - 924.8
+     - 1,140.7
+     - 43.0
+     - 35.2
 
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
-Correction write-back. ``lnh_lpm`` was laid out on this release's RTL. ``make pnr-unit UNIT=lnh_lmp`` stops in
-clock tree synthesis, twice, the second time at a core utilization of 55 % and a placement density of 0.70. The
-96 flops of ``up_o`` take the received LMP words straight from the inputs, and with the 30 ps minimum input delay
-their hold repair needs 393 buffers, more than the flow allows for a unit of that size. In the hub these flops
-are fed from registers of ``lnh_router``, so the failure is one of the unit's boundary, but no layout figure
-exists for ``lnh_lmp``. The other units and the hubs have not been laid out. The small build contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the
-layout of a hub must be made at reduced sizes or unit by unit, and neither has been done for ``lnh_buf``. The
-synthesized netlists have not been simulated.
+Correction write-back. ``lnh_lpm``, ``lnh_itp`` and ``lnh_tx_itp_patch`` were laid out on this release's RTL,
+``lnh_lpm`` with every input timed from the clock port and the others with the unit rule of Constraints. With
+that rule, clock tree synthesis of ``lnh_itp``, ``lnh_tx_itp_patch`` and ``lnh_lmp`` found no hold violation.
+
+Runs that did not reach a routed design are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Outcome
+   * - ``make pnr-unit UNIT=lnh_router``
+     - On this release's RTL with every input timed from the clock port, clock tree synthesis stopped. Hold
+       repair found 1,624 endpoints in violation and stopped at the flow's buffer limit after 2,409 buffers.
+       The router is not laid out again here because its RTL is being changed.
+   * - ``make pnr-unit UNIT=lnh_itp``
+     - The first run, with every input timed from the clock port, stopped in clock tree synthesis with 202
+       endpoints in hold violation (worst -72.8 ps) after 250 buffers. The second run, with the unit rule,
+       found no hold violation after clock tree synthesis and is the one in the table above.
+   * - ``make pnr-unit UNIT=lnh_lmp``
+     - Two earlier runs, with every input timed from the clock port, stopped in clock tree synthesis, the second
+       at a core utilization of 55 % and a placement density of 0.70. See Constraints for the cause. The third
+       run, with the unit rule, is the one in the table above.
+
+``lnh_hubctl_lmp``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_buf_slots``, ``lnh_router``, ``lnh_sched``,
+``lnh_tx_framer``, ``lnh_hubctl`` and the pool's writer and reader have no layout figure. The small build
+contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the layout of a hub must be made at
+reduced sizes or unit by unit, and neither has been done for ``lnh_buf``.
+
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the netlist of ``make synth BUILD=small`` (301,107 cells, 18 fakeram macros) with the
+platform's cell models and the macro models of ``dv/gls``. The checks and their simulators are described in
+``doc/verification.rst`` (Gate-level simulation).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Result line
+     - Run
+   * - ``make gls-xcheck``
+     - ``FAIL gls-xcheck``
+     - Icarus 13, 2,035 cycles from X, 28 minutes. Outputs match the RTL for 703 cycles, then the last word of a
+       16-byte DPP from the controller and port 0's symbol valid become X.
+   * - ``make gls-top_smoke``, ``make gls-top_errors``
+     - not run
+     - The Verilator build of the netlist had not finished.

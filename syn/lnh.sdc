@@ -20,6 +20,15 @@ set_input_delay -clock clk_i -min $input_min $inputs
 set_output_delay -clock clk_i -max $output_max $outputs
 set_output_delay -clock clk_i -min $output_min $outputs
 
+# unit runs
+# Inside the hub the inputs of a unit are launched by registers of other units
+# on the same clock tree, so a unit run takes their minimum delay from the
+# clock at one of its own registers. The hubs time their ports from clk_i.
+if {![string match lnh_hub_* $::env(DESIGN_NAME)]} {
+  set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+  set_input_delay -clock clk_i -min $input_min -reference_pin $reference_pin $inputs
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4.0 $outputs
 

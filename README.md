@@ -74,6 +74,7 @@ packages and runs it.
 | `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
+| `make gls` | Synthesis of `lnh_hub_small`, then its netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 90 rows 73 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
 | `make test-NAME` | One test. |
 
@@ -110,16 +111,17 @@ one corrupted symbol in 10^4). It lost, duplicated or reordered no header and ca
 or DPPABORT. Its CREDIT_HP_TIMER run at `US_CYCLES` 450 passes.
 
 Synthesis and timing before placement (`make synth`, ASAP7, WC corner, 2.22 ns clock, ideal clocks, no wire
-parasitics), run on the design before ITP multicast, link management, power management and the new pool
-arbiter were added, and not rerun since:
+parasitics). The small build was run on this release. The large build was run before ITP multicast, link
+management, power management and the new pool arbiter were added, and not rerun since.
 
 | Build | Cells | Registers | RAM macros | WC setup slack |
 |---|---|---|---|---|
-| `lnh_hub_small` | 240,835 | 40,650 | 18 | 942.6 ps |
+| `lnh_hub_small` | 301,107 | 51,938 | 18 | 796.7 ps |
 | `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
 
-Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). The units laid out so
-far and their figures are listed in `doc/implementation.rst`.
+Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_tx_replay`,
+`lnh_rx_deframer`, `lnh_rx_ack`, `lnh_lpm`, `lnh_itp`, `lnh_tx_itp_patch` and `lnh_lmp` are routed with no DRC violation and positive setup and
+hold slack at both corners. Their figures, and the runs that stopped, are listed in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -183,10 +185,18 @@ Faults and gaps:
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks "at most one of two crossing
   requests succeeds" always, but "exactly one" only without traffic or a lost command during the crossing, because
   the rules refuse both when a header arrives meanwhile.
-- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. `make pnr-unit
-  UNIT=lnh_lmp` stops in clock tree synthesis in two attempts, because hold repair of the 96 flops that take the
-  received LMP words straight from the unit's inputs needs more buffers than the flow allows, so `lnh_lmp` has no
-  layout figure. The synthesized netlist has not been simulated.
+- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. A unit run now times the
+  minimum delay of its inputs from a register clock of the unit, because inside the hub they are launched by
+  registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp` and
+  `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed straight from the inputs needed
+  more buffers than the flow allows. `lnh_itp` and `lnh_lmp` then passed with the new rule, and `lnh_router`,
+  whose RTL is being changed, has not been run with it. The inputs that come straight from a hub port are checked
+  against the port's delay only in a hub run, which has not been made.
+- `make gls-xcheck` fails. In the netlist started from X, the controller's pool writer leaves bytes 16 to 31 of
+  the line of a 16-byte DPP unwritten, so two SECDED codewords of the line are X. The pool reader takes its error
+  flags from all four codewords of the line, so the DPP's bad flag is X and port 0's output becomes X from cycle
+  705 on (`doc/verification.rst`, Gate-level simulation). In silicon the flags are 0, but a double error in the
+  bytes past a DPP marks the DPP bad, and no four-state simulation can pass such a DPP.
 - `make coverage` measures 98.7 % of lines and 99.0 % of branch arms of `rtl/` over every unit and top-level
   test, and hits 347 of the 395 functional bins that are not excluded, so it fails. The 48 bins not hit are all
   at the top level: ITP copies from a Gen 1 upstream link (no test sends one) and to ports 2, 5 and 6 at Gen 1, 27
