@@ -124,90 +124,194 @@ releases the descriptor.
 Cut-through forwarding
 ======================
 
-A cut-through DPH starts once its writer has taken in the start threshold of its speed pair, which the Forwarding
-section of the interface specification lists. The scheduler compares the slot's byte count with the threshold,
-so the header path (header store read, ``lnh_tx_replay``, framer) runs while the DPP keeps arriving. The pool
-reader of the egress starts on the slot when the scheduler reads the picked header from the header store, so the
-first lines are on their way while the header travels to the framer. The framer sends the start set once the
-first beat is there. Every line that the writer has not stored when the reader reaches it is handed to the
-reader by the bank in the cycle its write is granted, so such a line waits for one bank grant and not two.
+A cut-through DPH no longer waits for its DPP in the pool. The reader of the egress that is bound to the slot
+takes the DPP from its writer's window, the writer's open line as the assembler holds it, and the pool read
+with its bank wait and SECDED is only the fallback for a line the reader did not take from the window. The
+start rule has two parts:
 
-The threshold is chosen so that every line of the DPP reaches the framer before the egress needs it, while the
-ingress delivers at its contract rate less the SKP margin and every line waits the full bank bound. The budget
-counts from the cycle in which the writer has taken in the threshold byte x.
+- ``lnh_sched`` picks a cut-through DPH as soon as it is queued and its slot reports ``cut_ready``, which with
+  ``CUT_LINES`` at 0 is from the bind on (``lnh_cut_bytes`` is 0 for every pair). The header therefore travels
+  through the header store, ``lnh_tx_replay`` and the framer while the DPP arrives, as a TP's does.
+- The reader gives the framer the DPP's first beat, and the framer sends the start set only with that beat,
+  once the writer has taken in the start threshold x = 8 bytes (``LNH_CUT_GATE_BYTES``), the same for every
+  speed pair and both builds, and every line ahead of the first line the reader takes from the window is in the
+  reader's buffer. A read that took no line from the window (the slot was closed, or the writer was already
+  more lines ahead than the reader holds) waits for its first two lines as before.
+
+The window, the fallback and the reader's rules are described in ``doc/units/buf.rst`` (Window, Readers). The
+budget below counts cycles of ``clk_i`` and names every term. It has three parts: the latency with the hub
+idle, the window path under the worst load the Rates section allows, and the fallback to the pool.
+
+Terms
+-----
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 12 58 30
 
    * - Term
+     - Meaning
      - Value
-   * - Line k complete in the writer
-     - (32k + 32 - x + 16) / r_i + 1 cycles, with r_i the ingress rate in bytes per cycle (2.689 on Gen 2, 1.111
-       on Gen 1), 16 bytes of SKP margin and one cycle because bytes arrive in beats of four
-   * - Writer to framer, P
-     - 9 cycles: line queue, bank, RAM, capture, correction, reader buffer and queue, framer skid buffer (the
-       register path is 8 cycles, so P holds 1 cycle of slack)
-   * - Bank wait, W
-     - at most 2·NE-1 cycles, 11 in the small build and 17 in the large build
-   * - Threshold to DPH start, S
-     - at least 14 cycles, every one a register stage that a header passes at idle without waiting: the
-       writer's byte count, the slot state, the scheduler's qualification register, the header store request,
-       three cycles of header store read, the prefetch buffer and ``lnh_tx_replay`` (9), then the framer's header
-       register, its read request, the reader's confirmation of its early start, the reader queue and the
-       framer skid buffer, after which the framer takes the header with the first beat (5)
-   * - DPH start to the first data beat
-     - 2 cycles, in which the framer moves two words while its output is empty, then k_e words at the egress
-       rate w_e (0.672 or 0.278 words per cycle), with k_e = 5 on Gen 2 (the rest of the start set, header,
-       replica and SDPSTART) and 4 on Gen 1
-   * - DPH start to line k at the framer
-     - the same, plus 8k words at the egress rate
+   * - R_i, R_e
+     - ingress and egress rate in words per cycle
+     - 1210/1800 (Gen 2), 500/1800 (Gen 1)
+   * - D
+     - deframer: beat j of a DPP (bytes 4j to 4j+3) is on ``dpp_i`` of ``lnh_buf`` this many cycles after the
+       word that holds symbol 4j+11 of the DPP's bytes is on ``rx_sym_i``. The bytes are counted on through the
+       CRC-32 and the DPPEND set, because the CRC-32 strip holds four bytes back and the deframer four more
+       symbols, so the final beat, which carries ``last`` and ``bad``, leaves with the DPPEND set
+     - 4 (measured, ``make test-top_perf`` traced)
+   * - P_w
+     - window path, from the cycle a beat is on ``dpp_i`` to the cycle the framer can take it: writer input
+       register, staging FIFO, assembler (count and line), window register in ``lnh_buf``, reader line buffer,
+       reader output queue, framer skid buffer
+     - 7
+   * - G
+     - gate to start set: from the cycle the beat that brings the writer to x bytes (the gate beat) is on
+       ``dpp_i`` to the cycle the start set is first offered on ``tx_sym_o``: writer (3), window register,
+       reader line buffer, from which the first beat leaves (5 in all), reader output queue, framer skid
+       buffer, with which the framer takes the header, framer item register and output register (4)
+     - 9
+   * - k_e
+     - words the framer sends between the start set and the first data word that it generates at the egress
+       rate: the rest of the header, the replica on Gen 2, SDPSTART (two more leave while its output is empty)
+     - 5 (Gen 2), 4 (Gen 1)
+   * - H
+     - header path at idle: last header symbol to the scheduler's header store request, 13 cycles for a TP
+       and 14 for a DPH, whose slot state is registered once more, then the header store, the prefetch buffer
+       and ``lnh_tx_replay`` to the framer (7), the framer's read request and the reader's confirmation of
+       its early start (2), then the first beat as in G
+     - the first beat can leave 24 cycles after the last header symbol
+   * - W
+     - bank wait bound, 2·NE-1
+     - 11 (small), 17 (large)
+   * - P_p
+     - pool path after a grant: bank select register, RAM, capture, correction, reader line buffer, reader
+       output queue, framer skid buffer
+     - 7
+   * - L
+     - lines a reader holds, 1 + ⌈(W+8)/11⌉
+     - 3 (small), 4 (large)
 
-Every line must arrive in time, which gives the smallest multiple of four with
-x ≥ 48 + r_i·(1 + P + W - S - 2) - k_e·r_i / w_e. The 1 is the beat rounding in the writer and the 2 are the
-two framer cycles before the egress rate applies. For equal speeds every line has the same slack. On Gen 2 to
-Gen 1 the first line is the tightest, because the egress is slower. ``lnh_cut_bytes`` in ``lnh_buf_pkg``
-evaluates the formula, and ``lnh_sched`` uses it per speed pair.
+Latency with the hub idle
+-------------------------
+
+The start set is offered 4 cycles after the first beat leaves the reader, which is the later of the header path
+and the gate path, and taken at the first ``tx_ready_i`` from then on, 0 or 1 cycle later on Gen 2 and 0 to 3
+on Gen 1. The gate opens D + 5 cycles after the word with symbol x+7 (data byte 15) is on ``rx_sym_i``. After
+the last header symbol, that word comes after 24 symbols on Gen 2 (the replica, SDPSTART, 16 bytes) and 20 on
+Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 cycles later.
 
 .. list-table::
    :header-rows: 1
 
    * - Ingress to egress
-     - Threshold, small
-     - Threshold, large
-     - Latency, small
-     - Latency, large
+     - Header path to the first beat
+     - Gate path to the first beat
+     - Start set, budget (both builds)
    * - Gen 2 to Gen 2
-     - 44 bytes
-     - 60 bytes
-     - 48 to 50 cycles
-     - not measured
+     - 24
+     - 9 + 4 + 5 = 18
+     - 24 + 4 + 0..1 = 28 to 29 cycles
    * - Gen 2 to Gen 1
-     - 24 bytes
-     - 40 bytes
-     - 41 to 42 cycles
-     - not measured
+     - 24
+     - 18
+     - 24 + 4 + 0..3 = 28 to 31 cycles
    * - Gen 1 to Gen 1
-     - 40 bytes
-     - 48 bytes
-     - 75 cycles
-     - not measured
+     - 24
+     - 18 + 4 + 5 = 27
+     - 27 + 4 + 0..3 = 31 to 34 cycles
+   * - Gen 1 to Gen 2
+     - not cut through
+     - whole DPP
+     - about 960 cycles, a listed miss
 
-The latency is the forwarding latency of a 1,024-byte DP with the hub idle, measured by ``make test-top_perf``
-on the small build. ``make test-top_perf_large`` runs the same test on the large build, and it has not been run.
-All three pairs miss the 40-cycle target. Because S is a lower bound on the start pipeline, a shorter pipeline
-lowers every threshold by as many cycles of ingress data and leaves the latency as it is. The latency is set
-by P, W, the SKP margin and the line that must be complete in the writer. ``make test-top_cut_lines`` shows the
-DPH leaving 23 to 29 cycles after byte 56 (Gen 2) is on ``rx_sym_i``. The start at idle takes a few cycles
-more than the 14 counted in S, in the scheduler's header store request and in ``lnh_tx_replay``, and the
-thresholds carry those cycles as slack. Before the threshold counts, the latency holds the ingress framing
-after the header (the replica on Gen 2 and SDPSTART), the deframer, the CRC-32 strip, which holds back four
-bytes, and the writer's input register. A Gen 1 DPH for a Gen 2 egress cannot cut through, because the
-egress would drain the DPP faster than it arrives, and it waits for its whole DPP.
+Neither part depends on the build: the window has no bank in it, and the header path is the one a TP takes.
+A word of SKP among the first 16 bytes moves the gate by one word time, 1.5 cycles on Gen 2 and 3.6 on Gen 1,
+which leaves Gen 1 to Gen 1 at 38 cycles at worst. Gen 1 to Gen 2 cannot cut through, because the egress
+would drain the DPP faster than it arrives, and it waits for its whole DPP.
 
-The bank bound W comes from the fixed owner cycles of the bank arbiter, and it holds whatever the other
-requesters do. Without them the bound of a round-robin arbiter would still be 2·NE-1 for one request, but a
-requester could meet it on every line, and no queue depth would then be safe at a word per cycle.
+Window path under load
+----------------------
+
+The DPP must reach the framer before the egress needs it while the ingress delivers at the lower bound of the
+Rates section, with its 16-symbol SKP margin spent right after the gate, and the egress takes a word in as many
+cycles as ``tx_ready_i`` may be set. Times count from the cycle c_g in which the gate beat g = x/4 - 1 is on
+``dpp_i``; the start set is taken at its earliest, T_s = c_g + G, because a later start only adds slack.
+
+- Beat j > g is on ``dpp_i`` by c_g + n(4(j - g)), where n(m) is the least n with ⌊4·n·R_i⌋ - 16 ≥ m. The
+  final beat, with ``last``, follows the same rule, because D counts through the CRC-32 and DPPEND.
+- The framer can take beat j at c_j + P_w.
+- The framer generates data word j at the (k_e + 1 + j)-th cycle with ``tx_ready_i`` from T_s on, which with at
+  most ⌈n·R_e⌉ such cycles in any n is no earlier than T_s + ⌊(k_e + j)/R_e⌋.
+
+The slack of beat j is T_s + ⌊(k_e + j)/R_e⌋ - c_j - P_w. Its least value over every beat of a 1,024-byte DPP:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ingress to egress
+     - x = 4
+     - x = 8 (chosen)
+     - x = 12
+   * - Gen 2 to Gen 2
+     - 2 (beat 1)
+     - 3 (beat 36)
+     - 5
+   * - Gen 2 to Gen 1
+     - 12
+     - 15
+     - 16
+   * - Gen 1 to Gen 1
+     - 1 (beat 2)
+     - 4 (beat 4)
+     - 8
+
+The slack does not depend on the build and is the same for any length. x = 8 leaves at least 3 cycles on every
+pair. A beat without ``last`` is sent only when it cannot be the DPP's final beat: the writer has taken in a
+later byte, the DPP's length from the request shows more to come, or the request carries no length. The
+framer checks a beat against the Length replica only on a DPH that has one, and then the request carries that
+length (``lnh_sched`` gives length 0 for a DPH without a replica while its slot is open, which only a Gen 1
+egress can be), so no beat waits for the next one on any pair. The ending reaches the framer on the same path:
+the window carries the stream's end and its ``bad`` flag (CRC-32, EDB, a DPP cut off by the ingress going
+down, an overrun), the reader puts them on its last beat, and the framer ends the DPP with DPPABORT.
+
+Fallback to the pool
+--------------------
+
+A reader copies the window's line into its own buffer in every cycle in which the window shows the line the
+reader takes next, so it never misses a line while it has room: the writer shows each line full for at least
+one cycle before it opens the next. A line goes to the pool only in these cases, each made safe as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Why the line arrives in time
+   * - late start: the writer had completed the line when the read started (the egress was sending another
+       packet, or a resend)
+     - The first beat waits until every pool line ahead of the first window line is in the reader's buffer,
+       or, with no window line, until the first two lines are. The start is then at least the pool path
+       later than the data was in the writer, and every later line is buffered, from the window or one of the
+       cases below. A reader that is L lines or more behind is a store-and-forward reader of an open slot.
+   * - full buffer: the writer opened the next line while the reader held L lines, because the egress is
+       slower (Gen 2 to Gen 1), ``tx_ready_i`` stopped, or the PCS delivered faster than R
+     - The line is asked for when a buffer frees, with L-1 full lines still buffered. The egress needs the
+       line no earlier than ⌊8(L-1)/R_e⌋ cycles later, 23 (small) and 35 (large) at Gen 2 and 57 and 86 at
+       Gen 1, and it arrives within W + P_p = 18 (small) and 24 (large). A line already written is a read, one
+       still in the writer's line queue is handed to the reader at its write, both within W.
+   * - behind: the reader had room but was still waiting for the grant of its previous pool line
+     - Only in the two cases above, after which each pool line is placed in the cycle after the previous grant
+       and granted within K cycles of it (``doc/units/buf.rst``, Reader and writer timing), faster than the
+       egress takes a line (12 cycles at Gen 2).
+
+A reader that leaves the window for the pool takes up the window again when the next line it needs is the
+writer's open line. No read holds a line from both sources, and a read stopped by ``rd_abort_i`` or port down
+drops its window line with its buffers. The pool keeps every line, so a resend, a second read and a read
+after the close are ordinary pool reads.
+
+Gen 1 to Gen 2 stays a listed miss, because the egress would overtake an ingress at less than half its rate.
 
 .. include:: units/link_framing.rst
 .. include:: units/rx_ack.rst

@@ -697,14 +697,14 @@ those rules, a cut-through DPP on a clean link is never ended with DPPABORT.
      - Start threshold, small build
      - Start threshold, large build
    * - Gen 2 to Gen 2
-     - 44 bytes
-     - 60 bytes
+     - 8 bytes
+     - 8 bytes
    * - Gen 2 to Gen 1
-     - 24 bytes
-     - 40 bytes
+     - 8 bytes
+     - 8 bytes
    * - Gen 1 to Gen 1
-     - 40 bytes
-     - 48 bytes
+     - 8 bytes
+     - 8 bytes
 
 The thresholds count DPP data bytes, without SDPSTART. With the hub idle, the DPH's start set leaves between 1 and
 40 cycles after the threshold byte is on ``rx_sym_i``.
