@@ -58,6 +58,7 @@ module lnh_buf
   logic [NE-1:0] fill_valid;
   logic [NE-1:0][LNH_SLOT_W-1:0] fill_slot;
   logic [NE-1:0][LNH_LEN_W-1:0] fill_bytes;
+  lnh_buf_win_t [NE-1:0] win;
 
   for (genvar e = 0; e < NE; e++) begin : g_writer
     lnh_buf_writer #(
@@ -82,7 +83,8 @@ module lnh_buf
         .commit_o      (commit[e]),
         .fill_valid_o  (fill_valid[e]),
         .fill_slot_o   (fill_slot[e]),
-        .fill_bytes_o  (fill_bytes[e])
+        .fill_bytes_o  (fill_bytes[e]),
+        .win_o         (win[e])
     );
   end
 
@@ -109,6 +111,50 @@ module lnh_buf
   logic [Banks-1:0] ret_valid;
   lnh_buf_ret_t [Banks-1:0] ret;
 
+  // Each reader sees the window of the writer that owns its slot. The select follows the reader's slot
+  // one cycle later and the window is registered once more, so no reader compares against every writer.
+  // A window from the wrong writer carries another slot and is ignored.
+  lnh_buf_win_t [NE-1:0] win_q;
+  logic [NE-1:0][LNH_EP_W-1:0] win_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_sel_q <= '0;
+    end else begin
+      for (int e = 0; e < NE; e++) begin
+        win_sel_q[e] <= LNH_EP_W'(NP);
+        for (int w = 0; w < NP; w++) begin
+          if (int'(read_slot[e]) >= LNH_SLOTS_PER_PORT * w &&
+              int'(read_slot[e]) < LNH_SLOTS_PER_PORT * (w + 1)) begin
+            win_sel_q[e] <= LNH_EP_W'(w);
+          end
+        end
+      end
+    end
+  end
+
+  logic [NE-1:0] win_valid_q;
+  lnh_buf_win_t [NE-1:0] win_seen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q <= '0;
+    end else begin
+      for (int e = 0; e < NE; e++) win_valid_q[e] <= win[win_sel_q[e]].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < NE; e++) win_q[e] <= win[win_sel_q[e]];
+  end
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      win_seen[e] = win_q[e];
+      win_seen[e].valid = win_valid_q[e];
+    end
+  end
+
   for (genvar e = 0; e < NE; e++) begin : g_reader
     lnh_buf_reader #(
         .ENDPOINT (e),
@@ -131,6 +177,7 @@ module lnh_buf
         .stat_i        (slot_stat_o),
         .lines_i       (lines),
         .live_i        (slot_live),
+        .win_i         (win_seen[e]),
         .req_valid_o   (rd_bank_req[e]),
         .req_bank_o    (rd_bank[e]),
         .req_addr_o    (rd_addr[e]),
@@ -300,6 +347,29 @@ module lnh_buf
         if (wr_grant[e]) begin
           written_q[{wr_addr[e], wr_bank[e]}] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // a full line a reader took from the window equals the line its writer stores in the pool
+  for (genvar e = 0; e < NE; e++) begin : g_window_check
+    for (genvar w = 0; w < NE; w++) begin : g_writer
+      for (genvar i = 0; i < ReaderLines; i++) begin : g_line
+        logic [LNH_SLOT_W+LNH_LINE_IDX_W-1:0] written_line;
+
+        assign written_line = (LNH_SLOT_W + LNH_LINE_IDX_W)'({wr_addr[w], wr_bank[w]});
+
+        a_window_as_pool :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            wr_grant[w] && g_reader[e].u_reader.active_q && g_reader[e].u_reader.from_win_q[i] &&
+            g_reader[e].u_reader.fill_q[i] == 6'd32 &&
+            written_line == {g_reader[e].u_reader.slot_q, g_reader[e].u_reader.entry_line_q[i]}
+            |-> g_reader[e].u_reader.line_q[i] == wr_data[w]);
+        c_window_as_pool :
+        cover property (@(posedge clk_i) disable iff (!rst_ni)
+            wr_grant[w] && g_reader[e].u_reader.active_q && g_reader[e].u_reader.from_win_q[i] &&
+            g_reader[e].u_reader.fill_q[i] == 6'd32 &&
+            written_line == {g_reader[e].u_reader.slot_q, g_reader[e].u_reader.entry_line_q[i]});
       end
     end
   end

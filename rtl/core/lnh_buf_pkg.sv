@@ -55,42 +55,22 @@ package lnh_buf_pkg;
     return (lnh_bank_wait(cfg) + 8 + 10) / 11 + 1;
   endfunction
 
-  // Start threshold of a cut-through DPH, in bytes of its DPP taken in by the writer. The egress
-  // must find every line at the framer in time while the ingress delivers at its contract rate,
-  // less the SKP margin, and the line waits for one bank grant. The -1 below is one cycle of beat
-  // rounding in the writer less the two cycles in which the framer moves words before the egress
-  // rate applies.
-  localparam int unsigned LNH_CUT_SKP_BYTES = 16;
-  localparam int unsigned LNH_CUT_PIPE = 9;
-  // The start counts 9 register stages up to the header leaving lnh_tx_replay and 5 more in
-  // which the framer holds the header, asks the reader for the slot and takes the first beat
-  // through the reader queue and the skid buffer. None can be skipped, so a busy hub only
-  // starts later.
-  localparam int unsigned LNH_CUT_START = 14;
-  localparam int unsigned LNH_RATE_CYCLES = 1800;
+  // The open line of a writer, as the reader bound to its slot sees it. It is the writer's assembler state
+  // after its last beat: line holds the bytes of the stream from 32*line up to bytes, and ended and bad
+  // describe the stream's last beat once it has been taken.
+  typedef struct packed {
+    logic                      valid;
+    logic [LNH_SLOT_W-1:0]     slot;
+    logic [LNH_LINE_IDX_W-1:0] line;
+    logic [LNH_LEN_W-1:0]      bytes;
+    logic                      ended;
+    logic                      bad;
+    lnh_line_t                 data;
+  } lnh_buf_win_t;
 
-  function automatic int unsigned lnh_rate_words(logic gen2);
-    return gen2 ? 1210 : 500;
-  endfunction
-
-  // egress words taken between the start set and the first data beat, less the two the
-  // framer moves while its output is empty
-  function automatic int unsigned lnh_cut_takes(logic gen2);
-    return gen2 ? 5 : 4;
-  endfunction
-
-  function automatic int unsigned lnh_cut_bytes(lnh_cfg_t cfg, logic src_gen2, logic dst_gen2);
-    int num;
-    int den;
-    int bytes;
-    num = 4 * int'(lnh_rate_words(src_gen2)) *
-        ((int'(LNH_CUT_PIPE + lnh_bank_wait(cfg)) - int'(LNH_CUT_START) - 1) *
-         int'(lnh_rate_words(dst_gen2)) - int'(lnh_cut_takes(dst_gen2) * LNH_RATE_CYCLES));
-    den = int'(LNH_RATE_CYCLES * lnh_rate_words(dst_gen2));
-    bytes = int'(LNH_LINE_BYTES + LNH_CUT_SKP_BYTES);
-    bytes += (num > 0) ? (num + den - 1) / den : -((-num) / den);
-    if (bytes < 0) bytes = 0;
-    return int'((bytes + 3) / 4 * 4);
-  endfunction
+  // Start threshold of a cut-through DPH, in bytes of its DPP taken in by the writer before the reader
+  // gives the framer its first beat. It covers the window path and the SKP margin on every speed pair and
+  // build (doc/architecture.rst, Cut-through forwarding).
+  localparam int unsigned LNH_CUT_GATE_BYTES = 8;
 
 endpackage

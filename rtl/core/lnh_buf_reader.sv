@@ -22,6 +22,7 @@ module lnh_buf_reader
     input  lnh_slot_stat_t [      NUM_SLOTS-1:0]                     stat_i,
     input  logic           [      NUM_SLOTS-1:0][LNH_LINE_CNT_W-1:0] lines_i,
     input  logic           [      NUM_SLOTS-1:0]                     live_i,
+    input  lnh_buf_win_t                                             win_i,
     output logic                                                     req_valid_o,
     output logic           [  $clog2(BANKS)-1:0]                     req_bank_o,
     output logic           [LNH_POOL_ADDR_W-1:0]                     req_addr_o,
@@ -41,9 +42,13 @@ module lnh_buf_reader
   localparam int unsigned BankWidth = $clog2(BANKS);
   localparam int unsigned PtrWidth = $clog2(LINES);
   localparam int unsigned OwnWidth = $clog2(LINES + 1);
+  localparam int unsigned FillWidth = 6;
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(LINES - 1);
   localparam logic [LNH_LEN_W-1:0] BeatBytes = LNH_LEN_W'(LNH_LANES);
+  localparam logic [LNH_LEN_W-1:0] GateBytes = LNH_LEN_W'(LNH_CUT_GATE_BYTES);
+  localparam logic [FillWidth-1:0] FullFill = FillWidth'(LNH_LINE_BYTES);
   localparam int unsigned SpecTimerW = 7;
+  localparam int unsigned StallCycles = 4;
 
   logic stop;
   logic start;
@@ -54,11 +59,7 @@ module lnh_buf_reader
   logic halt;
   logic [LNH_SLOT_W-1:0] start_slot;
 
-  // the requested length is not needed here. The stream follows the slot and
-  // the framer compares its byte count with the header.
-  /* verilator lint_off UNUSEDSIGNAL */
   lnh_rd_req_t request;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign request = rd_req_i;
 
@@ -69,6 +70,7 @@ module lnh_buf_reader
   logic ready_q;
   logic spec_q;
   logic [SpecTimerW-1:0] spec_timer_q;
+  logic [LNH_LEN_W-1:0] req_len_q;
 
   // slot snapshot, one cycle behind the slot state
   logic [LNH_LINE_CNT_W-1:0] snap_lines_q;
@@ -102,30 +104,67 @@ module lnh_buf_reader
       (snap_ok_q && (!snap_live_q || (snap_closed_q && (snap_len_q == '0)))));
   assign halt = stop || spec_drop;
 
-  // line requests
+  // window of the writer that owns the slot
+  // The window is trusted once the slot state shows bytes of this stream, because the writer steps its
+  // window before it reports them, and a slot is never bound again while it is read. Until then the window
+  // may still show an earlier stream of the slot.
+  logic trust;
+  logic win_match;
+  logic [FillWidth-1:0] win_fill;
+
+  assign trust = snap_ok_q && (snap_len_q != '0);
+  assign win_match = active_q && trust && win_i.valid && (win_i.slot == slot_q);
+  assign win_fill = (win_i.bytes[LNH_LEN_W-1:5] != {1'b0, win_i.line}) ? FullFill :
+      {1'b0, win_i.bytes[4:0]};
+
+  // end of the stream, from the slot state once closed or from the window as soon as the last beat is in
+  logic end_q;
+  logic [LNH_LEN_W-1:0] end_len_q;
+  logic end_bad_q;
+  logic end_known;
+  logic [LNH_LEN_W-1:0] end_len;
+  logic end_bad;
+
+  assign end_known = snap_ok_q && (end_q || snap_closed_q);
+  assign end_len = end_q ? end_len_q : snap_len_q;
+  assign end_bad = (end_q && end_bad_q) || (snap_closed_q && snap_bad_q);
+
+  // line buffers, each filled from one source: the pool or the window
+  lnh_line_t [LINES-1:0] line_q;
+  logic [LINES-1:0][FillWidth-1:0] fill_q;
+  logic [LINES-1:0] from_win_q;
+  logic [PtrWidth-1:0] alloc_ptr_q;
+  logic [PtrWidth-1:0] read_ptr_q;
+  logic [PtrWidth-1:0] second_ptr;
+  logic [OwnWidth-1:0] owned_q;
+  logic [LNH_LINE_CNT_W-1:0] next_line_q;
+  logic [LNH_LEN_W-1:0] next_first;
+  logic uncorr_seen_q;
+
+  // the line bound to the window
+  logic bound_q;
+  logic [PtrWidth-1:0] bound_ptr_q;
+  logic [LNH_LINE_IDX_W-1:0] bound_line_q;
+  logic win_seen_q;
+  logic [LNH_LINE_CNT_W-1:0] win_first_q;
+  logic [LNH_LINE_CNT_W-1:0] pool_in_q;
+
+  // pool requests, one waiting for a grant at a time, and the entries of the lines on their way back
   logic pending_q;
   logic [LNH_LINE_IDX_W-1:0] pending_line_q;
-  logic [LNH_LINE_CNT_W-1:0] next_line_q;
+  logic [PtrWidth-1:0] pending_ptr_q;
   logic [OwnWidth-1:0] inflight_q;
-  logic [OwnWidth-1:0] owned_q;
-  logic issue;
+  logic [LINES-1:0][PtrWidth-1:0] back_ptr_q;
+  logic [PtrWidth-1:0] back_wr_q;
+  logic [PtrWidth-1:0] back_rd_q;
   logic ahead;
-  logic cancel;
   logic consume;
   logic [BANKS-1:0] ret_hit;
   logic returned;
+  logic keep;
   lnh_line_t ret_data;
   logic ret_corr;
   logic ret_uncorr;
-
-  // A line the slot state does not show stored is asked for ahead. The bank hands it over as it is
-  // written, or reads it when the write went by in the two cycles the slot state lags. A request
-  // past the final line of a closed slot is withdrawn.
-  assign ahead = pending_q && ({1'b0, pending_line_q} >= snap_lines_q);
-  assign cancel = ahead && snap_closed_q && !grant_i;
-  assign issue = active_q && snap_ok_q && !halt && (!pending_q || grant_i) &&
-      ((next_line_q < snap_lines_q) || (!snap_closed_q && int'(next_line_q) < LNH_SLOT_LINES)) &&
-      (int'(owned_q) < LINES);
 
   always_comb begin
     ret_data   = '0;
@@ -142,62 +181,114 @@ module lnh_buf_reader
   end
 
   assign returned = |ret_hit;
-
-  // line buffers
-  lnh_line_t [LINES-1:0] line_q;
-  logic [LINES-1:0] line_valid_q;
-  logic [PtrWidth-1:0] write_ptr_q;
-  logic [PtrWidth-1:0] read_ptr_q;
-  logic [PtrWidth-1:0] second_ptr;
-  logic uncorr_seen_q;
-  logic keep;
-
   assign keep = returned && active_q && !halt;
 
+  // The next line comes from the window while the writer holds it open. A line the writer has completed
+  // before the reader could take it, because the reader started late or had no room, is read from the
+  // pool: the bank hands it over at its write when the write is still to come. Lines of a closed slot
+  // are all in the pool.
+  logic can_take;
+  logic win_here;
+  logic line_complete;
+  logic take_win;
+  logic take_pool;
+  logic lines_done;
+
+  assign next_first = {next_line_q, 5'd0};
+  assign lines_done = end_known && (next_first >= end_len);
+  assign can_take = active_q && snap_ok_q && !halt && (int'(owned_q) < LINES) && !lines_done &&
+      (int'(next_line_q) < LNH_SLOT_LINES);
+  assign win_here = win_match && !snap_closed_q && ({1'b0, win_i.line} == next_line_q);
+  assign line_complete = (snap_closed_q && (next_line_q < snap_lines_q)) ||
+      (!snap_closed_q && (snap_len_q >= next_first + LNH_LEN_W'(LNH_LINE_BYTES))) ||
+      (win_match && ({1'b0, win_i.line} > next_line_q));
+  assign take_win = can_take && win_here && !bound_q;
+  assign ahead = pending_q && ({1'b0, pending_line_q} >= snap_lines_q);
+  assign take_pool = can_take && !win_here && line_complete && (!pending_q || grant_i);
+
+  // the bound line follows the window until it is full or the stream ends
+  logic copy;
+  logic [PtrWidth-1:0] copy_ptr;
+  logic copy_done;
+
+  assign copy = take_win || (bound_q && win_match && (win_i.line == bound_line_q) && !halt);
+  assign copy_ptr = take_win ? alloc_ptr_q : bound_ptr_q;
+  assign copy_done = copy && ((win_fill == FullFill) || win_i.ended);
+
+  logic [PtrWidth-1:0] back_ptr;
+
+  assign back_ptr = back_ptr_q[back_rd_q];
+
   always_ff @(posedge clk_i) begin
-    if (keep) begin
-      line_q[write_ptr_q] <= ret_data;
+    for (int i = 0; i < LINES; i++) begin
+      if (copy && (copy_ptr == PtrWidth'(i))) begin
+        line_q[i] <= win_i.data;
+      end else if (keep && (back_ptr == PtrWidth'(i))) begin
+        line_q[i] <= ret_data;
+      end
     end
   end
 
   // beat assembly
   logic [LNH_LEN_W-1:0] sent_q;
+  logic [LNH_LEN_W-1:0] sent_next8_q;
   logic [LNH_LEN_W-1:0] remaining;
+  logic [4:0] offset;
   logic [2:0] word;
+  logic [FillWidth-1:0] head_fill;
+  logic is_last;
   logic drained;
-  logic have_data;
+  logic have_word;
+  logic have_tail;
+  logic more_known;
+  logic not_last_ok;
+  logic beat_ok;
   logic emit;
   logic out_ready;
   lnh_rd_beat_t beat;
-  // occupancy is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(3)-1:0] out_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // When the second line is already stored, the first beat waits until it is buffered too, so
-  // that a bank wait of the second read never falls inside the DPP. A second line still to be
-  // written comes by the write instead.
+  // A first beat leaves once the writer has taken in the start threshold, or the DPP has ended, and the
+  // lines ahead of it cannot fall behind: every pool line before the first window line is buffered, or,
+  // without a window line, the first two lines are.
+  logic gate_ok;
   logic all_in;
+  logic two_in;
+  logic start_ok;
   logic first_ok;
 
   assign second_ptr = (read_ptr_q == LastPtr) ? '0 : read_ptr_q + 1'b1;
-  assign all_in = snap_closed_q && !pending_q && (inflight_q == '0) &&
-      (next_line_q >= snap_lines_q);
-  assign first_ok = (sent_q != '0) || all_in || (line_valid_q[read_ptr_q] &&
-      (line_valid_q[second_ptr] || (!snap_closed_q && snap_lines_q <= LNH_LINE_CNT_W'(1))));
-  assign remaining = snap_len_q - sent_q;
+  assign offset = sent_q[4:0];
   assign word = sent_q[4:2];
-  assign drained = snap_closed_q && (sent_q == snap_len_q);
-  assign have_data = line_valid_q[read_ptr_q] && !drained;
-  assign emit = active_q && snap_ok_q && !spec_q && !stop && out_ready && first_ok &&
-      (drained || have_data);
-  assign consume = emit && have_data && ((word == 3'd7) || beat.last);
+  assign head_fill = fill_q[read_ptr_q];
+  assign remaining = end_len - sent_q;
+  assign is_last = end_known && (remaining <= BeatBytes);
+  assign drained = end_known && (remaining == '0);
+  assign have_word = (owned_q != '0) && (head_fill >= {1'b0, offset} + FillWidth'(LNH_LANES));
+  assign have_tail = drained || ((owned_q != '0) && (head_fill >= {1'b0, offset} + FillWidth'(remaining)));
+
+  // A beat without last must not be the final one, because the framer checks it against the Length
+  // replica. It goes once the writer has taken in a later byte, or the length of the request, which the
+  // framer gives from the replica, shows more to come. A request without a length leaves the end to last.
+  assign more_known = (win_match && (win_i.bytes >= sent_next8_q)) ||
+      (!snap_closed_q && (snap_len_q >= sent_next8_q));
+  assign not_last_ok = end_known || more_known || (req_len_q == '0) || (sent_q + BeatBytes < req_len_q);
+  assign beat_ok = is_last ? have_tail : (have_word && not_last_ok);
+
+  assign gate_ok = end_known || (win_match && (win_i.bytes >= GateBytes)) ||
+      (!snap_closed_q && (snap_len_q >= GateBytes));
+  assign all_in = lines_done && !pending_q && (inflight_q == '0);
+  assign two_in = (int'(owned_q) >= 2) && (head_fill == FullFill) && (fill_q[second_ptr] == FullFill);
+  assign start_ok = win_seen_q ? (pool_in_q >= win_first_q) : (all_in || two_in);
+  assign first_ok = (sent_q != '0) || (gate_ok && start_ok);
+  assign emit = active_q && snap_ok_q && !spec_q && !stop && out_ready && first_ok && beat_ok;
+  assign consume = emit && !drained && ((word == 3'd7) || is_last);
 
   always_comb begin
     beat.data  = line_q[read_ptr_q][32*word+:32];
-    beat.last  = snap_closed_q && (remaining <= BeatBytes);
-    beat.count = beat.last ? remaining[2:0] : 3'(LNH_LANES);
-    beat.bad   = beat.last && (snap_bad_q || uncorr_seen_q);
+    beat.last  = is_last;
+    beat.count = is_last ? remaining[2:0] : 3'(LNH_LANES);
+    beat.bad   = is_last && (end_bad || uncorr_seen_q);
     if (drained) begin
       beat.data = '0;
     end
@@ -210,36 +301,84 @@ module lnh_buf_reader
       slot_q         <= '0;
       snap_ok_q      <= 1'b0;
       ready_q        <= 1'b0;
+      req_len_q      <= '0;
       pending_q      <= 1'b0;
       pending_line_q <= '0;
+      pending_ptr_q  <= '0;
       next_line_q    <= '0;
       inflight_q     <= '0;
+      back_wr_q      <= '0;
+      back_rd_q      <= '0;
       owned_q        <= '0;
-      line_valid_q   <= '0;
-      write_ptr_q    <= '0;
+      fill_q         <= '0;
+      from_win_q     <= '0;
+      alloc_ptr_q    <= '0;
       read_ptr_q     <= '0;
+      bound_q        <= 1'b0;
+      bound_ptr_q    <= '0;
+      bound_line_q   <= '0;
+      win_seen_q     <= 1'b0;
+      win_first_q    <= '0;
+      pool_in_q      <= '0;
+      end_q          <= 1'b0;
+      end_len_q      <= '0;
+      end_bad_q      <= 1'b0;
       uncorr_seen_q  <= 1'b0;
       sent_q         <= '0;
+      sent_next8_q   <= '0;
       spec_q         <= 1'b0;
       spec_timer_q   <= '0;
     end else begin
       inflight_q <= inflight_q + OwnWidth'(pending_q && grant_i) - OwnWidth'(returned);
       snap_ok_q  <= active_q && !start;
 
-      if (issue) begin
+      if (pending_q && grant_i) begin
+        back_ptr_q[back_wr_q] <= pending_ptr_q;
+        back_wr_q <= (back_wr_q == LastPtr) ? '0 : back_wr_q + 1'b1;
+      end
+      if (returned) begin
+        back_rd_q <= (back_rd_q == LastPtr) ? '0 : back_rd_q + 1'b1;
+      end
+
+      if (take_pool) begin
         pending_q      <= 1'b1;
         pending_line_q <= next_line_q[LNH_LINE_IDX_W-1:0];
-        next_line_q    <= next_line_q + 1'b1;
+        pending_ptr_q  <= alloc_ptr_q;
       end else if (grant_i) begin
         pending_q <= 1'b0;
-      end else if (cancel) begin
-        pending_q   <= 1'b0;
-        next_line_q <= {1'b0, pending_line_q};
+      end
+
+      if (take_win || take_pool) begin
+        next_line_q <= next_line_q + 1'b1;
+        alloc_ptr_q <= (alloc_ptr_q == LastPtr) ? '0 : alloc_ptr_q + 1'b1;
+        from_win_q[alloc_ptr_q] <= take_win;
+        fill_q[alloc_ptr_q] <= '0;
+      end
+
+      if (take_win) begin
+        bound_q      <= 1'b1;
+        bound_ptr_q  <= alloc_ptr_q;
+        bound_line_q <= next_line_q[LNH_LINE_IDX_W-1:0];
+        if (!win_seen_q) begin
+          win_seen_q  <= 1'b1;
+          win_first_q <= next_line_q;
+        end
+      end
+      if (copy) begin
+        fill_q[copy_ptr] <= win_fill;
+      end
+      if (copy_done) begin
+        bound_q <= 1'b0;
+      end
+      if (win_match && win_i.ended) begin
+        end_q     <= 1'b1;
+        end_len_q <= win_i.bytes;
+        end_bad_q <= win_i.bad;
       end
 
       if (keep) begin
-        line_valid_q[write_ptr_q] <= 1'b1;
-        write_ptr_q <= (write_ptr_q == LastPtr) ? '0 : write_ptr_q + 1'b1;
+        fill_q[back_ptr] <= FullFill;
+        pool_in_q <= pool_in_q + 1'b1;
         if (ret_uncorr) begin
           uncorr_seen_q <= 1'b1;
         end
@@ -247,17 +386,17 @@ module lnh_buf_reader
 
       if (emit) begin
         sent_q <= sent_q + LNH_LEN_W'(beat.count);
+        sent_next8_q <= sent_q + LNH_LEN_W'(beat.count) + 2 * BeatBytes;
         if (beat.last) begin
           active_q <= 1'b0;
         end
       end
 
       if (consume) begin
-        line_valid_q[read_ptr_q] <= 1'b0;
         read_ptr_q <= second_ptr;
       end
 
-      owned_q <= owned_q + OwnWidth'(issue) - OwnWidth'(consume) - OwnWidth'(cancel);
+      owned_q <= owned_q + OwnWidth'(take_win || take_pool) - OwnWidth'(consume);
 
       if (spec_q) begin
         spec_timer_q <= spec_timer_q + 1'b1;
@@ -265,30 +404,41 @@ module lnh_buf_reader
       if (confirm || halt) begin
         spec_q <= 1'b0;
       end
+      if (confirm) begin
+        req_len_q <= request.len;
+      end
 
       if (start) begin
         spec_q        <= hint_start;
         spec_timer_q  <= '0;
         active_q      <= 1'b1;
         slot_q        <= start_slot;
+        req_len_q     <= req_start ? request.len : '0;
         next_line_q   <= '0;
         sent_q        <= '0;
+        sent_next8_q  <= 2 * BeatBytes;
         uncorr_seen_q <= 1'b0;
         owned_q       <= '0;
-        line_valid_q  <= '0;
-        write_ptr_q   <= '0;
+        fill_q        <= '0;
+        alloc_ptr_q   <= '0;
         read_ptr_q    <= '0;
+        back_wr_q     <= '0;
+        back_rd_q     <= '0;
+        bound_q       <= 1'b0;
+        win_seen_q    <= 1'b0;
+        pool_in_q     <= '0;
+        end_q         <= 1'b0;
       end
 
       // a line already granted still comes back after a stop and is dropped,
       // so the next read waits for inflight_q to drain.
       if (halt) begin
-        active_q     <= 1'b0;
-        pending_q    <= 1'b0;
-        owned_q      <= '0;
-        line_valid_q <= '0;
-        write_ptr_q  <= '0;
-        read_ptr_q   <= '0;
+        active_q    <= 1'b0;
+        pending_q   <= 1'b0;
+        owned_q     <= '0;
+        bound_q     <= 1'b0;
+        alloc_ptr_q <= '0;
+        read_ptr_q  <= '0;
       end
 
       ready_q <= !down_i && !start && (!active_q || halt || (emit && beat.last)) &&
@@ -390,6 +540,58 @@ module lnh_buf_reader
   assign ecc_uncorr_o = ecc_uncorr_q;
 
 `ifndef LNH_NO_SVA
+  // line of the stream held by each buffer, and the cause of the last time the reader had no room for the
+  // window's line
+  logic [LINES-1:0][LNH_LINE_IDX_W-1:0] entry_line_q;
+  logic [2:0] stall_count_q;
+  logic blocked_q;
+  logic [LNH_LINE_CNT_W-1:0] blocked_line_q;
+  logic [1:0] blocked_cause_q;
+  logic fell_back_q;
+  logic want_blocked;
+  logic [1:0] cause_now;
+  logic open_take;
+  logic by_block;
+
+  assign want_blocked = active_q && !halt && win_match && !snap_closed_q &&
+      ({1'b0, win_i.line} == next_line_q) && (int'(owned_q) == LINES);
+  assign cause_now = (int'(stall_count_q) >= StallCycles) ? 2'd2 : (out_count == 2'd2) ? 2'd1 : 2'd0;
+  assign open_take = take_pool && !snap_closed_q;
+  assign by_block = win_seen_q && blocked_q && (blocked_line_q == next_line_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_count_q <= '0;
+      blocked_q     <= 1'b0;
+      fell_back_q   <= 1'b0;
+    end else begin
+      if (rd_valid_o && !rd_ready_i) begin
+        if (stall_count_q != '1) stall_count_q <= stall_count_q + 1'b1;
+      end else begin
+        stall_count_q <= '0;
+      end
+      if (start) begin
+        blocked_q   <= 1'b0;
+        fell_back_q <= 1'b0;
+      end else begin
+        if (want_blocked) begin
+          blocked_q       <= 1'b1;
+          blocked_line_q  <= next_line_q;
+          blocked_cause_q <= cause_now;
+        end
+        if (open_take && win_seen_q) begin
+          fell_back_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_win || take_pool) begin
+      entry_line_q[alloc_ptr_q] <= next_line_q[LNH_LINE_IDX_W-1:0];
+    end
+  end
+
   a_one_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ret_hit));
   a_return_expected :
@@ -398,8 +600,56 @@ module lnh_buf_reader
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(owned_q) <= LINES);
   a_inflight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(inflight_q) <= LINES);
-  a_no_line_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) keep |-> !line_valid_q[write_ptr_q]);
+
+  // one source per line: a pool line lands only in an empty pool buffer, the window only fills its own
+  a_pool_into_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep |-> !from_win_q[back_ptr] && fill_q[back_ptr] == '0);
+  a_window_into_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy && !take_win |-> from_win_q[bound_ptr_q]);
+  a_one_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_win && take_pool));
+  // the window never leaves a bound line before the line is full or the stream has ended
+  a_window_followed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bound_q && active_q && !halt |-> win_match && win_i.line == bound_line_q);
+  a_window_grows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy && !take_win |-> win_fill >= fill_q[bound_ptr_q]);
+  // a pool line is asked for only once the writer has completed it, and is never asked for twice
+  a_pool_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_pool |-> line_complete && !win_here);
+
+  // each byte once and in order: a beat takes the bytes at the read position from the buffer of their
+  // line, and only bytes that buffer holds
+  a_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && !drained |-> entry_line_q[read_ptr_q] == sent_q[LNH_LINE_IDX_W+4:5] &&
+      {1'b0, offset} + FillWidth'(beat.count) <= head_fill);
+  a_within_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && end_known |-> sent_q + LNH_LEN_W'(beat.count) <= end_len);
+
+  // the end: last only once the end is known, never a beat without last that completes the DPP, the
+  // window's end equal to the slot's once closed, and a bad end always reaching the framer
+  a_last_after_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && beat.last |-> end_known);
+  a_not_last_short :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && !beat.last && end_known |-> sent_q + BeatBytes < end_len);
+  a_not_last_replica :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && !beat.last && !end_known && !more_known && req_len_q != '0 |-> sent_q + BeatBytes < req_len_q);
+  a_end_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q && end_q && snap_ok_q && snap_closed_q |-> end_len_q == snap_len_q &&
+      (!end_bad_q || snap_bad_q));
+  a_bad_end_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && beat.last && end_bad |-> beat.bad);
+  a_end_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q && snap_ok_q && !spec_q && !stop && out_ready && first_ok && drained |-> emit && beat.last);
+
   a_behind_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_q && grant_i && !ahead |-> {1'b0, pending_line_q} < lines_i[slot_q]);
@@ -407,11 +657,7 @@ module lnh_buf_reader
   // state already counts the line
   a_ahead_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pending_q && grant_i && ahead |-> {1'b0, pending_line_q} + 1'b1 >= lines_i[slot_q] &&
-      {1'b0, pending_line_q} <= lines_i[slot_q] + 1'b1);
-  a_within_len :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      emit && snap_closed_q |-> sent_q + LNH_LEN_W'(beat.count) <= snap_len_q);
+      pending_q && grant_i && ahead |-> {1'b0, pending_line_q} + 1'b1 >= lines_i[slot_q]);
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !active_q && inflight_q == '0);
   a_start_slot :
@@ -420,7 +666,7 @@ module lnh_buf_reader
   assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q |-> !emit);
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_o && !grant_i && !halt && !cancel |=> req_valid_o && $stable(
+      req_valid_o && !grant_i && !halt |=> req_valid_o && $stable(
       req_addr_o
   ) && $stable(
       req_bank_o
@@ -430,6 +676,38 @@ module lnh_buf_reader
       rd_valid_o && !rd_ready_i && !stop |=> rd_valid_o && $stable(
       rd_o
   ));
+
+  // the window path and each kind of fallback to the pool
+  c_window_line :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) copy_done && win_fill == FullFill);
+  c_window_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) copy && win_i.ended);
+  c_window_end_bad :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) win_match && win_i.ended && win_i.bad && !end_q);
+  c_window_first :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit && sent_q == '0 && from_win_q[read_ptr_q]);
+  c_window_rejoin :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_win && fell_back_q);
+  c_fallback_late_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) open_take && !win_seen_q);
+  c_fallback_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) open_take && by_block && blocked_cause_q == 2'd0);
+  c_fallback_slow_egress :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) open_take && by_block && blocked_cause_q == 2'd1);
+  c_fallback_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) open_take && by_block && blocked_cause_q == 2'd2);
+  c_fallback_behind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) open_take && win_seen_q && !by_block);
+  c_gate_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q && !spec_q && sent_q == '0 && start_ok && !gate_ok && beat_ok);
+  c_hold_not_last :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q && !spec_q && first_ok && have_word && !is_last && !not_last_ok);
+  c_end_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit && beat.last && beat.count == '0 && end_q);
+  c_stop_on_window :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stop && bound_q);
 `endif
 
 endmodule

@@ -23,7 +23,8 @@ module lnh_buf_writer
     output lnh_buf_commit_t                       commit_o,
     output logic                                  fill_valid_o,
     output logic            [     LNH_SLOT_W-1:0] fill_slot_o,
-    output logic            [      LNH_LEN_W-1:0] fill_bytes_o
+    output logic            [      LNH_LEN_W-1:0] fill_bytes_o,
+    output lnh_buf_win_t                          win_o
 );
 
   localparam int unsigned BankWidth = $clog2(BANKS);
@@ -258,6 +259,40 @@ module lnh_buf_writer
       line_q <= merged;
     end
   end
+
+  // window: the open line as the assembler holds it, for the reader bound to this writer's slot. A beat
+  // taken at 1,024 bytes leaves the window on the last line, and an empty last beat after a full line
+  // shows the next line with no bytes.
+  logic win_valid_q;
+  logic [LNH_LINE_IDX_W-1:0] win_line_q;
+  logic win_ended_q;
+  logic win_bad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q <= 1'b0;
+      win_line_q  <= '0;
+      win_ended_q <= 1'b0;
+      win_bad_q   <= 1'b0;
+    end else if (step && !stray) begin
+      win_valid_q <= cur_accept;
+      win_ended_q <= cur_beat.last;
+      win_bad_q   <= cur_beat.bad || overflow || over;
+      if (!bytes[LNH_LINE_IDX_W+5]) begin
+        win_line_q <= bytes[LNH_LINE_IDX_W+4:5];
+      end
+    end
+  end
+
+  assign win_o = '{
+          valid: win_valid_q,
+          slot: slot_q,
+          line: win_line_q,
+          bytes: count_q,
+          ended: win_ended_q,
+          bad: win_bad_q,
+          data: line_q
+      };
 
   // lines waiting for a bank
   lnh_buf_wline_t head;

@@ -115,7 +115,6 @@ module lnh_sched
       logic stable_q;
       logic cut_allowed;
       lnh_speed_e src_speed;
-      logic [LNH_LEN_W-1:0] cut_bytes;
       logic [LNH_SLOT_W-1:0] slot;
 
       assign push[c][i] = enq_valid_i && enq_i.cls == lnh_class_e'(c) &&
@@ -149,24 +148,15 @@ module lnh_sched
       if (PORT != 0 || i < NumDs) begin : g_cut
         assign cut_allowed = src_speed >= speed_i && (speed_i == LNH_GEN1 || head[c][i].len_ok);
       end else begin : g_no_cut
+        logic unused_src_speed;
+        assign unused_src_speed = ^src_speed;
         assign cut_allowed = 1'b0;
       end
 
-      // bytes of the DPP taken in before the dph may start, per speed pair
-      localparam logic [LNH_LEN_W-1:0] CutSame2 = LNH_LEN_W'(lnh_buf_pkg::lnh_cut_bytes(
-          CFG, 1'b1, 1'b1
-      ));
-      localparam logic [LNH_LEN_W-1:0] CutDown = LNH_LEN_W'(lnh_buf_pkg::lnh_cut_bytes(
-          CFG, 1'b1, 1'b0
-      ));
-      localparam logic [LNH_LEN_W-1:0] CutSame1 = LNH_LEN_W'(lnh_buf_pkg::lnh_cut_bytes(
-          CFG, 1'b0, 1'b0
-      ));
-
-      assign cut_bytes = (src_speed == LNH_GEN1) ? CutSame1 : (speed_i == LNH_GEN2) ? CutSame2 : CutDown;
       assign slot = head[c][i].desc[LNH_DESC_W-1:1];
-      assign dph_ready_now = slot_stat_i[slot].closed || (cut_allowed &&
-          slot_stat_i[slot].cut_ready && slot_stat_i[slot].len >= cut_bytes);
+      // a cut-through dph is picked at once and the pool reader holds its start set until the start
+      // threshold is in
+      assign dph_ready_now = slot_stat_i[slot].closed || (cut_allowed && slot_stat_i[slot].cut_ready);
 
       // slot status is registered, so a new head waits one cycle before a dph can be picked
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -429,8 +419,9 @@ module lnh_sched
     rsp_out.pkt.stamp = '0;
     rsp_out.pkt.entry = hs_rsp_i.entry;
     rsp_out.pkt.entry.cls = tag.cls;
+    // without a replica only a closed slot has a length, and the pool reader takes 0 as no length
     if (!hs_rsp_i.entry.len_ok) begin
-      rsp_out.pkt.entry.len = slot_stat_i[rsp_slot].len;
+      rsp_out.pkt.entry.len = slot_stat_i[rsp_slot].closed ? slot_stat_i[rsp_slot].len : '0;
     end
     if (tag.deferred) begin
       rsp_out.pkt.entry.df = 1'b1;

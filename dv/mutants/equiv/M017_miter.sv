@@ -23,6 +23,7 @@ module lnh_buf_writer_miter
   logic                       gold_fill_valid;
   logic [LNH_SLOT_W-1:0]      gold_fill_slot;
   logic [LNH_LEN_W-1:0]       gold_fill_bytes;
+  lnh_buf_win_t               gold_win;
 
   logic                       mutant_req_valid;
   logic [$clog2(BANKS)-1:0]   mutant_req_bank;
@@ -33,6 +34,7 @@ module lnh_buf_writer_miter
   logic                       mutant_fill_valid;
   logic [LNH_SLOT_W-1:0]      mutant_fill_slot;
   logic [LNH_LEN_W-1:0]       mutant_fill_bytes;
+  lnh_buf_win_t               mutant_win;
 
   lnh_buf_writer #(
       .BANKS(BANKS)
@@ -53,7 +55,8 @@ module lnh_buf_writer_miter
       .commit_o      (gold_commit),
       .fill_valid_o  (gold_fill_valid),
       .fill_slot_o   (gold_fill_slot),
-      .fill_bytes_o  (gold_fill_bytes)
+      .fill_bytes_o  (gold_fill_bytes),
+      .win_o         (gold_win)
   );
 
   lnh_buf_writer_mutant #(
@@ -75,7 +78,8 @@ module lnh_buf_writer_miter
       .commit_o      (mutant_commit),
       .fill_valid_o  (mutant_fill_valid),
       .fill_slot_o   (mutant_fill_slot),
-      .fill_bytes_o  (mutant_fill_bytes)
+      .fill_bytes_o  (mutant_fill_bytes),
+      .win_o         (mutant_win)
   );
 
   // fifo state
@@ -130,7 +134,11 @@ module lnh_buf_writer_miter
       gold.drain_beats_q == mutant.drain_beats_q &&
       gold.drain_binds_q == mutant.drain_binds_q &&
       gold.commit_valid_q == mutant.commit_valid_q &&
-      gold.commit_q == mutant.commit_q;
+      gold.commit_q == mutant.commit_q &&
+      gold.win_valid_q == mutant.win_valid_q &&
+      gold.win_line_q == mutant.win_line_q &&
+      gold.win_ended_q == mutant.win_ended_q &&
+      gold.win_bad_q == mutant.win_bad_q;
 
   // reset in the first cycle
   // Both copies power up in the same arbitrary state, so the registers without a
@@ -159,6 +167,7 @@ module lnh_buf_writer_miter
     assert (gold_fill_valid == mutant_fill_valid);
     assert (gold_fill_slot == mutant_fill_slot);
     assert (gold_fill_bytes == mutant_fill_bytes);
+    assert (gold_win == mutant_win);
     assert (same_state);
     assert (!gold.in_stream_q || gold.overflow_q == mutant.overflow_q);
   end
