@@ -21,7 +21,8 @@ module lnh_buf_tb;
   localparam int EarlyGiveUp = 127;
   localparam int EarlyLead = 7 + WaitBound + OwnedStep;
   localparam int EarlyBeat = 2;
-  localparam int LinePath = 9;
+  localparam int WindowPath = 6;
+  localparam int GateBytes = 8;
 
   // beats per thousand cycles: Gen 2 is about 2.7 bytes per cycle, Gen 1 about 1.1
   localparam int Gen2Pace = 675;
@@ -114,6 +115,8 @@ module lnh_buf_tb;
     bit rd_drain[2];
     int rd_delay[2];
     int rd_pick[2];
+    int rd_stall_at[2];
+    int rd_stall_len[2];
     int rel_delay[2];
     int flip;
     int flip_line;
@@ -215,6 +218,8 @@ module lnh_buf_tb;
   int closed_len[NS];
   bit last_bad[NS];
   int cut_edge[NS];
+  int gate_edge[NS];
+  bit gate_closed[NS];
   bit router_sent[NS];
   bit hs_done[NS];
   int reads_issued[NS];
@@ -276,6 +281,7 @@ module lnh_buf_tb;
   int detached_flip[NE];
   int detached_line[NE];
   int pace_credit[NE];
+  int stall_left[NE];
   int dry_events = 0;
 
   // early start and ahead request timing
@@ -290,8 +296,11 @@ module lnh_buf_tb;
   int early_skipped = 0;
   int early_latency_min = 1 << 30;
   int early_latency_max = 0;
-  int ahead_checked = 0;
-  int ahead_latency_max = 0;
+  int window_checked = 0;
+  int window_latency_max = 0;
+  int gate_from[NE];
+  int gate_checked = 0;
+  int gate_latency_max = 0;
 
   // header store
   lnh_hentry_t hs_mem[NS];
@@ -364,10 +373,10 @@ module lnh_buf_tb;
     return (bytes + LineBytes - 1) / LineBytes;
   endfunction
 
+  // a byte may leave once its beat has been delivered, because the reader takes the open line from the
+  // writer's window
   function automatic int available(int slot);
-    int bytes;
-    bytes = stream_ended[slot] ? delivered[slot] : LineBytes * (delivered[slot] / LineBytes);
-    return bytes > LNH_MAX_DPP ? LNH_MAX_DPP : bytes;
+    return delivered[slot] > LNH_MAX_DPP ? LNH_MAX_DPP : delivered[slot];
   endfunction
 
   function automatic lnh_hentry_t random_entry();
@@ -397,6 +406,8 @@ module lnh_buf_tb;
       p.rd_drain[r] = 0;
       p.rd_delay[r] = 0;
       p.rd_pick[r] = -1;
+      p.rd_stall_at[r] = -1;
+      p.rd_stall_len[r] = 0;
       p.rel_delay[r] = 1;
     end
     p.flip = 0;
@@ -503,6 +514,8 @@ module lnh_buf_tb;
     closed_len[slot] = -1;
     last_bad[slot] = 0;
     cut_edge[slot] = -1;
+    gate_edge[slot] = -1;
+    gate_closed[slot] = 0;
     router_sent[slot] = 0;
     hs_done[slot] = 0;
     reads_issued[slot] = 0;
@@ -634,15 +647,18 @@ module lnh_buf_tb;
     if (!plan[slot].has_dpp) begin
       stream_ended[slot] = 1;
       end_edge[slot] = cycle;
+      gate_edge[slot] = cycle;
     end
   endfunction
 
-  // A reader that has handed out every byte ahead of line k when the writer completes that line has room and
-  // asked for the line before its write, so the line comes from the write.
-  function automatic void line_done(int slot, int first_byte);
+  // A reader that has handed out every byte of its slot delivered so far gives the next beat from the writer's
+  // window, WindowPath cycles after the beat is on dpp_i. A final beat without last waits for the end, so
+  // it is left out.
+  function automatic void beat_done(int slot, int first_byte, lnh_dpp_beat_t b);
+    if (!b.last && first_byte + 4 >= stored_len(slot)) return;
     for (int e = 0; e < NE; e++) begin
-      if (reader_state[e] == ReaderStream && job[e].slot == slot && !detached[e] && line_wait_from[e] < 0 &&
-          read_pos[e] == first_byte && !rd_valid_o[e]) begin
+      if (reader_state[e] == ReaderStream && job[e].slot == slot && !detached[e] && first_seen[e] &&
+          line_wait_from[e] < 0 && read_pos[e] == first_byte && !rd_valid_o[e]) begin
         line_wait_from[e] = cycle;
       end
     end
@@ -663,10 +679,10 @@ module lnh_buf_tb;
     slot = stream_slot[e];
     if (slot >= 0) begin
       total = delivered[slot] + int'(b.count);
-      if (total <= LNH_MAX_DPP) begin
-        if (total / LineBytes > delivered[slot] / LineBytes) line_done(slot, LineBytes * (total / LineBytes - 1));
-        if (b.last && total % LineBytes != 0) line_done(slot, LineBytes * (total / LineBytes));
-        if (b.last && b.count == 0) line_done(slot, total);
+      if (total <= LNH_MAX_DPP && !truncated[slot]) beat_done(slot, delivered[slot], b);
+      if (gate_edge[slot] < 0 && (total >= GateBytes || b.last)) begin
+        gate_edge[slot] = cycle;
+        gate_closed[slot] = b.first && b.last;
       end
       delivered[slot] = total;
       if (delivered[slot] > LNH_MAX_DPP) runaway[slot] = 1;
@@ -967,6 +983,7 @@ module lnh_buf_tb;
         truncated[s] = 1;
         stream_ended[s] = 1;
         end_edge[s] = cycle;
+        if (gate_edge[s] < 0) gate_edge[s] = cycle;
       end
     end
     stream_slot[p] = None;
@@ -1049,15 +1066,33 @@ module lnh_buf_tb;
     end
   endfunction
 
-  function automatic void check_ahead(int e);
+  function automatic void check_window(int e);
     int latency;
     latency = cycle - line_wait_from[e];
     line_wait_from[e] = -1;
-    ahead_checked++;
-    if (latency > ahead_latency_max) ahead_latency_max = latency;
-    if (latency > LinePath + WaitBound) begin
-      error($sformatf("egress %0d byte %0d of slot %0d came %0d cycles after its line was complete, bound %0d",
-                      e, read_pos[e], job[e].slot, latency, LinePath + WaitBound));
+    window_checked++;
+    if (latency > window_latency_max) window_latency_max = latency;
+    if (latency > WindowPath) begin
+      error($sformatf("egress %0d byte %0d of slot %0d came %0d cycles after its beat, bound %0d", e, read_pos[e],
+                      job[e].slot, latency, WindowPath));
+    end
+  endfunction
+
+  // A cut-through read that starts before the start threshold is in gives its first beat only after the
+  // threshold's beat, and from the window WindowPath cycles after it at the latest. A stream that ends in its
+  // first beat is never shown open, so it is read from the pool after the close.
+  function automatic void check_gate(int e);
+    int slot;
+    slot = job[e].slot;
+    if (gate_edge[slot] < 0 || cycle <= gate_edge[slot]) begin
+      error($sformatf("egress %0d first beat of slot %0d before %0d bytes were in", e, slot, GateBytes));
+    end else if (gate_from[e] >= 0 && !gate_closed[slot]) begin
+      gate_checked++;
+      if (cycle - gate_edge[slot] > gate_latency_max) gate_latency_max = cycle - gate_edge[slot];
+      if (cycle - gate_edge[slot] > WindowPath) begin
+        error($sformatf("egress %0d first beat of slot %0d %0d cycles after its start threshold, bound %0d", e,
+                        slot, cycle - gate_edge[slot], WindowPath));
+      end
     end
   endfunction
 
@@ -1114,7 +1149,7 @@ module lnh_buf_tb;
         quiet_from[e] = 1 << 30;
       end
       if (reader_state[e] == ReaderStream) begin
-        if (rd_valid_o[e] && line_wait_from[e] >= 0) check_ahead(e);
+        if (rd_valid_o[e] && line_wait_from[e] >= 0) check_window(e);
         if (rd_valid_o[e] && !first_seen[e]) begin
           first_seen[e] = 1;
           pace_credit[e] = 0;
@@ -1122,6 +1157,7 @@ module lnh_buf_tb;
             error($sformatf("egress %0d first beat %0d cycles after its request", e, cycle - read_start[e]));
           end
           if (early_read[e]) check_early(e);
+          check_gate(e);
           if (!plan[job[e].slot].rd_cut[job[e].read]) begin
             if (idle_latency < 0) begin
               idle_latency = cycle - read_start[e];
@@ -1158,6 +1194,8 @@ module lnh_buf_tb;
         read_busy[slot] = 1;
         reads_resolved[slot]++;
         early_read[e] = 0;
+        gate_from[e] = gate_edge[slot] < 0 ? cycle : -1;
+        stall_left[e] = plan[slot].rd_stall_len[job[e].read];
         if (pick_valid[e] && pick_slot[e] == slot) begin
           if (cycle - pick_edge[e] >= EarlyLead && cycle - pick_edge[e] <= EarlyGiveUp - 4) begin
             early_read[e] = 1;
@@ -1490,7 +1528,11 @@ module lnh_buf_tb;
       ReaderStream: begin
         p = plan[job[e].slot];
         rd_req_valid_i[e] <= 1'b0;
-        if (p.rd_abort[job[e].read] >= 0 && read_beats[e] >= p.rd_abort[job[e].read]) begin
+        if (p.rd_stall_at[job[e].read] >= 0 && read_pos[e] >= p.rd_stall_at[job[e].read] && stall_left[e] > 0) begin
+          // the egress stops taking beats, as a link whose tx_ready_i is low
+          stall_left[e]--;
+          rd_ready_i[e] <= 1'b0;
+        end else if (p.rd_abort[job[e].read] >= 0 && read_beats[e] >= p.rd_abort[job[e].read]) begin
           rd_abort_i[e] <= 1'b1;
           rd_ready_i[e] <= 1'b0;
           reader_state[e] = ReaderAbort;
@@ -1948,6 +1990,143 @@ module lnh_buf_tb;
     end
   endtask
 
+  // the reader follows the writer's window from before the first beat, on every egress
+  task automatic case_window_path();
+    int lengths[7] = '{1, 7, 8, 9, 64, 100, 1024};
+    int paces[3] = '{1000, Gen2Pace, Gen1Pace};
+    plan_t p;
+    int checked_before;
+    checked_before = gate_checked;
+    cut_lines_i = 3'd0;
+    foreach (lengths[i]) begin
+      for (int e = 0; e < NE; e++) begin
+        p = base_plan();
+        p.len = lengths[i];
+        p.pace = paces[(i + e) % 3];
+        p.start_gap = 8;
+        p.bad_end = (i == 3 && e % 2 == 1);
+        p.empty_tail = (i == 4 && e % 2 == 0);
+        p.rd_cut[0] = 1;
+        p.rd_egress[0] = e;
+        p.rd_pick[0] = (e % 3 == 0) ? 0 : -1;
+        p.reads = (i == 6 && e == 0) ? 2 : 1;
+        p.rd_egress[1] = (e + 2) % NE;
+        plan_queue[slot_of((e + 1) % NE, i)].push_back(p);
+      end
+      wait_idle($sformatf("window path, %0d bytes", lengths[i]), 20000);
+    end
+    if (gate_checked - checked_before < 2 * NE) begin
+      error($sformatf("window path: %0d first beats waited for the start threshold, expected at least %0d",
+                      gate_checked - checked_before, 2 * NE));
+    end
+  endtask
+
+  // A stall of the egress at each line fills the reader's buffer, so the lines after it come from the pool
+  // until the reader takes up the window again. After the stall the egress takes 2.7 bytes per cycle and
+  // must not run dry.
+  task automatic case_fallback();
+    plan_t p;
+    cut_lines_i = 3'd0;
+    for (int line = 0; line < LNH_SLOT_LINES; line += NE) begin
+      for (int e = 0; e < NE; e++) begin
+        if (line + e >= LNH_SLOT_LINES) continue;
+        p = base_plan();
+        p.len = LNH_MAX_DPP;
+        p.pace = 1000;
+        p.start_gap = 4;
+        p.rd_cut[0] = 1;
+        p.rd_egress[0] = e;
+        p.rd_stall_at[0] = LineBytes * (line + e) + 4;
+        p.rd_stall_len[0] = 30 + 7 * e;
+        p.rd_ready[0] = (e % 2 == 0) ? 1000 : 700;
+        plan_queue[slot_of((e + 2) % NE, line)].push_back(p);
+      end
+      wait_idle($sformatf("fallback after a stall at line %0d", line), 20000);
+    end
+
+    // an egress slower than the ingress
+    for (int e = 0; e < NE; e++) begin
+      p = base_plan();
+      p.len = 700 + 50 * e;
+      p.pace = (e % 2 == 0) ? 1000 : Gen2Pace;
+      p.start_gap = 4;
+      p.rd_cut[0] = 1;
+      p.rd_egress[0] = e;
+      p.rd_ready[0] = 280;
+      plan_queue[slot_of((e + 1) % NE, 1)].push_back(p);
+    end
+    wait_idle("slow egress", 40000);
+
+    // a long stall behind a slow writer, after which the egress catches up and takes up the window again
+    for (int e = 0; e < NE; e++) begin
+      p = base_plan();
+      p.len = 600;
+      p.pace = SlowPace;
+      p.start_gap = 4;
+      p.rd_cut[0] = 1;
+      p.rd_egress[0] = e;
+      p.rd_stall_at[0] = 40 + 8 * e;
+      p.rd_stall_len[0] = 220;
+      plan_queue[slot_of((e + 5) % NE, 2)].push_back(p);
+    end
+    wait_idle("window taken up again", 40000);
+  endtask
+
+  // reads that start after the writer has passed line k, for k up to two past the reader's buffer, drained at
+  // 2.7 bytes per cycle from their first beat
+  task automatic case_late_start();
+    plan_t p;
+    cut_lines_i = 3'd0;
+    for (int line = 0; line < 8; line++) begin
+      for (int e = 0; e < NE; e++) begin
+        p = base_plan();
+        p.len = LNH_MAX_DPP - 40 * e;
+        p.pace = 1000;
+        p.start_gap = 1;
+        p.rd_cut[0] = 1;
+        p.rd_egress[0] = (e + 3) % NE;
+        p.rd_delay[0] = 8 * line + e;
+        p.rd_drain[0] = 1;
+        plan_queue[slot_of(e, line)].push_back(p);
+      end
+      wait_idle($sformatf("late start at line %0d", line), 20000);
+    end
+  endtask
+
+  // a read stopped while it follows the window, then a whole read of the same slot, and an ingress that goes
+  // down while a reader follows its window
+  task automatic case_window_stop();
+    plan_t p;
+    cut_lines_i = 3'd0;
+    for (int e = 0; e < NE; e++) begin
+      p = base_plan();
+      p.len = 600;
+      p.pace = SlowPace;
+      p.start_gap = 4;
+      p.rd_cut[0] = 1;
+      p.rd_egress[0] = e;
+      p.rd_abort[0] = 3 + 2 * e;
+      p.reads = 2;
+      p.rd_egress[1] = (e + 1) % NE;
+      plan_queue[slot_of((e + 4) % NE, 2)].push_back(p);
+    end
+    wait_idle("abort on the window", 20000);
+
+    p = base_plan();
+    p.len = 1024;
+    p.pace = Gen1Pace;
+    p.start_gap = 4;
+    p.rd_cut[0] = 1;
+    p.rd_egress[0] = 4;
+    plan_queue[7].push_back(p);
+    while (!(reader_state[4] == ReaderStream && read_pos[4] >= 100)) @(posedge clk_i);
+    down_trailing[2] = 0;
+    down_junk[2] = 0;
+    down_request[2] = 25;
+    wait_idle("ingress down under the window", 20000);
+    cut_lines_i = 3'd2;
+  endtask
+
   task automatic case_ecc();
     plan_t p;
     int e;
@@ -2191,6 +2370,10 @@ module lnh_buf_tb;
       case_ingress_down();
       case_abort();
       case_early_start();
+      case_window_path();
+      case_fallback();
+      case_late_start();
+      case_window_stop();
       case_ecc();
       case_hs_collide();
       case_runaway();
@@ -2201,9 +2384,9 @@ module lnh_buf_tb;
       run_random(cycles);
       cut_lines_i = 3'd2;
       case_contention(cycles / 4);
-      if (early_checked < 10 || ahead_checked < 100) begin
-        error($sformatf("only %0d early starts and %0d line waits qualified for the timing checks", early_checked,
-                        ahead_checked));
+      if (early_checked < 10 || window_checked < 100) begin
+        error($sformatf("only %0d early starts and %0d window waits qualified for the timing checks", early_checked,
+                        window_checked));
       end
     end
     check_ecc_counts("end");
@@ -2215,8 +2398,10 @@ module lnh_buf_tb;
              free_latency_max);
     $display("%s: %0d early starts checked, first beat %0d to %0d cycles after the request, %0d outside the window",
              name, early_checked, early_latency_min, early_latency_max, early_skipped);
-    $display("%s: %0d waits for a line checked, worst %0d cycles from the line's last beat", name, ahead_checked,
-             ahead_latency_max);
+    $display("%s: %0d window waits checked, worst %0d cycles from the beat", name, window_checked,
+             window_latency_max);
+    $display("%s: %0d start thresholds checked, first beat up to %0d cycles after the threshold's beat", name,
+             gate_checked, gate_latency_max);
     if (errors == 0 && dry_events == 0 && frees > 0 && reads_done > 0) begin
       $display("PASS %s", name);
       $finish;
