@@ -130,8 +130,9 @@ with its bank wait and SECDED is only the fallback for a line the reader did not
 start rule has two parts:
 
 - ``lnh_sched`` picks a cut-through DPH as soon as it is queued and its slot reports ``cut_ready``, which with
-  ``CUT_LINES`` at 0 is from the bind on (``lnh_cut_bytes`` is 0 for every pair). The header therefore travels
-  through the header store, ``lnh_tx_replay`` and the framer while the DPP arrives, as a TP's does.
+  ``CUT_LINES`` at 0 is from the bind on. The header therefore travels through the header store,
+  ``lnh_tx_replay`` and the framer while the DPP arrives, as a TP's does. Until the threshold is in, the framer
+  holds the header and sends only link commands.
 - The reader gives the framer the DPP's first beat, and the framer sends the start set only with that beat,
   once the writer has taken in the start threshold x = 8 bytes (``LNH_CUT_GATE_BYTES``), the same for every
   speed pair and both builds, and every line ahead of the first line the reader takes from the window is in the
@@ -173,8 +174,9 @@ Terms
        buffer, with which the framer takes the header, framer item register and output register (4)
      - 9
    * - k_e
-     - words the framer sends between the start set and the first data word that it generates at the egress
-       rate: the rest of the header, the replica on Gen 2, SDPSTART (two more leave while its output is empty)
+     - items the framer generates, one per cycle with ``tx_ready_i``, from the cycle the start set is taken up
+       to its first data word: the second to fourth header words, the replica on Gen 2, SDPSTART (the first
+       header word is generated while the output is still empty)
      - 5 (Gen 2), 4 (Gen 1)
    * - H
      - header path at idle: last header symbol to the scheduler's header store request, 13 cycles for a TP
@@ -227,8 +229,11 @@ Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 
      - about 960 cycles, a listed miss
 
 Neither part depends on the build: the window has no bank in it, and the header path is the one a TP takes.
-A word of SKP among the first 16 bytes moves the gate by one word time, 1.5 cycles on Gen 2 and 3.6 on Gen 1,
-which leaves Gen 1 to Gen 1 at 38 cycles at worst. Gen 1 to Gen 2 cannot cut through, because the egress
+The figures hold for the PCS pattern of ``dv/top``, which sends words at the link rate and puts in single SKP
+symbols at random (5,000 per million lanes), as ``make test-top_perf`` measures them. A word of SKP between the
+last header symbol and data byte 15 moves the gate by one word time, 1.5 cycles on Gen 2 and 3.6 on Gen 1,
+which leaves Gen 1 to Gen 1 at 38 cycles. An SKP ordered set of two words there would give about 42 cycles on
+Gen 1 to Gen 1, so the 40-cycle figure for that pair assumes no SKP ordered set in those 20 symbols. Gen 1 to Gen 2 cannot cut through, because the egress
 would drain the DPP faster than it arrives, and it waits for its whole DPP.
 
 Window path under load
@@ -242,8 +247,11 @@ cycles as ``tx_ready_i`` may be set. Times count from the cycle c_g in which the
 - Beat j > g is on ``dpp_i`` by c_g + n(4(j - g)), where n(m) is the least n with ⌊4·n·R_i⌋ - 16 ≥ m. The
   final beat, with ``last``, follows the same rule, because D counts through the CRC-32 and DPPEND.
 - The framer can take beat j at c_j + P_w.
-- The framer generates data word j at the (k_e + 1 + j)-th cycle with ``tx_ready_i`` from T_s on, which with at
-  most ⌈n·R_e⌉ such cycles in any n is no earlier than T_s + ⌊(k_e + j)/R_e⌋.
+- The framer generates data word j, and tests for an underrun, in the (k_e + 1 + j)-th cycle with
+  ``tx_ready_i`` counted from T_s, which with at most ⌈n·R_e⌉ such cycles in any n is no earlier than
+  T_s + ⌊(k_e + j)/R_e⌋. The deadline is this cycle, in which the framer takes the beat from its skid buffer.
+  The word itself leaves through the item and output registers two cycles with ``tx_ready_i`` later, as the
+  start set did, so those registers are not part of the slack.
 
 The slack of beat j is T_s + ⌊(k_e + j)/R_e⌋ - c_j - P_w. Its least value over every beat of a 1,024-byte DPP:
 
@@ -305,6 +313,20 @@ one cycle before it opens the next. A line goes to the pool only in these cases,
      - Only in the two cases above, after which each pool line is placed in the cycle after the previous grant
        and granted within K cycles of it (``doc/units/buf.rst``, Reader and writer timing), faster than the
        egress takes a line (12 cycles at Gen 2).
+
+Waiting for the DPP
+-------------------
+
+The Rates section bounds the ingress only from SDPSTART on, and the DPH is picked at its bind, before SDPSTART.
+The wait for the start threshold is therefore bounded by the ingress link and not by the specification. While
+the DPH waits in the framer, the egress sends link commands except LRTY, which the framer holds behind a header
+it has taken from ``lnh_tx_replay``, and every later header of that egress waits behind it. An ingress link that
+leaves U0 before SDPSTART ends the DPP when it enters U0 again or goes down: the deframer closes a DPP it owes
+to an accepted DPH as an empty bad stream at that point, the window shows the bad end, and the framer sends the
+DPH with a DPPABORT. With a partner that sends the DPP right after its DPH, as the PCS models of ``dv/top`` do,
+the wait is the gate path above. Picking a DPH from a Gen 2 ingress only once its first beat is in the writer
+would bound the wait by the Rates section at a cost of 4 cycles of idle latency (32 to 33 cycles), which is not
+done in this revision. On Gen 1 to Gen 1 the same rule would cost about 7 cycles and give 38 to 41 cycles.
 
 A reader that leaves the window for the pool takes up the window again when the next line it needs is the
 writer's open line. No read holds a line from both sources, and a read stopped by ``rd_abort_i`` or port down

@@ -706,8 +706,8 @@ those rules, a cut-through DPP on a clean link is never ended with DPPABORT.
      - 8 bytes
      - 8 bytes
 
-The thresholds count DPP data bytes, without SDPSTART. With the hub idle, the DPH's start set leaves between 1 and
-40 cycles after the threshold byte is on ``rx_sym_i``.
+The thresholds count DPP data bytes, without SDPSTART, and are the same in both builds. With the hub idle, the
+DPH's start set leaves between 1 and 40 cycles after the threshold byte is on ``rx_sym_i``.
 
 Isochronous timestamp packets
 -----------------------------
