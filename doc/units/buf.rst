@@ -147,6 +147,22 @@ the slot with its exact byte count and the stream's bad flag. A stream that ends
 closing entry that needs no bank. Bytes past 1,024 are dropped and the slot closes bad, so a runaway stream never
 reaches the next slot.
 
+Window
+------
+
+Each writer shows its open line to the readers as its window: the slot, the line index, the bytes the stream
+has taken in, the line's 32 bytes as the assembler holds them, and, once the last beat is in, the end of the
+stream with its ``bad`` flag (CRC-32, EDB, an overrun, a stream cut off by port down). The window is the
+assembler's own registers, so it changes with every beat and shows each full line for at least one cycle
+before the next line opens. A beat taken at 1,024 bytes leaves the window on line 31. A rejected stream clears
+the window's valid flag.
+
+``lnh_buf`` gives each reader the window of the writer that owns the reader's slot, through a select
+registered from the reader's slot and a window register, so every reader compares one window with its own
+slot and no logic spans all writers. A reader trusts the window once the slot state shows bytes of the stream,
+because before that it can still show an earlier stream of the same slot. A stream that ends in its first beat
+is never shown open and is read from the pool after the close.
+
 While ``port_down_i`` of the port is set, binds and beats at the inputs are dropped. Beats and binds that were
 already queued are not flushed. They are written out in order, and a stream whose last beat arrived before port
 down therefore closes with its full length and its own bad flag. Once the queued beats are used up, the stream
@@ -158,11 +174,14 @@ Readers
 -------
 
 A read starts with the ``rd_req_i`` handshake and streams the slot from byte 0. The reader holds at most three
-lines (four in the large build) requested, in flight or buffered. A line that the writer has already stored is
-read from its bank. For the next line of an open slot that is not stored yet, the reader places an ahead request,
-which takes no part in arbitration. The bank hands the line to the reader in the cycle the writer's write is
-granted, and it returns through the same pipeline as a read. An ahead request past the final line of a closed
-slot is withdrawn.
+lines (four in the large build), each taken from one source. While the slot is open and the window shows the
+line the reader takes next, the reader binds a buffer to the window and copies the window into it in every
+cycle until the line is full or the stream ends. A line that the writer has completed before the reader could
+take it, because the read started late or every buffer was in use, is read from the pool: from its bank when it
+is stored, or by an ahead request, which takes no part in arbitration and to which the bank hands the line in
+the cycle the writer's write is granted. Every line of a closed slot comes from the pool. A reader that left the
+window takes it up again when the next line it needs is the writer's open line. One pool request waits for a
+grant at a time, and the lines return in grant order.
 
 An idle reader also starts on its own when its endpoint reads a primary descriptor of a live slot from the header
 store, which is the scheduler picking its next header. The lines are fetched while the header travels through
@@ -176,12 +195,18 @@ A reader is idle from the cycle after the final beat of its read enters its two-
 stop, once every line granted to it has returned. The final beats can still be waiting at ``rd_o`` for
 ``rd_ready_i`` while the reader takes an early start or the next request.
 
-When the second line of the slot is already stored, the first beat waits until both lines are buffered. The second
-read therefore never starts a bank wait of its own once the framer has begun the DPP. Beats carry four bytes. Once
-the slot is closed the beat with the final byte has ``last`` set and its count holds the remaining bytes, and
-``bad`` is set on it when the slot is bad or an uncorrectable error was read. When the reader has sent every stored
-byte and the writer then closes on a line boundary, the final beat carries no data (count 0). The length in
-``rd_req_i`` is not used, because the framer compares the beat count with the header itself.
+The first beat is the start rule of a cut-through DPH, because the framer sends the start set only with it. It
+leaves once the writer has taken in the start threshold of 8 bytes (``LNH_CUT_GATE_BYTES``) or the stream has
+ended, and the lines ahead of it cannot fall behind: every pool line before the first window line is buffered,
+or, when the read took no line from the window, the first two lines are, as a read of a stored slot always did.
+Beats carry four bytes. The beat with the final byte has ``last`` set once the end is known, from the window or
+from the closed slot, and its count holds the remaining bytes. ``bad`` is set on it when the stream ended bad or
+an uncorrectable error was read. A beat without ``last`` never completes the DPP, because the framer checks it
+against the Length replica. It leaves only when the writer has taken in a later byte, when the length in
+``rd_req_i`` shows more bytes to come, or when that length is 0. ``lnh_sched`` gives the replica's length for a
+DPH that has one and 0 for one without a replica whose slot is open, which goes to a Gen 1 egress. When the
+reader has sent every byte and the stream then ends on a beat boundary, the final beat carries no data
+(count 0).
 
 ``rd_abort_i`` or ``port_down_i`` ends the read and empties the two-beat output queue. Lines already granted a bank
 still return and are dropped, and ``rd_req_ready_o`` stays low until they have.
@@ -203,7 +228,9 @@ line queue therefore holds at most ⌈(2·NE+1)/8⌉ full lines, plus a short fi
 which gives the four and five entries above. An assertion checks that the assembler never waits for the queue.
 
 The reader's buffer covers one bank wait and eight cycles of return pipeline against the Gen 2 egress, which
-takes a line in about twelve cycles, which gives 1 + ⌈(2·NE-1+8)/11⌉ lines.
+takes a line in about twelve cycles, which gives 1 + ⌈(2·NE-1+8)/11⌉ lines. A line the reader had no room for
+is asked for when a buffer frees, with the other buffers full, so the same sizing covers the fallback to the
+pool (``doc/architecture.rst``, Cut-through forwarding).
 
 Reader and writer timing
 ------------------------
@@ -235,6 +262,10 @@ the previous line, the request is placed in the cycle after that read's grant, a
 the reader's owned cycle of the next bank, K cycles after its owned cycle of the previous one. Consecutive reads
 therefore take at most K cycles per line, against about twelve at the Gen 2 egress.
 
+A beat the writer takes in reaches the reader through the window in a fixed path: the writer's input register,
+staging FIFO and assembler, the window register and the reader's buffer, so it is at ``rd_valid_o`` 6 cycles
+after it is on ``dpp_i`` when the reader has sent every earlier byte and its output is empty.
+
 The table gives the resulting timing at the ports in cycles of ``clk_i``, with W = 2·NE-1 and K from Bank
 arbitration. A handshake, a beat at ``dpp_i`` and the first ``rd_valid_o`` are counted at the clock edge that
 samples them. ``rd_ready_i`` is high and the reader has sent every earlier beat of the slot.
@@ -251,9 +282,12 @@ samples them. ``rd_ready_i`` is high and the reader has sent every earlier beat 
    * - first beat after the ``rd_req_i`` handshake at edge r that confirms an early start begun at edge h, slot
        closed at h, r ≥ h + 7 + W + K
      - exactly r + 2
-   * - first beat of line k ≥ 1 of an open slot whose last beat arrived at edge c, while the reader's buffer
-       has room and line k-1 came from its write
-     - at most c + 9 + W
+   * - a beat on ``dpp_i`` at edge c, the reader following the window with every earlier byte sent and its
+       output empty
+     - at most c + 6
+   * - first beat of a read that started before the start threshold, the threshold's beat on ``dpp_i`` at edge
+       c, stream not ended in its first beat
+     - at most c + 6, and after c
    * - first beat of a read started at edge s (``rd_req_i`` handshake or early start), last beats of lines 0
        and 1 at edges c0 and c1
      - at most max(c0, s) + 9 + W, or max(c1, s + K) + 9 + W when the reader's copy of the slot state shows
@@ -317,7 +351,9 @@ ECC events
 
 A pool line with any corrected word gives one ``ecc_corr_o`` pulse at the egress that read it, and a line with an
 uncorrectable word gives one ``ecc_uncorr_o`` pulse. A line handed to an ahead request at its write carries the
-code word that was written, so an error that reaches the RAM later is found only by a later read of that line.
+code word that was written, and a line taken from the window never passes the RAM, so an error that reaches the
+RAM later is found only by a later read of that line. The window, like the header path, is built from flops
+without check bits.
 Header store errors go to the requester. A pool event and a header store event at the same endpoint in the same
 cycle give a single pulse.
 
@@ -332,7 +368,18 @@ queue, reader never ahead of the writer except by an ahead request, no ahead req
 was granted in an earlier cycle and no bank read of a line not yet written (``a_ahead_unwritten`` and
 ``a_read_written`` in ``lnh_buf``, against a record of the lines written since each bind), reader bounds and output
 stability, header store latency and one-hot ready, no slot freed twice, none freed while live, open or read, and
-releases only of live descriptors.
+releases only of live descriptors. The readers' assertions cover the window: one source per line, the window
+never leaving a bound line before it is full, each byte sent once and in order from the buffer of its line, a
+pool line asked for only once the writer has completed it, the end taken from the window equal to the closed
+slot's, ``last`` only after the end and never a beat without ``last`` that completes the DPP, a bad end
+reaching the last beat, and (``a_window_as_pool`` in ``lnh_buf``) a full window line equal to the line its
+writer stores. Cover points in the reader mark the window path (``c_window_line``, ``c_window_first``,
+``c_window_end``, ``c_window_end_bad``, ``c_window_rejoin``), each kind of fallback (``c_fallback_late_start``,
+``c_fallback_full``, ``c_fallback_slow_egress``, ``c_fallback_stall``, ``c_fallback_behind``), the start
+threshold holding a first beat (``c_gate_hold``), a beat held because it could be the last
+(``c_hold_not_last``), an empty last beat after a window end (``c_end_empty``) and a stop while a line follows
+the window (``c_stop_on_window``). A fallback counts as full when the reader's output was moving, as slow egress
+when its output queue was full, and as a stall when ``rd_ready_i`` had been low for four cycles or more.
 
 Smoke test
 ----------

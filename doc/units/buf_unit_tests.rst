@@ -29,7 +29,7 @@ Checks
    * - read data
      - every byte equals the byte written, the read returns the slot length, middle beats carry four bytes
    * - writer ordering
-     - a byte is never returned before its whole line has been delivered (or the stream has ended)
+     - a byte is never returned before its beat has been delivered
    * - read end
      - ``last`` on the final byte, ``bad`` set exactly when the stream ended bad, was cut by a port down, overran
        1,024 bytes or read an uncorrectable line
@@ -62,14 +62,20 @@ Checks
      - an endpoint whose reader has been idle for 10 + 2·NE-1 cycles reads the primary descriptor of a live
        slot that is closed with data. A request for that slot from 7 + 2·NE-1 + K to 123 cycles later gives
        its first beat exactly 2 cycles after the handshake.
-   * - line wait
-     - a reader that has handed out every byte ahead of a line when the writer delivers the line's last beat
-       gives the line's first byte at most 9 + 2·NE-1 cycles after that beat
+   * - window wait
+     - a reader that has handed out every byte of its slot delivered so far, with its output empty, gives the
+       next beat at most 6 cycles after it is on ``dpp_i`` (a final beat without ``last`` is left out, because
+       it waits for the end)
+   * - start threshold
+     - no first beat before the slot's stream has delivered 8 bytes or ended, and a read that started before
+       that gives its first beat at most 6 cycles after the beat that brought the stream to 8 bytes, unless the
+       stream ended in its first beat
 
 The timing figures are those of the table in ``doc/units/buf.rst`` (Reader and writer timing), with K from Bank
 arbitration. The line wait is checked under a condition the ports show. A reader that has handed out every byte
 ahead of the line has room and asked for the line before its write, as the table requires. An early start is
-checked only in the case above. A read of a live primary descriptor on an open slot, within 10 + 2·NE-1 cycles
+checked only in the case above. A stall stops ``rd_ready_i`` for a set number of cycles once a read has reached
+a set byte, as a link whose ``tx_ready_i`` is low. A read of a live primary descriptor on an open slot, within 10 + 2·NE-1 cycles
 of the end of a read or port down, or while a read is still streaming leaves the reader unchecked until its next
 request, because the unit's reader may already count as idle once it has fetched its last line.
 
@@ -110,7 +116,12 @@ Tests
        followed by two rounds over the whole pool, ingress port down in mid-DPP, before the first beat and just
        after the last beat, ``rd_abort_i``, early starts on every egress (six rounds: without a copy, with a
        copy, with the copy released before the pick, on an open slot behind a slow writer, with the request 3
-       or 147 cycles after the pick, and with a corrected error), ECC in pool and header store, a header store
+       or 147 cycles after the pick, and with a corrected error), the window path with ``cut_lines_i`` at 0
+       (lengths 1 to 1,024 at three paces on every egress, bad and empty final beats, early starts), a stall of
+       the egress at every line position of a 1,024-byte DPP, an egress slower than its ingress, reads that
+       start after the writer has passed line 0 to 7 drained at 2.7 bytes per cycle, an abort while a read
+       follows the window with a second whole read, an ingress that goes down while a reader follows its
+       window, ECC in pool and header store, a header store
        read meeting a write, every requester at once, a 1,064-byte stream into the next slot and past the last
        slot, Gen 2 contention, then reset in mid-traffic and a bind in the first cycle after reset
    * - ``make test-buf_random``
