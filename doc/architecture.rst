@@ -211,22 +211,36 @@ Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 
      - Header path to the first beat
      - Gate path to the first beat
      - Start set, budget (both builds)
+     - Measured, small
+     - Measured, large
    * - Gen 2 to Gen 2
      - 24
      - 9 + 4 + 5 = 18
      - 24 + 4 + 0..1 = 28 to 29 cycles
+     - 29 to 30
+     - 29 to 30
    * - Gen 2 to Gen 1
      - 24
      - 18
      - 24 + 4 + 0..3 = 28 to 31 cycles
+     - 31 to 34
+     - 31 to 34
    * - Gen 1 to Gen 1
      - 24
      - 18 + 4 + 5 = 27
      - 27 + 4 + 0..3 = 31 to 34 cycles
+     - 31 to 32
+     - 31 to 32
    * - Gen 1 to Gen 2
      - not cut through
      - whole DPP
      - about 960 cycles, a listed miss
+     - 963 to 966
+     - 963 to 966
+
+The measured figures are from ``make test-top_perf`` (small) and ``make test-top_perf_large`` (large), two
+samples per pair. Gen 2 to Gen 2 and Gen 2 to Gen 1 leave up to one and three cycles later than the budget's
+header path gives, which has not been traced to its stage.
 
 Neither part depends on the build: the window has no bank in it, and the header path is the one a TP takes.
 The figures hold for the PCS pattern of ``dv/top``, which sends words at the link rate and puts in single SKP

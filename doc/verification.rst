@@ -564,8 +564,8 @@ Results
 
 The figures below were measured by ``make test-top_perf`` on the small build, with the per-test random
 initial state of ``dv/top/rules.mk``. Speeds are given as ingress to egress. Every cut-through DPH figure
-includes the time to receive SDPSTART and the start threshold of its DPP, about 44 cycles at Gen 1 and 24 at
-Gen 2 in the small build.
+includes the time to receive SDPSTART and the first 16 bytes of its DPP, about 18 cycles at Gen 1 and 9 at Gen 2,
+because the start threshold of 8 bytes is in the writer once the deframer has released them.
 
 .. list-table::
    :header-rows: 1
@@ -583,10 +583,10 @@ Gen 2 in the small build.
      - 23 to 24
      - 40
    * - DPH forwarding latency (cycles)
-     - 75
-     - 962 to 969
-     - 48
-     - 53
+     - 31 to 32
+     - 963 to 966
+     - 31 to 34
+     - 29 to 30
      - 40
 
 .. list-table::
@@ -596,23 +596,25 @@ Gen 2 in the small build.
      - Measured
      - Target
    * - acknowledgment latency, every port loaded, worst case
-     - 310 cycles
+     - 327 cycles
      - 120 cycles
    * - the same with no packet in progress on that link
-     - 18 cycles
+     - 17 cycles
      - 120 cycles
    * - LBAD latency, idle links, worst case
      - 11 cycles
      - 120 cycles
    * - LBAD latency, every port loaded, worst case
-     - 404 cycles
+     - 62 cycles
      - 120 cycles
    * - bulk IN throughput, small build
      - 1.132 GB/s
      - 1.10 GB/s
 
-top_perf fails because the DPH forwarding latency misses its target at every speed pair and the loaded
-acknowledgment and LBAD latencies miss theirs. Link commands go out only between packets, so under load an LBAD
+top_perf fails because the DPH forwarding latency from Gen 1 to Gen 2, which waits for the whole DPP, and the
+loaded acknowledgment latency miss their targets. ``make test-top_perf_large`` gives the same DPH and TP figures
+on the large build, an acknowledgment latency of 402 cycles loaded and 402 with no packet in progress, LBAD
+latencies of 400 loaded and 11 idle, and 1.132 GB/s of bulk IN. Link commands go out only between packets, so under load an LBAD
 waits behind a packet in progress as LGOOD_n does (R9). In the same run every header was delivered exactly once
 and in order.
 
@@ -652,7 +654,7 @@ figures of the timer, idle and cut-through tests are below.
      - 900 to 953
      - ``make test-top_idle``
    * - DPH after the start byte, ``CUT_LINES`` 0 to 7
-     - 26 to 29 cycles
+     - 23 to 29 cycles
      - 1 to 40
      - ``make test-top_cut_lines``
 

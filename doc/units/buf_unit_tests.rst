@@ -149,25 +149,26 @@ Measured with the targets above. All three pass on this revision. The small buil
      - 10 cycles
      - 10 cycles
    * - same under Gen 2 contention, worst seen
-     - 15 cycles
+     - 16 cycles
      - 15 cycles
    * - bank wait seen by a reader, worst (bound 2·NE-1)
-     - 5 cycles (11)
+     - 6 cycles (11)
      - 5 cycles (17)
    * - last beat to slot closed under contention, worst
      - 9 cycles
-     - 10 cycles
+     - 8 cycles
    * - readers run dry at Gen 2 pace
      - 0
      - 0
    * - early starts checked, first beat after the request
-     - 30, 2 cycles
-     - 21, 2 cycles
-   * - line waits checked, worst last beat to first byte (bound 9 + 2·NE-1)
-     - 1,487, 13 cycles (20)
-     - 1,701, 12 cycles (26)
+     - 31, 2 cycles
+     - 29, 2 cycles
+   * - window waits checked, worst beat on ``dpp_i`` to ``rd_valid_o`` (bound 6)
+     - 3,446, 6 cycles
+     - 2,554, 6 cycles
 
-``buf_directed`` checks 24 early starts, every one at 2 cycles. The bank wait is inferred from the ports as the
+``buf_directed`` checks 24 early starts, every one at 2 cycles, 907 window waits, worst 6 cycles, and 53 first
+beats against the start threshold, worst 6 cycles after the threshold's beat. The bank wait is inferred from the ports as the
 first-beat latency under contention minus the idle latency, because the testbench does not look inside the
 unit. With mutant M031 of ``dv/mutants/mutants.tsv`` applied (a slot counts as live for the early start only
 while both of its descriptors are live), ``buf_directed`` fails, because a slot without a copy then gives its

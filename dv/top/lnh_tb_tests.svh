@@ -1241,9 +1241,7 @@ endtask
 
 // start threshold of a cut-through DPH in bytes, from the Forwarding table of the specification
 function automatic int cut_threshold(bit src_gen2, bit dst_gen2);
-  if (src_gen2 && dst_gen2) return NumDs < 7 ? 44 : 60;
-  if (src_gen2) return NumDs < 7 ? 24 : 40;
-  return NumDs < 7 ? 40 : 48;
+  return (src_gen2 || !dst_gen2) ? 8 : 0;
 endfunction
 
 task automatic test_cut_lines();

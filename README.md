@@ -84,13 +84,13 @@ to the first symbol of its start set out, with the hub idle and both links in U0
 | Figure | Measured | Target |
 |---|---|---|
 | TP forwarding latency, every speed pair | 23 to 24 cycles | 40 cycles |
-| DPH forwarding latency, Gen 2 to Gen 2 | 48 to 50 cycles | 40 cycles |
-| DPH forwarding latency, Gen 2 to Gen 1 | 41 to 42 cycles | 40 cycles |
-| DPH forwarding latency, Gen 1 to Gen 1 | 75 cycles | 40 cycles |
-| DPH forwarding latency, Gen 1 to Gen 2 | 962 to 965 cycles | 40 cycles |
-| LGOOD_n latency, every port loaded | 345 cycles | 120 cycles |
+| DPH forwarding latency, Gen 2 to Gen 2 | 29 to 30 cycles | 40 cycles |
+| DPH forwarding latency, Gen 2 to Gen 1 | 31 to 34 cycles | 40 cycles |
+| DPH forwarding latency, Gen 1 to Gen 1 | 31 to 32 cycles | 40 cycles |
+| DPH forwarding latency, Gen 1 to Gen 2 | 963 to 966 cycles | 40 cycles |
+| LGOOD_n latency, every port loaded | 327 cycles | 120 cycles |
 | LGOOD_n latency, no packet in progress on the link | 17 cycles | 120 cycles |
-| LBAD latency, every port loaded | 403 cycles | 120 cycles |
+| LBAD latency, every port loaded | 62 cycles | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
 | Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.132 GB/s | 1.10 GB/s |
 | Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`) | 0.851 (600 transfers) | 0.80 |
@@ -116,18 +116,32 @@ far and their figures are listed in `doc/implementation.rst`.
 
 Targets that are missed:
 
-- DPH forwarding latency exceeds 40 cycles for every speed pair (small build). A cut-through DPH starts at a byte
-  threshold per speed pair that covers a whole line, one bank wait at its bound and the SKP margin, so that no
-  clean DPP underruns under any load (`doc/architecture.rst`, Cut-through forwarding). Two designs of the start
-  were measured, and the figures above are the better one. On the large build `make test-top_perf_large` gives
-  DPH latencies of 54 cycles Gen 2 to Gen 2, 46 to 48 Gen 2 to Gen 1, 82 Gen 1 to Gen 1 and 962 to 965 Gen 1 to
-  Gen 2, TP latencies of 23 to 24, LGOOD_n latencies of 394 loaded and 18 idle, LBAD latencies of 81 loaded and
-  11 idle, and 1.132 GB/s of bulk IN. Gen 1 to Gen 2 must wait for the whole DPP, which no design that keeps DPH and
-  DPP contiguous can avoid.
+- DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
+  than it arrives and the DPH waits for its whole DPP. Every other pair cuts through from the writer's window
+  (`doc/architecture.rst`, Cut-through forwarding). On the large build `make test-top_perf_large` gives DPH
+  latencies of 29 to 30 cycles Gen 2 to Gen 2, 31 to 34 Gen 2 to Gen 1, 31 to 32 Gen 1 to Gen 1 and 963 to 966
+  Gen 1 to Gen 2, TP latencies of 23 to 24, LGOOD_n latencies of 402 loaded and 402 with no packet in progress,
+  LBAD latencies of 400 loaded and 11 idle, and 1.132 GB/s of bulk IN. The LGOOD_n figure with no packet in
+  progress was 18 before: one LGOOD_n reached the framer just after a DPH's start set and waited behind its
+  1,024-byte DPP, which a cut-through DPH that now starts 8 bytes into its DPP makes more likely.
 - The acknowledgment latency with every port loaded misses 120 cycles, because link commands cannot interrupt a
   DP that is already leaving on the same link.
 
 Faults and gaps:
+
+- `top_stream` fails in its gen 1 phase on both builds: 1 of 48 DPPs (small) and 8 of 84 (large) from the Gen 1
+  host to a Gen 1 device end with DPPABORT (`TX_EDB` of that device's port). The phase sets the PCS models to
+  put SKP in 2 % of the lanes while they send words at the link rate, which leaves about 21 SKP symbols inside a
+  1,024-byte DPP, more than the 16 of the Rates section, so the specification allows the abort. A cut-through DPH
+  now starts 8 bytes into its DPP, and the window path keeps 4 cycles of slack beyond that margin on Gen 1 to
+  Gen 1 (`doc/architecture.rst`, Cut-through forwarding), where the earlier threshold of 40 bytes hid the excess.
+  No trace of the aborted DPPs was taken, so the cause rests on this count and on the aborts falling only where
+  the egress was free to start at once.
+
+- A cut-through DPH is picked at its bind, before its DPP's SDPSTART, and the framer holds it until the start
+  threshold is in. The Rates section bounds that wait only from SDPSTART on, so an ingress that pauses between a
+  DPH and its DPP holds the egress, and LRTY, which the framer sends only after a header it has taken, for as long.
+  An ingress link that leaves U0 there ends the DPP with DPPABORT when it enters U0 again or goes down.
 
 - `top_u3_stranded` holds at most three headers for a port at U3 entry, one in each receive buffer of the
   upstream port (a TP and two DPHs). A header that the port has picked but not yet sent when it reaches U3 is not
