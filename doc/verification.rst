@@ -618,8 +618,10 @@ latencies of 400 loaded and 11 idle, and 1.132 GB/s of bulk IN. Link commands go
 waits behind a packet in progress as LGOOD_n does (R9). In the same run every header was delivered exactly once
 and in order.
 
-In ``make test`` every other top-level test passes, top_goodput with a goodput ratio of 0.851 against its target
-of 0.80 on its reduced count. ``make test-long`` gives 0.810 over 20,000 transactions, with every header delivered
+top_goodput gives a goodput ratio of 0.791 against its target of 0.80 on its reduced count (0.851 before the
+window, see the known issues in ``README.md``), and top_stream's gen 1 phase ends DPPs with DPPABORT where its
+PCS models exceed the SKP margin of the Rates section. Of the other top-level tests, top_cut_lines,
+top_wire_rate and top_random were run on this revision and pass. ``make test-long`` gives 0.810 over 20,000 transactions, with every header delivered
 exactly once and in order, and its CREDIT_HP_TIMER run at ``US_CYCLES`` 450 passes. The lost-header phase of
 top_errors sends Type 2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP
 holds it. top_type2_wait runs on the large build and the others on the small build, top_random on both. The

@@ -93,7 +93,7 @@ to the first symbol of its start set out, with the hub idle and both links in U0
 | LBAD latency, every port loaded | 62 cycles | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
 | Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.132 GB/s | 1.10 GB/s |
-| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`) | 0.851 (600 transfers) | 0.80 |
+| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`) | 0.791 (600 transfers) | 0.80 |
 | The same with power transitions on every link (`make test-top_goodput_lpm`, small build) | 0.435 (150 transfers) | none, 0.80 applies to links held in U0 |
 
 `make test-long` gives a goodput ratio of 0.810 over 20,000 transfers (1.574 GB/s on clean links, 1.274 GB/s at
@@ -126,6 +126,11 @@ Targets that are missed:
   1,024-byte DPP, which a cut-through DPH that now starts 8 bytes into its DPP makes more likely.
 - The acknowledgment latency with every port loaded misses 120 cycles, because link commands cannot interrupt a
   DP that is already leaving on the same link.
+- `make test-top_goodput` gives a goodput ratio of 0.791 (clean 1.539 GB/s, 1.217 GB/s at one corrupted symbol
+  in 10^4), against 0.851 (1.536 and 1.307 GB/s) for the design before the window with the same seed. The clean
+  figure is unchanged, so the loss is in the recovery from errors. It has not been traced. Two effects of the
+  earlier start are suspected: a DPH now waits in the framer from its bind, which holds LRTY after an LBAD on
+  that egress, and a resent DPH whose slot is still open is read as a late start. `make test-long` was not run.
 
 Faults and gaps:
 
