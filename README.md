@@ -128,9 +128,12 @@ Targets that are missed:
   DP that is already leaving on the same link.
 - `make test-top_goodput` gives a goodput ratio of 0.791 (clean 1.539 GB/s, 1.217 GB/s at one corrupted symbol
   in 10^4), against 0.851 (1.536 and 1.307 GB/s) for the design before the window with the same seed. The clean
-  figure is unchanged, so the loss is in the recovery from errors. It has not been traced. Two effects of the
-  earlier start are suspected: a DPH now waits in the framer from its bind, which holds LRTY after an LBAD on
-  that egress, and a resent DPH whose slot is still open is read as a late start. `make test-long` was not run.
+  figure is unchanged, so the loss is in the recovery from errors. It has not been traced. The suspected cause is
+  that a DPH now waits in the framer from its bind until 8 bytes of its DPP are in, and the framer sends LRTY
+  only after a header it holds, with that header's whole DPP, so an LBAD on a loaded egress more often costs a
+  further 1,024-byte DP before the resend. Picking a DPH from a Gen 2 ingress only once its first beat is in the
+  writer would leave the framer no such wait on those pairs at 4 cycles of idle latency (`doc/architecture.rst`,
+  Waiting for the DPP). It was not tried. `make test-long` was not run.
 
 Faults and gaps:
 
