@@ -129,10 +129,11 @@ takes the DPP from its writer's window, the writer's open line as the assembler 
 with its bank wait and SECDED is only the fallback for a line the reader did not take from the window. The
 start rule has two parts:
 
-- ``lnh_sched`` picks a cut-through DPH as soon as it is queued and its slot reports ``cut_ready``, which with
-  ``CUT_LINES`` at 0 is from the bind on. The header therefore travels through the header store,
-  ``lnh_tx_replay`` and the framer while the DPP arrives, as a TP's does. Until the threshold is in, the framer
-  holds the header and sends only link commands.
+- ``lnh_sched`` picks a cut-through DPH once its slot reports ``cut_ready`` (from the bind on with ``CUT_LINES``
+  at 0) and, from a Gen 2 port, once the writer has taken in the DPP's first beat. A DPH from a Gen 1 port is
+  picked at once, because waiting for its first beat would cost about 7 cycles more than the target allows.
+  The header therefore travels through the header store, ``lnh_tx_replay`` and the framer while the DPP arrives.
+  Until the threshold is in, the framer holds the header and sends only link commands.
 - The reader gives the framer the DPP's first beat, and the framer sends the start set only with that beat,
   once the writer has taken in the start threshold x = 8 bytes (``LNH_CUT_GATE_BYTES``), the same for every
   speed pair and both builds, and every line ahead of the first line the reader takes from the window is in the
@@ -179,11 +180,12 @@ Terms
        header word is generated while the output is still empty)
      - 5 (Gen 2), 4 (Gen 1)
    * - H
-     - header path at idle: last header symbol to the scheduler's header store request, 13 cycles for a TP
-       and 14 for a DPH, whose slot state is registered once more, then the header store, the prefetch buffer
-       and ``lnh_tx_replay`` to the framer (7), the framer's read request and the reader's confirmation of
-       its early start (2), then the first beat as in G
-     - the first beat can leave 24 cycles after the last header symbol
+     - header path at idle: last header symbol to the scheduler's header store request, 13 cycles for a TP,
+       14 for a DPH from a Gen 1 port, whose slot state is registered once more, and 4 cycles after the first
+       beat is on ``dpp_i`` for one from a Gen 2 port (18), then the header store, the prefetch buffer and
+       ``lnh_tx_replay`` to the framer (7), the framer's read request and the reader's confirmation of its early
+       start (2), then the first beat as in G
+     - the first beat can leave 24 (Gen 1 port) or 28 (Gen 2 port) cycles after the last header symbol
    * - W
      - bank wait bound, 2·NE-1
      - 11 (small), 17 (large)
@@ -214,17 +216,17 @@ Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 
      - Measured, small
      - Measured, large
    * - Gen 2 to Gen 2
-     - 24
+     - 28
      - 9 + 4 + 5 = 18
-     - 24 + 4 + 0..1 = 28 to 29 cycles
-     - 29 to 30
-     - 29 to 30
+     - 28 + 4 + 0..1 = 32 to 33 cycles
+     - 32 to 33
+     - not measured
    * - Gen 2 to Gen 1
-     - 24
+     - 28
      - 18
-     - 24 + 4 + 0..3 = 28 to 31 cycles
-     - 31 to 34
-     - 31 to 34
+     - 28 + 4 + 0..3 = 32 to 35 cycles
+     - 34
+     - not measured
    * - Gen 1 to Gen 1
      - 24
      - 18 + 4 + 5 = 27
@@ -235,12 +237,13 @@ Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 
      - not cut through
      - whole DPP
      - about 960 cycles, a listed miss
-     - 963 to 966
+     - 963 to 965
      - 963 to 966
 
 The measured figures are from ``make test-top_perf`` (small) and ``make test-top_perf_large`` (large), two
-samples per pair. Gen 2 to Gen 2 and Gen 2 to Gen 1 leave up to one and three cycles later than the budget's
-header path gives, which has not been traced to its stage.
+samples per pair. The large build was measured with the DPH from a Gen 2 port picked at its bind, which gave
+29 to 30 cycles Gen 2 to Gen 2 and 31 to 34 Gen 2 to Gen 1 on both builds, and has not been measured with the
+pick after the first beat.
 
 Neither part depends on the build: the window has no bank in it, and the header path is the one a TP takes.
 The figures hold for the PCS pattern of ``dv/top``, which sends words at the link rate and puts in single SKP
@@ -331,16 +334,19 @@ one cycle before it opens the next. A line goes to the pool only in these cases,
 Waiting for the DPP
 -------------------
 
-The Rates section bounds the ingress only from SDPSTART on, and the DPH is picked at its bind, before SDPSTART.
-The wait for the start threshold is therefore bounded by the ingress link and not by the specification. While
+The Rates section bounds the ingress only from SDPSTART on. A DPH from a Gen 2 port is picked once its first
+beat is in, so its wait for the threshold is bounded by the Rates section, and in practice the threshold is in
+before the header reaches the framer. A DPH from a Gen 1 port is picked at its bind, before SDPSTART, and its
+wait is bounded by the ingress link and not by the specification. While
 the DPH waits in the framer, the egress sends link commands except LRTY, which the framer holds behind a header
 it has taken from ``lnh_tx_replay``, and every later header of that egress waits behind it. An ingress link that
 leaves U0 before SDPSTART ends the DPP when it enters U0 again or goes down: the deframer closes a DPP it owes
 to an accepted DPH as an empty bad stream at that point, the window shows the bad end, and the framer sends the
 DPH with a DPPABORT. With a partner that sends the DPP right after its DPH, as the PCS models of ``dv/top`` do,
-the wait is the gate path above. Picking a DPH from a Gen 2 ingress only once its first beat is in the writer
-would bound the wait by the Rates section at a cost of 4 cycles of idle latency (32 to 33 cycles), which is not
-done in this revision. On Gen 1 to Gen 1 the same rule would cost about 7 cycles and give 38 to 41 cycles.
+the wait is the gate path above. On Gen 1 to Gen 1 the pick after the first beat would cost about 7 cycles and
+give 38 to 41 cycles. A DPH picked at its bind made ``make test-top_goodput`` fall to a ratio of 0.791, because
+an LBAD on a loaded egress more often found a DPH waiting in the framer and its LRTY then followed that DPH's
+whole DPP. With the pick after the first beat from a Gen 2 port the ratio is 0.847.
 
 A reader that leaves the window for the pool takes up the window again when the next line it needs is the
 writer's open line. No read holds a line from both sources, and a read stopped by ``rd_abort_i`` or port down

@@ -584,9 +584,9 @@ because the start threshold of 8 bytes is in the writer once the deframer has re
      - 40
    * - DPH forwarding latency (cycles)
      - 31 to 32
-     - 963 to 966
-     - 31 to 34
-     - 29 to 30
+     - 963 to 965
+     - 34
+     - 32 to 33
      - 40
 
 .. list-table::
@@ -596,30 +596,29 @@ because the start threshold of 8 bytes is in the writer once the deframer has re
      - Measured
      - Target
    * - acknowledgment latency, every port loaded, worst case
-     - 327 cycles
+     - 333 cycles
      - 120 cycles
    * - the same with no packet in progress on that link
-     - 17 cycles
+     - 18 cycles
      - 120 cycles
    * - LBAD latency, idle links, worst case
      - 11 cycles
      - 120 cycles
    * - LBAD latency, every port loaded, worst case
-     - 62 cycles
+     - 63 cycles
      - 120 cycles
    * - bulk IN throughput, small build
      - 1.132 GB/s
      - 1.10 GB/s
 
 top_perf fails because the DPH forwarding latency from Gen 1 to Gen 2, which waits for the whole DPP, and the
-loaded acknowledgment latency miss their targets. ``make test-top_perf_large`` gives the same DPH and TP figures
-on the large build, an acknowledgment latency of 402 cycles loaded and 402 with no packet in progress, LBAD
-latencies of 400 loaded and 11 idle, and 1.132 GB/s of bulk IN. Link commands go out only between packets, so under load an LBAD
+loaded acknowledgment latency miss their targets. ``make test-top_perf_large`` was last run with every
+cut-through DPH picked at its bind (``README.md``, known issues). Link commands go out only between packets, so under load an LBAD
 waits behind a packet in progress as LGOOD_n does (R9). In the same run every header was delivered exactly once
 and in order.
 
-top_goodput gives a goodput ratio of 0.791 against its target of 0.80 on its reduced count (0.851 before the
-window, see the known issues in ``README.md``), and top_stream's gen 1 phase ends DPPs with DPPABORT where its
+top_goodput gives a goodput ratio of 0.847 against its target of 0.80 on its reduced count, and top_stream's
+gen 1 phase ends DPPs with DPPABORT where its
 PCS models exceed the SKP margin of the Rates section. Of the other top-level tests, top_cut_lines,
 top_wire_rate and top_random were run on this revision and pass. ``make test-long`` gives 0.810 over 20,000 transactions, with every header delivered
 exactly once and in order, and its CREDIT_HP_TIMER run at ``US_CYCLES`` 450 passes. The lost-header phase of
@@ -656,7 +655,7 @@ figures of the timer, idle and cut-through tests are below.
      - 900 to 953
      - ``make test-top_idle``
    * - DPH after the start byte, ``CUT_LINES`` 0 to 7
-     - 23 to 29 cycles
+     - 26 to 29 cycles
      - 1 to 40
      - ``make test-top_cut_lines``
 

@@ -84,16 +84,16 @@ to the first symbol of its start set out, with the hub idle and both links in U0
 | Figure | Measured | Target |
 |---|---|---|
 | TP forwarding latency, every speed pair | 23 to 24 cycles | 40 cycles |
-| DPH forwarding latency, Gen 2 to Gen 2 | 29 to 30 cycles | 40 cycles |
-| DPH forwarding latency, Gen 2 to Gen 1 | 31 to 34 cycles | 40 cycles |
+| DPH forwarding latency, Gen 2 to Gen 2 | 32 to 33 cycles | 40 cycles |
+| DPH forwarding latency, Gen 2 to Gen 1 | 34 cycles | 40 cycles |
 | DPH forwarding latency, Gen 1 to Gen 1 | 31 to 32 cycles | 40 cycles |
-| DPH forwarding latency, Gen 1 to Gen 2 | 963 to 966 cycles | 40 cycles |
-| LGOOD_n latency, every port loaded | 327 cycles | 120 cycles |
-| LGOOD_n latency, no packet in progress on the link | 17 cycles | 120 cycles |
-| LBAD latency, every port loaded | 62 cycles | 120 cycles |
+| DPH forwarding latency, Gen 1 to Gen 2 | 963 to 965 cycles | 40 cycles |
+| LGOOD_n latency, every port loaded | 333 cycles | 120 cycles |
+| LGOOD_n latency, no packet in progress on the link | 18 cycles | 120 cycles |
+| LBAD latency, every port loaded | 63 cycles | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
 | Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.132 GB/s | 1.10 GB/s |
-| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`) | 0.791 (600 transfers) | 0.80 |
+| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`) | 0.847 (600 transfers) | 0.80 |
 | The same with power transitions on every link (`make test-top_goodput_lpm`, small build) | 0.435 (150 transfers) | none, 0.80 applies to links held in U0 |
 
 `make test-long` gives a goodput ratio of 0.810 over 20,000 transfers (1.574 GB/s on clean links, 1.274 GB/s at
@@ -118,26 +118,18 @@ Targets that are missed:
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP. Every other pair cuts through from the writer's window
-  (`doc/architecture.rst`, Cut-through forwarding). On the large build `make test-top_perf_large` gives DPH
-  latencies of 29 to 30 cycles Gen 2 to Gen 2, 31 to 34 Gen 2 to Gen 1, 31 to 32 Gen 1 to Gen 1 and 963 to 966
-  Gen 1 to Gen 2, TP latencies of 23 to 24, LGOOD_n latencies of 402 loaded and 402 with no packet in progress,
-  LBAD latencies of 400 loaded and 11 idle, and 1.132 GB/s of bulk IN. The LGOOD_n figure with no packet in
-  progress was 18 before: one LGOOD_n reached the framer just after a DPH's start set and waited behind its
-  1,024-byte DPP, which a cut-through DPH that now starts 8 bytes into its DPP makes more likely.
+  (`doc/architecture.rst`, Cut-through forwarding). `make test-top_perf_large` was last run with every
+  cut-through DPH picked at its bind, and gave DPH latencies of 29 to 30 cycles Gen 2 to Gen 2, 31 to 34 Gen 2 to
+  Gen 1, 31 to 32 Gen 1 to Gen 1 and 963 to 966 Gen 1 to Gen 2, TP latencies of 23 to 24, LGOOD_n latencies of
+  402 loaded and 402 with no packet in progress (18 before), LBAD latencies of 400 loaded and 11 idle, and
+  1.132 GB/s of bulk IN. It has not been run with a DPH from a Gen 2 port picked after its first beat.
 - The acknowledgment latency with every port loaded misses 120 cycles, because link commands cannot interrupt a
   DP that is already leaving on the same link.
-- `make test-top_goodput` gives a goodput ratio of 0.791 (clean 1.539 GB/s, 1.217 GB/s at one corrupted symbol
-  in 10^4), against 0.851 (1.536 and 1.307 GB/s) for the design before the window with the same seed. The clean
-  figure is unchanged, so the loss is in the recovery from errors. It has not been traced. The suspected cause is
-  that a DPH now waits in the framer from its bind until 8 bytes of its DPP are in, and the framer sends LRTY
-  only after a header it holds, with that header's whole DPP, so an LBAD on a loaded egress more often costs a
-  further 1,024-byte DP before the resend. Picking a DPH from a Gen 2 ingress only once its first beat is in the
-  writer would leave the framer no such wait on those pairs at 4 cycles of idle latency (`doc/architecture.rst`,
-  Waiting for the DPP). It was not tried. `make test-long` was not run.
+- `make test-long` was not run on the design with the writer's window. `make test-top_goodput` gives 0.847.
 
 Faults and gaps:
 
-- `top_stream` fails in its gen 1 phase on both builds: 1 of 48 DPPs (small) and 8 of 84 (large) from the Gen 1
+- `top_stream` fails in its gen 1 phase on both builds: 2 of 48 DPPs (small) and 8 of 84 (large) from the Gen 1
   host to a Gen 1 device end with DPPABORT (`TX_EDB` of that device's port). The phase sets the PCS models to
   put SKP in 2 % of the lanes while they send words at the link rate, which leaves about 21 SKP symbols inside a
   1,024-byte DPP, more than the 16 of the Rates section, so the specification allows the abort. A cut-through DPH
@@ -146,10 +138,11 @@ Faults and gaps:
   No trace of the aborted DPPs was taken, so the cause rests on this count and on the aborts falling only where
   the egress was free to start at once.
 
-- A cut-through DPH is picked at its bind, before its DPP's SDPSTART, and the framer holds it until the start
-  threshold is in. The Rates section bounds that wait only from SDPSTART on, so an ingress that pauses between a
-  DPH and its DPP holds the egress, and LRTY, which the framer sends only after a header it has taken, for as long.
-  An ingress link that leaves U0 there ends the DPP with DPPABORT when it enters U0 again or goes down.
+- A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, and the framer holds it
+  until the start threshold is in. The Rates section bounds that wait only from SDPSTART on, so a Gen 1 ingress
+  that pauses between a DPH and its DPP holds the egress, and LRTY, which the framer sends only after a header it
+  has taken, for as long. An ingress link that leaves U0 there ends the DPP with DPPABORT when it enters U0 again
+  or goes down.
 
 - `top_u3_stranded` holds at most three headers for a port at U3 entry, one in each receive buffer of the
   upstream port (a TP and two DPHs). A header that the port has picked but not yet sent when it reaches U3 is not
