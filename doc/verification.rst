@@ -578,8 +578,8 @@ because the start threshold of 8 bytes is in the writer once the deframer has re
      - Target
    * - TP forwarding latency (cycles)
      - 24
-     - 24
      - 23
+     - 24 to 26
      - 23 to 24
      - 40
    * - DPH forwarding latency (cycles)

@@ -83,7 +83,7 @@ to the first symbol of its start set out, with the hub idle and both links in U0
 
 | Figure | Measured | Target |
 |---|---|---|
-| TP forwarding latency, every speed pair | 23 to 24 cycles | 40 cycles |
+| TP forwarding latency, every speed pair | 23 to 26 cycles | 40 cycles |
 | DPH forwarding latency, Gen 2 to Gen 2 | 32 to 33 cycles | 40 cycles |
 | DPH forwarding latency, Gen 2 to Gen 1 | 34 cycles | 40 cycles |
 | DPH forwarding latency, Gen 1 to Gen 1 | 31 to 32 cycles | 40 cycles |
