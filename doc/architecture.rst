@@ -220,13 +220,13 @@ Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 
      - 9 + 4 + 5 = 18
      - 28 + 4 + 0..1 = 32 to 33 cycles
      - 32 to 33
-     - not measured
+     - 32 to 33
    * - Gen 2 to Gen 1
      - 28
      - 18
      - 28 + 4 + 0..3 = 32 to 35 cycles
      - 34
-     - not measured
+     - 34
    * - Gen 1 to Gen 1
      - 24
      - 18 + 4 + 5 = 27
@@ -238,12 +238,10 @@ Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 
      - whole DPP
      - about 960 cycles, a listed miss
      - 963 to 965
-     - 963 to 966
+     - 963 to 965
 
 The measured figures are from ``make test-top_perf`` (small) and ``make test-top_perf_large`` (large), two
-samples per pair. The large build was measured with the DPH from a Gen 2 port picked at its bind, which gave
-29 to 30 cycles Gen 2 to Gen 2 and 31 to 34 Gen 2 to Gen 1 on both builds, and has not been measured with the
-pick after the first beat.
+samples per pair.
 
 Neither part depends on the build: the window has no bank in it, and the header path is the one a TP takes.
 The figures hold for the PCS pattern of ``dv/top``, which sends words at the link rate and puts in single SKP

@@ -612,8 +612,8 @@ because the start threshold of 8 bytes is in the writer once the deframer has re
      - 1.10 GB/s
 
 top_perf fails because the DPH forwarding latency from Gen 1 to Gen 2, which waits for the whole DPP, and the
-loaded acknowledgment latency miss their targets. ``make test-top_perf_large`` was last run with every
-cut-through DPH picked at its bind (``README.md``, known issues). Link commands go out only between packets, so under load an LBAD
+loaded acknowledgment latency miss their targets. ``make test-top_perf_large`` gives the same DPH figures on the
+large build (``README.md``, known issues). Link commands go out only between packets, so under load an LBAD
 waits behind a packet in progress as LGOOD_n does (R9). In the same run every header was delivered exactly once
 and in order.
 

@@ -118,11 +118,12 @@ Targets that are missed:
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP. Every other pair cuts through from the writer's window
-  (`doc/architecture.rst`, Cut-through forwarding). `make test-top_perf_large` was last run with every
-  cut-through DPH picked at its bind, and gave DPH latencies of 29 to 30 cycles Gen 2 to Gen 2, 31 to 34 Gen 2 to
-  Gen 1, 31 to 32 Gen 1 to Gen 1 and 963 to 966 Gen 1 to Gen 2, TP latencies of 23 to 24, LGOOD_n latencies of
-  402 loaded and 402 with no packet in progress (18 before), LBAD latencies of 400 loaded and 11 idle, and
-  1.132 GB/s of bulk IN. It has not been run with a DPH from a Gen 2 port picked after its first beat.
+  (`doc/architecture.rst`, Cut-through forwarding). `make test-top_perf_large` gives DPH latencies of
+  32 to 33 cycles Gen 2 to Gen 2, 34 Gen 2 to Gen 1, 31 to 32 Gen 1 to Gen 1 and 963 to 965 Gen 1 to Gen 2, TP
+  latencies of 23 to 24, LGOOD_n latencies of 402 loaded and 402 with no packet in progress (394 and 18 before),
+  LBAD latencies of 90 loaded and 11 idle (81 and 11 before), and 1.132 GB/s of bulk IN. The worst LGOOD_n with no
+  packet in progress reached the framer just after a DPH's start set and waited behind its 1,024-byte DPP; it has
+  not been traced further.
 - The acknowledgment latency with every port loaded misses 120 cycles, because link commands cannot interrupt a
   DP that is already leaving on the same link.
 - `make test-long` was not run on the design with the writer's window. `make test-top_goodput` gives 0.847.
