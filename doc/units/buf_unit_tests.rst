@@ -29,7 +29,7 @@ Checks
    * - read data
      - every byte equals the byte written, the read returns the slot length, middle beats carry four bytes
    * - writer ordering
-     - a byte is never returned before its whole line has been delivered (or the stream has ended)
+     - a byte is never returned before its beat has been delivered
    * - read end
      - ``last`` on the final byte, ``bad`` set exactly when the stream ended bad, was cut by a port down, overran
        1,024 bytes or read an uncorrectable line
@@ -62,9 +62,14 @@ Checks
      - an endpoint whose reader has been idle for 10 + 2·NE-1 cycles reads the primary descriptor of a live
        slot that is closed with data. A request for that slot from 7 + 2·NE-1 + K to 123 cycles later gives
        its first beat exactly 2 cycles after the handshake.
-   * - line wait
-     - a reader that has handed out every byte ahead of a line when the writer delivers the line's last beat
-       gives the line's first byte at most 9 + 2·NE-1 cycles after that beat
+   * - window wait
+     - a reader that has handed out every byte of its slot delivered so far, with its output empty, gives the
+       next beat at most 6 cycles after it is on ``dpp_i`` (a final beat without ``last`` is left out, because
+       it waits for the end)
+   * - start threshold
+     - no first beat before the slot's stream has delivered 8 bytes or ended, and a read that started before
+       that gives its first beat at most 6 cycles after the beat that brought the stream to 8 bytes, unless the
+       stream ended in its first beat
    * - bank owner
      - a requester that asks a bank in a cycle it owns (Bank arbitration in ``doc/units/buf.rst``, with t
        counted from the first cycle out of reset) is granted in that cycle. This check reads the requests and
@@ -73,7 +78,8 @@ Checks
 The timing figures are those of the table in ``doc/units/buf.rst`` (Reader and writer timing), with K from Bank
 arbitration. The line wait is checked under a condition the ports show. A reader that has handed out every byte
 ahead of the line has room and asked for the line before its write, as the table requires. An early start is
-checked only in the case above. A read of a live primary descriptor on an open slot, within 10 + 2·NE-1 cycles
+checked only in the case above. A stall stops ``rd_ready_i`` for a set number of cycles once a read has reached
+a set byte, as a link whose ``tx_ready_i`` is low. A read of a live primary descriptor on an open slot, within 10 + 2·NE-1 cycles
 of the end of a read or port down, or while a read is still streaming leaves the reader unchecked until its next
 request, because the unit's reader may already count as idle once it has fetched its last line.
 
@@ -114,7 +120,12 @@ Tests
        followed by two rounds over the whole pool, ingress port down in mid-DPP, before the first beat and just
        after the last beat, ``rd_abort_i``, early starts on every egress (six rounds: without a copy, with a
        copy, with the copy released before the pick, on an open slot behind a slow writer, with the request 3
-       or 147 cycles after the pick, and with a corrected error), ECC in pool and header store, a header store
+       or 147 cycles after the pick, and with a corrected error), the window path with ``cut_lines_i`` at 0
+       (lengths 1 to 1,024 at three paces on every egress, bad and empty final beats, early starts), a stall of
+       the egress at every line position of a 1,024-byte DPP, an egress slower than its ingress, reads that
+       start after the writer has passed line 0 to 7 drained at 2.7 bytes per cycle, an abort while a read
+       follows the window with a second whole read, an ingress that goes down while a reader follows its
+       window, ECC in pool and header store, a header store
        read meeting a write, every requester at once, a 1,064-byte stream into the next slot and past the last
        slot, Gen 2 contention, then reset in mid-traffic and a bind in the first cycle after reset
    * - ``make test-buf_random``
@@ -142,27 +153,28 @@ Measured with the targets above. All three pass on this revision. The small buil
      - 10 cycles
      - 10 cycles
    * - same under Gen 2 contention, worst seen
-     - 15 cycles
+     - 16 cycles
      - 15 cycles
    * - bank wait seen by a reader, worst (bound 2·NE-1)
-     - 5 cycles (11)
+     - 6 cycles (11)
      - 5 cycles (17)
    * - last beat to slot closed under contention, worst
      - 9 cycles
-     - 10 cycles
+     - 8 cycles
    * - readers run dry at Gen 2 pace
      - 0
      - 0
    * - early starts checked, first beat after the request
-     - 30, 2 cycles
-     - 21, 2 cycles
-   * - line waits checked, worst last beat to first byte (bound 9 + 2·NE-1)
-     - 1,487, 13 cycles (20)
-     - 1,701, 12 cycles (26)
+     - 31, 2 cycles
+     - 29, 2 cycles
+   * - window waits checked, worst beat on ``dpp_i`` to ``rd_valid_o`` (bound 6)
+     - 3,446, 6 cycles
+     - 2,554, 6 cycles
 
-``buf_directed`` checks 24 early starts, every one at 2 cycles. The bank wait is inferred from the ports as the
-first-beat latency under contention minus the idle latency, because apart from the bank owner check the testbench
-does not look inside the unit. With mutant M031 of ``dv/mutants/mutants.tsv`` applied (a slot counts as live for the
-early start only while both of its descriptors are live), ``buf_directed`` fails, because a slot without a copy then
-gives its first beat 10 cycles after the request. With M052 applied (the owner of every bank cycle stays at
+``buf_directed`` checks 24 early starts, every one at 2 cycles, 907 window waits, worst 6 cycles, and 53 first
+beats against the start threshold, worst 6 cycles after the threshold's beat. The bank wait is inferred from the ports as the
+first-beat latency under contention minus the idle latency, because the testbench does not look inside the
+unit. With mutant M031 of ``dv/mutants/mutants.tsv`` applied (a slot counts as live for the early start only
+while both of its descriptors are live), ``buf_directed`` fails, because a slot without a copy then gives its
+first beat 10 cycles after the request. With M052 applied (the owner of every bank cycle stays at
 requester 0), ``buf_directed`` fails on the bank owner check, while no wait it sees exceeds the bound.
