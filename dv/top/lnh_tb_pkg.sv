@@ -296,14 +296,14 @@ package lnh_tb_pkg;
       return sym;
     endfunction
 
-    function void flush();
+    virtual function void flush();
       marks.delete();
       rx_acc = 0;
       tx_acc = 0;
     endfunction
 
     // one received word toward the far side, drawn from the sender's symbol queue
-    function lnh_rx_sym_t rx_word(ref lnh_tb_sym_t source[$]);
+    virtual function lnh_rx_sym_t rx_word(ref lnh_tb_sym_t source[$]);
       lnh_rx_sym_t word;
       word = '0;
       rx_acc += rx_num;
@@ -326,7 +326,7 @@ package lnh_tb_pkg;
       return word;
     endfunction
 
-    function bit tx_ready();
+    virtual function bit tx_ready();
       tx_acc += tx_num;
       if (tx_acc < den) return 0;
       tx_acc -= den;
@@ -339,6 +339,8 @@ package lnh_tb_pkg;
       return corrupt(sym, corrupt_tx_ppm, corrupted_tx);
     endfunction
   endclass
+
+  `include "lnh_tb_pcs_limit.svh"
 
   typedef class lnh_tb_lpm;
 

@@ -401,6 +401,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_itp.svh"
   `include "lnh_tb_tests_stress.svh"
   `include "lnh_tb_tests_loss.svh"
+  `include "lnh_tb_tests_cut.svh"
 
   // reset behaviour seen at the ports, from the second cycle because the event-driven model of an
   // asynchronous reset only acts on an edge
@@ -478,6 +479,11 @@ module lnh_tb_top;
       "top_perf": begin
         test_claimed = 1'b1;
         test_perf();
+        tests_done = 1'b1;
+      end
+      "top_ack_latency": begin
+        test_claimed = 1'b1;
+        test_ack_latency();
         tests_done = 1'b1;
       end
       "top_goodput", "top_goodput_lpm": begin
@@ -614,6 +620,24 @@ module lnh_tb_top;
       "top_ecc": begin
         test_claimed = 1'b1;
         test_ecc();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // cut-through under load
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_cut_stress": begin
+        test_claimed = 1'b1;
+        test_cut_stress();
+        tests_done = 1'b1;
+      end
+      "top_cut_replay": begin
+        test_claimed = 1'b1;
+        test_cut_replay();
         tests_done = 1'b1;
       end
       default: ;

@@ -4,6 +4,7 @@ DV_TOP_SV := $(RTL_DIR)/pkg/lnh_pkg.sv $(DV_TOP_DIR)/lnh_tb_pkg.sv
 DV_TOP_DEPS := $(DV_TOP_SV) $(wildcard $(DV_TOP_DIR)/*.svh) $(DV_TOP_DIR)/lnh_tb_top.sv lint/verilator.vlt
 DV_TOP_FLAGS := --output-groups 0 -I$(DV_TOP_DIR) --x-assign unique --x-initial unique
 DV_TOP_RUN := +verilator+rand+reset+2 +verilator+seed+7
+CUT_STRESS_LONG := 100
 
 DV_TOP_TESTS := top_models_loopback top_smoke top_routing top_errors top_random top_reset top_defer top_perf \
 	top_goodput top_slow_egress top_timers top_idle top_irq top_egress_down top_type2_wait top_cut_lines
@@ -52,7 +53,7 @@ test-top_models_loopback: $(DV_TOP_BUILD)/loop/sim
 
 $(RESULTS)/top_models_loopback.rc: $(DV_TOP_BUILD)/loop/sim
 
-DV_TOP_SMALL_TESTS := top_smoke top_routing top_errors top_reset top_defer top_perf top_goodput \
+DV_TOP_SMALL_TESTS := top_smoke top_routing top_errors top_reset top_defer top_goodput \
 	top_slow_egress top_timers top_idle top_irq top_egress_down top_cut_lines
 DV_TOP_LARGE_TESTS := top_type2_wait
 
@@ -111,15 +112,22 @@ $(foreach test,$(DV_TOP_LINK_TESTS),$(eval $(call lnh_top_both,$(test))))
 TESTS += top_goodput_lpm
 $(eval $(call lnh_top_both,top_goodput_lpm))
 
-# the full goodput run and CREDIT_HP_TIMER at the reset tick, outside make test
+TESTS += top_ack_latency top_cut_stress top_cut_replay
+$(foreach test,top_perf top_ack_latency top_cut_stress top_cut_replay,$(eval $(call lnh_top_both,$(test))))
+
+# the full goodput run, CREDIT_HP_TIMER at the reset tick and a longer cut-through stress, outside make test
 .PHONY: test-long
-test-long: $(DV_TOP_BUILD)/small/sim
+test-long: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	@status=0; \
 	$< +name=top_goodput_long +test=top_goodput +count=20000 +watchdog=60000000 $(DV_TOP_RUN) || status=1; \
 	$< +name=top_timers_long +test=top_timers +credit_us_cycles=450 +watchdog=4000000 $(DV_TOP_RUN) || status=1; \
+	for build in small large; do \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_cut_stress_long_$$build +test=top_cut_stress +count=$(CUT_STRESS_LONG) \
+			+seed=17 +watchdog=40000000 $(DV_TOP_RUN) || status=1; \
+	done; \
 	exit $$status
 
-# the forwarding latencies on the large build, outside make test
-.PHONY: test-top_perf_large
-test-top_perf_large: $(DV_TOP_BUILD)/large/sim
-	@$< +name=top_perf_large +test=top_perf $(DV_TOP_RUN)
+# one build alone
+.PHONY: test-top_perf_small test-top_perf_large
+test-top_perf_small test-top_perf_large: test-top_perf_%: $(DV_TOP_BUILD)/%/sim
+	@$< +name=top_perf_$* +test=top_perf $(DV_TOP_RUN)
