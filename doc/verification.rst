@@ -412,7 +412,8 @@ table in the design review document.
      - ITP multicast and Correction
    * - top_stream
      - Both builds. Every downstream port streams 1,024-byte DPs to the host and receives them from it, with SKP
-       inside the DPPs, first with a Gen 2 host and then a Gen 1 host, with ports 1, 3, 5 and 7 at Gen 1 and the
+       in 2 % of the lanes and inside each DPP as far as the margin of the rate rules allows
+       (``lnh_tb_pcs_limit``), first with a Gen 2 host and then a Gen 1 host, with ports 1, 3, 5 and 7 at Gen 1 and the
        others at Gen 2, so that every speed pair is crossed. Any DPP that ends with DPPABORT or a bad CRC-32 fails
        the test, as do a retry and a nonzero ``TX_EDB`` or ``DPP_BAD``.
      - DPPABORT of a clean DPP under load
@@ -657,8 +658,9 @@ no packet in progress rose from 13 to 399 cycles (see the known issues in ``READ
 header was delivered exactly once and in order.
 
 top_goodput gives a goodput ratio of 0.791 against its target of 0.80 on its reduced count (0.851 before the
-window, see the known issues in ``README.md``), and top_stream's gen 1 phase ends DPPs with DPPABORT where its
-PCS models exceed the SKP margin of the Rates section. Of the other top-level tests, top_cut_lines,
+window, see the known issues in ``README.md``). top_stream's gen 1 phase ended DPPs with DPPABORT while its PCS
+models exceeded the SKP margin of the Rates section. With the margin held it passes on the small build (48 and
+48 good DPPs, 1.532 and 0.753 GB/s through the hub) and has not been run on the large build. Of the other top-level tests, top_cut_lines,
 top_wire_rate and top_random were run on this revision and pass. ``make test-long`` gives 0.810 over 20,000 transactions, with every header delivered
 exactly once and in order, and its CREDIT_HP_TIMER run at ``US_CYCLES`` 450 passes. The lost-header phase of
 top_errors sends Type 2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP
@@ -746,7 +748,7 @@ ITP counts of top_goodput are cumulative over the test.
      - clean links: 62 ITPs, 248 copies, none replaced, residence 19 to 44 cycles. With errors: 135 ITPs and
        540 copies, none replaced, residence 19 to 45 cycles. Goodput ratio 0.851
      - not run
-   * - top_stream, Gen 2 host then Gen 1 host
+   * - top_stream, Gen 2 host then Gen 1 host, before the window and before its SKP was held to the margin
      - 48 and 48 good DPPs, 1.414 and 0.707 GB/s through the hub, no DPPABORT
      - 84 and 84 good DPPs, 1.568 and 0.830 GB/s through the hub, no DPPABORT
    * - top_ecc, words hit by a double-bit error
@@ -933,6 +935,8 @@ Not covered
   Type 1 headers waiting. Values above 4 and a downstream egress are not checked.
 * The start threshold and ``CUT_LINES`` are checked only between Gen 2 ports of the small build and only on the
   time of the DPH, not on a Gen 1 egress or with a slower ingress, where the DPH must wait for the whole DPP.
+  top_cut_stress checks that cut-through DPHs occur on every pair that may cut through, not the byte they start
+  at. An ingress that pauses between a DPH and its SDPSTART, which the rate rules do not bound, is not provoked.
 * The lost advertisement of T6 is tested with U1_TIMEOUT only, not with a U2_TIMEOUT. A header that a downstream
   port has picked but not yet sent when it reaches U3 is not provoked, and top_u3_stranded holds at most one
   header in each of the upstream port's three receive buffers at U3 entry.

@@ -42,7 +42,16 @@ task automatic stream_phase(bit [7:0] gen2_mask, int transfers, string where);
   real rate;
 
   retrain_all(gen2_mask);
-  for (int p = 0; p < NumPorts; p++) ports[p].pcs.skp_ppm = 20_000;
+
+  // SKP in 2 % of the lanes, held inside each DPP to the margin of the rate rules
+  for (int p = 0; p < NumPorts; p++) begin
+    lnh_tb_pcs_limit pcs;
+    pcs = new(64'(seed) * 1000 + 64'(p) + 700);
+    pcs.set_speed(ports[p].ltssm.gen2);
+    pcs.skp_ppm = 20_000;
+    pcs.burst_pct = 0;
+    ports[p].pcs = pcs;
+  end
   for (int p = 0; p < NumPorts; p++) begin
     int value;
     counter(p, CntTxEdb, value);

@@ -143,14 +143,12 @@ Targets that are missed:
 
 Faults and gaps:
 
-- `top_stream` fails in its gen 1 phase on both builds: 1 of 48 DPPs (small) and 8 of 84 (large) from the Gen 1
-  host to a Gen 1 device end with DPPABORT (`TX_EDB` of that device's port). The phase sets the PCS models to
-  put SKP in 2 % of the lanes while they send words at the link rate, which leaves about 21 SKP symbols inside a
-  1,024-byte DPP, more than the 16 of the Rates section, so the specification allows the abort. A cut-through DPH
-  now starts 8 bytes into its DPP, and the window path keeps 4 cycles of slack beyond that margin on Gen 1 to
-  Gen 1 (`doc/architecture.rst`, Cut-through forwarding), where the earlier threshold of 40 bytes hid the excess.
-  No trace of the aborted DPPs was taken, so the cause rests on this count and on the aborts falling only where
-  the egress was free to start at once.
+- `top_stream` failed in its gen 1 phase on both builds with the writer's window: 1 of 48 DPPs (small) and 8 of
+  84 (large) from the Gen 1 host to a Gen 1 device ended with DPPABORT. Its PCS models put SKP in 2 % of the lanes
+  while sending words at the link rate, about 21 SKP symbols inside a 1,024-byte DPP against the 16 of the Rates
+  section, so the specification allowed the abort. Its PCS models are now `lnh_tb_pcs_limit`, which hold the SKP
+  inside each DPP to the margin, and `make test-top_stream` passes on the small build (48 and 48 good DPPs). The
+  large build has not been run with that change, so the test stays listed in `dv/known_failing.txt`.
 
 - An LBAD for a DPH is answered with LRTY only after the packets picked behind that DPH have left, when egress
   stalls let the scheduler pick several. In `top_cut_replay` on the small build a Gen 2 partner's LBAD was
@@ -163,8 +161,6 @@ Faults and gaps:
   reached a device 4 cycles after the previous symbol from the hub. It did not recur and was not traced. The
   specification does not say what becomes of an LDN that a stall holds while another link command becomes due.
   `top_cut_stress` and `top_cut_replay` therefore run at `IDLE_US` 65535 (`+idle_us=10` restores it).
-- `top_stream` breaks the SKP margin of the Rates section in its gen 1 phase (see above), while `top_cut_stress`
-  holds it exactly with `lnh_tb_pcs_limit`. `top_stream` has not been moved onto that model.
 - `top_cut_stress` and `top_cut_replay` ran on the small build only. The large build with the window was not run
   with them, and neither test is part of `make coverage`.
 - A cut-through DPH is picked at its bind, before its DPP's SDPSTART, and the framer holds it until the start
