@@ -682,7 +682,6 @@ module lnh_tx_replay_fv
       .rx_lc_i        (rx_lc),
       .rx_lc_valid_i  (rx_lc_valid),
       .hdr_start_i    (hdr_start),
-      .hdr_sent_i     (hdr_start),
       .credit_o       (credit),
       .hdr_o          (hdr),
       .hdr_valid_o    (hdr_valid),
