@@ -217,8 +217,10 @@ module lnh_buf_writer
   assign final_line = cur_beat.last && !full_line && !over &&
       ((bytes[4:0] != '0) || (cur_beat.count != '0));
 
+  // a line starts from zeros, so that the words past the end of a final line hold defined data with
+  // matching check bits
   always_comb begin
-    merged = line_q;
+    merged = (word == '0) ? '0 : line_q;
     merged[32*word+:32] = cur_beat.data;
   end
 
