@@ -322,7 +322,9 @@ one cycle before it opens the next. A line goes to the pool only in these cases,
        slower (Gen 2 to Gen 1), ``tx_ready_i`` stopped, or the PCS delivered faster than R
      - The line is asked for when a buffer frees, with L-1 full lines still buffered. The egress needs the
        line no earlier than ⌊8(L-1)/R_e⌋ cycles later, 23 (small) and 35 (large) at Gen 2 and 57 and 86 at
-       Gen 1, and it arrives within W + P_p = 18 (small) and 24 (large). A line already written is a read, one
+       Gen 1. The request reaches the bank 2 cycles after the buffer frees (the owned count, then the pending
+       request register), so the line arrives within 2 + W + P_p = 20 (small) and 26 (large), which leaves 3
+       cycles at Gen 2 in the small build. A line already written is a read, one
        still in the writer's line queue is handed to the reader at its write, both within W.
    * - behind: the reader had room but was still waiting for the grant of its previous pool line
      - Only in the two cases above, after which each pool line is placed in the cycle after the previous grant

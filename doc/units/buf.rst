@@ -368,12 +368,15 @@ queue, reader never ahead of the writer except by an ahead request, no ahead req
 was granted in an earlier cycle and no bank read of a line not yet written (``a_ahead_unwritten`` and
 ``a_read_written`` in ``lnh_buf``, against a record of the lines written since each bind), reader bounds and output
 stability, header store latency and one-hot ready, no slot freed twice, none freed while live, open or read, and
-releases only of live descriptors. The readers' assertions cover the window: one source per line, the window
-never leaving a bound line before it is full, each byte sent once and in order from the buffer of its line, a
-pool line asked for only once the writer has completed it, the end taken from the window equal to the closed
-slot's, ``last`` only after the end and never a beat without ``last`` that completes the DPP, a bad end
-reaching the last beat, and (``a_window_as_pool`` in ``lnh_buf``) a full window line equal to the line its
-writer stores. Cover points in the reader mark the window path (``c_window_line``, ``c_window_first``,
+releases only of live descriptors. The readers' assertions cover the window: a pool line landing only in an empty pool buffer and a
+window line only in its own, the window never leaving a bound line before it is full, each beat taken from the
+buffer of the line at the read position, no beat past the end and never a beat without ``last`` that completes
+the DPP, the end taken from the window equal to the closed slot's, a pool read only of a line the slot state
+counts as written (``a_behind_writer``, ``a_ahead_in_order``), and (``a_window_as_pool`` in ``lnh_buf``) a full
+window line equal to the line its writer stores. That ``last`` comes only after the end, that a bad end reaches
+the last beat and that every byte is sent exactly once are checked by the unit testbench's model, which compares
+every beat, its ``last`` and its ``bad`` with the stream it wrote, and not by an assertion, because inside the
+reader they are the same expressions that drive the outputs. Cover points in the reader mark the window path (``c_window_line``, ``c_window_first``,
 ``c_window_end``, ``c_window_end_bad``, ``c_window_rejoin``), each kind of fallback (``c_fallback_late_start``,
 ``c_fallback_full``, ``c_fallback_slow_egress``, ``c_fallback_stall``, ``c_fallback_behind``), the start
 threshold holding a first beat (``c_gate_hold``), a beat held because it could be the last

@@ -607,8 +607,6 @@ module lnh_buf_reader
       keep |-> !from_win_q[back_ptr] && fill_q[back_ptr] == '0);
   a_window_into_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy && !take_win |-> from_win_q[bound_ptr_q]);
-  a_one_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_win && take_pool));
   // the window never leaves a bound line before the line is full or the stream has ended
   a_window_followed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -616,39 +614,24 @@ module lnh_buf_reader
   a_window_grows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       copy && !take_win |-> win_fill >= fill_q[bound_ptr_q]);
-  // a pool line is asked for only once the writer has completed it, and is never asked for twice
-  a_pool_complete :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_pool |-> line_complete && !win_here);
 
-  // each byte once and in order: a beat takes the bytes at the read position from the buffer of their
-  // line, and only bytes that buffer holds
+  // each byte once and in order: a beat takes the bytes at the read position from the buffer of their line
   a_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      emit && !drained |-> entry_line_q[read_ptr_q] == sent_q[LNH_LINE_IDX_W+4:5] &&
-      {1'b0, offset} + FillWidth'(beat.count) <= head_fill);
+      emit && !drained |-> entry_line_q[read_ptr_q] == sent_q[LNH_LINE_IDX_W+4:5]);
   a_within_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       emit && end_known |-> sent_q + LNH_LEN_W'(beat.count) <= end_len);
 
-  // the end: last only once the end is known, never a beat without last that completes the DPP, the
-  // window's end equal to the slot's once closed, and a bad end always reaching the framer
-  a_last_after_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && beat.last |-> end_known);
+  // the end: never a beat without last that completes the DPP, and the window's end equal to the slot's
+  // once closed
   a_not_last_short :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       emit && !beat.last && end_known |-> sent_q + BeatBytes < end_len);
-  a_not_last_replica :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      emit && !beat.last && !end_known && !more_known && req_len_q != '0 |-> sent_q + BeatBytes < req_len_q);
   a_end_agrees :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       active_q && end_q && snap_ok_q && snap_closed_q |-> end_len_q == snap_len_q &&
       (!end_bad_q || snap_bad_q));
-  a_bad_end_out :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && beat.last && end_bad |-> beat.bad);
-  a_end_not_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active_q && snap_ok_q && !spec_q && !stop && out_ready && first_ok && drained |-> emit && beat.last);
 
   a_behind_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -154,7 +154,8 @@ module lnh_sched
       end
 
       assign slot = head[c][i].desc[LNH_DESC_W-1:1];
-      // The pool reader holds the start set until the start threshold is in. A dph from a gen 2 port is
+      // The pool reader holds the first beat, and with it the framer holds the start set, until the start
+      // threshold is in. A dph from a gen 2 port is
       // picked once its dpp has begun, so that the framer never waits for a dpp the rate rule does not bound,
       // and a dph from a gen 1 port at once, which its latency needs.
       assign dph_ready_now = slot_stat_i[slot].closed || (cut_allowed && slot_stat_i[slot].cut_ready &&
