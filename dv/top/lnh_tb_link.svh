@@ -268,7 +268,9 @@ class lnh_tb_link;
       end
     end
     if (pmq.size() != 0) begin
-      emit_command(lnh_tb_lc_word(pmq.pop_front()));
+      word = lnh_tb_lc_word(pmq.pop_front());
+      if (lpm.take_loss(word[10:0])) push_command(word ^ 16'h0800, word ^ 16'h1000);
+      else emit_command(word);
       return 1;
     end
     if (awaiting_entry) return 0;
@@ -752,6 +754,7 @@ class lnh_tb_link;
     int pool;
     int found;
     if (lnh_tb_debug) $display("%0d %s got command %03h", lnh_tb_now, name, info);
+    if (info[10:9] == 2'b01 && lpm.take_rx_loss(info)) return;
     if (sb != null) sb.cov.command(port, 0, info);
     if (info[10:4] == 7'd0) begin
       if (rx_drop_lgood == int'(info[3:0])) begin

@@ -29,6 +29,15 @@ class lnh_tb_lpm;
   bit send_lpma = 1;
   bit refuse_while_waiting;
 
+  // wire faults and crossings made on purpose
+  int lose_count;
+  bit [10:0] lose_info;
+  int lost;
+  int rx_lose_count;
+  bit [10:0] rx_lose_info;
+  int rx_lost;
+  lnh_link_state_e cross_with = LNH_LS_U0;
+
   // handshake state
   int phase;
   lnh_link_state_e target;
@@ -109,6 +118,32 @@ class lnh_tb_lpm;
     link.pmq.push_back(info);
   endfunction
 
+  // both copies of the next matching command are damaged on the wire
+  function void lose(bit [10:0] info, int count_of = 1);
+    lose_info = info;
+    lose_count = count_of;
+  endfunction
+
+  // the next matching command from the hub never arrives
+  function void lose_from_hub(bit [10:0] info);
+    rx_lose_info = info;
+    rx_lose_count = 1;
+  endfunction
+
+  function bit take_rx_loss(bit [10:0] info);
+    if (rx_lose_count == 0 || info != rx_lose_info) return 0;
+    rx_lose_count--;
+    rx_lost++;
+    return 1;
+  endfunction
+
+  function bit take_loss(bit [10:0] info);
+    if (lose_count == 0 || info != lose_info) return 0;
+    lose_count--;
+    lost++;
+    return 1;
+  endfunction
+
   function void clear();
     phase = Idle;
     crossed = 0;
@@ -161,9 +196,12 @@ class lnh_tb_lpm;
     end
     state = state_of(info);
     if (would_accept(state)) begin
+      if (sb != null) begin
+        sb.cov.handshake(port, 1, state, (lose_count != 0 && lose_info == LcLau) ? lnh_tb_cov::PmLcTimer :
+                         lnh_tb_cov::PmAccept);
+      end
       send(LcLau);
       lau_sent++;
-      if (sb != null) sb.cov.handshake(port, 1, state, lnh_tb_cov::PmAccept);
       lau_sent_at = lnh_tb_now;
       phase = Answered;
       target = state;
@@ -187,6 +225,12 @@ class lnh_tb_lpm;
         hub_gate_lau = 0;
         hub_gate_cause = info;
         if (info == LcLgoU3 && port == 0) error("LGO_U3 from the upstream port");
+
+        // a request of our own sent as if it had passed the hub's on the wire
+        if (phase == Idle && cross_with != LNH_LS_U0) begin
+          void'(request(cross_with));
+          cross_with = LNH_LS_U0;
+        end
         if (phase == Requested) begin
           crossed = 1;
           crossings++;
