@@ -402,6 +402,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_itp.svh"
   `include "lnh_tb_tests_stress.svh"
   `include "lnh_tb_tests_loss.svh"
+  `include "lnh_tb_tests_cov.svh"
 
   // reset behaviour seen at the ports, from the second cycle because the event-driven model of an
   // asynchronous reset only acts on an edge
@@ -615,6 +616,24 @@ module lnh_tb_top;
       "top_ecc": begin
         test_claimed = 1'b1;
         test_ecc();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // gen 1 itp paths and handshake faults
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_itp_gen1": begin
+        test_claimed = 1'b1;
+        test_itp_gen1();
+        tests_done = 1'b1;
+      end
+      "top_lpm_faults": begin
+        test_claimed = 1'b1;
+        test_lpm_faults();
         tests_done = 1'b1;
       end
       default: ;

@@ -111,6 +111,9 @@ $(foreach test,$(DV_TOP_LINK_TESTS),$(eval $(call lnh_top_both,$(test))))
 TESTS += top_goodput_lpm
 $(eval $(call lnh_top_both,top_goodput_lpm))
 
+TESTS += top_itp_gen1 top_lpm_faults
+$(foreach test,top_itp_gen1 top_lpm_faults,$(eval $(call lnh_top_both,$(test))))
+
 # the full goodput run and CREDIT_HP_TIMER at the reset tick, outside make test
 .PHONY: test-long
 test-long: $(DV_TOP_BUILD)/small/sim
