@@ -299,6 +299,25 @@ table in the design review document.
        device exactly once, directly or as a deferred copy after a wake, no header may arrive after the hub's
        LGO_U2 or LAU while the link is still in U0, and no word may be sent to the port outside U0.
      - Entry gate (R3), required corner case 5 with the request from the hub and from the device
+   * - top_lpm_faults
+     - Both builds, ports 0, 1 and 3 at Gen 2 and the others at Gen 1. The partner model damages both copies of one
+       of its own link commands on the wire, drops one LPMA of the hub as lost on the wire, or sends its LGO_Ux
+       just after the hub's has reached it, so that the hub sees a crossing. A lost LGO_U1 and LGO_U2 of a device
+       and a lost LGO_U1, LGO_U2 and LGO_U3 of the host must get no answer and no entry, and end in the partner's
+       own PM_LC_TIMER and Recovery. A device and the host that withhold LPMA must see the hub request the state 8
+       to 9 µs after its LAU (U2 at a device, U1, U2 and U3 at the host). At ``US_CYCLES`` 45: a device refuses the
+       hub's LGO_U2 (``LPM_REJECT`` 1, the link stays in U0). A device's LAU to the hub's LGO_U2 is lost, and the
+       hub must request Recovery 4 to 5 ticks after the LGO_U2 (100 cycles allowed each way) and count one
+       ``RECOVERY``. With ``U3_REQ`` the LAU to the first LGO_U3 is lost, and the port must send LGO_U3 again after
+       the Recovery and reach U3. Lost twice in a row, the port must give the request up after two LGO_U3 and stay
+       in U0. The hub's LPMA after LGO_U1, LGO_U2 and LGO_U3 on a downstream port is lost, and the device must
+       enter once on its own PM_ENTRY_TIMER. The hub's LGO_U2 and LGO_U3 are crossed by a device's LGO_U1 and the
+       hub's LGO_U1 by a device's LGO_U2, and each must end in the hub's state with ``LPM_ENTRY`` and
+       ``LPM_REJECT`` 3. The upstream port, with every downstream port in U1 and then in U2, sends LGO_U1 and
+       LGO_U2, and the host refuses each, loses its LAU to each (Recovery 4 to 5 ticks later), enters on its own
+       PM_ENTRY_TIMER after a lost LPMA, and crosses LGO_U1 with LGO_U2 and LGO_U3 and LGO_U2 with LGO_U1, reaching
+       its own state. Last, traffic both ways on every downstream port.
+     - Power management faults, crossings of LGO_U2 and LGO_U3
    * - top_lost_response_ack
      - Both builds. The upstream link is trained again six times, and each time the host damages the CRC-5 of
        both copies of its LGOOD_n for the hub's Port Configuration Response. The host's first header after the
@@ -406,6 +425,14 @@ table in the design review document.
        whose partner withholds its Port Capability after a retrain gets no copy. Last, ITPs between TPs on every
        link. Every copy is checked as under Scoreboard checks.
      - ITP multicast and Correction
+   * - top_itp_gen1
+     - Both builds, the upstream port at Gen 1. Single ITPs with every downstream port at Gen 1, then behind a
+       512-byte DP already leaving on each port in turn. Each downstream port in turn is taken down and trained at
+       Gen 2, with ITPs after each change, then ITPs at ``ITP_UNIT`` 034000h with every egress at Gen 2, and each
+       port in turn back to Gen 1. The upstream port is then trained at Gen 2 with every egress at Gen 1. Last,
+       ITPs between TPs on every link. Every copy is checked as under Scoreboard checks, and ``ITP_MISS`` must
+       match the copies the devices saw replaced.
+     - ITP multicast at every speed pair on every port
    * - top_stream
      - Both builds. Every downstream port streams 1,024-byte DPs to the host and receives them from it, with SKP
        inside the DPPs, first with a Gen 2 host and then a Gen 1 host, with ports 1, 3, 5 and 7 at Gen 1 and the
@@ -862,9 +889,10 @@ the unit or the stimulus of the testbench.
 
 The partner sees the hub only from outside, so a few bins stand for the event one step early or late. The hub's
 remote credits are taken at their maximum when the partner sends the last LCRD_x with every buffer free, and a
-handshake that the partner leaves unanswered counts as a PM_LC_TIMER expiry of the hub. LMPs are not routed and
-are left out of the path covergroups. The cut-through window and its fallbacks to the pool are covered by cover
-statements in the buffer reader, which count as bins once they are in the RTL.
+handshake that the partner leaves unanswered, or whose LAU the partner model loses on the wire, counts as a
+PM_LC_TIMER expiry of the hub. LMPs are not routed and are left out of the path covergroups. The cut-through
+window and its fallbacks to the pool are covered by cover statements in the buffer reader, which count as bins once
+they are in the RTL.
 
 Exclusions
 ----------
@@ -1014,6 +1042,11 @@ excluded. The bins not hit are all top-level ones:
 The unit covergroup of ``lnh_lpm`` hits every combination of outcome, target and side that the port can meet,
 so the handshake bins not hit at the top level are covered at the port of ``lnh_lpm`` but not with the hub and
 the partner models around it.
+
+top_itp_gen1 and top_lpm_faults were added after this run. They send ITPs from a Gen 1 upstream link to both
+speeds on every port and from a Gen 2 upstream link to Gen 1 on every port, and their stimulus is meant to produce
+each of the 27 handshake combinations above through the partner models. ``make coverage`` has not been run with
+them, so which of these bins they hit has not been measured, and the figures above leave them out.
 
 Mutants
 =======

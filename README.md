@@ -194,7 +194,8 @@ Faults and gaps:
   combinations of power management handshake, target state and outcome (mostly timer expiries after a lost
   command, refusals of LGO_U2 and crossings of LGO_U2 and LGO_U3, which the unit test of `lnh_lpm` hits), the
   `MBX_TX_DONE` interrupt cause and an LBAD from the hub during a partner's replay (`doc/verification.rst`,
-  Coverage).
+  Coverage). `top_itp_gen1` and `top_lpm_faults` were added since to reach the ITP paths and the 27 handshake
+  combinations, but `make coverage` has not been rerun with them.
 - ECC errors are injected at the top level (`top_ecc`) only into the pool banks and the header store, and the
   double-bit cases only with the hub otherwise idle.
 - The Tx header buffer of `lnh_tx_replay` (eight words of 148 bits per port) is built from flops and has no
