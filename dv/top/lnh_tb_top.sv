@@ -403,6 +403,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_stress.svh"
   `include "lnh_tb_tests_loss.svh"
   `include "lnh_tb_tests_cut.svh"
+  `include "lnh_tb_tests_cov.svh"
 
   // reset behaviour seen at the ports, from the second cycle because the event-driven model of an
   // asynchronous reset only acts on an edge
@@ -639,6 +640,24 @@ module lnh_tb_top;
       "top_cut_replay": begin
         test_claimed = 1'b1;
         test_cut_replay();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // gen 1 itp paths and handshake faults
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_itp_gen1": begin
+        test_claimed = 1'b1;
+        test_itp_gen1();
+        tests_done = 1'b1;
+      end
+      "top_lpm_faults": begin
+        test_claimed = 1'b1;
+        test_lpm_faults();
         tests_done = 1'b1;
       end
       default: ;
