@@ -77,7 +77,8 @@ $(COV_DIR)/top_%/sim: $(COV_TOP_SOURCES) $(COV_DIR)/lnh_ref.o
 # runs
 # top_models_loopback is left out because it contains no RTL.
 # the tests that run on both builds get a run per build, named with _small or _large
-COV_BOTH_TESTS = top_itp top_stream top_ecc $(DV_TOP_LINK_TESTS) top_goodput_lpm top_itp_gen1 top_lpm_faults
+COV_BOTH_TESTS = top_itp top_stream top_ecc $(DV_TOP_LINK_TESTS) top_goodput_lpm top_itp_gen1 top_lpm_faults \
+	top_cut_stress top_cut_replay top_ack_latency $(DV_TOP_PM_TESTS)
 COV_TOP_RUNS = $(filter-out top_models_loopback top_random,$(DV_TOP_TESTS)) top_random_small top_random_large \
 	$(foreach test,$(COV_BOTH_TESTS),$(test)_small $(test)_large) top_wire_rate
 COV_UNIT_RUNS = deframer_directed link_loopback \
