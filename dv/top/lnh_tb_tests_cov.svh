@@ -318,13 +318,13 @@ task automatic test_lpm_faults();
   expect_count(1, CntLpmEntry, 3, "LPM_ENTRY", "crossings");
   expect_count(1, CntLpmReject, 3, "LPM_REJECT", "crossings");
 
-  // the upstream port initiates once every downstream port is in U1, and the host refuses, loses its LAU or
-  // crosses with LGO_U2 and LGO_U3
+  // the upstream port initiates on U1_ENABLE once every downstream port is in U1, and the host refuses, loses
+  // its LAU or crosses with LGO_U2 and LGO_U3
   pm = ports[0].link.lpm;
   all_ds_to(LNH_LS_U1, "upstream U1 refused");
   pm.accept_u1 = 0;
   sent_before = pm.lxu_sent;
-  lpm_cfg(0, 2, TimeoutAcceptOnly);
+  lpm_cfg(0, 2, TimeoutAcceptOnly, 0, 0, 0, 1, 0);
   for (int waited = 0; pm.lxu_sent == sent_before && waited < 40 * 45; waited++) cycles(1);
   lpm_cfg(0, TimeoutAcceptOnly, TimeoutAcceptOnly);
   if (pm.lxu_sent == sent_before) fail("upstream U1 refused: port 0 sent no LGO_U1");
@@ -334,34 +334,35 @@ task automatic test_lpm_faults();
   all_awake("upstream U1 refused");
 
   all_ds_to(LNH_LS_U1, "upstream LAU lost");
-  lpm_cfg(0, 2, TimeoutAcceptOnly);
+  lpm_cfg(0, 2, TimeoutAcceptOnly, 0, 0, 0, 1, 0);
   lost_partner_lau(0, 45, "upstream LGO_U1, LAU lost");
   lpm_cfg(0, TimeoutAcceptOnly, TimeoutAcceptOnly);
   all_awake("upstream LAU lost");
 
   all_ds_to(LNH_LS_U1, "upstream LPMA lost");
-  lpm_cfg(0, 2, TimeoutAcceptOnly);
+  lpm_cfg(0, 2, TimeoutAcceptOnly, 0, 0, 0, 1, 0);
   lost_hub_lpma(0, LNH_LS_U1, "upstream LGO_U1, LPMA lost");
   lpm_cfg(0, TimeoutAcceptOnly, TimeoutAcceptOnly);
   all_awake("upstream LPMA lost");
 
   all_ds_to(LNH_LS_U1, "host LGO_U2 crossing");
-  lpm_cfg(0, 2, TimeoutAcceptOnly);
+  lpm_cfg(0, 2, TimeoutAcceptOnly, 0, 0, 0, 1, 0);
   crossing_with(0, LNH_LS_U2, LNH_LS_U2, "host LGO_U2 crossing");
   lpm_cfg(0, TimeoutAcceptOnly, TimeoutAcceptOnly);
   all_awake("host LGO_U2 crossing");
 
   all_ds_to(LNH_LS_U1, "host LGO_U3 crossing");
-  lpm_cfg(0, 2, TimeoutAcceptOnly);
+  lpm_cfg(0, 2, TimeoutAcceptOnly, 0, 0, 0, 1, 0);
   crossing_with(0, LNH_LS_U3, LNH_LS_U3, "host LGO_U3 crossing");
   lpm_cfg(0, TimeoutAcceptOnly, TimeoutAcceptOnly);
   all_awake("host LGO_U3 crossing");
 
-  // LGO_U2 of the upstream port once every downstream port is in U2: refused, LAU lost, crossed by LGO_U1
+  // LGO_U2 of the upstream port on U2_ENABLE after U1_TIMEOUT once every downstream port is in U2: refused,
+  // LAU lost, crossed by LGO_U1
   all_ds_to(LNH_LS_U2, "upstream U2 refused");
   pm.accept_u2 = 0;
   sent_before = pm.lxu_sent;
-  lpm_cfg(0, TimeoutAcceptOnly, 1);
+  lpm_cfg(0, 2, 1, 0, 0, 0, 0, 1);
   for (int waited = 0; pm.lxu_sent == sent_before && waited < 300 * 45; waited++) cycles(1);
   lpm_cfg(0, TimeoutAcceptOnly, TimeoutAcceptOnly);
   if (pm.lxu_sent == sent_before) fail("upstream U2 refused: port 0 sent no LGO_U2");
@@ -371,19 +372,19 @@ task automatic test_lpm_faults();
   all_awake("upstream U2 refused");
 
   all_ds_to(LNH_LS_U2, "upstream LGO_U2, LAU lost");
-  lpm_cfg(0, TimeoutAcceptOnly, 1);
+  lpm_cfg(0, 2, 1, 0, 0, 0, 0, 1);
   lost_partner_lau(0, 45, "upstream LGO_U2, LAU lost");
   lpm_cfg(0, TimeoutAcceptOnly, TimeoutAcceptOnly);
   all_awake("upstream LGO_U2, LAU lost");
 
   all_ds_to(LNH_LS_U2, "upstream LGO_U2, LPMA lost");
-  lpm_cfg(0, TimeoutAcceptOnly, 1);
+  lpm_cfg(0, 2, 1, 0, 0, 0, 0, 1);
   lost_hub_lpma(0, LNH_LS_U2, "upstream LGO_U2, LPMA lost");
   lpm_cfg(0, TimeoutAcceptOnly, TimeoutAcceptOnly);
   all_awake("upstream LGO_U2, LPMA lost");
 
   all_ds_to(LNH_LS_U2, "upstream LGO_U2 crossing");
-  lpm_cfg(0, TimeoutAcceptOnly, 1);
+  lpm_cfg(0, 2, 1, 0, 0, 0, 0, 1);
   crossing_with(0, LNH_LS_U1, LNH_LS_U1, "upstream LGO_U2 crossing");
   lpm_cfg(0, TimeoutAcceptOnly, TimeoutAcceptOnly);
   all_awake("upstream LGO_U2 crossing");
