@@ -441,3 +441,100 @@ write had passed one or two cycles before and reads whose forward went to anothe
      - ``doc/units/buf.rst`` states the rule for the lowest reader waiting for a line. Every other reader waiting
        for it reads the line within 2·NE-1 cycles.
      - specification only
+
+Sixth review
+============
+
+A review read the feature-complete block, its RTL and one ``make ci`` and ``make synth BUILD=small`` run, and
+reported the cases K1 to K6. The lag budget of the writer's window (``doc/architecture.rst``, Cut-through
+forwarding) was then read before the RTL was written (cases W1 to W4), and the RTL of the window was read
+against it and worked through cycle by cycle in standalone simulations of ``lnh_buf`` (cases W5 and W6).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - A cut-through DPH left 48 to 54 cycles (Gen 2 to Gen 2) and 75 to 82 (Gen 1 to Gen 1) after its last
+       symbol with the hub idle, against 40, because each byte waited for its whole line, a bank wait at its
+       bound and the pool read.
+     - high
+     - The egress reader takes the DPP from its writer's window and reads the pool only for lines it could not
+       take. 32 to 34 cycles on every pair that cuts through, both builds.
+     - ``top_perf`` (both builds), ``top_cut_stress``, ``top_stream``, ``top_cut_lines``, ``buf_directed``
+   * - K2
+     - PM_LC_TIMER and PM_ENTRY_TIMER started when the framer took the command, so behind a leaving DP they
+       expired up to about 2.1 µs early measured from the wire.
+     - medium
+     - The framer reports the PCS take of the last symbol, and the timers, PENDING_HP_TIMER included, start on
+       that report (V10).
+     - ``top_pm_timers``, ``lpm``, ``link_loopback``, ``tx_replay_directed``
+   * - K3
+     - On the upstream port U2_TIMEOUT was both the U2 inactivity timeout and the enable of the port's own
+       LGO_U2.
+     - medium
+     - U1_ENABLE and U2_ENABLE in LPM_CFG enable the upstream port's own LGO_U1 and LGO_U2.
+     - ``top_lpm_enable``, ``lpm``, ``hubctl_regs``, ``regs_header``
+   * - K4
+     - The testbench had no functional coverage, ``lnh_tx_replay`` was proved to depth 20 only, the newer units
+       had one mutant each, and the netlist had never been simulated.
+     - medium
+     - Covergroups and cover points with a failing ``make coverage``, unbounded proofs of ``lnh_tx_replay``,
+       mutant rows in every unit, and ``make gls``.
+     - ``make coverage`` (fails, 48 bins not hit, see ``README.md``), ``make formal``, ``make mutants``,
+       ``make gls-xcheck`` (fails, see ``README.md``)
+   * - K5
+     - Only four units had been laid out, and ``lnh_lmp`` failed hold repair at its boundary.
+     - medium
+     - A unit run times its minimum input delay from a register clock of the unit. ``lnh_lmp``, ``lnh_itp`` and
+       ``lnh_tx_itp_patch`` are laid out.
+     - ``make pnr-unit`` (``doc/implementation.rst``), open for the other units
+   * - K6
+     - The upstream port's LMP dispatch goes through the controller, because the digest gives no bit positions
+       for Force_LinkPM_Accept or the timeout value.
+     - low
+     - Kept, stated in the specification.
+     - specification only
+   * - W1
+     - The budget compared the wire time of a data word with the time its beat is in the framer's skid buffer,
+       which would overstate every slack by the framer's two output stages.
+     - medium
+     - The deadline is the cycle in which the framer generates the word and tests for an underrun, and k_e
+       counts the framer's items from the start set. No change of the slack.
+     - ``top_cut_stress`` (``tx_ready_i`` at the highest rate the Rates section allows)
+   * - W2
+     - A DPH picked at its bind waits in the framer for its first beat, and the Rates section does not bound the
+       time before SDPSTART, so a pausing ingress holds the egress and its LRTY.
+     - medium
+     - A DPH from a Gen 2 port is picked only once its first beat is in. A DPH from a Gen 1 port is still
+       picked at its bind, which is listed in ``README.md``.
+     - ``top_cut_stress``, listed
+   * - W3
+     - The Gen 1 to Gen 1 latency of 31 to 34 cycles would reach about 42 with an SKP ordered set of two words
+       in the first 16 bytes.
+     - low
+     - The budget states the PCS pattern its figures hold for.
+     - ``top_perf``, listed
+   * - W4
+     - The specification kept a start set window of 1 to 40 cycles from the threshold byte and a threshold per
+       build.
+     - low
+     - The Forwarding section gives one threshold of 8 bytes for every pair and build.
+     - specification only
+   * - W5
+     - Seven assertions of the reader restated the expressions that drive its outputs and could not fail.
+     - medium
+     - Removed. The rules they named are checked by the model of the buffer testbench (``doc/units/buf.rst``,
+       Assertions).
+     - ``buf_directed``, ``buf_random``, ``buf_random_large``
+   * - W6
+     - The fallback after a full buffer reaches the bank 2 cycles after the buffer frees, so a pool line arrives
+       within 20 (small) and 26 (large) cycles, not 18 and 24.
+     - low
+     - The budget gives 20 and 26, which leaves 3 cycles at Gen 2 in the small build.
+     - ``top_cut_stress``, ``buf_directed``

@@ -694,7 +694,8 @@ is then let back to U0.
 Results
 -------
 
-The figures below were measured on the small build by the make targets named, with the per-test random
+The figures below were measured on both builds by the make targets named, and are the same on both unless two
+figures are given (small, large),, with the per-test random
 initial state of ``dv/top/rules.mk``. Speeds are given as ingress to egress. Every cut-through DPH figure
 includes the time to receive SDPSTART and the first 16 bytes of its DPP, about 18 cycles at Gen 1 and 9 at Gen 2,
 because the start threshold of 8 bytes is in the writer once the deframer has released them.
@@ -737,32 +738,32 @@ because the start threshold of 8 bytes is in the writer once the deframer has re
      - 1.10 GB/s
      - ``make test-top_perf``
    * - acknowledgment latency, every port loaded, worst case
-     - 399 cycles (365 before the window)
+     - 348, 399 cycles
      - 120 cycles
      - ``make test-top_ack_latency``
    * - the same with no packet in progress on that link
-     - 399 cycles (13 before the window)
+     - 13, 399 cycles (13, 18 before the window)
      - 120 cycles
      - ``make test-top_ack_latency``
    * - LBAD latency, every port loaded, worst case
-     - 58 cycles (402 before the window)
+     - 61, 90 cycles (403, 81 before the window)
      - 120 cycles
      - ``make test-top_ack_latency``
 
-top_perf passes on the small build. On the large build ``make test-top_perf_large``, run while the loaded
-figures were still part of top_perf, gave the same DPH and TP figures and 1.132 GB/s of bulk IN. top_perf and
-top_ack_latency in their present form have not been run on the large build. top_ack_latency fails on the loaded acknowledgment latency. Link commands go
-out only between packets, so under load an LGOOD_n waits behind a packet in progress (R9). With the writer's
-window an LGOOD_n also waits behind a DPH that the framer holds for its first beat, which is why the figure with
-no packet in progress rose from 13 to 399 cycles (see the known issues in ``README.md``). In the same runs every
-header was delivered exactly once and in order.
+top_perf passes on both builds and top_ack_latency fails on the loaded acknowledgment latency on both. Link
+commands go out only between packets, so under load an LGOOD_n waits behind a packet in progress (R9). A
+measurement counts as one with no packet in progress when the link is idle at the header's last symbol. On the
+large build the worst such LGOOD_n became due just after the start set of a cut-through DPH had left on the same
+link, so it waited for that DPH's DPP (see the known issues in ``README.md``). In the same runs every header was
+delivered exactly once and in order.
 
-top_goodput gives a goodput ratio of 0.791 against its target of 0.80 on its reduced count (0.851 before the
-window, see the known issues in ``README.md``). top_stream's gen 1 phase ended DPPs with DPPABORT while its PCS
-models exceeded the SKP margin of the Rates section. With the margin held it passes on the small build (48 and
-48 good DPPs, 1.532 and 0.753 GB/s through the hub) and has not been run on the large build. Of the other top-level tests, top_cut_lines,
-top_wire_rate and top_random were run on this revision and pass. ``make test-long`` gives 0.810 over 20,000 transactions, with every header delivered
-exactly once and in order, and its CREDIT_HP_TIMER run at ``US_CYCLES`` 450 passes. The lost-header phase of
+top_goodput gives a goodput ratio of 0.847 against its target of 0.80 on its reduced count (0.851 before the
+window with the same seed). top_stream's gen 1 phase ended DPPs with DPPABORT while its PCS models exceeded the
+SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
+builds (240 DPPs small, 420 large) and top_cut_replay fails on both, as listed. Of the other top-level tests,
+top_cut_lines, top_wire_rate and top_random were run on this revision and pass. ``make test-long`` gave 0.810 over 20,000
+transactions on the design before the window, with every header delivered exactly once and in order, and its
+CREDIT_HP_TIMER run at ``US_CYCLES`` 450 passed. It has not been run on the present design. The lost-header phase of
 top_errors sends Type 2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP
 holds it. top_type2_wait runs on the large build and the others on the small build, top_random on both. The
 figures of the timer, idle and cut-through tests are below.

@@ -34,7 +34,8 @@ and has an APB4 register block for the hub's embedded controller.
 - Fixed receive buffers per port and credit class, backed by a pool of 32-byte lines with (72,64) SECDED, and a
   bank arbiter whose wait is bounded and proved.
 - Routing by Route String and Hub Depth, hub address match, deferral with DF and Hub Depth, cut-through DPP
-  forwarding from a byte threshold per speed pair.
+  forwarding in which the egress reader takes the DPP from its writer's open line and falls back to the pool for
+  any line it could not take.
 - Per-egress scheduling with Type 1 ahead of Type 2 and a bounded wait, round robin among sources.
 - ITP multicast to every downstream port in U0 with configuration complete, with Correction increased by the
   residence time in a configured unit and kept on resends.
@@ -87,10 +88,10 @@ the other four models passed in 292 s together. Run again by itself at a load av
 
 ## Measured results
 
-Latency and throughput figures are from `make test-top_perf` and `make test-top_ack_latency` on the small build
-at 450 MHz (cycles of `clk_i`),
-with the partner and PCS models of `dv/top`. Forwarding latency is measured from the last symbol of a header in
-to the first symbol of its start set out, with the hub idle and both links in U0.
+Latency and throughput figures are from `make test-top_perf` and `make test-top_ack_latency` at 450 MHz (cycles of
+`clk_i`), with the partner and PCS models of `dv/top`, and are the same on both builds unless two figures are
+given (small, large). Forwarding latency is measured from the last symbol of a header in to the first symbol of
+its start set out, with the hub idle and both links in U0.
 
 | Figure | Measured | Target |
 |---|---|---|
@@ -98,71 +99,77 @@ to the first symbol of its start set out, with the hub idle and both links in U0
 | DPH forwarding latency, Gen 2 to Gen 2 | 32 to 33 cycles | 40 cycles |
 | DPH forwarding latency, Gen 2 to Gen 1 | 34 cycles | 40 cycles |
 | DPH forwarding latency, Gen 1 to Gen 1 | 31 to 32 cycles | 40 cycles |
-| DPH forwarding latency, Gen 1 to Gen 2 | 963 to 966 cycles | 40 cycles |
-| LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 399 cycles | 120 cycles |
-| LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 399 cycles | 120 cycles |
-| LBAD latency, every port loaded (`make test-top_ack_latency`) | 58 cycles | 120 cycles |
+| DPH forwarding latency, Gen 1 to Gen 2 | 963 to 965 cycles | 40 cycles (missed) |
+| LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 348, 399 cycles | 120 cycles (missed) |
+| LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 13, 399 cycles | 120 cycles |
+| LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 90 cycles | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
 | Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.132 GB/s | 1.10 GB/s |
-| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`) | 0.847 (600 transfers) | 0.80 |
+| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`, small build) | 0.847 (600 transfers) | 0.80 |
 | The same with power transitions on every link (`make test-top_goodput_lpm`, small build) | 0.435 (150 transfers) | none, 0.80 applies to links held in U0 |
 
-`make test-long` gives a goodput ratio of 0.810 over 20,000 transfers (1.574 GB/s on clean links, 1.274 GB/s at
-one corrupted symbol in 10^4). It lost, duplicated or reordered no header and caught every corrupted DPP by CRC-32
-or DPPABORT. Its CREDIT_HP_TIMER run at `US_CYCLES` 450 passes.
+`make test-long` gave a goodput ratio of 0.810 over 20,000 transfers (1.574 GB/s on clean links, 1.274 GB/s at
+one corrupted symbol in 10^4) on the design before the writer's window, with no header lost, duplicated or
+reordered and every corrupted DPP caught by CRC-32 or DPPABORT. It has not been run on the present design.
 
 Synthesis and timing before placement (`make synth`, ASAP7, WC corner, 2.22 ns clock, ideal clocks, no wire
-parasitics). The small build was run on this release. The large build was run before ITP multicast, link
-management, power management and the new pool arbiter were added, and not rerun since.
+parasitics). The small build was run on the RTL before the writer's window and the timers started from the wire.
+The large build was run before ITP multicast, link management, power management and the new pool arbiter were
+added. Neither has been rerun since.
 
 | Build | Cells | Registers | RAM macros | WC setup slack |
 |---|---|---|---|---|
 | `lnh_hub_small` | 301,107 | 51,938 | 18 | 796.7 ps |
 | `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
 
-Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_tx_replay`,
-`lnh_rx_deframer`, `lnh_rx_ack`, `lnh_lpm`, `lnh_itp`, `lnh_tx_itp_patch` and `lnh_lmp` are routed with no DRC violation and positive setup and
-hold slack at both corners. Their figures, and the runs that stopped, are listed in `doc/implementation.rst`.
+Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_rx_deframer`,
+`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch` and `lnh_lmp` are routed with no DRC violation and positive setup and
+hold slack at both corners on their present RTL. `lnh_tx_replay` and `lnh_lpm` were routed the same way before
+their timers were moved to the wire. Their figures, and the runs that stopped, are listed in
+`doc/implementation.rst`.
 
 ## Known issues
 
 Targets that are missed:
 
-- DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
-  than it arrives and the DPH waits for its whole DPP. Every other pair cuts through from the writer's window
-  (`doc/architecture.rst`, Cut-through forwarding). `make test-top_perf_large` gives DPH latencies of
-  32 to 33 cycles Gen 2 to Gen 2, 34 Gen 2 to Gen 1, 31 to 32 Gen 1 to Gen 1 and 963 to 965 Gen 1 to Gen 2, TP
-  latencies of 23 to 24, LGOOD_n latencies of 402 loaded and 402 with no packet in progress (394 and 18 before),
-  LBAD latencies of 90 loaded and 11 idle (81 and 11 before), and 1.132 GB/s of bulk IN. The worst LGOOD_n with no
-  packet in progress reached the framer just after a DPH's start set and waited behind its 1,024-byte DPP; it has
-  not been traced further.
-- The acknowledgment latency with every port loaded misses 120 cycles, because link commands cannot interrupt a
-  DP that is already leaving on the same link. `top_ack_latency` measures it and is listed in
-  `dv/known_failing.txt`. With the writer's window the case with no packet in progress also misses it: 399
-  cycles on the small build, against 13 for the design before the window in the same test. An LGOOD_n that
-  becomes due while the framer holds a picked DPH for its first beat waits for that DPH's whole DPP, although
-  the packet boundary order of `doc/interface.rst` (Transmitting headers) puts LGOOD_n ahead of the next packet.
-  The specification does not say whether such a held DPH is a packet in progress.
+- DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles (963 to 965 on both builds), because the egress
+  would drain the DPP faster than it arrives and the DPH waits for its whole DPP. Every other pair cuts through
+  from the writer's window (`doc/architecture.rst`, Cut-through forwarding).
+- The acknowledgment latency with every port loaded misses 120 cycles (348 cycles small, 399 large), because link
+  commands cannot interrupt a DP that is already leaving on the same link. `top_ack_latency` measures it and is
+  listed in `dv/known_failing.txt`. On the large build the worst LGOOD_n with no packet in progress at the
+  header's last symbol also takes 399 cycles (18 before the writer's window), and the loaded LBAD latency rose
+  from 81 to 90 cycles. In the one trace taken, that LGOOD_n became due just after the start set of a DPH had
+  left on the same link, so it waited for the DPH's 1,024-byte DPP. A cut-through DPH now leaves earlier, so this
+  happens more often. It was not traced further.
+
 Faults and gaps:
 
-- An LBAD for a DPH is answered with LRTY only after the packets picked behind that DPH have left, when egress
-  stalls let the scheduler pick several. In `top_cut_replay` on the small build a Gen 2 partner's LBAD was
-  followed by three more headers before LRTY, and PENDING_HP_TIMER, which the specification stops from the LBAD
-  to the first resend, expired about 4,860 cycles after the damaged header and took the link to Recovery. The
-  specification allows only the header that the framer already holds. The design before the window does the
-  same. `top_cut_replay` fails for this and is listed in `dv/known_failing.txt`. Every replayed DPP in it
-  arrived whole.
+- An LBAD for a DPH is answered with LRTY only after the headers already read out of the replay buffer (up to
+  three, each with its DPP) have left, and under egress stalls that takes long enough for PENDING_HP_TIMER to
+  take the link to Recovery (`top_cut_replay`: a Gen 2 partner's LBAD followed by three more headers before
+  LRTY, Recovery about 4,860 cycles after the damaged header). The specification allows only the packet in
+  progress. The design before the writer's window does the same. `top_cut_replay` fails for this on both builds
+  and is listed in `dv/known_failing.txt`. Every replayed DPP in it arrived whole.
 - In an early run of the cut-through stress at `IDLE_US` 10, with egress stalls of up to 600 cycles, one LDN
   reached a device 4 cycles after the previous symbol from the hub. It did not recur and was not traced. The
   specification does not say what becomes of an LDN that a stall holds while another link command becomes due.
   `top_cut_stress` and `top_cut_replay` therefore run at `IDLE_US` 65535 (`+idle_us=10` restores it).
-- `top_cut_stress` and `top_cut_replay` ran on the small build only. The large build with the window was not run
-  with them, and neither test is part of `make coverage`.
 - A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, and the framer holds it
   until the start threshold is in. The Rates section bounds that wait only from SDPSTART on, so a Gen 1 ingress
   that pauses between a DPH and its DPP holds the egress, and LRTY, which the framer sends only after a header it
   has taken, for as long. An ingress link that leaves U0 there ends the DPP with DPPABORT when it enters U0 again
-  or goes down.
+  or goes down. A DPH from a Gen 2 port is picked only once its first beat is in, which costs about 4 cycles.
+- The Gen 1 to Gen 1 figure of 31 to 32 cycles holds for the PCS pattern of `dv/top` (single SKP symbols). An
+  SKP ordered set of two words between the DPH's last symbol and data byte 15 would give about 42 cycles
+  (`doc/architecture.rst`, Latency with the hub idle).
+- A PCS outside the rate rules of `doc/interface.rst` (Rates), with more than the 16-symbol SKP margin inside a
+  DPP or a `tx_ready_i` above the link rate, can make a cut-through DPP end with DPPABORT. `top_stream` ran with
+  21 SKP symbols in a DPP before its PCS models were held to the margin, and 1 of 48 (small) and 8 of 84
+  (large) Gen 1 to Gen 1 DPPs then ended with DPPABORT. None arrived with wrong data.
+- In the full-buffer fallback of the cut-through reader a pool line arrives 3 cycles before the Gen 2 egress
+  needs it in the small build (`doc/architecture.rst`, Fallback to the pool). That the fallback cases are covered
+  rests on that budget, not on a proof.
 
 - `top_u3_stranded` holds at most three headers for a port at U3 entry, one in each receive buffer of the
   upstream port (a TP and two DPHs). `top_u3_picked` provokes a header that is ready but not yet sent at U3 entry
@@ -195,11 +202,9 @@ Faults and gaps:
   `make formal` proves, by an argument in `doc/units/buf.rst` that is not itself proved. The assertion
   `a_line_queue_room` checks it in every simulation.
 - A pool read of a line that the writer stored just before the reader asked for it waits for a bank grant of its
-  own. That the cut-through start threshold covers these reads rests on an argument in `doc/units/buf.rst`
-  (Reader and writer timing) that is not proved. The assertions `a_ahead_unwritten` and `a_read_written` check
-  the request rule it relies on in every simulation.
-- The cut-through start thresholds assume the PCS rate rules of `doc/interface.rst` (Rates). A PCS whose
-  `tx_ready_i` runs above the link rate can make a cut-through DPP end with DPPABORT.
+  own. That the cut-through fallback covers these reads rests on the budget in `doc/architecture.rst` and an
+  argument in `doc/units/buf.rst` (Reader and writer timing) that are not proved. The assertions
+  `a_ahead_unwritten` and `a_read_written` check the request rule it relies on in every simulation.
 - `lnh_rx_ack` gates `ack_valid_o` and `crd_valid_o` with `u0_entry_i` instead of driving them straight from
   registers. The entry to U0 is known only in its own cycle, so a registered valid would offer a command left from
   before the entry in that cycle, and the unit has no input that shows the link leaving U0.
@@ -213,14 +218,17 @@ Faults and gaps:
   minimum delay of its inputs from a register clock of the unit, because inside the hub they are launched by
   registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp` and
   `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed straight from the inputs needed
-  more buffers than the flow allows. `lnh_itp` and `lnh_lmp` then passed with the new rule, and `lnh_router`,
-  whose RTL is being changed, has not been run with it. The inputs that come straight from a hub port are checked
-  against the port's delay only in a hub run, which has not been made.
-- `make gls-xcheck` fails. In the netlist started from X, the controller's pool writer leaves bytes 16 to 31 of
-  the line of a 16-byte DPP unwritten, so two SECDED codewords of the line are X. The pool reader takes its error
-  flags from all four codewords of the line, so the DPP's bad flag is X and port 0's output becomes X from cycle
-  705 on (`doc/verification.rst`, Gate-level simulation). In silicon the flags are 0, but a double error in the
-  bytes past a DPP marks the DPP bad, and no four-state simulation can pass such a DPP.
+  more buffers than the flow allows. `lnh_itp` and `lnh_lmp` then passed with the new rule. `lnh_router` has not
+  been run with it. The inputs that come straight from a hub port are checked against the port's delay only in a
+  hub run, which has not been made.
+- `make gls-xcheck` failed on the netlist of the RTL before the writer's window. In the netlist started from X,
+  the controller's pool writer left bytes 16 to 31 of the line of a 16-byte DPP unwritten, so two SECDED
+  codewords of the line were X, the DPP's bad flag was X and port 0's output became X from cycle 705 on
+  (`doc/verification.rst`, Gate-level simulation). The writer now starts every line from zeros, so those words
+  carry defined data and check bits. `make gls` has not been run since. The pool reader still takes its error
+  flags from all four codewords of a line, so a double error in the words past the end of a DPP marks the DPP
+  bad. `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not
+  run to the end: their build was still in Verilator's front end after 80 minutes.
 - `make coverage` measures 98.7 % of lines and 99.0 % of branch arms of `rtl/` over every unit and top-level
   test, and hits 347 of the 395 functional bins that are not excluded, so it fails. The 48 bins not hit are all
   at the top level: ITP copies from a Gen 1 upstream link (no test sends one) and to ports 2, 5 and 6 at Gen 1, 27
