@@ -538,3 +538,11 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - low
      - The budget gives 20 and 26, which leaves 3 cycles at Gen 2 in the small build.
      - ``top_cut_stress``, ``buf_directed``
+   * - W7
+     - At 1,024 bytes the window still showed line 31 while the empty final beat of a full DPP was written into
+       the writer's line register. A reader that got room for line 31 in the cycles before it saw the slot
+       closed copied bytes 992 to 995 as the empty beat left them, and the DPP left the hub with those bytes
+       wrong under a good CRC-32. Found by the 20,000-transfer goodput run, once in about a million cycles.
+     - high
+     - A beat without data, or past 1,024 bytes, leaves the line register as it is.
+     - ``buf_directed`` (the stall ending at every cycle around the close, fails on the old RTL)

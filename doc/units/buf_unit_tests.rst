@@ -122,7 +122,8 @@ Tests
        copy, with the copy released before the pick, on an open slot behind a slow writer, with the request 3
        or 147 cycles after the pick, and with a corrected error), the window path with ``cut_lines_i`` at 0
        (lengths 1 to 1,024 at three paces on every egress, bad and empty final beats, early starts), a stall of
-       the egress at every line position of a 1,024-byte DPP, an egress slower than its ingress, reads that
+       the egress at every line position of a 1,024-byte DPP, a 1,024-byte DPP with an empty final beat whose
+       egress stall ends at every cycle from 20 to 199 after byte 900, an egress slower than its ingress, reads that
        start after the writer has passed line 0 to 7 drained at 2.7 bytes per cycle, an abort while a read
        follows the window with a second whole read, an ingress that goes down while a reader follows its
        window, ECC in pool and header store, a header store

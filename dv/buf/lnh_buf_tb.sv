@@ -2089,6 +2089,23 @@ module lnh_buf_tb;
       plan_queue[slot_of((e + 5) % NE, 2)].push_back(p);
     end
     wait_idle("window taken up again", 40000);
+
+    // a full DPP whose empty last beat arrives while its reader has no room for the last line. The stall ends
+    // at every cycle around the close, so that in some round the reader takes the last line from the window
+    // of a writer that has gone idle.
+    for (int stall = 20; stall < 200; stall++) begin
+      p = base_plan();
+      p.len = LNH_MAX_DPP;
+      p.empty_tail = 1;
+      p.pace = 1000;
+      p.start_gap = 4;
+      p.rd_cut[0] = 1;
+      p.rd_egress[0] = stall % NE;
+      p.rd_stall_at[0] = LNH_MAX_DPP - 4 * LineBytes + 4;
+      p.rd_stall_len[0] = stall;
+      plan_queue[slot_of((stall + 3) % NE, 0)].push_back(p);
+      wait_idle($sformatf("empty last beat of a full DPP behind a stall of %0d cycles", stall), 20000);
+    end
   endtask
 
   // reads that start after the writer has passed line k, for k up to two past the reader's buffer, drained at

@@ -256,8 +256,10 @@ module lnh_buf_writer
     end
   end
 
+  // A beat without data leaves the line as it is. At 1,024 bytes the window still shows the last line, so the
+  // empty last beat of a full DPP must not reach its data.
   always_ff @(posedge clk_i) begin
-    if (step && !stray) begin
+    if (step && !stray && !over && (cur_beat.count != '0)) begin
       line_q <= merged;
     end
   end
