@@ -84,7 +84,8 @@ minutes that CI can spare. Each was run by itself on two cores (`taskset -c 0,1`
 other jobs kept at a load average of 12 to 25. `make formal` passed in 1,297 s with every job proved unbounded.
 `make model` took 702 s and failed, because `model-lnh_link_gen2` did not finish within its limit of 300 s, while
 the other four models passed in 292 s together. Run again by itself at a load average of 15 to 18,
-`model-lnh_link_gen2` passed in 227 s. The limit is wall time, so a loaded machine can fail it.
+`model-lnh_link_gen2` passed in 227 s. The limit is wall time, so a loaded machine can fail it. `make formal` was
+run again, not timed, after PENDING_HP_TIMER was moved to the wire, and every job was again proved unbounded.
 
 ## Measured results
 
@@ -123,7 +124,7 @@ added. Neither has been rerun since.
 | `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
 
 Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_rx_deframer`,
-`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch` and `lnh_lmp` are routed with no DRC violation and positive setup and
+`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp` and `lnh_hubctl_lmp` are routed with no DRC violation and positive setup and
 hold slack at both corners on their present RTL. `lnh_tx_replay` and `lnh_lpm` were routed the same way before
 their timers were moved to the wire. Their figures, and the runs that stopped, are listed in
 `doc/implementation.rst`.
