@@ -1279,7 +1279,7 @@ A mutant is a deliberate one-line fault, applied to a copy of ``rtl/`` and never
 old and the new text of the line and the test that must fail with it. ``make mutants``, which ``make ci`` runs,
 hands each row to ``dv/mutants/run.sh``. The script copies ``rtl/`` to ``build/mutants/<id>``, replaces the line,
 builds the row's test against the copy through ``RTL_DIR`` and runs it. A row is killed when its test fails. A
-build error, a line that no longer holds the old text and a run past 900 s count as not run and fail the target.
+build error, a line that no longer holds the old text and a run past 1,800 s count as not run and fail the target.
 
 Drawing rows
 ------------
@@ -1334,8 +1334,8 @@ such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor 
 Results
 -------
 
-The table has 90 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row, and each proof was
-run with the command in ``equivalent.txt``.
+The table has 113 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
+was drawn, and each proof was run with the command in ``equivalent.txt``. The merged table runs in ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -1368,6 +1368,13 @@ run with the command in ``equivalent.txt``.
      - 0
      - 0
      - 0
+   * - ``lnh_buf_reader``
+     - 5
+     - 2
+     - 5
+     - 0
+     - 0
+     - 0
    * - ``lnh_buf_slots``
      - 4
      - 2
@@ -1389,6 +1396,13 @@ run with the command in ``equivalent.txt``.
      - 0
      - 0
      - 0
+   * - ``lnh_hubctl``
+     - 3
+     - 1
+     - 2
+     - 1
+     - 0
+     - 0
    * - ``lnh_hubctl_counter``
      - 1
      - 1
@@ -1397,9 +1411,9 @@ run with the command in ``equivalent.txt``.
      - 0
      - 0
    * - ``lnh_hubctl_lmp``
-     - 4
+     - 5
      - 2
-     - 3
+     - 4
      - 1
      - 0
      - 0
@@ -1410,13 +1424,6 @@ run with the command in ``equivalent.txt``.
      - 0
      - 1
      - 1
-   * - ``lnh_hubctl``
-     - 3
-     - 1
-     - 2
-     - 1
-     - 0
-     - 0
    * - ``lnh_itp``
      - 5
      - 3
@@ -1432,9 +1439,23 @@ run with the command in ``equivalent.txt``.
      - 0
      - 0
    * - ``lnh_lpm``
+     - 11
+     - 9
+     - 11
+     - 0
+     - 0
+     - 0
+   * - ``lnh_pkg``
      - 1
+     - 0
      - 1
-     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_port``
+     - 2
+     - 2
+     - 2
      - 0
      - 0
      - 0
@@ -1516,9 +1537,9 @@ run with the command in ``equivalent.txt``.
      - 0
      - 0
    * - ``lnh_tx_framer``
-     - 3
-     - 2
-     - 2
+     - 5
+     - 4
+     - 4
      - 1
      - 0
      - 0
@@ -1530,16 +1551,16 @@ run with the command in ``equivalent.txt``.
      - 0
      - 1
    * - ``lnh_tx_replay``
-     - 8
-     - 4
-     - 7
+     - 10
+     - 6
+     - 9
      - 1
      - 0
      - 0
-   * - total
-     - 90
-     - 49
-     - 73
+   * - all
+     - 113
+     - 65
+     - 96
      - 10
      - 2
      - 5

@@ -76,7 +76,7 @@ packages and runs it.
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
 | `make gls` | Synthesis of `lnh_hub_small`, then its netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
-| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 90 rows 73 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 113 rows 96 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
 | `make test-NAME` | One test. |
 
 `make formal` and `make model` stay out of `make ci` because on two cores they take far longer than the five
@@ -245,14 +245,10 @@ Faults and gaps:
   in it through the RAM model and applies the pool's rule, so it fails: a single flipped bit leaves in the header
   under a good CRC-16, and a flipped sequence number makes the partner refuse the header on every resend until the
   link goes down. The test is listed in `dv/known_failing.txt`.
-- A clean-clone run of `.ci/run` (`make -j2 ci`, empty HOME) took 24 to 30 minutes of wall time and 48 to 59
-  minutes of CPU time (user and system) in two runs on an eight-core machine that other jobs shared, against an
-  aim of ten minutes. On two
-  cores it cannot take less than half its CPU time. Most of it is the two top-level testbench builds, the mutant
-  copies and the top-level runs. It was not timed on a two-core machine. Those runs had 31 mutant rows. The 59
-  rows added since (M033 to M091) take 49 CPU minutes more, summed from their own runs of `dv/mutants/run.sh`,
-  and `make ci` has not been timed with them. Added to the runs above they give 97 to 108 CPU minutes, so at
-  least 49 to 54 minutes of wall time on two cores.
+- `make ci` is far above its ten-minute aim. Clean-clone runs of `.ci/run` (`make -j2 ci`, empty HOME) on the
+  design before the writer's window took 24 to 30 minutes with 31 mutant rows. The table now has 113 rows, which
+  take about 85 CPU minutes summed from their own runs, and most of the rest is the two top-level testbench
+  builds and the top-level runs. CI_TIME_PLACEHOLDER
 - Five mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
   M061, M079 and M084). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
   update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. None of them is
