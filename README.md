@@ -248,7 +248,8 @@ Faults and gaps:
 - `make ci` is far above its ten-minute aim. Clean-clone runs of `.ci/run` (`make -j2 ci`, empty HOME) on the
   design before the writer's window took 24 to 30 minutes with 31 mutant rows. The table now has 113 rows, which
   take about 85 CPU minutes summed from their own runs, and most of the rest is the two top-level testbench
-  builds and the top-level runs. CI_TIME_PLACEHOLDER
+  builds and the top-level runs.A clean-clone run of the present tree had not
+  finished when this was written, so its time is not known.
 - Five mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
   M061, M079 and M084). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
   update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. None of them is
