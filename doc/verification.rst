@@ -761,9 +761,11 @@ top_goodput gives a goodput ratio of 0.847 against its target of 0.80 on its red
 window with the same seed). top_stream's gen 1 phase ended DPPs with DPPABORT while its PCS models exceeded the
 SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
 builds (240 DPPs small, 420 large) and top_cut_replay fails on both, as listed. Of the other top-level tests,
-top_cut_lines, top_wire_rate and top_random were run on this revision and pass. ``make test-long`` gave 0.810 over 20,000
-transactions on the design before the window, with every header delivered exactly once and in order, and its
-CREDIT_HP_TIMER run at ``US_CYCLES`` 450 passed. It has not been run on the present design. The lost-header phase of
+top_cut_lines, top_wire_rate and top_random were run on this revision and pass. The goodput run of ``make test-long``
+gives 0.802 over 20,000 transactions (0.810 before the window), with every header delivered exactly once and in
+order. On the RTL before the last writer fix the same run found bytes 992 to 995 of a 1,024-byte DPP changed
+under a good CRC-32 eight times (review case W7). The CREDIT_HP_TIMER run at ``US_CYCLES`` 450, top_pm_timers at
+``US_CYCLES`` 450 and top_cut_stress with 100 DPs per stream on both builds pass. The lost-header phase of
 top_errors sends Type 2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP
 holds it. top_type2_wait runs on the large build and the others on the small build, top_random on both. The
 figures of the timer, idle and cut-through tests are below.
