@@ -113,8 +113,8 @@ The runs of `make test-long` give a goodput ratio of 0.802 over 20,000 transfers
 1.268 GB/s at one corrupted symbol in 10^4, 0.810 on the design before the writer's window), with no header lost,
 duplicated or reordered and every corrupted DPP caught by CRC-32 or DPPABORT. Its CREDIT_HP_TIMER run at
 `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 and the longer cut-through stress on both builds pass. Each
-run was started by hand with the arguments of `make test-long`, and the cut-through stress and the timer runs on
-the binary before the last fix of the pool writer, which they do not exercise.
+run was started by hand with the arguments of `make test-long`. The timer runs and the large build's
+cut-through stress ran on the binary before the last fix of the pool writer.
 
 Synthesis and timing before placement (`make synth`, ASAP7, WC corner, 2.22 ns clock, ideal clocks, no wire
 parasitics). The small build was run on the RTL before the writer's window and the timers started from the wire.
