@@ -359,11 +359,18 @@ and hold slack at both corners.
      - 907.0
      - 27.3
      - 28.1
+   * - ``make pnr-unit UNIT=lnh_buf_slots``
+     - 11,551
+     - 400
+     - 1,225.9
+     - 1,526.4
+     - 31.6
+     - 27.7
 
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
 Correction write-back, and the ``lnh_lpm`` run predates its timers started from the wire, with every input timed
-from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_lmp`` were laid out on the
+from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp``, ``lnh_hubctl_lmp`` and ``lnh_buf_slots`` were laid out on the
 present RTL with the unit rule of Constraints, and clock tree synthesis of each found no hold violation.
 
 Runs that did not reach a routed design are listed below.
@@ -387,7 +394,7 @@ Runs that did not reach a routed design are listed below.
        at a core utilization of 55 % and a placement density of 0.70. See Constraints for the cause. The third
        run, with the unit rule, is the one in the table above.
 
-``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_buf_slots``, ``lnh_router``, ``lnh_sched``,
+``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_router``, ``lnh_sched``,
 ``lnh_tx_framer``, ``lnh_hubctl`` and the pool's writer and reader have no layout figure. The small build
 contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the layout of a hub must be made at
 reduced sizes or unit by unit, and neither has been done for ``lnh_buf``.

@@ -114,7 +114,7 @@ The runs of `make test-long` give a goodput ratio of 0.802 over 20,000 transfers
 duplicated or reordered and every corrupted DPP caught by CRC-32 or DPPABORT. Its CREDIT_HP_TIMER run at
 `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 and the longer cut-through stress on both builds pass. Each
 run was started by hand with the arguments of `make test-long`. The timer runs and the large build's
-cut-through stress ran on the binary before the last fix of the pool writer.
+cut-through stress ran on the binary before the last fix of the pool writer, the small build's stress on both.
 
 Synthesis and timing before placement (`make synth`, ASAP7, WC corner, 2.22 ns clock, ideal clocks, no wire
 parasitics). The small build was run on the RTL before the writer's window and the timers started from the wire.
@@ -127,7 +127,7 @@ added. Neither has been rerun since.
 | `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
 
 Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_rx_deframer`,
-`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp` and `lnh_hubctl_lmp` are routed with no DRC violation and positive setup and
+`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp` and `lnh_buf_slots` are routed with no DRC violation and positive setup and
 hold slack at both corners on their present RTL. `lnh_tx_replay` and `lnh_lpm` were routed the same way before
 their timers were moved to the wire. Their figures, and the runs that stopped, are listed in
 `doc/implementation.rst`.
