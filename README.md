@@ -170,11 +170,10 @@ Faults and gaps:
 - A PCS outside the rate rules of `doc/interface.rst` (Rates), with more than the 16-symbol SKP margin inside a
   DPP or a `tx_ready_i` above the link rate, can make a cut-through DPP end with DPPABORT. `top_stream` ran with
   21 SKP symbols in a DPP before its PCS models were held to the margin, and 1 of 48 (small) and 8 of 84
-  (large) Gen 1 to Gen 1 DPPs then ended with DPPABORT. None arrived with wrong data.
+  (large) Gen 1 to Gen 1 DPPs then ended with DPPABORT.
 - In the full-buffer fallback of the cut-through reader a pool line arrives 3 cycles before the Gen 2 egress
   needs it in the small build (`doc/architecture.rst`, Fallback to the pool). That the fallback cases are covered
   rests on that budget, not on a proof.
-
 - `top_u3_stranded` holds at most three headers for a port at U3 entry, one in each receive buffer of the
   upstream port (a TP and two DPHs). `top_u3_picked` provokes a header that is ready but not yet sent at U3 entry
   only behind a full replay window (seven unacknowledged ITP copies at Gen 1). Behind a DP that is still leaving,
