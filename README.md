@@ -250,8 +250,11 @@ Faults and gaps:
 - `make ci` is far above its ten-minute aim. Clean-clone runs of `.ci/run` (`make -j2 ci`, empty HOME) on the
   design before the writer's window took 24 to 30 minutes with 31 mutant rows. The table now has 113 rows, which
   take about 85 CPU minutes summed from their own runs, and most of the rest is the two top-level testbench
-  builds and the top-level runs.A clean-clone run of the present tree had not
-  finished when this was written, so its time is not known.
+  builds and the top-level runs. A clean-clone run of `.ci/run` of the present tree at `make -j2` on this
+  eight-core machine had every top-level test and 55 of the mutant rows done after 57 minutes, with only the
+  listed failures, and was stopped there. `.ci/run` now runs one job per core. A run at eight jobs had 11
+  tests and 41 mutant rows done after 12 minutes, with no failure, when it was last read. No run of the present
+  tree has been timed to its end, on two cores or on eight.
 - Five mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
   M061, M079 and M084). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
   update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. None of them is
