@@ -5,22 +5,21 @@ CORE_TB_FLAGS := --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style
 
 TESTS += router_smoke sched_smoke
 
-.PHONY: test-router_smoke test-sched_smoke
-
-test-router_smoke:
+# $(call lnh_core_smoke,name,unit)
+define lnh_core_smoke
+$(CORE_TB_BUILD)/$(1)/Vlnh_$(2)_smoke_tb: $(CORE_TB_RTL) $(RTL_DIR)/core/lnh_$(2).sv dv/core/lnh_$(2)_smoke_tb.sv
 	@mkdir -p $(CORE_TB_BUILD)
-	verilator $(VERILATOR_UNIT) $(CORE_TB_FLAGS) -Mdir $(CORE_TB_BUILD)/router_smoke --top-module lnh_router_smoke_tb \
-		$(CORE_TB_RTL) $(RTL_DIR)/core/lnh_router.sv dv/core/lnh_router_smoke_tb.sv > $(CORE_TB_BUILD)/router_smoke.log 2>&1 \
-		|| { echo "FAIL router_smoke: build error"; exit 1; }
-	$(CORE_TB_BUILD)/router_smoke/Vlnh_router_smoke_tb +verilator+quiet | tee $(CORE_TB_BUILD)/router_smoke.out | grep -E '^(PASS|FAIL) ' \
-		; grep -q '^PASS router_smoke$$' $(CORE_TB_BUILD)/router_smoke.out \
-		|| { grep -q '^FAIL ' $(CORE_TB_BUILD)/router_smoke.out || echo "FAIL router_smoke: simulation error"; exit 1; }
+	@verilator $(VERILATOR_UNIT) $(CORE_TB_FLAGS) -Mdir $(CORE_TB_BUILD)/$(1) --top-module lnh_$(2)_smoke_tb \
+		$(CORE_TB_RTL) $(RTL_DIR)/core/lnh_$(2).sv dv/core/lnh_$(2)_smoke_tb.sv > $(CORE_TB_BUILD)/$(1).log 2>&1 \
+		|| { echo "FAIL $(1): build error"; exit 1; }
 
-test-sched_smoke:
-	@mkdir -p $(CORE_TB_BUILD)
-	verilator $(VERILATOR_UNIT) $(CORE_TB_FLAGS) -Mdir $(CORE_TB_BUILD)/sched_smoke --top-module lnh_sched_smoke_tb \
-		$(CORE_TB_RTL) $(RTL_DIR)/core/lnh_sched.sv dv/core/lnh_sched_smoke_tb.sv > $(CORE_TB_BUILD)/sched_smoke.log 2>&1 \
-		|| { echo "FAIL sched_smoke: build error"; exit 1; }
-	$(CORE_TB_BUILD)/sched_smoke/Vlnh_sched_smoke_tb +verilator+quiet | tee $(CORE_TB_BUILD)/sched_smoke.out | grep -E '^(PASS|FAIL) ' \
-		; grep -q '^PASS sched_smoke$$' $(CORE_TB_BUILD)/sched_smoke.out \
-		|| { grep -q '^FAIL ' $(CORE_TB_BUILD)/sched_smoke.out || echo "FAIL sched_smoke: simulation error"; exit 1; }
+$(RESULTS)/$(1).rc: $(CORE_TB_BUILD)/$(1)/Vlnh_$(2)_smoke_tb
+
+.PHONY: test-$(1)
+test-$(1): $(CORE_TB_BUILD)/$(1)/Vlnh_$(2)_smoke_tb
+	$$< +verilator+quiet $(MUTANT_ARGS) | tee $(CORE_TB_BUILD)/$(1).out | grep -E '^(PASS|FAIL) ' \
+		; grep -q '^PASS $(1)$$$$' $(CORE_TB_BUILD)/$(1).out \
+		|| { grep -q '^FAIL ' $(CORE_TB_BUILD)/$(1).out || echo "FAIL $(1): simulation error"; exit 1; }
+endef
+$(eval $(call lnh_core_smoke,router_smoke,router))
+$(eval $(call lnh_core_smoke,sched_smoke,sched))
