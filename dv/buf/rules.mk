@@ -36,7 +36,7 @@ $(BUF_DV_DIR)/large/Vlnh_buf_tb: $(BUF_DV_SRC)
 define lnh_buf_dv_run
 .PHONY: test-$(1)
 test-$(1): $(BUF_DV_DIR)/$(2)/Vlnh_buf_tb
-	@$(BUF_DV_DIR)/$(2)/Vlnh_buf_tb +name=$(1) $(3) +verilator+rand+reset+2 +verilator+seed+7 \
+	@$(BUF_DV_DIR)/$(2)/Vlnh_buf_tb +name=$(1) $(3) +verilator+rand+reset+2 +verilator+seed+7 $(MUTANT_ARGS) \
 		> $(BUF_DV_DIR)/$(1).log 2>&1; status=$$$$?; \
 		grep -E '^(PASS|FAIL) $(1)' $(BUF_DV_DIR)/$(1).log || \
 		echo "FAIL $(1): simulation stopped, $$$$(grep -m1 -E '%(Error|Fatal)' $(BUF_DV_DIR)/$(1).log)"; \

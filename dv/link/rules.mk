@@ -20,7 +20,7 @@ $(LINK_TB_DIR)/sim: $(LINK_TB_SRC) dv/link/lnh_link_tb_tests.svh lint/verilator.
 
 .PHONY: test-deframer_directed test-link_loopback
 test-deframer_directed: $(LINK_TB_DIR)/sim
-	@$< +name=deframer_directed +verilator+quiet +seed=11
+	@$< +name=deframer_directed +verilator+quiet +seed=11 $(MUTANT_ARGS)
 
 test-link_loopback: $(LINK_TB_DIR)/sim
-	@$< +name=link_loopback +verilator+quiet +seed=23
+	@$< +name=link_loopback +verilator+quiet +seed=23 $(MUTANT_ARGS)

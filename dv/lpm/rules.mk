@@ -10,7 +10,7 @@ $(RESULTS)/lpm.rc: $(TEST_BUILD)/lpm_downstream/sim $(TEST_BUILD)/lpm_upstream/s
 .PHONY: test-lpm
 test-lpm: $(TEST_BUILD)/lpm_downstream/sim $(TEST_BUILD)/lpm_upstream/sim
 	@status=0; for kind in downstream upstream; do \
-		$(TEST_BUILD)/lpm_$$kind/sim +name=lpm_$$kind +verilator+quiet > $(TEST_BUILD)/lpm_$$kind/run.log 2>&1 \
+		$(TEST_BUILD)/lpm_$$kind/sim +name=lpm_$$kind +verilator+quiet $(MUTANT_ARGS) > $(TEST_BUILD)/lpm_$$kind/run.log 2>&1 \
 			&& grep -qx "PASS lpm_$$kind" $(TEST_BUILD)/lpm_$$kind/run.log \
 			|| { status=1; echo "$$kind: $$(grep -m1 -E '^FAIL|%Error' $(TEST_BUILD)/lpm_$$kind/run.log)"; }; \
 	done; \

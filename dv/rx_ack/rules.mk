@@ -5,7 +5,7 @@ RX_ACK_DIR := $(TEST_BUILD)/rx_ack
 $(RX_ACK_TESTS:%=$(RESULTS)/%.rc): $(RX_ACK_DIR)/sim
 RX_ACK_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv dv/rx_ack/lnh_rx_ack_tb.sv
 RX_ACK_RAND_SEED := 7301
-RX_ACK_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(RX_ACK_RAND_SEED)
+RX_ACK_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(RX_ACK_RAND_SEED) $(MUTANT_ARGS)
 
 $(RX_ACK_DIR)/sim: $(RX_ACK_SRC)
 	@mkdir -p $(RX_ACK_DIR)

@@ -3,7 +3,7 @@ DV_TOP_BUILD := $(TEST_BUILD)/top
 DV_TOP_SV := $(RTL_DIR)/pkg/lnh_pkg.sv $(DV_TOP_DIR)/lnh_tb_pkg.sv
 DV_TOP_DEPS := $(DV_TOP_SV) $(wildcard $(DV_TOP_DIR)/*.svh) $(DV_TOP_DIR)/lnh_tb_top.sv lint/verilator.vlt
 DV_TOP_FLAGS := --output-groups 0 -I$(DV_TOP_DIR) --x-assign unique --x-initial unique
-DV_TOP_RUN := +verilator+rand+reset+2 +verilator+seed+7
+DV_TOP_RUN := +verilator+rand+reset+2 +verilator+seed+7 $(MUTANT_ARGS)
 CUT_STRESS_LONG := 100
 
 DV_TOP_TESTS := top_models_loopback top_smoke top_routing top_errors top_random top_reset top_defer top_perf \
