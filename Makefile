@@ -41,7 +41,7 @@ $(TEST_BUILD)/$(1)/sim: $(3) lint/verilator.vlt
 
 .PHONY: test-$(1)
 test-$(1): $(TEST_BUILD)/$(1)/sim
-	@$(TEST_BUILD)/$(1)/sim +name=$(1) +verilator+quiet $(5)
+	@$(TEST_BUILD)/$(1)/sim +name=$(1) +verilator+quiet $(5) $(MUTANT_ARGS)
 
 $(RESULTS)/$(1).rc: $(TEST_BUILD)/$(1)/sim
 
@@ -71,7 +71,8 @@ MUTANT_IDS = $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ { print $$1 }' $(MUTANT_TABL
 CHECK_STEPS := $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 # make takes its goals in one pass and passes over a goal whose prerequisites are not ready, coming back
 # to it only after the last goal has started. The tests that wait for LONG_BUILDS are therefore listed
-# after the others, the longest first, and the mutants come last.
+# after the others, the longest first. The mutant groups run their rows one after another, so they start
+# ahead of the tests.
 TEST_ORDER = $(filter-out $(LATE_TESTS),$(TESTS)) $(filter $(TESTS),$(LATE_TESTS))
 
 ci:
@@ -79,8 +80,8 @@ ci:
 	@test -n "$(strip $(MUTANT_IDS))" || { echo "FAIL mutants: the table has no rows"; exit 1; }
 	@rm -rf $(RESULTS) $(CHECKS) $(MUTANT_DIR)
 	@mkdir -p $(RESULTS) $(CHECKS) $(MUTANT_DIR)
-	-@$(MAKE) --no-print-directory -k $(LONG_BUILDS) $(TEST_ORDER:%=$(RESULTS)/%.rc) \
-		$(MUTANT_IDS:%=$(MUTANT_DIR)/%.rc) $(CHECK_STEPS:%=$(CHECKS)/%.rc)
+	-@$(MAKE) --no-print-directory -k $(LONG_BUILDS) $(MUTANT_GOALS) $(TEST_ORDER:%=$(RESULTS)/%.rc) \
+		$(CHECK_STEPS:%=$(CHECKS)/%.rc)
 	@status=0; \
 	$(MAKE) --no-print-directory check-report || status=1; \
 	dv/summarize.sh $(RESULTS) dv/known_failing.txt $(TESTS) || status=1; \
@@ -145,13 +146,38 @@ $(RESULTS)/%.rc:
 # Rumur models, outside CI
 # model: dv/rumur/rules.mk
 
-# each mutant builds its own copy of rtl/ and its test
+# Rows are run on one schemata build per group of tests (dv/mutants/schemata.py), and the rows that cannot
+# be placed there on their own copies of rtl/. Tests that share a testbench binary share a group.
+MUTANT_SHARED := deframer_directed+link_loopback rx_ack_directed+rx_ack_random \
+	tx_replay_directed+tx_replay_random top_lgo_gate-small+top_lmp-small
+MUTANT_COPY_IDS = $(eval MUTANT_COPY_IDS := $$(shell python3 dv/mutants/schemata.py $(MUTANT_TABLE) --copies))$(MUTANT_COPY_IDS)
+MUTANT_TESTS = $(eval MUTANT_TESTS := $$(shell python3 dv/mutants/schemata.py $(MUTANT_TABLE) --tests))$(MUTANT_TESTS)
+MUTANT_GROUPS = $(foreach group,$(MUTANT_SHARED),$(if $(filter $(subst +, ,$(group)),$(MUTANT_TESTS)),$(group))) \
+	$(filter-out $(subst +, ,$(MUTANT_SHARED)),$(MUTANT_TESTS))
+# the top-level group first, then the largest
+MUTANT_GROUP_ORDER = $(filter top_%,$(MUTANT_GROUPS)) $(filter buf_% hubctl_% lpm deframer_%,$(MUTANT_GROUPS)) \
+	$(filter-out top_% buf_% hubctl_% lpm deframer_%,$(MUTANT_GROUPS))
+MUTANT_GOALS = $(MUTANT_GROUP_ORDER:%=$(MUTANT_DIR)/%.group) $(MUTANT_COPY_IDS:%=$(MUTANT_DIR)/%.rc)
+
 mutants:
+	@test -n "$(strip $(MUTANT_IDS))" || { echo "FAIL mutants: the table has no rows"; exit 1; }
+	@rm -rf $(MUTANT_DIR)
+	@mkdir -p $(MUTANT_DIR)
+	-@$(MAKE) --no-print-directory -k $(MUTANT_GOALS)
+	@$(MAKE) --no-print-directory mutant-report
+
+# every row on its own copy, as the check of the schemata
+.PHONY: mutants-copies
+mutants-copies:
 	@test -n "$(strip $(MUTANT_IDS))" || { echo "FAIL mutants: the table has no rows"; exit 1; }
 	@rm -rf $(MUTANT_DIR)
 	@mkdir -p $(MUTANT_DIR)
 	-@$(MAKE) --no-print-directory -k $(MUTANT_IDS:%=$(MUTANT_DIR)/%.rc)
 	@$(MAKE) --no-print-directory mutant-report
+
+$(MUTANT_DIR)/%.group:
+	+@MUTANT_SCRATCH=$(BUILD_DIR)/mutants MUTANT_TABLE=$(MUTANT_TABLE) dv/mutants/schemata.sh $(MUTANT_DIR) \
+		$(subst +, ,$*) > $@ 2>&1
 
 $(MUTANT_DIR)/%.rc:
 	+@MUTANT_SCRATCH=$(BUILD_DIR)/mutants MUTANT_TABLE=$(MUTANT_TABLE) dv/mutants/run.sh $* \
@@ -160,6 +186,7 @@ $(MUTANT_DIR)/%.rc:
 .PHONY: mutant-report
 mutant-report:
 	@status=0; \
+	cat $(MUTANT_DIR)/*.group 2> /dev/null; \
 	for id in $(MUTANT_IDS); do \
 		if [ -f $(MUTANT_DIR)/$$id.log ]; then grep -vE '^[0-9]+ killed, ' $(MUTANT_DIR)/$$id.log; \
 		else echo "NO-RESULT $$id"; fi; \

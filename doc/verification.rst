@@ -1278,10 +1278,37 @@ Mutants
 
 A mutant is a deliberate one-line fault, applied to a copy of ``rtl/`` and never to ``rtl/`` itself. The table
 ``dv/mutants/mutants.tsv`` holds one row per mutant with its unit, file and line, its class (control or data), the
-old and the new text of the line and the test that must fail with it. ``make mutants``, which ``make ci`` runs,
-hands each row to ``dv/mutants/run.sh``. The script copies ``rtl/`` to ``build/mutants/<id>``, replaces the line,
-builds the row's test against the copy through ``RTL_DIR`` and runs it. A row is killed when its test fails. A
+old and the new text of the line and the test that must fail with it. A row is killed when its test fails. A
 build error, a line that no longer holds the old text and a run past 1,800 s count as not run and fail the target.
+
+``dv/mutants/run.sh`` runs a row on a copy of its own. It copies ``rtl/`` to ``build/mutants/<id>``, replaces the
+line, builds the row's test against the copy through ``RTL_DIR`` and runs it. ``make mutants-copies`` runs every
+row this way. It is the reference for the faster schemata below and is not part of ``make ci``.
+
+Schemata
+--------
+
+``make mutants``, which ``make ci`` runs, builds each test once for all of its rows. ``dv/mutants/schemata.py``
+writes a schemata under ``build/mutants/schemata`` from a copy of ``rtl/`` and the table, one per test or per
+group of tests that share a testbench binary (``MUTANT_SHARED`` in the Makefile). The schemata is generated on
+every run and never committed. A row is chosen at run time by the plusarg ``+mutant=<id>``, which the Makefile
+passes through ``MUTANT_ARGS`` to the test's run command. With no row chosen the schemata behaves as ``rtl/``.
+
+Every module that a row mutates is copied once per row, with that row's line changed, and once unchanged. The
+module itself becomes a wrapper with the same name, parameters and ports. It instantiates every copy and passes
+on the outputs of the chosen one. The copies not chosen are held in reset through ``rst_ni``, because every
+assertion of the design is disabled in reset. A module that a testbench or an assertion reaches into by a
+hierarchical path, or that has no ``rst_ni``, keeps its name instead. A row whose line is a whole statement or an
+``if`` then gets the line rewritten as a choice between its old and new text on the plusarg. A row that fits
+neither form (a line of a package or a fragment of a statement that spans several lines) runs on a copy of its
+own.
+
+``dv/mutants/schemata.sh`` builds the schemata of a group and first runs each of its tests with no row chosen.
+This run must pass, otherwise every row of the group runs on a copy of its own. It then hands each row to
+``run.sh`` with ``MUTANT_SCHEMATA`` set. The result on the schemata is taken only when it agrees with the lists
+below: a kill of a row that no list names, or the survival of a row in ``equivalent.txt``, ``waived.txt`` or
+``open.txt``. Any other result and a time-out are decided again on the row's own copy. A new row therefore needs
+only its line in the table, and a new test only its name in the table.
 
 Drawing rows
 ------------

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [ID...]
-# Applies each mutant of the table to its own copy of rtl/ and runs its test.
+# Applies each mutant of the table to its own copy of rtl/ and runs its test. With MUTANT_SCHEMATA set to a
+# folder that dv/mutants/schemata.sh has built, a row placed there is first run on that build.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -10,6 +11,7 @@ equivalent_file=dv/mutants/equivalent.txt
 open_file=dv/mutants/open.txt
 scratch=${MUTANT_SCRATCH:-build/mutants}
 limit=${MUTANT_TIMEOUT:-1800}
+schemata=${MUTANT_SCHEMATA:-}
 
 # waived: at most two, each with a reason; equivalent: proved by eqy; open: survivors still owed a
 # test, listed as known issues
@@ -37,10 +39,50 @@ fi
 direct=$(grep -lE '(^|[[:space:]:=])rtl/' dv/*/rules.mk formal/rules.mk 2> /dev/null || true)
 [[ -z $direct ]] || { echo "FAIL mutants: these fragments name rtl/ instead of \$(RTL_DIR): $direct"; exit 1; }
 
+listed() {
+  [[ -n ${waived[$1]:-} || -n ${equivalent[$1]:-} || -n ${open[$1]:-} ]]
+}
+
+# A schemata result is taken only where it agrees with the lists: a kill of an unlisted row or a survival
+# of a listed one. Any other outcome, and a time-out, is decided on the row's own copy.
+on_schemata() {
+  local id=$1 file=$2 line=$3 test=$4 current status
+  grep -qxP "$id\tschemata" "$schemata/rows.tsv" 2> /dev/null || return 1
+  current=$(sed -n "${line}p" "$file" 2> /dev/null | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
+  [[ $current == "$5" ]] || return 1
+  timeout "$limit" make --no-print-directory "test-$test" RTL_DIR="$schemata/rtl" TEST_BUILD="$schemata/test" \
+    DV_TOP_OPT=-O0 MUTANT_ARGS="+mutant=$id" > "$schemata/$id.log" 2>&1
+  status=$?
+  if [[ $status == 124 ]] || grep -qE "^FAIL [^:]*: build (error|failed)" "$schemata/$id.log"; then
+    return 1
+  elif [[ $status == 0 ]] && grep -qx "PASS $test" "$schemata/$id.log"; then
+    listed "$id" || return 1
+    outcome=survived
+  else
+    listed "$id" && return 1
+    outcome=killed
+  fi
+}
+
 killed=0
 survived=0
 broken=0
 while IFS=$'\t' read -r id unit file line class old new test; do
+  outcome=
+  if [[ -n $schemata ]] && on_schemata "$id" "$file" "$line" "$test" "$old"; then
+    if [[ $outcome == killed ]]; then
+      echo "KILLED $id by $test"
+      killed=$((killed + 1))
+    elif [[ -n ${waived[$id]:-} ]]; then
+      echo "SURVIVED $id $file:$line (waived)"
+    elif [[ -n ${equivalent[$id]:-} ]]; then
+      echo "SURVIVED $id $file:$line (proved equivalent, $equivalent_file)"
+    else
+      echo "KNOWN-SURVIVED $id $file:$line (listed in $open_file)"
+    fi
+    continue
+  fi
+
   copy=$scratch/$id
   rm -rf "$copy"
   mkdir -p "$copy"

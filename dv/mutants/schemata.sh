@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/schemata.sh RESULTS_DIR TEST...
+# Runs the rows of the listed tests that dv/mutants/schemata.py places in a schemata on one build of it, and
+# leaves ID.log and ID.rc for each in RESULTS_DIR, as the per-row rule of the Makefile does. The other rows of
+# these tests are left to that rule.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+results=$1
+shift
+tests=$*
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+scratch=${MUTANT_SCRATCH:-build/mutants}
+limit=${MUTANT_TIMEOUT:-1800}
+folder=$scratch/schemata/${tests// /+}
+mkdir -p "$results"
+
+if ! python3 dv/mutants/schemata.py "$table" "$folder" $tests; then
+  echo "FAIL mutants: dv/mutants/schemata.py did not write the schemata of $tests"
+  exit 1
+fi
+ids=$(awk -F'\t' '$2 == "schemata" { print $1 }' "$folder/rows.tsv")
+
+# The schemata must build and pass each test with no row chosen. Otherwise its rows run on their own copies.
+export MUTANT_SCHEMATA=$folder
+for test in $tests; do
+  timeout "$limit" make --no-print-directory "test-$test" RTL_DIR="$folder/rtl" TEST_BUILD="$folder/test" \
+    DV_TOP_OPT=-O0 MUTANT_ARGS=+mutant=M0 > "$folder/$test.log" 2>&1
+  status=$?
+  if [[ $status != 0 ]] || ! grep -qx "PASS $test" "$folder/$test.log"; then
+    echo "note: the schemata of ${tests// /+} fails $test with no row chosen (see $folder/$test.log), so its rows run on their own copies"
+    MUTANT_SCHEMATA=
+  fi
+done
+
+for id in $ids; do
+  dv/mutants/run.sh "$id" > "$results/$id.log" 2>&1
+  echo $? > "$results/$id.rc"
+done
