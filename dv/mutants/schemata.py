@@ -169,6 +169,7 @@ def wrapper(name, header, rows):
 
 
 STATEMENT = re.compile(r"^(assign\s+)?(\S.*?)\s*(<=|=)\s*(.+);$")
+DECLARATION = re.compile(r"^(localparam|parameter|logic|bit|int|integer|wire|reg|var|const|automatic|static)\b")
 CONDITION = re.compile(r"^((?:end\s+)?(?:else\s+)?if)\s*\((.*)\)\s*begin$")
 
 
@@ -176,7 +177,8 @@ def line_form(row):
     """The row's line with both texts behind the selector, where the line is a whole statement or an if."""
     chosen = f"(mutant == {int(row['id'][1:])})"
     old, new = STATEMENT.match(row["old"]), STATEMENT.match(row["new"])
-    if old and new and old.group(1, 2, 3) == new.group(1, 2, 3):
+    if old and new and old.group(1, 2, 3) == new.group(1, 2, 3) and ";" not in old.group(4) + new.group(4) \
+            and not DECLARATION.match(old.group(2)):
         return f"{old.group(1) or ''}{old.group(2)} {old.group(3)} {chosen} ? ({new.group(4)}) : ({old.group(4)});"
     old, new = CONDITION.match(row["old"]), CONDITION.match(row["new"])
     if old and new and old.group(1) == new.group(1):
@@ -185,7 +187,7 @@ def line_form(row):
 
 
 def place(rows):
-    """Groups the rows by the module that they mutate and keeps the modules that can be wrapped."""
+    """Sorts the rows of each module into line forms, copies behind a wrapper and rows left to a copy of rtl/."""
     by_module = {}
     for row in rows:
         try:
@@ -201,8 +203,7 @@ def place(rows):
             continue
         by_module.setdefault((row["file"], span), []).append(row)
 
-    # A module that a path reaches into, or that has no reset, keeps its name and gets its rows as
-    # statements that test the selector, where their lines allow it.
+    # A line form adds no logic, so it is preferred. Two rows on one line cannot both take it.
     placed = {}
     for (path, (name, start, end)), module_rows in by_module.items():
         with open(path) as handle:
@@ -210,18 +211,29 @@ def place(rows):
         last = header_end(lines, start, end)
         if last is None:
             continue
+        taken = set()
+        line_rows, other_rows = [], []
+        for row in module_rows:
+            if row["line"] not in taken and line_form(row):
+                taken.add(row["line"])
+                line_rows.append(row)
+            else:
+                other_rows.append(row)
         text = None
-        if not reached_into(name, "rtl"):
+        if other_rows and not reached_into(name, "rtl"):
             try:
-                text = wrapper(name, lines[start:last + 1], module_rows)
+                text = wrapper(name, lines[start:last + 1], other_rows)
             except ValueError:
                 pass
         if text is None:
-            module_rows = [row for row in module_rows if line_form(row)]
-            if not module_rows:
-                continue
-        placed[(path, name, start, end)] = (module_rows, text, last)
+            other_rows = []
+        if line_rows or other_rows:
+            placed[(path, name, start, end)] = (line_rows, other_rows, text, last)
     return placed
+
+
+SELECTOR = ["\n", "  int mutant;\n", "\n", "  initial begin\n",
+            '    if (!$value$plusargs("mutant=M%d", mutant)) mutant = 0;\n', "  end\n"]
 
 
 def write(placed, rows, out):
@@ -229,48 +241,52 @@ def write(placed, rows, out):
     shutil.rmtree(out, ignore_errors=True)
     shutil.copytree("rtl", rtl)
     by_file = {}
-    for (path, name, start, end), (module_rows, text, last) in placed.items():
-        by_file.setdefault(path, []).append((start, end, name, module_rows, text, last))
+    for (path, name, start, end), entry in placed.items():
+        by_file.setdefault(path, []).append((start, end, name) + entry)
 
     for path, modules in by_file.items():
         with open(path) as handle:
             lines = handle.readlines()
         # later modules first, so that the line numbers of earlier ones still hold
-        for start, end, name, module_rows, text, last in sorted(modules, key=lambda module: module[0], reverse=True):
-            if text is None:
-                for row in module_rows:
-                    indent = re.match(r"^\s*", lines[row["line"] - 1]).group(0)
-                    lines[row["line"] - 1] = indent + line_form(row) + "\n"
-                lines[last + 1:last + 1] = [
-                    "\n  int mutant;\n\n  initial begin\n",
-                    '    if (!$value$plusargs("mutant=M%d", mutant)) mutant = 0;\n',
-                    "  end\n"]
-                continue
+        for start, end, name, line_rows, other_rows, text, last in sorted(modules, key=lambda module: -module[0]):
             module = lines[start:end + 1]
+            for row in line_rows:
+                offset = row["line"] - 1 - start
+                indent = re.match(r"^\s*", module[offset]).group(0)
+                module[offset] = indent + line_form(row) + "\n"
+            inside = last + 1 - start
+            if not other_rows:
+                lines[start:end + 1] = module[:inside] + SELECTOR + module[inside:]
+                continue
             copies = []
-            for copy in ["none"] + module_rows:
+            for copy in [None] + other_rows:
                 renamed = list(module)
-                suffix = "none" if copy == "none" else copy["id"]
+                suffix = "none" if copy is None else copy["id"]
                 renamed[0] = re.sub(r"\bmodule\s+" + name + r"\b", f"module {name}_mutant_{suffix}", renamed[0])
-                if copy != "none":
+                if copy is not None:
                     offset = copy["line"] - 1 - start
                     renamed[offset] = renamed[offset].replace(copy["old"], copy["new"], 1)
+                if line_rows:
+                    renamed = renamed[:inside] + SELECTOR + renamed[inside:]
                 copies.extend(renamed + ["\n"])
-            lines = lines[:start] + copies + text + lines[end + 1:]
+            lines[start:end + 1] = copies + text
         with open(os.path.join(out, path), "w") as handle:
             handle.writelines(lines)
 
-    inside = {row["id"] for module_rows, text, last in placed.values() for row in module_rows}
     with open(os.path.join(out, "rows.tsv"), "w") as handle:
         for row in rows:
-            handle.write(f"{row['id']}\t{'schemata' if row['id'] in inside else 'copy'}\n")
+            handle.write(f"{row['id']}\t{'schemata' if row['id'] in schemata_ids(placed) else 'copy'}\n")
+
+
+def schemata_ids(placed):
+    return {row["id"] for line_rows, other_rows, text, last in placed.values() for row in line_rows + other_rows}
 
 
 def main():
     table = sys.argv[1]
     if sys.argv[2] in ("--copies", "--tests"):
         rows = read_rows(table)
-        inside = {row["id"] for module_rows, text, last in place(rows).values() for row in module_rows}
+        inside = schemata_ids(place(rows))
         if sys.argv[2] == "--copies":
             print(" ".join(row["id"] for row in rows if row["id"] not in inside))
         else:
