@@ -11,7 +11,9 @@ shift
 tests=$*
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 scratch=${MUTANT_SCRATCH:-build/mutants}
-limit=${MUTANT_TIMEOUT:-1800}
+# the first run of a test also builds its testbench, which on a loaded two-core machine can take longer than
+# the limit of a run
+limit=${MUTANT_BUILD_TIMEOUT:-7200}
 folder=$scratch/schemata/${tests// /+}
 mkdir -p "$results"
 
