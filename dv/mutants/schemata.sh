@@ -32,6 +32,7 @@ for test in $tests; do
   if [[ $status != 0 ]] || ! grep -qx "PASS $test" "$folder/$test.log"; then
     echo "note: the schemata of ${tests// /+} fails $test with no row chosen (see $folder/$test.log), so its rows run on their own copies"
     MUTANT_SCHEMATA=
+    break
   fi
 done
 
