@@ -1600,9 +1600,54 @@ where the design subtracts in a field that wraps to the same value, and M039 mov
 patched ITP into a cycle of slack. M052, which gives every bank cycle to requester 0, passed the earlier checks
 of ``buf_directed`` and is killed by the bank owner check added for it.
 
-The 90 rows take 74 CPU minutes in all, of which the rows M033 to M091 take 49 (user and system time of
-``run.sh``, summed over the rows). A row of ``rtl/common`` takes about 5 s, and a row of ``hubctl_regs`` or
-``buf_directed`` 60 to 100 s. Every row runs a unit test, so none waits for a top-level build.
+On a copy of its own, a row of ``rtl/common`` takes about 5 s of CPU time and a row of ``hubctl_regs`` or
+``buf_directed`` 60 to 100 s, most of it in building the testbench, and the 113 rows take about 85 CPU minutes
+in all. On the schemata the group of ``deframer_directed`` and ``link_loopback`` (15 rows) took 107 CPU
+seconds, of which 73 went to its build. The schemata of ``buf_directed`` and ``hubctl_regs`` runs more slowly
+than ``rtl/``, because every wrapped copy is simulated, and its rows took 5 to 16 s each. The rows M107 and
+M108 of ``lnh_port`` share one top-level build at ``-O0``. Four rows run on their own copies: M088 and M106 (a
+line of a package) and M032 and M114 (part of a statement over several lines).
+
+Of the 113 rows, 90 take the line form, 19 run behind wrapped copies (M002, M004, M010, M022, M024, M029,
+M031, M042, M043, M046, M051, M059, M073, M093, M096, M099, M100, M107 and M108) and four run on copies of their
+own. The schemata was checked against ``dv/mutants/run.sh`` on copies of their own for a sample of rows, each
+with the same result on both: M012, M014, M017, M047, M054, M079, M089 and M110 of the line form, and M004 and
+M073 behind wrapped copies.
+
+Run time of make ci
+===================
+
+``make ci`` runs every step in one job pool, and ``.ci/run`` gives it one job per core. Before the mutant
+schemata, a clean-clone ``make ci`` at eight jobs took 29 minutes of wall time and 214 CPU minutes (204 user, 10
+system), about 110 minutes on two cores. The parts below were measured with ``/usr/bin/time`` around each recipe
+of ``make ci`` on two cores of the shared machine, a run that was stopped after the top-level builds had begun,
+and from the mutant runs above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Part
+     - CPU time
+     - Source
+   * - Mutant rows, each on a copy of its own (113 rows)
+     - about 85 min
+     - ``run.sh``, summed over the rows
+   * - Verilator front end of the top-level testbench
+     - 30 s (small), 46 s (large)
+     - ``make ci``
+   * - C++ of both top-level testbenches at ``-O1``
+     - more than 16 min
+     - ``make ci``, stopped before the end
+   * - Largest C++ file of a top-level testbench (tasks of ``lnh_tb_top``)
+     - 131 s
+     - ``make ci``
+   * - Unit tests, top-level runs, lint and elab
+     - about 100 min
+     - the remainder of the 214 min
+
+Most of the C++ of a top-level testbench is the test tasks of ``lnh_tb_top``, not the design, which Verilator
+places in a file of about 1 MB.
 
 Not covered
 ===========

@@ -76,7 +76,8 @@ packages and runs it.
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
 | `make gls` | Synthesis of `lnh_hub_small`, then its netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
-| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 113 rows 96 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault run against its test. The rows of a test share one schemata build of a generated copy of `rtl/` and are chosen by a plusarg, and a row that does not fit the schemata runs on a copy of its own. Of its 113 rows 96 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
+| `make mutants-copies` | Every row of the mutant table on a copy of its own, the reference for `make mutants` (not in CI, because it takes about 85 CPU minutes). |
 | `make test-NAME` | One test. |
 
 `make formal` and `make model` stay out of `make ci` because on two cores they take far longer than the five
@@ -247,17 +248,17 @@ Faults and gaps:
   in it through the RAM model and applies the pool's rule, so it fails: a single flipped bit leaves in the header
   under a good CRC-16, and a flipped sequence number makes the partner refuse the header on every resend until the
   link goes down. The test is listed in `dv/known_failing.txt`.
-- `make ci` is far above its ten-minute aim. Clean-clone runs of `.ci/run` (`make -j2 ci`, empty HOME) on the
-  design before the writer's window took 24 to 30 minutes with 31 mutant rows. The table now has 113 rows, which
-  take about 85 CPU minutes summed from their own runs, and most of the rest is the two top-level testbench
-  builds and the top-level runs. A clean-clone run of `.ci/run` of the present tree at `make -j2` on this
-  eight-core machine had every top-level test and 55 of the mutant rows done after 57 minutes, with only the
-  listed failures, and was stopped there. `.ci/run` now runs one job per core. A run at eight jobs had 11
-  tests and 41 mutant rows done after 12 minutes, with no failure, when it was last read. No run of the present
-  tree has been timed to its end, on two cores or on eight.
+- `make ci` is above its half-hour aim. Before the mutant schemata, a clean-clone `make ci` at eight jobs took
+  29 minutes and 214 CPU minutes, about 110 minutes on two cores, of which the 113 mutant rows took about 85
+  because each built its own testbench. `make mutants` now builds one schemata per test group (`doc/verification.rst`,
+  Mutants), and `make mutants-copies` keeps the old way outside CI. A clean-clone run of `.ci/run` on two cores
+  (`taskset -c 0,1`, empty HOME) of this tree was started but had not finished when these figures were written
+  (see `doc/verification.rst`, Run time of make ci). The machine was shared with other builds and a layout run,
+  which loaded the two cores as well and held the load average near 30, so wall times there are long against the
+  CPU time. No run at eight jobs has been made.
 - Five mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
   M061, M079 and M084). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
   update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. None of them is
   proved equivalent. Rows M107 and M108 (the entry gate and
-  the configuration gating in `lnh_port`) are killed only by top-level tests, so each builds a top-level testbench
-  of its own copy.
+  the configuration gating in `lnh_port`) are killed only by top-level tests, so they share a top-level testbench
+  of their own, built from the schemata at `-O0`.
