@@ -185,13 +185,20 @@ $(MUTANT_DIR)/%.rc:
 
 .PHONY: mutant-report
 mutant-report:
-	@status=0; \
+	@status=0; missing=0; \
 	cat $(MUTANT_DIR)/*.group 2> /dev/null; \
 	for id in $(MUTANT_IDS); do \
 		if [ -f $(MUTANT_DIR)/$$id.log ]; then grep -vE '^[0-9]+ killed, ' $(MUTANT_DIR)/$$id.log; \
-		else echo "NO-RESULT $$id"; fi; \
+		else echo "NO-RESULT $$id"; missing=$$((missing + 1)); fi; \
 		[ "$$(cat $(MUTANT_DIR)/$$id.rc 2> /dev/null)" = 0 ] || status=1; \
 	done; \
+	logs=$$(for id in $(MUTANT_IDS); do echo $(MUTANT_DIR)/$$id.log; done); \
+	echo "$$(cat $$logs 2> /dev/null | grep -c '^KILLED ') killed," \
+		"$$(cat $$logs 2> /dev/null | grep -c 'SURVIVED .*(proved equivalent') equivalent," \
+		"$$(cat $$logs 2> /dev/null | grep -c 'SURVIVED .*(waived)') waived," \
+		"$$(cat $$logs 2> /dev/null | grep -c '^KNOWN-SURVIVED ') open," \
+		"$$(cat $$logs 2> /dev/null | grep -E '^SURVIVED ' | grep -vc '(proved equivalent\|(waived)') survived," \
+		"$$(( $$(cat $$logs 2> /dev/null | grep -cE '^(NO-BUILD|TIMEOUT|LINE-GONE) ') + missing )) did not run"; \
 	if [ $$status = 0 ]; then echo "PASS mutants"; else echo "FAIL mutants"; fi; \
 	exit $$status
 
