@@ -60,7 +60,8 @@ when it is installed. Rumur (Debian package `rumur`) is needed for `make model`,
 the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME` for `make synth` and `make pnr`.
 
 The test command is `make ci`, which runs `lint`, `test`, `elab` and `mutants`. `.ci/run` installs the host
-packages and runs it.
+packages and runs it. A clean-clone run of `.ci/run` on two cores (`taskset -c 0,1`, empty HOME) took 36 minutes
+of wall time and 70 CPU minutes (66 user, 3.4 system) on a shared machine, and passed.
 
 | Target | What it does |
 |---|---|
@@ -248,14 +249,14 @@ Faults and gaps:
   in it through the RAM model and applies the pool's rule, so it fails: a single flipped bit leaves in the header
   under a good CRC-16, and a flipped sequence number makes the partner refuse the header on every resend until the
   link goes down. The test is listed in `dv/known_failing.txt`.
-- `make ci` is above its half-hour aim. Before the mutant schemata, a clean-clone `make ci` at eight jobs took
-  29 minutes and 214 CPU minutes, about 110 minutes on two cores, of which the 113 mutant rows took about 85
-  because each built its own testbench. `make mutants` now builds one schemata per test group (`doc/verification.rst`,
-  Mutants), and `make mutants-copies` keeps the old way outside CI. A clean-clone run of `.ci/run` on two cores
-  (`taskset -c 0,1`, empty HOME) of this tree was started but had not finished when these figures were written
-  (see `doc/verification.rst`, Run time of make ci). The machine was shared with other builds and a layout run,
-  which loaded the two cores as well and held the load average near 30, so wall times there are long against the
-  CPU time. No run at eight jobs has been made.
+- `make ci` is above its half-hour aim. A clean-clone run of `.ci/run` on two cores (`taskset -c 0,1` of an
+  eight-core machine, empty HOME, `make -j2 ci`) took 36 minutes of wall time and 70 CPU minutes, and passed with
+  the three listed test failures and every mutant row as in the table. Other builds and a layout run shared those
+  two cores and held the load average near 30, so the wall time on an idle two-core machine should be shorter.
+  Before the mutant schemata, a clean-clone `make ci` at eight jobs took 29 minutes and 214 CPU minutes, of which
+  the 113 mutant rows took about 85 because each built its own testbench. `make mutants` now builds one schemata
+  per test group (`doc/verification.rst`, Mutants), and `make mutants-copies` keeps the old way outside CI. No run
+  at eight jobs has been made since.
 - Five mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
   M061, M079 and M084). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
   update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. None of them is
