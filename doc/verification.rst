@@ -1653,7 +1653,8 @@ places in a file of about 1 MB.
 
 With the mutant schemata, a clean-clone run of ``.ci/run`` (``make -j2 ci``) on two cores (``taskset -c 0,1``,
 empty HOME) took 36 minutes of wall time and 70 CPU minutes (66 user, 3.4 system) and passed. Both top-level
-builds were done after 12 minutes and the last mutant row after 27 minutes. The two cores were shared with other
+builds were done after 13 minutes and the last mutant row after 27 minutes. The run was made on the tree before
+the count line was added to the mutant report. The two cores were shared with other
 builds and a layout run at a load average near 30, so the wall time is longer than on an idle machine. The run
 leaves the top-level run lengths and testbench builds as they were, and no run at eight jobs has been made.
 
