@@ -1647,6 +1647,9 @@ and from the mutant runs above.
    * - Unit tests, top-level runs, lint and elab
      - about 100 min
      - the remainder of the 214 min
+   * - Mutant rows on the schemata, every group but the top-level one, and the four rows on their own copies
+     - 15.6 min
+     - ``make mutants`` goals at three jobs, with ccache partly filled
 
 Most of the C++ of a top-level testbench is the test tasks of ``lnh_tb_top``, not the design, which Verilator
 places in a file of about 1 MB.
