@@ -1646,7 +1646,7 @@ and from the mutant runs above.
      - ``make ci``
    * - Unit tests, top-level runs, lint and elab
      - about 100 min
-     - the remainder of the 214 min
+     - the 214 min less the rows above, taking about 15 min for each top-level build
    * - Mutant rows on the schemata, every group but the top-level one, and the four rows on their own copies
      - 15.6 min
      - ``make mutants`` goals at three jobs, with ccache partly filled
@@ -1657,8 +1657,8 @@ places in a file of about 1 MB.
 With the mutant schemata, a clean-clone run of ``.ci/run`` (``make -j2 ci``) on two cores (``taskset -c 0,1``,
 empty HOME) took 36 minutes of wall time and 70 CPU minutes (66 user, 3.4 system) and passed. Both top-level
 builds were done after 13 minutes and the last mutant row after 27 minutes. The run was made on the tree before
-the count line was added to the mutant report. The two cores were shared with other
-builds and a layout run at a load average near 30, so the wall time is longer than on an idle machine. The run
+the count line was added to the mutant report. The two cores were shared with other builds and a layout run at a
+load average near 30, so the wall time is longer than on an idle machine. The run
 leaves the top-level run lengths and testbench builds as they were, and no run at eight jobs has been made.
 
 Not covered

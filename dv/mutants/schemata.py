@@ -1,15 +1,10 @@
 #!/usr/bin/env python3
-"""Writes a mutant schemata copy of rtl/ for one test of the mutant table.
-
-Every module that a row of the test mutates is copied once per row, with that row's line changed, and once
-unchanged. The module itself becomes a wrapper of the same name and ports that instantiates every copy and
-passes on the outputs of the copy chosen by the plusarg +mutant=<id>. The copies not chosen are held in
-reset. Rows that cannot be placed this way (a package, a module without rst_ni, a module whose instance a
-testbench reaches into, a line that no longer holds its old text) are listed for dv/mutants/run.sh to run on a copy of their own.
-
+"""
 usage: schemata.py TABLE OUT_DIR TEST...   writes OUT_DIR/rtl and OUT_DIR/rows.tsv (id, then schemata or copy)
        schemata.py TABLE --copies           lists the rows that run on their own copies
        schemata.py TABLE --tests            lists the tests with a row in a schemata
+
+The schemata is described in doc/verification.rst, Mutants.
 """
 import glob
 import os
