@@ -35,6 +35,8 @@ class lnh_tb_link;
   bit [10:0] pmq[$];
   bit pm_gate;
   int mark_byte;
+  bit pause_next_dpp;
+  bit paused;
 
   // receive state
   int capacity[2] = '{4, 4};
@@ -105,6 +107,31 @@ class lnh_tb_link;
   int rx_classes[$];
   int unsigned rx_ids[$];
   bit record_classes;
+  int header_in_now[$];
+  bit header_in_open[16];
+  int ack_limit;
+  int ack_open_worst;
+  int ack_open_samples;
+  int lbad_open_worst;
+  int lbad_open_samples;
+
+  // one received header and its DPP, for a test that follows a single packet
+  int unsigned watch_id;
+  int watch_headers;
+  int watch_dpp_status;
+
+  // the resend after an LBAD of this partner
+  bit check_replay;
+  bit replay_recording;
+  bit [3:0] replay_seq[$];
+  int unsigned replay_ids[$];
+  bit replay_dpp[$];
+  int unsigned replay_dpp_id;
+  bit replay_dpp_open;
+  int replays_checked;
+  int unsigned lbad_in_at;
+  int lrty_starts;
+  int lrty_samples;
 
   localparam int RxIdle = 0;
   localparam int RxHeader = 1;
@@ -148,13 +175,13 @@ class lnh_tb_link;
     push_sym(LNH_K_EPF, 8'h00);
   endfunction
 
-  function void push_command(bit [15:0] first, bit [15:0] second);
+  function void push_command(bit [15:0] first, bit [15:0] second, bit [4:0] mark = 5'd0);
     if (sb != null) sb.cov.copies(port, first, second);
     push_set(LNH_K_SLC);
     push_sym(LNH_K_DATA, first[7:0]);
     push_sym(LNH_K_DATA, first[15:8]);
     push_sym(LNH_K_DATA, second[7:0]);
-    push_sym(LNH_K_DATA, second[15:8]);
+    push_sym(LNH_K_DATA, second[15:8], mark);
   endfunction
 
   function void push_packet(lnh_tb_packet packet, bit first);
@@ -205,6 +232,13 @@ class lnh_tb_link;
       end
     end
 
+    // the DPP is held back and the partner sends nothing more until the link leaves U0
+    if (first && pause_next_dpp) begin
+      pause_next_dpp = 0;
+      paused = 1;
+      return;
+    end
+
     push_set(LNH_K_SDP);
     crc = lnh_ref_crc32_start();
     foreach (packet.data[i]) begin
@@ -233,7 +267,7 @@ class lnh_tb_link;
       tx_damage_copies--;
       push_command(word ^ 16'h0800, word);
     end else begin
-      push_command(word, word);
+      push_command(word, word, word[10:0] == LcLbad ? MarkLbad : 5'd0);
     end
   endfunction
 
@@ -245,7 +279,7 @@ class lnh_tb_link;
 
     if (inject.size() >= 2) begin
       word = inject.pop_front();
-      push_command(word, inject.pop_front());
+      push_command(word, inject.pop_front(), word[10:0] == LcLbad ? MarkLbad : 5'd0);
       return 1;
     end
     if (ackq.size() != 0) begin
@@ -340,6 +374,7 @@ class lnh_tb_link;
   function void header_in(int seq, bit busy);
     header_in_at[seq] = lnh_tb_now;
     header_in_busy[seq] = busy;
+    if (header_in_now.size() < 16) header_in_now.push_back(seq);
     foreach (unacked[i]) if (int'(unacked[i].seq) == seq) unacked[i].in_at.push_back(lnh_tb_now);
   endfunction
 
@@ -349,6 +384,21 @@ class lnh_tb_link;
 
   function bit receiving();
     return rx_state != RxIdle || dpp_pending;
+  endfunction
+
+  // The hub's transmit side is inside a header or a DP, from the first symbol of its start set to the last
+  // symbol of its DPP. Link commands do not count.
+  function bit packet_open();
+    if (rx_state inside {RxHeader, RxReplica, RxData} || dpp_pending) return 1;
+    foreach (rx_window[i]) if (rx_window[i].kind inside {LNH_K_SHP, LNH_K_DPHP, LNH_K_SDP}) return 1;
+    return 0;
+  endfunction
+
+  // called once the words of this cycle are taken, so that a start set taken in the cycle of a header's last
+  // symbol counts as a packet in progress
+  function void header_in_taken();
+    foreach (header_in_now[i]) header_in_open[header_in_now[i]] = packet_open();
+    header_in_now.delete();
   endfunction
 
   function void release_acks();
@@ -385,6 +435,7 @@ class lnh_tb_link;
       end
     end
 
+    if (paused) return;
     for (int guard = 0; guard < 8 && txq.size() < 24; guard++) begin
       if (!send_next()) break;
     end
@@ -431,6 +482,14 @@ class lnh_tb_link;
       up = 0;
       txq.delete();
       pmq.delete();
+      paused = 0;
+      replay_recording = 0;
+      replay_seq.delete();
+      replay_ids.delete();
+      replay_dpp.delete();
+      replay_dpp_open = 0;
+      lbad_in_at = 0;
+      lrty_starts = 0;
       rx_reset();
     end
     if (state == LNH_LS_DOWN || state == LNH_LS_POLLING) begin
@@ -532,6 +591,13 @@ class lnh_tb_link;
   endfunction
 
   function void start_set(int set);
+    if (check_replay && lbad_in_at != 0 && set inside {int'(LNH_K_SHP), int'(LNH_K_DPHP)} && set_at > lbad_in_at) begin
+      lrty_starts++;
+      if (lrty_starts == 2 && sb != null) begin
+        sb.error($sformatf("%s: a second header started at %0d after the LBAD that reached the hub at %0d, before LRTY",
+                           name, set_at, lbad_in_at));
+      end
+    end
     if (dpp_pending && set != int'(LNH_K_SDP)) begin
       if (dpp_owner != null) finish_dpp(DppLost);
       dpp_pending = 0;
@@ -601,6 +667,11 @@ class lnh_tb_link;
     if (ignoring) begin
       dpp_pending = has_replica || (words[0][4:0] == TypeDph && !lcw[10]);
       dpp_owner = null;
+      if (replay_recording) begin
+        replay_seq.push_back(lcw[3:0]);
+        replay_ids.push_back(words[2]);
+        replay_dpp.push_back(dpp_pending);
+      end
       return;
     end
 
@@ -619,8 +690,36 @@ class lnh_tb_link;
         if (crc5_ok && lcw[9] && sb != null) sb.cov.lbad_in_replay(1);
         lbad_sent++;
         ackq.push_back(LcLbad);
+        if (check_replay) begin
+          replay_recording = 1;
+          replay_seq = '{rx_expect};
+          replay_ids = '{(crc16_ok && crc5_ok && !held_kerr) ? 32'd0 : words[2]};
+          replay_dpp = '{dpp_pending};
+        end
       end
       return;
+    end
+
+    // every header the hub sent from the damaged one to LRTY comes again in order, with DL set
+    if (check_replay && !replay_recording && replay_seq.size() != 0) begin
+      if (lcw[3:0] != replay_seq[0] || (replay_ids[0] != 0 && words[2] != replay_ids[0]) || !lcw[9]) begin
+        if (sb != null) begin
+          sb.error($sformatf("%s: resend after LRTY brought %08h with sequence %0d and DL %0d, expected %08h with sequence %0d and DL",
+                             name, words[2], lcw[3:0], lcw[9], replay_ids[0], replay_seq[0]));
+        end
+        replay_seq.delete();
+        replay_ids.delete();
+        replay_dpp.delete();
+      end else begin
+        replays_checked++;
+        if (replay_dpp[0]) begin
+          replay_dpp_id = words[2];
+          replay_dpp_open = 1;
+        end
+        void'(replay_seq.pop_front());
+        void'(replay_ids.pop_front());
+        void'(replay_dpp.pop_front());
+      end
     end
 
     packet = new();
@@ -663,6 +762,7 @@ class lnh_tb_link;
       return;
     end
     lmp.traffic_seen(packet);
+    if (watch_id != 0 && packet.id() == watch_id) watch_headers++;
     if (sb != null) sb.delivered(port, packet);
     if (packet.has_dpp()) begin
       dpp_pending = 1;
@@ -709,6 +809,13 @@ class lnh_tb_link;
     dpp_owner = null;
     dpp_pending = 0;
     packet.dpp_status = status;
+    if (watch_id != 0 && packet.id() == watch_id) watch_dpp_status = status;
+    if (replay_dpp_open && packet.id() == replay_dpp_id) begin
+      replay_dpp_open = 0;
+      if (status != DppGood && sb != null) begin
+        sb.error($sformatf("%s: the DPP of the resent DPH %08h ended with outcome %0d", name, packet.id(), status));
+      end
+    end
     if (status == DppLost) packet.data = new[0];
     if (sb != null) sb.dpp(port, packet);
     if (agent != null) agent.receive(packet);
@@ -781,6 +888,14 @@ class lnh_tb_link;
           ack_samples++;
           if (latency > ack_worst) ack_worst = latency;
           if (!header_in_busy[info[3:0]] && latency > ack_worst_idle) ack_worst_idle = latency;
+          if (!header_in_open[info[3:0]]) begin
+            ack_open_samples++;
+            if (latency > ack_open_worst) ack_open_worst = latency;
+            if (ack_limit != 0 && latency > ack_limit && sb != null) begin
+              sb.error($sformatf("%s: LGOOD_%0d complete %0d cycles after the header's last symbol at %0d, with no packet in progress on the link, limit %0d",
+                                 name, info[3:0], latency, header_in_at[info[3:0]], ack_limit));
+            end
+          end
         end
         header_in_at[info[3:0]] = 0;
         lmp.acknowledged(unacked.pop_front());
@@ -807,6 +922,10 @@ class lnh_tb_link;
     end else if (info == LcLrty) begin
       lrty_received++;
       ignoring = 0;
+      replay_recording = 0;
+      if (lbad_in_at != 0) lrty_samples++;
+      lbad_in_at = 0;
+      lrty_starts = 0;
     end else if (info[10:9] == 2'b01) begin
       lpm.command(info);
     end else if (info == LcLup || info == LcLdn) begin
@@ -819,6 +938,14 @@ class lnh_tb_link;
         latency = int'(lnh_tb_now - header_in_at[unacked[0].seq]);
         lbad_samples++;
         if (latency > lbad_worst) lbad_worst = latency;
+        if (!header_in_open[unacked[0].seq]) begin
+          lbad_open_samples++;
+          if (latency > lbad_open_worst) lbad_open_worst = latency;
+          if (ack_limit != 0 && latency > ack_limit && sb != null) begin
+            sb.error($sformatf("%s: LBAD complete %0d cycles after the last symbol of header %0d at %0d, with no packet in progress on the link, limit %0d",
+                               name, latency, unacked[0].seq, header_in_at[unacked[0].seq], ack_limit));
+          end
+        end
         header_in_at[unacked[0].seq] = 0;
       end
       lrty_pending++;

@@ -149,8 +149,13 @@ package lnh_tb_pkg;
   int lnh_tb_idle_us = 10;
   int unsigned lnh_tb_timers_set_at;
 
-  // mark of a tagged DPP byte, above every sequence mark
+  // marks of a tagged DPP byte and of the last symbol of an LBAD, above every sequence mark
   localparam bit [4:0] MarkTagged = 5'd31;
+  localparam bit [4:0] MarkLbad = 5'd30;
+
+  // The specification gives no time for LRTY once the packets allowed ahead of it have left, so the testbench
+  // allows the acknowledgment target.
+  localparam int LrtyCycles = 120;
 
   function automatic byte unsigned lnh_tb_payload(int unsigned id, int index);
     int unsigned mix;

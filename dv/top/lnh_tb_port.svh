@@ -11,6 +11,9 @@ class lnh_tb_port;
   int unsigned first_header_out_at;
   int unsigned tagged_in_at;
   bit ref_configured;
+  int unsigned idle_from;
+  bit idle_offered;
+  int lrty_wait;
 
   function new(int port_index, bit is_host, lnh_tb_sb board, longint unsigned seed, bit behind_hub);
     index = port_index;
@@ -70,6 +73,11 @@ class lnh_tb_port;
         tagged_in_at = lnh_tb_now;
         continue;
       end
+      if (mark == MarkLbad) begin
+        link.lbad_in_at = lnh_tb_now;
+        link.lrty_starts = 0;
+        continue;
+      end
       last_header_in_at = lnh_tb_now;
       link.header_in(int'(mark) - 1, link.receiving());
     end
@@ -81,6 +89,50 @@ class lnh_tb_port;
     value.state = ltssm.state;
     value.speed = ltssm.gen2 ? LNH_GEN2 : LNH_GEN1;
     return value;
+  endfunction
+
+  // Once per cycle after the take. The hub must offer a word, LUP or LDN on an idle link, within the idle
+  // window of the last word taken. A word that the PCS holds back ends the watch until it is taken, because
+  // the specification does not say what becomes of an LUP or LDN that falls due behind it. An interval that
+  // starts within 1,024 cycles of a write of US_CYCLES or IDLE_US is not timed, because the specification does
+  // not say when a written value takes effect.
+  function void watch(bit valid, bit ready, bit hub_running);
+    int unsigned most;
+    link.header_in_taken();
+    if (!hub_running || ltssm.state != LNH_LS_U0) begin
+      idle_from = 0;
+      idle_offered = 0;
+      lrty_wait = 0;
+      return;
+    end
+
+    if (valid && ready) begin
+      idle_from = lnh_tb_now;
+      idle_offered = 0;
+    end else if (valid) begin
+      idle_offered = 1;
+    end else if (idle_from > link.up_at && idle_from >= lnh_tb_timers_set_at + 1024 && !idle_offered) begin
+      most = 32'((lnh_tb_idle_us + 1) * lnh_tb_us_cycles + 8);
+      if (lnh_tb_now - idle_from > most) begin
+        sb.error($sformatf("port %0d: nothing offered %0d cycles after the word taken at %0d, IDLE_US %0d at %0d cycles a tick allows %0d",
+                           index, lnh_tb_now - idle_from, idle_from, lnh_tb_idle_us, lnh_tb_us_cycles, most));
+        idle_from = 0;
+      end
+    end
+
+    // LRTY after an LBAD, once the packet in progress and at most one further header have left, counted in
+    // the cycles in which the PCS would take a word
+    if (!link.check_replay || link.lbad_in_at == 0) begin
+      lrty_wait = 0;
+    end else if (link.packet_open()) begin
+      lrty_wait = 0;
+    end else if (ready) begin
+      lrty_wait++;
+      if (lrty_wait == LrtyCycles + 1) begin
+        sb.error($sformatf("port %0d: no LRTY in %0d cycles with tx_ready_i set after the LBAD that reached the hub at %0d and the packets ahead of it",
+                           index, LrtyCycles, link.lbad_in_at));
+      end
+    end
   endfunction
 
   function void take(lnh_sym_word_t word, int count);

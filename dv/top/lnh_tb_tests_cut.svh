@@ -255,11 +255,7 @@ endfunction
 task automatic cut_start();
   int idle_us;
   start_hub(8'hff);
-
-  // IDLE_US at its largest keeps LUP and LDN out of the stalls. At IDLE_US 10 one early LDN was seen here once,
-  // and it is listed as a known issue.
-  if (!$value$plusargs("idle_us=%d", idle_us)) idle_us = 65535;
-  reg_write(RegIdleUs, 32'(idle_us));
+  if ($value$plusargs("idle_us=%d", idle_us)) reg_write(RegIdleUs, 32'(idle_us));
 
   // the first retrain must not meet a word leaving the hub, which the partner would see outside U0
   cycles(2000);
@@ -296,9 +292,22 @@ task automatic test_cut_stress();
   check_partners("cut stress");
 endtask
 
-// the same streams on mixed speeds while the partners draw replays
+// the same streams on mixed speeds while the partners draw replays, each partner checking the LRTY and the
+// resend that answer its LBAD
 task automatic test_cut_replay();
+  int checked;
+  int answered;
   cut_start();
+  for (int p = 0; p < NumPorts; p++) ports[p].link.check_replay = 1;
   cut_phase(8'b0110_0101, count > 0 ? count : 8, 1, "replays");
+  checked = 0;
+  answered = 0;
+  for (int p = 0; p < NumPorts; p++) begin
+    checked += ports[p].link.replays_checked;
+    answered += ports[p].link.lrty_samples;
+  end
+  $display("replays: %0d LBADs answered with LRTY, %0d resent headers checked", answered, checked);
+  if (answered == 0) fail("replays: no LRTY answered an LBAD of a partner");
+  if (checked == 0) fail("replays: no resent header was checked");
   cut_finish("cut replay");
 endtask

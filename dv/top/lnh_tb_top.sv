@@ -138,6 +138,7 @@ module lnh_tb_top;
           end
           ports[p].take(tx_sym[p].word, int'(tx_sym[p].count));
         end
+        ports[p].watch(tx_sym[p].valid, tx_ready[p], rst_n);
       end
     end
   end
