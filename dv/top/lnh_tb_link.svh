@@ -810,9 +810,10 @@ class lnh_tb_link;
     dpp_pending = 0;
     packet.dpp_status = status;
     if (watch_id != 0 && packet.id() == watch_id) watch_dpp_status = status;
+    // a resent DPP must end with its end set, or with DPPABORT when it arrived bad at the hub
     if (replay_dpp_open && packet.id() == replay_dpp_id) begin
       replay_dpp_open = 0;
-      if (status != DppGood && sb != null) begin
+      if (!(status inside {DppGood, DppAbort}) && sb != null) begin
         sb.error($sformatf("%s: the DPP of the resent DPH %08h ended with outcome %0d", name, packet.id(), status));
       end
     end

@@ -405,6 +405,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_loss.svh"
   `include "lnh_tb_tests_cut.svh"
   `include "lnh_tb_tests_cov.svh"
+  `include "lnh_tb_tests_hop.svh"
 
   // reset behaviour seen at the ports, from the second cycle because the event-driven model of an
   // asynchronous reset only acts on an edge
@@ -659,6 +660,24 @@ module lnh_tb_top;
       "top_lpm_faults": begin
         test_claimed = 1'b1;
         test_lpm_faults();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // acknowledgments between packets and a pausing ingress
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_ack_idle": begin
+        test_claimed = 1'b1;
+        test_ack_idle();
+        tests_done = 1'b1;
+      end
+      "top_ingress_pause": begin
+        test_claimed = 1'b1;
+        test_ingress_pause();
         tests_done = 1'b1;
       end
       default: ;

@@ -138,8 +138,8 @@ test-regs_header: $(DV_TOP_DIR)/lnh_regs_check.c sw/include/lnh_regs.h
 TESTS += top_ack_latency top_cut_stress top_cut_replay
 $(foreach test,top_perf top_ack_latency top_cut_stress top_cut_replay,$(eval $(call lnh_top_both,$(test))))
 
-TESTS += top_itp_gen1 top_lpm_faults
-$(foreach test,top_itp_gen1 top_lpm_faults,$(eval $(call lnh_top_both,$(test))))
+TESTS += top_itp_gen1 top_lpm_faults top_ack_idle top_ingress_pause
+$(foreach test,top_itp_gen1 top_lpm_faults top_ack_idle top_ingress_pause,$(eval $(call lnh_top_both,$(test))))
 
 # the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick and a longer cut-through
 # stress, outside make test
