@@ -83,7 +83,8 @@ First review
      - high
      - None possible. The target is measured as stated and its miss is listed with the worst case and the worst
        case with no packet in progress.
-     - ``top_perf`` (LGOOD_n 310 cycles loaded and 18 with no packet in progress, LBAD 404 loaded and 11 idle)
+     - ``top_perf`` (LGOOD_n 310 cycles loaded and 18 with no packet in progress, LBAD 404 loaded and 11 idle),
+       ``top_ack_idle`` (between packets, checked against 120 cycles)
    * - R10
      - In the small build bulk IN could be held to one credit, which gives only 1.08 GB/s.
      - high
@@ -513,7 +514,7 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - medium
      - A DPH from a Gen 2 port is picked only once its first beat is in. A DPH from a Gen 1 port is still
        picked at its bind, which is listed in ``README.md``.
-     - ``top_cut_stress``, listed
+     - ``top_cut_stress``, ``top_ingress_pause``, listed
    * - W3
      - The Gen 1 to Gen 1 latency of 31 to 34 cycles would reach about 42 with an SKP ordered set of two words
        in the first 16 bytes.

@@ -165,6 +165,18 @@ Scoreboard checks
 * The partner behind port 0 receives only LUP and a partner behind a downstream port only LDN, and never before
   ``IDLE_US`` ticks of ``US_CYCLES`` cycles (as last written) have passed since the previous symbol from the hub.
   The first LUP or LDN after an entry to U0 or after a write of either register is not timed.
+* In U0 the hub must offer a word on ``tx_sym_o`` before the idle window of Timer and register checks has passed
+  since the last word the PCS took, so an idle link gets its LUP or LDN in time. Once the hub offers a word that
+  the PCS does not take, the interval is no longer watched, because the specification does not say what becomes
+  of an LUP or LDN that falls due while a stall holds other traffic. An interval that starts within 1,024 cycles
+  of a write of ``US_CYCLES`` or ``IDLE_US`` is not watched either, because the specification does not say when a
+  written value takes effect. The watch runs on every port in every top-level test.
+* In top_cut_replay and top_ingress_pause each partner checks the answer to its own LBAD. At most one header may
+  start after the cycle in which the LBAD's last symbol is on ``rx_sym_i`` and before LRTY, because the framer may
+  already hold one. LRTY must then follow within the window of Timer and register checks. After LRTY the partner
+  must receive, in order and with DL set, every header from the damaged one up to LRTY, and each DPH among them
+  with its whole DPP, ended by DPPEND or by DPPABORT. Whether a DPP may end with DPPABORT is left to the DPP
+  checks of the test.
 * The hub never sends a new header to a partner without a free buffer in its class, so its remote credits stay
   within the advertisement.
 * While ``rst_ni`` is low, ``tx_sym_o`` is not valid, ``link_req_o`` is ``RETRAIN``, and ``irq_o`` and
@@ -447,6 +459,28 @@ table in the design review document.
        case with no packet in progress on that link) and LBAD latency with every port loaded (every other TP
        in each direction sent once with a bad CRC-16).
      - Acknowledgment target, R9
+   * - top_ack_idle
+     - Both builds, every link at Gen 2, with both phases of top_ack_latency. Every LGOOD_n and LBAD for a header
+       whose last symbol is on ``rx_sym_i`` while the hub's transmit side of that link is between packets must be
+       complete at the partner within 120 cycles of that symbol. A packet runs from the first symbol of its start
+       set to the last symbol of the header, or for a DP to the last symbol of its DPP, and a link command is not
+       a packet. A start set whose first symbol is taken in the cycle of the header's last symbol counts as a
+       packet in progress. Every port must get such a header, and ``RECOVERY`` and ``NO_CREDIT`` must read zero.
+     - Acknowledgment target between packets, R9
+   * - top_ingress_pause
+     - Both builds, device 1 at Gen 1 and device 2 at Gen 2, first with the upstream port at Gen 2 and then at
+       Gen 1. Device 1 sends a 1,024-byte DP to the host and, once its DPH is acknowledged, holds the DPP back and
+       sends nothing until its link enters Recovery (first round) or goes down for 300 cycles (second round).
+       Meanwhile the host and device 2 exchange TPs, the host takes one header from the hub as damaged, and once
+       the upstream link has been quiet for 200 cycles the host sends an LBAD of its own, which must draw LRTY.
+       Device 2's TPs must reach the host while the DPH waits, because a DPH whose DPP has not begun is not
+       ready. The upstream link must take no Recovery and ``RECOVERY`` of port 0 must read zero. Every LGOOD_n
+       to the host must arrive within the acknowledgment deadline of the specification (1.5 µs at Gen 2, 3.0 µs
+       at Gen 1), and the LRTY and resend checks of Scoreboard checks apply on port 0. The DPH must not reach
+       the host while its DPP is held, must reach it exactly once afterwards, and its DPP must end with
+       DPPABORT. The device's transfer completes on the host's retry. After the link-down round the retry meets
+       port 1 down and comes back deferred, so the test closes the transfer.
+     - A Gen 1 ingress that pauses between a DPH and its SDPSTART, W2
    * - top_goodput
      - Bulk IN and OUT with 1,024-byte DPs on every port plus control TPs and ITPs, first clean and then with one
        symbol in 10^4 corrupted on every link in both directions, on the same seed. Every transfer must complete
@@ -525,13 +559,16 @@ table in the design review document.
        ``REPLAY``, ``HDR_ERR``, ``NO_CREDIT`` and ``RECOVERY`` must read zero, and no partner may send LBAD.
        Every speed pair of a phase must carry DPPs, and every pair that may cut through must have DPHs that
        left within 259 cycles of their header's arrival, before the whole DPP can have arrived. ``make
-       test-long`` runs it with 100 DPs per stream and phase on another seed.
+       test-long`` runs it with 100 DPs per stream and phase on another seed. ``IDLE_US`` stays at its reset
+       value of 10, so LUP and LDN meet the stalls (``+idle_us=`` sets another value).
      - Cut-through from the writer's window and from the pool, rate rules at their limits
    * - top_cut_replay
      - Both builds. The streams and PCS models of top_cut_stress on mixed speeds (ports 0, 2, 5 and 6 at
        Gen 2), eight DPs per stream, while a partner takes one header in 1,500 to 4,500 cycles as damaged, so
        that the hub replays DPPs whose ingress may still be writing them. The checks of top_cut_stress apply,
        except that the partners send LBAD, and ``REPLAY`` of each port must equal the LBADs of its partner.
+       Each partner checks the LRTY and the resend that answer its LBAD (see Scoreboard checks), and at least
+       one LRTY and one resent header must be seen.
      - Replay of a cut-through DPP, LRTY after LBAD under egress stalls
    * - top_wire_rate
      - Large build, every link at Gen 2 with its PCS in word-per-cycle mode and no SKP, so that every port
@@ -586,8 +623,8 @@ table in the design review document.
 Metrics
 -------
 
-``top_perf``, ``top_ack_latency`` and ``top_goodput`` print each figure as ``METRIC name value unit target`` and
-fail when a target is missed. The DPH from Gen 1 to Gen 2 must wait for its whole DPP, so top_perf prints its
+``top_perf``, ``top_ack_latency``, ``top_ack_idle`` and ``top_goodput`` print each figure as ``METRIC name value
+unit target`` and fail when a target is missed. The DPH from Gen 1 to Gen 2 must wait for its whole DPP, so top_perf prints its
 figure marked as a listed miss and does not check it. ``top_slow_egress`` prints its throughputs in the same format with the target given as ``-``, because the
 specification sets none for them, and only its ordering and data checks decide the result. Latency is counted in
 cycles from the cycle the last header symbol is presented on ``rx_sym_i``. The forwarding latency ends at the
@@ -608,6 +645,9 @@ the data bytes of DPPs that arrive with a good CRC-32, at 450 MHz.
    * - acknowledgment latency, every port loaded
      - 120 cycles
      - ``make test-top_ack_latency``
+   * - LGOOD_n and LBAD latency between packets, every port loaded
+     - 120 cycles
+     - ``make test-top_ack_idle``
    * - LBAD latency, idle links
      - 120 cycles
      - ``make test-top_perf``
@@ -651,15 +691,21 @@ the Timers section of the specification states, and are checked against its wind
      - last symbol of the header at the ingress, to the Recovery request on the egress
      - 5,000 × U to 5,001 × U + 40, the 40 cycles being the forwarding target for the routing of the header
    * - idle interval
-     - previous symbol taken from the hub, to the first symbol of LUP or LDN
+     - previous symbol taken from the hub, to the first symbol of LUP or LDN, and on an idle link to the first
+       word the hub offers
      - ``IDLE_US`` × U to (``IDLE_US`` + 1) × U + 8, the 8 cycles covering the pacing of a Gen 1 PCS
+   * - LRTY after an LBAD
+     - the cycle the LBAD's last symbol is on ``rx_sym_i``, or the end of the packet in progress and of the one
+       header allowed after it, to the LRTY complete at the partner
+     - at most 120, counting only cycles in which ``tx_ready_i`` is set
    * - cut-through start
      - start byte of the DPP (see top_cut_lines) on ``rx_sym_i``, to the first symbol of the DPH taken
      - 1 to 40
 
-The specification gives no figure for "as soon as" in the cut-through rule and no tolerance for the idle
-interval. The two windows above are the testbench's own rules, taken from the timer rule and from the 40-cycle
-forwarding target.
+The specification gives no figure for "as soon as" in the cut-through rule, no tolerance for the idle
+interval and no time for LRTY once the packets allowed ahead of it have left. These three windows are the
+testbench's own rules, taken from the timer rule, the 40-cycle forwarding target and the 120-cycle acknowledgment
+target.
 
 Arbitration check
 -----------------
@@ -884,6 +930,41 @@ replay phase still part of top_cut_stress). Neither has been run on the large bu
        or 2 on three ports, from PENDING_HP_TIMER after an LRTY held behind further packets (see the known
        issues in ``README.md``). Every DPP, the replayed ones included, arrived with a good CRC-32 and the bytes
        sent.
+
+The runs below were made with the idle watch on every port and the LRTY and resend checks, on simulation
+binaries built from this testbench with the plusargs of ``dv/top/rules.mk``. On the small build every other
+top-level test was run once with the idle watch and passed, apart from the listed top_ack_latency (top_random on
+its default seed 1, not on seed 3). On the large build only the four tests in the table were run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Run
+     - Small build
+     - Large build
+   * - top_idle
+     - Passes. The idle intervals are 1,797 to 1,799, 9,447 to 9,450 and 940 to 945 cycles, as before.
+     - not run (small build only)
+   * - top_cut_stress at ``IDLE_US`` 10
+     - Passes, with 203 to 349 egress stalls of up to 600 cycles per phase.
+     - Passes, with 387 to 906 egress stalls of up to 600 cycles per phase.
+   * - top_cut_replay
+     - Fails. Seven LBADs were followed by a second header before LRTY, and ``RECOVERY`` read 3, 1 and 1 on
+       ports 1 to 3. 18 LBADs drew LRTY and 8 resent headers were checked, with no header out of order or
+       without DL.
+     - Fails. Two LBADs were followed by a second header before LRTY, and ``RECOVERY`` read 1 on port 5.
+       12 LBADs drew LRTY and 12 resent headers were checked, with no header out of order or without DL.
+   * - top_ack_idle
+     - Fails. 491 LGOOD_n between packets, worst 404 cycles (five above 120). 35 LBAD between packets, worst
+       17 cycles.
+     - Fails. 877 LGOOD_n between packets, worst 405 cycles (four above 120). 56 LBAD between packets, worst
+       14 cycles.
+   * - top_ingress_pause
+     - Fails in both rounds with the upstream port at Gen 1: no header reached the host while the DPH waited,
+       and the host's LBAD drew no LRTY within 120 cycles. With the upstream port at Gen 2 both rounds pass,
+       with LGOOD_n to the host within 11 cycles, both LBADs answered and the DPH delivered once with DPPABORT.
+     - The same as the small build.
 
 A corrected single-bit error counts ``ECC_CORR`` once for every word read, so a DP of 1,024 bytes with one error
 in each of its lines and in its header counted 33 on port 1. top_timers measured 4,766 cycles for
@@ -1600,7 +1681,9 @@ Not covered
 * The start threshold and ``CUT_LINES`` are checked only between Gen 2 ports of the small build and only on the
   time of the DPH, not on a Gen 1 egress or with a slower ingress, where the DPH must wait for the whole DPP.
   top_cut_stress checks that cut-through DPHs occur on every pair that may cut through, not the byte they start
-  at. An ingress that pauses between a DPH and its SDPSTART, which the rate rules do not bound, is not provoked.
+  at. An ingress that pauses between a DPH and its SDPSTART, which the rate rules do not bound, is provoked only
+  in top_ingress_pause, from a Gen 1 device, and there the pause always ends with the link leaving U0, never with
+  the DPP following late.
 * The lost advertisement of T6 is tested with U1_TIMEOUT only, not with a U2_TIMEOUT. A header that a downstream
   port has picked but not yet sent when it reaches U3 is not provoked, and top_u3_stranded holds at most one
   header in each of the upstream port's three receive buffers at U3 entry.

@@ -103,6 +103,7 @@ its start set out, with the hub idle and both links in U0.
 | DPH forwarding latency, Gen 1 to Gen 2 | 963 to 965 cycles | 40 cycles (missed) |
 | LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 348, 399 cycles | 120 cycles (missed) |
 | LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 13, 399 cycles | 120 cycles |
+| LGOOD_n latency, link between packets at the header's last symbol (`make test-top_ack_idle`) | 404, 405 cycles | 120 cycles (missed) |
 | LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 90 cycles | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
 | Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.132 GB/s | 1.10 GB/s |
@@ -145,7 +146,11 @@ Targets that are missed:
   header's last symbol also takes 399 cycles (18 before the writer's window), and the loaded LBAD latency rose
   from 81 to 90 cycles. In the one trace taken, that LGOOD_n became due just after the start set of a DPH had
   left on the same link, so it waited for the DPH's 1,024-byte DPP. A cut-through DPH now leaves earlier, so this
-  happens more often. It was not traced further.
+  happens more often. `top_ack_idle` checks every LGOOD_n and LBAD whose header arrives while the hub's transmit
+  side of the link is between packets against 120 cycles, and fails on both builds (five LGOOD_n of 399 to 404
+  cycles among 491 small, four of 399 to 405 among 877 large). In the traced case on port 0 the header's last symbol came 2 cycles after a DPP had
+  ended, the hub sent the previous LGOOD_n and then a DPH 8 cycles after that symbol, and the LGOOD_n waited for
+  the DPH's DPP. The test is listed in `dv/known_failing.txt`.
 
 Faults and gaps:
 
@@ -156,14 +161,20 @@ Faults and gaps:
   progress. The design before the writer's window does the same. `top_cut_replay` fails for this on both builds
   and is listed in `dv/known_failing.txt`. Every replayed DPP in it arrived whole.
 - In an early run of the cut-through stress at `IDLE_US` 10, with egress stalls of up to 600 cycles, one LDN
-  reached a device 4 cycles after the previous symbol from the hub. It did not recur and was not traced. The
-  specification does not say what becomes of an LDN that a stall holds while another link command becomes due.
-  `top_cut_stress` and `top_cut_replay` therefore run at `IDLE_US` 65535 (`+idle_us=10` restores it).
+  reached a device 4 cycles after the previous symbol from the hub. It did not recur and was not traced.
+  `top_cut_stress` and `top_cut_replay` run at the reset value of `IDLE_US` (10), and every top-level test checks
+  both ends of the idle interval. The specification does not say what becomes of an LUP or LDN that falls due
+  while a stall holds other traffic, so an interval in which the hub offers a word that the PCS does not take is
+  not timed at its upper end.
 - A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, and the framer holds it
   until the start threshold is in. The Rates section bounds that wait only from SDPSTART on, so a Gen 1 ingress
   that pauses between a DPH and its DPP holds the egress, and LRTY, which the framer sends only after a header it
   has taken, for as long. An ingress link that leaves U0 there ends the DPP with DPPABORT when it enters U0 again
   or goes down. A DPH from a Gen 2 port is picked only once its first beat is in, which costs about 4 cycles.
+  `top_ingress_pause` provokes it with the upstream port at Gen 1 and fails on both builds: no header from
+  another port reached the host for about 2,300 cycles and an LBAD of the host drew no LRTY until device 1's link
+  left U0. With the upstream port at Gen 2, where the DPH waits for its whole DPP, both rounds pass. The test is
+  listed in `dv/known_failing.txt`.
 - The Gen 1 to Gen 1 figure of 31 to 32 cycles holds for the PCS pattern of `dv/top` (single SKP symbols). An
   SKP ordered set of two words between the DPH's last symbol and data byte 15 would give about 42 cycles
   (`doc/architecture.rst`, Latency with the hub idle).
