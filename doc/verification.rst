@@ -174,8 +174,8 @@ Scoreboard checks
 * In top_cut_replay and top_ingress_pause each partner checks the answer to its own LBAD. At most one header may
   start after the cycle in which the LBAD's last symbol is on ``rx_sym_i`` and before LRTY, because the framer may
   already hold one. LRTY must then follow within the window of Timer and register checks. After LRTY the partner
-  must receive, in order and with DL set, every header from the damaged one up to LRTY, and each DPH among them
-  with its whole DPP, ended by DPPEND or by DPPABORT. Whether a DPP may end with DPPABORT is left to the DPP
+  must receive, in order and with DL set, every header from the damaged one up to LRTY (a header sent twice
+  before LRTY counts once), and each DPH among them with its whole DPP, ended by DPPEND or by DPPABORT. Whether a DPP may end with DPPABORT is left to the DPP
   checks of the test.
 * The hub never sends a new header to a partner without a free buffer in its class, so its remote credits stay
   within the advertisement.

@@ -132,6 +132,7 @@ class lnh_tb_link;
   int unsigned lbad_in_at;
   int lrty_starts;
   int lrty_samples;
+  int lbad_windows;
 
   localparam int RxIdle = 0;
   localparam int RxHeader = 1;
@@ -667,7 +668,8 @@ class lnh_tb_link;
     if (ignoring) begin
       dpp_pending = has_replica || (words[0][4:0] == TypeDph && !lcw[10]);
       dpp_owner = null;
-      if (replay_recording) begin
+      // a header the hub sends again before LRTY is not a further entry of the resend
+      if (replay_recording && lcw[3:0] == seq_next(replay_seq[$])) begin
         replay_seq.push_back(lcw[3:0]);
         replay_ids.push_back(words[2]);
         replay_dpp.push_back(dpp_pending);

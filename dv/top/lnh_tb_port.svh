@@ -74,6 +74,7 @@ class lnh_tb_port;
         continue;
       end
       if (mark == MarkLbad) begin
+        if (link.lbad_in_at == 0) link.lbad_windows++;
         link.lbad_in_at = lnh_tb_now;
         link.lrty_starts = 0;
         continue;

@@ -88,6 +88,7 @@ task automatic pause_round(bit down, string where);
   ports[0].link.ack_samples = 0;
   ports[0].link.measure_acks = 1;
   ports[0].link.lrty_samples = 0;
+  ports[0].link.lbad_windows = 0;
   ports[0].link.replays_checked = 0;
   ports[0].link.check_replay = 1;
 
@@ -190,8 +191,10 @@ task automatic pause_round(bit down, string where);
     fail($sformatf("%s: LGOOD_n to the host took %0d cycles, deadline %0d", where, ports[0].link.ack_worst, deadline));
   end
   if (ports[0].link.replays_checked == 0) fail($sformatf("%s: no resent header reached the host", where));
-  if (ports[0].link.lrty_samples < 2) fail($sformatf("%s: %0d LRTY for the host's two LBADs", where,
-                                                       ports[0].link.lrty_samples));
+  if (ports[0].link.lrty_samples != ports[0].link.lbad_windows) begin
+    fail($sformatf("%s: %0d LRTY for %0d LBADs of the host that met no LRTY in flight", where,
+                   ports[0].link.lrty_samples, ports[0].link.lbad_windows));
+  end
 endtask
 
 task automatic test_ingress_pause();
