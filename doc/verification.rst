@@ -962,7 +962,8 @@ its default seed 1, not on seed 3). On the large build only the four tests in th
        14 cycles.
    * - top_ingress_pause
      - Fails in both rounds with the upstream port at Gen 1: no header reached the host while the DPH waited,
-       and the host's LBAD drew no LRTY within 120 cycles. With the upstream port at Gen 2 both rounds pass,
+       the host's LBAD drew no LRTY within 120 cycles, and after the DPH was let go a second header followed an
+       LBAD before LRTY, as in top_cut_replay. With the upstream port at Gen 2 both rounds pass,
        with LGOOD_n to the host within 11 cycles, both LBADs answered and the DPH delivered once with DPPABORT.
      - The same as the small build.
 
