@@ -329,13 +329,21 @@ released. Any other LGOOD_n requests Recovery. LCRD_x out of letter order, or on
 four, requests Recovery.
 
 On LBAD the transmitter finishes the packet in progress, sends LRTY and resends every unacknowledged header in
-order with DL set, each DPH followed by its DPP. An LBAD that arrives during a replay restarts it from the oldest
-unacknowledged header after the packet in progress. LBAD with nothing unacknowledged draws one LRTY.
+order with DL set, each DPH followed by its whole DPP. An LBAD that arrives during a replay restarts it from the
+oldest unacknowledged header after the packet in progress, with one more LRTY. LBAD with nothing unacknowledged
+draws one LRTY.
+
+The packet in progress is the one whose start set the hub has begun to send when it acts on the LBAD, which is 6
+cycles after the last symbol of the LBAD is on ``rx_sym_i``. With ``tx_ready_i`` high from then on, the first
+symbol of that start set is on ``tx_sym_o`` no later than 3 cycles after that, and a start set held back by
+``tx_ready_i`` comes correspondingly later. Every header that the hub has taken for sending but not yet begun is
+withdrawn and goes out only after the LRTY, in its place in the replay. A withdrawn header that had never left
+counts as a resend and carries DL like the rest. The LRTY leaves at the first packet boundary after the packet in
+progress, behind nothing but the hub's own LGOOD_n and LBAD.
 
 Link commands go out only between packets, never inside a header, between a DPH and its replica or DPP, or inside
 a DPP. At each packet boundary the order is LGOOD_n or LBAD, LRTY, LCRD_x, power management commands, then the next
-packet. A header that the framer already holds when an LBAD arrives is sent before the LRTY, because the
-transmitter counts it as sent and resends it after the LRTY with the rest.
+packet.
 
 After ``IDLE_US`` microseconds with nothing sent, the upstream port sends LUP and the downstream ports send LDN.
 The interval runs on the microsecond tick from the last symbol the PCS took, so the command is offered after

@@ -634,6 +634,7 @@ module lnh_link_tb;
   bit stalled_now = 1'b0;
   int unsigned beats_sent;
   int unsigned aborts_seen = 0;
+  int unsigned withdrawn_reads = 0;
   int unsigned edb_seen = 0;
 
   always @(posedge clk) begin
@@ -644,8 +645,14 @@ module lnh_link_tb;
     end else begin
       v = rd_valid && !rd_ready;
       if (rd_valid && rd_ready && rd_beat.last) read_busy = 1'b0;
+      // an abort without DPPABORT gives back the read of a withdrawn header, which is asked for again
       if (rd_abort) begin
-        aborts_seen++;
+        if (tx_edb) begin
+          aborts_seen++;
+        end else begin
+          withdrawn_reads++;
+          pool_data.push_front(active_data);
+        end
         read_busy = 1'b0;
         v = 1'b0;
       end
@@ -694,13 +701,31 @@ module lnh_link_tb;
   logic [10:0] lc_queue[4][$];
   bit lc_eager = 1'b0;
 
+  // the header the framer holds and has not begun, which an LRTY withdraws
+  lnh_tx_hdr_t held_hdr;
+  bit held_valid = 1'b0;
+  int unsigned withdrawn = 0;
+
   always @(posedge clk) begin
     bit v;
     if (!rst_n) begin
       tx_hdr_valid <= 1'b0;
       lc_in_valid  <= '0;
+      held_valid = 1'b0;
     end else begin
+      if (hdr_start) held_valid = 1'b0;
       v = tx_hdr_valid && !tx_hdr_ready;
+      if (lc_in_valid[1] && lc_in_ready[1] && held_valid) begin
+        if (v) hdr_queue.push_front(tx_hdr);
+        hdr_queue.push_front(held_hdr);
+        held_valid = 1'b0;
+        withdrawn++;
+        v = 1'b0;
+      end
+      if (tx_hdr_valid && tx_hdr_ready) begin
+        held_hdr   = tx_hdr;
+        held_valid = 1'b1;
+      end
       if (!v && hdr_queue.size() != 0 && $urandom_range(3) == 0) begin
         tx_hdr <= hdr_queue.pop_front();
         v = 1'b1;

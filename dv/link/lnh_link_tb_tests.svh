@@ -459,5 +459,7 @@ task automatic run_loopback();
   if (aborts_seen != stalls)
     fail($sformatf("%0d aborts for %0d stalled reads", aborts_seen, stalls));
   if (stalls == 0) fail("no stalled read drawn");
+  if (withdrawn == 0 || withdrawn_reads == 0)
+    fail($sformatf("%0d headers and %0d reads withdrawn by LRTY, expected some of each", withdrawn, withdrawn_reads));
   compare_all();
 endtask

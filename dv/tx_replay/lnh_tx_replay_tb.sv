@@ -238,6 +238,7 @@ module lnh_tx_replay_tb;
   int m_local_acks;
   int m_fixed_resends;
   int m_itp_first;
+  longint m_lc_error_cycle = -100;
 
   function automatic int credit_class(lnh_hentry_t entry);
     return m_gen2 ? int'(entry.cls) : 0;
@@ -266,6 +267,8 @@ module lnh_tx_replay_tb;
     // a replay_o pulse may be lost when the link goes down right after the LRTY handshake
     if (!link_reset_seen && cycle - m_last_rty <= 2) m_replay_slack++;
     note($sformatf("link reset drains %0d", m_buf.size()));
+    // a link command acts one cycle after it arrives, and a link reset in that cycle discards it
+    if (cycle - m_lc_error_cycle == 1 && m_expect_recovery > 0) m_expect_recovery--;
     foreach (m_buf[i]) if (!m_buf[i].local_hdr) m_release_q.push_back(m_buf[i].desc);
     model_clear();
     m_last_change = cycle;
@@ -444,6 +447,7 @@ module lnh_tx_replay_tb;
       end else begin
         note($sformatf("LGOOD_%0d not for the oldest: recovery expected", lc[3:0]));
         m_expect_recovery++;
+        m_lc_error_cycle = cycle;
       end
     end else if (is_lcrd(lc)) begin
       c = m_gen2 ? int'(lc[3]) : 0;
@@ -453,6 +457,7 @@ module lnh_tx_replay_tb;
       end else begin
         note($sformatf("LCRD %h out of order or over four: recovery expected", lc));
         m_expect_recovery++;
+        m_lc_error_cycle = cycle;
       end
     end else if (lc == LC_LBAD) begin
       if (!m_adv_wait && !m_lrty_due) begin
@@ -842,7 +847,10 @@ module lnh_tx_replay_tb;
       if (!rst_last && (hdr_valid_o || rty_valid_o || release_valid_o || recovery_o || replay_o))
         fail("output valid during reset");
     end else begin
-      if (hdr_held && ls == LS_U0 && !u0_entry_i && (!hdr_valid_o || (hdr_o != hdr_last && !corr_wr_last)))
+      // an LBAD withdraws the offered header, which has not started
+      if (hdr_held && ls == LS_U0 && !u0_entry_i && !hdr_valid_o && !m_lrty_due)
+        fail("hdr_o withdrawn before it was taken without an LBAD");
+      if (hdr_held && ls == LS_U0 && !u0_entry_i && hdr_valid_o && hdr_o != hdr_last && !corr_wr_last)
         fail("hdr_o changed before it was taken");
       if (rty_held && ls == LS_U0 && !u0_entry_i && !rty_valid_o)
         fail("LRTY withdrawn before it was taken");

@@ -171,7 +171,10 @@ module lnh_tx_framer
   logic hdr_done;
   logic hdr_full_d;
   logic hdr_accept;
+  logic hdr_begin;
   logic hdr_start_q;
+  logic rty_take;
+  logic withdraw;
   logic [31:0] crc_word_q;
 
   // resend is already folded into dl by the replay buffer
@@ -185,7 +188,7 @@ module lnh_tx_framer
   assign hdr_o = hdr_q;
 
   always_comb begin
-    hdr_full_d = (hdr_full_q && !hdr_done) || hdr_accept;
+    hdr_full_d = (hdr_full_q && !hdr_done && !withdraw) || hdr_accept;
     if (flush) hdr_full_d = 1'b0;
   end
 
@@ -197,7 +200,7 @@ module lnh_tx_framer
     end else begin
       hdr_full_q  <= hdr_full_d;
       hdr_ready_q <= !hdr_full_d && in_u0;
-      hdr_start_q <= hdr_accept;
+      hdr_start_q <= hdr_begin;
     end
   end
 
@@ -287,6 +290,14 @@ module lnh_tx_framer
   logic beat_error;
   logic first_beat_ready;
   logic [NumChannels-1:0] lc_ready_to_send;
+  logic hdr_ready_to_send;
+  logic rd_held_q;
+
+  // LRTY withdraws a held header that has not begun, and no header begins in that cycle, so the replay
+  // buffer's count of started headers is exact when it rewinds
+  assign rty_take  = rty_valid_i && lc_ready_q[RtyChannel];
+  assign withdraw  = rty_take && hdr_full_q && (gen_q != GenHdr);
+  assign hdr_begin = (gen_q == GenIdle) && (gen_d == GenHdr);
 
   always_comb begin
     lcmd_word = lnh_lc_word(lcmd_q);
@@ -294,10 +305,8 @@ module lnh_tx_framer
     beat_usable = beat_valid && (rd_phase_q == RdActive);
     first_beat_ready = beat_usable;
 
-    // LRTY waits behind a header already taken from the replay buffer, because the replay buffer counts
-    // that header as started
     lc_ready_to_send = lc_full_q;
-    lc_ready_to_send[RtyChannel] = lc_full_q[RtyChannel] && !hdr_full_q;
+    hdr_ready_to_send = hdr_full_q && !rty_take && (!hdr_q.has_dpp || first_beat_ready);
 
     // only a dpp announced by a replica has a length to keep, otherwise the reader's last beat ends it
     if (beat.last) begin
@@ -341,7 +350,7 @@ module lnh_tx_framer
             item_d = set_item(LNH_K_SLC);
             idle_taken = 1'b1;
             gen_d = GenLcmd;
-          end else if (hdr_full_q && (!hdr_q.has_dpp || first_beat_ready)) begin
+          end else if (hdr_ready_to_send) begin
             item_d = set_item(hdr_q.dph_start ? LNH_K_DPHP : LNH_K_SHP);
             word_index_d = '0;
             pkt_dpp_d = hdr_q.has_dpp;
@@ -438,6 +447,12 @@ module lnh_tx_framer
       endcase
     end
 
+    // the read of a withdrawn header is given back to the pool reader
+    if (withdraw) begin
+      req_issue = 1'b0;
+      if (rd_held_q) read_abort = 1'b1;
+    end
+
     if (flush) begin
       gen_d = GenIdle;
       item_d = '0;
@@ -529,6 +544,17 @@ module lnh_tx_framer
     if (link_reset_i) begin
       rd_phase_d = RdIdle;
       rd_abort_d = 1'b0;
+    end
+  end
+
+  // a read issued for the held header that has not begun
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_held_q <= 1'b0;
+    end else if (flush || link_reset_i || withdraw || hdr_begin) begin
+      rd_held_q <= 1'b0;
+    end else if (req_issue) begin
+      rd_held_q <= 1'b1;
     end
   end
 
@@ -803,6 +829,13 @@ module lnh_tx_framer
       advance && !flush && !(gen_q inside {GenIdle}) |-> item_d.kind != ItNone);
   a_data_from_active_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_pop |-> rd_phase_q == RdActive);
+
+  // withdrawal on LRTY
+  a_no_begin_with_lrty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rty_take |-> !hdr_begin);
+  a_held_read_aborted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || link_reset_i)
+      withdraw && rd_held_q |=> rd_phase_q inside {RdAbortWait, RdDrain});
 `endif
 
 endmodule

@@ -62,15 +62,15 @@ module lnh_tx_replay
 
   localparam int unsigned EntryW = $bits(entry_t);
 
+  // the formal harness names these codes
   typedef enum logic [2:0] {
-    StateDrain,
-    StateOff,
-    StateAdvWait,
-    StateAdvDrop,
-    StateNormal,
-    StateFinish,
-    StateLrty,
-    StateReplay
+    StateDrain   = 3'd0,
+    StateOff     = 3'd1,
+    StateAdvWait = 3'd2,
+    StateAdvDrop = 3'd3,
+    StateNormal  = 3'd4,
+    StateLrty    = 3'd6,
+    StateReplay  = 3'd7
   } state_e;
 
   // link mode
@@ -244,21 +244,18 @@ module lnh_tx_replay
 
   logic hdr_valid_d;
 
-  assign hdr_valid_d = !flush && (rd_pending_q || (hdr_valid_q && !hdr_take));
+  // an LBAD withdraws the header offered and the one being read, because neither has started
+  assign hdr_valid_d = !flush && !lbad_act && (rd_pending_q || (hdr_valid_q && !hdr_take));
 
   // retry and drop steps
 
   logic rty_valid_q;
   logic retry_done;
-  logic finish_done;
   logic drop_step;
   logic drain_step;
   logic advance;
   logic started_step;
 
-  // lrty waits until every header read out has started, so it never overtakes one the framer holds
-  assign finish_done = (state_q == StateFinish) && table_enable && !rd_pending_q && !hdr_valid_q &&
-      (started_q == cursor_q);
   assign retry_done = (state_q == StateLrty) && table_enable && rty_valid_q && rty_ready_i;
   assign drop_step = (state_q == StateAdvDrop) && table_enable;
   assign drain_step = drain_mode && (oldest_q != write_q);
@@ -267,6 +264,10 @@ module lnh_tx_replay
 
   // pointer next state
 
+  logic end_follows;
+
+  assign end_follows = (state_q == StateNormal) || (state_q == StateLrty) || (state_q == StateReplay);
+
   always_comb begin
     oldest_d = oldest_q + ptr_t'(advance);
     write_d = write_q + ptr_t'(accept);
@@ -274,9 +275,13 @@ module lnh_tx_replay
     started_d = started_q + ptr_t'(started_step);
     cursor_d = cursor_q + ptr_t'(read_issue);
     paid_d = paid_q + ptr_t'(accept) + ptr_t'(read_issue && need_credit);
-    // the replay end follows the cursor in normal operation, so after an LBAD it marks every header
-    // already read out, and a second LBAD during the replay keeps it
-    replay_end_d = (state_q == StateNormal) ? cursor_d : replay_end_q;
+    // While headers are sent, the replay end never falls behind the started headers, so after an LBAD it
+    // marks every header that has begun on the wire. A header withdrawn before it began goes out again
+    // without DL.
+    replay_end_d = replay_end_q;
+    if (end_follows && (ptr_t'(started_d - oldest_d) > ptr_t'(replay_end_q - oldest_d))) begin
+      replay_end_d = started_d;
+    end
 
     if (drain_mode) begin
       started_d = oldest_d;
@@ -347,19 +352,14 @@ module lnh_tx_replay
         end
         StateNormal: begin
           if (lbad_act) begin
-            state_d = StateFinish;
+            state_d = StateLrty;
           end
         end
         StateReplay: begin
           if (lbad_act) begin
-            state_d = StateFinish;
+            state_d = StateLrty;
           end else if ((cursor_offset >= end_offset) && (paid_q == write_q)) begin
             state_d = StateNormal;
-          end
-        end
-        StateFinish: begin
-          if (finish_done) begin
-            state_d = StateLrty;
           end
         end
         StateLrty: begin
@@ -556,7 +556,7 @@ module lnh_tx_replay
       hdr_valid_q  <= 1'b0;
       hdr_q        <= '0;
     end else begin
-      rd_pending_q <= read_issue && !flush;
+      rd_pending_q <= read_issue && !flush && !lbad_act;
       // A resend can be read out while the first transmission of the same itp copy is still waiting for
       // tx_ready, so a write-back also reaches a copy in the read stage or in the output register.
       if (read_issue) begin
@@ -592,7 +592,7 @@ module lnh_tx_replay
       rty_valid_q <= 1'b0;
     end else if (flush || retry_done) begin
       rty_valid_q <= 1'b0;
-    end else if (finish_done) begin
+    end else if (lbad_act) begin
       rty_valid_q <= 1'b1;
     end
   end
@@ -724,7 +724,7 @@ module lnh_tx_replay
   logic local_ack_q;
   logic busy_state;
 
-  assign busy_state = (state_d == StateFinish) || (state_d == StateLrty);
+  assign busy_state = (state_d == StateLrty);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -797,7 +797,7 @@ module lnh_tx_replay
   assert property (@(posedge clk_i) disable iff (!rst_ni) unsent_q <= UnsentW'(2) && stale_q <= unsent_q);
   a_hdr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hdr_valid_o && !hdr_ready_i && !flush |=> hdr_valid_o && ($stable(
+      hdr_valid_o && !hdr_ready_i && !flush && !lbad_act |=> hdr_valid_o && ($stable(
       hdr_o
   ) || $past(
       corr_hit
