@@ -600,8 +600,8 @@ module lnh_tx_replay
   assign rty_lc_o = LNH_LC_LRTY;
   assign rty_valid_o = rty_valid_q;
 
-  // headers the framer has taken that are not yet on the wire, in order. Those still there when LRTY is
-  // passed on left before the LBAD and are stale, so they start no timer.
+  // headers that have begun and whose last symbol has not yet left, in order. Those still there when LRTY
+  // is passed on began before the LRTY and are stale, so they start no timer.
 
   localparam int unsigned UnsentW = 2;
 
