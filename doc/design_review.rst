@@ -546,3 +546,31 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - high
      - A beat without data, or past 1,024 bytes, leaves the line register as it is.
      - ``buf_directed`` (the stall ending at every cycle around the close, fails on the old RTL)
+
+Cases from failing tests
+========================
+
+These cases were found by a test of the suite that failed, not by a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - An LBAD was answered with LRTY only after every header already read out of the replay buffer had left,
+       each DPH with its DPP: the one in the framer's holding register and the one in the replay buffer's output
+       register or read stage. In ``top_cut_replay`` a Gen 2 partner's LBAD was followed by three more headers
+       before LRTY, and with egress stalls PENDING_HP_TIMER took the link to Recovery about 4,860 cycles after the
+       damaged header. The specification allowed only the packet in progress ahead of the LRTY.
+     - high
+     - The replay buffer withdraws its output register and read stage when the LBAD acts and offers LRTY at once.
+       The framer withdraws a held header that has not begun when it takes the LRTY, begins no header in that
+       cycle, and ends the withdrawn header's pool read with ``rd_abort_o``. ``hdr_start_o`` reports the begin
+       of a start set, and DL after the LRTY marks exactly the headers that had begun.
+     - ``tx_link_lbad`` (fails on the RTL before the fix), ``link_loopback``, ``tx_replay_directed``,
+       ``top_cut_replay``

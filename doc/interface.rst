@@ -333,13 +333,14 @@ order with DL set, each DPH followed by its whole DPP. An LBAD that arrives duri
 oldest unacknowledged header after the packet in progress, with one more LRTY. LBAD with nothing unacknowledged
 draws one LRTY.
 
-The packet in progress is the one whose start set the hub has begun to send when it acts on the LBAD, which is 6
-cycles after the last symbol of the LBAD is on ``rx_sym_i``. With ``tx_ready_i`` high from then on, the first
-symbol of that start set is on ``tx_sym_o`` no later than 3 cycles after that, and a start set held back by
-``tx_ready_i`` comes correspondingly later. Every header that the hub has taken for sending but not yet begun is
-withdrawn and goes out only after the LRTY, in its place in the replay. A withdrawn header that had never left
-counts as a resend and carries DL like the rest. The LRTY leaves at the first packet boundary after the packet in
-progress, behind nothing but the hub's own LGOOD_n and LBAD.
+The packet in progress is one whose start set the hub has begun no later than 5 cycles after the last symbol of
+the LBAD is on ``rx_sym_i``. With ``tx_ready_i`` high, the first symbol of such a start set is on ``tx_sym_o`` no
+later than 8 cycles after that last symbol, and it comes later only when ``tx_ready_i`` holds it back. Every
+header that the hub has taken for sending but not yet begun is withdrawn and goes out after the LRTY in its place
+in the replay. The LRTY leaves at the first packet boundary after the packet in progress, behind nothing but the
+hub's own LGOOD_n and LBAD. A header sent after the LRTY has DL set when it has already begun on ``tx_sym_o``,
+was buffered when the link last entered U0, or carried DL when it was received. A withdrawn header that never
+began is otherwise sent with DL clear.
 
 Link commands go out only between packets, never inside a header, between a DPH and its replica or DPP, or inside
 a DPP. At each packet boundary the order is LGOOD_n or LBAD, LRTY, LCRD_x, power management commands, then the next

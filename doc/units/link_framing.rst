@@ -115,10 +115,23 @@ Each of the four link command channels (acknowledgment, LRTY, credit and power m
 one holding register, and their ``ready`` signals are driven from flops. The pool reader enters through a
 ``lnh_skid``. A generator picks the next item at each packet boundary in the order acknowledgment, LRTY, credit,
 power management, header, then LUP or LDN. Inside a packet it issues one item per cycle: a framing set, a header
-doubleword, the replica, a data beat or the CRC-32 tail. LRTY waits while a header is in the holding register,
-because ``lnh_tx_replay`` already counts that header as started. CRC-16 and CRC-5 are computed from the header
+doubleword, the replica, a data beat or the CRC-32 tail. CRC-16 and CRC-5 are computed from the header
 holding register. The last data beat is merged with the CRC-32 field and DPPEND so that every word inside a packet
 carries four symbols.
+
+``hdr_start_o`` pulses in the cycle after the generator takes the start set of the header in the holding
+register, which is when the header begins. The header stays in the register until its last header doubleword is
+issued, so the register takes the next header while the DPP of the one before is still leaving.
+
+The cycle in which the framer takes an LRTY is the boundary between the packet in progress and the replay. A
+header in the holding register that has not begun is withdrawn in that cycle, and no header begins in it, so
+``lnh_tx_replay`` counts exactly the headers that go out ahead of the LRTY. A header taken in the same cycle is
+kept, because it was offered after the LRTY. A read already requested for the withdrawn header is ended with
+``rd_abort_o`` without DPPABORT, whether the reader has accepted the request yet or not, and the resend asks for
+it again. A speculative start of the pool reader on that slot (the scheduler's hint) needs nothing from the
+framer, because the reader gives it up at the next request for another slot or after its time-out
+(``doc/units/buf.rst``). Because a withdrawn header never waits ahead of it, LRTY goes out at the first packet
+boundary, behind the acknowledgment channel only.
 
 A lane packer joins up to three symbols left from the previous word with the next item. A short word is sent only
 when the generator has nothing to follow, so a packet that follows at once starts in the middle of a word. The
@@ -156,7 +169,8 @@ sent with a Length replica. Otherwise the reader's last beat ends the DPP.
      - DPPABORT
      - when the beat is not the last
 
-``tx_edb_o`` pulses for each DPPABORT. After ``rd_abort_o`` the framer discards every beat that reaches it for
+A read ended because its header was withdrawn also pulses ``rd_abort_o``, and sends nothing. ``tx_edb_o`` pulses for
+each DPPABORT. After ``rd_abort_o`` the framer discards every beat that reaches it for
 three cycles and until its skid buffer is empty, and it requests no new read before then.
 
 Link state
@@ -174,7 +188,7 @@ symbol would otherwise send LUP or LDN right behind it.
 Verification
 ------------
 
-Both tests use one testbench (``dv/link/lnh_link_tb.sv``) built with Verilator ``--timing --assert``, with fixed
+The first two tests use one testbench (``dv/link/lnh_link_tb.sv``) built with Verilator ``--timing --assert``, with fixed
 seeds and a cycle watchdog.
 
 .. list-table:: Tests
@@ -194,8 +208,13 @@ seeds and a cycle watchdog.
    * - ``make test-link_loopback``
      - The framer feeds a lane packer with random ``sym_ready_i``, which feeds the deframer. 600 random headers,
        DPPs of 0 to 1,024 bytes and link commands on all four channels, stalled pool reads that must end in
-       DPPABORT, link command priority behind a 1,024-byte DPP, and LDN after the idle interval. The symbols taken
-       are parsed, and ``hdr_sent_o`` and ``pm_sent_o`` must pulse exactly in the cycles that carry the last symbol
+       DPPABORT, link command priority behind a 1,024-byte DPP, and LDN after the idle interval. An LRTY taken
+       while a header waits in the holding register withdraws it, and the testbench offers it again with its DPP,
+       so every header must still arrive once and in order. The test fails unless some headers and some reads
+       were withdrawn. The symbols taken are parsed, and ``hdr_sent_o`` and ``pm_sent_o`` must pulse exactly in the cycles that carry the last symbol
        of a header and of a power management command, with that command on ``pm_sent_lc_o``. A link command
        offered at every third cycle across the expiry of the idle interval, and every LDN must start a word of
        its own at least ``idle_us_i`` ticks after the word before it.
+   * - ``make test-tx_link_lbad``
+     - The framer with ``lnh_tx_replay``, for LBAD with headers held at every phase of the packet in progress
+       (``doc/units/tx_replay.rst``, Verification).

@@ -37,7 +37,7 @@ Ports
      - a header of that class waits in ``lnh_sched`` for a credit
    * - ``hdr_start_i``
      - in
-     - pulse, the framer starts sending a header it has taken
+     - pulse, the framer has begun the start set of a header it has taken
    * - ``hdr_sent_i``
      - in
      - pulse, the PCS has taken the last symbol of a header, in the order of ``hdr_start_i``
@@ -89,13 +89,14 @@ marks the end of the entries that an advertisement acknowledges (see Entry to U0
    * - oldest (O)
      - oldest unacknowledged entry
    * - started (S)
-     - entries from O up to S have been started by the framer (``hdr_start_i``)
+     - entries from O up to S have begun in the framer (``hdr_start_i``)
    * - cursor (C)
-     - next entry to read out. Entries from S up to C are read out and not yet started.
+     - next entry to read out. Entries from S up to C are read out and have not begun.
    * - paid (P)
      - entries from P up to W have not consumed a credit since the last entry to U0
    * - replay end (E)
-     - entries from C up to E are resends and go out with DL set
+     - entries from C up to E are resends and go out with DL set. E never falls behind S while headers are
+       sent.
    * - write (W)
      - next free entry
 
@@ -103,7 +104,7 @@ Measured from O, the pointers always satisfy S ≤ C ≤ P ≤ W and C ≤ E ≤
 headers on Gen 2 and seven on Gen 1. Seven keeps the sequence number before the oldest entry outside the buffered
 window when the modulus is eight, which the advertisement after Recovery relies on.
 
-Further state is the sequence number of the oldest entry, the next sequence number, a credit count (0 to 4) and
+The state codes are fixed (3'd5 is unused), because the formal harness names them. Further state is the sequence number of the oldest entry, the next sequence number, a credit count (0 to 4) and
 an expected letter per class, and the state below. Gen 1 uses class 0 for every header and every LCRD_x.
 
 .. list-table::
@@ -122,10 +123,8 @@ an expected letter per class, and the state below. Gen 1 uses class 0 for every 
      - releasing the entries the advertisement acknowledged, one per cycle
    * - NORMAL
      - new headers are accepted and sent
-   * - FINISH
-     - after LBAD, waiting until every header read out has been started
    * - LRTY
-     - LRTY offered to the framer
+     - after LBAD, LRTY offered to the framer
    * - REPLAY
      - resending from O, no new header accepted
 
@@ -144,7 +143,8 @@ for a DPH that is not deferred on a Gen 2 link, and the slot is the descriptor d
 is counted in C, and every ``hdr_start_i`` advances S.
 
 While the link is out of U0, at U0 entry and during link reset, ``hdr_valid_o`` and ``rty_valid_o`` are withdrawn
-and the read in flight is discarded. In U0 an offered header is always held until the framer takes it.
+and the read in flight is discarded. In U0 an offered header is held until the framer takes it or an LBAD
+withdraws it (see Replay).
 
 Local headers
 -------------
@@ -162,10 +162,11 @@ other state, including Recovery and the cycles of U0 entry. It sets the flag and
 stores the Correction. Every later read of the entry replaces DW1 bits 20:8 by the stored Correction and sets
 ``corr_fixed`` in ``hdr_o``, so the framer computes the CRC-16 over the final value and the patch stage leaves the
 header alone. A resend can be read out before the first transmission of the same copy has left the framer, because
-LRTY is accepted into the framer as soon as the framer holds no header. A write-back therefore also updates the
+LRTY is accepted into the framer while that copy is still being sent. A write-back therefore also updates the
 entry in the read stage and in the output register. It arrives two cycles after the start set's first symbol is
 taken, and the framer takes its next header no earlier than three cycles after that symbol, so a resend always
-leaves with the written-back value.
+leaves with the written-back value. A copy withdrawn by an LBAD before it began has no write-back, and it takes
+its Correction when it first begins after the LRTY, without DL.
 
 Acknowledgment and credits
 --------------------------
@@ -187,16 +188,20 @@ not lost.
 Replay
 ------
 
-An LBAD in NORMAL or REPLAY moves the state to FINISH. No further header is read out. The header in the output
-register and the one read in that cycle are still offered, and FINISH lasts until both are gone and every header
-read out has been started. LRTY is then offered, so it can never overtake a header the framer holds. When the
-framer takes LRTY, C and S return to O and ``replay_o`` pulses. The entries from O to E are resent with DL set and
-without consuming credits. Entries behind E, including a header accepted in the cycle of the LBAD, follow as
-first transmissions after the replay, and new headers are accepted again once C reaches E.
+An LBAD in NORMAL or REPLAY moves the state to LRTY and offers LRTY in the next cycle. No further header is read
+out. The header in the output register and the one in the read stage have not begun, so they are withdrawn in
+the cycle in which the LBAD acts. The framer withdraws the header it holds when it takes the LRTY, if that header
+has not begun, and begins no header in that cycle (see Link framing). Every ``hdr_start_i`` up to that cycle
+therefore belongs to a header that goes out ahead of the LRTY, and none after it belongs to a header from before
+it. When the framer takes LRTY, C and S return to O and ``replay_o`` pulses. The entries from O to E are resent
+with DL set and without consuming credits. Entries behind E, withdrawn ones included, follow as first
+transmissions after the replay without DL, and new headers are accepted again once C reaches E. A withdrawn entry
+has already consumed its credit, so its second read consumes none.
 
-In NORMAL, E follows C, so E marks every header that has been read out. An LBAD during REPLAY keeps E, so the new
-replay again covers every header sent before. An LBAD in FINISH or LRTY is ignored, because the coming LRTY already
-restarts the replay from O. An LBAD with nothing unacknowledged draws one LRTY and no resend.
+While headers are sent (NORMAL, LRTY and REPLAY), E moves up to S whenever S passes it, so E marks every header
+that has begun on the wire. The comparison is made on offsets from O. An LBAD during REPLAY keeps E, so the new
+replay again covers every header sent before. An LBAD in LRTY is ignored, because the coming LRTY already restarts
+the replay from O. An LBAD with nothing unacknowledged draws one LRTY and no resend.
 
 Entry to U0
 -----------
@@ -222,8 +227,8 @@ starts with the first ``hdr_sent_i`` while it is stopped. The framer holds one h
 the end of the one before, so a two-bit count keeps the started headers that have not yet left, and a second
 count marks those still there when LRTY is passed on as left before the LBAD, so their ``hdr_sent_i`` starts
 nothing. A valid LGOOD_n restarts the timer when a header that has left remains unacknowledged and stops it
-otherwise, and the next ``hdr_sent_i`` then starts it. An LBAD stops it, and it stays stopped through FINISH and LRTY until the
-first resend starts. It is stopped whenever the link is not in U0.
+otherwise, and the next ``hdr_sent_i`` then starts it. An LBAD stops it, and it stays stopped through LRTY until the first
+resend has left. It is stopped whenever the link is not in U0.
 
 CREDIT_HP_TIMER (5,000 µs) runs per class while the class has no credit and either ``wait_credit_i`` is set for it
 or a resend after U0 entry waits for a credit of that class. It starts when this condition rises and stops when it
@@ -243,7 +248,9 @@ Cycle interactions
    * - LBAD and a new header
      - the header is buffered behind E and sent after the replay without DL
    * - LBAD and a buffer read
-     - the read header is offered, started, and then resent by the replay
+     - the read is discarded, and the entry goes out after the LRTY without DL
+   * - LBAD and the header offered
+     - withdrawn. If the framer takes it in that cycle, the framer withdraws it when it takes the LRTY.
    * - LGOOD_n and the LRTY handshake
      - C and S restart at O after the release
    * - LGOOD_n and ``hdr_sent_i``
@@ -286,7 +293,7 @@ Assertions
    * - ``a_buffered_once``, ``a_release_live``, ``a_empty_none_live``
      - each buffered descriptor is released exactly once
    * - ``a_hdr_held``, ``a_rty_held``
-     - an offered header or LRTY is held until taken while in U0
+     - an offered header or LRTY is held until taken while in U0, except a header withdrawn by LBAD
    * - ``a_cursor_after_oldest``, ``a_one_release_source``, ``a_started_has_header``
      - the cursor entry is never released, one release source per cycle, ``hdr_start_i`` only for a header read out
    * - ``a_local_is_type1``, ``a_itp_is_local``
@@ -310,4 +317,20 @@ link reset. Its expected values come from these rules, not from the design. An L
 LRTY handshake and an LBAD while the advertisement is awaited only happen with a partner that breaks the rules, and
 this test exercises neither. The unit testbench (``make test-tx_replay_directed`` and
 ``make test-tx_replay_random``), the Rumur model of this pipeline (``make model``) and the formal jobs
-(``make formal``) are described in their own documents.
+(``make formal``) are described in their own documents. The framer model of these testbenches begins every header
+it takes before it takes LRTY, so it never withdraws one.
+
+``make test-tx_link_lbad`` (``dv/tx_link``) connects this unit to ``lnh_tx_framer``, a pool reader model that
+delays a first beat by up to eight cycles, and a parser of ``sym_o``. Each case acknowledges one TP, then queues a
+DPH with a 160-byte DPP (the packet in progress) and zero to three headers behind it, and sends LBAD at every
+second cycle across that packet's header, data and end, with ``sym_ready_i`` always high and at 70 %. A further
+24 cases send a second LBAD after the first resend has begun, while later resends are held. The parsed wire is
+checked against the rule of the interface specification, from the stimulus alone: every header ahead of an LRTY
+began no later than two cycles after its LBAD reached ``rx_lc_i`` (by ``hdr_start_o``), each LRTY restarts the
+order at the oldest unacknowledged header, DL is set exactly on headers that have begun before, every DPH carries
+its whole DPP ending in DPPEND, and every accepted header follows the last LRTY in order. The test counts, from
+the units' internal state at the LBAD, the headers read out and not yet begun and the framer's phase, and fails
+unless every count from zero to two meets every phase (idle, header words, DPP data, DPP end), except two held
+during header words, which cannot occur because the packet in progress fills the framer's holding register until
+its last header word. Three held cannot occur at all, because the framer holds one header and the replay buffer
+one more (output register or read stage), so the cases with three headers queued leave the third unread.
