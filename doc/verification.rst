@@ -1318,6 +1318,11 @@ fault is the first operator of the list below that fits the line.
    * - ``N'dK``
      - ``N'd(K+1)``
 
+Rows M122 to M126 were not drawn. They were placed on the lines that withdraw headers on LBAD (the framer's
+withdraw condition and the abort of a withdrawn read, the replay buffer's comparison of its replay end with the
+started headers and the states in which it is made, and the discard of the read in flight), and each takes the
+first operator of the list that fits. All five run ``tx_link_lbad``.
+
 Later draws only add rows, and a row leaves the table only when it does not build or its line is gone. The
 ``unit`` column holds the name given to the draw, so the early rows of the parts of ``lnh_buf`` and
 ``lnh_hubctl`` are listed under ``buf`` and ``hubctl``. No operator swaps two branches of a priority chain,

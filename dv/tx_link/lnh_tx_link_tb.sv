@@ -449,6 +449,7 @@ module lnh_tx_link_tb;
     trace.delete();
     pool.delete();
     lbad_log.delete();
+    foreach (first_offer[s]) first_offer[s] = -1;
     accepted = 0;
     acked = 0;
     repeat (3) @(posedge clk);
@@ -491,6 +492,12 @@ module lnh_tx_link_tb;
   endfunction
 
   longint lbad_log[$];
+  longint first_offer[16];
+
+  always @(posedge clk) begin
+    if (rst_n && tx_hdr_valid && first_offer[int'(tx_hdr.hdr[3][19:16])] < 0)
+      first_offer[int'(tx_hdr.hdr[3][19:16])] = cycle;
+  end
 
   // headers read out of the replay buffer that have not begun, counted where the LBAD acts
   always @(posedge clk) begin
@@ -502,18 +509,20 @@ module lnh_tx_link_tb;
     end
   end
 
-  // check the wire against the rule: every header that goes ahead of an LRTY began at most BeginSlack cycles
-  // after its LBAD, and each LRTY restarts the order at the oldest unacknowledged header. A header carries DL
-  // exactly when it has begun on the wire before, and a DPH carries its whole DPP.
+  // Check the wire against the rule: every header that goes ahead of an LRTY began at most BeginSlack cycles
+  // after its LBAD, and each LRTY restarts the order at the oldest unacknowledged header. After an LRTY a
+  // header carries DL exactly when the replay buffer offered it to the framer before the LBAD acted, one cycle
+  // after it reached rx_lc_i. A DPH carries its whole DPP.
   task automatic check_wire(longint lbad_cycles[$], string what);
     int next_seq;
     int lrty_seen;
-    bit begun[16];
+    longint act;
     longint last_begin;
+    bit dl;
     next_seq = 0;
     lrty_seen = 0;
     last_begin = -1;
-    foreach (begun[s]) begun[s] = 1'b0;
+    act = -1;
     foreach (trace[i]) begin
       if (trace[i].kind == ItemLc) begin
         if (trace[i].lc != LNH_LC_LRTY) begin
@@ -530,6 +539,7 @@ module lnh_tx_link_tb;
                lbad_cycles[lrty_seen]
                ));
         end
+        if (lrty_seen < lbad_cycles.size()) act = lbad_cycles[lrty_seen] + 1;
         lrty_seen++;
         next_seq = acked;
         continue;
@@ -544,9 +554,9 @@ module lnh_tx_link_tb;
         next_seq++;
         continue;
       end
-      if (trace[i].dl != begun[next_seq%16])
-        fail($sformatf("%s: header %0d has DL %0b, expected %0b", what, trace[i].seq, trace[i].dl, begun[next_seq%16]));
-      begun[next_seq%16] = 1'b1;
+      dl = act >= 0 && first_offer[next_seq%16] >= 0 && first_offer[next_seq%16] <= act;
+      if (trace[i].dl != dl)
+        fail($sformatf("%s: header %0d has DL %0b, expected %0b", what, trace[i].seq, trace[i].dl, dl));
       if (trace[i].has_dpp != sent_by_seq[next_seq%16].pkt.entry.has_dpp) begin
         fail($sformatf("%s: header %0d has the wrong type", what, trace[i].seq));
       end else if (trace[i].has_dpp) begin

@@ -239,6 +239,8 @@ module lnh_tx_replay_tb;
   int m_fixed_resends;
   int m_itp_first;
   longint m_lc_error_cycle = -100;
+  int m_withdrawn[$];
+  longint m_local_ack_cycle = -100;
 
   function automatic int credit_class(lnh_hentry_t entry);
     return m_gen2 ? int'(entry.cls) : 0;
@@ -253,6 +255,7 @@ module lnh_tx_replay_tb;
     m_adv_wait = 1'b0;
     m_lrty_due = 1'b0;
     m_after_lbad = 0;
+    m_withdrawn.delete();
   endfunction
 
   function automatic void model_reset();
@@ -269,6 +272,7 @@ module lnh_tx_replay_tb;
     note($sformatf("link reset drains %0d", m_buf.size()));
     // a link command acts one cycle after it arrives, and a link reset in that cycle discards it
     if (cycle - m_lc_error_cycle == 1 && m_expect_recovery > 0) m_expect_recovery--;
+    if (cycle - m_local_ack_cycle == 1 && m_local_ack_due > 0) m_local_ack_due--;
     foreach (m_buf[i]) if (!m_buf[i].local_hdr) m_release_q.push_back(m_buf[i].desc);
     model_clear();
     m_last_change = cycle;
@@ -475,7 +479,10 @@ module lnh_tx_replay_tb;
   // a local header has no descriptor, and only an lmp reports its acknowledgment
   function automatic void model_ack_oldest();
     if (!m_buf[0].local_hdr) m_release_q.push_back(m_buf[0].desc);
-    else if (!m_buf[0].itp) m_local_ack_due++;
+    else if (!m_buf[0].itp) begin
+      m_local_ack_due++;
+      m_local_ack_cycle = cycle;
+    end
   endfunction
 
   // the Correction written back for a copy that started, found by sequence number like the unit does
@@ -504,6 +511,8 @@ module lnh_tx_replay_tb;
     note("LRTY taken");
     if (!m_lrty_due) fail("LRTY without an LBAD");
     m_lrty_due = 1'b0;
+    foreach (m_buf[i]) if (m_buf[i].seq inside {m_withdrawn}) m_buf[i].marked = 1'b1;
+    m_withdrawn.delete();
     m_replay_left = m_next_index;
     m_last_rty = cycle;
     m_next_index = 0;
@@ -929,6 +938,11 @@ module lnh_tx_replay_tb;
       if (wait_credit_i != 0 && !wait_last) wait_ticks = tick_count;
       if (rx_lc_valid_i) lc_ticks = tick_count;
       wait_last = wait_credit_i != 0;
+
+      // a header offered until the LBAD acts was read out before it, so it goes out again after the LRTY with
+      // DL even when the LBAD withdraws it untaken
+      if (m_lrty_due && cycle - m_lbad_cycle <= 1 && hdr_valid_o && !hdr_ready_i && m_next_index < m_buf.size())
+        m_withdrawn.push_back(m_buf[m_next_index].seq);
 
       // idle
       if (m_buf.size() != 0 && cycle - m_buf[0].taken > 4 && idle_o)

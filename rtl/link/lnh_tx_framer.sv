@@ -290,7 +290,7 @@ module lnh_tx_framer
   logic beat_error;
   logic first_beat_ready;
   logic [NumChannels-1:0] lc_ready_to_send;
-  logic hdr_ready_to_send;
+  logic hdr_startable;
   logic rd_held_q;
 
   // LRTY withdraws a held header that has not begun, and no header begins in that cycle, so the replay
@@ -306,7 +306,7 @@ module lnh_tx_framer
     first_beat_ready = beat_usable;
 
     lc_ready_to_send = lc_full_q;
-    hdr_ready_to_send = hdr_full_q && !rty_take && (!hdr_q.has_dpp || first_beat_ready);
+    hdr_startable = hdr_full_q && !rty_take && (!hdr_q.has_dpp || first_beat_ready);
 
     // only a dpp announced by a replica has a length to keep, otherwise the reader's last beat ends it
     if (beat.last) begin
@@ -350,7 +350,7 @@ module lnh_tx_framer
             item_d = set_item(LNH_K_SLC);
             idle_taken = 1'b1;
             gen_d = GenLcmd;
-          end else if (hdr_ready_to_send) begin
+          end else if (hdr_startable) begin
             item_d = set_item(hdr_q.dph_start ? LNH_K_DPHP : LNH_K_SHP);
             word_index_d = '0;
             pkt_dpp_d = hdr_q.has_dpp;

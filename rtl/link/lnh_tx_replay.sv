@@ -220,6 +220,7 @@ module lnh_tx_replay
 
   logic need_credit;
   logic cursor_class;
+  logic read_hold;
   logic read_issue;
   logic read_resend;
   logic rd_pending_q;
@@ -236,7 +237,10 @@ module lnh_tx_replay
 
   assign need_credit = (cursor_q == paid_q) && (paid_q != write_q);
   assign cursor_class = class_q[cursor_index];
-  assign read_issue = ((state_q == StateNormal) || (state_q == StateReplay)) && in_u0 &&
+  // No read starts while an LBAD arrives or acts, so every header counted as read out when it acts has been
+  // offered on hdr_o.
+  assign read_hold = lc_lbad_q || (rx_lc_valid_i && (rx_kind == LNH_LC_K_LBAD));
+  assign read_issue = ((state_q == StateNormal) || (state_q == StateReplay)) && in_u0 && !read_hold &&
       act_enable && (cursor_q != write_q) && !rd_pending_q && !hdr_valid_q &&
       (!need_credit || (credit_q[cursor_class] != '0));
   assign read_resend = (cursor_offset < end_offset);
@@ -264,10 +268,6 @@ module lnh_tx_replay
 
   // pointer next state
 
-  logic end_follows;
-
-  assign end_follows = (state_q == StateNormal) || (state_q == StateLrty) || (state_q == StateReplay);
-
   always_comb begin
     oldest_d = oldest_q + ptr_t'(advance);
     write_d = write_q + ptr_t'(accept);
@@ -275,13 +275,9 @@ module lnh_tx_replay
     started_d = started_q + ptr_t'(started_step);
     cursor_d = cursor_q + ptr_t'(read_issue);
     paid_d = paid_q + ptr_t'(accept) + ptr_t'(read_issue && need_credit);
-    // While headers are sent, the replay end never falls behind the started headers, so after an LBAD it
-    // marks every header that has begun on the wire. A header withdrawn before it began goes out again
-    // without DL.
-    replay_end_d = replay_end_q;
-    if (end_follows && (ptr_t'(started_d - oldest_d) > ptr_t'(replay_end_q - oldest_d))) begin
-      replay_end_d = started_d;
-    end
+    // the replay end follows the cursor in normal operation, so after an LBAD it marks every header
+    // already read out, withdrawn or begun, and a second LBAD during the replay keeps it
+    replay_end_d = (state_q == StateNormal) ? cursor_d : replay_end_q;
 
     if (drain_mode) begin
       started_d = oldest_d;
@@ -556,7 +552,7 @@ module lnh_tx_replay
       hdr_valid_q  <= 1'b0;
       hdr_q        <= '0;
     end else begin
-      rd_pending_q <= read_issue && !flush && !lbad_act;
+      rd_pending_q <= read_issue && !flush;
       // A resend can be read out while the first transmission of the same itp copy is still waiting for
       // tx_ready, so a write-back also reaches a copy in the read stage or in the output register.
       if (read_issue) begin
