@@ -571,6 +571,6 @@ These cases were found by a test of the suite that failed, not by a review.
      - The replay buffer withdraws its output register and read stage when the LBAD acts and offers LRTY at once.
        The framer withdraws a held header that has not begun when it takes the LRTY, begins no header in that
        cycle, and ends the withdrawn header's pool read with ``rd_abort_o``. ``hdr_start_o`` reports the begin
-       of a start set, and DL after the LRTY marks exactly the headers that had begun.
+       of a start set. Every header read out before the LBAD, withdrawn or begun, is resent with DL.
      - ``tx_link_lbad`` (fails on the RTL before the fix), ``link_loopback``, ``tx_replay_directed``,
        ``top_cut_replay``

@@ -338,9 +338,7 @@ the LBAD is on ``rx_sym_i``. With ``tx_ready_i`` high, the first symbol of such 
 later than 8 cycles after that last symbol, and it comes later only when ``tx_ready_i`` holds it back. Every
 header that the hub has taken for sending but not yet begun is withdrawn and goes out after the LRTY in its place
 in the replay. The LRTY leaves at the first packet boundary after the packet in progress, behind nothing but the
-hub's own LGOOD_n and LBAD. A header sent after the LRTY has DL set when it has already begun on ``tx_sym_o``,
-was buffered when the link last entered U0, or carried DL when it was received. A withdrawn header that never
-began is otherwise sent with DL clear.
+hub's own LGOOD_n and LBAD. A withdrawn header counts as a resend and carries DL like the rest.
 
 Link commands go out only between packets, never inside a header, between a DPH and its replica or DPP, or inside
 a DPP. At each packet boundary the order is LGOOD_n or LBAD, LRTY, LCRD_x, power management commands, then the next

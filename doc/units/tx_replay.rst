@@ -95,8 +95,7 @@ marks the end of the entries that an advertisement acknowledges (see Entry to U0
    * - paid (P)
      - entries from P up to W have not consumed a credit since the last entry to U0
    * - replay end (E)
-     - entries from C up to E are resends and go out with DL set. E never falls behind S while headers are
-       sent.
+     - entries from C up to E are resends and go out with DL set
    * - write (W)
      - next free entry
 
@@ -136,7 +135,7 @@ in U0, with room in the buffer and a credit of the header's class. The header is
 sequence number, and one credit of its class is consumed in the same cycle.
 
 The read-out issues one buffer read at C when the state is NORMAL or REPLAY, C is not W, no read is in flight, the
-output register is empty and, for an entry that has not yet consumed a credit since the last entry to U0, its class
+output register is empty, no LBAD arrives or acts (see Replay) and, for an entry that has not yet consumed a credit since the last entry to U0, its class
 has a credit. The header read is formatted into the output register. The link control word carries the sequence
 number, DF and depth from the entry, and DL from the entry or set when the read was a resend. ``dph_start`` is set
 for a DPH that is not deferred on a Gen 2 link, and the slot is the descriptor divided by two. Every header read out
@@ -166,7 +165,7 @@ LRTY is accepted into the framer while that copy is still being sent. A write-ba
 entry in the read stage and in the output register. It arrives two cycles after the start set's first symbol is
 taken, and the framer takes its next header no earlier than three cycles after that symbol, so a resend always
 leaves with the written-back value. A copy withdrawn by an LBAD before it began has no write-back, and it takes
-its Correction when it first begins after the LRTY, without DL.
+its Correction when it first begins after the LRTY, with DL set.
 
 Acknowledgment and credits
 --------------------------
@@ -188,19 +187,20 @@ not lost.
 Replay
 ------
 
-An LBAD in NORMAL or REPLAY moves the state to LRTY and offers LRTY in the next cycle. No further header is read
-out. The header in the output register and the one in the read stage have not begun, so they are withdrawn in
+An LBAD in NORMAL or REPLAY moves the state to LRTY and offers LRTY in the next cycle. No read starts in the
+cycle in which the LBAD arrives on ``rx_lc_i`` nor in the one in which it acts, so every header counted as read
+out by then has been offered on ``hdr_o``. The header in the output register has not begun, so it is withdrawn in
 the cycle in which the LBAD acts. The framer withdraws the header it holds when it takes the LRTY, if that header
 has not begun, and begins no header in that cycle (see Link framing). Every ``hdr_start_i`` up to that cycle
 therefore belongs to a header that goes out ahead of the LRTY, and none after it belongs to a header from before
 it. When the framer takes LRTY, C and S return to O and ``replay_o`` pulses. The entries from O to E are resent
-with DL set and without consuming credits. Entries behind E, withdrawn ones included, follow as first
-transmissions after the replay without DL, and new headers are accepted again once C reaches E. A withdrawn entry
-has already consumed its credit, so its second read consumes none.
+with DL set and without consuming credits. Entries behind E, including a header accepted in the cycle of the
+LBAD, follow as first transmissions after the replay, and new headers are accepted again once C reaches E. A
+withdrawn entry has already consumed its credit, so its second read consumes none.
 
-While headers are sent (NORMAL, LRTY and REPLAY), E moves up to S whenever S passes it, so E marks every header
-that has begun on the wire. The comparison is made on offsets from O. An LBAD during REPLAY keeps E, so the new
-replay again covers every header sent before. An LBAD in LRTY is ignored, because the coming LRTY already restarts
+In NORMAL, E follows C, so E marks every header that has been read out, withdrawn or begun, and every one of
+them goes out again with DL. An LBAD during REPLAY keeps E, so the new replay again covers every header sent
+before. An LBAD in LRTY is ignored, because the coming LRTY already restarts
 the replay from O. An LBAD with nothing unacknowledged draws one LRTY and no resend.
 
 Entry to U0
@@ -248,7 +248,7 @@ Cycle interactions
    * - LBAD and a new header
      - the header is buffered behind E and sent after the replay without DL
    * - LBAD and a buffer read
-     - the read is discarded, and the entry goes out after the LRTY without DL
+     - no read starts while an LBAD arrives or acts
    * - LBAD and the header offered
      - withdrawn. If the framer takes it in that cycle, the framer withdraws it when it takes the LRTY.
    * - LGOOD_n and the LRTY handshake
@@ -327,8 +327,9 @@ second cycle across that packet's header, data and end, with ``sym_ready_i`` alw
 24 cases send a second LBAD after the first resend has begun, while later resends are held. The parsed wire is
 checked against the rule of the interface specification, from the stimulus alone: every header ahead of an LRTY
 began no later than two cycles after its LBAD reached ``rx_lc_i`` (by ``hdr_start_o``), each LRTY restarts the
-order at the oldest unacknowledged header, DL is set exactly on headers that have begun before, every DPH carries
-its whole DPP ending in DPPEND, and every accepted header follows the last LRTY in order. The test counts, from
+order at the oldest unacknowledged header, DL is set after an LRTY exactly on headers that the replay buffer had
+offered to the framer by the cycle in which the LBAD acted, every DPH carries its whole DPP ending in DPPEND, and
+every accepted header follows the last LRTY in order. The test counts, from
 the units' internal state at the LBAD, the headers read out and not yet begun and the framer's phase, and fails
 unless every count from zero to two meets every phase (idle, header words, DPP data, DPP end), except two held
 during header words, which cannot occur because the packet in progress fills the framer's holding register until
