@@ -338,15 +338,16 @@ The Rates section bounds the ingress only from SDPSTART on. A DPH from a Gen 2 p
 beat is in, so its wait for the threshold is bounded by the Rates section, and in practice the threshold is in
 before the header reaches the framer. A DPH from a Gen 1 port is picked at its bind, before SDPSTART, and its
 wait is bounded by the ingress link and not by the specification. While
-the DPH waits in the framer, the egress sends link commands except LRTY, which the framer holds behind a header
-it has taken from ``lnh_tx_replay``, and every later header of that egress waits behind it. An ingress link that
+the DPH waits in the framer, the egress sends link commands, and every later header of that egress waits behind
+it. An LRTY withdraws the waiting DPH, which has not begun, and the DPH goes out again after it. An ingress link that
 leaves U0 before SDPSTART ends the DPP when it enters U0 again or goes down: the deframer closes a DPP it owes
 to an accepted DPH as an empty bad stream at that point, the window shows the bad end, and the framer sends the
 DPH with a DPPABORT. With a partner that sends the DPP right after its DPH, as the PCS models of ``dv/top`` do,
 the wait is the gate path above. On Gen 1 to Gen 1 the pick after the first beat would cost about 7 cycles and
 give 38 to 41 cycles. A DPH picked at its bind made ``make test-top_goodput`` fall to a ratio of 0.791, because
 an LBAD on a loaded egress more often found a DPH waiting in the framer and its LRTY then followed that DPH's
-whole DPP. With the pick after the first beat from a Gen 2 port the ratio is 0.847.
+whole DPP. With the pick after the first beat from a Gen 2 port the ratio is 0.847. Both figures were measured
+before the framer withdrew a header that has not begun when it takes an LRTY.
 
 A reader that leaves the window for the pool takes up the window again when the next line it needs is the
 writer's open line. No read holds a line from both sources, and a read stopped by ``rd_abort_i`` or port down

@@ -1341,7 +1341,7 @@ such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor 
 Results
 -------
 
-The table has 113 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
+The table has 117 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
 was drawn, and each proof was run with the command in ``equivalent.txt``. The merged table runs in ``make ci``.
 
 .. list-table::
@@ -1544,9 +1544,9 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 0
    * - ``lnh_tx_framer``
-     - 5
-     - 4
-     - 4
+     - 7
+     - 6
+     - 6
      - 1
      - 0
      - 0
@@ -1558,16 +1558,16 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 1
    * - ``lnh_tx_replay``
-     - 10
-     - 6
-     - 9
+     - 12
+     - 8
+     - 11
      - 1
      - 0
      - 0
    * - all
-     - 113
-     - 65
-     - 96
+     - 117
+     - 69
+     - 100
      - 10
      - 2
      - 5

@@ -76,7 +76,7 @@ packages and runs it.
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
 | `make gls` | Synthesis of `lnh_hub_small`, then its netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
-| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 113 rows 96 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 117 rows 100 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
 | `make test-NAME` | One test. |
 
 `make formal` and `make model` stay out of `make ci` because on two cores they take far longer than the five
@@ -161,8 +161,8 @@ Faults and gaps:
   `top_cut_stress` and `top_cut_replay` therefore run at `IDLE_US` 65535 (`+idle_us=10` restores it).
 - A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, and the framer holds it
   until the start threshold is in. The Rates section bounds that wait only from SDPSTART on, so a Gen 1 ingress
-  that pauses between a DPH and its DPP holds the egress, and LRTY, which the framer sends only after a header it
-  has taken, for as long. An ingress link that leaves U0 there ends the DPP with DPPABORT when it enters U0 again
+  that pauses between a DPH and its DPP holds the egress for as long. An LRTY no longer waits for it, because the
+  framer withdraws a held header that has not begun when it takes the LRTY. An ingress link that leaves U0 there ends the DPP with DPPABORT when it enters U0 again
   or goes down. A DPH from a Gen 2 port is picked only once its first beat is in, which costs about 4 cycles.
 - The Gen 1 to Gen 1 figure of 31 to 32 cycles holds for the PCS pattern of `dv/top` (single SKP symbols). An
   SKP ordered set of two words between the DPH's last symbol and data byte 15 would give about 42 cycles
