@@ -149,21 +149,20 @@ Targets that are missed:
 
 Faults and gaps:
 
-- An LBAD for a DPH is answered with LRTY only after the headers already read out of the replay buffer (up to
-  three, each with its DPP) have left, and under egress stalls that takes long enough for PENDING_HP_TIMER to
-  take the link to Recovery (`top_cut_replay`: a Gen 2 partner's LBAD followed by three more headers before
-  LRTY, Recovery about 4,860 cycles after the damaged header). The specification allows only the packet in
-  progress. The design before the writer's window does the same. `top_cut_replay` fails for this on both builds
-  and is listed in `dv/known_failing.txt`. Every replayed DPP in it arrived whole.
+- The harness of the `lnh_tx_replay` proof (`formal/`) and the Rumur model of the replay pipeline
+  (`dv/rumur/lnh_replay_pipe.m`) still follow the replay rule before headers not yet begun were withdrawn on
+  LBAD, and `doc/formal.rst` and `doc/protocol_model.rst` describe that rule. `tx_replay_sva`, which runs the
+  harness in Verilator, fails for this and is listed in `dv/known_failing.txt`. `make formal` and `make model`
+  have not been run on the present RTL.
 - In an early run of the cut-through stress at `IDLE_US` 10, with egress stalls of up to 600 cycles, one LDN
   reached a device 4 cycles after the previous symbol from the hub. It did not recur and was not traced. The
   specification does not say what becomes of an LDN that a stall holds while another link command becomes due.
   `top_cut_stress` and `top_cut_replay` therefore run at `IDLE_US` 65535 (`+idle_us=10` restores it).
 - A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, and the framer holds it
   until the start threshold is in. The Rates section bounds that wait only from SDPSTART on, so a Gen 1 ingress
-  that pauses between a DPH and its DPP holds the egress for as long. An LRTY no longer waits for it, because the
-  framer withdraws a held header that has not begun when it takes the LRTY. An ingress link that leaves U0 there ends the DPP with DPPABORT when it enters U0 again
-  or goes down. A DPH from a Gen 2 port is picked only once its first beat is in, which costs about 4 cycles.
+  that pauses between a DPH and its DPP holds the egress for as long. An LRTY does not wait for it, because the
+  framer withdraws a held header that has not begun when it takes the LRTY. An ingress link that leaves U0 there
+  ends the DPP with DPPABORT when it enters U0 again or goes down. A DPH from a Gen 2 port is picked only once its first beat is in, which costs about 4 cycles.
 - The Gen 1 to Gen 1 figure of 31 to 32 cycles holds for the PCS pattern of `dv/top` (single SKP symbols). An
   SKP ordered set of two words between the DPH's last symbol and data byte 15 would give about 42 cycles
   (`doc/architecture.rst`, Latency with the hub idle).
