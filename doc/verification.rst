@@ -1427,6 +1427,11 @@ fault is the first operator of the list below that fits the line.
    * - ``N'dK``
      - ``N'd(K+1)``
 
+Rows M122 to M126 were not drawn. They were placed on the lines that withdraw headers on LBAD (the framer's
+withdraw condition and the abort of a withdrawn read, the replay buffer's comparison of its replay end with the
+started headers and the states in which it is made, and the discard of the read in flight), and each takes the
+first operator of the list that fits. All five run ``tx_link_lbad``.
+
 Later draws only add rows, and a row leaves the table only when it does not build or its line is gone. The
 ``unit`` column holds the name given to the draw, so the early rows of the parts of ``lnh_buf`` and
 ``lnh_hubctl`` are listed under ``buf`` and ``hubctl``. No operator swaps two branches of a priority chain,
@@ -1445,7 +1450,7 @@ such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor 
 Results
 -------
 
-The table has 113 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
+The table has 117 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
 was drawn, and each proof was run with the command in ``equivalent.txt``. The merged table runs in ``make ci``.
 
 .. list-table::
@@ -1648,9 +1653,9 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 0
    * - ``lnh_tx_framer``
-     - 5
-     - 4
-     - 4
+     - 7
+     - 6
+     - 6
      - 1
      - 0
      - 0
@@ -1662,16 +1667,16 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 1
    * - ``lnh_tx_replay``
-     - 10
-     - 6
-     - 9
+     - 12
+     - 8
+     - 11
      - 1
      - 0
      - 0
    * - all
-     - 113
-     - 65
-     - 96
+     - 117
+     - 69
+     - 100
      - 10
      - 2
      - 5

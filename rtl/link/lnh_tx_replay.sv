@@ -62,15 +62,15 @@ module lnh_tx_replay
 
   localparam int unsigned EntryW = $bits(entry_t);
 
+  // the formal harness names these codes
   typedef enum logic [2:0] {
-    StateDrain,
-    StateOff,
-    StateAdvWait,
-    StateAdvDrop,
-    StateNormal,
-    StateFinish,
-    StateLrty,
-    StateReplay
+    StateDrain   = 3'd0,
+    StateOff     = 3'd1,
+    StateAdvWait = 3'd2,
+    StateAdvDrop = 3'd3,
+    StateNormal  = 3'd4,
+    StateLrty    = 3'd6,
+    StateReplay  = 3'd7
   } state_e;
 
   // link mode
@@ -220,6 +220,7 @@ module lnh_tx_replay
 
   logic need_credit;
   logic cursor_class;
+  logic read_hold;
   logic read_issue;
   logic read_resend;
   logic rd_pending_q;
@@ -236,7 +237,10 @@ module lnh_tx_replay
 
   assign need_credit = (cursor_q == paid_q) && (paid_q != write_q);
   assign cursor_class = class_q[cursor_index];
-  assign read_issue = ((state_q == StateNormal) || (state_q == StateReplay)) && in_u0 &&
+  // No read starts while an LBAD arrives or acts, so every header counted as read out when it acts has been
+  // offered on hdr_o.
+  assign read_hold = lc_lbad_q || (rx_lc_valid_i && (rx_kind == LNH_LC_K_LBAD));
+  assign read_issue = ((state_q == StateNormal) || (state_q == StateReplay)) && in_u0 && !read_hold &&
       act_enable && (cursor_q != write_q) && !rd_pending_q && !hdr_valid_q &&
       (!need_credit || (credit_q[cursor_class] != '0));
   assign read_resend = (cursor_offset < end_offset);
@@ -244,21 +248,18 @@ module lnh_tx_replay
 
   logic hdr_valid_d;
 
-  assign hdr_valid_d = !flush && (rd_pending_q || (hdr_valid_q && !hdr_take));
+  // an LBAD withdraws the header offered and the one being read, because neither has started
+  assign hdr_valid_d = !flush && !lbad_act && (rd_pending_q || (hdr_valid_q && !hdr_take));
 
   // retry and drop steps
 
   logic rty_valid_q;
   logic retry_done;
-  logic finish_done;
   logic drop_step;
   logic drain_step;
   logic advance;
   logic started_step;
 
-  // lrty waits until every header read out has started, so it never overtakes one the framer holds
-  assign finish_done = (state_q == StateFinish) && table_enable && !rd_pending_q && !hdr_valid_q &&
-      (started_q == cursor_q);
   assign retry_done = (state_q == StateLrty) && table_enable && rty_valid_q && rty_ready_i;
   assign drop_step = (state_q == StateAdvDrop) && table_enable;
   assign drain_step = drain_mode && (oldest_q != write_q);
@@ -275,7 +276,7 @@ module lnh_tx_replay
     cursor_d = cursor_q + ptr_t'(read_issue);
     paid_d = paid_q + ptr_t'(accept) + ptr_t'(read_issue && need_credit);
     // the replay end follows the cursor in normal operation, so after an LBAD it marks every header
-    // already read out, and a second LBAD during the replay keeps it
+    // already read out, withdrawn or begun, and a second LBAD during the replay keeps it
     replay_end_d = (state_q == StateNormal) ? cursor_d : replay_end_q;
 
     if (drain_mode) begin
@@ -347,19 +348,14 @@ module lnh_tx_replay
         end
         StateNormal: begin
           if (lbad_act) begin
-            state_d = StateFinish;
+            state_d = StateLrty;
           end
         end
         StateReplay: begin
           if (lbad_act) begin
-            state_d = StateFinish;
+            state_d = StateLrty;
           end else if ((cursor_offset >= end_offset) && (paid_q == write_q)) begin
             state_d = StateNormal;
-          end
-        end
-        StateFinish: begin
-          if (finish_done) begin
-            state_d = StateLrty;
           end
         end
         StateLrty: begin
@@ -592,7 +588,7 @@ module lnh_tx_replay
       rty_valid_q <= 1'b0;
     end else if (flush || retry_done) begin
       rty_valid_q <= 1'b0;
-    end else if (finish_done) begin
+    end else if (lbad_act) begin
       rty_valid_q <= 1'b1;
     end
   end
@@ -600,8 +596,8 @@ module lnh_tx_replay
   assign rty_lc_o = LNH_LC_LRTY;
   assign rty_valid_o = rty_valid_q;
 
-  // headers the framer has taken that are not yet on the wire, in order. Those still there when LRTY is
-  // passed on left before the LBAD and are stale, so they start no timer.
+  // headers that have begun and whose last symbol has not yet left, in order. Those still there when LRTY
+  // is passed on began before the LRTY and are stale, so they start no timer.
 
   localparam int unsigned UnsentW = 2;
 
@@ -724,7 +720,7 @@ module lnh_tx_replay
   logic local_ack_q;
   logic busy_state;
 
-  assign busy_state = (state_d == StateFinish) || (state_d == StateLrty);
+  assign busy_state = (state_d == StateLrty);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -797,7 +793,7 @@ module lnh_tx_replay
   assert property (@(posedge clk_i) disable iff (!rst_ni) unsent_q <= UnsentW'(2) && stale_q <= unsent_q);
   a_hdr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hdr_valid_o && !hdr_ready_i && !flush |=> hdr_valid_o && ($stable(
+      hdr_valid_o && !hdr_ready_i && !flush && !lbad_act |=> hdr_valid_o && ($stable(
       hdr_o
   ) || $past(
       corr_hit

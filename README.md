@@ -77,7 +77,7 @@ of wall time and 70 CPU minutes (66 user, 3.4 system) on a shared machine, and p
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
 | `make gls` | Synthesis of `lnh_hub_small`, then its netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
-| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault run against its test. The rows of a test share one schemata build of a generated copy of `rtl/` and are chosen by a plusarg, and a row that does not fit the schemata runs on a copy of its own. Of its 113 rows 96 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault run against its test. The rows of a test share one schemata build of a generated copy of `rtl/` and are chosen by a plusarg, and a row that does not fit the schemata runs on a copy of its own. Of its 117 rows 100 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row of the mutant table on a copy of its own, the reference for `make mutants` (not in CI, because it takes about 85 CPU minutes). |
 | `make test-NAME` | One test. |
 
@@ -156,12 +156,11 @@ Targets that are missed:
 
 Faults and gaps:
 
-- An LBAD for a DPH is answered with LRTY only after the headers already read out of the replay buffer (up to
-  three, each with its DPP) have left, and under egress stalls that takes long enough for PENDING_HP_TIMER to
-  take the link to Recovery (`top_cut_replay`: a Gen 2 partner's LBAD followed by three more headers before
-  LRTY, Recovery about 4,860 cycles after the damaged header). The specification allows only the packet in
-  progress. The design before the writer's window does the same. `top_cut_replay` fails for this on both builds
-  and is listed in `dv/known_failing.txt`. Every replayed DPP in it arrived whole.
+- The harness of the `lnh_tx_replay` proof (`formal/`) and the Rumur model of the replay pipeline
+  (`dv/rumur/lnh_replay_pipe.m`) still follow the replay rule before headers not yet begun were withdrawn on
+  LBAD, and `doc/formal.rst` and `doc/protocol_model.rst` describe that rule. `tx_replay_sva`, which runs the
+  harness in Verilator, fails for this and is listed in `dv/known_failing.txt`. `make formal` and `make model`
+  have not been run on the present RTL.
 - In an early run of the cut-through stress at `IDLE_US` 10, with egress stalls of up to 600 cycles, one LDN
   reached a device 4 cycles after the previous symbol from the hub. It did not recur and was not traced.
   `top_cut_stress` and `top_cut_replay` run at the reset value of `IDLE_US` (10), and every top-level test checks
@@ -170,13 +169,12 @@ Faults and gaps:
   not timed at its upper end.
 - A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, and the framer holds it
   until the start threshold is in. The Rates section bounds that wait only from SDPSTART on, so a Gen 1 ingress
-  that pauses between a DPH and its DPP holds the egress, and LRTY, which the framer sends only after a header it
-  has taken, for as long. An ingress link that leaves U0 there ends the DPP with DPPABORT when it enters U0 again
-  or goes down. A DPH from a Gen 2 port is picked only once its first beat is in, which costs about 4 cycles.
-  `top_ingress_pause` provokes it with the upstream port at Gen 1 and fails on both builds: no header from
-  another port reached the host for about 2,300 cycles and an LBAD of the host drew no LRTY until device 1's link
-  left U0. With the upstream port at Gen 2, where the DPH waits for its whole DPP, both rounds pass. The test is
-  listed in `dv/known_failing.txt`.
+  that pauses between a DPH and its DPP holds the egress for as long. An LRTY does not wait for it, because the
+  framer withdraws a held header that has not begun when it takes the LRTY. An ingress link that leaves U0 there
+  ends the DPP with DPPABORT when it enters U0 again or goes down. A DPH from a Gen 2 port is picked only once its
+  first beat is in, which costs about 4 cycles. `top_ingress_pause` provokes it with the upstream port at Gen 1:
+  no header from another port reached the host for about 2,300 cycles. With the upstream port at Gen 2, where the
+  DPH waits for its whole DPP, both rounds pass. The test is listed in `dv/known_failing.txt`.
 - The Gen 1 to Gen 1 figure of 31 to 32 cycles holds for the PCS pattern of `dv/top` (single SKP symbols). An
   SKP ordered set of two words between the DPH's last symbol and data byte 15 would give about 42 cycles
   (`doc/architecture.rst`, Latency with the hub idle).
