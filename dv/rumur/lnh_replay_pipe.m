@@ -21,9 +21,10 @@ type
   credit_t : 0..MAX_CREDIT;
   buffer_count_t : 0..3;
 
-  state_t : enum { OFF, ADV_WAIT, ADV_DROP, NORMAL, FINISH, LRTY, REPLAY };
+  state_t : enum { OFF, ADV_WAIT, ADV_DROP, NORMAL, LRTY, REPLAY };
   kind_t : enum { LGOOD, LBAD, LCRD };
   link_t : enum { LINK_U0, LINK_RECOVERY, LINK_ENTRY };
+  reader_t : enum { READER_IDLE, READER_HELD, READER_PROGRESS };
 
   entry_t : record
     id : header_t;
@@ -83,8 +84,11 @@ var
   q : replay_t;
   link : link_t;
   source : count_t;
-  framer_valid : boolean;
-  framer_hdr : header_out_t;
+  held_valid : boolean;
+  held : header_out_t;
+  progress : boolean;
+  reader : reader_t;
+  rty_held : boolean;
   commands : array [0..COMMANDS - 1] of command_t;
   command_count : 0..COMMANDS;
   partner : partner_t;
@@ -92,13 +96,17 @@ var
   corrupt_next : boolean;
   leave_request : boolean;
   released : count_t;
-  sent_before : array [header_t] of boolean;
+  taken_before : array [header_t] of boolean;
+  lbad_open : boolean;
 
   -- scenario markers
   lbad_meets_accept : boolean;
   lgood_meets_accept : boolean;
   lbad_in_replay : boolean;
   recovery_in_replay : boolean;
+  withdraw_behind_packet : boolean;
+  withdraw_reader : boolean;
+  withdraw_output : boolean;
 
 -- helpers
 function buffers(c : class_t) : buffer_count_t;
@@ -175,10 +183,7 @@ procedure partner_header(h : header_out_t);
 var c : class_t;
 begin
   assert h.seq = seq_of(h.id) "header sent with a wrong sequence number";
-  if sent_before[h.id] then
-    assert h.dl "resend without DL";
-  endif;
-  sent_before[h.id] := true;
+  assert !lbad_open "header started between the LBAD and its LRTY";
 
   if partner.ignore then
     return;
@@ -229,7 +234,17 @@ end;
 
 function quiet() : boolean;
 begin
-  return command_count = 0 & !framer_valid & !q.hdr_valid & !q.rd_pending & !q.lc_valid;
+  return command_count = 0 & !held_valid & !progress & !rty_held & !q.hdr_valid & !q.rd_pending
+         & !q.lc_valid;
+end;
+
+procedure framer_clear();
+begin
+  held_valid := false;
+  undefine held;
+  progress := false;
+  reader := READER_IDLE;
+  rty_held := false;
 end;
 
 function pending_running() : boolean;
@@ -274,12 +289,11 @@ begin
     q.ready[c] := false;
   endfor;
 
-  undefine framer_hdr;
   undefine commands;
   undefine partner;
   link := LINK_ENTRY;
   source := 0;
-  framer_valid := false;
+  framer_clear();
   command_count := 0;
   partner.expected := 0;
   partner.ignore := false;
@@ -293,17 +307,21 @@ begin
   leave_request := false;
   released := 0;
   for k : header_t do
-    sent_before[k] := false;
+    taken_before[k] := false;
   endfor;
+  lbad_open := false;
   lbad_meets_accept := false;
   lgood_meets_accept := false;
   lbad_in_replay := false;
   recovery_in_replay := false;
+  withdraw_behind_packet := false;
+  withdraw_reader := false;
+  withdraw_output := false;
 end;
 
 -- One firing is one clock cycle. The parameters are the inputs that the environment may
 -- choose freely in the cycle.
-ruleset offer : boolean; take_command : boolean; start : boolean; retry_ready : boolean;
+ruleset offer : boolean; take_command : boolean; frame : boolean; retry_ready : boolean;
         free_buffer : boolean; free_class : class_t do
 rule "clock"
   true
@@ -318,6 +336,9 @@ var pkt_class : class_t;
 var accept : boolean;
 var handshake : boolean;
 var started_step : boolean;
+var finish_step : boolean;
+var withdraw : boolean;
+var rty_sent : boolean;
 var retry_handshake : boolean;
 var lc_in_valid : boolean;
 var lc_in : command_t;
@@ -332,11 +353,9 @@ var read : boolean;
 var need_credit : boolean;
 var drop_step : boolean;
 var advance : boolean;
-var finish_done : boolean;
 var retry_done : boolean;
 var consume : boolean;
 var gain : boolean;
-var retry_sent : boolean;
 var started_hdr : header_out_t;
 begin
   d := q;
@@ -356,9 +375,16 @@ begin
     accept := false;
   endif;
 
-  handshake := q.hdr_valid & !framer_valid & table_enable;
-  started_step := start & framer_valid & table_enable;
-  retry_handshake := q.rty_valid & retry_ready & !framer_valid & table_enable;
+  -- The framer takes LRTY as soon as it is offered and withdraws the header it holds in that
+  -- cycle, in which no header begins. A DPH begins once its DPP read has started, and LRTY
+  -- leaves at the first packet boundary.
+  retry_handshake := q.rty_valid & !rty_held & table_enable;
+  withdraw := retry_handshake & held_valid;
+  handshake := q.hdr_valid & !held_valid & table_enable;
+  started_step := frame & held_valid & !progress & !rty_held & reader = READER_HELD & table_enable
+                  & !retry_handshake;
+  finish_step := frame & progress & table_enable;
+  rty_sent := retry_ready & rty_held & !progress & table_enable;
 
   lc_in_valid := take_command & command_count > 0 & table_enable;
   if lc_in_valid then
@@ -402,7 +428,6 @@ begin
 
   drop_step := q.state = ADV_DROP & table_enable;
   advance := lgood_ok | drop_step;
-  finish_done := q.state = FINISH & table_enable & !q.rd_pending & !q.hdr_valid & q.started = q.cursor;
   retry_done := q.state = LRTY & table_enable & retry_handshake;
 
   -- release
@@ -429,6 +454,7 @@ begin
   d.paid := (q.paid + (accept ? 1 : 0) + ((read & need_credit) ? 1 : 0)) % 16;
   d.oldest_seq := (q.oldest_seq + (advance ? 1 : 0)) % SEQ_MOD;
   d.next_seq := (q.next_seq + (accept ? 1 : 0)) % SEQ_MOD;
+  -- the replay end keeps every header read out, so a withdrawn header carries DL after the LRTY
   if q.state = NORMAL then
     d.replay_end := d.cursor;
   endif;
@@ -474,18 +500,14 @@ begin
       endif;
     case NORMAL:
       if lbad_act then
-        d.state := FINISH;
+        d.state := LRTY;
       endif;
     case REPLAY:
       if lbad_act then
-        d.state := FINISH;
+        d.state := LRTY;
         lbad_in_replay := true;
       elsif q.cursor = q.replay_end & q.paid = q.write then
         d.state := NORMAL;
-      endif;
-    case FINISH:
-      if finish_done then
-        d.state := LRTY;
       endif;
     case LRTY:
       if retry_done then
@@ -514,8 +536,9 @@ begin
     d.hdr.seq := q.ram[q.rd_addr].seq;
     d.hdr.dl := q.rd_resend;
   endif;
-  d.hdr_valid := (q.hdr_valid & !handshake) | q.rd_pending;
-  d.rd_pending := read;
+  -- an LBAD withdraws the offered header and the one being read
+  d.hdr_valid := ((q.hdr_valid & !handshake) | q.rd_pending) & !lbad_act;
+  d.rd_pending := read & !lbad_act;
   if read then
     d.rd_addr := slot(q.cursor);
     d.rd_resend := q.cursor != q.replay_end;
@@ -524,8 +547,7 @@ begin
     undefine d.rd_resend;
   endif;
 
-  retry_sent := q.rty_valid & retry_handshake;
-  d.rty_valid := (q.rty_valid & !retry_handshake) | (q.state = FINISH & d.state = LRTY);
+  d.rty_valid := (q.rty_valid & !retry_handshake) | lbad_act;
 
   -- pipeline C capture
   d.lc_valid := lc_in_valid;
@@ -558,23 +580,63 @@ begin
   if lgood_ok & accept then
     lgood_meets_accept := true;
   endif;
+  if lbad_act & (q.hdr_valid | q.rd_pending) then
+    withdraw_output := true;
+  endif;
+  if withdraw & held_valid & progress then
+    withdraw_behind_packet := true;
+  endif;
+  if withdraw & reader = READER_HELD then
+    withdraw_reader := true;
+  endif;
 
   -- framer and partner
+  if finish_step then
+    assert reader = READER_PROGRESS "DPP sent without its pool read";
+    reader := READER_IDLE;
+    progress := false;
+  endif;
+  if withdraw & held_valid then
+    if reader = READER_HELD then
+      reader := READER_IDLE;
+    endif;
+    held_valid := false;
+    undefine held;
+  endif;
   if started_step then
-    started_hdr := framer_hdr;
-    framer_valid := false;
-    undefine framer_hdr;
+    started_hdr := held;
+    held_valid := false;
+    undefine held;
+    progress := true;
+    reader := READER_PROGRESS;
     partner_header(started_hdr);
   endif;
   if handshake then
-    framer_valid := true;
-    framer_hdr := q.hdr;
+    if taken_before[q.hdr.id] then
+      assert q.hdr.dl "header offered again without DL";
+    endif;
+    taken_before[q.hdr.id] := true;
+    held_valid := true;
+    held := q.hdr;
   endif;
-  if retry_sent then
+  if held_valid & reader = READER_IDLE then
+    reader := READER_HELD;
+  endif;
+  if rty_sent then
     if !partner.ignore then
       error "LRTY while the partner is not waiting for one";
     endif;
     partner.ignore := false;
+    rty_held := false;
+    lbad_open := false;
+  endif;
+  if retry_handshake then
+    rty_held := true;
+  endif;
+
+  -- a header that began in the cycle of the LBAD act was in progress
+  if lbad_act then
+    lbad_open := true;
   endif;
   if lc_in_valid then
     pop_command();
@@ -605,8 +667,8 @@ begin
     endif;
     link := LINK_RECOVERY;
     leave_request := false;
-    framer_valid := false;
-    undefine framer_hdr;
+    framer_clear();
+    lbad_open := false;
     undefine commands;
     command_count := 0;
   endif;
@@ -661,6 +723,18 @@ invariant "pointer order"
   & offset(q.cursor, q.oldest) <= offset(q.replay_end, q.oldest)
   & offset(q.replay_end, q.oldest) <= offset(q.write, q.oldest);
 
+invariant "framer holds the entry at S"
+  held_valid -> (link = LINK_U0 & held.id = q.desc[slot(q.started)]
+                 & held.seq = q.ram[slot(q.started)].seq);
+
+invariant "headers between S and C are read out, held or in flight"
+  (link = LINK_U0 & (q.state = NORMAL | q.state = REPLAY))
+  -> offset(q.cursor, q.started)
+     = (q.rd_pending ? 1 : 0) + (q.hdr_valid ? 1 : 0) + (held_valid ? 1 : 0);
+
+invariant "pool read only for a DPH held or in progress"
+  (reader = READER_HELD -> held_valid) & (reader = READER_PROGRESS -> progress);
+
 invariant "remote credits within the advertised buffers"
   forall c : class_t do
     q.credit[c] + partner.occupied[c] <= buffers(c)
@@ -680,3 +754,12 @@ cover "LBAD during a replay"
 
 cover "Recovery during a replay"
   recovery_in_replay & released = HEADERS;
+
+cover "header withdrawn behind a packet in progress"
+  withdraw_behind_packet & released = HEADERS;
+
+cover "DPH withdrawn after its pool read began"
+  withdraw_reader & released = HEADERS;
+
+cover "header withdrawn from the read stage or the output register"
+  withdraw_output & released = HEADERS;
