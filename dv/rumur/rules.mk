@@ -38,9 +38,9 @@ endef
 
 MODELS := lnh_link_gen1 lnh_link_gen2 lnh_replay_pipe_gen1 lnh_replay_pipe_gen2 lnh_lpm
 
-# the message model carries two headers per direction on Gen 1, see doc/protocol_model.rst
+# the message model carries two headers per direction, see doc/protocol_model.rst
 $(eval $(call lnh_model,lnh_link_gen1,dv/rumur/lnh_link.m,$(MODEL_GEN1) HEADERS=2))
-$(eval $(call lnh_model,lnh_link_gen2,dv/rumur/lnh_link.m,$(MODEL_GEN2) HEADERS=3))
+$(eval $(call lnh_model,lnh_link_gen2,dv/rumur/lnh_link.m,$(MODEL_GEN2) HEADERS=2))
 $(eval $(call lnh_model,lnh_replay_pipe_gen1,dv/rumur/lnh_replay_pipe.m,$(MODEL_GEN1) CAPACITY=7))
 $(eval $(call lnh_model,lnh_replay_pipe_gen2,dv/rumur/lnh_replay_pipe.m,$(MODEL_GEN2) CAPACITY=8))
 $(eval $(call lnh_model,lnh_lpm,dv/rumur/lnh_lpm.m,FAULTS=1))
