@@ -100,6 +100,7 @@ module lnh_tx_replay_fv
   logic [3:0] oldest_seq;
   logic advance;
   logic unused_drain;
+  logic unused_adv;
   logic unused_release_valid;
   id_t unused_release;
   logic unused_local_ack;
@@ -127,6 +128,7 @@ module lnh_tx_replay_fv
       .acked_o        (acked),
       .oldest_seq_o   (oldest_seq),
       .drain_o        (unused_drain),
+      .adv_o          (unused_adv),
       .advance_o      (advance),
       .release_valid_o(unused_release_valid),
       .release_o      (unused_release),
@@ -193,12 +195,14 @@ module lnh_tx_replay_fv
 
   // framer: takes a header when it holds none and starts it later. The first symbol of its start set
   // leaves in the cycle of the start or later, and the next header is taken no earlier than three
-  // cycles after that symbol. LRTY is taken at any time. Everything held is dropped outside U0.
+  // cycles after that symbol. LRTY is taken at any time and withdraws a held header that does not start
+  // in that cycle. Everything held is dropped outside U0.
   logic pending_q;
   id_t pending_id_q;
   logic pending_patch_q;
   logic [3:0] pending_seq_q;
   logic [1:0] cool_q;
+  logic withdraw;
   logic busy;
   logic symbol;
   id_t symbol_id;
@@ -209,6 +213,7 @@ module lnh_tx_replay_fv
   assign hdr_ready = hdr_ready_choice_i && !busy && state_q == LNH_LS_U0;
   assign hdr_start = start_choice_i && taken_valid_q && state_q == LNH_LS_U0;
   assign rty_ready = rty_ready_choice_i && state_q == LNH_LS_U0;
+  assign withdraw = rty_valid && rty_ready && taken_valid_q && !hdr_start;
   assign symbol = symbol_choice_i && (pending_q || hdr_start) && state_q == LNH_LS_U0;
   assign symbol_id = pending_q ? pending_id_q : taken_id_q;
   assign symbol_patch = pending_q ? pending_patch_q : taken_patch_q;
@@ -265,7 +270,7 @@ module lnh_tx_replay_fv
         taken_id_q <= hdr.hdr[2][LNH_DESC_W-1:0];
         taken_patch_q <= hdr.itp && !hdr.corr_fixed;
         taken_seq_q <= lnh_lcw(hdr.hdr).seq;
-      end else if (hdr_start || state_q != LNH_LS_U0 || u0_entry) begin
+      end else if (hdr_start || withdraw || state_q != LNH_LS_U0 || u0_entry) begin
         taken_valid_q <= 1'b0;
       end
 
@@ -336,7 +341,6 @@ module lnh_tx_replay_fv
   localparam logic [2:0] StAdvWait = 3'd2;
   localparam logic [2:0] StAdvDrop = 3'd3;
   localparam logic [2:0] StNormal = 3'd4;
-  localparam logic [2:0] StFinish = 3'd5;
   localparam logic [2:0] StLrty = 3'd6;
   localparam logic [2:0] StReplay = 3'd7;
 
@@ -360,6 +364,7 @@ module lnh_tx_replay_fv
   logic [2:0] flight_index;
   logic gen2;
   logic sending;
+  logic reading;
   word_t [7:0] word;
   stamp_t [7:0] word_stamp;
   logic [7:0] live;
@@ -377,7 +382,8 @@ module lnh_tx_replay_fv
   assign flight_resend = u_dut.rd_pending_q ? u_dut.rd_resend_q : u_dut.hdr_q.resend;
   assign flight_index = u_dut.rd_pending_q ? u_dut.rd_index_q : u_dut.hdr_index_q;
   assign gen2 = speed == LNH_GEN2;
-  assign sending = unit_state inside {StNormal, StFinish, StLrty, StReplay};
+  assign sending = unit_state inside {StNormal, StLrty, StReplay};
+  assign reading = unit_state inside {StNormal, StReplay};
 
   for (genvar k = 0; k < 8; k++) begin : g_word
     assign word[k] = word_t'(u_dut.u_buffer.g_array.mem[k]);
@@ -423,6 +429,7 @@ module lnh_tx_replay_fv
   logic inv_patch;
   logic inv_history;
   logic inv_watch;
+  logic inv_offer;
 
   assign inv_model_copy = u_ref.mode_q == `LNH_TX_CHECKER.u_ref.mode_q &&
       u_ref.accepted_q == `LNH_TX_CHECKER.u_ref.accepted_q && u_ref.acked_q == `LNH_TX_CHECKER.u_ref.acked_q &&
@@ -450,7 +457,8 @@ module lnh_tx_replay_fv
       (!u_dut.release_valid_q || u_dut.release_q == u_ref.release_q) &&
       u_dut.local_ack_q == u_ref.local_ack_q;
 
-  assign inv_mode = (unit_state != StOff || state_prev_q != LNH_LS_U0) &&
+  // code 5 is unused
+  assign inv_mode = unit_state != 3'd5 && (unit_state != StOff || state_prev_q != LNH_LS_U0) &&
       (state_prev_q != LNH_LS_DOWN || unit_state inside {StDrain, StOff}) &&
       (unit_state != StDrain || state_prev_q == LNH_LS_DOWN || u_dut.u0_pending_q) &&
       (unit_state != StDrain || (!u_dut.lc_lgood_q && !u_dut.lc_lbad_q && !u_dut.lc_lcrd_q)) &&
@@ -466,16 +474,17 @@ module lnh_tx_replay_fv
 
   assign inv_pointers = used <= 4'd8 && started_offset <= cursor_offset && cursor_offset <= paid_offset &&
       paid_offset <= used && end_offset <= used && !(u_dut.rd_pending_q && u_dut.hdr_valid_q) &&
-      (!u_dut.rty_valid_q || unit_state == StLrty) &&
-      (!(unit_state inside {StFinish, StLrty}) || `LNH_TX_CHECKER.lbad_pending_q);
+      (u_dut.rty_valid_q == (unit_state == StLrty)) &&
+      (unit_state != StLrty || `LNH_TX_CHECKER.lbad_pending_q) &&
+      (!`LNH_TX_CHECKER.lbad_pending_q || unit_state inside {StLrty, StOff});
 
   assign inv_state_pointers =
       (unit_state != StDrain || (cursor_offset == 4'd0 && end_offset == 4'd0 && !in_flight)) &&
       (!(unit_state inside {StAdvWait, StAdvDrop}) ||
        (cursor_offset == 4'd0 && paid_offset == 4'd0 && end_offset == used && !in_flight)) &&
       (unit_state != StNormal || (paid_offset == used && end_offset <= cursor_offset)) &&
-      (!(unit_state inside {StReplay, StFinish, StLrty}) || cursor_offset <= end_offset) &&
-      (unit_state != StLrty || (started_offset == cursor_offset && !in_flight)) &&
+      (!(unit_state inside {StReplay, StLrty}) || cursor_offset <= end_offset) &&
+      (unit_state != StLrty || !in_flight) &&
       (!sending || paid_offset == used ||
        end_offset == used);
 
@@ -555,7 +564,8 @@ module lnh_tx_replay_fv
     );
   end
   assign inv_credit = `LNH_TX_CHECKER.letter_q == u_dut.letter_q && session <= used && session <= sent &&
-      started_offset <= session && (!sending || cursor_offset - 4'(in_flight) <= session) &&
+      started_offset <= session && (!reading || cursor_offset - 4'(in_flight) <= session) &&
+      (!taken_valid_q || 4'(taken_id_q - acked) < session) &&
       (unit_state == StDrain ||
        (session <= paid_offset && credit_sum_ok == 2'b11)) &&
       (unit_state != StDrain ||
@@ -575,7 +585,8 @@ module lnh_tx_replay_fv
                                                             !u_dut.corr_fixed_q[taken_id_q[2:0]]) &&
                                           taken_seq_q == ((oldest_seq + started_offset) & seq_mask) &&
                                           (!taken_patch_q || u_ref.itp_q[taken_id_q[2:0]]))) &&
-      (!sending || cursor_offset - started_offset == 4'(in_flight) + 4'(taken_valid_q)) &&
+      (!reading || cursor_offset - started_offset == 4'(in_flight) + 4'(taken_valid_q)) &&
+      (unit_state != StLrty || cursor_offset - started_offset >= 4'(taken_valid_q)) &&
       // a resend can be acknowledged before its own start set leaves, never a first transmission
       (!pending_q || (state_prev_q == LNH_LS_U0 && !taken_valid_q && cool_q == 2'd0 &&
                       (!pending_patch_q || pending_id_q - acked < accepted - acked) &&
@@ -606,11 +617,23 @@ module lnh_tx_replay_fv
       (unit_state != StDrain || !`LNH_TX_CHECKER.lbad_pending_q) &&
       (!`LNH_TX_CHECKER.offer_pending_q || state_prev_q == LNH_LS_U0) &&
       (!`LNH_TX_CHECKER.offer_pending_q || state_q != LNH_LS_U0 || u0_entry ||
-       (u_dut.hdr_valid_q && `LNH_TX_CHECKER.offer == `LNH_TX_CHECKER.offer_q)) &&
+       `LNH_TX_CHECKER.withdraw_q || (u_dut.hdr_valid_q && `LNH_TX_CHECKER.offer == `LNH_TX_CHECKER.offer_q)) &&
       (!`LNH_TX_CHECKER.rty_pending_q || state_q != LNH_LS_U0 || u0_entry || u_dut.rty_valid_q) &&
       (`LNH_TX_CHECKER.restart_q || `LNH_TX_CHECKER.last_id_q + id_t'(1) - acked <= accepted - acked) &&
-      (!sending || (`LNH_TX_CHECKER.restart_q ? cursor_offset - 4'(in_flight) == 4'd0 :
-                    cursor_offset - 4'(in_flight) == 4'(`LNH_TX_CHECKER.last_id_q + id_t'(1) - acked)));
+      (!reading || (`LNH_TX_CHECKER.restart_q ? cursor_offset - 4'(in_flight) == 4'd0 :
+                    cursor_offset - 4'(in_flight) == 4'(`LNH_TX_CHECKER.last_id_q + id_t'(1) - acked))) &&
+      (unit_state != StLrty || (`LNH_TX_CHECKER.restart_q ? started_offset == 4'd0 && !taken_valid_q :
+                                started_offset + 4'(taken_valid_q) ==
+                                4'(`LNH_TX_CHECKER.last_id_q + id_t'(1) - acked)));
+
+  // the checker's count of entries offered since the last restart, against the cursor
+  logic [3:0] offered;
+  assign offered = `LNH_TX_CHECKER.offer_ahead_q;
+  assign inv_offer = offered <= used &&
+      (!reading || offered == cursor_offset - 4'(u_dut.rd_pending_q) -
+                               4'(u_dut.hdr_valid_q && !`LNH_TX_CHECKER.offer_pending_q)) &&
+      (!(unit_state inside {StDrain, StAdvWait, StAdvDrop}) || offered == 4'd0) &&
+      (unit_state != StLrty || offered <= cursor_offset);
 
   // the watched header and the ready cycles it still needs
   logic [3:0] watch_offset;
@@ -666,6 +689,8 @@ module lnh_tx_replay_fv
   assert property (@(posedge clk_i) !rst_ni || inv_history);
   i_watch :
   assert property (@(posedge clk_i) !rst_ni || inv_watch);
+  i_offer :
+  assert property (@(posedge clk_i) !rst_ni || inv_offer);
 
   lnh_tx_replay_sva #(
       .PORT(PORT)
@@ -723,6 +748,8 @@ module lnh_tx_replay_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_history);
   a_watch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch);
+  a_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_offer);
 `endif
 
   `undef LNH_TX_CHECKER

@@ -20,6 +20,7 @@ module lnh_tx_replay_ref
     output logic            [LNH_DESC_W-1:0] acked_o,
     output logic            [           3:0] oldest_seq_o,
     output logic                             drain_o,
+    output logic                             adv_o,
     output logic                             advance_o,
     output logic                             release_valid_o,
     output logic            [LNH_DESC_W-1:0] release_o,
@@ -171,6 +172,7 @@ module lnh_tx_replay_ref
   assign acked_o = acked_q;
   assign oldest_seq_o = oldest_seq_q;
   assign drain_o = drain_mode;
+  assign adv_o = mode_q == RefAdvWait || mode_q == RefAdvDrop;
   assign advance_o = advance;
   assign release_valid_o = release_valid_q;
   assign release_o = release_q;

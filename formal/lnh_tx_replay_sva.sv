@@ -74,6 +74,7 @@ module lnh_tx_replay_sva
   id_t ack_count;
   logic [3:0] oldest_seq;
   logic draining;
+  logic adv_mode;
   logic advance;
   logic release_expected;
   id_t release_id;
@@ -102,6 +103,7 @@ module lnh_tx_replay_sva
       .acked_o        (ack_count),
       .oldest_seq_o   (oldest_seq),
       .drain_o        (draining),
+      .adv_o          (adv_mode),
       .advance_o      (advance),
       .release_valid_o(release_expected),
       .release_o      (release_id),
@@ -136,8 +138,11 @@ module lnh_tx_replay_sva
   logic act_lbad;
   logic act_lcrd;
   logic act_class;
+  logic lbad_withdraw;
   assign act_enable = act_valid_q && !draining && !u0_entry_i;
   assign act_lbad   = act_enable && lnh_lc_kind(act_lc_q) == LNH_LC_K_LBAD;
+  // an LBAD is ignored while the advertisement is awaited or applied, and otherwise withdraws every offer
+  assign lbad_withdraw = act_lbad && in_u0 && !adv_mode;
   assign act_lcrd   = act_enable && lnh_lc_kind(act_lc_q) == LNH_LC_K_LCRD;
   assign act_class  = gen2 && act_lc_q[3];
 
@@ -191,11 +196,11 @@ module lnh_tx_replay_sva
           session_ahead_q, hdr_take, hdr_offset, advance
       );
 
-      // the framer holds at most one header and drops it outside U0
+      // the framer holds at most one header, withdraws it when it takes LRTY and drops it outside U0
       if (hdr_take) begin
         taken_valid_q <= 1'b1;
         taken_id_q <= hdr_id;
-      end else if (hdr_start_i || !in_u0 || u0_entry_i) begin
+      end else if (hdr_start_i || rty_take || !in_u0 || u0_entry_i) begin
         taken_valid_q <= 1'b0;
       end
 
@@ -217,7 +222,7 @@ module lnh_tx_replay_sva
         letter_q  <= '0;
       end
 
-      if (act_lbad) lbad_pending_q <= 1'b1;
+      if (lbad_withdraw) lbad_pending_q <= 1'b1;
       if (rty_take || u0_entry_i || link_reset_i) lbad_pending_q <= 1'b0;
     end
   end
@@ -236,8 +241,11 @@ module lnh_tx_replay_sva
   offer_t offer;
   offer_t offer_q;
   logic   offer_pending_q;
+  logic   offer_fresh;
+  logic   withdraw_q;
   logic   rty_pending_q;
   logic   in_u0_q;
+  logic [3:0] offer_ahead_q;
 
   assign offer = '{
           stamp: hdr_stamp,
@@ -253,14 +261,22 @@ module lnh_tx_replay_sva
       offer_q <= '0;
       in_u0_q <= 1'b0;
       offer_pending_q <= 1'b0;
+      withdraw_q <= 1'b0;
       rty_pending_q <= 1'b0;
+      offer_ahead_q <= '0;
     end else begin
       offer_q <= offer;
       in_u0_q <= in_u0;
       offer_pending_q <= hdr_valid_o && !hdr_ready_i && in_u0;
+      withdraw_q <= lbad_withdraw;
       rty_pending_q <= rty_valid_o && !rty_ready_i && in_u0;
+      offer_ahead_q <= (rty_take || u0_entry_i || link_reset_i) ? 4'd0 :
+          ahead_after(offer_ahead_q, hdr_valid_o, hdr_offset, advance);
     end
   end
+
+  // an offer not held over from the previous cycle
+  assign offer_fresh = hdr_valid_o && !offer_pending_q;
 
   // one watched header, accepted when everything older has been offered and no replay is pending
   logic watch_q;
@@ -271,9 +287,9 @@ module lnh_tx_replay_sva
   logic watch_abort;
 
   assign watch_start = pkt_take && in_u0 && !u0_entry_i && sent_ahead_q == 4'(outstanding) &&
-      !lbad_pending_q && !act_lbad && !rty_valid_o && !watch_q;
+      !lbad_pending_q && !lbad_withdraw && !rty_valid_o && !watch_q;
   assign watch_done = hdr_take && hdr_id == watch_id_q;
-  assign watch_abort = !in_u0 || u0_entry_i || act_lbad;
+  assign watch_abort = !in_u0 || u0_entry_i || lbad_withdraw;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,7 +379,15 @@ module lnh_tx_replay_sva
   p_u0_only :
   assert property (@(posedge clk_i) !rst_ni || !(hdr_valid_o || rty_valid_o) || (in_u0_q && !u0_entry_i));
   p_hdr_held :
-  assert property (@(posedge clk_i) !rst_ni || !offer_pending_q || !in_u0 || u0_entry_i || offer_held);
+  assert property (@(posedge clk_i) !rst_ni || !offer_pending_q || !in_u0 || u0_entry_i || withdraw_q || offer_held);
+  p_withdraw :
+  assert property (@(posedge clk_i) !rst_ni || !lbad_pending_q || !hdr_valid_o);
+  p_rty_prompt :
+  assert property (@(posedge clk_i) !rst_ni || !lbad_pending_q || !in_u0 || u0_entry_i || rty_valid_o);
+  p_offer_oldest :
+  assert property (@(posedge clk_i) !rst_ni || !offer_fresh || offer_ahead_q != 4'd0 || hdr_id == ack_count);
+  p_offer_once :
+  assert property (@(posedge clk_i) !rst_ni || !offer_fresh || 4'(hdr_offset) >= offer_ahead_q);
   p_rty_after_lbad :
   assert property (@(posedge clk_i) !rst_ni || !rty_valid_o || (rty_lc_o == LNH_LC_LRTY && lbad_pending_q));
   p_rty_held :
@@ -436,8 +460,20 @@ module lnh_tx_replay_sva
   else $error("header or LRTY offered outside U0");
   a_hdr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hdr_valid_o && !hdr_ready_i && in_u0 ##1 in_u0 && !u0_entry_i |-> offer_held)
+                   hdr_valid_o && !hdr_ready_i && in_u0 && !lbad_withdraw ##1 in_u0 && !u0_entry_i |-> offer_held)
   else $error("offered header changed before it was taken");
+  a_withdraw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lbad_pending_q |-> !hdr_valid_o)
+  else $error("header %0d offered between an LBAD and the LRTY taken for it", hdr_id);
+  a_rty_prompt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lbad_pending_q && in_u0 && !u0_entry_i |-> rty_valid_o)
+  else $error("LRTY not offered while an LBAD waits for it");
+  a_offer_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_fresh && offer_ahead_q == 4'd0 |-> hdr_id == ack_count)
+  else $error("header %0d offered first after a restart, oldest is %0d", hdr_id, ack_count);
+  a_offer_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_fresh |-> 4'(hdr_offset) >= offer_ahead_q)
+  else $error("header %0d offered twice since the last LRTY or entry to U0", hdr_id);
   a_rty_after_lbad :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rty_valid_o |-> rty_lc_o == LNH_LC_LRTY && lbad_pending_q)
   else $error("LRTY offered without an LBAD");

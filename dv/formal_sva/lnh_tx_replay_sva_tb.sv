@@ -35,6 +35,8 @@ module lnh_tx_replay_sva_tb;
   int unsigned local_ack_count = 0;
   int unsigned corr_count = 0;
   int unsigned late_corr_count = 0;
+  int unsigned held_withdraw_count = 0;
+  int unsigned offer_withdraw_count = 0;
 
   lnh_tx_replay_fv #(
       .PORT (1),
@@ -122,6 +124,10 @@ module lnh_tx_replay_sva_tb;
          (u_fv.u_dut.rd_pending_q && u_fv.u_dut.rd_hit) ||
          (u_fv.u_dut.hdr_valid_q && u_fv.u_dut.corr_index == u_fv.u_dut.hdr_index_q)))
       late_corr_count <= late_corr_count + 1;
+    // headers withdrawn from the framer by the LRTY, and from the output register or read stage by the LBAD
+    if (u_fv.withdraw) held_withdraw_count <= held_withdraw_count + 1;
+    if (u_fv.u_dut.lbad_act && (u_fv.u_dut.hdr_valid_q || u_fv.u_dut.rd_pending_q))
+      offer_withdraw_count <= offer_withdraw_count + 1;
   end
 
   initial begin
@@ -129,7 +135,7 @@ module lnh_tx_replay_sva_tb;
     rst_n <= 1'b1;
     repeat (Cycles) @(posedge clk);
     if (release_count < 2000 || replay_count < 20 || local_ack_count < 200 || corr_count < 20 ||
-        late_corr_count < 20) begin
+        late_corr_count < 20 || held_withdraw_count < 20 || offer_withdraw_count < 20) begin
       $display("FAIL %s: stimulus too weak", name);
     end else begin
       $display("PASS %s", name);
@@ -138,6 +144,8 @@ module lnh_tx_replay_sva_tb;
         "%0d releases, %0d replays, %0d LMP acknowledgments, %0d resends with a written Correction,",
         release_count, replay_count, local_ack_count, corr_count);
     $display("%0d write-backs into the read stage or the output register", late_corr_count);
+    $display("%0d held headers withdrawn by LRTY, %0d offered or read headers withdrawn by LBAD",
+             held_withdraw_count, offer_withdraw_count);
     $finish;
   end
 
