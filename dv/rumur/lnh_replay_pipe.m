@@ -96,7 +96,7 @@ var
   corrupt_next : boolean;
   leave_request : boolean;
   released : count_t;
-  taken_before : array [header_t] of boolean;
+  dl_due : array [header_t] of boolean;
   lbad_open : boolean;
 
   -- scenario markers
@@ -184,6 +184,8 @@ var c : class_t;
 begin
   assert h.seq = seq_of(h.id) "header sent with a wrong sequence number";
   assert !lbad_open "header started between the LBAD and its LRTY";
+  assert h.dl = dl_due[h.id] "DL not set exactly on a header that began before or was buffered at U0 entry";
+  dl_due[h.id] := true;
 
   if partner.ignore then
     return;
@@ -307,7 +309,7 @@ begin
   leave_request := false;
   released := 0;
   for k : header_t do
-    taken_before[k] := false;
+    dl_due[k] := false;
   endfor;
   lbad_open := false;
   lbad_meets_accept := false;
@@ -454,9 +456,11 @@ begin
   d.paid := (q.paid + (accept ? 1 : 0) + ((read & need_credit) ? 1 : 0)) % 16;
   d.oldest_seq := (q.oldest_seq + (advance ? 1 : 0)) % SEQ_MOD;
   d.next_seq := (q.next_seq + (accept ? 1 : 0)) % SEQ_MOD;
-  -- the replay end keeps every header read out, so a withdrawn header carries DL after the LRTY
-  if q.state = NORMAL then
-    d.replay_end := d.cursor;
+  -- The replay end never falls behind the started headers while headers are sent, so a withdrawn
+  -- header that never began goes out after the LRTY with DL clear.
+  if (q.state = NORMAL | q.state = LRTY | q.state = REPLAY)
+     & offset(d.started, d.oldest) > offset(q.replay_end, d.oldest) then
+    d.replay_end := d.started;
   endif;
 
   if u0_entry then
@@ -541,7 +545,7 @@ begin
   d.rd_pending := read & !lbad_act;
   if read then
     d.rd_addr := slot(q.cursor);
-    d.rd_resend := q.cursor != q.replay_end;
+    d.rd_resend := offset(q.cursor, q.oldest) < offset(q.replay_end, q.oldest);
   else
     undefine d.rd_addr;
     undefine d.rd_resend;
@@ -590,6 +594,15 @@ begin
     withdraw_reader := true;
   endif;
 
+  -- every header buffered at U0 entry is resent with DL
+  if u0_entry then
+    for k : header_t do
+      if k >= released & k < source then
+        dl_due[k] := true;
+      endif;
+    endfor;
+  endif;
+
   -- framer and partner
   if finish_step then
     assert reader = READER_PROGRESS "DPP sent without its pool read";
@@ -612,10 +625,6 @@ begin
     partner_header(started_hdr);
   endif;
   if handshake then
-    if taken_before[q.hdr.id] then
-      assert q.hdr.dl "header offered again without DL";
-    endif;
-    taken_before[q.hdr.id] := true;
     held_valid := true;
     held := q.hdr;
   endif;
@@ -720,8 +729,10 @@ invariant "pointer order"
   & offset(q.cursor, q.oldest) <= offset(q.paid, q.oldest)
   & offset(q.paid, q.oldest) <= offset(q.write, q.oldest)
   & offset(q.write, q.oldest) <= CAPACITY
-  & offset(q.cursor, q.oldest) <= offset(q.replay_end, q.oldest)
-  & offset(q.replay_end, q.oldest) <= offset(q.write, q.oldest);
+  & offset(q.started, q.oldest) <= offset(q.replay_end, q.oldest)
+  & offset(q.replay_end, q.oldest) <= offset(q.write, q.oldest)
+  & (q.state = REPLAY -> offset(q.cursor, q.oldest) <= offset(q.replay_end, q.oldest))
+  & (q.state = NORMAL -> offset(q.replay_end, q.oldest) <= offset(q.cursor, q.oldest));
 
 invariant "framer holds the entry at S"
   held_valid -> (link = LINK_U0 & held.id = q.desc[slot(q.started)]
