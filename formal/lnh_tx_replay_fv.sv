@@ -482,8 +482,8 @@ module lnh_tx_replay_fv
       (unit_state != StDrain || (cursor_offset == 4'd0 && end_offset == 4'd0 && !in_flight)) &&
       (!(unit_state inside {StAdvWait, StAdvDrop}) ||
        (cursor_offset == 4'd0 && paid_offset == 4'd0 && end_offset == used && !in_flight)) &&
-      (unit_state != StNormal || (paid_offset == used && end_offset <= cursor_offset)) &&
-      (!(unit_state inside {StReplay, StLrty}) || cursor_offset <= end_offset) &&
+      (unit_state != StNormal || paid_offset == used) &&
+      (unit_state != StReplay || cursor_offset <= end_offset) &&
       (unit_state != StLrty || !in_flight) &&
       (!sending || paid_offset == used ||
        end_offset == used);
@@ -545,12 +545,17 @@ module lnh_tx_replay_fv
   // the checker's count of headers ever offered, against the replay end and the cursor
   logic [3:0] sent;
   assign sent = `LNH_TX_CHECKER.sent_ahead_q;
-  assign inv_sent = sent <= used && `LNH_TX_CHECKER.started_ahead_q <= sent &&
-      (unit_state == StDrain || sent <= cursor_offset || sent <= end_offset) &&
-      (!in_flight || flight_resend || sent == cursor_offset - 4'd1) &&
-      (!(unit_state == StNormal || (sending && cursor_offset > end_offset)) ||
-       (sent <= cursor_offset && sent + 4'(in_flight) >= cursor_offset)) &&
-      (!in_flight || !(4'(3'(flight_index - oldest_ptr[2:0])) < sent) || flight_resend);
+  // the replay end marks the entries that began and those buffered at the last entry to U0
+  logic [3:0] begun;
+  logic [3:0] buffered_at_entry;
+  logic [3:0] resend_end;
+  assign begun = `LNH_TX_CHECKER.started_ahead_q;
+  assign buffered_at_entry = `LNH_TX_CHECKER.entry_ahead_q;
+  assign resend_end = begun > buffered_at_entry ? begun : buffered_at_entry;
+  assign inv_sent = sent <= used && begun <= sent && buffered_at_entry <= used &&
+      (!sending || end_offset == resend_end) &&
+      (!(unit_state inside {StAdvWait, StAdvDrop}) || buffered_at_entry == used) &&
+      (!in_flight || flight_resend == (4'(3'(flight_index - oldest_ptr[2:0])) < end_offset));
 
   // credit granted since U0 entry, less the headers taken, against the unit's count and what it owes
   logic [3:0] session;

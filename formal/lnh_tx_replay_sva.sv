@@ -123,6 +123,7 @@ module lnh_tx_replay_sva
   logic [3:0] seq_next_q;
   logic [3:0] started_ahead_q;
   logic [3:0] sent_ahead_q;
+  logic [3:0] entry_ahead_q;
   logic [3:0] session_ahead_q;
   logic taken_valid_q;
   id_t taken_id_q;
@@ -174,6 +175,7 @@ module lnh_tx_replay_sva
       seq_next_q <= '0;
       started_ahead_q <= '0;
       sent_ahead_q <= '0;
+      entry_ahead_q <= '0;
       session_ahead_q <= '0;
       taken_valid_q <= 1'b0;
       taken_id_q <= '0;
@@ -192,6 +194,10 @@ module lnh_tx_replay_sva
           started_ahead_q, hdr_start_i && taken_valid_q, taken_id_q - ack_count, advance
       );
       sent_ahead_q <= ahead_after(sent_ahead_q, hdr_take, hdr_offset, advance);
+      // entries buffered at the last entry to U0
+      if (link_reset_i) entry_ahead_q <= '0;
+      else if (u0_entry_i) entry_ahead_q <= 4'(outstanding) - 4'(advance);
+      else entry_ahead_q <= ahead_after(entry_ahead_q, 1'b0, '0, advance);
       session_ahead_q <= u0_entry_i ? 4'd0 : ahead_after(
           session_ahead_q, hdr_take, hdr_offset, advance
       );
@@ -287,6 +293,7 @@ module lnh_tx_replay_sva
   logic watch_abort;
 
   assign watch_start = pkt_take && in_u0 && !u0_entry_i && sent_ahead_q == 4'(outstanding) &&
+      offer_ahead_q == 4'(outstanding) &&
       !lbad_pending_q && !lbad_withdraw && !rty_valid_o && !watch_q;
   assign watch_done = hdr_take && hdr_id == watch_id_q;
   assign watch_abort = !in_u0 || u0_entry_i || lbad_withdraw;
@@ -314,6 +321,7 @@ module lnh_tx_replay_sva
   logic seq_ok;
   logic first_ok;
   logic resend_ok;
+  logic resend_due;
   logic body_ok;
   logic credit_ok;
   logic offer_held;
@@ -323,8 +331,11 @@ module lnh_tx_replay_sva
   assign order_ok = 4'(hdr_offset) < 4'(outstanding) &&
       hdr_id == (restart_q ? ack_count : last_id_q + id_t'(1));
   assign seq_ok = hdr_lcw.seq == ((seq_next_q - 4'(accept_count - hdr_id)) & seq_mask);
-  assign first_ok = hdr_o.resend || 4'(hdr_offset) == sent_ahead_q;
-  assign resend_ok = (4'(hdr_offset) >= sent_ahead_q || hdr_o.resend) &&
+  // a header is resent when it has begun before or was buffered at the last entry to U0, and a header
+  // withdrawn before it began goes out again as a first transmission
+  assign resend_due = 4'(hdr_offset) < started_ahead_q || 4'(hdr_offset) < entry_ahead_q;
+  assign first_ok = hdr_o.resend || 4'(hdr_offset) >= started_ahead_q;
+  assign resend_ok = hdr_o.resend == resend_due &&
       hdr_lcw.dl == (hdr_entry_dl || hdr_o.resend) && hdr_o.slot == LNH_SLOT_W'(hdr_id >> 1);
   // the header as accepted, with only the Correction replaced once it has been written back
   assign hdr_fixed = fixed[hdr_id[2:0]];
