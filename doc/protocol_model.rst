@@ -28,7 +28,10 @@ its class.
 The transmitter sends a new header when it has a credit of the header's class. On LBAD it sends LRTY at once and
 resends every unacknowledged header from the oldest, with DL set. A resend consumes a credit only if the header
 has not yet consumed one since the last entry to U0. An LGOOD_n that is not for the oldest unacknowledged
-header, an LCRD_x out of letter order and an LCRD_x that would raise the count above four request Recovery.
+header, an LCRD_x out of letter order and an LCRD_x that would raise the count above four request Recovery. A
+header goes from the transmitter onto the link in one step, so nothing waits between the buffer and the link and
+no header can come between an LBAD and its LRTY. The framer's queue and the withdraw on LBAD are modeled in the
+pipeline model only.
 
 Recovery empties both queues and is followed by entry to U0 on both ends in one step. Each receiver clears its
 ignore state and failure count and sends LGOOD_n for the last header it received, then LCRD_x for each free
@@ -45,15 +48,31 @@ Pipeline model
 One rule firing is one clock cycle of ``lnh_tx_replay``. The model holds the Tx header buffer (eight entries
 with read latency 1), the descriptor and class tables, the pointers ``oldest``, ``started``, ``cursor``,
 ``paid``, ``replay_end`` and ``write``, both sequence counters, the credit and letter of each class, the state
-(OFF, ADV_WAIT, ADV_DROP, NORMAL, FINISH, LRTY, REPLAY), the captured link command, the read and output
-registers, the LRTY offer, the ready flags and the Recovery request. Every decision reads the registered values
-and this cycle's inputs, as the design states, and the register values for the next cycle are written at the
-end of the firing. The stalls and bypasses are those of the design and no others.
+(OFF, ADV_WAIT, ADV_DROP, NORMAL, LRTY, REPLAY), the captured link command, the read and output registers, the
+LRTY offer, the ready flags and the Recovery request. Every decision reads the registered values and this
+cycle's inputs, as the design states, and the register values for the next cycle are written at the end of the
+firing. The stalls and bypasses are those of the design and no others.
 
-The inputs chosen freely in each cycle are a new header offer, the framer starting the header it holds, the
-LRTY handshake, the arrival of the next link command and the partner freeing a buffer. The framer takes a
-header when it holds none. The partner checks each started header with the receiver rules of the message model
-and queues its LGOOD_n, LBAD and LCRD_x toward the transmitter. The link leaves U0 the cycle after a Recovery
+The framer holds at most one header taken from the output register, one packet in progress and one LRTY. It
+takes a header whenever it holds none, also while a packet is in progress, and starts the pool read of its DPP
+at once unless the reader is still busy with the packet in progress. Every header is a DPH, so each one waits
+for its read. The held header begins (its first symbol leaves, which advances ``started``) only between
+packets and with no LRTY waiting, and the partner then receives it. The packet in progress ends with the last
+beat of its DPP, which frees the reader.
+
+An LBAD that acts in NORMAL or REPLAY withdraws the header in the output register and the one being read, and
+LRTY is offered in the next cycle. The framer takes the LRTY as soon as it is offered and withdraws its held
+header in that cycle, in which no header begins. A withdrawn header that held the reader gives it back. The
+LRTY leaves at the first packet boundary, so only the packet in progress comes between the LBAD and the LRTY,
+and at most one header, one that begins in the cycle in which the LBAD acts. Taking the LRTY returns
+``cursor`` and ``started`` to ``oldest``. While headers are sent, ``replay_end`` never falls behind
+``started``, so it marks the headers that have begun. A withdrawn header that never began goes out after the
+LRTY with DL clear, and each DPH is read again from the pool.
+
+The inputs chosen freely in each cycle are a new header offer, a framer step (the held header begins, or the
+packet in progress ends), the PCS taking the LRTY, the arrival of the next link command and the partner freeing
+a buffer. The partner checks each header as it begins with the receiver rules of the message model and queues
+its LGOOD_n, LBAD and LCRD_x toward the transmitter. The link leaves U0 the cycle after a Recovery
 request, stays out for one cycle and then delivers ``u0_entry_i``, when the partner sends its advertisement.
 Faults are a lost link command, a corrupted header and an early timer expiry.
 
@@ -85,7 +104,7 @@ Sizes
      - 16
      - 2
      - 1 (Type 1), 2 (Type 2)
-     - 3 each way
+     - 2 each way
      - 2
      - not limited
    * - ``lnh_replay_pipe_gen1``
@@ -103,9 +122,10 @@ Sizes
      - 2
      - 8
 
-Headers alternate between Type 1 and Type 2 on Gen 2, so the third header waits for a returned Type 1 credit
-whenever the partner still holds the first. The message model starts its sequence numbers so that the last header
-carries sequence number 0, which puts the wrap from the modulus minus one to 0 inside every run. Each direction of
+Headers alternate between Type 1 and Type 2 on Gen 2, so in the pipeline model the third header waits for a
+returned Type 1 credit whenever the partner still holds the first. The message model starts its sequence numbers
+so that the last header carries sequence number 0, which puts the wrap from the modulus minus one to 0 inside
+every run. Each direction of
 the message model holds up to 12 messages, and the link-command queue of the pipeline model holds up to 6. An
 overflow is reported as an error, so the bound never hides a behavior.
 
@@ -137,20 +157,41 @@ Checks
    * - No exit from ignore-until-LRTY except through LRTY or the U0-entry clear (design review R7)
      - message
      - Invariant that the ignore state is set only after an LBAD sent in the same U0 session
-   * - DL on every resend
+   * - DL exactly on resends
      - pipeline
-     - Assertion at the partner that a header already started carries DL
+     - Assertion at the partner that a header carries DL exactly when it began before or was buffered at the
+       last entry to U0
+   * - Nothing but the packet in progress between LBAD and LRTY
+     - pipeline
+     - Assertion at the partner that no header begins after the cycle in which the LBAD acts and before its
+       LRTY leaves
+   * - The framer and the unit agree on the withdrawn headers
+     - pipeline
+     - Invariant that a header held by the framer is the entry at ``started``, with its sequence number, and
+       invariant that in NORMAL and REPLAY the entries from ``started`` to ``cursor`` are exactly those in the
+       read stage, the output register and the framer
+   * - Pool read released
+     - pipeline
+     - Invariant that the reader works only for the held header or the packet in progress, and assertion that
+       every DPP leaves with its own read
+   * - Deadlock
+     - both
+     - Rumur deadlock detection (``stuck``)
    * - Sequence number written with the header
      - pipeline
      - Assertion at the partner on every started header
    * - Pointer order
      - pipeline
      - Invariant on offsets from ``oldest`` that started, cursor, paid and write are in that order, write is at
-       most the window, and cursor is at most replay_end, which is at most write
+       most the window, started is at most replay_end, which is at most write, and cursor is at most
+       replay_end in REPLAY and at least replay_end in NORMAL
    * - Unexpected messages
      - both
-     - Error on LBAD before the advertisement or in FINISH, LRTY and ADV_DROP, LRTY while the receiver is not
+     - Error on LBAD before the advertisement or in LRTY and ADV_DROP, LRTY while the receiver is not
        ignoring, an advertisement outside the window and a header without a credit
+
+A copy of the pipeline model with the rule before the withdraw, in which the framer sends its held header ahead
+of the LRTY, fails the check that nothing but the packet in progress comes between LBAD and LRTY (see Results).
 
 Each run must also reach these scenarios (Rumur ``cover``, which fails the run when never reached):
 
@@ -174,12 +215,20 @@ Each run must also reach these scenarios (Rumur ``cover``, which fails the run w
      - pipeline
    * - Recovery during a replay, followed by full release
      - pipeline
+   * - LBAD withdraws the header in the read stage or the output register, followed by full release
+     - pipeline
+   * - LRTY withdraws a held header while a packet is in progress, followed by full release
+     - pipeline
+   * - LRTY withdraws a held DPH whose pool read has started, followed by full release
+     - pipeline
 
 Results
 =======
 
 Every run below passed with no error, every liveness property proved and every scenario reached. The figures
-are those printed by ``make model`` on two threads.
+are those printed by one ``taskset -c 2-7 make model`` run on two threads, which took 652 s in all. The machine
+was shared with other jobs and with a ``make formal`` run on the same cores, at a load average of 23 at the start
+and 29 at the end on eight cores, so the times are wall times under load.
 
 .. list-table::
    :header-rows: 1
@@ -190,20 +239,24 @@ are those printed by ``make model`` on two threads.
      - Time (s)
    * - ``lnh_link_gen1``
      - 561,029
-     - 20
+     - 40
    * - ``lnh_link_gen2``
-     - 3,578,631
-     - 163
+     - 915,391
+     - 70
    * - ``lnh_replay_pipe_gen1``
-     - 46,034
-     - 28
+     - 178,471
+     - 247
    * - ``lnh_replay_pipe_gen2``
-     - 25,816
-     - 38
+     - 76,486
+     - 193
 
-No counterexample to the protocol rules was found at these sizes. Three faults applied to copies of the models
-show that the checks can fail. These are deliberate test faults, they are not part of any run, and no make target
-applies them.
+The pipeline runs grew from 46,034 and 25,816 states with the framer's held header, packet in progress, pool
+read and LRTY slot. ``lnh_replay_pipe_gen1`` is the closest to the limit of 300 s.
+
+No counterexample to the protocol rules was found at these sizes. The faults below, each applied to a copy of a
+model, show that the checks can fail. These are deliberate test faults, they are not part of any run, and no make
+target applies them. The first two were run on the message model as it is now, the others on the Gen 1 pipeline
+model with the withdraw.
 
 .. list-table::
    :header-rows: 1
@@ -220,10 +273,23 @@ applies them.
    * - Good header with a wrong sequence number requests Recovery instead of drawing LBAD
      - ``lnh_link_gen1``
      - The scenario of a sequence mismatch at the wrap is never reached.
-   * - ``replay_end`` set from ``cursor`` when LBAD acts in REPLAY
+   * - The rule before the withdraw: the framer keeps its held header and takes the LRTY only once that header
+       has begun
      - ``lnh_replay_pipe_gen1``
-     - The pointer-order invariant fails when the LBAD acts in the cycle of a read issue, because ``cursor``
-       moves past ``replay_end``.
+     - The check that nothing but the packet in progress comes between LBAD and LRTY fails after 4,509 states
+       in 2 s. Header 0 is corrupted, and the LBAD acts while the framer takes header 1, which then begins after
+       header 0 and ahead of the LRTY.
+   * - ``replay_end`` follows ``cursor`` in NORMAL, as before the withdraw
+     - ``lnh_replay_pipe_gen1``
+     - The DL check fails after 3,918 states in 1 s, because a withdrawn header that never began goes out with
+       DL set.
+   * - A withdrawn DPH keeps its pool read
+     - ``lnh_replay_pipe_gen1``
+     - The pool-read invariant fails after 5,572 states in 2 s.
+   * - The output register is not withdrawn on LBAD
+     - ``lnh_replay_pipe_gen1``
+     - The framer takes the stale header after the LRTY, and the invariant that it holds the entry at
+       ``started`` fails after 4,262 states in 2 s.
 
 Rules decided for the models
 ============================
@@ -240,13 +306,22 @@ interface specification now gives. They also needed the following rules, which t
 * A link command that reaches the act stage of ``lnh_tx_replay`` in the cycle of ``u0_entry_i`` is discarded.
   The models lose every message in flight at Recovery, so they never act on a command while the link is out of
   U0. The unit processes LGOOD_n and LCRD_x there and discards LBAD.
-* LBAD that arrives in ADV_WAIT, ADV_DROP, FINISH or LRTY, and LRTY that arrives while the receiver is not
+* LBAD that arrives in ADV_WAIT, ADV_DROP or LRTY, and LRTY that arrives while the receiver is not
   ignoring, cannot come from a conforming partner, because the receiver sends nothing between its LBAD and the
   LRTY and every queue is emptied by Recovery. The models treat them as errors and never reach them. The RTL
   ignores them.
 * The bypass for LGOOD acting in the cycle of the LRTY handshake cannot be reached with a conforming partner,
   because the LGOOD_n for every header before the failed one precedes the LBAD on the link. The RTL keeps the
   bypass, and only the unit testbench of ``lnh_tx_replay``, which drives the two inputs together, reaches it.
+* The packet in progress is the one that has begun by the end of the cycle in which the LBAD acts. The framer
+  learns of the LBAD only when it takes the LRTY one cycle later, so a held header can still begin in the cycle
+  of the act. In the next cycle the LRTY is always taken, because the framer's LRTY slot is empty whenever an
+  LBAD acts (the partner sends no LBAD before it has received the previous LRTY).
+* A withdrawn header that never began is sent after the LRTY with DL clear, as the Transmitting headers section
+  of the interface specification states. ``replay_end`` therefore follows ``started`` and no longer
+  ``cursor``.
+* A header read in the cycle in which the LBAD acts is withdrawn too. Its read has already advanced ``cursor``
+  and, in a replay after entry to U0, consumed a credit, which its resend then does not consume again.
 * A header accepted in the cycle of ``u0_entry_i`` would lie after ``replay_end``, which is set from ``write``
   before the accept. This cannot happen, because the LTSSM reports a state other than U0 for at least one cycle
   before every entry to U0, and the ready flags are cleared in that cycle.
@@ -256,14 +331,19 @@ Limits
 
 The models leave out the following. They are not cut down for run time except where stated.
 
-* The Gen 1 message model carries two headers in each direction instead of three, because with three it does
-  not finish within the five-minute limit of ``make model``.
+* The message model carries two headers in each direction instead of three, because with three it does not finish
+  within the five-minute limit of ``make model`` on the loaded machine (with three, Gen 2 took 166 s while the
+  load average rose to 24, and did not finish in 300 s at a load average near 30). It therefore never has a header
+  wait for a credit of its class while the other class has one. The pipeline model keeps three headers.
 * Both models allow at most two faults per run, to keep every run well within that limit.
 * The sequence window never holds more than three headers, so a window near the modulus (the Gen 1 window of
   seven) is not exercised.
 * DPPs, the Length replica, framing, SKP, the deframer and the framer's ordering of link commands at packet
   boundaries are not modeled. In the message model a receiver's LGOOD_n or LBAD may follow or precede its own
-  transmitter's next header in any order.
+  transmitter's next header in any order. In the pipeline model a DPP is reduced to the reader being busy, a
+  packet to the cycles from its first symbol to its end, and the link command order to LRTY going ahead of
+  the next header. The framer's own delay between a header beginning and ``hdr_start_i`` is not modeled, and
+  every header is a DPH.
 * Both ends enter Recovery and U0 together, and Recovery loses every message in flight. The link going down
   (DRAIN in ``lnh_tx_replay``), Polling with a reset partner, and the low-power states are not modeled in
   these two models.
@@ -387,7 +467,7 @@ Results
 -------
 
 The run below passed with no error, the liveness property proved and every scenario reached. The figures are
-those printed by ``make model-lnh_lpm`` on two threads.
+those printed by the ``make model`` run of the Results section above.
 
 .. list-table::
    :header-rows: 1
@@ -398,7 +478,7 @@ those printed by ``make model-lnh_lpm`` on two threads.
      - Time (s)
    * - ``lnh_lpm``
      - 704,496
-     - 16
+     - 36
 
 Removing PM_LC_TIMER from a copy of the model gives a deadlock after one lost command, so the deadlock check can
 fail.
