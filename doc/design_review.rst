@@ -574,3 +574,27 @@ These cases were found by a test of the suite that failed, not by a review.
        of a start set, and DL after the LRTY marks exactly the headers that had begun.
      - ``tx_link_lbad`` (fails on the RTL before the fix), ``link_loopback``, ``tx_replay_directed``,
        ``top_cut_replay``
+
+Cases from the models and proofs
+================================
+
+These cases were found by a Rumur model or a SymbiYosys proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - With the withdraw on LBAD, the specification had a withdrawn header that never began carry DL, while
+       ``lnh_tx_replay`` sent it with DL clear, because ``replay_end`` follows the started headers. The bounded
+       transmit proof failed ``p_resend_dl`` 14 cycles from reset: header 0, taken by the framer in the cycle in
+       which the LBAD acted and withdrawn with the LRTY, was offered again without the resend flag.
+     - medium
+     - The specification now sets DL after the LRTY exactly on headers that had begun, were buffered at the last
+       entry to U0 or carried DL when received. The transmit checker and the pipeline model check that rule.
+     - ``make formal`` (``p_resend_dl``), ``make model`` (DL check of ``lnh_replay_pipe``)
