@@ -482,8 +482,8 @@ module lnh_tx_replay_fv
       (unit_state != StDrain || (cursor_offset == 4'd0 && end_offset == 4'd0 && !in_flight)) &&
       (!(unit_state inside {StAdvWait, StAdvDrop}) ||
        (cursor_offset == 4'd0 && paid_offset == 4'd0 && end_offset == used && !in_flight)) &&
-      (unit_state != StNormal || paid_offset == used) &&
-      (unit_state != StReplay || cursor_offset <= end_offset) &&
+      (unit_state != StNormal || (paid_offset == used && end_offset <= cursor_offset)) &&
+      (!(unit_state inside {StReplay, StLrty}) || cursor_offset <= end_offset) &&
       (unit_state != StLrty || !in_flight) &&
       (!sending || paid_offset == used ||
        end_offset == used);
@@ -545,17 +545,29 @@ module lnh_tx_replay_fv
   // the checker's count of headers ever offered, against the replay end and the cursor
   logic [3:0] sent;
   assign sent = `LNH_TX_CHECKER.sent_ahead_q;
-  // the replay end marks the entries that began and those buffered at the last entry to U0
-  logic [3:0] begun;
+  // the replay end marks the entries offered before, withdrawn ones included, and those buffered at the
+  // last entry to U0
+  logic [3:0] offered_before;
   logic [3:0] buffered_at_entry;
   logic [3:0] resend_end;
-  assign begun = `LNH_TX_CHECKER.started_ahead_q;
+  logic [3:0] flight_offset;
+  logic fresh_offer;
+  assign offered_before = `LNH_TX_CHECKER.offered_ahead_q;
   assign buffered_at_entry = `LNH_TX_CHECKER.entry_ahead_q;
-  assign resend_end = begun > buffered_at_entry ? begun : buffered_at_entry;
-  assign inv_sent = sent <= used && begun <= sent && buffered_at_entry <= used &&
-      (!sending || end_offset == resend_end) &&
+  assign resend_end = offered_before > buffered_at_entry ? offered_before : buffered_at_entry;
+  assign flight_offset = 4'(3'(flight_index - oldest_ptr[2:0]));
+  assign fresh_offer = u_dut.hdr_valid_q && !`LNH_TX_CHECKER.offer_pending_q;
+  assign inv_sent = sent <= offered_before && offered_before <= used &&
+      `LNH_TX_CHECKER.started_ahead_q <= sent && buffered_at_entry <= used &&
+      (unit_state != StNormal ||
+       ((offered_before == cursor_offset || (in_flight && offered_before + 4'd1 == cursor_offset)) &&
+        buffered_at_entry <= cursor_offset)) &&
+      (!(unit_state inside {StLrty, StReplay}) || end_offset == resend_end) &&
       (!(unit_state inside {StAdvWait, StAdvDrop}) || buffered_at_entry == used) &&
-      (!in_flight || flight_resend == (4'(3'(flight_index - oldest_ptr[2:0])) < end_offset));
+      (!(u_dut.rd_pending_q || fresh_offer) ||
+       flight_resend == (flight_offset < offered_before || flight_offset < buffered_at_entry)) &&
+      (!u_dut.hdr_valid_q || fresh_offer || flight_resend == `LNH_TX_CHECKER.offer_due_q) &&
+      (!in_flight || !(flight_offset < sent) || flight_resend);
 
   // credit granted since U0 entry, less the headers taken, against the unit's count and what it owes
   logic [3:0] session;
@@ -617,6 +629,7 @@ module lnh_tx_replay_fv
       (!patch_valid_q[1] || cool_q == 2'd1) && (!patch_valid_q[1] || !patch_valid_q[0] || patch_id_q[1] != patch_id_q[0]);
 
   assign inv_history = `LNH_TX_CHECKER.in_u0_q == (state_prev_q == LNH_LS_U0) &&
+      (!`LNH_TX_CHECKER.withdraw_q || !in_flight) &&
       (!(unit_state inside {StDrain, StAdvWait, StAdvDrop}) ||
        (`LNH_TX_CHECKER.restart_q && !taken_valid_q && !pending_q)) &&
       (unit_state != StDrain || !`LNH_TX_CHECKER.lbad_pending_q) &&

@@ -124,6 +124,7 @@ module lnh_tx_replay_sva
   logic [3:0] started_ahead_q;
   logic [3:0] sent_ahead_q;
   logic [3:0] entry_ahead_q;
+  logic [3:0] offered_ahead_q;
   logic [3:0] session_ahead_q;
   logic taken_valid_q;
   id_t taken_id_q;
@@ -176,6 +177,7 @@ module lnh_tx_replay_sva
       started_ahead_q <= '0;
       sent_ahead_q <= '0;
       entry_ahead_q <= '0;
+      offered_ahead_q <= '0;
       session_ahead_q <= '0;
       taken_valid_q <= 1'b0;
       taken_id_q <= '0;
@@ -194,6 +196,7 @@ module lnh_tx_replay_sva
           started_ahead_q, hdr_start_i && taken_valid_q, taken_id_q - ack_count, advance
       );
       sent_ahead_q <= ahead_after(sent_ahead_q, hdr_take, hdr_offset, advance);
+      offered_ahead_q <= ahead_after(offered_ahead_q, hdr_valid_o, hdr_offset, advance);
       // entries buffered at the last entry to U0
       if (link_reset_i) entry_ahead_q <= '0;
       else if (u0_entry_i) entry_ahead_q <= 4'(outstanding) - 4'(advance);
@@ -252,6 +255,8 @@ module lnh_tx_replay_sva
   logic   rty_pending_q;
   logic   in_u0_q;
   logic [3:0] offer_ahead_q;
+  logic   offer_due_q;
+  logic   resend_due;
 
   assign offer = '{
           stamp: hdr_stamp,
@@ -270,11 +275,13 @@ module lnh_tx_replay_sva
       withdraw_q <= 1'b0;
       rty_pending_q <= 1'b0;
       offer_ahead_q <= '0;
+      offer_due_q <= 1'b0;
     end else begin
       offer_q <= offer;
       in_u0_q <= in_u0;
       offer_pending_q <= hdr_valid_o && !hdr_ready_i && in_u0;
       withdraw_q <= lbad_withdraw;
+      if (offer_fresh) offer_due_q <= resend_due;
       rty_pending_q <= rty_valid_o && !rty_ready_i && in_u0;
       offer_ahead_q <= (rty_take || u0_entry_i || link_reset_i) ? 4'd0 :
           ahead_after(offer_ahead_q, hdr_valid_o, hdr_offset, advance);
@@ -321,7 +328,6 @@ module lnh_tx_replay_sva
   logic seq_ok;
   logic first_ok;
   logic resend_ok;
-  logic resend_due;
   logic body_ok;
   logic credit_ok;
   logic offer_held;
@@ -331,10 +337,10 @@ module lnh_tx_replay_sva
   assign order_ok = 4'(hdr_offset) < 4'(outstanding) &&
       hdr_id == (restart_q ? ack_count : last_id_q + id_t'(1));
   assign seq_ok = hdr_lcw.seq == ((seq_next_q - 4'(accept_count - hdr_id)) & seq_mask);
-  // a header is resent when it has begun before or was buffered at the last entry to U0, and a header
-  // withdrawn before it began goes out again as a first transmission
-  assign resend_due = 4'(hdr_offset) < started_ahead_q || 4'(hdr_offset) < entry_ahead_q;
-  assign first_ok = hdr_o.resend || 4'(hdr_offset) >= started_ahead_q;
+  // a header is resent when it was offered before, withdrawn offers included, or was buffered at the last
+  // entry to U0
+  assign resend_due = 4'(hdr_offset) < offered_ahead_q || 4'(hdr_offset) < entry_ahead_q;
+  assign first_ok = hdr_o.resend || 4'(hdr_offset) == offered_ahead_q;
   assign resend_ok = hdr_o.resend == resend_due &&
       hdr_lcw.dl == (hdr_entry_dl || hdr_o.resend) && hdr_o.slot == LNH_SLOT_W'(hdr_id >> 1);
   // the header as accepted, with only the Correction replaced once it has been written back
@@ -376,9 +382,9 @@ module lnh_tx_replay_sva
   p_hdr_seq :
   assert property (@(posedge clk_i) !rst_ni || !hdr_take || seq_ok);
   p_first_in_order :
-  assert property (@(posedge clk_i) !rst_ni || !hdr_take || first_ok);
+  assert property (@(posedge clk_i) !rst_ni || !offer_fresh || first_ok);
   p_resend_dl :
-  assert property (@(posedge clk_i) !rst_ni || !hdr_take || resend_ok);
+  assert property (@(posedge clk_i) !rst_ni || !offer_fresh || resend_ok);
   p_hdr_body :
   assert property (@(posedge clk_i) !rst_ni || !hdr_take || body_ok);
   p_corr_resend :
@@ -441,10 +447,10 @@ module lnh_tx_replay_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> seq_ok)
   else $error("header %0d carries sequence number %0d", hdr_id, hdr_lcw.seq);
   a_first_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take && !hdr_o.resend |-> first_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_fresh && !hdr_o.resend |-> first_ok)
   else $error("first transmission of header %0d out of order", hdr_id);
   a_resend_dl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> resend_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_fresh |-> resend_ok)
   else $error("header %0d resent without DL or with the wrong slot", hdr_id);
   a_hdr_body :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> body_ok)

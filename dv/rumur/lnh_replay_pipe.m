@@ -184,8 +184,6 @@ var c : class_t;
 begin
   assert h.seq = seq_of(h.id) "header sent with a wrong sequence number";
   assert !lbad_open "header started between the LBAD and its LRTY";
-  assert h.dl = dl_due[h.id] "DL not set exactly on a header that began before or was buffered at U0 entry";
-  dl_due[h.id] := true;
 
   if partner.ignore then
     return;
@@ -422,8 +420,10 @@ begin
 
   -- read issue
   need_credit := q.cursor = q.paid & q.paid != q.write;
+  -- no read starts while an LBAD arrives or acts, so every header read out when it acts is offered
   read := (q.state = NORMAL | q.state = REPLAY) & table_enable & q.cursor != q.write
-          & !q.rd_pending & !q.hdr_valid;
+          & !q.rd_pending & !q.hdr_valid & !(q.lc_valid & q.lc.kind = LBAD)
+          & !(lc_in_valid & lc_in.kind = LBAD);
   if read & need_credit then
     read := q.credit[q.cls[slot(q.cursor)]] > 0;
   endif;
@@ -456,11 +456,9 @@ begin
   d.paid := (q.paid + (accept ? 1 : 0) + ((read & need_credit) ? 1 : 0)) % 16;
   d.oldest_seq := (q.oldest_seq + (advance ? 1 : 0)) % SEQ_MOD;
   d.next_seq := (q.next_seq + (accept ? 1 : 0)) % SEQ_MOD;
-  -- The replay end never falls behind the started headers while headers are sent, so a withdrawn
-  -- header that never began goes out after the LRTY with DL clear.
-  if (q.state = NORMAL | q.state = LRTY | q.state = REPLAY)
-     & offset(d.started, d.oldest) > offset(q.replay_end, d.oldest) then
-    d.replay_end := d.started;
+  -- the replay end follows the cursor in NORMAL, so a withdrawn header carries DL after the LRTY
+  if q.state = NORMAL then
+    d.replay_end := d.cursor;
   endif;
 
   if u0_entry then
@@ -536,6 +534,9 @@ begin
 
   -- pipeline B format
   if q.rd_pending then
+    assert q.rd_resend = dl_due[q.ram[q.rd_addr].id]
+      "DL not set exactly on a header offered before or buffered at U0 entry";
+    dl_due[q.ram[q.rd_addr].id] := true;
     d.hdr.id := q.ram[q.rd_addr].id;
     d.hdr.seq := q.ram[q.rd_addr].seq;
     d.hdr.dl := q.rd_resend;
