@@ -595,6 +595,7 @@ These cases were found by a Rumur model or a SymbiYosys proof.
        transmit proof failed ``p_resend_dl`` 14 cycles from reset: header 0, taken by the framer in the cycle in
        which the LBAD acted and withdrawn with the LRTY, was offered again without the resend flag.
      - medium
-     - The specification now sets DL after the LRTY exactly on headers that had begun, were buffered at the last
-       entry to U0 or carried DL when received. The transmit checker and the pipeline model check that rule.
+     - ``replay_end`` follows the cursor in NORMAL again, and no read starts while an LBAD arrives or acts, so
+       every header read out before the LBAD is resent with DL, withdrawn ones included, as the specification
+       states. The transmit checker and the pipeline model check that rule.
      - ``make formal`` (``p_resend_dl``), ``make model`` (DL check of ``lnh_replay_pipe``)

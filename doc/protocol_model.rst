@@ -60,14 +60,14 @@ for its read. The held header begins (its first symbol leaves, which advances ``
 packets and with no LRTY waiting, and the partner then receives it. The packet in progress ends with the last
 beat of its DPP, which frees the reader.
 
-An LBAD that acts in NORMAL or REPLAY withdraws the header in the output register and the one being read, and
-LRTY is offered in the next cycle. The framer takes the LRTY as soon as it is offered and withdraws its held
-header in that cycle, in which no header begins. A withdrawn header that held the reader gives it back. The
-LRTY leaves at the first packet boundary, so only the packet in progress comes between the LBAD and the LRTY,
-and at most one header, one that begins in the cycle in which the LBAD acts. Taking the LRTY returns
-``cursor`` and ``started`` to ``oldest``. While headers are sent, ``replay_end`` never falls behind
-``started``, so it marks the headers that have begun. A withdrawn header that never began goes out after the
-LRTY with DL clear, and each DPH is read again from the pool.
+No read starts while an LBAD arrives or acts, so the read stage is empty when it acts. An LBAD that acts in
+NORMAL or REPLAY withdraws the header in the output register, and LRTY is offered in the next cycle. The framer
+takes the LRTY as soon as it is offered and withdraws its held header in that cycle, in which no header begins.
+A withdrawn header that held the reader gives it back. The LRTY leaves at the first packet boundary, so only the
+packet in progress comes between the LBAD and the LRTY, and at most one header, one that begins in the cycle in
+which the LBAD acts. Taking the LRTY returns ``cursor`` and ``started`` to ``oldest``. ``replay_end`` follows
+``cursor`` in NORMAL and so marks every header read out, and a withdrawn header is resent after the LRTY with DL
+set like the rest. Each DPH is read again from the pool.
 
 The inputs chosen freely in each cycle are a new header offer, a framer step (the held header begins, or the
 packet in progress ends), the PCS taking the LRTY, the arrival of the next link command and the partner freeing
@@ -159,8 +159,8 @@ Checks
      - Invariant that the ignore state is set only after an LBAD sent in the same U0 session
    * - DL exactly on resends
      - pipeline
-     - Assertion at the partner that a header carries DL exactly when it began before or was buffered at the
-       last entry to U0
+     - Assertion at every header read into the output register that it carries DL exactly when it was offered
+       before, withdrawn offers included, or was buffered at the last entry to U0
    * - Nothing but the packet in progress between LBAD and LRTY
      - pipeline
      - Assertion at the partner that no header begins after the cycle in which the LBAD acts and before its
@@ -226,9 +226,9 @@ Results
 =======
 
 Every run below passed with no error, every liveness property proved and every scenario reached. The figures
-are those printed by one ``taskset -c 2-7 make model`` run on two threads, which took 652 s in all. The machine
-was shared with other jobs and with a ``make formal`` run on the same cores, at a load average of 23 at the start
-and 29 at the end on eight cores, so the times are wall times under load.
+are those printed by one ``taskset -c 2-7 make model`` run on two threads, which took 531 s in all. The machine
+was shared with other jobs and with a ``make formal`` run on the same cores, at a one-minute load average between
+33 and 38 on eight cores throughout, so the times are wall times under load.
 
 .. list-table::
    :header-rows: 1
@@ -242,16 +242,17 @@ and 29 at the end on eight cores, so the times are wall times under load.
      - 40
    * - ``lnh_link_gen2``
      - 915,391
-     - 70
+     - 72
    * - ``lnh_replay_pipe_gen1``
-     - 178,471
-     - 247
+     - 171,287
+     - 177
    * - ``lnh_replay_pipe_gen2``
-     - 76,486
-     - 193
+     - 71,579
+     - 163
 
 The pipeline runs grew from 46,034 and 25,816 states with the framer's held header, packet in progress, pool
-read and LRTY slot. ``lnh_replay_pipe_gen1`` is the closest to the limit of 300 s.
+read and LRTY slot. ``lnh_replay_pipe_gen1`` is the closest to the limit of 300 s, and took 247 s in an earlier run of the same
+kind.
 
 No counterexample to the protocol rules was found at these sizes. The faults below, each applied to a copy of a
 model, show that the checks can fail. These are deliberate test faults, they are not part of any run, and no make
@@ -276,20 +277,20 @@ model with the withdraw.
    * - The rule before the withdraw: the framer keeps its held header and takes the LRTY only once that header
        has begun
      - ``lnh_replay_pipe_gen1``
-     - The check that nothing but the packet in progress comes between LBAD and LRTY fails after 4,509 states
-       in 2 s. Header 0 is corrupted, and the LBAD acts while the framer takes header 1, which then begins after
+     - The check that nothing but the packet in progress comes between LBAD and LRTY fails after 4,938 states
+       in 1 s. Header 0 is corrupted, and the LBAD acts while the framer takes header 1, which then begins after
        header 0 and ahead of the LRTY.
-   * - ``replay_end`` follows ``cursor`` in NORMAL, as before the withdraw
+   * - ``replay_end`` follows ``started`` instead of ``cursor``, so that only headers that began are resent
+       with DL
      - ``lnh_replay_pipe_gen1``
-     - The DL check fails after 3,918 states in 1 s, because a withdrawn header that never began goes out with
-       DL set.
+     - The DL check fails after 13,523 states in 5 s, because a withdrawn header goes out again without DL.
    * - A withdrawn DPH keeps its pool read
      - ``lnh_replay_pipe_gen1``
-     - The pool-read invariant fails after 5,572 states in 2 s.
+     - The pool-read invariant fails after 4,409 states in 1 s.
    * - The output register is not withdrawn on LBAD
      - ``lnh_replay_pipe_gen1``
-     - The framer takes the stale header after the LRTY, and the invariant that it holds the entry at
-       ``started`` fails after 4,262 states in 2 s.
+     - The invariant that the entries from ``started`` to ``cursor`` are in the read stage, the output register
+       and the framer fails after 13,087 states in 4 s.
 
 Rules decided for the models
 ============================
@@ -317,11 +318,10 @@ interface specification now gives. They also needed the following rules, which t
   learns of the LBAD only when it takes the LRTY one cycle later, so a held header can still begin in the cycle
   of the act. In the next cycle the LRTY is always taken, because the framer's LRTY slot is empty whenever an
   LBAD acts (the partner sends no LBAD before it has received the previous LRTY).
-* A withdrawn header that never began is sent after the LRTY with DL clear, as the Transmitting headers section
-  of the interface specification states. ``replay_end`` therefore follows ``started`` and no longer
-  ``cursor``.
-* A header read in the cycle in which the LBAD acts is withdrawn too. Its read has already advanced ``cursor``
-  and, in a replay after entry to U0, consumed a credit, which its resend then does not consume again.
+* A withdrawn header counts as a resend and carries DL, as the Transmitting headers section of the interface
+  specification states. ``replay_end`` therefore follows ``cursor`` in NORMAL, as before the withdraw.
+* No read starts in the cycle in which an LBAD arrives or in the cycle in which it acts, so the read stage is
+  empty when it acts and every header counted in ``cursor`` has been offered.
 * A header accepted in the cycle of ``u0_entry_i`` would lie after ``replay_end``, which is set from ``write``
   before the accept. This cannot happen, because the LTSSM reports a state other than U0 for at least one cycle
   before every entry to U0, and the ready flags are cleared in that cycle.
@@ -478,7 +478,7 @@ those printed by the ``make model`` run of the Results section above.
      - Time (s)
    * - ``lnh_lpm``
      - 704,496
-     - 36
+     - 27
 
 Removing PM_LC_TIMER from a copy of the model gives a deadlock after one lost command, so the deadlock check can
 fail.
