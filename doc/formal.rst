@@ -15,8 +15,9 @@ the checker. Without the define the checker holds the same property as concurren
 unit in the Verilator tests ``rx_ack_sva`` and ``tx_replay_sva`` (``dv/formal_sva``). These tests run the same
 harness with random choices for 200,000 cycles from seed 1. A run fails if the random partner leads to fewer
 than 1,000 accepted headers (receive), or to fewer than 2,000 releases, 20 replays, 200 LMP acknowledgments, 20
-resends with a written-back Correction and 20 write-backs that reach a resend already in the read stage or the
-output register of ``lnh_tx_replay`` (transmit). The transmit test also checks every invariant of the transmit
+resends with a written-back Correction, 20 write-backs that reach a resend already in the read stage or the
+output register of ``lnh_tx_replay``, 20 held headers withdrawn by LRTY and 20 headers withdrawn from the output
+register or the read stage by LBAD (transmit). The transmit test also checks every invariant of the transmit
 proof in every cycle.
 
 Method
@@ -44,10 +45,11 @@ restart of the cursor. It predicts in every cycle whether the oldest entry is ac
 copy that a write-back has reached. The harness holds a second copy of the model, from which its partner takes
 the window for LGOOD_n and its patch stage the sequence numbers.
 
-The checker further keeps how many of the oldest buffered entries have ever been started or offered, and how many
-have been offered since the last entry to U0. It counts the valid LCRD_x per class (expected letter and a count
-below four) less the headers sent for the first time in the current U0 period, which is the credit the partner has
-actually granted.
+The checker further keeps how many of the oldest buffered entries have ever been started or taken by the framer,
+how many have been taken since the last entry to U0, how many were buffered at the last entry to U0, and how many
+have been offered since the last LRTY or entry to U0, counting offers that an LBAD withdrew. It counts the valid
+LCRD_x per class (expected letter and a count below four) less the headers sent for the first time in the current
+U0 period, which is the credit the partner has actually granted.
 
 Environment
 ===========
@@ -89,7 +91,9 @@ The transmit harness assumes the following.
   (``hdr_start_i``) in a later cycle. The first symbol of the start set leaves in the cycle of the start or in
   any later one, and the framer takes its next header no earlier than three cycles after that symbol. LRTY is
   taken at any time in U0, so a resend can be read out and wait in the unit while the first transmission of the
-  same copy has not yet begun to leave. The framer drops what it holds when the link leaves U0, and a start set
+  same copy has not yet begun to leave. Taking LRTY withdraws the held header unless it starts in that cycle.
+  The framer reports a start one cycle after its start set begins, so a start in the cycle of the LRTY handshake
+  is one that began before it. The framer drops what it holds when the link leaves U0, and a start set
   whose first symbol has not left by then draws no write-back. ``rty_ready_i``, ``tick_i`` and
   ``wait_credit_i`` are free.
 
@@ -158,10 +162,11 @@ Properties
    * - ``p_hdr_seq``
      - the sequence number in the LCW is the one given at acceptance, counting from 0 after each link reset
    * - ``p_first_in_order``
-     - a header without the resend flag is the next entry never offered before
+     - a header offered without the resend flag is the next entry never offered before
    * - ``p_resend_dl``
-     - a header offered before carries the resend flag, DL equals the entry's DL or the resend flag, and the
-       slot is the descriptor divided by two
+     - when a header is first offered, the resend flag is set exactly on an entry offered before, withdrawn
+       offers included, or buffered at the last entry to U0. DL equals the entry's DL or the resend flag, and
+       the slot is the descriptor divided by two.
    * - ``p_hdr_body``
      - DW0 to DW2 of every header taken are those accepted, except that the Correction field of an ITP copy holds
        the written-back value once a write-back has named the copy while it was buffered. ``corr_fixed``, ``itp``,
@@ -178,9 +183,20 @@ Properties
    * - ``p_u0_only``
      - a header or LRTY is offered only if the link was in U0 in the previous cycle and is not entering U0
    * - ``p_hdr_held``, ``p_rty_held``
-     - an offered header or LRTY stays unchanged until taken while the link stays in U0
+     - an offered header or LRTY stays unchanged until taken while the link stays in U0. An offered header is
+       withdrawn in the cycle after an LBAD acts.
    * - ``p_rty_after_lbad``
-     - LRTY is offered only after an LBAD acted since the last LRTY or entry to U0
+     - LRTY is offered only after an LBAD acted in U0 outside the advertisement wait and drop since the last
+       LRTY or entry to U0
+   * - ``p_withdraw``
+     - from the cycle after such an LBAD acts until its LRTY is taken, no header is offered
+   * - ``p_rty_prompt``
+     - over the same cycles LRTY is offered while the link stays in U0
+   * - ``p_offer_oldest``
+     - the first header offered after each LRTY or entry to U0 is the oldest unacknowledged one, so a header
+       offered after a withdraw is the oldest
+   * - ``p_offer_once``
+     - no header is offered twice between two LRTYs or entries to U0, counting offers that were withdrawn
    * - ``p_hdr_progress``
      - a header accepted when every older entry has been offered and no replay is pending is taken within
        three cycles in which the framer is ready, unless an LBAD acts or the link leaves U0
@@ -207,17 +223,18 @@ signals inside the unit (pointers, state, side arrays, the buffer words and the 
        buffered (seven on Gen 1 outside the drain), the sequence numbers, the captured LGOOD_n and the registered
        release and ``local_ack_o`` equal the model's
    * - ``i_mode``
-     - DRAIN, ADV_WAIT and ADV_DROP and the held U0 entry equal the model's state, S is the model's count of
-       starts since the restart, the drop end lies within the started entries, an awaited advertisement names a
-       started entry or the one before the oldest, OFF never follows a cycle in U0, and no link command waits to
-       act in DRAIN
+     - the state code is one of the seven in use, DRAIN, ADV_WAIT and ADV_DROP and the held U0 entry equal the
+       model's state, S is the model's count of starts since the restart, the drop end lies within the started
+       entries, an awaited advertisement names a started entry or the one before the oldest, OFF never follows a
+       cycle in U0, and no link command waits to act in DRAIN
    * - ``i_pointers``
      - S ≤ C ≤ P ≤ W and E ≤ W from O, at most one header in the read stage and the output register together,
-       LRTY offered only in the LRTY state, and an LBAD behind FINISH and LRTY
+       LRTY offered exactly in the LRTY state, an LBAD behind LRTY, and an LBAD waiting for its LRTY only in
+       LRTY or OFF
    * - ``i_state_pointers``
      - the pointers each state allows (C and E at O in DRAIN, C and P at O and E at W while the advertisement is
-       awaited or applied, P at W and E ≤ C in NORMAL, C ≤ E in REPLAY, FINISH and LRTY, S at C in LRTY, and P at W
-       or E at W while sending)
+       awaited or applied, P at W and E ≤ C in NORMAL, C ≤ E in REPLAY and LRTY, nothing in the read stage or
+       the output register in LRTY, and P at W or E at W while sending)
    * - ``i_entries``
      - every buffered word, descriptor, class, local and ITP flag is the one accepted for its number, with the
        sequence number O's plus its offset outside the drain, the written-back Correction and flag match the
@@ -226,20 +243,29 @@ signals inside the unit (pointers, state, side arrays, the buffer words and the 
      - a header in the read stage or the output register is the entry at C - 1, started after S, while sending
        and after a cycle in U0, and the output register holds exactly the header formatted from that entry
    * - ``i_sent``
-     - the checker's count of entries ever offered against C and E, so that a read without the resend flag is the
-       next never offered
+     - the checker's counts of entries offered before and buffered at the last entry to U0 against C and E. In
+       NORMAL every entry before C has been offered except the one in flight, in LRTY and REPLAY E is the larger
+       of the two counts, and a header in flight has the resend flag exactly as ``p_resend_dl`` requires when it
+       is offered
    * - ``i_credit``
      - the letters equal the checker's, and per class the credit granted less the headers taken in this U0
-       period equals the count plus the entries that consumed a credit and have not yet been taken. A ready flag
-       implies a credit, NORMAL and room.
+       period equals the count plus the entries that consumed a credit and have not yet been taken. A header held
+       by the framer was taken in this U0 period. A ready flag implies a credit, NORMAL and room.
    * - ``i_framer``
-     - a header held by the framer is the entry at S, C - S is the number held or in flight while sending, and a
-       started header whose first symbol has not left is the last one started, or an acknowledged resend
+     - a header held by the framer is the entry at S, C - S is the number held or in flight in NORMAL and REPLAY
+       and at least the number held in LRTY, where C still counts the withdrawn headers, and a started header
+       whose first symbol has not left is the last one started, or an acknowledged resend
    * - ``i_patch``
      - a write-back on its way names a buffered ITP copy whose first symbol has left, with its sequence number,
        and the framer takes no header before it arrives
    * - ``i_history``
-     - the checker's registered offer and LRTY history matches the unit, and C follows the last header taken
+     - the checker's registered offer and LRTY history matches the unit, nothing is in flight in the cycle after
+       a withdraw, C follows the last header taken in NORMAL and REPLAY, and in LRTY the last header taken is the
+       held one or the last one started
+   * - ``i_offer``
+     - the checker's count of entries offered since the last restart is C less the header in the read stage and
+       a header not yet offered in an earlier cycle in NORMAL and REPLAY, zero in DRAIN, ADV_WAIT and ADV_DROP,
+       and at most C in LRTY
    * - ``i_watch``
      - a watched header is at or after C in NORMAL, and its wait plus the ready cycles it still needs stays within
        three
@@ -255,9 +281,10 @@ proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for ev
 a proof. ``formal/rules.mk`` reports a job run with ``mode bmc`` as bounded to its depth, and none is left. Every
 property of a unit is in every job of that unit.
 
-The times are those of one ``taskset -c 0,1 make formal`` run, two jobs in parallel on two cores, which took
-1,297 s (21 minutes 37 seconds) in all. The machine was shared with other jobs at a load average of 16 to 20 on
-eight cores throughout, so each job got less than its core. In an earlier run at the same load, with
+The times are those of one ``taskset -c 2-7 make formal`` run, two jobs in parallel, which took 1,062 s (17
+minutes 42 seconds) in all, with the withdraw on LBAD in ``lnh_tx_replay`` and its proof. The machine was shared
+with other jobs, and for the first 9 minutes with a ``make model`` run on the same cores, at a one-minute load
+average between 21 and 38 on eight cores, so each job got less than its core. In an earlier run, with
 ``rx_ack_switch`` still bounded, ``rx_ack_gen1`` took 733 s, which is why the receive jobs have the longer limit.
 
 ``make formal`` is not part of ``make ci``. Together with ``make model`` it took far more than the five minutes
@@ -276,32 +303,32 @@ that CI on two cores can spare (see the README).
      - Gen 1
      - abc pdr
      - proved
-     - 409
+     - 569
    * - ``rx_ack_gen2``
      - Gen 2
      - abc pdr
      - proved
-     - 717
+     - 456
    * - ``rx_ack_switch``
      - either, chosen at each link-up
      - abc pdr
      - proved
-     - 702
+     - 425
    * - ``tx_replay_gen1``
      - Gen 1
      - smtbmc, k-induction of depth 3
      - proved
-     - 185
+     - 169
    * - ``tx_replay_gen2``
      - Gen 2
      - smtbmc, k-induction of depth 3
      - proved
-     - 240
+     - 228
    * - ``tx_replay_switch``
      - either, chosen while down
      - smtbmc, k-induction of depth 3
      - proved
-     - 182
+     - 176
 
 The transmit jobs use k-induction of depth 3: the properties and invariants hold in the first three cycles from
 reset, and any three consecutive cycles in which they all hold are followed by a cycle in which they hold.
@@ -345,7 +372,7 @@ load from seed 1. It fails if fewer than 50,000 grants are seen or if no request
      - abc pdr
      - proved unbounded
 
-In the ``make formal`` run of the Results section the four jobs took under 1, under 1, 9 and 54 s.
+In the ``make formal`` run of the Results section the four jobs took 1, 1, 8 and 50 s.
 
 A copy of the checker with the bound lowered by one cycle fails ``buf_arb_four_bank0``, so the bound is exact. The
 proof covers the arbiter alone. That a writer's line queue never holds back its assembler at a word per cycle
@@ -379,3 +406,12 @@ Not proved
   against broken copies.
 * The checkers and the model of the acknowledgment path rebuild the expected state from the unit pages, so a
   rule that both the page and the unit get wrong in the same way is not found.
+* The framer's side of the withdraw on LBAD is assumed by the harness and not proved: a held header that has
+  not begun is withdrawn when the framer takes the LRTY, no header begins in that cycle, and the pool read of
+  the withdrawn header ends. ``lnh_tx_framer`` is in no proof. The bound on what leaves ahead of the LRTY on the
+  wire is checked in the pipeline model (``doc/protocol_model.rst``), and the proof covers the unit's part of
+  it with ``p_withdraw`` and ``p_rty_prompt``.
+* Two copies of ``lnh_tx_replay`` were run once, outside the project, in bounded Gen 2 runs without the
+  invariants. The unit before the withdraw, which offered LRTY only after FINISH, fails ``p_rty_prompt`` 7
+  cycles from reset. The unit of the first withdraw change, in which E followed the started headers, failed
+  ``p_resend_dl`` 14 cycles from reset (design review M1).

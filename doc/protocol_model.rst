@@ -251,8 +251,8 @@ was shared with other jobs and with a ``make formal`` run on the same cores, at 
      - 163
 
 The pipeline runs grew from 46,034 and 25,816 states with the framer's held header, packet in progress, pool
-read and LRTY slot. ``lnh_replay_pipe_gen1`` is the closest to the limit of 300 s, and took 247 s in an earlier run of the same
-kind.
+read and LRTY slot. ``lnh_replay_pipe_gen1`` is the closest to the limit of 300 s. A previous revision of it, with 178,471 states,
+took 247 s under the same conditions.
 
 No counterexample to the protocol rules was found at these sizes. The faults below, each applied to a copy of a
 model, show that the checks can fail. These are deliberate test faults, they are not part of any run, and no make

@@ -80,12 +80,11 @@ packages and runs it.
 | `make test-NAME` | One test. |
 
 `make formal` and `make model` stay out of `make ci` because on two cores they take far longer than the five
-minutes that CI can spare. Each was run by itself on two cores (`taskset -c 0,1`) of an eight-core machine that
-other jobs kept at a load average of 12 to 25. `make formal` passed in 1,297 s with every job proved unbounded.
-`make model` took 702 s and failed, because `model-lnh_link_gen2` did not finish within its limit of 300 s, while
-the other four models passed in 292 s together. Run again by itself at a load average of 15 to 18,
-`model-lnh_link_gen2` passed in 227 s. The limit is wall time, so a loaded machine can fail it. `make formal` was
-run again, not timed, after PENDING_HP_TIMER was moved to the wire, and every job was again proved unbounded.
+minutes that CI can spare. After the withdraw on LBAD both were run together with `taskset -c 2-7` on an
+eight-core machine that other jobs kept at a load average of 21 to 38. `make formal` passed in 1,062 s with every
+job proved unbounded, and `make model` passed in 531 s, each model within its limit of 300 s of wall time. The
+Gen 2 message model now carries two headers per direction, because with three it did not finish within that
+limit at this load (`doc/protocol_model.rst`, Limits). The limit is wall time, so a loaded machine can fail it.
 
 ## Measured results
 
