@@ -541,7 +541,7 @@ begin
     d.hdr.seq := q.ram[q.rd_addr].seq;
     d.hdr.dl := q.rd_resend;
   endif;
-  -- an LBAD withdraws the offered header and the one being read
+  -- an LBAD withdraws the offered header
   d.hdr_valid := ((q.hdr_valid & !handshake) | q.rd_pending) & !lbad_act;
   d.rd_pending := read & !lbad_act;
   if read then
