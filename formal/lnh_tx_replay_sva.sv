@@ -74,6 +74,7 @@ module lnh_tx_replay_sva
   id_t ack_count;
   logic [3:0] oldest_seq;
   logic draining;
+  logic adv_mode;
   logic advance;
   logic release_expected;
   id_t release_id;
@@ -102,6 +103,7 @@ module lnh_tx_replay_sva
       .acked_o        (ack_count),
       .oldest_seq_o   (oldest_seq),
       .drain_o        (draining),
+      .adv_o          (adv_mode),
       .advance_o      (advance),
       .release_valid_o(release_expected),
       .release_o      (release_id),
@@ -121,6 +123,8 @@ module lnh_tx_replay_sva
   logic [3:0] seq_next_q;
   logic [3:0] started_ahead_q;
   logic [3:0] sent_ahead_q;
+  logic [3:0] entry_ahead_q;
+  logic [3:0] offered_ahead_q;
   logic [3:0] session_ahead_q;
   logic taken_valid_q;
   id_t taken_id_q;
@@ -136,8 +140,11 @@ module lnh_tx_replay_sva
   logic act_lbad;
   logic act_lcrd;
   logic act_class;
+  logic lbad_withdraw;
   assign act_enable = act_valid_q && !draining && !u0_entry_i;
   assign act_lbad   = act_enable && lnh_lc_kind(act_lc_q) == LNH_LC_K_LBAD;
+  // an LBAD is ignored while the advertisement is awaited or applied, and otherwise withdraws every offer
+  assign lbad_withdraw = act_lbad && in_u0 && !adv_mode;
   assign act_lcrd   = act_enable && lnh_lc_kind(act_lc_q) == LNH_LC_K_LCRD;
   assign act_class  = gen2 && act_lc_q[3];
 
@@ -169,6 +176,8 @@ module lnh_tx_replay_sva
       seq_next_q <= '0;
       started_ahead_q <= '0;
       sent_ahead_q <= '0;
+      entry_ahead_q <= '0;
+      offered_ahead_q <= '0;
       session_ahead_q <= '0;
       taken_valid_q <= 1'b0;
       taken_id_q <= '0;
@@ -187,15 +196,20 @@ module lnh_tx_replay_sva
           started_ahead_q, hdr_start_i && taken_valid_q, taken_id_q - ack_count, advance
       );
       sent_ahead_q <= ahead_after(sent_ahead_q, hdr_take, hdr_offset, advance);
+      offered_ahead_q <= ahead_after(offered_ahead_q, hdr_valid_o, hdr_offset, advance);
+      // entries buffered at the last entry to U0
+      if (link_reset_i) entry_ahead_q <= '0;
+      else if (u0_entry_i) entry_ahead_q <= 4'(outstanding) - 4'(advance);
+      else entry_ahead_q <= ahead_after(entry_ahead_q, 1'b0, '0, advance);
       session_ahead_q <= u0_entry_i ? 4'd0 : ahead_after(
           session_ahead_q, hdr_take, hdr_offset, advance
       );
 
-      // the framer holds at most one header and drops it outside U0
+      // the framer holds at most one header, withdraws it when it takes LRTY and drops it outside U0
       if (hdr_take) begin
         taken_valid_q <= 1'b1;
         taken_id_q <= hdr_id;
-      end else if (hdr_start_i || !in_u0 || u0_entry_i) begin
+      end else if (hdr_start_i || rty_take || !in_u0 || u0_entry_i) begin
         taken_valid_q <= 1'b0;
       end
 
@@ -217,7 +231,7 @@ module lnh_tx_replay_sva
         letter_q  <= '0;
       end
 
-      if (act_lbad) lbad_pending_q <= 1'b1;
+      if (lbad_withdraw) lbad_pending_q <= 1'b1;
       if (rty_take || u0_entry_i || link_reset_i) lbad_pending_q <= 1'b0;
     end
   end
@@ -236,8 +250,13 @@ module lnh_tx_replay_sva
   offer_t offer;
   offer_t offer_q;
   logic   offer_pending_q;
+  logic   offer_fresh;
+  logic   withdraw_q;
   logic   rty_pending_q;
   logic   in_u0_q;
+  logic [3:0] offer_ahead_q;
+  logic   offer_due_q;
+  logic   resend_due;
 
   assign offer = '{
           stamp: hdr_stamp,
@@ -253,14 +272,24 @@ module lnh_tx_replay_sva
       offer_q <= '0;
       in_u0_q <= 1'b0;
       offer_pending_q <= 1'b0;
+      withdraw_q <= 1'b0;
       rty_pending_q <= 1'b0;
+      offer_ahead_q <= '0;
+      offer_due_q <= 1'b0;
     end else begin
       offer_q <= offer;
       in_u0_q <= in_u0;
       offer_pending_q <= hdr_valid_o && !hdr_ready_i && in_u0;
+      withdraw_q <= lbad_withdraw;
+      if (offer_fresh) offer_due_q <= resend_due;
       rty_pending_q <= rty_valid_o && !rty_ready_i && in_u0;
+      offer_ahead_q <= (rty_take || u0_entry_i || link_reset_i) ? 4'd0 :
+          ahead_after(offer_ahead_q, hdr_valid_o, hdr_offset, advance);
     end
   end
+
+  // an offer not held over from the previous cycle
+  assign offer_fresh = hdr_valid_o && !offer_pending_q;
 
   // one watched header, accepted when everything older has been offered and no replay is pending
   logic watch_q;
@@ -271,9 +300,10 @@ module lnh_tx_replay_sva
   logic watch_abort;
 
   assign watch_start = pkt_take && in_u0 && !u0_entry_i && sent_ahead_q == 4'(outstanding) &&
-      !lbad_pending_q && !act_lbad && !rty_valid_o && !watch_q;
+      offer_ahead_q == 4'(outstanding) &&
+      !lbad_pending_q && !lbad_withdraw && !rty_valid_o && !watch_q;
   assign watch_done = hdr_take && hdr_id == watch_id_q;
-  assign watch_abort = !in_u0 || u0_entry_i || act_lbad;
+  assign watch_abort = !in_u0 || u0_entry_i || lbad_withdraw;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,8 +337,11 @@ module lnh_tx_replay_sva
   assign order_ok = 4'(hdr_offset) < 4'(outstanding) &&
       hdr_id == (restart_q ? ack_count : last_id_q + id_t'(1));
   assign seq_ok = hdr_lcw.seq == ((seq_next_q - 4'(accept_count - hdr_id)) & seq_mask);
-  assign first_ok = hdr_o.resend || 4'(hdr_offset) == sent_ahead_q;
-  assign resend_ok = (4'(hdr_offset) >= sent_ahead_q || hdr_o.resend) &&
+  // a header is resent when it was offered before, withdrawn offers included, or was buffered at the last
+  // entry to U0
+  assign resend_due = 4'(hdr_offset) < offered_ahead_q || 4'(hdr_offset) < entry_ahead_q;
+  assign first_ok = hdr_o.resend || 4'(hdr_offset) == offered_ahead_q;
+  assign resend_ok = hdr_o.resend == resend_due &&
       hdr_lcw.dl == (hdr_entry_dl || hdr_o.resend) && hdr_o.slot == LNH_SLOT_W'(hdr_id >> 1);
   // the header as accepted, with only the Correction replaced once it has been written back
   assign hdr_fixed = fixed[hdr_id[2:0]];
@@ -349,9 +382,9 @@ module lnh_tx_replay_sva
   p_hdr_seq :
   assert property (@(posedge clk_i) !rst_ni || !hdr_take || seq_ok);
   p_first_in_order :
-  assert property (@(posedge clk_i) !rst_ni || !hdr_take || first_ok);
+  assert property (@(posedge clk_i) !rst_ni || !offer_fresh || first_ok);
   p_resend_dl :
-  assert property (@(posedge clk_i) !rst_ni || !hdr_take || resend_ok);
+  assert property (@(posedge clk_i) !rst_ni || !offer_fresh || resend_ok);
   p_hdr_body :
   assert property (@(posedge clk_i) !rst_ni || !hdr_take || body_ok);
   p_corr_resend :
@@ -363,7 +396,15 @@ module lnh_tx_replay_sva
   p_u0_only :
   assert property (@(posedge clk_i) !rst_ni || !(hdr_valid_o || rty_valid_o) || (in_u0_q && !u0_entry_i));
   p_hdr_held :
-  assert property (@(posedge clk_i) !rst_ni || !offer_pending_q || !in_u0 || u0_entry_i || offer_held);
+  assert property (@(posedge clk_i) !rst_ni || !offer_pending_q || !in_u0 || u0_entry_i || withdraw_q || offer_held);
+  p_withdraw :
+  assert property (@(posedge clk_i) !rst_ni || !lbad_pending_q || !hdr_valid_o);
+  p_rty_prompt :
+  assert property (@(posedge clk_i) !rst_ni || !lbad_pending_q || !in_u0 || u0_entry_i || rty_valid_o);
+  p_offer_oldest :
+  assert property (@(posedge clk_i) !rst_ni || !offer_fresh || offer_ahead_q != 4'd0 || hdr_id == ack_count);
+  p_offer_once :
+  assert property (@(posedge clk_i) !rst_ni || !offer_fresh || 4'(hdr_offset) >= offer_ahead_q);
   p_rty_after_lbad :
   assert property (@(posedge clk_i) !rst_ni || !rty_valid_o || (rty_lc_o == LNH_LC_LRTY && lbad_pending_q));
   p_rty_held :
@@ -406,10 +447,10 @@ module lnh_tx_replay_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> seq_ok)
   else $error("header %0d carries sequence number %0d", hdr_id, hdr_lcw.seq);
   a_first_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take && !hdr_o.resend |-> first_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_fresh && !hdr_o.resend |-> first_ok)
   else $error("first transmission of header %0d out of order", hdr_id);
   a_resend_dl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> resend_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_fresh |-> resend_ok)
   else $error("header %0d resent without DL or with the wrong slot", hdr_id);
   a_hdr_body :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> body_ok)
@@ -436,8 +477,20 @@ module lnh_tx_replay_sva
   else $error("header or LRTY offered outside U0");
   a_hdr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hdr_valid_o && !hdr_ready_i && in_u0 ##1 in_u0 && !u0_entry_i |-> offer_held)
+                   hdr_valid_o && !hdr_ready_i && in_u0 && !lbad_withdraw ##1 in_u0 && !u0_entry_i |-> offer_held)
   else $error("offered header changed before it was taken");
+  a_withdraw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lbad_pending_q |-> !hdr_valid_o)
+  else $error("header %0d offered between an LBAD and the LRTY taken for it", hdr_id);
+  a_rty_prompt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lbad_pending_q && in_u0 && !u0_entry_i |-> rty_valid_o)
+  else $error("LRTY not offered while an LBAD waits for it");
+  a_offer_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_fresh && offer_ahead_q == 4'd0 |-> hdr_id == ack_count)
+  else $error("header %0d offered first after a restart, oldest is %0d", hdr_id, ack_count);
+  a_offer_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_fresh |-> 4'(hdr_offset) >= offer_ahead_q)
+  else $error("header %0d offered twice since the last LRTY or entry to U0", hdr_id);
   a_rty_after_lbad :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rty_valid_o |-> rty_lc_o == LNH_LC_LRTY && lbad_pending_q)
   else $error("LRTY offered without an LBAD");
