@@ -155,11 +155,6 @@ Targets that are missed:
 
 Faults and gaps:
 
-- The harness of the `lnh_tx_replay` proof (`formal/`) and the Rumur model of the replay pipeline
-  (`dv/rumur/lnh_replay_pipe.m`) still follow the replay rule before headers not yet begun were withdrawn on
-  LBAD, and `doc/formal.rst` and `doc/protocol_model.rst` describe that rule. `tx_replay_sva`, which runs the
-  harness in Verilator, fails for this and is listed in `dv/known_failing.txt`. `make formal` and `make model`
-  have not been run on the present RTL.
 - In an early run of the cut-through stress at `IDLE_US` 10, with egress stalls of up to 600 cycles, one LDN
   reached a device 4 cycles after the previous symbol from the hub. It did not recur and was not traced.
   `top_cut_stress` and `top_cut_replay` run at the reset value of `IDLE_US` (10), and every top-level test checks
