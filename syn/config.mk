@@ -33,6 +33,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # logic instead of onto fixed full and half adder cells.
 export ADDER_MAP_FILE =
 
+# unit boundaries
+ifneq ($(filter lnh_hub_%,$(DESIGN_NAME)),)
+export SYNTH_CANONICALIZE_TCL = $(LNH_ROOT)/syn/lnh_units.tcl
+endif
+
 # floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60

@@ -9,6 +9,15 @@ file delete -force $summary_file $paths_file
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_2_yosys.sdc
   set checks {max}
+
+  # The synchronized reset of a hub leaves its synchronizer on one net to every
+  # unit, which is buffered only at placement. Its transition would spread into
+  # every gate that it shares with data, so the synchronizer's arcs are
+  # disabled, which leaves the reset ideal until placement.
+  set reset_sync [get_cells -quiet u_hub.u_rst_sync.*]
+  if {[llength $reset_sync] > 0} {
+    set_disable_timing $reset_sync
+  }
 } else {
   load_design 6_final.odb 6_final.sdc
   set_propagated_clock [all_clocks]
@@ -36,6 +45,39 @@ lnh_record "design -" $::env(DESIGN_NAME)
 lnh_record "cells -" [llength [get_cells *]]
 lnh_record "registers -" [llength [all_registers -edge_triggered]]
 lnh_record "macros -" $macros
+if {[info exists reset_sync] && [llength $reset_sync] > 0} {
+  lnh_record "ideal-reset -" "u_hub.u_rst_sync.* ([llength $reset_sync] cells)"
+}
+
+# cells and registers per unit
+# A unit kept as a module by lnh_units.tcl is the part of an instance name
+# before its last hierarchy divider. Cells outside every kept unit count
+# under the design itself.
+proc lnh_unit {name} {
+  set divider [string last / $name]
+  if {$divider < 0} {
+    return $::env(DESIGN_NAME)
+  }
+  return [string map {\\ {}} [string range $name 0 [expr {$divider - 1}]]]
+}
+
+set unit_cells [dict create]
+set unit_registers [dict create]
+foreach inst [$block getInsts] {
+  dict incr unit_cells [lnh_unit [$inst getName]]
+}
+foreach register [all_registers -edge_triggered] {
+  dict incr unit_registers [lnh_unit [get_full_name $register]]
+}
+set units [open $::env(REPORTS_DIR)/lnh_units_$stage.txt w]
+puts $units [format "%-56s %9s %9s" unit cells registers]
+foreach unit [lsort -dictionary [dict keys $unit_cells]] {
+  set registers [expr {[dict exists $unit_registers $unit] ? [dict get $unit_registers $unit] : 0}]
+  puts $units [format "%-56s %9d %9d" $unit [dict get $unit_cells $unit] $registers]
+}
+puts $units [format "%-56s %9d %9d" total [llength [$block getInsts]] \
+  [llength [all_registers -edge_triggered]]]
+close $units
 
 # Logic depth counts the cells between the launching and the capturing
 # register, buffers and inverters included.

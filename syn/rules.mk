@@ -12,12 +12,15 @@ lnh_reports = $(SYN_WORK)/$(1)/reports/asap7/$(1)/base
 
 # $(call lnh_signoff,top,build,stage,target name)
 define lnh_signoff
-	@rm -f $(call lnh_reports,$(1))/lnh_sta_$(3).txt
+	@rm -f $(call lnh_reports,$(1))/lnh_sta_$(3).txt $(call lnh_reports,$(1))/lnh_units_$(3).txt
 	-@$(call lnh_flow,$(1),$(2)) run RUN_SCRIPT=$(SYN_STA) RUN_LOG_NAME_STEM=lnh_sta_$(3) \
 		LNH_STAGE=$(3) > /dev/null 2>&1
 	@test -f $(call lnh_reports,$(1))/lnh_paths_$(3).txt && cat $(call lnh_reports,$(1))/lnh_paths_$(3).txt || true
 	@test -f $(call lnh_reports,$(1))/lnh_sta_$(3).txt \
 		|| { echo "FAIL $(4): timing summary missing, see $(SYN_WORK)/$(1)/logs"; exit 1; }
+	@test -f $(call lnh_reports,$(1))/lnh_units_$(3).txt \
+		|| { echo "FAIL $(4): unit table missing, see $(SYN_WORK)/$(1)/logs"; exit 1; }
+	@cat $(call lnh_reports,$(1))/lnh_units_$(3).txt
 	@cat $(call lnh_reports,$(1))/lnh_sta_$(3).txt
 	@tail -n 1 $(call lnh_reports,$(1))/lnh_sta_$(3).txt | grep -q '^PASS$$' \
 		|| { echo "FAIL $(4): $$(tail -n 1 $(call lnh_reports,$(1))/lnh_sta_$(3).txt)"; exit 1; }
