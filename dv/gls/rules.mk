@@ -5,6 +5,9 @@ GLS_NETLIST := $(SYN_WORK)/lnh_hub_small/results/asap7/lnh_hub_small/base/1_2_yo
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
 GLS_MODELS := $(GLS_DIR)/lnh_gls_fakeram.v
+
+# Verilator takes the flip-flops and latches from lnh_gls_seq.v instead of the platform's sequential models
+GLS_VERILATOR_CELLS = $(filter-out $(wildcard $(GLS_CELL_DIR)/*SEQ*),$(GLS_CELLS)) $(GLS_DIR)/lnh_gls_seq.v
 GLS_TESTS := top_smoke top_errors
 GLS_TOP_DEPS := $(RTL_DIR)/pkg/lnh_pkg.sv $(wildcard dv/top/*.sv dv/top/*.svh dv/top/model/lnh_ref.*) lint/verilator.vlt
 GLS_VERILATOR_WAIVERS := -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
@@ -57,13 +60,13 @@ gls-xcheck: $(GLS_BUILD)/rtl/sim $(GLS_BUILD)/xcheck/sim.vvp
 	@echo "PASS gls-xcheck"
 
 # the top-level testbench on the netlist, with random initial values in place of X
-$(GLS_BUILD)/top/sim: $(GLS_TOP_DEPS) $(GLS_MODELS) $(GLS_NETLIST)
+$(GLS_BUILD)/top/sim: $(GLS_TOP_DEPS) $(GLS_MODELS) $(GLS_DIR)/lnh_gls_seq.v $(GLS_NETLIST)
 	@mkdir -p $(GLS_BUILD)/top
 	@$(CC) -O2 -Wall -c -o $(GLS_BUILD)/top/lnh_ref.o dv/top/model/lnh_ref.c \
 		|| { echo "FAIL gls-top: build error in the reference model"; exit 1; }
 	@$(VERILATOR) --cc --exe --main --timing --assert $(GLS_VERILATOR_WAIVERS) lint/verilator.vlt $(DV_TOP_FLAGS) -DLNH_GLS \
 		--top-module lnh_tb_top --Mdir $(GLS_BUILD)/top -o sim $(RTL_DIR)/pkg/lnh_pkg.sv $(GLS_MODELS) \
-		$(GLS_NETLIST) $(GLS_CELLS) dv/top/lnh_tb_pkg.sv dv/top/lnh_tb_top.sv \
+		$(GLS_NETLIST) $(GLS_VERILATOR_CELLS) dv/top/lnh_tb_pkg.sv dv/top/lnh_tb_top.sv \
 		$(abspath $(GLS_BUILD)/top/lnh_ref.o) > $(GLS_BUILD)/top/build.log 2>&1 \
 		|| { echo "FAIL gls-top: build error, see $(GLS_BUILD)/top/build.log"; exit 1; }
 	+@$(MAKE) --no-print-directory -C $(GLS_BUILD)/top -f Vlnh_tb_top.mk OPT_FAST=-O1 sim \
