@@ -8,8 +8,9 @@ must point to the ``flow`` folder of an OpenROAD flow installation that contains
 every target fails at once when it does not.
 
 The folder ``syn`` contains the flow configuration (``config.mk``), the constraints (``lnh.sdc``), the make rules
-(``rules.mk``), the timing script that produces the summaries (``lnh_sta.tcl``) and a one-line floorplan hook
-(``lnh_unplaced.tcl``). One configuration and one SDC serve both builds and every unit.
+(``rules.mk``), the timing script that produces the summaries (``lnh_sta.tcl``), a one-line floorplan hook
+(``lnh_unplaced.tcl``) and the list of units that a hub keeps as modules (``lnh_units.tcl``). One configuration
+and one SDC serve both builds and every unit.
 
 Targets
 =======
@@ -42,12 +43,13 @@ Targets
        three checks fails.
 
 Each top has its own work folder, ``build/syn/<top>``, with the flow's ``logs``, ``reports``, ``results`` and
-``objects`` below it. The flow runs on four cores (``SYN_CORES``). The timing script writes two files to the
-reports folder of the run: ``lnh_sta_<stage>.txt`` holds one line per figure and ends with ``PASS`` or with
-``FAIL`` and the reasons, and ``lnh_paths_<stage>.txt`` holds the worst paths of each corner and check, a
-listing of the 20 worst endpoints, and the worst path between two registers. The stage is ``synth`` or
-``final``. The target prints both files and then one line, ``PASS <target>`` or ``FAIL <target>: reason``. A
-missing summary is a failure.
+``objects`` below it. The flow runs on four cores (``SYN_CORES``). The timing script writes three files to the
+reports folder of the run. ``lnh_sta_<stage>.txt`` holds one line per figure and ends with ``PASS`` or with
+``FAIL`` and the reasons. ``lnh_paths_<stage>.txt`` holds the worst paths of each corner and check, a listing of
+the 20 worst endpoints, and the worst path between two registers. ``lnh_units_<stage>.txt`` holds the cells and
+registers of every unit instance, counted in the netlist (see Unit hierarchy). The stage is ``synth`` or
+``final``. The target prints the three files and then one line, ``PASS <target>`` or ``FAIL <target>: reason``.
+A missing summary or unit table is a failure.
 
 The summary gives the cell count, the register and macro counts, and for each corner and check the worst slack
 with its start point, end point and logic depth. Logic depth is the number of cells between the launching and
@@ -84,6 +86,26 @@ Configuration
      - ``CORE_UTILIZATION = 40`` and ``PLACE_DENSITY = 0.60``. Both can be overridden on the command line.
    * - ``TMPDIR``
      - ``/tmp``, because abc inside Yosys needs a writable temporary folder.
+
+Unit hierarchy
+--------------
+
+In a hub run, ``SYNTH_CANONICALIZE_TCL`` points to ``lnh_units.tcl``, which sets ``keep_hierarchy`` on the
+modules of the units below. Synthesis flattens everything else, so the netlist of a hub holds one module per unit
+instance and the top module with the glue logic of ``lnh_hub``, ``lnh_port`` and ``lnh_buf``. OpenROAD reads the
+netlist flat, and the name of every cell of a unit begins with the instance path of the unit followed by ``/``.
+The timing script counts cells and registers by that prefix. Cells outside every unit are counted under the
+top. A unit run has no kept modules, and its table has one line.
+
+- Link units of every port: ``lnh_rx_deframer``, ``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_tx_framer``,
+  ``lnh_tx_itp_patch``, ``lnh_lmp``, ``lnh_lpm`` and ``lnh_sched``.
+- Pool: ``lnh_buf_writer``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore`` and ``lnh_buf_slots``.
+- ``lnh_router``, ``lnh_itp`` and ``lnh_hubctl`` (with its counters, mailbox and ``lnh_hubctl_lmp``).
+
+Logic is not optimized across the ports of a kept unit, so constants at its inputs and outputs that the hub
+leaves unused remain in the netlist. The small hub has 348,321 cells this way and had 301,107 flat, on
+different RTL, so the two counts cannot be compared directly. Synthesis of the small hub takes about 20 minutes
+on two cores with the hierarchy, against 43 minutes on three cores flat.
 
 Memories
 --------
@@ -172,6 +194,12 @@ There are no false paths, multicycle paths or clock groups. The following except
 - In a unit run the minimum input delays are referred to a register clock pin of the unit, as described under
   Constraints. The runs of ``lnh_tx_replay``, ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_lpm`` were made
   before this rule, with every input timed from the clock port.
+- In synthesis timing of a hub, paths that start at the reset synchronizer (``u_hub.u_rst_sync``) are false
+  paths. The synchronized reset leaves the synchronizer on one net that reaches every unit, because each unit is
+  a module of its own, and it has no buffer tree until placement. In the small hub that net has 8,409 loads,
+  and its unbuffered delay gives a setup slack of -44,970.6 ps at WC on a path of four cells into a pool
+  reader. The summary names the exception in an ``untimed-from`` line. The laid-out design times these paths
+  with the rest.
 - The fakeram macros have a single timing view, which is read at both corners. Paths through a macro are
   therefore not scaled between WC and BC.
 - Synthesis timing uses ideal clocks and no wire parasitics, so it is optimistic. Only ``make pnr`` gives
@@ -182,15 +210,321 @@ There are no false paths, multicycle paths or clock groups. The following except
 Results
 =======
 
-The figures below come from one run of each target named in the table. The runs of the large hub and of
-``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_router``, ``lnh_sched``, ``lnh_buf``, ``lnh_rx_deframer`` and
-``lnh_tx_framer`` were made before ITP multicast, link management, power management and the pool's bank arbiter
-were added, and none has been repeated since, so the figures of the large hub, ``lnh_tx_replay``,
-``lnh_router``, ``lnh_sched``, ``lnh_buf`` and ``lnh_tx_framer`` describe an earlier version of those units. The
-runs of the small hub, ``lnh_hubctl``, ``lnh_hubctl_lmp``, ``lnh_itp`` and ``lnh_tx_itp_patch`` were made on
-this release's RTL. The small hub took 43 minutes on three cores of a shared machine.
-Synthesis slack is the worst setup slack at the named corner before
-placement, with ideal clocks and no wire parasitics. The internal figure is the worst path between two registers.
+The figures below come from one run of each target named in the tables. Synthesis slack is the worst setup
+slack at the named corner before placement, with ideal clocks and no wire parasitics. The internal figure is the
+worst path between two registers. Registers are the edge-triggered cells that OpenSTA finds, so they include the
+fakeram macros.
+
+Hubs
+----
+
+Both hubs were synthesized on the RTL of commit ``c7fd612``, with the unit hierarchy of Configuration. That RTL
+predates the change to the link transmit units (``lnh_tx_replay`` and ``lnh_tx_framer``) that follows it, so
+their figures describe the units before that change. The small hub took 21 minutes and the large hub 36
+minutes, each on two cores of a shared machine, timing included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 11 10 8 11 11 13 14
+
+   * - Target
+     - Cells
+     - Registers
+     - Macros
+     - WC slack (ps)
+     - BC slack (ps)
+     - WC internal (ps)
+     - BC internal (ps)
+   * - ``make synth BUILD=small``
+     - 348,321
+     - 55,330
+     - 18
+     - 677.3
+     - 1,165.6
+     - 754.8
+     - 1,520.6
+   * - ``make synth BUILD=large``
+     - 613,129
+     - 90,794
+     - 36
+     - 501.1
+     - 1,156.2
+     - 501.1
+     - 1,398.9
+
+The worst path of the small hub at WC is a port path, which carries the estimated 444 ps input delay. It runs
+from ``link_i`` into a queue of port 0's scheduler (20 cells). Its worst internal paths at both corners run from
+one pool reader into the fill state of another (34 cells at WC). In the large hub the worst path at WC runs
+from the line pointer of a pool writer to the fill state of a pool reader (39 cells). At BC the worst path of
+both hubs is a port path from ``link_i`` to ``link_req_o`` (7 cells).
+
+The unit table of ``make synth BUILD=small`` is summarized below. The flip-flops are 46,913 without reset and
+8,399 with an asynchronous reset, and each bank holds nine ``fakeram7_256x32`` macros, which are counted as
+registers. Where the instances of a unit differ, the range is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 16 14 15 15
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Registers each
+     - Cells
+     - Registers
+   * - ``lnh_rx_deframer``
+     - ports 0 to 4
+     - 6,933 to 7,080
+     - 845 to 848
+     - 35,209
+     - 4,237
+   * - ``lnh_rx_ack``
+     - ports 0 to 4
+     - 2,937 to 3,024
+     - 689 to 694
+     - 15,011
+     - 3,459
+   * - ``lnh_tx_replay``
+     - ports 0 to 4
+     - 9,084 to 9,154
+     - 1,758
+     - 45,653
+     - 8,790
+   * - ``lnh_tx_framer``
+     - ports 0 to 4
+     - 4,752 to 4,800
+     - 658
+     - 23,859
+     - 3,290
+   * - ``lnh_tx_itp_patch``
+     - ports 0 to 4
+     - 914 to 936
+     - 79
+     - 4,592
+     - 395
+   * - ``lnh_lmp``
+     - ports 0 to 4
+     - 1,224 to 1,288
+     - 289 to 297
+     - 6,184
+     - 1,453
+   * - ``lnh_lpm``
+     - ports 0 to 4
+     - 510 to 513
+     - 57 to 60
+     - 2,562
+     - 297
+   * - ``lnh_sched``
+     - port 0
+     - 6,160
+     - 912
+     - 6,160
+     - 912
+   * - ``lnh_sched``
+     - ports 1 to 4
+     - 3,505 to 3,544
+     - 559
+     - 14,059
+     - 2,236
+   * - ``lnh_buf_writer``
+     - 6
+     - 9,880 to 10,083
+     - 1,840
+     - 59,833
+     - 11,040
+   * - ``lnh_buf_reader``
+     - 6
+     - 7,197 to 7,233
+     - 1,007
+     - 43,328
+     - 6,042
+   * - ``lnh_buf_bank``
+     - 2
+     - 10,330 to 10,333
+     - 1,444
+     - 20,663
+     - 2,888
+   * - ``lnh_buf_hstore``
+     - 1
+     - 14,512
+     - 2,588
+     - 14,512
+     - 2,588
+   * - ``lnh_buf_slots``
+     - 1
+     - 3,945
+     - 400
+     - 3,945
+     - 400
+   * - ``lnh_router``
+     - 1
+     - 10,688
+     - 2,087
+     - 10,688
+     - 2,087
+   * - ``lnh_itp``
+     - 1
+     - 773
+     - 173
+     - 773
+     - 173
+   * - ``lnh_hubctl``
+     - 1
+     - 18,538
+     - 2,973
+     - 18,538
+     - 2,973
+   * - Glue logic in the top module
+     - 1
+     - 22,752
+     - 2,070
+     - 22,752
+     - 2,070
+   * - Whole hub
+     - 
+     - 
+     - 
+     - 348,321
+     - 55,330
+
+The unit table of ``make synth BUILD=large`` is summarized in the same way. The flip-flops are 78,052 without
+reset and 12,706 with an asynchronous reset, and the four banks hold nine macros each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 16 14 15 15
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Registers each
+     - Cells
+     - Registers
+   * - ``lnh_rx_deframer``
+     - ports 0 to 7
+     - 7,010 to 7,188
+     - 845 to 848
+     - 56,550
+     - 6,769
+   * - ``lnh_rx_ack``
+     - ports 0 to 7
+     - 2,908 to 3,058
+     - 689 to 698
+     - 24,155
+     - 5,548
+   * - ``lnh_tx_replay``
+     - ports 0 to 7
+     - 9,068 to 9,212
+     - 1,758
+     - 73,200
+     - 14,064
+   * - ``lnh_tx_framer``
+     - ports 0 to 7
+     - 4,758 to 4,850
+     - 658
+     - 38,208
+     - 5,264
+   * - ``lnh_tx_itp_patch``
+     - ports 0 to 7
+     - 856 to 934
+     - 79
+     - 7,394
+     - 632
+   * - ``lnh_lmp``
+     - ports 0 to 7
+     - 1,224 to 1,288
+     - 289 to 297
+     - 9,856
+     - 2,320
+   * - ``lnh_lpm``
+     - ports 0 to 7
+     - 521 to 545
+     - 57 to 60
+     - 4,192
+     - 477
+   * - ``lnh_sched``
+     - port 0
+     - 9,384
+     - 1,155
+     - 9,384
+     - 1,155
+   * - ``lnh_sched``
+     - ports 1 to 7
+     - 3,881 to 3,999
+     - 559
+     - 27,832
+     - 3,913
+   * - ``lnh_buf_writer``
+     - 9
+     - 11,029 to 11,142
+     - 2,122
+     - 99,878
+     - 19,098
+   * - ``lnh_buf_reader``
+     - 9
+     - 10,402 to 11,477
+     - 1,275
+     - 96,220
+     - 11,475
+   * - ``lnh_buf_bank``
+     - 4
+     - 12,318 to 12,515
+     - 1,446
+     - 49,493
+     - 5,784
+   * - ``lnh_buf_hstore``
+     - 1
+     - 21,552
+     - 3,818
+     - 21,552
+     - 3,818
+   * - ``lnh_buf_slots``
+     - 1
+     - 6,989
+     - 625
+     - 6,989
+     - 625
+   * - ``lnh_router``
+     - 1
+     - 15,023
+     - 2,851
+     - 15,023
+     - 2,851
+   * - ``lnh_itp``
+     - 1
+     - 798
+     - 182
+     - 798
+     - 182
+   * - ``lnh_hubctl``
+     - 1
+     - 25,004
+     - 3,828
+     - 25,004
+     - 3,828
+   * - Glue logic in the top module
+     - 1
+     - 47,401
+     - 2,991
+     - 47,401
+     - 2,991
+   * - Whole hub
+     - 
+     - 
+     - 
+     - 613,129
+     - 90,794
+
+Units
+-----
+
+The unit runs were made on earlier RTL and have not been repeated. Those of ``lnh_rx_ack``, ``lnh_tx_replay``,
+``lnh_router``, ``lnh_sched``, ``lnh_buf``, ``lnh_rx_deframer`` and ``lnh_tx_framer`` were made before ITP
+multicast, link management, power management and the pool's bank arbiter were added, so the figures of
+``lnh_tx_replay``, ``lnh_router``, ``lnh_sched``, ``lnh_buf`` and ``lnh_tx_framer`` describe an earlier version
+of those units. The runs of ``lnh_hubctl``, ``lnh_hubctl_lmp``, ``lnh_itp`` and ``lnh_tx_itp_patch`` were made
+later, with the flat synthesis of the small hub that preceded the present one (301,107 cells and 51,938
+registers, on the RTL before the pool writer's window).
 
 .. list-table::
    :header-rows: 1
@@ -202,18 +536,6 @@ placement, with ideal clocks and no wire parasitics. The internal figure is the 
      - WC slack (ps)
      - BC slack (ps)
      - WC internal slack (ps)
-   * - ``make synth BUILD=small``
-     - 301,107
-     - 51,938
-     - 796.7
-     - 1,125.9
-     - 1,078.3
-   * - ``make synth BUILD=large``
-     - 393,599
-     - 63,897
-     - 837.9
-     - 1,332.2
-     - 1,181.0
    * - ``make synth-unit UNIT=lnh_rx_ack``
      - 3,009
      - 689
@@ -280,10 +602,6 @@ placement, with ideal clocks and no wire parasitics. The internal figure is the 
      - 1,160.7
      - 1,250.9
      - 1,637.9
-
-The worst paths of both hubs are port paths, which carry the estimated 444 ps input delay. In the small build
-it runs from ``link_i`` into ``lnh_tx_replay`` (21 cells), and in the large build into the ``lnh_hubctl``
-counters. The worst internal path of the small build runs inside a pool reader (19 cells).
 
 Layout
 ------
@@ -366,12 +684,22 @@ and hold slack at both corners.
      - 1,526.4
      - 31.6
      - 27.7
+   * - ``make pnr-unit UNIT=lnh_router``
+     - 28,827
+     - 2,087
+     - 864.8
+     - 1,105.0
+     - 18.4
+     - 20.0
 
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
 Correction write-back, and the ``lnh_lpm`` run predates its timers started from the wire, with every input timed
 from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp``, ``lnh_hubctl_lmp`` and ``lnh_buf_slots`` were laid out on the
-present RTL with the unit rule of Constraints, and clock tree synthesis of each found no hold violation.
+present RTL with the unit rule of Constraints, and clock tree synthesis of each found no hold violation. The
+same holds for ``lnh_router``, laid out on the RTL of commit ``c7fd612`` in 56 minutes on three cores of a
+shared machine. Its worst hold paths at both corners end at the reset pins of its arbiter, fed straight from
+``rst_ni``, which the hub drives from its reset synchronizer.
 
 Runs that did not reach a routed design are listed below.
 
@@ -384,7 +712,7 @@ Runs that did not reach a routed design are listed below.
    * - ``make pnr-unit UNIT=lnh_router``
      - On this release's RTL with every input timed from the clock port, clock tree synthesis stopped. Hold
        repair found 1,624 endpoints in violation and stopped at the flow's buffer limit after 2,409 buffers.
-       The router is not laid out again here because its RTL is being changed.
+       The run on the RTL of commit ``c7fd612`` with the unit rule is the one in the table above.
    * - ``make pnr-unit UNIT=lnh_itp``
      - The first run, with every input timed from the clock port, stopped in clock tree synthesis with 202
        endpoints in hold violation (worst -72.8 ps) after 250 buffers. The second run, with the unit rule,

@@ -928,12 +928,56 @@ Gate-level simulation
 =====================
 
 ``make gls`` simulates the synthesized netlist of ``lnh_hub_small`` (``1_2_yosys.v`` of the flow's synthesis
-step, which it runs first when the netlist is missing or out of date). The cells are the platform's behavioural
-models, the ``*RVT*.v`` files and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they
-lie. The fakeram macros are modelled in ``dv/gls/lnh_gls_fakeram.v`` from the ports and timing arcs of their LEF
+step, which it runs first when the netlist is missing or out of date). The netlist keeps one module per unit
+instance (``doc/implementation.rst``, Unit hierarchy). Icarus reads the platform's behavioural models, the
+``*RVT*.v`` files and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, where they lie. Verilator
+reads the same files except the sequential one, and takes the flip-flops and latches from
+``dv/gls/lnh_gls_seq.v`` instead, which describes each as one plain process. The fakeram macros are modelled in ``dv/gls/lnh_gls_fakeram.v`` from the ports and timing arcs of their LEF
 and Liberty views. Both ports of a macro act at the rising clock edge, and a read returns the word before a
 write at the same edge. The read port drives X after a cycle without a read, and an unknown enable or address
 makes the addressed word or the whole array unknown. ``make gls`` is not part of ``make ci``.
+
+The platform's flip-flop is a sequential UDP clocked by a delayed copy of its clock pin, with a second UDP for
+its notifier. Verilator's scheduling step that orders these processes (``sched-create-nba`` in ``--stats``)
+grows faster than the square of their number, which kept the earlier build of the small hub's netlist
+(51,920 flip-flops) in Verilator's front end for more than 80 minutes. Copies of the laid-out router's netlist
+(10,701 cells, 2,087 flip-flops) side by side show it. One run of Verilator each, on a shared machine, gave
+the times below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Copies of the router netlist
+     - Flip-flop models
+     - ``verilator --cc --timing`` (s)
+     - ``sched-create-nba`` (s)
+   * - 1
+     - platform
+     - 19
+     - 0.7
+   * - 4
+     - platform
+     - 57
+     - 6.4
+   * - 8
+     - platform
+     - 213
+     - 40.0
+   * - 16
+     - platform
+     - 750
+     - 467.3
+   * - 8
+     - ``lnh_gls_seq.v``
+     - 120
+     - 5.4
+
+The models of ``lnh_gls_seq.v`` were compared with the platform's in Icarus, each fed with 200,000 random
+changes of its inputs. Their outputs agreed wherever the platform's model was known. ``DFFASRHQNx1`` agrees
+while one of ``SETN`` and ``RESETN`` is held high, which is how synthesis connects every one of them in the
+netlist. With both pins toggling, a release of ``SETN`` while ``RESETN`` is low is not seen by the plain
+process. That comparison is not part of the repository.
 
 The top-level testbench cannot run in Icarus 13. Icarus stops with a syntax error at the first named assignment
 pattern of a struct in ``lnh_pkg`` (``LNH_CFG_SMALL``), and it has no DPI-C, which ``lnh_tb_pkg`` imports for

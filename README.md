@@ -116,21 +116,22 @@ duplicated or reordered and every corrupted DPP caught by CRC-32 or DPPABORT. It
 run was started by hand with the arguments of `make test-long`. The timer runs and the large build's
 cut-through stress ran on the binary before the last fix of the pool writer, the small build's stress on both.
 
-Synthesis and timing before placement (`make synth`, ASAP7, WC corner, 2.22 ns clock, ideal clocks, no wire
-parasitics). The small build was run on the RTL before the writer's window and the timers started from the wire.
-The large build was run before ITP multicast, link management, power management and the new pool arbiter were
-added. Neither has been rerun since.
+Synthesis and timing before placement (`make synth`, ASAP7, 2.22 ns clock, ideal clocks and reset, no wire
+parasitics) were run on the RTL of commit `c7fd612`, which predates the present change to `lnh_tx_replay` and
+`lnh_tx_framer`. Each hub keeps its units as modules, and `make synth` writes the cells and registers of every
+unit instance to `lnh_units_synth.txt` in its reports folder. The per-unit tables are in
+`doc/implementation.rst` (Results). Registers include the RAM macros.
 
-| Build | Cells | Registers | RAM macros | WC setup slack |
-|---|---|---|---|---|
-| `lnh_hub_small` | 301,107 | 51,938 | 18 | 796.7 ps |
-| `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
+| Build | Cells | Registers | RAM macros | WC setup slack | BC setup slack |
+|---|---|---|---|---|---|
+| `lnh_hub_small` | 348,321 | 55,330 | 18 | 677.3 ps | 1,165.6 ps |
+| `lnh_hub_large` | 613,129 | 90,794 | 36 | 501.1 ps | 1,156.2 ps |
 
 Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_rx_deframer`,
-`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp` and `lnh_buf_slots` are routed with no DRC violation and positive setup and
-hold slack at both corners on their present RTL. `lnh_tx_replay` and `lnh_lpm` were routed the same way before
-their timers were moved to the wire. Their figures, and the runs that stopped, are listed in
-`doc/implementation.rst`.
+`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_buf_slots` and `lnh_router` are
+routed with no DRC violation and positive setup and hold slack at both corners on their present RTL.
+`lnh_tx_replay` and `lnh_lpm` were routed the same way before their timers were moved to the wire. Their
+figures, and the runs that stopped, are listed in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -221,9 +222,13 @@ Faults and gaps:
   minimum delay of its inputs from a register clock of the unit, because inside the hub they are launched by
   registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp` and
   `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed straight from the inputs needed
-  more buffers than the flow allows. `lnh_itp` and `lnh_lmp` then passed with the new rule. `lnh_router` has not
-  been run with it. The inputs that come straight from a hub port are checked against the port's delay only in a
-  hub run, which has not been made.
+  more buffers than the flow allows. `lnh_itp`, `lnh_lmp` and `lnh_router` then passed with the new rule. The
+  inputs that come straight from a hub port are checked against the port's delay only in a hub run, which has
+  not been made.
+- The timing of `make synth` treats the synchronized reset of a hub as ideal. Because each unit is a module of
+  its own, the reset leaves the synchronizer on one unbuffered net (8,409 loads in the small hub), which would
+  otherwise give -44,970.6 ps of setup slack. Its buffer tree and the paths from it are timed only in a hub
+  layout, which has not been made.
 - `make gls-xcheck` failed on the netlist of the RTL before the writer's window. In the netlist started from X,
   the controller's pool writer left bytes 16 to 31 of the line of a 16-byte DPP unwritten, so two SECDED
   codewords of the line were X, the DPP's bad flag was X and port 0's output became X from cycle 705 on
