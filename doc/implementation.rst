@@ -24,8 +24,8 @@ Targets
      - Steps and pass condition
    * - ``make synth [BUILD=small|large]``
      - ``lnh_hub_small`` (default) or ``lnh_hub_large``
-     - Synthesis, then static timing of the netlist at the WC and BC corners. Fails on negative setup slack at
-       either corner.
+     - Synthesis, then static timing of the netlist at the WC and BC corners and the unit table. Fails on
+       negative setup slack at either corner.
    * - ``make synth-unit UNIT=name``
      - one unit with its default parameters (small configuration)
      - As ``synth``, for units such as ``lnh_tx_replay`` or ``lnh_buf``.
@@ -102,10 +102,11 @@ top. A unit run has no kept modules, and its table has one line.
 - Pool: ``lnh_buf_writer``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore`` and ``lnh_buf_slots``.
 - ``lnh_router``, ``lnh_itp`` and ``lnh_hubctl`` (with its counters, mailbox and ``lnh_hubctl_lmp``).
 
-Logic is not optimized across the ports of a kept unit, so constants at its inputs and outputs that the hub
-leaves unused remain in the netlist. The small hub has 348,321 cells this way and had 301,107 flat, on
-different RTL, so the two counts cannot be compared directly. Synthesis of the small hub takes about 20 minutes
-on two cores with the hierarchy, against 43 minutes on three cores flat.
+Logic is not optimized across the ports of a kept unit. Constant inputs are not propagated into it, and logic
+behind outputs that the hub leaves open stays in the netlist. The small hub has 348,321 cells this way. The last
+flat run had 301,107 on older RTL, so the cost of the hierarchy is not known exactly. Synthesis of the small hub
+took 21 minutes on two cores with the hierarchy, against 43 minutes on three cores flat. The hierarchy also leaves the synchronized reset on one net to every unit, which is handled
+under Exceptions.
 
 Memories
 --------
@@ -194,12 +195,13 @@ There are no false paths, multicycle paths or clock groups. The following except
 - In a unit run the minimum input delays are referred to a register clock pin of the unit, as described under
   Constraints. The runs of ``lnh_tx_replay``, ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_lpm`` were made
   before this rule, with every input timed from the clock port.
-- In synthesis timing of a hub, paths that start at the reset synchronizer (``u_hub.u_rst_sync``) are false
-  paths. The synchronized reset leaves the synchronizer on one net that reaches every unit, because each unit is
-  a module of its own, and it has no buffer tree until placement. In the small hub that net has 8,409 loads,
-  and its unbuffered delay gives a setup slack of -44,970.6 ps at WC on a path of four cells into a pool
-  reader. The summary names the exception in an ``untimed-from`` line. The laid-out design times these paths
-  with the rest.
+- In synthesis timing of a hub, the timing arcs of the two flip-flops of the reset synchronizer
+  (``u_hub.u_rst_sync``) are disabled, so the synchronized reset is ideal. It leaves the synchronizer on one net
+  that reaches every unit, because each unit is a module of its own, and that net has no buffer tree until
+  placement. In the small hub it has 8,409 loads. Timed as it is, it gives a setup slack of -44,970.6 ps at WC
+  on a path of four cells into a pool reader, and a false path from the synchronizer alone is not enough,
+  because the transition of the net still spreads into every gate that it shares with data (392.3 ps at WC).
+  The summary names the exception in an ``ideal-reset`` line. ``make pnr`` times the reset with the rest.
 - The fakeram macros have a single timing view, which is read at both corners. Paths through a macro are
   therefore not scaled between WC and BC.
 - Synthesis timing uses ideal clocks and no wire parasitics, so it is optimistic. Only ``make pnr`` gives
@@ -721,17 +723,26 @@ Runs that did not reach a routed design are listed below.
      - Two earlier runs, with every input timed from the clock port, stopped in clock tree synthesis, the second
        at a core utilization of 55 % and a placement density of 0.70. See Constraints for the cause. The third
        run, with the unit rule, is the one in the table above.
+   * - ``make pnr-unit UNIT=lnh_sched``
+     - On the RTL of commit ``c7fd612`` with the unit rule, clock tree synthesis found no hold violation and
+       global routing finished. In detailed routing the make processes of the run were ended from outside the
+       flow (``Terminated``), while the router itself kept running. This is not counted as a failure of the
+       unit, and the run is resumed from the routed result.
 
-``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_router``, ``lnh_sched``,
-``lnh_tx_framer``, ``lnh_hubctl`` and the pool's writer and reader have no layout figure. The small build
-contains more than 40,000 cells, because ``lnh_buf`` alone has 108,059, so the layout of a hub must be made at
-reduced sizes or unit by unit, and neither has been done for ``lnh_buf``.
+``lnh_sched``, ``lnh_buf_hstore``, ``lnh_buf_bank``, ``lnh_buf_writer``, ``lnh_buf_reader`` and ``lnh_hubctl``
+(whole, with its counters, mailbox and ``lnh_hubctl_lmp``) were being laid out one after the other on the RTL
+of commit ``c7fd612`` when these figures were recorded, and have no layout figure yet. ``lnh_tx_framer`` has
+none, and ``lnh_tx_replay`` and ``lnh_tx_framer`` are not laid out again until their present change is done.
+Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. The units of
+the pool are laid out one by one, and the glue logic of the hubs (22,752 cells in the small hub) has no layout
+of its own.
 
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the netlist of ``make synth BUILD=small`` (301,107 cells, 18 fakeram macros) with the
-platform's cell models and the macro models of ``dv/gls``. The checks and their simulators are described in
+``make gls`` simulates the netlist of ``make synth BUILD=small`` (348,321 cells, 18 fakeram macros) with the
+platform's cell models in Icarus, with the flip-flop and latch models of ``dv/gls/lnh_gls_seq.v`` in Verilator,
+and with the macro models of ``dv/gls``. The checks and their simulators are described in
 ``doc/verification.rst`` (Gate-level simulation).
 
 .. list-table::
@@ -742,9 +753,9 @@ platform's cell models and the macro models of ``dv/gls``. The checks and their 
      - Result line
      - Run
    * - ``make gls-xcheck``
-     - ``FAIL gls-xcheck``
-     - Icarus 13, 2,035 cycles from X, 28 minutes. Outputs match the RTL for 703 cycles, then the last word of a
-       16-byte DPP from the controller and port 0's symbol valid become X.
+     - ``PASS gls-xcheck``
+     - Icarus 13, 2,035 cycles from X, 31 minutes for the whole target. No unknown output after reset, and every
+       output matches the RTL run.
    * - ``make gls-top_smoke``, ``make gls-top_errors``
-     - not run
-     - The Verilator build of the netlist had not finished.
+     - not finished
+     - The Verilator build had not finished when these figures were recorded (see ``doc/verification.rst``).

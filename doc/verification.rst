@@ -1015,9 +1015,9 @@ between two simulators.
 Results
 -------
 
-The netlist used for the figures below comes from ``make synth BUILD=small`` on this release (301,107 cells,
-of which 44,244 are flip-flops without reset and 7,676 with an asynchronous reset, and 18 ``fakeram7_256x32``
-macros). The Icarus run of 2,035 cycles takes 28 minutes on a shared machine, including about three minutes to load.
+The netlist used for the figures below comes from ``make synth BUILD=small`` on the RTL of commit ``c7fd612``
+(348,321 cells, of which 46,913 are flip-flops without reset and 8,399 with an asynchronous reset, and 18
+``fakeram7_256x32`` macros).
 
 .. list-table::
    :header-rows: 1
@@ -1027,30 +1027,31 @@ macros). The Icarus run of 2,035 cycles takes 28 minutes on a shared machine, in
      - Result line
      - Finding
    * - ``make gls-xcheck``
-     - ``FAIL gls-xcheck``
-     - The RTL run passes, and two runs from different random initial states (seeds 3 and 11) gave the same trace. The netlist matches it in every
-       output for the first 703 cycles, through reset, the link commands, the LMP exchange and the credits of
-       ports 0 to 2 and the start of the controller's DPH. In cycle 704 the last DPP word of the DPH leaves
-       port 0 as X, and from cycle 705 on port 0's ``tx_sym_o`` valid and count are X, so the netlist reports
-       3,987 unknown outputs and sees the DPH once instead of twice.
+     - ``PASS gls-xcheck``
+     - The netlist, started from X, has no unknown output after reset and matches the RTL run in every output
+       of all 2,035 cycles of the trace. Port 0 sees the mailbox DW0 24 times and the DPP word 46 times. The
+       target took 31 minutes on a shared machine (Verilator build and run of the RTL, Icarus build, and
+       Icarus run of the netlist) with a peak of 3.7 GB. The two runs report 332 (RTL) and 333 (netlist) words
+       sent by port 0. The count of the last falling edge and the end of the test run in the same edge, and
+       the simulators can order those two processes differently. The traces are written 0.2 ns after each
+       edge, so they end before that edge and are identical. This reading comes from the testbench and was
+       not checked in a waveform.
    * - ``make gls-top_smoke``, ``make gls-top_errors``
-     - not run
-     - The Verilator build of the netlist with the top-level testbench had not finished when these figures
-       were recorded.
+     - not finished
+     - The Verilator build of the netlist under the top-level testbench, with ``lnh_gls_seq.v``, had not left
+       Verilator's front end when these figures were recorded. A first build was ended from outside after 13
+       CPU minutes in the front end, and the second was started again on a machine loaded about five times over
+       its cores, where it received about a fifth of one core. How long the build takes on two free cores is
+       therefore not known.
 
-The X of ``gls-xcheck`` was traced in a waveform of cycles 688 to 708. The controller's writer
-(``u_buf.g_writer[5]``) keeps the line it assembles in ``line_q``, which has no reset, and writes the whole line
-to the pool when the 16-byte DPP ends. Bytes 16 to 31 of that line were never written since reset, so two of
-the line's four SECDED codewords are X, and so are their check bits. When a pool reader takes the line back,
-``corr`` and ``uncorr`` are the OR of the single and double error flags of all four codewords, so they are X,
-and with them the reader's ``snap_bad_q`` and the bad flag of the DPP's last beat. The framer's choice between
-END and DPPABORT and its state after it become X. In silicon the bytes past a DPP hold old but consistent
-values, so the flags are 0 and the DPP leaves intact, but two things follow. The error flags of a DPP depend on
-pool bytes that do not belong to it, so a double error in those bytes marks a good DPP bad. And a
-four-state simulation, of the RTL or of the netlist, cannot pass any DPP whose length is not a multiple of 32
-bytes from a writer that has not yet filled a whole line since reset. Zeroing the bytes past the end in the last
-line of a stream, or taking the flags only from codewords that hold DPP bytes, would remove both. The writer
-and the reader are outside this change, so the fault is listed in the README's known issues.
+An earlier run, on the flat netlist of the RTL before the pool writer started every line from zeros, failed
+in cycle 704. The controller's writer (``u_buf.g_writer[5]``) keeps the line it assembles in ``line_q``, which
+has no reset, and wrote bytes 16 to 31 of the line of a 16-byte DPP to the pool as X. Two of the line's four
+SECDED codewords and their check bits were X, so the reader's ``corr`` and ``uncorr`` flags, which are the OR
+over all four codewords, were X, and with them the bad flag of the DPP's last beat and the framer's choice
+between END and DPPABORT. The writer now starts every line from zeros, and the run above shows no X there. The
+reader still takes the error flags of a DPP from all four codewords of its last line, so a double error in
+pool bytes past the end of a DPP marks a good DPP bad. That fault is listed in the README's known issues.
 
 Coverage
 ========

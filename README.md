@@ -218,7 +218,9 @@ Faults and gaps:
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks "at most one of two crossing
   requests succeeds" always, but "exactly one" only without traffic or a lost command during the crossing, because
   the rules refuse both when a header arrives meanwhile.
-- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. A unit run now times the
+- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. `lnh_sched`,
+  `lnh_buf_hstore`, `lnh_buf_bank`, `lnh_buf_writer`, `lnh_buf_reader` and `lnh_hubctl` were still being laid
+  out when these figures were recorded, and `lnh_tx_replay` and `lnh_tx_framer` wait for their present change. A unit run now times the
   minimum delay of its inputs from a register clock of the unit, because inside the hub they are launched by
   registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp` and
   `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed straight from the inputs needed
@@ -229,14 +231,17 @@ Faults and gaps:
   its own, the reset leaves the synchronizer on one unbuffered net (8,409 loads in the small hub), which would
   otherwise give -44,970.6 ps of setup slack. Its buffer tree and the paths from it are timed only in a hub
   layout, which has not been made.
-- `make gls-xcheck` failed on the netlist of the RTL before the writer's window. In the netlist started from X,
-  the controller's pool writer left bytes 16 to 31 of the line of a 16-byte DPP unwritten, so two SECDED
-  codewords of the line were X, the DPP's bad flag was X and port 0's output became X from cycle 705 on
-  (`doc/verification.rst`, Gate-level simulation). The writer now starts every line from zeros, so those words
-  carry defined data and check bits. `make gls` has not been run since. The pool reader still takes its error
-  flags from all four codewords of a line, so a double error in the words past the end of a DPP marks the DPP
-  bad. `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not
-  run to the end: their build was still in Verilator's front end after 80 minutes.
+- `make gls-xcheck` passes on the netlist of commit `c7fd612`: started from X, it leaves reset with every
+  control output known and matches the RTL in every output. The earlier failure, where the controller's pool
+  writer left bytes past a 16-byte DPP unwritten, is gone now that the writer starts every line from zeros. The
+  pool reader still takes its error flags from all four codewords of a line, so a double error in the words past
+  the end of a DPP marks the DPP bad (`doc/verification.rst`, Gate-level simulation).
+- `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not run.
+  The platform's flip-flop models kept the earlier build in Verilator's front end for more than 80 minutes,
+  because Verilator's scheduling grows faster than the square of their number. The build now takes its
+  flip-flops and latches from `dv/gls/lnh_gls_seq.v`, but it had not finished on the loaded machine when these
+  figures were recorded, so neither the build time nor the result is known. The requirement that the netlist
+  passes one top-level test is therefore not yet shown.
 - `make coverage` measures 98.7 % of lines and 99.0 % of branch arms of `rtl/` over every unit and top-level
   test, and hits 347 of the 395 functional bins that are not excluded, so it fails. The 48 bins not hit are all
   at the top level: ITP copies from a Gen 1 upstream link (no test sends one) and to ports 2, 5 and 6 at Gen 1, 27
