@@ -39,8 +39,8 @@ Targets
      - As ``pnr``, for designs too large to lay out whole.
    * - ``make gls``
      - ``lnh_hub_small``
-     - The flow's synthesis, then simulation of the netlist (see Gate-level simulation). Fails when any of its
-       three checks fails.
+     - The flow's synthesis, then a check of the Verilator flip-flop models and simulation of the netlist (see
+       Gate-level simulation). Fails when any of its four checks fails.
 
 Each top has its own work folder, ``build/syn/<top>``, with the flow's ``logs``, ``reports``, ``results`` and
 ``objects`` below it. The flow runs on four cores (``SYN_CORES``). The timing script writes three files to the
@@ -752,6 +752,9 @@ and with the macro models of ``dv/gls``. The checks and their simulators are des
    * - Target
      - Result line
      - Run
+   * - ``make gls-cells``
+     - ``PASS gls-cells``
+     - Icarus 13, 2,999,956 comparisons of the Verilator flip-flop models with the platform's, no difference.
    * - ``make gls-xcheck``
      - ``PASS gls-xcheck``
      - Icarus 13, 2,035 cycles from X, 31 minutes for the whole target. No unknown output after reset, and every

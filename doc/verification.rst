@@ -973,11 +973,16 @@ the times below.
      - 120
      - 5.4
 
-The models of ``lnh_gls_seq.v`` were compared with the platform's in Icarus, each fed with 200,000 random
-changes of its inputs. Their outputs agreed wherever the platform's model was known. ``DFFASRHQNx1`` agrees
-while one of ``SETN`` and ``RESETN`` is held high, which is how synthesis connects every one of them in the
-netlist. With both pins toggling, a release of ``SETN`` while ``RESETN`` is low is not seen by the plain
-process. That comparison is not part of the repository.
+``make gls-cells`` compares the models of ``lnh_gls_seq.v`` with the platform's in Icarus
+(``dv/gls/lnh_gls_seq_tb.v``). The platform's sequential file is read with its module names changed, so that
+both models of every cell can be instantiated side by side. Random changes of the data, clock and reset pins
+are applied in two phases of 100,000 changes, and the outputs are compared after every change wherever the
+platform's output is known. The check fails on any difference, or when fewer than half of the comparisons could
+be made. ``DFFASRHQNx1`` is compared with ``RESETN`` toggling while ``SETN`` is held high, and then the other way
+round, which is how synthesis connects every one of them in the netlist. With both pins toggling, a release of
+``SETN`` while ``RESETN`` is low is not seen by the plain process. The check took 6 seconds and found no
+difference in 2,999,956 comparisons. Two deliberate faults in a copy of ``lnh_gls_seq.v`` (``DFFLQx4`` clocked on
+the rising edge, ``SETN`` of ``DFFASRHQNx1`` giving 1) each made it fail.
 
 The top-level testbench cannot run in Icarus 13. Icarus stops with a syntax error at the first named assignment
 pattern of a struct in ``lnh_pkg`` (``LNH_CFG_SMALL``), and it has no DPI-C, which ``lnh_tb_pkg`` imports for
@@ -991,6 +996,9 @@ between two simulators.
    * - Check
      - Simulator
      - What it does
+   * - ``gls-cells``
+     - Icarus 13
+     - ``lnh_gls_seq.v`` against the platform's sequential models, as described above.
    * - ``gls-xcheck``
      - Icarus 13
      - ``dv/gls/lnh_gls_tb.v``, plain Verilog. Every register of the netlist starts at X, and those without a
@@ -1026,6 +1034,9 @@ The netlist used for the figures below comes from ``make synth BUILD=small`` on 
    * - Check
      - Result line
      - Finding
+   * - ``make gls-cells``
+     - ``PASS gls-cells``
+     - 2,999,956 comparisons, no difference.
    * - ``make gls-xcheck``
      - ``PASS gls-xcheck``
      - The netlist, started from X, has no unknown output after reset and matches the RTL run in every output

@@ -12,14 +12,14 @@ GLS_TESTS := top_smoke top_errors
 GLS_TOP_DEPS := $(RTL_DIR)/pkg/lnh_pkg.sv $(wildcard dv/top/*.sv dv/top/*.svh dv/top/model/lnh_ref.*) lint/verilator.vlt
 GLS_VERILATOR_WAIVERS := -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
-.PHONY: gls gls-netlist gls-xcheck $(GLS_TESTS:%=gls-%)
+.PHONY: gls gls-netlist gls-cells gls-xcheck $(GLS_TESTS:%=gls-%)
 
 # The netlist check runs in Icarus, which starts every register at X. Icarus reads neither lnh_pkg nor the
 # DPI-C imports of dv/top, so the tests of dv/top run on the netlist in Verilator.
 gls:
 	@status=0; \
 	$(MAKE) --no-print-directory gls-netlist || exit 1; \
-	for step in gls-xcheck $(GLS_TESTS:%=gls-%); do \
+	for step in gls-cells gls-xcheck $(GLS_TESTS:%=gls-%); do \
 		$(MAKE) --no-print-directory $$step || status=1; \
 	done; \
 	exit $$status
@@ -31,6 +31,22 @@ gls-netlist: syn-flow-home
 
 $(GLS_NETLIST):
 	@echo "FAIL gls: no netlist at $@, make gls synthesizes it"; exit 1
+
+# lnh_gls_seq.v against the platform's sequential models, renamed so that both can be read
+$(GLS_BUILD)/cells/sim.vvp: $(GLS_DIR)/lnh_gls_seq_tb.v $(GLS_DIR)/lnh_gls_seq.v
+	@mkdir -p $(GLS_BUILD)/cells
+	@test -n "$(wildcard $(GLS_CELL_DIR)/*SEQ*)" || { echo "FAIL gls-cells: no sequential models in $(GLS_CELL_DIR)"; exit 1; }
+	@sed -E 's/^module ([A-Za-z0-9]+)_ASAP7_75t_R/module \1_platform/' $(wildcard $(GLS_CELL_DIR)/*SEQ*) \
+		> $(GLS_BUILD)/cells/platform_seq.v
+	@iverilog -g2012 -s lnh_gls_seq_tb -o $@ $(GLS_DIR)/lnh_gls_seq_tb.v $(GLS_DIR)/lnh_gls_seq.v \
+		$(GLS_BUILD)/cells/platform_seq.v > $(GLS_BUILD)/cells/build.log 2>&1 \
+		|| { echo "FAIL gls-cells: Icarus build error, see $(GLS_BUILD)/cells/build.log"; exit 1; }
+
+gls-cells: $(GLS_BUILD)/cells/sim.vvp
+	@cd $(GLS_BUILD)/cells && vvp -n sim.vvp > run.log 2>&1; true
+	@grep -h "comparisons" $(GLS_BUILD)/cells/run.log || true
+	@grep -qx "PASS gls_cells" $(GLS_BUILD)/cells/run.log && echo "PASS gls-cells" \
+		|| { echo "FAIL gls-cells: see $(GLS_BUILD)/cells/run.log"; exit 1; }
 
 # the same directed run on the RTL gives the trace that the netlist must repeat
 $(GLS_BUILD)/rtl/sim: $(GLS_DIR)/lnh_gls_tb.v $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv)

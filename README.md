@@ -75,7 +75,7 @@ packages and runs it.
 | `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
-| `make gls` | Synthesis of `lnh_hub_small`, then its netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
+| `make gls` | Synthesis of `lnh_hub_small`, a check of the flip-flop models used by Verilator against the platform's, then the netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 113 rows 96 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
 | `make test-NAME` | One test. |
 
