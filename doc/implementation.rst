@@ -105,8 +105,8 @@ top. A unit run has no kept modules, and its table has one line.
 Logic is not optimized across the ports of a kept unit. Constant inputs are not propagated into it, and logic
 behind outputs that the hub leaves open stays in the netlist. The small hub has 348,321 cells this way. The last
 flat run had 301,107 on older RTL, so the cost of the hierarchy is not known exactly. Synthesis of the small hub
-took 21 minutes on two cores with the hierarchy, against 43 minutes on three cores flat. The hierarchy also leaves the synchronized reset on one net to every unit, which is handled
-under Exceptions.
+took 21 minutes on two cores with the hierarchy, against 43 minutes on three cores flat. The hierarchy also
+leaves the synchronized reset on one net to every unit, which is handled under Exceptions.
 
 Memories
 --------
@@ -220,10 +220,10 @@ fakeram macros.
 Hubs
 ----
 
-Both hubs were synthesized on the RTL of commit ``c7fd612``, with the unit hierarchy of Configuration. That RTL
-predates the change to the link transmit units (``lnh_tx_replay`` and ``lnh_tx_framer``) that follows it, so
-their figures describe the units before that change. The small hub took 21 minutes and the large hub 36
-minutes, each on two cores of a shared machine, timing included.
+Both hubs were synthesized on the RTL of commit ``c7fd612``, with the hierarchy described under Unit hierarchy.
+That RTL predates the change to the link transmit units (``lnh_tx_replay`` and ``lnh_tx_framer``) that follows it,
+so their figures describe the units before that change. The small hub took 21 minutes and the large hub 36 minutes,
+each on two cores of a shared machine, timing included.
 
 .. list-table::
    :header-rows: 1

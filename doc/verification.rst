@@ -932,10 +932,11 @@ step, which it runs first when the netlist is missing or out of date). The netli
 instance (``doc/implementation.rst``, Unit hierarchy). Icarus reads the platform's behavioural models, the
 ``*RVT*.v`` files and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, where they lie. Verilator
 reads the same files except the sequential one, and takes the flip-flops and latches from
-``dv/gls/lnh_gls_seq.v`` instead, which describes each as one plain process. The fakeram macros are modelled in ``dv/gls/lnh_gls_fakeram.v`` from the ports and timing arcs of their LEF
-and Liberty views. Both ports of a macro act at the rising clock edge, and a read returns the word before a
-write at the same edge. The read port drives X after a cycle without a read, and an unknown enable or address
-makes the addressed word or the whole array unknown. ``make gls`` is not part of ``make ci``.
+``dv/gls/lnh_gls_seq.v`` instead, which describes each as one plain process. The fakeram macros are modelled in
+``dv/gls/lnh_gls_fakeram.v`` from the ports and timing arcs of their LEF and Liberty views. Both ports of a macro
+act at the rising clock edge, and a read returns the word before a write at the same edge. The read port drives X
+after a cycle without a read, and an unknown enable or address makes the addressed word or the whole array
+unknown. ``make gls`` is not part of ``make ci``.
 
 The platform's flip-flop is a sequential UDP clocked by a delayed copy of its clock pin, with a second UDP for
 its notifier. Verilator's scheduling step that orders these processes (``sched-create-nba`` in ``--stats``)

@@ -219,23 +219,22 @@ Faults and gaps:
   requests succeeds" always, but "exactly one" only without traffic or a lost command during the crossing, because
   the rules refuse both when a header arrives meanwhile.
 - Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. `lnh_sched`,
-  `lnh_buf_hstore`, `lnh_buf_bank`, `lnh_buf_writer`, `lnh_buf_reader` and `lnh_hubctl` were still being laid
-  out when these figures were recorded, and `lnh_tx_replay` and `lnh_tx_framer` wait for their present change. A unit run now times the
-  minimum delay of its inputs from a register clock of the unit, because inside the hub they are launched by
-  registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp` and
-  `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed straight from the inputs needed
+  `lnh_buf_hstore`, `lnh_buf_bank`, `lnh_buf_writer`, `lnh_buf_reader` and `lnh_hubctl` were still being laid out
+  when these figures were recorded, and `lnh_tx_replay` and `lnh_tx_framer` wait for their present change. A unit
+  run now times the minimum delay of its inputs from a register clock of the unit, because inside the hub they are
+  launched by registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp`
+  and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed straight from the inputs needed
   more buffers than the flow allows. `lnh_itp`, `lnh_lmp` and `lnh_router` then passed with the new rule. The
-  inputs that come straight from a hub port are checked against the port's delay only in a hub run, which has
-  not been made.
+  inputs that come straight from a hub port are checked against the port's delay only in a hub run, which has not
+  been made.
 - The timing of `make synth` treats the synchronized reset of a hub as ideal. Because each unit is a module of
   its own, the reset leaves the synchronizer on one unbuffered net (8,409 loads in the small hub), which would
   otherwise give -44,970.6 ps of setup slack. Its buffer tree and the paths from it are timed only in a hub
   layout, which has not been made.
-- `make gls-xcheck` passes on the netlist of commit `c7fd612`: started from X, it leaves reset with every
-  control output known and matches the RTL in every output. The earlier failure, where the controller's pool
-  writer left bytes past a 16-byte DPP unwritten, is gone now that the writer starts every line from zeros. The
-  pool reader still takes its error flags from all four codewords of a line, so a double error in the words past
-  the end of a DPP marks the DPP bad (`doc/verification.rst`, Gate-level simulation).
+- The pool reader takes the error flags of a DPP from all four codewords of its last line, so a double error in
+  the pool bytes past the end of a DPP marks a good DPP bad (`doc/verification.rst`, Gate-level simulation). In
+  four-state simulation this made `make gls-xcheck` fail while the writer left those bytes X. The writer now
+  starts every line from zeros, and `make gls-xcheck` passes on the netlist of commit `c7fd612`.
 - `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not run.
   The platform's flip-flop models kept the earlier build in Verilator's front end for more than 80 minutes,
   because Verilator's scheduling grows faster than the square of their number. The build now takes its
