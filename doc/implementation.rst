@@ -693,15 +693,22 @@ and hold slack at both corners.
      - 1,105.0
      - 18.4
      - 20.0
+   * - ``make pnr-unit UNIT=lnh_sched``
+     - 16,950
+     - 912
+     - 576.1
+     - 973.8
+     - 25.1
+     - 24.4
 
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
 Correction write-back, and the ``lnh_lpm`` run predates its timers started from the wire, with every input timed
 from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp``, ``lnh_hubctl_lmp`` and ``lnh_buf_slots`` were laid out on the
 present RTL with the unit rule of Constraints, and clock tree synthesis of each found no hold violation. The
-same holds for ``lnh_router``, laid out on the RTL of commit ``c7fd612`` in 56 minutes on three cores of a
-shared machine. Its worst hold paths at both corners end at the reset pins of its arbiter, fed straight from
-``rst_ni``, which the hub drives from its reset synchronizer.
+same holds for ``lnh_router`` and ``lnh_sched``, laid out on the RTL of commit ``c7fd612``. The router took 56
+minutes on three cores of a shared machine. The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input
+to its ``lmp_ready_o`` output (11 cells), so it carries both port delays.
 
 Runs that did not reach a routed design are listed below.
 
@@ -724,13 +731,14 @@ Runs that did not reach a routed design are listed below.
        at a core utilization of 55 % and a placement density of 0.70. See Constraints for the cause. The third
        run, with the unit rule, is the one in the table above.
    * - ``make pnr-unit UNIT=lnh_sched``
-     - On the RTL of commit ``c7fd612`` with the unit rule, clock tree synthesis found no hold violation and
-       global routing finished. In detailed routing the make processes of the run were ended from outside the
-       flow (``Terminated``), while the router itself kept running. This is not counted as a failure of the
-       unit, and the run is resumed from the routed result.
+     - In detailed routing the make processes of the run were ended from outside the flow (``Terminated``),
+       while the detailed router itself ran to its end, so its log was lost. The run was then resumed from the
+       routed result twice at the same time in the same work folder. One copy stopped at the filler cells, and
+       the other passed and gives the figures in the table above. Its detailed routing metrics report no DRC
+       violation.
 
-``lnh_sched``, ``lnh_buf_hstore``, ``lnh_buf_bank``, ``lnh_buf_writer``, ``lnh_buf_reader`` and ``lnh_hubctl``
-(whole, with its counters, mailbox and ``lnh_hubctl_lmp``) were being laid out one after the other on the RTL
+``lnh_buf_bank``, ``lnh_buf_writer``, ``lnh_buf_reader``, ``lnh_hubctl`` (whole, with its counters, mailbox and
+``lnh_hubctl_lmp``) and ``lnh_buf_hstore`` were being laid out one after the other on the RTL
 of commit ``c7fd612`` when these figures were recorded, and have no layout figure yet. ``lnh_tx_framer`` has
 none, and ``lnh_tx_replay`` and ``lnh_tx_framer`` are not laid out again until their present change is done.
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. The units of
