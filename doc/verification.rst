@@ -938,12 +938,12 @@ act at the rising clock edge, and a read returns the word before a write at the 
 after a cycle without a read, and an unknown enable or address makes the addressed word or the whole array
 unknown. ``make gls`` is not part of ``make ci``.
 
-The platform's flip-flop is a sequential UDP clocked by a delayed copy of its clock pin, with a second UDP for
-its notifier. Verilator's scheduling step that orders these processes (``sched-create-nba`` in ``--stats``)
-grows faster than the square of their number, which kept the earlier build of the small hub's netlist
-(51,920 flip-flops) in Verilator's front end for more than 80 minutes. Copies of the laid-out router's netlist
-(10,701 cells, 2,087 flip-flops) side by side show it. One run of Verilator each, on a shared machine, gave
-the times below.
+The earlier build of the small hub's netlist (51,920 flip-flops) spent more than 80 minutes in Verilator's front
+end. One cause was found in the platform's flip-flop, a sequential UDP clocked by a delayed copy of its clock
+pin, with a second UDP that flags an unknown clock edge. Verilator's scheduling step that orders these processes
+(``sched-create-nba`` in ``--stats``) grows faster than the square of their number. Copies of the router's
+synthesized netlist (10,701 cells, 2,087 flip-flops) side by side show it. One run of Verilator each, on a
+shared machine, gave the times below.
 
 .. list-table::
    :header-rows: 1
@@ -1052,9 +1052,10 @@ The netlist used for the figures below comes from ``make synth BUILD=small`` on 
      - not finished
      - The Verilator build of the netlist under the top-level testbench, with ``lnh_gls_seq.v``, had not left
        Verilator's front end when these figures were recorded. A first build was ended from outside after 13
-       CPU minutes in the front end, and the second was started again on a machine loaded about five times over
-       its cores, where it received about a fifth of one core. How long the build takes on two free cores is
-       therefore not known.
+       CPU minutes in the front end. The second had used 32 CPU minutes in 54 minutes on a machine loaded
+       about five times over its cores, still at a steady 3.3 GB. The flip-flop models removed the cause found
+       with the router copies above, but some other step of the front end is still slow on 348,321 cells, and
+       which one is not known. Verilator's ``--stats`` on the netlist alone would name it.
 
 An earlier run, on the flat netlist of the RTL before the pool writer started every line from zeros, failed
 in cycle 704. The controller's writer (``u_buf.g_writer[5]``) keeps the line it assembles in ``line_q``, which

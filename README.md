@@ -235,12 +235,12 @@ Faults and gaps:
   the pool bytes past the end of a DPP marks a good DPP bad (`doc/verification.rst`, Gate-level simulation). In
   four-state simulation this made `make gls-xcheck` fail while the writer left those bytes X. The writer now
   starts every line from zeros, and `make gls-xcheck` passes on the netlist of commit `c7fd612`.
-- `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not run.
-  The platform's flip-flop models kept the earlier build in Verilator's front end for more than 80 minutes,
-  because Verilator's scheduling grows faster than the square of their number. The build now takes its
-  flip-flops and latches from `dv/gls/lnh_gls_seq.v`, but it had not finished on the loaded machine when these
-  figures were recorded, so neither the build time nor the result is known. The requirement that the netlist
-  passes one top-level test is therefore not yet shown.
+- `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not run. The
+  earlier build spent more than 80 minutes in Verilator's front end. One cause is the platform's flip-flop model,
+  whose scheduling in Verilator grows faster than the square of the number of flip-flops. The build now takes its
+  flip-flops and latches from `dv/gls/lnh_gls_seq.v`, but its front end was still running after 32 CPU minutes on
+  the loaded machine, so another step of Verilator is slow on this netlist, and neither the build time nor the
+  result is known. The requirement that the netlist passes one top-level test is therefore not yet shown.
 - `make coverage` measures 98.7 % of lines and 99.0 % of branch arms of `rtl/` over every unit and top-level
   test, and hits 347 of the 395 functional bins that are not excluded, so it fails. The 48 bins not hit are all
   at the top level: ITP copies from a Gen 1 upstream link (no test sends one) and to ports 2, 5 and 6 at Gen 1, 27
