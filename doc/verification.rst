@@ -1010,12 +1010,62 @@ Gate-level simulation
 =====================
 
 ``make gls`` simulates the synthesized netlist of ``lnh_hub_small`` (``1_2_yosys.v`` of the flow's synthesis
-step, which it runs first when the netlist is missing or out of date). The cells are the platform's behavioural
-models, the ``*RVT*.v`` files and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they
-lie. The fakeram macros are modelled in ``dv/gls/lnh_gls_fakeram.v`` from the ports and timing arcs of their LEF
-and Liberty views. Both ports of a macro act at the rising clock edge, and a read returns the word before a
-write at the same edge. The read port drives X after a cycle without a read, and an unknown enable or address
-makes the addressed word or the whole array unknown. ``make gls`` is not part of ``make ci``.
+step, which it runs first when the netlist is missing or out of date). The netlist keeps one module per unit
+instance (``doc/implementation.rst``, Unit hierarchy). Icarus reads the platform's behavioural models, the
+``*RVT*.v`` files and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, where they lie. Verilator
+reads the same files except the sequential one, and takes the flip-flops and latches from
+``dv/gls/lnh_gls_seq.v`` instead, which describes each as one plain process. The fakeram macros are modelled in
+``dv/gls/lnh_gls_fakeram.v`` from the ports and timing arcs of their LEF and Liberty views. Both ports of a macro
+act at the rising clock edge, and a read returns the word before a write at the same edge. The read port drives X
+after a cycle without a read, and an unknown enable or address makes the addressed word or the whole array
+unknown. ``make gls`` is not part of ``make ci``.
+
+The earlier build of the small hub's netlist (51,920 flip-flops) spent more than 80 minutes in Verilator's front
+end. One cause was found in the platform's flip-flop, a sequential UDP clocked by a delayed copy of its clock
+pin, with a second UDP that flags an unknown clock edge. Verilator's scheduling step that orders these processes
+(``sched-create-nba`` in ``--stats``) grows faster than the square of their number. Copies of the router's
+synthesized netlist (10,701 cells, 2,087 flip-flops) side by side show it. One run of Verilator each, on a
+shared machine, gave the times below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Copies of the router netlist
+     - Flip-flop models
+     - ``verilator --cc --timing`` (s)
+     - ``sched-create-nba`` (s)
+   * - 1
+     - platform
+     - 19
+     - 0.7
+   * - 4
+     - platform
+     - 57
+     - 6.4
+   * - 8
+     - platform
+     - 213
+     - 40.0
+   * - 16
+     - platform
+     - 750
+     - 467.3
+   * - 8
+     - ``lnh_gls_seq.v``
+     - 120
+     - 5.4
+
+``make gls-cells`` compares the models of ``lnh_gls_seq.v`` with the platform's in Icarus
+(``dv/gls/lnh_gls_seq_tb.v``). The platform's sequential file is read with its module names changed, so that
+both models of every cell can be instantiated side by side. Random changes of the data, clock and reset pins
+are applied in two phases of 100,000 changes, and the outputs are compared after every change wherever the
+platform's output is known. The check fails on any difference, or when fewer than half of the comparisons could
+be made. ``DFFASRHQNx1`` is compared with ``RESETN`` toggling while ``SETN`` is held high, and then the other way
+round, which is how synthesis connects every one of them in the netlist. With both pins toggling, a release of
+``SETN`` while ``RESETN`` is low is not seen by the plain process. The check took 6 seconds and found no
+difference in 2,999,956 comparisons. Two deliberate faults in a copy of ``lnh_gls_seq.v`` (``DFFLQx4`` clocked on
+the rising edge, ``SETN`` of ``DFFASRHQNx1`` giving 1) each made it fail.
 
 The top-level testbench cannot run in Icarus 13. Icarus stops with a syntax error at the first named assignment
 pattern of a struct in ``lnh_pkg`` (``LNH_CFG_SMALL``), and it has no DPI-C, which ``lnh_tb_pkg`` imports for
@@ -1029,6 +1079,9 @@ between two simulators.
    * - Check
      - Simulator
      - What it does
+   * - ``gls-cells``
+     - Icarus 13
+     - ``lnh_gls_seq.v`` against the platform's sequential models, as described above.
    * - ``gls-xcheck``
      - Icarus 13
      - ``dv/gls/lnh_gls_tb.v``, plain Verilog. Every register of the netlist starts at X, and those without a
@@ -1053,9 +1106,9 @@ between two simulators.
 Results
 -------
 
-The netlist used for the figures below comes from ``make synth BUILD=small`` on this release (301,107 cells,
-of which 44,244 are flip-flops without reset and 7,676 with an asynchronous reset, and 18 ``fakeram7_256x32``
-macros). The Icarus run of 2,035 cycles takes 28 minutes on a shared machine, including about three minutes to load.
+The netlist used for the figures below comes from ``make synth BUILD=small`` on the RTL of commit ``c7fd612``
+(348,321 cells, of which 46,913 are flip-flops without reset and 8,399 with an asynchronous reset, and 18
+``fakeram7_256x32`` macros).
 
 .. list-table::
    :header-rows: 1
@@ -1064,31 +1117,36 @@ macros). The Icarus run of 2,035 cycles takes 28 minutes on a shared machine, in
    * - Check
      - Result line
      - Finding
+   * - ``make gls-cells``
+     - ``PASS gls-cells``
+     - 2,999,956 comparisons, no difference.
    * - ``make gls-xcheck``
-     - ``FAIL gls-xcheck``
-     - The RTL run passes, and two runs from different random initial states (seeds 3 and 11) gave the same trace. The netlist matches it in every
-       output for the first 703 cycles, through reset, the link commands, the LMP exchange and the credits of
-       ports 0 to 2 and the start of the controller's DPH. In cycle 704 the last DPP word of the DPH leaves
-       port 0 as X, and from cycle 705 on port 0's ``tx_sym_o`` valid and count are X, so the netlist reports
-       3,987 unknown outputs and sees the DPH once instead of twice.
+     - ``PASS gls-xcheck``
+     - The netlist, started from X, has no unknown output after reset and matches the RTL run in every output
+       of all 2,035 cycles of the trace. Port 0 sees the mailbox DW0 24 times and the DPP word 46 times. The
+       target took 31 minutes on a shared machine (Verilator build and run of the RTL, Icarus build, and
+       Icarus run of the netlist) with a peak of 3.7 GB. The two runs report 332 (RTL) and 333 (netlist) words
+       sent by port 0. The count of the last falling edge and the end of the test run in the same edge, and
+       the simulators can order those two processes differently. The traces are written 0.2 ns after each
+       edge, so they end before that edge and are identical. This reading comes from the testbench and was
+       not checked in a waveform.
    * - ``make gls-top_smoke``, ``make gls-top_errors``
-     - not run
-     - The Verilator build of the netlist with the top-level testbench had not finished when these figures
-       were recorded.
+     - not finished
+     - The Verilator build of the netlist under the top-level testbench, with ``lnh_gls_seq.v``, had not left
+       Verilator's front end when these figures were recorded. A first build was ended from outside after 13
+       CPU minutes in the front end. The second had used 32 CPU minutes in 54 minutes on a machine loaded
+       about five times over its cores, still at a steady 3.3 GB. The flip-flop models removed the cause found
+       with the router copies above, but some other step of the front end is still slow on 348,321 cells, and
+       which one is not known. Verilator's ``--stats`` on the netlist alone would name it.
 
-The X of ``gls-xcheck`` was traced in a waveform of cycles 688 to 708. The controller's writer
-(``u_buf.g_writer[5]``) keeps the line it assembles in ``line_q``, which has no reset, and writes the whole line
-to the pool when the 16-byte DPP ends. Bytes 16 to 31 of that line were never written since reset, so two of
-the line's four SECDED codewords are X, and so are their check bits. When a pool reader takes the line back,
-``corr`` and ``uncorr`` are the OR of the single and double error flags of all four codewords, so they are X,
-and with them the reader's ``snap_bad_q`` and the bad flag of the DPP's last beat. The framer's choice between
-END and DPPABORT and its state after it become X. In silicon the bytes past a DPP hold old but consistent
-values, so the flags are 0 and the DPP leaves intact, but two things follow. The error flags of a DPP depend on
-pool bytes that do not belong to it, so a double error in those bytes marks a good DPP bad. And a
-four-state simulation, of the RTL or of the netlist, cannot pass any DPP whose length is not a multiple of 32
-bytes from a writer that has not yet filled a whole line since reset. Zeroing the bytes past the end in the last
-line of a stream, or taking the flags only from codewords that hold DPP bytes, would remove both. The writer
-and the reader are outside this change, so the fault is listed in the README's known issues.
+An earlier run, on the flat netlist of the RTL before the pool writer started every line from zeros, failed
+in cycle 704. The controller's writer (``u_buf.g_writer[5]``) keeps the line it assembles in ``line_q``, which
+has no reset, and wrote bytes 16 to 31 of the line of a 16-byte DPP to the pool as X. Two of the line's four
+SECDED codewords and their check bits were X, so the reader's ``corr`` and ``uncorr`` flags, which are the OR
+over all four codewords, were X, and with them the bad flag of the DPP's last beat and the framer's choice
+between END and DPPABORT. The writer now starts every line from zeros, and the run above shows no X there. The
+reader still takes the error flags of a DPP from all four codewords of its last line, so a double error in
+pool bytes past the end of a DPP marks a good DPP bad. That fault is listed in the README's known issues.
 
 Coverage
 ========

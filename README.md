@@ -76,7 +76,7 @@ of wall time and 70 CPU minutes (66 user, 3.4 system) on a shared machine, and p
 | `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
-| `make gls` | Synthesis of `lnh_hub_small`, then its netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
+| `make gls` | Synthesis of `lnh_hub_small`, a check of the flip-flop models used by Verilator against the platform's, then the netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault run against its test. The rows of a test share one schemata build of a generated copy of `rtl/` and are chosen by a plusarg, and a row that does not fit the schemata runs on a copy of its own. Of its 117 rows 100 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row of the mutant table on a copy of its own, the reference for `make mutants` (not in CI, because it takes about 85 CPU minutes). |
 | `make test-NAME` | One test. |
@@ -118,21 +118,22 @@ duplicated or reordered and every corrupted DPP caught by CRC-32 or DPPABORT. It
 run was started by hand with the arguments of `make test-long`. The timer runs and the large build's
 cut-through stress ran on the binary before the last fix of the pool writer, the small build's stress on both.
 
-Synthesis and timing before placement (`make synth`, ASAP7, WC corner, 2.22 ns clock, ideal clocks, no wire
-parasitics). The small build was run on the RTL before the writer's window and the timers started from the wire.
-The large build was run before ITP multicast, link management, power management and the new pool arbiter were
-added. Neither has been rerun since.
+Synthesis and timing before placement (`make synth`, ASAP7, 2.22 ns clock, ideal clocks and reset, no wire
+parasitics) were run on the RTL of commit `c7fd612`, which predates the present change to `lnh_tx_replay` and
+`lnh_tx_framer`. Each hub keeps its units as modules, and `make synth` writes the cells and registers of every
+unit instance to `lnh_units_synth.txt` in its reports folder. The per-unit tables are in
+`doc/implementation.rst` (Results). Registers include the RAM macros.
 
-| Build | Cells | Registers | RAM macros | WC setup slack |
-|---|---|---|---|---|
-| `lnh_hub_small` | 301,107 | 51,938 | 18 | 796.7 ps |
-| `lnh_hub_large` | 393,599 | 63,897 | 36 | 837.9 ps |
+| Build | Cells | Registers | RAM macros | WC setup slack | BC setup slack |
+|---|---|---|---|---|---|
+| `lnh_hub_small` | 348,321 | 55,330 | 18 | 677.3 ps | 1,165.6 ps |
+| `lnh_hub_large` | 613,129 | 90,794 | 36 | 501.1 ps | 1,156.2 ps |
 
 Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_rx_deframer`,
-`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp` and `lnh_buf_slots` are routed with no DRC violation and positive setup and
-hold slack at both corners on their present RTL. `lnh_tx_replay` and `lnh_lpm` were routed the same way before
-their timers were moved to the wire. Their figures, and the runs that stopped, are listed in
-`doc/implementation.rst`.
+`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_buf_slots`, `lnh_router` and
+`lnh_sched` are routed with no DRC violation and positive setup and hold slack at both corners on their present RTL.
+`lnh_tx_replay` and `lnh_lpm` were routed the same way before their timers were moved to the wire. Their
+figures, and the runs that stopped, are listed in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -222,21 +223,29 @@ Faults and gaps:
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks "at most one of two crossing
   requests succeeds" always, but "exactly one" only without traffic or a lost command during the crossing, because
   the rules refuse both when a header arrives meanwhile.
-- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. A unit run now times the
-  minimum delay of its inputs from a register clock of the unit, because inside the hub they are launched by
-  registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp` and
+- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. `lnh_buf_bank`,
+  `lnh_buf_writer`, `lnh_buf_reader`, `lnh_hubctl` and `lnh_buf_hstore` were still being laid out when these
+  figures were recorded, and `lnh_tx_replay` and `lnh_tx_framer` wait for their present change. A unit run now
+  times the minimum delay of its inputs from a register clock of the unit, because inside the hub they are launched
+  by registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp` and
   `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed straight from the inputs needed
-  more buffers than the flow allows. `lnh_itp` and `lnh_lmp` then passed with the new rule. `lnh_router` has not
-  been run with it. The inputs that come straight from a hub port are checked against the port's delay only in a
-  hub run, which has not been made.
-- `make gls-xcheck` failed on the netlist of the RTL before the writer's window. In the netlist started from X,
-  the controller's pool writer left bytes 16 to 31 of the line of a 16-byte DPP unwritten, so two SECDED
-  codewords of the line were X, the DPP's bad flag was X and port 0's output became X from cycle 705 on
-  (`doc/verification.rst`, Gate-level simulation). The writer now starts every line from zeros, so those words
-  carry defined data and check bits. `make gls` has not been run since. The pool reader still takes its error
-  flags from all four codewords of a line, so a double error in the words past the end of a DPP marks the DPP
-  bad. `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not
-  run to the end: their build was still in Verilator's front end after 80 minutes.
+  more buffers than the flow allows. `lnh_itp`, `lnh_lmp` and `lnh_router` then passed with the new rule. The
+  inputs that come straight from a hub port are checked against the port's delay only in a hub run, which has not
+  been made.
+- The timing of `make synth` treats the synchronized reset of a hub as ideal. Because each unit is a module of
+  its own, the reset leaves the synchronizer on one unbuffered net (8,409 loads in the small hub), which would
+  otherwise give -44,970.6 ps of setup slack. Its buffer tree and the paths from it are timed only in a hub
+  layout, which has not been made.
+- The pool reader takes the error flags of a DPP from all four codewords of its last line, so a double error in
+  the pool bytes past the end of a DPP marks a good DPP bad (`doc/verification.rst`, Gate-level simulation). In
+  four-state simulation this made `make gls-xcheck` fail while the writer left those bytes X. The writer now
+  starts every line from zeros, and `make gls-xcheck` passes on the netlist of commit `c7fd612`.
+- `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not run. The
+  earlier build spent more than 80 minutes in Verilator's front end. One cause is the platform's flip-flop model,
+  whose scheduling in Verilator grows faster than the square of the number of flip-flops. The build now takes its
+  flip-flops and latches from `dv/gls/lnh_gls_seq.v`, but its front end was still running after 32 CPU minutes on
+  the loaded machine, so another step of Verilator is slow on this netlist, and neither the build time nor the
+  result is known. The requirement that the netlist passes one top-level test is therefore not yet shown.
 - `make coverage` measures 98.7 % of lines and 99.0 % of branch arms of `rtl/` over every unit and top-level
   test, and hits 347 of the 395 functional bins that are not excluded, so it fails. The 48 bins not hit are all
   at the top level: ITP copies from a Gen 1 upstream link (no test sends one) and to ports 2, 5 and 6 at Gen 1, 27
