@@ -123,6 +123,7 @@ module lnh_link_tb;
   logic dpp_valid;
   logic lcmd_drop;
   logic dpp_bad;
+  logic hdr_busy;
 
   lnh_rx_deframer u_deframer (
       .clk_i       (clk),
@@ -139,8 +140,27 @@ module lnh_link_tb;
       .dpp_o       (dpp),
       .dpp_valid_o (dpp_valid),
       .lcmd_drop_o (lcmd_drop),
-      .dpp_bad_o   (dpp_bad)
+      .dpp_bad_o   (dpp_bad),
+      .hdr_busy_o  (hdr_busy)
   );
+
+  // the header flag must rise the cycle after a start symbol arrives and stay up to the record
+  logic lead_seen_q = 1'b0;
+  int unsigned busy_misses = 0;
+
+  always @(posedge clk) begin
+    bit lead;
+    lead = 1'b0;
+    for (int lane = 0; lane < LNH_LANES; lane++) begin
+      if (rx_sym.valid && rx_sym.word.kind[lane] inside {LNH_K_SHP, LNH_K_DPHP}) lead = 1'b1;
+    end
+    if (rst_n && !link_reset && !u0_entry && ((lead_seen_q && !hdr_busy) || (hdr_valid && !hdr_busy))) begin
+      busy_misses++;
+      if (busy_misses == 1)
+        fail($sformatf("cycle %0d: header flag low with a header on its way in", cycle));
+    end
+    lead_seen_q <= lead && !link_reset && !u0_entry;
+  end
 
   // expectations and observations
 
@@ -459,6 +479,16 @@ module lnh_link_tb;
   logic pm_sent;
   logic tx_edb;
   logic [15:0] idle_us = 16'd3;
+  logic rx_busy = 1'b0;
+
+  localparam int unsigned HoldLimit = 48;
+
+  function automatic bit start_set_offered();
+    for (int lane = 0; lane < int'(tx_sym.count); lane++) begin
+      if (tx_sym.word.kind[lane] inside {LNH_K_SHP, LNH_K_DPHP}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   lnh_tx_framer #(
       .UPSTREAM_FACING(1'b0)
@@ -494,6 +524,7 @@ module lnh_link_tb;
       .rd_abort_o    (rd_abort),
       .sym_ready_i   (sym_ready),
       .idle_us_i     (idle_us),
+      .rx_busy_i     (rx_busy),
       .sym_o         (tx_sym),
       .hdr_start_o   (hdr_start),
       .hdr_sent_o    (hdr_sent),

@@ -420,6 +420,44 @@ task automatic run_loopback();
   repeat (2000) @(posedge clk);
   wait_line_empty();
 
+  // a header waits while the receiver checks one, then for at most the hold limit
+  ready_percent = 100;
+  for (int round = 0; round < 2; round++) begin
+    int unsigned taken_at;
+    int unsigned released_at;
+    int unsigned start_at;
+    rx_busy = 1'b1;
+    queue_packet(8, 1'b0, 1'b0, 1'b0);
+    while (!(tx_hdr_valid && tx_hdr_ready)) @(posedge clk);
+    taken_at = cycle;
+    released_at = 0;
+    while (!(tx_sym.valid && start_set_offered())) begin
+      @(posedge clk);
+      if (round == 0 && cycle == taken_at + 20) begin
+        rx_busy = 1'b0;
+        released_at = cycle;
+      end
+    end
+    start_at = cycle;
+    rx_busy  = 1'b0;
+    if (round == 0 && (released_at == 0 || start_at < released_at + 2)) begin
+      fail($sformatf(
+           "header offered %0d cycles after its intake, the receiver busy for %0d",
+           start_at - taken_at,
+           released_at - taken_at
+           ));
+    end
+    if (round == 1 && (start_at < taken_at + HoldLimit || start_at > taken_at + HoldLimit + 8)) begin
+      fail($sformatf(
+           "header offered %0d cycles after its intake with the receiver always busy, hold limit %0d",
+           start_at - taken_at,
+           HoldLimit
+           ));
+    end
+    wait_line_empty();
+  end
+  ready_percent = 70;
+
   // link commands per channel, idle commands apart
   ldn_seen = 0;
   foreach (got_lc[i]) begin

@@ -49,6 +49,7 @@ module lnh_rx_ack_tb;
   logic seq_err_o;
   logic lbad_sent_o;
   logic no_credit_o;
+  logic check_busy_o;
 
   always #1 clk_i = ~clk_i;
 
@@ -84,7 +85,8 @@ module lnh_rx_ack_tb;
       .hdr_err_o    (hdr_err_o),
       .seq_err_o    (seq_err_o),
       .lbad_sent_o  (lbad_sent_o),
-      .no_credit_o  (no_credit_o)
+      .no_credit_o  (no_credit_o),
+      .check_busy_o (check_busy_o)
   );
 
   // test control
@@ -431,6 +433,7 @@ module lnh_rx_ack_tb;
   lnh_lc_info_t ack_last, crd_last;
   lnh_rx_pkt_t pkt_last;
   bit ack_held, crd_held, pkt_held;
+  logic [1:0] hdr_recent = 2'b00;
   bit link_reset_last;
   bit rst_last = 1'b1;
 
@@ -790,6 +793,10 @@ module lnh_rx_ack_tb;
         fail("acknowledgment or credit offered while the link is down");
       if (!m_active && !link_reset_i && crd_valid_o) fail("credit offered before entry to U0");
 
+      // the framer holds its next start on the busy flag
+      if (ack_valid_o && !check_busy_o) fail("acknowledgment offered with check_busy_o low");
+      if (hdr_recent != '0 && !check_busy_o) fail("check_busy_o low with a header in the checks");
+
       // outputs
       if (hdr_err_o) o_hdr_err++;
       if (seq_err_o) o_seq_err++;
@@ -820,6 +827,7 @@ module lnh_rx_ack_tb;
       if (hdr_valid_i) model_header(hdr_i);
     end
 
+    hdr_recent = {hdr_recent[0], rst_ni && hdr_valid_i};
     ack_held = rst_ni && ack_valid_o && !ack_ready_i;
     crd_held = rst_ni && crd_valid_o && !crd_ready_i;
     pkt_held = rst_ni && pkt_valid_o && !pkt_ready_i;

@@ -35,7 +35,8 @@ module lnh_rx_ack
     output logic                                  hdr_err_o,
     output logic                                  seq_err_o,
     output logic                                  lbad_sent_o,
-    output logic                                  no_credit_o
+    output logic                                  no_credit_o,
+    output logic                                  check_busy_o
 );
 
   localparam int unsigned Slots = LNH_SLOTS_PER_PORT;
@@ -385,6 +386,9 @@ module lnh_rx_ack
   assign ack_valid_o = (ack_count_q != '0) && !u0_entry_i;
   assign ack_lc_o = ack_mem_q[ack_rd_q];
   assign ack_pop = ack_valid_o && ack_ready_i;
+
+  // a header in the checks or an acknowledgment not yet taken holds the framer's next start
+  assign check_busy_o = rec_valid_s1_q || rec_valid_s2_q || (ack_count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -15,7 +15,8 @@ module lnh_rx_deframer
     output lnh_dpp_beat_t dpp_o,
     output logic          dpp_valid_o,
     output logic          lcmd_drop_o,
-    output logic          dpp_bad_o
+    output logic          dpp_bad_o,
+    output logic          hdr_busy_o
 );
 
   localparam int unsigned NumSets = 6;
@@ -578,6 +579,46 @@ module lnh_rx_deframer
   assign lc_o        = lc_q;
   assign lc_valid_o  = lc_valid_q;
   assign lcmd_drop_o = lcmd_drop_q;
+
+  // header on its way in
+
+  // A start symbol raises the flag two cycles before the parser can see its set, so the framer learns of a
+  // header early enough to hold a start that would otherwise leave ahead of its acknowledgment.
+  logic lead_in;
+  logic lead_pack_q;
+  logic lead_buf;
+  logic hdr_busy_q;
+
+  always_comb begin
+    lead_in  = 1'b0;
+    lead_buf = 1'b0;
+    for (int lane = 0; lane < LNH_LANES; lane++) begin
+      if (in_keep[lane] && (in_sym[lane].lead[SetShp] || in_sym[lane].lead[SetDphp])) begin
+        lead_in = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < BufSlots; slot++) begin
+      if (slot < int'(count_q) && (buf_q[slot].lead[SetShp] || buf_q[slot].lead[SetDphp])) begin
+        lead_buf = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_pack_q <= 1'b0;
+      hdr_busy_q  <= 1'b0;
+    end else if (restart) begin
+      lead_pack_q <= 1'b0;
+      hdr_busy_q  <= 1'b0;
+    end else begin
+      lead_pack_q <= lead_in;
+      hdr_busy_q <= lead_in || lead_pack_q || lead_buf || rec_issue ||
+          (state_d inside {StHdr, StReplica});
+    end
+  end
+
+  assign hdr_busy_o = hdr_busy_q;
 
   // stream events
 

@@ -34,6 +34,7 @@ module lnh_tx_framer
     output logic                   rd_abort_o,
     input  logic                   sym_ready_i,
     input  logic            [15:0] idle_us_i,
+    input  logic                   rx_busy_i,
     output lnh_tx_sym_t            sym_o,
     output logic                   hdr_start_o,
     output logic                   hdr_sent_o,
@@ -47,6 +48,8 @@ module lnh_tx_framer
   localparam int unsigned RtyChannel = 1;
   localparam int unsigned IdleTimerW = 16;
   localparam int unsigned DrainCycles = 3;
+  localparam int unsigned HoldLimit = 48;
+  localparam int unsigned HoldW = 6;
   localparam lnh_lc_info_t IdleCommand = UPSTREAM_FACING ? LNH_LC_LUP : LNH_LC_LDN;
 
   typedef enum logic [2:0] {
@@ -255,6 +258,27 @@ module lnh_tx_framer
       .expired_o(idle_expired)
   );
 
+  // start hold
+
+  // A header is held back while the receiver checks a header, so that the acknowledgment leaves first.
+  // The hold of one header is cut off after HoldLimit cycles to bound its cost to the transmit side.
+  logic hdr_startable;
+  logic start_hold;
+  logic start_held;
+  logic [HoldW-1:0] hold_count_q;
+
+  assign start_hold = rx_busy_i && (hold_count_q != HoldW'(HoldLimit));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_count_q <= '0;
+    end else if (flush || hdr_done || !hdr_full_q) begin
+      hold_count_q <= '0;
+    end else if (start_held) begin
+      hold_count_q <= hold_count_q + 1'b1;
+    end
+  end
+
   // packet generator
 
   gen_e gen_q;
@@ -299,6 +323,10 @@ module lnh_tx_framer
     lc_ready_to_send = lc_full_q;
     lc_ready_to_send[RtyChannel] = lc_full_q[RtyChannel] && !hdr_full_q;
 
+    hdr_startable = hdr_full_q && (!hdr_q.has_dpp || first_beat_ready);
+    start_held = advance && !flush && (gen_q == GenIdle) && (lc_ready_to_send == '0) && hdr_startable &&
+        start_hold;
+
     // only a dpp announced by a replica has a length to keep, otherwise the reader's last beat ends it
     if (beat.last) begin
       beat_error = beat.bad || (pkt_replica_q && (LNH_LEN_W'(beat.count) != left_q));
@@ -341,7 +369,7 @@ module lnh_tx_framer
             item_d = set_item(LNH_K_SLC);
             idle_taken = 1'b1;
             gen_d = GenLcmd;
-          end else if (hdr_full_q && (!hdr_q.has_dpp || first_beat_ready)) begin
+          end else if (hdr_startable && !start_hold) begin
             item_d = set_item(hdr_q.dph_start ? LNH_K_DPHP : LNH_K_SHP);
             word_index_d = '0;
             pkt_dpp_d = hdr_q.has_dpp;

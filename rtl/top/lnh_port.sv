@@ -127,6 +127,7 @@ module lnh_port
   logic         rx_lc_valid;
   logic         lcmd_drop;
   logic         dpp_bad;
+  logic         hdr_arriving;
 
   lnh_rx_deframer u_deframer (
       .clk_i       (clk_i),
@@ -143,7 +144,8 @@ module lnh_port
       .dpp_o       (dpp_o),
       .dpp_valid_o (dpp_valid_o),
       .lcmd_drop_o (lcmd_drop),
-      .dpp_bad_o   (dpp_bad)
+      .dpp_bad_o   (dpp_bad),
+      .hdr_busy_o  (hdr_arriving)
   );
 
   lnh_lc_info_t ack_lc;
@@ -155,6 +157,7 @@ module lnh_port
   lnh_lc_info_t peer_lc;
   logic         peer_lc_valid;
   logic         rx_recovery;
+  logic         hdr_checking;
 
   lnh_rx_ack #(
       .PORT(PORT)
@@ -188,7 +191,8 @@ module lnh_port
       .hdr_err_o    (evt_o.hdr_err),
       .seq_err_o    (evt_o.seq_err),
       .lbad_sent_o  (evt_o.lbad_sent),
-      .no_credit_o  (evt_o.no_credit)
+      .no_credit_o  (evt_o.no_credit),
+      .check_busy_o (hdr_checking)
   );
 
   // itp time and port 0's stamps
@@ -455,6 +459,7 @@ module lnh_port
       .speed_i       (link_i.speed),
       .tick_i        (tick_i),
       .idle_us_i     (cfg_i.idle_us),
+      .rx_busy_i     (hdr_arriving || hdr_checking),
       .ack_lc_i      (ack_lc),
       .ack_valid_i   (ack_valid),
       .ack_ready_o   (ack_ready),

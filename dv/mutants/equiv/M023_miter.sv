@@ -18,6 +18,7 @@ module lnh_rx_deframer_miter
   logic          gold_dpp_valid;
   logic          gold_lcmd_drop;
   logic          gold_dpp_bad;
+  logic          gold_hdr_busy;
 
   lnh_rx_hdr_t   mutant_hdr;
   logic          mutant_hdr_valid;
@@ -27,6 +28,7 @@ module lnh_rx_deframer_miter
   logic          mutant_dpp_valid;
   logic          mutant_lcmd_drop;
   logic          mutant_dpp_bad;
+  logic          mutant_hdr_busy;
 
   lnh_rx_deframer gold (
       .clk_i       (clk_i),
@@ -43,7 +45,8 @@ module lnh_rx_deframer_miter
       .dpp_o       (gold_dpp),
       .dpp_valid_o (gold_dpp_valid),
       .lcmd_drop_o (gold_lcmd_drop),
-      .dpp_bad_o   (gold_dpp_bad)
+      .dpp_bad_o   (gold_dpp_bad),
+      .hdr_busy_o  (gold_hdr_busy)
   );
 
   lnh_rx_deframer_mutant mutant (
@@ -61,7 +64,8 @@ module lnh_rx_deframer_miter
       .dpp_o       (mutant_dpp),
       .dpp_valid_o (mutant_dpp_valid),
       .lcmd_drop_o (mutant_lcmd_drop),
-      .dpp_bad_o   (mutant_dpp_bad)
+      .dpp_bad_o   (mutant_dpp_bad),
+      .hdr_busy_o  (mutant_hdr_busy)
   );
 
   // stripper state
@@ -104,7 +108,9 @@ module lnh_rx_deframer_miter
       gold.hdr_q == mutant.hdr_q &&
       gold.lc_valid_q == mutant.lc_valid_q &&
       gold.lc_q == mutant.lc_q &&
-      gold.lcmd_drop_q == mutant.lcmd_drop_q;
+      gold.lcmd_drop_q == mutant.lcmd_drop_q &&
+      gold.lead_pack_q == mutant.lead_pack_q &&
+      gold.hdr_busy_q == mutant.hdr_busy_q;
 
   assign same_events = gold.ev_valid_q == mutant.ev_valid_q &&
       gold.ev_data_q == mutant.ev_data_q &&
@@ -150,6 +156,7 @@ module lnh_rx_deframer_miter
     assert (gold_dpp_valid == mutant_dpp_valid);
     assert (gold_lcmd_drop == mutant_lcmd_drop);
     assert (gold_dpp_bad == mutant_dpp_bad);
+    assert (gold_hdr_busy == mutant_hdr_busy);
     assert (same_state);
     assert (gold.state_q != HeaderState || gold.dph_start_q == mutant.dph_start_q);
   end
