@@ -420,6 +420,25 @@ task automatic run_loopback();
   repeat (2000) @(posedge clk);
   wait_line_empty();
 
+  // a command held by the pcs across the expiry of the idle interval leaves with no LDN behind it
+  for (int round = 0; round < 3; round++) begin
+    int unsigned seen;
+    logic [10:0] info;
+    seen = ldn_taken;
+    while (ldn_taken == seen) @(posedge clk);
+    repeat (20 + 7 * round) @(posedge clk);
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    info = random_info(2);
+    lc_queue[2].push_back(info);
+    sent_lc[2].push_back(info);
+    while (!tx_sym.valid) @(posedge clk);
+    repeat (2 * (int'(idle_us) + 1) * 50) @(posedge clk);
+    ready_percent = 70;
+  end
+  repeat (2000) @(posedge clk);
+  wait_line_empty();
+
   // a header waits while the receiver checks one, then for at most the hold limit
   ready_percent = 100;
   for (int round = 0; round < 2; round++) begin

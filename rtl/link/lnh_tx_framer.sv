@@ -377,7 +377,7 @@ module lnh_tx_framer
             pkt_len_d = hdr_q.len;
             idle_taken = 1'b1;
             gen_d = GenHdr;
-          end else if (idle_pending_q) begin
+          end else if (idle_pending_q && !sent) begin
             item_d = set_item(LNH_K_SLC);
             lcmd_d = IdleCommand;
             lcmd_pm_d = 1'b0;
@@ -497,7 +497,7 @@ module lnh_tx_framer
       left_q        <= left_d;
       tail_bytes_q  <= tail_bytes_d;
       if (advance || flush) item_q <= item_d;
-      idle_pending_q <= !flush && !idle_taken && (idle_pending_q || idle_expired);
+      idle_pending_q <= !flush && !idle_taken && !sent && (idle_pending_q || idle_expired);
     end
   end
 
