@@ -355,6 +355,46 @@ after the close are ordinary pool reads.
 
 Gen 1 to Gen 2 stays a listed miss, because the egress would overtake an ingress at less than half its rate.
 
+Acknowledgment latency
+======================
+
+An LGOOD_n or LBAD leaves on the link its header came in on. With the link idle its path from the cycle T in
+which the header's last symbol is on ``rx_sym_i`` is fixed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20
+
+   * - Step
+     - Cycle
+   * - header record from the deframer (``LNH_RX_RECORD_LAG``)
+     - T + 3
+   * - ``lnh_rx_ack`` input stage, then the checks, which push the command into the acknowledgment queue
+     - T + 4, T + 5
+   * - command offered to the framer, taken into its holding register
+     - T + 6
+   * - framer generator takes the command between packets
+     - T + 7
+   * - item register, output register, first symbol offered on ``tx_sym_o``
+     - T + 9
+
+The command is taken at the first ``tx_ready_i`` from T + 9 on. The only long wait is a packet on the same link,
+because link commands never go inside one. A packet in progress at T can take up to the length of a 1,024-byte
+DP, which is review case R9 and a listed miss. A packet that the framer starts from T - 1 to T + 6 is offered only
+after T, so it is not in progress at T, yet it would leave ahead of the command and cause the same wait. The
+framer therefore holds every new start while ``rx_busy_i`` is set (``doc/units/link_framing.rst``, Transmit
+framer), which covers the header from the cycle after its first SHP or DPHP symbol on ``rx_sym_i`` to T + 6. A
+start taken in the cycle the hold begins is offered at the earliest two cycles later, and on Gen 2 the first
+start symbol is at least four cycles ahead of T, so every start that the hold does not stop is already offered,
+and so in progress, before T. A header that finds the link idle at T therefore gets its command at T + 9 plus
+the ``tx_ready_i`` wait, a link command the generator had already taken and the acknowledgments of earlier headers
+still queued, each of two words. The acknowledgment channel has the first priority among link commands.
+
+The hold costs a packet start at most 48 cycles, and only while the partner sends headers. Forwarding latency
+with the hub idle is unchanged, because no header arrives on the egress link then. Bulk IN pays for it. ``make
+test-top_perf`` measures 1.109 GB/s on both builds against 1.132 GB/s without the hold, most likely because the
+host's acknowledgment TPs reach the upstream port near the ends of its DPs. That was not traced.
+
 .. include:: units/link_framing.rst
 .. include:: units/rx_ack.rst
 .. include:: units/tx_replay.rst

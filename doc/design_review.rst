@@ -88,7 +88,7 @@ First review
      - In the small build bulk IN could be held to one credit, which gives only 1.08 GB/s.
      - high
      - Every downstream port has two Type 2 buffers of its own (case S3).
-     - ``top_perf`` (1.132 GB/s)
+     - ``top_perf`` (1.109 GB/s, 1.132 before the start hold of A1)
    * - R11
      - A DPH from a Gen 1 port to the Gen 2 upstream port cannot meet the 40-cycle forwarding target, because
        its DPP must follow without a pause.
@@ -546,3 +546,37 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - high
      - A beat without data, or past 1,024 bytes, leaves the line register as it is.
      - ``buf_directed`` (the stall ending at every cycle around the close, fails on the old RTL)
+
+Cases from test runs
+====================
+
+Two cases were found in test runs after the sixth review, A1 in the figures of ``make test-top_ack_latency`` and A2
+in an early run of ``top_cut_stress`` at ``IDLE_US`` 10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - On the large build an LGOOD_n for a header that arrived with no packet in progress on the link took 399
+       cycles against 120. The framer had started a DPH while the header was still in the deframer and
+       ``lnh_rx_ack``, and the LGOOD_n then waited for the DPH's 1,024-byte DPP.
+     - high
+     - The framer starts no packet while the deframer or ``lnh_rx_ack`` of its port holds a header that is not
+       yet acknowledged, for at most 48 held cycles per packet. Link commands are not held.
+     - ``link_loopback`` (the hold and its limit), ``rx_ack_directed``, ``deframer_directed`` (the busy flags),
+       ``top_ack_latency`` (13 and 14 cycles with no packet in progress, 399 on the large build before)
+   * - A2
+     - LDN reached a device 4 cycles after the previous symbol from the hub, against ``IDLE_US`` (10 µs). The
+       specification did not say what becomes of a LUP or LDN that falls due while ``tx_ready_i`` holds another
+       word. The framer kept the expiry as due while that word left and then sent LDN right behind it.
+     - medium
+     - An expiry that is due is dropped when the PCS takes any word or the framer takes any other item first,
+       and LUP or LDN is taken only in a cycle in which no word leaves. The specification states the rule.
+     - ``link_loopback`` (a command held across the expiry in three rounds), ``top_cut_idle`` (``IDLE_US`` 1),
+       both failing on the old RTL

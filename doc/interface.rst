@@ -337,9 +337,25 @@ a DPP. At each packet boundary the order is LGOOD_n or LBAD, LRTY, LCRD_x, power
 packet. A header that the framer already holds when an LBAD arrives is sent before the LRTY, because the
 transmitter counts it as sent and resends it after the LRTY with the rest.
 
+An acknowledgment that is about to fall due goes ahead of the next packet. From the cycle after an SHP or DPHP
+symbol is on ``rx_sym_i`` until the LGOOD_n or LBAD of that header has been handed to the framer, the port starts
+no new packet on the same link. Link commands still leave. The hold is counted per packet and ends after 48
+cycles in which it held a packet back, so the transmitter starts a packet at least once in every 48 cycles plus
+the link commands and the packet before it, however densely the partner sends headers. A packet is in progress
+from the cycle the first symbol of its start set is offered on ``tx_sym_o`` until its last symbol is taken.
+With no packet in progress at a header's last symbol, its LGOOD_n or LBAD is taken within 120 cycles. Two cases
+are left out. A packet that the framer had started in or before the cycle of the header's first SHP or DPHP
+symbol but that waits behind a link command held by ``tx_ready_i`` still goes first, and a packet can go first once the hold of
+48 cycles is used up by earlier headers. A header whose last symbol arrives while a packet is in progress waits
+for that packet to end, so its acknowledgment can take the length of one DPP more.
+
 After ``IDLE_US`` microseconds with nothing sent, the upstream port sends LUP and the downstream ports send LDN.
 The interval runs on the microsecond tick from the last symbol the PCS took, so the command is offered after
-``IDLE_US`` to ``IDLE_US`` + 1 µs of idle link.
+``IDLE_US`` to ``IDLE_US`` + 1 µs of idle link. A LUP or LDN that has fallen due but is not yet offered is
+dropped when another word is taken on ``tx_sym_o`` first, or when another packet or link command is started
+ahead of it, because either one restarts the interval. A word that ``tx_ready_i`` holds across the end of the
+interval therefore leaves with no LUP or LDN behind it, and the next one falls due a full interval after that
+word. LUP and LDN are never sent closer than ``IDLE_US`` µs after the word before them.
 
 Entry to U0
 -----------

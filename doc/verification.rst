@@ -533,6 +533,11 @@ table in the design review document.
        that the hub replays DPPs whose ingress may still be writing them. The checks of top_cut_stress apply,
        except that the partners send LBAD, and ``REPLAY`` of each port must equal the LBADs of its partner.
      - Replay of a cut-through DPP, LRTY after LBAD under egress stalls
+   * - top_cut_idle
+     - Both builds. top_cut_stress at ``IDLE_US`` 1, so that an egress stall of up to 600 cycles can outlast the
+       idle interval of 450 to 900 cycles while ``tx_ready_i`` holds a word. Its checks apply, and every LUP and
+       LDN must come at least ``IDLE_US`` ticks after the previous symbol from the hub.
+     - A LUP or LDN that falls due during a stall (review case A2)
    * - top_wire_rate
      - Large build, every link at Gen 2 with its PCS in word-per-cycle mode and no SKP, so that every port
        receives a word in every cycle while its partner has packets, and every egress reads the pool at the link
@@ -734,28 +739,28 @@ because the start threshold of 8 bytes is in the writer once the deframer has re
      - 120 cycles
      - ``make test-top_perf``
    * - bulk IN throughput
-     - 1.132 GB/s
+     - 1.109 GB/s (1.132 before the start hold)
      - 1.10 GB/s
      - ``make test-top_perf``
    * - acknowledgment latency, every port loaded, worst case
-     - 348, 399 cycles
+     - 348, 391 cycles
      - 120 cycles
      - ``make test-top_ack_latency``
    * - the same with no packet in progress on that link
-     - 13, 399 cycles (13, 18 before the window)
+     - 13, 14 cycles (13, 399 before the start hold)
      - 120 cycles
      - ``make test-top_ack_latency``
    * - LBAD latency, every port loaded, worst case
-     - 61, 90 cycles (403, 81 before the window)
+     - 61, 88 cycles (61, 90 before the start hold)
      - 120 cycles
      - ``make test-top_ack_latency``
 
 top_perf passes on both builds and top_ack_latency fails on the loaded acknowledgment latency on both. Link
 commands go out only between packets, so under load an LGOOD_n waits behind a packet in progress (R9). A
-measurement counts as one with no packet in progress when the link is idle at the header's last symbol. On the
-large build the worst such LGOOD_n became due just after the start set of a cut-through DPH had left on the same
-link, so it waited for that DPH's DPP (see the known issues in ``README.md``). In the same runs every header was
-delivered exactly once and in order.
+measurement counts as one with no packet in progress when the link is idle at the header's last symbol. Before
+the framer held new starts for a header being checked, the worst such LGOOD_n on the large build became due just
+after the start set of a cut-through DPH had left on the same link and waited for that DPH's DPP (review case A1).
+In the same runs every header was delivered exactly once and in order.
 
 top_goodput gives a goodput ratio of 0.847 against its target of 0.80 on its reduced count (0.851 before the
 window with the same seed). top_stream's gen 1 phase ended DPPs with DPPABORT while its PCS models exceeded the
@@ -1336,7 +1341,7 @@ such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor 
 Results
 -------
 
-The table has 113 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
+The table has 120 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
 was drawn, and each proof was run with the command in ``equivalent.txt``. The merged table runs in ``make ci``.
 
 .. list-table::
@@ -1476,16 +1481,16 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 0
    * - ``lnh_rx_ack``
-     - 6
-     - 3
+     - 7
      - 4
+     - 5
      - 0
      - 1
      - 1
    * - ``lnh_rx_deframer``
+     - 9
+     - 5
      - 8
-     - 4
-     - 7
      - 1
      - 0
      - 0
@@ -1539,12 +1544,12 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 0
    * - ``lnh_tx_framer``
-     - 5
-     - 4
-     - 4
+     - 10
+     - 8
+     - 8
      - 1
      - 0
-     - 0
+     - 1
    * - ``lnh_tx_itp_patch``
      - 4
      - 2
@@ -1560,17 +1565,18 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 0
    * - all
-     - 113
-     - 65
-     - 96
+     - 120
+     - 71
+     - 102
      - 10
      - 2
-     - 5
+     - 6
 
-Of the 17 survivors, ten change the reset value of a register that no port shows while it matters, or a default
+Of the 18 survivors, ten change the reset value of a register that no port shows while it matters, or a default
 that is overwritten wherever it is read. Five run a loop one step past its last lane, class or port, M012 adds
 where the design subtracts in a field that wraps to the same value, and M039 moves the CRC-16 update of a
-patched ITP into a cycle of slack. M052, which gives every bank cycle to requester 0, passed the earlier checks
+patched ITP into a cycle of slack. M109 restarts the LUP and LDN interval only on words taken, which the drop
+of a due LUP or LDN on every word taken has made harmless. M052, which gives every bank cycle to requester 0, passed the earlier checks
 of ``buf_directed`` and is killed by the bank owner check added for it.
 
 The 90 rows take 74 CPU minutes in all, of which the rows M033 to M091 take 49 (user and system time of

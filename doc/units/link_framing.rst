@@ -99,6 +99,13 @@ A record that needs no replica is issued ``LNH_RX_RECORD_LAG`` (3) cycles after 
 on ``sym_i``, whatever the SKP and gaps before it, and port 0 takes its ITP stamps from that lag. The assertion
 ``a_record_lag`` checks it in every simulation by carrying, for each buffered symbol, the cycle in which it arrived.
 
+``hdr_busy_o`` tells the framer of the same port that a header is on its way in. It is a register set in the cycle
+after an SHP or DPHP symbol is on ``sym_i`` and held while such a symbol is in the input register or the
+realignment buffer, while the parser collects the header or its replica, and in the cycle of the record. It does
+not wait for the parser to find the set, which would come two cycles later. A stray start symbol inside a DPP
+raises it for a few cycles only. ``lnh_rx_ack`` continues it with ``check_busy_o``, which is set while a record is
+in its two check stages and while its acknowledgment queue is not empty.
+
 Decided cases
 ~~~~~~~~~~~~~
 
@@ -117,7 +124,20 @@ one holding register, and their ``ready`` signals are driven from flops. The poo
 power management, header, then LUP or LDN. Inside a packet it issues one item per cycle: a framing set, a header
 doubleword, the replica, a data beat or the CRC-32 tail. LRTY waits while a header is in the holding register,
 because ``lnh_tx_replay`` already counts that header as started. CRC-16 and CRC-5 are computed from the header
-holding register. The last data beat is merged with the CRC-32 field and DPPEND so that every word inside a packet
+holding register.
+
+The header is not started while ``rx_busy_i`` is set (``hdr_busy_o`` of the deframer or ``check_busy_o`` of
+``lnh_rx_ack``), so the LGOOD_n or LBAD of a header that is arriving leaves ahead of it. A header that arrives with
+no packet in progress would otherwise wait behind a DPH started a few cycles earlier, and behind its whole DPP,
+because link commands never go inside a packet. The hold takes effect in the cycle after the first start symbol
+is on ``rx_sym_i``, and a start taken in that cycle or later is offered no earlier than two cycles on, which is
+still ahead of the header's last symbol at the highest symbol rate (20 symbols, four a cycle). The cycles in
+which a header that could start is held are counted, and the hold is dropped for that header after
+``HoldLimit`` (48) of them. The count clears only when the header leaves the holding register, so the hold
+delays every header by at most 48 cycles, whatever the partner sends. One header keeps the hold from the cycle
+after its first start symbol to 6 cycles after its last symbol, when its acknowledgment is taken into the
+holding register. At the link rates of the Rates section that is about 13 cycles on Gen 2 and 24 on Gen 1,
+so the limit covers one header on either speed with room for a second one close behind. The last data beat is merged with the CRC-32 field and DPPEND so that every word inside a packet
 carries four symbols.
 
 A lane packer joins up to three symbols left from the previous word with the next item. A short word is sent only
@@ -169,13 +189,17 @@ like one lost on the wire, which the replay buffer and the advertisement on entr
 and the link command ready signals are low outside U0. LUP (upstream-facing port) or LDN (downstream-facing port)
 is sent on the ``idle_us_i`` + 1-th tick with nothing sent. The interval restarts with every word taken by the
 PCS and with every item the generator takes, because an expiry between the take of a command and its last
-symbol would otherwise send LUP or LDN right behind it.
+symbol would otherwise send LUP or LDN right behind it. An expiry is held as due until the generator takes LUP
+or LDN, and it is dropped when the generator takes any other item first or when the PCS takes a word. The
+generator takes LUP or LDN only in a cycle in which no word leaves. Without that rule, a word held by
+``tx_ready_i`` across the expiry would leave and LUP or LDN would follow it in the next word.
 
 Verification
 ------------
 
 Both tests use one testbench (``dv/link/lnh_link_tb.sv``) built with Verilator ``--timing --assert``, with fixed
-seeds and a cycle watchdog.
+seeds and a cycle watchdog. In both, ``hdr_busy_o`` must be set in the cycle after every SHP or DPHP symbol on
+``sym_i`` and in every cycle of a record.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -194,7 +218,9 @@ seeds and a cycle watchdog.
    * - ``make test-link_loopback``
      - The framer feeds a lane packer with random ``sym_ready_i``, which feeds the deframer. 600 random headers,
        DPPs of 0 to 1,024 bytes and link commands on all four channels, stalled pool reads that must end in
-       DPPABORT, link command priority behind a 1,024-byte DPP, and LDN after the idle interval. The symbols taken
+       DPPABORT, link command priority behind a 1,024-byte DPP, LDN after the idle interval, a link command held
+       by ``sym_ready_i`` across the expiry of the interval in three rounds, and a header held by ``rx_busy_i``,
+       once until the flag drops and once up to the hold limit of 48 cycles. The symbols taken
        are parsed, and ``hdr_sent_o`` and ``pm_sent_o`` must pulse exactly in the cycles that carry the last symbol
        of a header and of a power management command, with that command on ``pm_sent_lc_o``. A link command
        offered at every third cycle across the expiry of the idle interval, and every LDN must start a word of

@@ -461,9 +461,8 @@ task automatic run_loopback();
     rx_busy  = 1'b0;
     if (round == 0 && (released_at == 0 || start_at < released_at + 2)) begin
       fail($sformatf(
-           "header offered %0d cycles after its intake, the receiver busy for %0d",
-           start_at - taken_at,
-           released_at - taken_at
+           "header offered %0d cycles after its intake, the receiver busy for the first 20",
+           start_at - taken_at
            ));
     end
     if (round == 1 && (start_at < taken_at + HoldLimit || start_at > taken_at + HoldLimit + 8)) begin

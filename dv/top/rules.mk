@@ -138,6 +138,23 @@ test-regs_header: $(DV_TOP_DIR)/lnh_regs_check.c sw/include/lnh_regs.h
 TESTS += top_ack_latency top_cut_stress top_cut_replay
 $(foreach test,top_perf top_ack_latency top_cut_stress top_cut_replay,$(eval $(call lnh_top_both,$(test))))
 
+# the cut-through stress at IDLE_US 1, whose interval of 450 to 900 cycles the egress stalls of up to 600 cycles
+# can outlast, so that LUP and LDN fall due while tx_ready_i holds a word
+TESTS += top_cut_idle
+$(RESULTS)/top_cut_idle.rc: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
+
+.PHONY: test-top_cut_idle
+test-top_cut_idle: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
+	@status=0; \
+	for build in small large; do \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_cut_idle_$$build +test=top_cut_stress +idle_us=1 $(DV_TOP_RUN) \
+			> $(DV_TOP_BUILD)/top_cut_idle_$$build.log 2>&1 || status=1; \
+		grep -qx "PASS top_cut_idle_$$build" $(DV_TOP_BUILD)/top_cut_idle_$$build.log || status=1; \
+	done; \
+	if [ $$status = 0 ]; then echo "PASS top_cut_idle"; else \
+		reason=$$(grep -h -m1 "^FAIL" $(DV_TOP_BUILD)/top_cut_idle_small.log $(DV_TOP_BUILD)/top_cut_idle_large.log | head -1); \
+		echo "FAIL top_cut_idle: $${reason:-no result line, see $(DV_TOP_BUILD)/top_cut_idle_*.log}"; exit 1; fi
+
 TESTS += top_itp_gen1 top_lpm_faults
 $(foreach test,top_itp_gen1 top_lpm_faults,$(eval $(call lnh_top_both,$(test))))
 

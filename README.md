@@ -76,7 +76,7 @@ packages and runs it.
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
 | `make gls` | Synthesis of `lnh_hub_small`, then its netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
-| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 113 rows 96 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault applied to a copy of `rtl/` and run against its test. Of its 120 rows 102 are killed, 10 are proved equivalent, 2 are waived and 6 are open known issues (`doc/verification.rst`, Mutants). |
 | `make test-NAME` | One test. |
 
 `make formal` and `make model` stay out of `make ci` because on two cores they take far longer than the five
@@ -101,11 +101,11 @@ its start set out, with the hub idle and both links in U0.
 | DPH forwarding latency, Gen 2 to Gen 1 | 34 cycles | 40 cycles |
 | DPH forwarding latency, Gen 1 to Gen 1 | 31 to 32 cycles | 40 cycles |
 | DPH forwarding latency, Gen 1 to Gen 2 | 963 to 965 cycles | 40 cycles (missed) |
-| LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 348, 399 cycles | 120 cycles (missed) |
-| LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 13, 399 cycles | 120 cycles |
-| LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 90 cycles | 120 cycles |
+| LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 348, 391 cycles | 120 cycles (missed) |
+| LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 13, 14 cycles | 120 cycles |
+| LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 88 cycles | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
-| Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.132 GB/s | 1.10 GB/s |
+| Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.109 GB/s | 1.10 GB/s |
 | Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`, small build) | 0.847 (600 transfers) | 0.80 |
 | The same with power transitions on every link (`make test-top_goodput_lpm`, small build) | 0.435 (150 transfers) | none, 0.80 applies to links held in U0 |
 
@@ -139,13 +139,14 @@ Targets that are missed:
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles (963 to 965 on both builds), because the egress
   would drain the DPP faster than it arrives and the DPH waits for its whole DPP. Every other pair cuts through
   from the writer's window (`doc/architecture.rst`, Cut-through forwarding).
-- The acknowledgment latency with every port loaded misses 120 cycles (348 cycles small, 399 large), because link
-  commands cannot interrupt a DP that is already leaving on the same link. `top_ack_latency` measures it and is
-  listed in `dv/known_failing.txt`. On the large build the worst LGOOD_n with no packet in progress at the
-  header's last symbol also takes 399 cycles (18 before the writer's window), and the loaded LBAD latency rose
-  from 81 to 90 cycles. In the one trace taken, that LGOOD_n became due just after the start set of a DPH had
-  left on the same link, so it waited for the DPH's 1,024-byte DPP. A cut-through DPH now leaves earlier, so this
-  happens more often. It was not traced further.
+- The acknowledgment latency with every port loaded misses 120 cycles (348 cycles small, 391 large), because link
+  commands cannot interrupt a DP that is already leaving on the same link (review case R9). `top_ack_latency`
+  measures it and is listed in `dv/known_failing.txt`. With no packet in progress at the header's last symbol the
+  worst LGOOD_n takes 13 and 14 cycles, because the framer starts no new packet while its receiver checks a
+  header (review case A1, 399 cycles on the large build before). The specification leaves out two cases in which
+  a packet can still go first: one the framer took before the header's first start symbol that waits behind a
+  link command held by `tx_ready_i`, and one that goes once the hold of 48 cycles is used up. No test provokes
+  either on purpose.
 
 Faults and gaps:
 
@@ -155,10 +156,13 @@ Faults and gaps:
   LRTY, Recovery about 4,860 cycles after the damaged header). The specification allows only the packet in
   progress. The design before the writer's window does the same. `top_cut_replay` fails for this on both builds
   and is listed in `dv/known_failing.txt`. Every replayed DPP in it arrived whole.
-- In an early run of the cut-through stress at `IDLE_US` 10, with egress stalls of up to 600 cycles, one LDN
-  reached a device 4 cycles after the previous symbol from the hub. It did not recur and was not traced. The
-  specification does not say what becomes of an LDN that a stall holds while another link command becomes due.
-  `top_cut_stress` and `top_cut_replay` therefore run at `IDLE_US` 65535 (`+idle_us=10` restores it).
+- `top_cut_stress` and `top_cut_replay` still run at `IDLE_US` 65535 unless `+idle_us` is given. At `IDLE_US`
+  10 an early LDN was seen once in a run of `top_cut_stress` and not again in 12 seeds on each build. Its
+  mechanism, an expiry held across a word that `tx_ready_i` holds, shows at `IDLE_US` 1, whose interval the
+  600-cycle stalls outlast, and is fixed (review case A2). `top_cut_idle` runs the stress at `IDLE_US` 1. The one
+  run at `IDLE_US` 10 may have used the RTL from before the interval restarted on every item the framer takes, which
+  let a command taken just before the expiry and held by a stall bring LDN right behind it. That binary is gone,
+  so this was not confirmed.
 - A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, and the framer holds it
   until the start threshold is in. The Rates section bounds that wait only from SDPSTART on, so a Gen 1 ingress
   that pauses between a DPH and its DPP holds the egress, and LRTY, which the framer sends only after a header it
@@ -248,16 +252,18 @@ Faults and gaps:
   under a good CRC-16, and a flipped sequence number makes the partner refuse the header on every resend until the
   link goes down. The test is listed in `dv/known_failing.txt`.
 - `make ci` is far above its ten-minute aim. Clean-clone runs of `.ci/run` (`make -j2 ci`, empty HOME) on the
-  design before the writer's window took 24 to 30 minutes with 31 mutant rows. The table now has 113 rows, which
+  design before the writer's window took 24 to 30 minutes with 31 mutant rows. The table now has 120 rows, which
   take about 85 CPU minutes summed from their own runs, and most of the rest is the two top-level testbench
   builds and the top-level runs. A clean-clone run of `.ci/run` of the present tree at `make -j2` on this
   eight-core machine had every top-level test and 55 of the mutant rows done after 57 minutes, with only the
   listed failures, and was stopped there. `.ci/run` now runs one job per core. A run at eight jobs had 11
   tests and 41 mutant rows done after 12 minutes, with no failure, when it was last read. No run of the present
   tree has been timed to its end, on two cores or on eight.
-- Five mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
-  M061, M079 and M084). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
-  update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. None of them is
-  proved equivalent. Rows M107 and M108 (the entry gate and
+- Six mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
+  M061, M079, M084 and M109). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
+  update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. M109, which no
+  longer restarts the LUP and LDN interval when the framer takes an item, was killed by `link_loopback` until a
+  due LUP or LDN was dropped on every word taken, which covers the same case. None of them is proved
+  equivalent. Rows M107 and M108 (the entry gate and
   the configuration gating in `lnh_port`) are killed only by top-level tests, so each builds a top-level testbench
   of its own copy.
