@@ -256,8 +256,7 @@ task automatic cut_start();
   int idle_us;
   start_hub(8'hff);
 
-  // IDLE_US at its largest keeps LUP and LDN out of the stalls. At IDLE_US 10 one early LDN was seen here once,
-  // and it is listed as a known issue.
+  // IDLE_US at its largest keeps LUP and LDN out of the stalls, and top_cut_idle runs at IDLE_US 1 to put them in
   if (!$value$plusargs("idle_us=%d", idle_us)) idle_us = 65535;
   reg_write(RegIdleUs, 32'(idle_us));
 
