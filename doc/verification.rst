@@ -762,7 +762,7 @@ the framer held new starts for a header being checked, the worst such LGOOD_n on
 after the start set of a cut-through DPH had left on the same link and waited for that DPH's DPP (review case A1).
 In the same runs every header was delivered exactly once and in order.
 
-top_goodput gives a goodput ratio of 0.847 against its target of 0.80 on its reduced count (0.851 before the
+top_goodput gives a goodput ratio of 0.853 against its target of 0.80 on its reduced count (0.847 before the start hold, 0.851 before the
 window with the same seed). top_stream's gen 1 phase ended DPPs with DPPABORT while its PCS models exceeded the
 SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
 builds (240 DPPs small, 420 large) and top_cut_replay fails on both, as listed. Of the other top-level tests,

@@ -106,7 +106,7 @@ its start set out, with the hub idle and both links in U0.
 | LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 88 cycles | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
 | Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.109 GB/s | 1.10 GB/s |
-| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`, small build) | 0.847 (600 transfers) | 0.80 |
+| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`, small build) | 0.853 (600 transfers, 0.847 before the start hold) | 0.80 |
 | The same with power transitions on every link (`make test-top_goodput_lpm`, small build) | 0.435 (150 transfers) | none, 0.80 applies to links held in U0 |
 
 The runs of `make test-long` give a goodput ratio of 0.802 over 20,000 transfers (1.580 GB/s on clean links,
