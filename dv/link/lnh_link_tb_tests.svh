@@ -420,6 +420,62 @@ task automatic run_loopback();
   repeat (2000) @(posedge clk);
   wait_line_empty();
 
+  // a command held by the pcs across the expiry of the idle interval leaves with no LDN behind it
+  for (int round = 0; round < 3; round++) begin
+    int unsigned seen;
+    logic [10:0] info;
+    seen = ldn_taken;
+    while (ldn_taken == seen) @(posedge clk);
+    repeat (20 + 7 * round) @(posedge clk);
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    info = random_info(2);
+    lc_queue[2].push_back(info);
+    sent_lc[2].push_back(info);
+    while (!tx_sym.valid) @(posedge clk);
+    repeat (2 * (int'(idle_us) + 1) * 50) @(posedge clk);
+    ready_percent = 70;
+  end
+  repeat (2000) @(posedge clk);
+  wait_line_empty();
+
+  // a header waits while the receiver checks one, then for at most the hold limit
+  ready_percent = 100;
+  for (int round = 0; round < 2; round++) begin
+    int unsigned taken_at;
+    int unsigned released_at;
+    int unsigned start_at;
+    rx_busy = 1'b1;
+    queue_packet(8, 1'b0, 1'b0, 1'b0);
+    while (!(tx_hdr_valid && tx_hdr_ready)) @(posedge clk);
+    taken_at = cycle;
+    released_at = 0;
+    while (!(tx_sym.valid && start_set_offered())) begin
+      @(posedge clk);
+      if (round == 0 && cycle == taken_at + 20) begin
+        rx_busy = 1'b0;
+        released_at = cycle;
+      end
+    end
+    start_at = cycle;
+    rx_busy  = 1'b0;
+    if (round == 0 && (released_at == 0 || start_at < released_at + 2)) begin
+      fail($sformatf(
+           "header offered %0d cycles after its intake, the receiver busy for the first 20",
+           start_at - taken_at
+           ));
+    end
+    if (round == 1 && (start_at < taken_at + HoldLimit || start_at > taken_at + HoldLimit + 8)) begin
+      fail($sformatf(
+           "header offered %0d cycles after its intake with the receiver always busy, hold limit %0d",
+           start_at - taken_at,
+           HoldLimit
+           ));
+    end
+    wait_line_empty();
+  end
+  ready_percent = 70;
+
   // link commands per channel, idle commands apart
   ldn_seen = 0;
   foreach (got_lc[i]) begin

@@ -77,7 +77,7 @@ of wall time and 70 CPU minutes (66 user, 3.4 system) on a shared machine, and p
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
 | `make gls` | Synthesis of `lnh_hub_small`, a check of the flip-flop models used by Verilator against the platform's, then the netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
-| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault run against its test. The rows of a test share one schemata build of a generated copy of `rtl/` and are chosen by a plusarg, and a row that does not fit the schemata runs on a copy of its own. Of its 117 rows 100 are killed, 10 are proved equivalent, 2 are waived and 5 are open known issues (`doc/verification.rst`, Mutants). |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault run against its test. The rows of a test share one schemata build of a generated copy of `rtl/` and are chosen by a plusarg, and a row that does not fit the schemata runs on a copy of its own. Of its 124 rows 106 are killed, 10 are proved equivalent, 2 are waived and 6 are open known issues (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row of the mutant table on a copy of its own, the reference for `make mutants` (not in CI, because it takes about 85 CPU minutes). |
 | `make test-NAME` | One test. |
 
@@ -102,13 +102,13 @@ its start set out, with the hub idle and both links in U0.
 | DPH forwarding latency, Gen 2 to Gen 1 | 34 cycles | 40 cycles |
 | DPH forwarding latency, Gen 1 to Gen 1 | 31 to 32 cycles | 40 cycles |
 | DPH forwarding latency, Gen 1 to Gen 2 | 963 to 965 cycles | 40 cycles (missed) |
-| LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 348, 399 cycles | 120 cycles (missed) |
-| LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 13, 399 cycles | 120 cycles |
-| LGOOD_n latency, link between packets at the header's last symbol (`make test-top_ack_idle`) | 404, 405 cycles | 120 cycles (missed) |
-| LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 90 cycles | 120 cycles |
+| LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 348, 391 cycles | 120 cycles (missed) |
+| LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 13, 14 cycles | 120 cycles |
+| LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 88 cycles | 120 cycles |
+| LGOOD_n and LBAD latency, link between packets at the header's last symbol, every port loaded (`make test-top_ack_idle`) | not yet measured on the present RTL | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
-| Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.132 GB/s | 1.10 GB/s |
-| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`, small build) | 0.847 (600 transfers) | 0.80 |
+| Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.109 GB/s | 1.10 GB/s |
+| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`, small build) | 0.853 (600 transfers, 0.847 before the start hold) | 0.80 |
 | The same with power transitions on every link (`make test-top_goodput_lpm`, small build) | 0.435 (150 transfers) | none, 0.80 applies to links held in U0 |
 
 The runs of `make test-long` give a goodput ratio of 0.802 over 20,000 transfers (1.580 GB/s on clean links,
@@ -142,26 +142,24 @@ Targets that are missed:
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles (963 to 965 on both builds), because the egress
   would drain the DPP faster than it arrives and the DPH waits for its whole DPP. Every other pair cuts through
   from the writer's window (`doc/architecture.rst`, Cut-through forwarding).
-- The acknowledgment latency with every port loaded misses 120 cycles (348 cycles small, 399 large), because link
-  commands cannot interrupt a DP that is already leaving on the same link. `top_ack_latency` measures it and is
-  listed in `dv/known_failing.txt`. On the large build the worst LGOOD_n with no packet in progress at the
-  header's last symbol also takes 399 cycles (18 before the writer's window), and the loaded LBAD latency rose
-  from 81 to 90 cycles. In the one trace taken, that LGOOD_n became due just after the start set of a DPH had
-  left on the same link, so it waited for the DPH's 1,024-byte DPP. A cut-through DPH now leaves earlier, so this
-  happens more often. `top_ack_idle` checks every LGOOD_n and LBAD whose header arrives while the hub's transmit
-  side of the link is between packets against 120 cycles, and fails on both builds (five LGOOD_n of 399 to 404
-  cycles among 491 small, four of 399 to 405 among 877 large). In the traced case on port 0 the header's last symbol came 2 cycles after a DPP had
-  ended, the hub sent the previous LGOOD_n and then a DPH 8 cycles after that symbol, and the LGOOD_n waited for
-  the DPH's DPP. The test is listed in `dv/known_failing.txt`.
+- The acknowledgment latency with every port loaded misses 120 cycles (348 cycles small, 391 large), because link
+  commands cannot interrupt a DP that is already leaving on the same link (review case R9). `top_ack_latency`
+  measures it and is listed in `dv/known_failing.txt`. With no packet in progress at the header's last symbol the
+  worst LGOOD_n takes 13 and 14 cycles, because the framer starts no new packet while its receiver checks a
+  header (review case A1, 399 cycles on the large build before). The specification leaves out two cases in which
+  a packet can still go first: one the framer took before the header's first start symbol that waits behind a
+  link command held by `tx_ready_i`, and one that goes once the hold of 48 cycles is used up. No test provokes
+  either on purpose.
 
 Faults and gaps:
 
-- In an early run of the cut-through stress at `IDLE_US` 10, with egress stalls of up to 600 cycles, one LDN
-  reached a device 4 cycles after the previous symbol from the hub. It did not recur and was not traced.
-  `top_cut_stress` and `top_cut_replay` run at the reset value of `IDLE_US` (10), and every top-level test checks
-  both ends of the idle interval. The specification does not say what becomes of an LUP or LDN that falls due
-  while a stall holds other traffic, so an interval in which the hub offers a word that the PCS does not take is
-  not timed at its upper end.
+- `top_cut_stress` and `top_cut_replay` run at the reset value of `IDLE_US` (10), and every top-level test checks
+  both ends of the idle interval. At `IDLE_US` 10 an early LDN was seen once in a run of `top_cut_stress` and not again in 12 seeds on each build. Its
+  mechanism, an expiry held across a word that `tx_ready_i` holds, shows at `IDLE_US` 1, whose interval the
+  600-cycle stalls outlast, and is fixed (review case A2). `top_cut_idle` runs the stress at `IDLE_US` 1. The one
+  run at `IDLE_US` 10 may have used the RTL from before the interval restarted on every item the framer takes, which
+  let a command taken just before the expiry and held by a stall bring LDN right behind it. That binary is gone,
+  so this was not confirmed.
 - A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, and the framer holds it
   until the start threshold is in. The Rates section bounds that wait only from SDPSTART on, so a Gen 1 ingress
   that pauses between a DPH and its DPP holds the egress for as long. An LRTY does not wait for it, because the
@@ -269,9 +267,11 @@ Faults and gaps:
   the 113 mutant rows took about 85 because each built its own testbench. `make mutants` now builds one schemata
   per test group (`doc/verification.rst`, Mutants), and `make mutants-copies` keeps the old way outside CI. No run
   at eight jobs has been made since.
-- Five mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
-  M061, M079 and M084). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
-  update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. None of them is
-  proved equivalent. Rows M107 and M108 (the entry gate and
+- Six mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
+  M061, M079, M084 and M109). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
+  update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. M109, which no
+  longer restarts the LUP and LDN interval when the framer takes an item, was killed by `link_loopback` until a
+  due LUP or LDN was dropped on every word taken, which covers the same case. None of them is proved
+  equivalent. Rows M107 and M108 (the entry gate and
   the configuration gating in `lnh_port`) are killed only by top-level tests, so they share a top-level testbench
   of their own, built from the schemata at `-O0`.
