@@ -83,7 +83,7 @@ test-top_random: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 		reason=$$(grep -h -m1 "^FAIL" $(DV_TOP_BUILD)/top_random_small.log $(DV_TOP_BUILD)/top_random_large.log | head -1); \
 		echo "FAIL top_random: $${reason:-no result line, see $(DV_TOP_BUILD)/top_random_*.log}"; exit 1; fi
 
-# $(call lnh_top_both,name): the test on both builds, one result line
+# $(call lnh_top_both,name[,test,arguments]): the test on both builds, one result line
 define lnh_top_both
 $(RESULTS)/$(1).rc: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 
@@ -91,7 +91,7 @@ $(RESULTS)/$(1).rc: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 test-$(1): $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	@status=0; \
 	for build in small large; do \
-		$(DV_TOP_BUILD)/$$$$build/sim +name=$(1)_$$$$build +test=$(1) $(DV_TOP_RUN) \
+		$(DV_TOP_BUILD)/$$$$build/sim +name=$(1)_$$$$build +test=$(or $(2),$(1)) $(3) $(DV_TOP_RUN) \
 			> $(DV_TOP_BUILD)/$(1)_$$$$build.log 2>&1 || status=1; \
 		grep -qx "PASS $(1)_$$$$build" $(DV_TOP_BUILD)/$(1)_$$$$build.log || status=1; \
 	done; \
@@ -141,19 +141,7 @@ $(foreach test,top_perf top_ack_latency top_cut_stress top_cut_replay,$(eval $(c
 # the cut-through stress at IDLE_US 1, whose interval of 450 to 900 cycles the egress stalls of up to 600 cycles
 # can outlast, so that LUP and LDN fall due while tx_ready_i holds a word
 TESTS += top_cut_idle
-$(RESULTS)/top_cut_idle.rc: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
-
-.PHONY: test-top_cut_idle
-test-top_cut_idle: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
-	@status=0; \
-	for build in small large; do \
-		$(DV_TOP_BUILD)/$$build/sim +name=top_cut_idle_$$build +test=top_cut_stress +idle_us=1 $(DV_TOP_RUN) \
-			> $(DV_TOP_BUILD)/top_cut_idle_$$build.log 2>&1 || status=1; \
-		grep -qx "PASS top_cut_idle_$$build" $(DV_TOP_BUILD)/top_cut_idle_$$build.log || status=1; \
-	done; \
-	if [ $$status = 0 ]; then echo "PASS top_cut_idle"; else \
-		reason=$$(grep -h -m1 "^FAIL" $(DV_TOP_BUILD)/top_cut_idle_small.log $(DV_TOP_BUILD)/top_cut_idle_large.log | head -1); \
-		echo "FAIL top_cut_idle: $${reason:-no result line, see $(DV_TOP_BUILD)/top_cut_idle_*.log}"; exit 1; fi
+$(eval $(call lnh_top_both,top_cut_idle,top_cut_stress,+idle_us=1))
 
 TESTS += top_itp_gen1 top_lpm_faults top_ack_idle top_ingress_pause
 $(foreach test,top_itp_gen1 top_lpm_faults top_ack_idle top_ingress_pause,$(eval $(call lnh_top_both,$(test))))
