@@ -67,6 +67,7 @@ class lnh_tb_link;
   int tx_drop_lgood = -1;
   int tx_drop_lrty;
   int tx_damage_copies;
+  int tx_corrupt_resend = -1;
   int hold_lgood;
   bit hold_acks;
   bit [10:0] held_acks[$];
@@ -78,6 +79,7 @@ class lnh_tb_link;
   int replays;
   int lbad_sent;
   int lbad_received;
+  int lbad_during_replay;
   int lrty_sent;
   int lrty_received;
   int hdr_errors;
@@ -168,6 +170,11 @@ class lnh_tb_link;
     bit [31:0] field;
 
     fault = first ? packet.fault : FaultNone;
+    // the resend after tx_corrupt_resend others fails its CRC-16
+    if (!first && tx_corrupt_resend >= 0) begin
+      if (tx_corrupt_resend == 0) fault = FaultHeaderCrc;
+      tx_corrupt_resend--;
+    end
     lcw = lnh_tb_lc_word(packet.lcw_info());
     words[0] = packet.dw0;
     words[1] = packet.dw1;
@@ -813,7 +820,10 @@ class lnh_tb_link;
       idle_command(info == LcLup);
     end else if (info == LcLbad) begin
       lbad_received++;
-      if (unacked.size() != 0 && unacked[0].dl && sb != null) sb.cov.lbad_in_replay(0);
+      if (unacked.size() != 0 && unacked[0].dl) begin
+        lbad_during_replay++;
+        if (sb != null) sb.cov.lbad_in_replay(0);
+      end
       if (measure_lbad && unacked.size() != 0 && header_in_at[unacked[0].seq] != 0) begin
         int latency;
         latency = int'(lnh_tb_now - header_in_at[unacked[0].seq]);

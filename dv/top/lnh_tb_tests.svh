@@ -209,6 +209,7 @@ task automatic test_errors();
   for (int i = 0; i < 3; i++) host_to(2, 0, 0);
   wait_idle(300_000, "lost LRTY");
   sb.check_drained("errors");
+  lbad_in_partner_replay();
 endtask
 
 task automatic test_random();
@@ -1032,6 +1033,7 @@ task automatic test_irq();
   reg_write(RegIrqStatus, 32'h4);
   expect_irq(0, "MBX_RX cleared");
   expect_status(4'b0000, "MBX_RX cleared");
+  irq_mailbox_done();
   reg_write(RegIrqEnable, 32'h0);
   wait_idle(100_000, "irq");
   sb.check_drained("irq");

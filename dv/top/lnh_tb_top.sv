@@ -404,6 +404,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_loss.svh"
   `include "lnh_tb_tests_cut.svh"
   `include "lnh_tb_tests_cov.svh"
+  `include "lnh_tb_tests_closure.svh"
 
   // reset behaviour seen at the ports, from the second cycle because the event-driven model of an
   // asynchronous reset only acts on an edge
