@@ -46,8 +46,8 @@ Models
        LBAD, one LRTY for an LBAD with nothing outstanding, credits per class in letter order, and the
        advertisement on every entry to U0. The partner advertises four buffers per class and frees a buffer a set
        number of cycles after the header arrives. On request it drops a set number of its LGOOD_n, holds its
-       LGOOD_n back until a test lets them go, withholds its LCRD_x, or tags one DPP byte so that the cycle it
-       enters the hub is recorded.
+       LGOOD_n back until a test lets them go, withholds its LCRD_x, flips a CRC-16 bit of a chosen resent header,
+       or tags one DPP byte so that the cycle it enters the hub is recorded.
    * - LMP exchange
      - After every training from Polling the host and each device run port configuration from their own side.
        Each sends Port Capability. The host sends Port Configuration once the hub's Port Capability has arrived
@@ -228,7 +228,10 @@ table in the design review document.
      - Random corruption both ways, a lost TP followed by Type 2 DPs (``SEQ_ERR``), an LBAD during a replay (``REPLAY`` of 2 or
        more), a lost LGOOD at the 15 to 0 wrap in each direction, commands with one bad copy (no Recovery) and
        with copies that disagree (``LCMD_DROP``), a Gen 2 DPH with a hit Length field and an intact replica
-       (one LBAD, one ``HDR_ERR``), and a lost LRTY.
+       (one LBAD, one ``HDR_ERR``), and a lost LRTY. Last, an LBAD from the hub during the host's replay: the
+       host's TP fails its CRC-16 with two DPHs behind it, and in the replay the second resent header fails
+       again. The host must meet the second LBAD with its oldest header already resent, replay twice, and port 0
+       must count two ``HDR_ERR`` and two ``LBAD_SENT`` and no ``RECOVERY``.
      - Required corner cases 1 to 4, R7, R8, R12
    * - top_random
      - Random traffic on fixed seeds with random speeds, backpressure, SKP insertion and slow partner buffers,
@@ -558,8 +561,10 @@ table in the design review document.
      - ``IRQ_ENABLE`` at reset, clear of ``IRQ_STATUS``, a Recovery request while masked (``irq_o`` must stay low
        and the status must read ``RECOVERY``), a write of zero, enable, mask by another bit, enable and clear, a
        Recovery request while enabled, and a TP to the controller with ``MBX_RX`` enabled, cleared after the
-       mailbox has released it. Recovery is caused by a held-back LGOOD_n. ``irq_o`` is sampled two cycles after
-       each write.
+       mailbox has released it. A DP from the controller through ``MBX_TX`` with ``MBX_TX_DONE`` enabled: the bit
+       must read 0 in every poll after which ``MBX_TX_STATUS`` still reads BUSY, must read 1 with ``irq_o`` high
+       once BUSY has cleared, and must clear on a write of one. Recovery is caused by a held-back LGOOD_n.
+       ``irq_o`` is sampled two cycles after each write.
      - ``IRQ_STATUS``, ``IRQ_ENABLE``, ``irq_o``
    * - top_egress_down
      - The link of port 1 (Gen 1) and then of port 2 (Gen 2) is taken down for 500 cycles once 256 bytes of a
