@@ -61,16 +61,17 @@ $(COV_DIR)/%/sim: $$(call cov_build_files,$$*) $$(wildcard $$(addsuffix *.svh,$$
 	@$(or $(cov_flags_$*),$(call cov_unit_flags,$*)) -j 1 $(COV_FLAGS) --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 		|| { echo "FAIL coverage: build $* failed, see $(@D)/build.log"; exit 1; }
 
-$(COV_DIR)/lnh_ref.o: dv/top/model/lnh_ref.c dv/top/model/lnh_ref.h
-	@mkdir -p $(@D)
-	@$(CC) -O2 -Wall -c -o $@ $<
-
-$(COV_DIR)/top_%/sim: $(COV_TOP_SOURCES) $(COV_DIR)/lnh_ref.o
+# make passes over a goal whose prerequisites are still being made and comes back to it only after every other
+# goal has started, so each top-level build compiles its own copy of the reference model. The two longest
+# builds then start first.
+$(COV_DIR)/top_%/sim: $(COV_TOP_SOURCES) dv/top/model/lnh_ref.c dv/top/model/lnh_ref.h
 	@mkdir -p $(@D)
 	@test -f "$(LIST_$*)" || { echo "FAIL coverage: file list $(LIST_$*) is missing"; exit 1; }
+	@$(CC) -O2 -Wall -c -o $(@D)/lnh_ref.o dv/top/model/lnh_ref.c \
+		|| { echo "FAIL coverage: build top_$* failed in the reference model"; exit 1; }
 	@$(VERILATOR_TEST) $(DV_TOP_FLAGS) -j 1 $(COV_FLAGS) $(if $(filter large,$*),-DLNH_TB_LARGE) -F $(LIST_$*) \
 		--top-module lnh_tb_top --Mdir $(@D) -o sim \
-		$(DV_TOP_DIR)/lnh_tb_pkg.sv $(DV_TOP_DIR)/lnh_tb_top.sv $(abspath $(COV_DIR)/lnh_ref.o) \
+		$(DV_TOP_DIR)/lnh_tb_pkg.sv $(DV_TOP_DIR)/lnh_tb_top.sv $(abspath $(@D)/lnh_ref.o) \
 		> $(@D)/build.log 2>&1 \
 		|| { echo "FAIL coverage: build top_$* failed, see $(@D)/build.log"; exit 1; }
 
