@@ -1046,8 +1046,10 @@ Verilator's ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the bins 
 and crosses hold every combination of their coverpoints. A covergroup bin is named by its covergroup, coverpoint
 or cross and bin, and Verilator gives a covergroup declared in a class the prefix ``__vlAnonCG_``. Bins of the
 same name are merged over instances and runs. Every cover statement (``cover property``) found in the data is a
-bin of its own, named by its hierarchy, including those in the ``ifndef LNH_NO_SVA`` regions that line coverage
-leaves out. The bins of the required corner cases are listed in ``dv/coverage/rules.mk``
+bin of its own, named by its file and label (``rtl/core/lnh_buf_reader.sv:c_window_line``) and merged over every
+instance and every testbench that holds it, like a branch arm. This includes the statements in the
+``ifndef LNH_NO_SVA`` regions that line coverage leaves out. Counted by hierarchy, each statement would have to be
+hit in every reader of every testbench, the smoke testbench of the pool included. The bins of the required corner cases are listed in ``dv/coverage/rules.mk``
 (``COV_PROTECTED_BINS``), and ``make coverage`` fails when an exclusion names one of them.
 
 The top-level covergroups are in ``dv/top/lnh_tb_cov.svh``. They are sampled by the partner models, the
@@ -1121,8 +1123,7 @@ The partner sees the hub only from outside, so a few bins stand for the event on
 remote credits are taken at their maximum when the partner sends the last LCRD_x with every buffer free, and a
 handshake that the partner leaves unanswered, or whose LAU the partner model loses on the wire, counts as a
 PM_LC_TIMER expiry of the hub. LMPs are not routed and are left out of the path covergroups. The cut-through
-window and its fallbacks to the pool are covered by cover statements in the buffer reader, which count as bins once
-they are in the RTL.
+window and its fallbacks to the pool are covered by the cover statements of ``lnh_buf`` and ``lnh_buf_reader``.
 
 Exclusions
 ----------

@@ -130,6 +130,11 @@ awk -v patterns="$bin_patterns" -v protected="${PROTECTED_BINS:-}" '
     file = substr($0, RSTART + 3, RLENGTH - 3)
     if ($NF !~ /^[0-9]+$/) { print "unparsed functional point: " $0 > "/dev/stderr"; exit 1 }
     kind = /\001t\002user\001/ ? "cover" : "bin"
+    # a cover statement is one bin over every instance and testbench that holds it, like a branch arm
+    if (kind == "cover") {
+      if (!match($0, /\001o\002[^\001\047]*/)) { print "unparsed functional point: " $0 > "/dev/stderr"; exit 1 }
+      name = file ":" substr($0, RSTART + 3, RLENGTH - 3)
+    }
     hits[name] += $NF
     kinds[name] = kind
     for (i = 1; i <= count; i++) {
