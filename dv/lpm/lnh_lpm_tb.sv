@@ -957,6 +957,13 @@ module lnh_lpm_tb
     set_cfg(8'h00, 8'h00, 1'b0);
     expect_silence(40, "outcomes, refused U2");
 
+    // accepted, with LPMA
+    u2_restart(idle_start, u2_us);
+    initiate_case(LNH_LC_LGO_U2, u2_us, LNH_LC_LAU, idle_start, "outcomes, accepted U2");
+    set_cfg(8'h00, 8'h00, 1'b0);
+    step(10);
+    wake_to_u0("outcomes, accepted U2");
+
     // crossed by LGO_U1 from the partner
     u2_restart(idle_start, u2_us);
     expect_take(LNH_LC_LGO_U2, 300 * TickCycles, item, "outcomes, crossed U2");
