@@ -160,11 +160,11 @@ coverage:
 		|| { grep '^FAIL' $(COV_DIR)/builds.log; echo "FAIL coverage: a build failed, see $(COV_DIR)/builds.log"; exit 1; }
 	@$(MAKE) --no-print-directory -s -k -j $(COV_JOBS) $(addprefix $(COV_DIR)/runs/,$(addsuffix .rc,$(COV_RUNS)))
 	@failed=; data=; \
-	for entry in $(foreach run,$(COV_RUNS),$(run):$(call cov_name,$(run))); do \
-		run=$${entry%%:*}; name=$${entry#*:}; \
+	for entry in $(foreach run,$(COV_RUNS),$(run):$(call cov_name,$(run)):$(call cov_stem,$(call cov_name,$(run)))); do \
+		run=$${entry%%:*}; name=$${entry#*:}; stem=$${name#*:}; name=$${name%%:*}; \
 		if [ "$$(cat $(COV_DIR)/runs/$$run.rc 2> /dev/null)" = 0 ] && [ -s $(COV_DIR)/runs/$$run.dat ]; then \
 			data="$$data $(COV_DIR)/runs/$$run.dat"; \
-		elif grep -q "^$$name[[:space:]]" dv/known_failing.txt; then \
+		elif grep -q -e "^$$name[[:space:]]" -e "^$$stem[[:space:]]" dv/known_failing.txt; then \
 			echo "KNOWN-FAIL $$run: listed in dv/known_failing.txt, no coverage data, see $(COV_DIR)/runs/$$run.log"; \
 			echo "$$run" >> $(COV_DIR)/merge/known_failing.txt; \
 		else \
