@@ -1171,10 +1171,11 @@ are applied to the coverage data by file and line before the merge, and no pragm
 Results
 -------
 
-The figures below were measured by ``make coverage`` (``COV_JOBS=2``) from 89 runs. They are the top-level tests
-on both builds, the tests that run on both builds once per build, and every unit test named above.
-``top_perf`` and ``tx_replay_ecc`` are known failures and stop at ``$fatal``, which writes no coverage data, so
-they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
+The figures below were measured by ``make coverage`` (``COV_JOBS=3``) from 102 runs, on the RTL of the main
+branch before the present changes to ``lnh_tx_replay`` and ``lnh_tx_framer``. The runs are the top-level tests on
+their build, the tests that run on both builds once per build, and every unit test named above. ``top_ack_latency``,
+``top_cut_replay`` (once per build) and ``tx_replay_ecc`` are known failures and stop at ``$fatal``, which writes
+no coverage data, so they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1183,18 +1184,22 @@ they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
      - Measured
      - Target
    * - Lines
-     - 98.7 % (2,775 of 2,812)
+     - 98.9 % (2,924 of 2,957)
      - 98 %
    * - Branch arms
-     - 99.0 % (905 of 914)
+     - 99.3 % (971 of 978)
      - 95 %
    * - Functional bins and cover statements
-     - 347 of 395 hit, 26 more excluded
+     - 409 of 410 hit, 26 more excluded
      - every bin not excluded
 
-``make coverage`` reports FAIL with these figures, because 48 functional bins are not hit. Every file of ``rtl/``
-not listed below has 100 % of its lines and branch arms, except seven that hold no coverage point (the two build
-tops, the SECDED package, encoder and decoder, the buffer package and the fakeram stubs).
+``make coverage`` reported FAIL with these figures, for two reasons that have since been fixed. The known
+failures of tests that run on both builds carry the build in their run name (``top_cut_replay_small``), so they
+were not found in ``dv/known_failing.txt`` and counted as failed runs. The rule now also looks up the test name
+without the build. The one bin not hit was ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb``, see below.
+``make coverage`` was started again with both fixes and had not finished when these figures were written. Every file of ``rtl/`` not listed below has 100 % of its
+lines and branch arms, except seven that hold no coverage point (the two build tops, the SECDED package, encoder
+and decoder, the buffer package and the fakeram stubs).
 
 .. list-table::
    :header-rows: 1
@@ -1206,11 +1211,8 @@ tops, the SECDED package, encoder and decoder, the buffer package and the fakera
      - 75.5 %
      - none
    * - ``core/lnh_buf_writer.sv``
-     - 97.1 %
-     - 94.1 %
-   * - ``link/lnh_tx_replay.sv``
      - 97.6 %
-     - 96.6 %
+     - 95.0 %
    * - ``link/lnh_rx_ack.sv``
      - 98.1 %
      - 100 %
@@ -1218,66 +1220,45 @@ tops, the SECDED package, encoder and decoder, the buffer package and the fakera
      - 98.4 %
      - 100 %
    * - ``link/lnh_tx_framer.sv``
-     - 98.4 %
-     - 95.1 %
+     - 98.6 %
+     - 95.9 %
    * - ``core/lnh_router.sv``
      - 99.1 %
      - 100 %
+   * - ``link/lnh_tx_replay.sv``
+     - 99.2 %
+     - 98.9 %
    * - ``core/lnh_hubctl_mbx.sv``
      - 99.5 %
      - 100 %
 
 The uncovered lines of ``lnh_pkg`` are the body of ``lnh_lc_kind``. It decodes every link command at run time
 from continuous assignments, yet Verilator counts no hit in it. The cause was not investigated, and the function
-stays counted as uncovered. No ``cover property`` exists in the RTL yet.
+stays counted as uncovered.
 
-Every bin of the required corner cases is hit: an LBAD during a replay of the hub (top level and
-``lnh_tx_replay``), a lost LGOOD_15 at the wrap in both directions (top level) and a lost LGOOD_15 and LGOOD_7 in
-``lnh_tx_replay``, link command copies that disagree (top level and ``lnh_rx_deframer``), a Gen 2 DPH with a hit
-Length field and an intact replica (top level and ``lnh_rx_deframer``), and a downstream port entering U2 while a
-header is on its way to it, after a handshake started by the device and by the hub. Every unit bin is hit or
-excluded. The bins not hit are all top-level ones:
+Every bin of the required corner cases is hit: an LBAD during a replay of the hub and during a replay of the host
+(top level) and in ``lnh_tx_replay``, a lost LGOOD_15 at the wrap in both directions (top level) and a lost
+LGOOD_15 and LGOOD_7 in ``lnh_tx_replay``, link command copies that disagree (top level and ``lnh_rx_deframer``),
+a Gen 2 DPH with a hit Length field and an intact replica (top level and ``lnh_rx_deframer``), and a downstream
+port entering U2 while a header is on its way to it, after a handshake started by the device and by the hub.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
+The previous run, before top_itp_gen1, top_lpm_faults and the directed cases of top_irq and top_errors were
+added, hit 347 of 395 bins. Its 48 missed bins are hit now. top_itp_gen1 hits the ITP copies from a Gen 1
+upstream link and the Gen 2 to Gen 1 copies of ports 2, 5 and 6, top_lpm_faults the 27 handshake combinations of
+refusal, lost command and crossing, top_irq ``MBX_TX_DONE`` and top_errors an LBAD from the hub during the host's
+replay. The bin ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb`` is no longer hit since the upstream port sends
+LGO_U2 only on ``U2_ENABLE``, so the outcome test of ``lnh_lpm_tb`` now has the partner accept one. Run by itself
+from its coverage build, ``lpm_upstream`` passes and hits the bin, and ``lpm_downstream`` passes.
 
-   * - Bins not hit
-     - Cause
-   * - ``cg_itp_path``, every ITP copy from a Gen 1 upstream link (14 crossed bins and the two speed pairs), and
-       Gen 2 to Gen 1 copies for ports 2, 5 and 6
-     - No test sends ITPs with port 0 at Gen 1. top_random draws port 0 at Gen 2, and top_itp runs port 0 at Gen 2
-       with ports 1 and 3 at Gen 1.
-   * - ``cg_handshake``, started by the hub on a downstream port: refusal of LGO_U2, PM_LC_TIMER expiry for U2
-       and U3, PM_ENTRY_TIMER expiry at the device for U1, U2 and U3, and crossings of LGO_U2 and LGO_U3
-     - The devices refuse or leave unanswered only LGO_U1 of the hub (top_lpm, top_random_lpm), no LPMA of the
-       hub was lost in these runs, and top_lgo_crossing crosses LGO_U1 only.
-   * - ``cg_handshake``, started by port 0: refusal and PM_LC_TIMER expiry for U1 and U2, PM_ENTRY_TIMER expiry
-       at the host for U1 and U2, and a crossing of LGO_U2
-     - The host model accepts and answers every LGO_U1 and LGO_U2 of port 0 in the quiet windows of
-       top_random_lpm, no LPMA of port 0 was lost, and top_lgo_crossing crosses LGO_U1 only.
-   * - ``cg_handshake``, started by a device: PM_LC_TIMER expiry at the device for U1 and U2, PM_ENTRY_TIMER
-       expiry of the hub for U2, and a crossing of LGO_U2
-     - No answer of the hub was lost in these runs, top_lpm withholds LPMA only after LGO_U1, and
-       top_lgo_crossing crosses LGO_U1 only.
-   * - ``cg_handshake``, started by the host: PM_LC_TIMER expiry at the host and PM_ENTRY_TIMER expiry of port 0
-       for U1, U2 and U3, and crossings of LGO_U2 and LGO_U3
-     - No answer of port 0 was lost in these runs, the host model always sends LPMA, and its LGO_U2 and LGO_U3
-       never meet a request of port 0.
-   * - ``cg_irq``, ``MBX_TX_DONE``
-     - top_irq reads ``IRQ_STATUS`` with no mailbox transmission. ``lnh_hubctl_tb_irq_cg`` hits it.
-   * - ``cg_lbad_replay``, an LBAD from the hub while a partner is replaying
-     - The corruption of top_errors, top_goodput and top_random_lpm hit no resent header toward the hub, and the
-       directed case of top_errors hits a replay of the hub.
-
-The unit covergroup of ``lnh_lpm`` hits every combination of outcome, target and side that the port can meet,
-so the handshake bins not hit at the top level are covered at the port of ``lnh_lpm`` but not with the hub and
-the partner models around it.
-
-top_itp_gen1 and top_lpm_faults were added after this run. They send ITPs from a Gen 1 upstream link to both
-speeds on every port and from a Gen 2 upstream link to Gen 1 on every port, and their stimulus is meant to produce
-each of the 27 handshake combinations above through the partner models. ``make coverage`` has not been run with
-them, so which of these bins they hit has not been measured, and the figures above leave them out.
+The run took about two hours of wall time on six cores (``taskset -c 2-7``) of an eight-core machine that other
+jobs kept at a load average of 25 to 37. The two top-level builds take most of it, because each compiles its
+55 MB (small) or 77 MB (large) of C++ in one job at Verilator's default ``-Os``. They took 65 and 76 minutes of
+wall time, with a second compile job added by hand for part of it. One file of the small build took 98 s of CPU
+time for 3.5 MB, which puts the two builds near 20 and 27 CPU minutes. The top-level runs took about 21 CPU
+minutes (49 runs that report their CPU time) and the unit runs 16 minutes of wall time one at a time. The run was
+stopped once from outside while the top-level builds were compiling. Those builds went on in their own processes,
+the runs were made through the rules of ``make coverage``, and a last ``make coverage`` found every build and run
+up to date and merged them.
 
 Mutants
 =======
