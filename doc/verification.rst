@@ -1243,10 +1243,10 @@ a Gen 2 DPH with a hit Length field and an intact replica (top level and ``lnh_r
 port entering U2 while a header is on its way to it, after a handshake started by the device and by the hub.
 
 The previous run, before top_itp_gen1, top_lpm_faults and the directed cases of top_irq and top_errors were
-added, hit 347 of 395 bins. Its 48 missed bins are hit now. top_itp_gen1 hits the ITP copies from a Gen 1
-upstream link and the Gen 2 to Gen 1 copies of ports 2, 5 and 6, top_lpm_faults the 27 handshake combinations of
-refusal, lost command and crossing, top_irq ``MBX_TX_DONE`` and top_errors an LBAD from the hub during the host's
-replay. The bin ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb`` is no longer hit since the upstream port sends
+added, hit 347 of 395 bins. Its 48 missed bins are hit now. Merged with the unit runs, top_irq, top_errors and
+the small runs of top_itp_gen1 and top_lpm_faults alone hit ``MBX_TX_DONE``, the LBAD from the hub during the
+host's replay, every ITP path from a Gen 1 upstream link to ports 1 to 4 and the 27 handshake combinations of
+refusal, lost command and crossing. Which run hits the ITP paths to ports 5 to 7 was not looked up. The bin ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb`` is no longer hit since the upstream port sends
 LGO_U2 only on ``U2_ENABLE``, so the outcome test of ``lnh_lpm_tb`` now has the partner accept one. Run by itself
 from its coverage build, ``lpm_upstream`` passes and hits the bin, and ``lpm_downstream`` passes.
 
