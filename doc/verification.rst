@@ -1193,13 +1193,13 @@ no coverage data, so they add nothing. ``top_models_loopback`` is not run becaus
      - 409 of 410 hit, 26 more excluded
      - every bin not excluded
 
-``make coverage`` reported FAIL with these figures, for two reasons that have since been fixed. The known
-failures of tests that run on both builds carry the build in their run name (``top_cut_replay_small``), so they
-were not found in ``dv/known_failing.txt`` and counted as failed runs. The rule now also looks up the test name
-without the build. The one bin not hit was ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb``, see below.
-``make coverage`` was started again with both fixes and had not finished when these figures were written. Every file of ``rtl/`` not listed below has 100 % of its
-lines and branch arms, except seven that hold no coverage point (the two build tops, the SECDED package, encoder
-and decoder, the buffer package and the fakeram stubs).
+``make coverage`` reported FAIL with these figures, for two reasons that have since been fixed. The known failures
+of tests that run on both builds carry the build in their run name (``top_cut_replay_small``), so they were not
+found in ``dv/known_failing.txt`` and counted as failed runs. The rule now also looks up the test name without the
+build. The one bin not hit was ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb``, see below. ``make coverage`` was
+started again with both fixes and had not finished when these figures were written. Every file of ``rtl/`` not
+listed below has 100 % of its lines and branch arms, except seven that hold no coverage point (the two build tops,
+the SECDED package, encoder and decoder, the buffer package and the fakeram stubs).
 
 .. list-table::
    :header-rows: 1
@@ -1242,13 +1242,14 @@ LGOOD_15 and LGOOD_7 in ``lnh_tx_replay``, link command copies that disagree (to
 a Gen 2 DPH with a hit Length field and an intact replica (top level and ``lnh_rx_deframer``), and a downstream
 port entering U2 while a header is on its way to it, after a handshake started by the device and by the hub.
 
-The previous run, before top_itp_gen1, top_lpm_faults and the directed cases of top_irq and top_errors were
-added, hit 347 of 395 bins. Its 48 missed bins are hit now. Merged with the unit runs, top_irq, top_errors and
-the small runs of top_itp_gen1 and top_lpm_faults alone hit ``MBX_TX_DONE``, the LBAD from the hub during the
-host's replay, every ITP path from a Gen 1 upstream link to ports 1 to 4 and the 27 handshake combinations of
-refusal, lost command and crossing. Which run hits the ITP paths to ports 5 to 7 was not looked up. The bin ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb`` is no longer hit since the upstream port sends
-LGO_U2 only on ``U2_ENABLE``, so the outcome test of ``lnh_lpm_tb`` now has the partner accept one. Run by itself
-from its coverage build, ``lpm_upstream`` passes and hits the bin, and ``lpm_downstream`` passes.
+The previous run, before top_itp_gen1, top_lpm_faults and the directed cases of top_irq and top_errors were added,
+hit 347 of 395 bins. Its 48 missed bins are hit now. Merged with the unit runs, top_irq, top_errors and the small
+runs of top_itp_gen1 and top_lpm_faults alone hit ``MBX_TX_DONE``, the LBAD from the hub during the host's replay,
+every ITP path from a Gen 1 upstream link to ports 1 to 4 and the 27 handshake combinations of refusal, lost
+command and crossing. Which run hits the ITP paths to ports 5 to 7 was not looked up. The bin
+``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb`` is no longer hit since the upstream port sends LGO_U2 only on
+``U2_ENABLE``, so the outcome test of ``lnh_lpm_tb`` now has the partner accept one. Run by itself from its
+coverage build, ``lpm_upstream`` passes and hits the bin, and ``lpm_downstream`` passes.
 
 The run took about two hours of wall time on six cores (``taskset -c 2-7``) of an eight-core machine that other
 jobs kept at a load average of 25 to 37. The two top-level builds take most of it, because each compiles its
