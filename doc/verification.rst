@@ -1190,16 +1190,17 @@ no coverage data, so they add nothing. ``top_models_loopback`` is not run becaus
      - 99.3 % (971 of 978)
      - 95 %
    * - Functional bins and cover statements
-     - 409 of 410 hit, 26 more excluded
+     - 410 of 410 hit, 26 more excluded
      - every bin not excluded
 
-``make coverage`` reported FAIL with these figures, for two reasons that have since been fixed. The known failures
-of tests that run on both builds carry the build in their run name (``top_cut_replay_small``), so they were not
-found in ``dv/known_failing.txt`` and counted as failed runs. The rule now also looks up the test name without the
-build. The one bin not hit was ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb``, see below. ``make coverage`` was
-started again with both fixes and had not finished when these figures were written. Every file of ``rtl/`` not
-listed below has 100 % of its lines and branch arms, except seven that hold no coverage point (the two build tops,
-the SECDED package, encoder and decoder, the buffer package and the fakeram stubs).
+``make coverage`` reports PASS with these figures. A first merge of the same runs had reported FAIL with 409 bins,
+for two reasons that were then fixed. The known failures of tests that run on both builds carry the build in their
+run name (``top_cut_replay_small``), so they were not found in ``dv/known_failing.txt``, and the rule now also
+looks up the test name without the build. The bin ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb`` was not hit,
+see below. The repeated ``make coverage`` ran all 107 runs again and rebuilt the two ``lnh_lpm`` testbenches in
+1,222 s of wall time and 1,936 s of CPU time. Every file of ``rtl/`` not listed below has 100 % of its lines and
+branch arms, except seven that hold no coverage point (the two build tops, the SECDED package, encoder and decoder,
+the buffer package and the fakeram stubs).
 
 .. list-table::
    :header-rows: 1

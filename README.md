@@ -69,7 +69,7 @@ packages and runs it.
 | `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make model` | The Rumur models of the link protocol, of the replay pipeline and of the power management handshake (not in CI, see below). |
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay` and the pool's bank arbiter, failing on any undecided or timed-out proof (not in CI, see below). |
-| `make coverage` | Line, branch and functional coverage of `rtl/` from every unit and top-level test, with Verilator's coverage. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded (not in CI). Last run: 98.9 % of lines, 99.3 % of branch arms, 409 of 410 bins, about two hours on six loaded cores (see known issues). |
+| `make coverage` | Line, branch and functional coverage of `rtl/` from every unit and top-level test, with Verilator's coverage. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded (not in CI). Last run passed: 98.9 % of lines, 99.3 % of branch arms, 410 of 410 bins (see known issues). |
 | `make test-long` | The goodput test at its full count of 20,000 transactions, the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 without its PM_LC_TIMER cases, and the cut-through stress test with ten times its DPs on both builds (not in CI). |
 | `make test-top_perf_small`, `make test-top_perf_large` | The latency and throughput test on one build (`make test-top_perf` runs both). |
 | `make synth` | Synthesis and timing of one build (`BUILD=small` or `large`) at both corners (not in CI). |
@@ -232,13 +232,11 @@ Faults and gaps:
   flags from all four codewords of a line, so a double error in the words past the end of a DPP marks the DPP
   bad. `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not
   run to the end: their build was still in Verilator's front end after 80 minutes.
-- `make coverage` last measured 98.9 % of lines and 99.3 % of branch arms of `rtl/` and hit 409 of the 410
-  functional bins that are not excluded, on the RTL of main before the present changes to `lnh_tx_replay` and
-  `lnh_tx_framer` (`doc/verification.rst`, Coverage). It reported FAIL, because the known failures of tests that
-  run on both builds were not matched to `dv/known_failing.txt` and because the unit bin of an accepted LGO_U2
-  from the upstream port (`lnh_lpm_tb`) was no longer hit. Both are fixed, but the repeated run had not finished
-  when this was written. The run takes about two hours on six cores under load, mostly in the two top-level
-  builds, each of which compiles its C++ in one job. It is not in `make ci`.
+- `make coverage` passes with 98.9 % of lines and 99.3 % of branch arms of `rtl/` and all 410 functional bins
+  that are not excluded hit, on the RTL of main before the present changes to `lnh_tx_replay` and `lnh_tx_framer`
+  (`doc/verification.rst`, Coverage). It has not been run on those changes. A run from nothing takes about two
+  hours on six loaded cores, mostly in the two top-level builds, each of which compiles its C++ in one job. It is
+  not in `make ci`.
 - ECC errors are injected at the top level (`top_ecc`) only into the pool banks and the header store, and the
   double-bit cases only with the hub otherwise idle.
 - The Tx header buffer of `lnh_tx_replay` (eight words of 148 bits per port) is built from flops and has no
