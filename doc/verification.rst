@@ -1259,8 +1259,8 @@ wall time, with a second compile job added by hand for part of it. One file of t
 time for 3.5 MB, which puts the two builds near 20 and 27 CPU minutes. The top-level runs took about 21 CPU
 minutes (49 runs that report their CPU time) and the unit runs 16 minutes of wall time one at a time. The run was
 stopped once from outside while the top-level builds were compiling. Those builds went on in their own processes,
-the runs were made through the rules of ``make coverage``, and a last ``make coverage`` found every build and run
-up to date and merged them.
+the runs were made through the rules of ``make coverage``, and the last ``make coverage`` took those builds and
+ran every run again.
 
 Mutants
 =======
