@@ -46,8 +46,8 @@ Models
        LBAD, one LRTY for an LBAD with nothing outstanding, credits per class in letter order, and the
        advertisement on every entry to U0. The partner advertises four buffers per class and frees a buffer a set
        number of cycles after the header arrives. On request it drops a set number of its LGOOD_n, holds its
-       LGOOD_n back until a test lets them go, withholds its LCRD_x, or tags one DPP byte so that the cycle it
-       enters the hub is recorded.
+       LGOOD_n back until a test lets them go, withholds its LCRD_x, flips a CRC-16 bit of a chosen resent header,
+       or tags one DPP byte so that the cycle it enters the hub is recorded.
    * - LMP exchange
      - After every training from Polling the host and each device run port configuration from their own side.
        Each sends Port Capability. The host sends Port Configuration once the hub's Port Capability has arrived
@@ -240,7 +240,10 @@ table in the design review document.
      - Random corruption both ways, a lost TP followed by Type 2 DPs (``SEQ_ERR``), an LBAD during a replay (``REPLAY`` of 2 or
        more), a lost LGOOD at the 15 to 0 wrap in each direction, commands with one bad copy (no Recovery) and
        with copies that disagree (``LCMD_DROP``), a Gen 2 DPH with a hit Length field and an intact replica
-       (one LBAD, one ``HDR_ERR``), and a lost LRTY.
+       (one LBAD, one ``HDR_ERR``), and a lost LRTY. Last, an LBAD from the hub during the host's replay: the
+       host's TP fails its CRC-16 with two DPHs behind it, and in the replay the second resent header fails
+       again. The host must meet the second LBAD with its oldest header already resent, replay twice, and port 0
+       must count two ``HDR_ERR`` and two ``LBAD_SENT`` and no ``RECOVERY``.
      - Required corner cases 1 to 4, R7, R8, R12
    * - top_random
      - Random traffic on fixed seeds with random speeds, backpressure, SKP insertion and slow partner buffers,
@@ -600,8 +603,10 @@ table in the design review document.
      - ``IRQ_ENABLE`` at reset, clear of ``IRQ_STATUS``, a Recovery request while masked (``irq_o`` must stay low
        and the status must read ``RECOVERY``), a write of zero, enable, mask by another bit, enable and clear, a
        Recovery request while enabled, and a TP to the controller with ``MBX_RX`` enabled, cleared after the
-       mailbox has released it. Recovery is caused by a held-back LGOOD_n. ``irq_o`` is sampled two cycles after
-       each write.
+       mailbox has released it. A DP from the controller through ``MBX_TX`` with ``MBX_TX_DONE`` enabled: the bit
+       must read 0 in every poll after which ``MBX_TX_STATUS`` still reads BUSY, must read 1 with ``irq_o`` high
+       once BUSY has cleared, and must clear on a write of one. Recovery is caused by a held-back LGOOD_n.
+       ``irq_o`` is sampled two cycles after each write.
      - ``IRQ_STATUS``, ``IRQ_ENABLE``, ``irq_o``
    * - top_egress_down
      - The link of port 1 (Gen 1) and then of port 2 (Gen 2) is taken down for 500 cycles once 256 bytes of a
@@ -1186,8 +1191,10 @@ Verilator's ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the bins 
 and crosses hold every combination of their coverpoints. A covergroup bin is named by its covergroup, coverpoint
 or cross and bin, and Verilator gives a covergroup declared in a class the prefix ``__vlAnonCG_``. Bins of the
 same name are merged over instances and runs. Every cover statement (``cover property``) found in the data is a
-bin of its own, named by its hierarchy, including those in the ``ifndef LNH_NO_SVA`` regions that line coverage
-leaves out. The bins of the required corner cases are listed in ``dv/coverage/rules.mk``
+bin of its own, named by its file and label (``rtl/core/lnh_buf_reader.sv:c_window_line``) and merged over every
+instance and every testbench that holds it, like a branch arm. This includes the statements in the
+``ifndef LNH_NO_SVA`` regions that line coverage leaves out. Counted by hierarchy, each statement would have to be
+hit in every reader of every testbench, the smoke testbench of the pool included. The bins of the required corner cases are listed in ``dv/coverage/rules.mk``
 (``COV_PROTECTED_BINS``), and ``make coverage`` fails when an exclusion names one of them.
 
 The top-level covergroups are in ``dv/top/lnh_tb_cov.svh``. They are sampled by the partner models, the
@@ -1261,8 +1268,7 @@ The partner sees the hub only from outside, so a few bins stand for the event on
 remote credits are taken at their maximum when the partner sends the last LCRD_x with every buffer free, and a
 handshake that the partner leaves unanswered, or whose LAU the partner model loses on the wire, counts as a
 PM_LC_TIMER expiry of the hub. LMPs are not routed and are left out of the path covergroups. The cut-through
-window and its fallbacks to the pool are covered by cover statements in the buffer reader, which count as bins once
-they are in the RTL.
+window and its fallbacks to the pool are covered by the cover statements of ``lnh_buf`` and ``lnh_buf_reader``.
 
 Exclusions
 ----------
@@ -1310,10 +1316,11 @@ are applied to the coverage data by file and line before the merge, and no pragm
 Results
 -------
 
-The figures below were measured by ``make coverage`` (``COV_JOBS=2``) from 89 runs. They are the top-level tests
-on both builds, the tests that run on both builds once per build, and every unit test named above.
-``top_perf`` and ``tx_replay_ecc`` are known failures and stop at ``$fatal``, which writes no coverage data, so
-they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
+The figures below were measured by ``make coverage`` (``COV_JOBS=3``) from 102 runs, on the RTL of the main
+branch before the present changes to ``lnh_tx_replay`` and ``lnh_tx_framer``. The runs are the top-level tests on
+their build, the tests that run on both builds once per build, and every unit test named above. ``top_ack_latency``,
+``top_cut_replay`` (once per build) and ``tx_replay_ecc`` are known failures and stop at ``$fatal``, which writes
+no coverage data, so they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1322,18 +1329,23 @@ they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
      - Measured
      - Target
    * - Lines
-     - 98.7 % (2,775 of 2,812)
+     - 98.9 % (2,924 of 2,957)
      - 98 %
    * - Branch arms
-     - 99.0 % (905 of 914)
+     - 99.3 % (971 of 978)
      - 95 %
    * - Functional bins and cover statements
-     - 347 of 395 hit, 26 more excluded
+     - 410 of 410 hit, 26 more excluded
      - every bin not excluded
 
-``make coverage`` reports FAIL with these figures, because 48 functional bins are not hit. Every file of ``rtl/``
-not listed below has 100 % of its lines and branch arms, except seven that hold no coverage point (the two build
-tops, the SECDED package, encoder and decoder, the buffer package and the fakeram stubs).
+``make coverage`` reports PASS with these figures. A first merge of the same runs had reported FAIL with 409 bins,
+for two reasons that were then fixed. The known failures of tests that run on both builds carry the build in their
+run name (``top_cut_replay_small``), so they were not found in ``dv/known_failing.txt``, and the rule now also
+looks up the test name without the build. The bin ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb`` was not hit,
+see below. The repeated ``make coverage`` ran all 107 runs again and rebuilt the two ``lnh_lpm`` testbenches in
+1,222 s of wall time and 1,936 s of CPU time. Every file of ``rtl/`` not listed below has 100 % of its lines and
+branch arms, except seven that hold no coverage point (the two build tops, the SECDED package, encoder and decoder,
+the buffer package and the fakeram stubs).
 
 .. list-table::
    :header-rows: 1
@@ -1345,11 +1357,8 @@ tops, the SECDED package, encoder and decoder, the buffer package and the fakera
      - 75.5 %
      - none
    * - ``core/lnh_buf_writer.sv``
-     - 97.1 %
-     - 94.1 %
-   * - ``link/lnh_tx_replay.sv``
      - 97.6 %
-     - 96.6 %
+     - 95.0 %
    * - ``link/lnh_rx_ack.sv``
      - 98.1 %
      - 100 %
@@ -1357,66 +1366,46 @@ tops, the SECDED package, encoder and decoder, the buffer package and the fakera
      - 98.4 %
      - 100 %
    * - ``link/lnh_tx_framer.sv``
-     - 98.4 %
-     - 95.1 %
+     - 98.6 %
+     - 95.9 %
    * - ``core/lnh_router.sv``
      - 99.1 %
      - 100 %
+   * - ``link/lnh_tx_replay.sv``
+     - 99.2 %
+     - 98.9 %
    * - ``core/lnh_hubctl_mbx.sv``
      - 99.5 %
      - 100 %
 
 The uncovered lines of ``lnh_pkg`` are the body of ``lnh_lc_kind``. It decodes every link command at run time
 from continuous assignments, yet Verilator counts no hit in it. The cause was not investigated, and the function
-stays counted as uncovered. No ``cover property`` exists in the RTL yet.
+stays counted as uncovered.
 
-Every bin of the required corner cases is hit: an LBAD during a replay of the hub (top level and
-``lnh_tx_replay``), a lost LGOOD_15 at the wrap in both directions (top level) and a lost LGOOD_15 and LGOOD_7 in
-``lnh_tx_replay``, link command copies that disagree (top level and ``lnh_rx_deframer``), a Gen 2 DPH with a hit
-Length field and an intact replica (top level and ``lnh_rx_deframer``), and a downstream port entering U2 while a
-header is on its way to it, after a handshake started by the device and by the hub. Every unit bin is hit or
-excluded. The bins not hit are all top-level ones:
+Every bin of the required corner cases is hit: an LBAD during a replay of the hub and during a replay of the host
+(top level) and in ``lnh_tx_replay``, a lost LGOOD_15 at the wrap in both directions (top level) and a lost
+LGOOD_15 and LGOOD_7 in ``lnh_tx_replay``, link command copies that disagree (top level and ``lnh_rx_deframer``),
+a Gen 2 DPH with a hit Length field and an intact replica (top level and ``lnh_rx_deframer``), and a downstream
+port entering U2 while a header is on its way to it, after a handshake started by the device and by the hub.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
+The previous run, before top_itp_gen1, top_lpm_faults and the directed cases of top_irq and top_errors were added,
+hit 347 of 395 bins. Its 48 missed bins are hit now. Merged with the unit runs, top_irq, top_errors and the small
+runs of top_itp_gen1 and top_lpm_faults alone hit ``MBX_TX_DONE``, the LBAD from the hub during the host's replay,
+every ITP path from a Gen 1 upstream link to ports 1 to 4 and the 27 handshake combinations of refusal, lost
+command and crossing. Which run hits the ITP paths to ports 5 to 7 was not looked up. The bin
+``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb`` is no longer hit since the upstream port sends LGO_U2 only on
+``U2_ENABLE``, so the outcome test of ``lnh_lpm_tb`` now has the partner accept one. Run by itself from its
+coverage build, ``lpm_upstream`` passes and hits the bin, and ``lpm_downstream`` passes.
 
-   * - Bins not hit
-     - Cause
-   * - ``cg_itp_path``, every ITP copy from a Gen 1 upstream link (14 crossed bins and the two speed pairs), and
-       Gen 2 to Gen 1 copies for ports 2, 5 and 6
-     - No test sends ITPs with port 0 at Gen 1. top_random draws port 0 at Gen 2, and top_itp runs port 0 at Gen 2
-       with ports 1 and 3 at Gen 1.
-   * - ``cg_handshake``, started by the hub on a downstream port: refusal of LGO_U2, PM_LC_TIMER expiry for U2
-       and U3, PM_ENTRY_TIMER expiry at the device for U1, U2 and U3, and crossings of LGO_U2 and LGO_U3
-     - The devices refuse or leave unanswered only LGO_U1 of the hub (top_lpm, top_random_lpm), no LPMA of the
-       hub was lost in these runs, and top_lgo_crossing crosses LGO_U1 only.
-   * - ``cg_handshake``, started by port 0: refusal and PM_LC_TIMER expiry for U1 and U2, PM_ENTRY_TIMER expiry
-       at the host for U1 and U2, and a crossing of LGO_U2
-     - The host model accepts and answers every LGO_U1 and LGO_U2 of port 0 in the quiet windows of
-       top_random_lpm, no LPMA of port 0 was lost, and top_lgo_crossing crosses LGO_U1 only.
-   * - ``cg_handshake``, started by a device: PM_LC_TIMER expiry at the device for U1 and U2, PM_ENTRY_TIMER
-       expiry of the hub for U2, and a crossing of LGO_U2
-     - No answer of the hub was lost in these runs, top_lpm withholds LPMA only after LGO_U1, and
-       top_lgo_crossing crosses LGO_U1 only.
-   * - ``cg_handshake``, started by the host: PM_LC_TIMER expiry at the host and PM_ENTRY_TIMER expiry of port 0
-       for U1, U2 and U3, and crossings of LGO_U2 and LGO_U3
-     - No answer of port 0 was lost in these runs, the host model always sends LPMA, and its LGO_U2 and LGO_U3
-       never meet a request of port 0.
-   * - ``cg_irq``, ``MBX_TX_DONE``
-     - top_irq reads ``IRQ_STATUS`` with no mailbox transmission. ``lnh_hubctl_tb_irq_cg`` hits it.
-   * - ``cg_lbad_replay``, an LBAD from the hub while a partner is replaying
-     - The corruption of top_errors, top_goodput and top_random_lpm hit no resent header toward the hub, and the
-       directed case of top_errors hits a replay of the hub.
-
-The unit covergroup of ``lnh_lpm`` hits every combination of outcome, target and side that the port can meet,
-so the handshake bins not hit at the top level are covered at the port of ``lnh_lpm`` but not with the hub and
-the partner models around it.
-
-top_itp_gen1 and top_lpm_faults were added after this run. They send ITPs from a Gen 1 upstream link to both
-speeds on every port and from a Gen 2 upstream link to Gen 1 on every port, and their stimulus is meant to produce
-each of the 27 handshake combinations above through the partner models. ``make coverage`` has not been run with
-them, so which of these bins they hit has not been measured, and the figures above leave them out.
+The run took about two hours of wall time on six cores (``taskset -c 2-7``) of an eight-core machine that other
+jobs kept at a load average of 25 to 37. The two top-level builds take most of it, because each compiles its
+55 MB (small) or 77 MB (large) of C++ in one job at Verilator's default ``-Os``. They took 65 and 76 minutes of
+wall time, with a second compile job added by hand for part of it. One file of the small build took 98 s of CPU
+time for 3.5 MB, which puts the two builds near 20 and 27 CPU minutes. The top-level runs took about 21 CPU
+minutes (49 runs that report their CPU time) and the unit runs 16 minutes of wall time one at a time. The run was
+stopped once from outside while the top-level builds were compiling. Those builds went on in their own processes,
+the runs were made through the rules of ``make coverage``, and the last ``make coverage`` took those builds and
+ran every run again.
 
 Mutants
 =======
