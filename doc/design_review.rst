@@ -576,7 +576,39 @@ early run of ``top_cut_stress`` at ``IDLE_US`` 10.
        of a start set. Every header read out before the LBAD, withdrawn or begun, is resent with DL.
      - ``tx_link_lbad`` (fails on the RTL before the fix), ``link_loopback``, ``tx_replay_directed``,
        ``top_cut_replay``
+   * - A1
+     - On the large build an LGOOD_n for a header that arrived with no packet in progress on the link took 399
+       cycles against 120. The framer had started a DPH while the header was still in the deframer and
+       ``lnh_rx_ack``, and the LGOOD_n then waited for the DPH's 1,024-byte DPP.
+     - high
+     - The framer starts no packet while the deframer or ``lnh_rx_ack`` of its port holds a header that is not
+       yet acknowledged, for at most 48 held cycles per packet. Link commands are not held.
+     - ``link_loopback`` (the hold and its limit), ``rx_ack_directed``, ``deframer_directed`` (the busy flags),
+       ``top_ack_latency`` (13 and 14 cycles with no packet in progress, 399 on the large build before),
+       ``top_ack_idle`` (every header that arrives between packets, against 120 cycles)
+   * - A2
+     - LDN reached a device 4 cycles after the previous symbol from the hub, against ``IDLE_US`` (10 µs). The
+       specification did not say what becomes of a LUP or LDN that falls due while ``tx_ready_i`` holds another
+       word. The framer kept the expiry as due while that word left and then sent LDN right behind it.
+     - medium
+     - An expiry that is due is dropped when the PCS takes any word or the framer takes any other item first,
+       and LUP or LDN is taken only in a cycle in which no word leaves. The specification states the rule.
+     - ``link_loopback`` (a command held across the expiry in three rounds), ``top_cut_idle`` (``IDLE_US`` 1),
+       both failing on the old RTL
+   * - F2
+     - With the upstream port at Gen 1, a Gen 1 device sent a DPH and then held its DPP until its link entered
+       Recovery or went down. The DPH was picked for the upstream port at its bind, although the Ordering section
+       counts a header as ready only once its DPP has reached the start threshold, so no header from another port
+       reached the host for about 2,300 cycles. The host's LGOOD_n and LRTY stayed within their bounds, and the
+       DPH arrived once with its DPP ended by DPPABORT.
+     - medium
+     - None yet. A DPH from a Gen 1 port is picked at its bind, because a pick after its first beat would give
+       38 to 41 cycles on Gen 1 to Gen 1 against 40 (``doc/architecture.rst``, Cut-through forwarding). Listed
+       in ``README.md``.
+     - ``top_ingress_pause`` (fails, listed in ``dv/known_failing.txt``)
 
+Cases from the models and proofs
+================================
 
 These cases were found by a Rumur model or a SymbiYosys proof.
 
@@ -599,25 +631,3 @@ These cases were found by a Rumur model or a SymbiYosys proof.
        every header read out before the LBAD is resent with DL, withdrawn ones included, as the specification
        states. The transmit checker and the pipeline model check that rule.
      - ``make formal`` (``p_resend_dl``), ``make model`` (DL check of ``lnh_replay_pipe``)
-=======
-   * - A1
-     - On the large build an LGOOD_n for a header that arrived with no packet in progress on the link took 399
-       cycles against 120. The framer had started a DPH while the header was still in the deframer and
-       ``lnh_rx_ack``, and the LGOOD_n then waited for the DPH's 1,024-byte DPP.
-     - high
-     - The framer starts no packet while the deframer or ``lnh_rx_ack`` of its port holds a header that is not
-       yet acknowledged, for at most 48 held cycles per packet. Link commands are not held.
-     - ``link_loopback`` (the hold and its limit), ``rx_ack_directed``, ``deframer_directed`` (the busy flags),
-       ``top_ack_latency`` (13 and 14 cycles with no packet in progress, 399 on the large build before)
-   * - A2
-     - LDN reached a device 4 cycles after the previous symbol from the hub, against ``IDLE_US`` (10 µs). The
-       specification did not say what becomes of a LUP or LDN that falls due while ``tx_ready_i`` holds another
-       word. The framer kept the expiry as due while that word left and then sent LDN right behind it.
-     - medium
-     - An expiry that is due is dropped when the PCS takes any word or the framer takes any other item first,
-       and LUP or LDN is taken only in a cycle in which no word leaves. The specification states the rule.
-     - ``link_loopback`` (a command held across the expiry in three rounds), ``top_cut_idle`` (``IDLE_US`` 1),
-       both failing on the old RTL
-
-Cases from the models and proofs
-=========================
