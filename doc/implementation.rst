@@ -220,9 +220,9 @@ fakeram macros.
 Hubs
 ----
 
-Both hubs were synthesized on the RTL of commit ``c7fd612``, with the hierarchy described under Unit hierarchy.
-That RTL predates the change to the link transmit units (``lnh_tx_replay`` and ``lnh_tx_framer``) that follows it,
-so their figures describe the units before that change. The small hub took 21 minutes and the large hub 36 minutes,
+Both hubs were synthesized with the hierarchy described under Unit hierarchy, on the RTL before the withdrawal of
+held headers on LBAD and the start hold for acknowledgments, which changed ``lnh_tx_replay``, ``lnh_tx_framer``,
+``lnh_rx_ack``, ``lnh_rx_deframer`` and ``lnh_port``. The figures of those units describe them before that change. The small hub took 21 minutes and the large hub 36 minutes,
 each on two cores of a shared machine, timing included.
 
 .. list-table::
@@ -706,7 +706,7 @@ The cell counts include the tap, filler and buffer cells that the flow adds. ``l
 Correction write-back, and the ``lnh_lpm`` run predates its timers started from the wire, with every input timed
 from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp``, ``lnh_hubctl_lmp`` and ``lnh_buf_slots`` were laid out on the
 present RTL with the unit rule of Constraints, and clock tree synthesis of each found no hold violation. The
-same holds for ``lnh_router`` and ``lnh_sched``, laid out on the RTL of commit ``c7fd612``. The router took 56
+same holds for ``lnh_router`` and ``lnh_sched``, laid out on their present RTL. The router took 56
 minutes on three cores of a shared machine. The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input
 to its ``lmp_ready_o`` output (11 cells), so it carries both port delays.
 
@@ -721,7 +721,7 @@ Runs that did not reach a routed design are listed below.
    * - ``make pnr-unit UNIT=lnh_router``
      - On this release's RTL with every input timed from the clock port, clock tree synthesis stopped. Hold
        repair found 1,624 endpoints in violation and stopped at the flow's buffer limit after 2,409 buffers.
-       The run on the RTL of commit ``c7fd612`` with the unit rule is the one in the table above.
+       The run on the present RTL with the unit rule is the one in the table above.
    * - ``make pnr-unit UNIT=lnh_itp``
      - The first run, with every input timed from the clock port, stopped in clock tree synthesis with 202
        endpoints in hold violation (worst -72.8 ps) after 250 buffers. The second run, with the unit rule,
@@ -738,8 +738,8 @@ Runs that did not reach a routed design are listed below.
        violation.
 
 ``lnh_buf_bank``, ``lnh_buf_writer``, ``lnh_buf_reader``, ``lnh_hubctl`` (whole, with its counters, mailbox and
-``lnh_hubctl_lmp``) and ``lnh_buf_hstore`` were being laid out one after the other on the RTL
-of commit ``c7fd612`` when these figures were recorded, and have no layout figure yet. ``lnh_tx_framer`` has
+``lnh_hubctl_lmp``) and ``lnh_buf_hstore`` were being laid out one after the other on their
+present RTL when these figures were recorded, and have no layout figure yet. ``lnh_tx_framer`` has
 none, and ``lnh_tx_replay`` and ``lnh_tx_framer`` are not laid out again until their present change is done.
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. The units of
 the pool are laid out one by one, and the glue logic of the hubs (22,752 cells in the small hub) has no layout

@@ -1116,8 +1116,8 @@ between two simulators.
 Results
 -------
 
-The netlist used for the figures below comes from ``make synth BUILD=small`` on the RTL of commit ``c7fd612``
-(348,321 cells, of which 46,913 are flip-flops without reset and 8,399 with an asynchronous reset, and 18
+The netlist used for the figures below comes from ``make synth BUILD=small`` on the RTL before the withdrawal of
+held headers on LBAD and the start hold for acknowledgments (348,321 cells, of which 46,913 are flip-flops without reset and 8,399 with an asynchronous reset, and 18
 ``fakeram7_256x32`` macros).
 
 .. list-table::

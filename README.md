@@ -105,7 +105,8 @@ its start set out, with the hub idle and both links in U0.
 | LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 348, 391 cycles | 120 cycles (missed) |
 | LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 13, 14 cycles | 120 cycles |
 | LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 88 cycles | 120 cycles |
-| LGOOD_n and LBAD latency, link between packets at the header's last symbol, every port loaded (`make test-top_ack_idle`) | not yet measured on the present RTL | 120 cycles |
+| LGOOD_n latency, link between packets at the header's last symbol, every port loaded (`make test-top_ack_idle`) | 14, LARGE_ACK cycles | 120 cycles |
+| LBAD latency, link between packets at the header's last symbol, every port loaded (`make test-top_ack_idle`) | 11, LARGE_LBAD cycles | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
 | Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.109 GB/s | 1.10 GB/s |
 | Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`, small build) | 0.853 (600 transfers, 0.847 before the start hold) | 0.80 |
@@ -119,8 +120,8 @@ run was started by hand with the arguments of `make test-long`. The timer runs a
 cut-through stress ran on the binary before the last fix of the pool writer, the small build's stress on both.
 
 Synthesis and timing before placement (`make synth`, ASAP7, 2.22 ns clock, ideal clocks and reset, no wire
-parasitics) were run on the RTL of commit `c7fd612`, which predates the present change to `lnh_tx_replay` and
-`lnh_tx_framer`. Each hub keeps its units as modules, and `make synth` writes the cells and registers of every
+parasitics) were run on the RTL before the withdrawal of held headers on LBAD and the start hold for acknowledgments, which
+changed `lnh_tx_replay`, `lnh_tx_framer`, `lnh_rx_ack`, `lnh_rx_deframer` and `lnh_port`. Each hub keeps its units as modules, and `make synth` writes the cells and registers of every
 unit instance to `lnh_units_synth.txt` in its reports folder. The per-unit tables are in
 `doc/implementation.rst` (Results). Registers include the RAM macros.
 
@@ -153,21 +154,25 @@ Targets that are missed:
 
 Faults and gaps:
 
-- `top_cut_stress` and `top_cut_replay` run at the reset value of `IDLE_US` (10), and every top-level test checks
-  both ends of the idle interval. At `IDLE_US` 10 an early LDN was seen once in a run of `top_cut_stress` and not again in 12 seeds on each build. Its
-  mechanism, an expiry held across a word that `tx_ready_i` holds, shows at `IDLE_US` 1, whose interval the
-  600-cycle stalls outlast, and is fixed (review case A2). `top_cut_idle` runs the stress at `IDLE_US` 1. The one
-  run at `IDLE_US` 10 may have used the RTL from before the interval restarted on every item the framer takes, which
-  let a command taken just before the expiry and held by a stall bring LDN right behind it. That binary is gone,
-  so this was not confirmed.
-- A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, and the framer holds it
-  until the start threshold is in. The Rates section bounds that wait only from SDPSTART on, so a Gen 1 ingress
-  that pauses between a DPH and its DPP holds the egress for as long. An LRTY does not wait for it, because the
-  framer withdraws a held header that has not begun when it takes the LRTY. An ingress link that leaves U0 there
-  ends the DPP with DPPABORT when it enters U0 again or goes down. A DPH from a Gen 2 port is picked only once its
-  first beat is in, which costs about 4 cycles. `top_ingress_pause` provokes it with the upstream port at Gen 1:
-  no header from another port reached the host for about 2,300 cycles. With the upstream port at Gen 2, where the
-  DPH waits for its whole DPP, both rounds pass. The test is listed in `dv/known_failing.txt`.
+- A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, while the Ordering
+  section of `doc/interface.rst` counts a header as ready only once its DPP has reached the start threshold
+  (review case F2). The framer holds the DPH until the threshold is in, and the Rates section bounds that wait
+  only from SDPSTART on, so a Gen 1 ingress that pauses between a DPH and its DPP holds the egress for as long,
+  and a device that never sends the DPP while its link stays in U0 holds it without limit. LGOOD_n and LRTY do
+  not wait for it, because link commands go out between packets and the framer withdraws a held header that has
+  not begun when it takes an LRTY. `top_ingress_pause` provokes the pause with the upstream port at Gen 1 and
+  fails on both builds, because no header from another port reached the host for about 2,300 cycles, while its
+  other checks pass (no Recovery on the upstream link, LGOOD_n within 14 cycles, LRTY after at most the packet
+  in progress, the DPH delivered once with its DPP ended by DPPABORT). With the upstream port at Gen 2, where the
+  DPH waits for its whole DPP, both rounds pass. The test is listed in `dv/known_failing.txt`. A pick after the
+  first beat, as for a Gen 2 port, would give 38 to 41 cycles on Gen 1 to Gen 1 (`doc/architecture.rst`,
+  Cut-through forwarding).
+- An early LDN, 4 cycles after the previous symbol from the hub, was seen once in a run of `top_cut_stress` at
+  `IDLE_US` 10 and not again in 12 seeds on each build. Its mechanism, an expiry held across a word that
+  `tx_ready_i` holds, shows at `IDLE_US` 1, whose interval the 600-cycle stalls outlast, and is fixed (review
+  case A2). Whether the one run at `IDLE_US` 10 had the same cause was not confirmed, because its binary is gone.
+  `top_cut_stress` and `top_cut_replay` run at the reset value of `IDLE_US` (10), `top_cut_idle` runs the stress
+  at `IDLE_US` 1, and every top-level test checks both ends of the idle interval.
 - The Gen 1 to Gen 1 figure of 31 to 32 cycles holds for the PCS pattern of `dv/top` (single SKP symbols). An
   SKP ordered set of two words between the DPH's last symbol and data byte 15 would give about 42 cycles
   (`doc/architecture.rst`, Latency with the hub idle).
@@ -237,7 +242,8 @@ Faults and gaps:
 - The pool reader takes the error flags of a DPP from all four codewords of its last line, so a double error in
   the pool bytes past the end of a DPP marks a good DPP bad (`doc/verification.rst`, Gate-level simulation). In
   four-state simulation this made `make gls-xcheck` fail while the writer left those bytes X. The writer now
-  starts every line from zeros, and `make gls-xcheck` passes on the netlist of commit `c7fd612`.
+  starts every line from zeros, and `make gls-xcheck` passes on the netlist of the RTL before the withdrawal and the
+  start hold.
 - `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not run. The
   earlier build spent more than 80 minutes in Verilator's front end. One cause is the platform's flip-flop model,
   whose scheduling in Verilator grows faster than the square of the number of flip-flops. The build now takes its
@@ -245,8 +251,8 @@ Faults and gaps:
   the loaded machine, so another step of Verilator is slow on this netlist, and neither the build time nor the
   result is known. The requirement that the netlist passes one top-level test is therefore not yet shown.
 - `make coverage` passes with 98.9 % of lines and 99.3 % of branch arms of `rtl/` and all 410 functional bins
-  that are not excluded hit, on the RTL of main before the present changes to `lnh_tx_replay` and `lnh_tx_framer`
-  (`doc/verification.rst`, Coverage). It has not been run on those changes. A run from nothing takes about two
+  that are not excluded hit, on the RTL before the withdrawal and the start hold (`doc/verification.rst`, Coverage). It has not been run on
+  the present RTL. A run from nothing takes about two
   hours on six loaded cores, mostly in the two top-level builds, each of which compiles its C++ in one job. It is
   not in `make ci`.
 - ECC errors are injected at the top level (`top_ecc`) only into the pool banks and the header store, and the
