@@ -105,8 +105,8 @@ its start set out, with the hub idle and both links in U0.
 | LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 348, 391 cycles | 120 cycles (missed) |
 | LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 13, 14 cycles | 120 cycles |
 | LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 88 cycles | 120 cycles |
-| LGOOD_n latency, link between packets at the header's last symbol, every port loaded (`make test-top_ack_idle`) | 14, LARGE_ACK cycles | 120 cycles |
-| LBAD latency, link between packets at the header's last symbol, every port loaded (`make test-top_ack_idle`) | 11, LARGE_LBAD cycles | 120 cycles |
+| LGOOD_n latency, link between packets at the header's last symbol, every port loaded (`make test-top_ack_idle`) | 14 cycles | 120 cycles |
+| LBAD latency, link between packets at the header's last symbol, every port loaded (`make test-top_ack_idle`) | 11 cycles | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
 | Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.109 GB/s | 1.10 GB/s |
 | Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`, small build) | 0.853 (600 transfers, 0.847 before the start hold) | 0.80 |
