@@ -683,6 +683,8 @@ module lnh_link_tb;
         end else begin
           withdrawn_reads++;
           pool_data.push_front(active_data);
+          // the read asked for again must stall too, because its packet is expected to end with DPPABORT
+          if (stalled_now) stall_read = 1'b1;
         end
         read_busy = 1'b0;
         v = 1'b0;
