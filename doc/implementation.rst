@@ -700,6 +700,13 @@ and hold slack at both corners.
      - 973.8
      - 25.1
      - 24.4
+   * - ``make pnr-unit UNIT=lnh_buf_bank``
+     - 41,261
+     - 1,444
+     - 106.7
+     - 742.8
+     - 70.7
+     - 0.7
 
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
@@ -708,7 +715,10 @@ from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp``, ``lnh_hubct
 present RTL with the unit rule of Constraints, and clock tree synthesis of each found no hold violation. The
 same holds for ``lnh_router`` and ``lnh_sched``, laid out on their present RTL. The router took 56
 minutes on three cores of a shared machine. The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input
-to its ``lmp_ready_o`` output (11 cells), so it carries both port delays.
+to its ``lmp_ready_o`` output (11 cells), so it carries both port delays. ``lnh_buf_bank`` (one bank with its arbiter
+``lnh_buf_arb`` and nine ``fakeram7_256x32`` macros) took 48 minutes. Its registers include the macros. Its worst
+setup path at WC also runs from an input (``addr_i``) to an output (``grant_o``, 16 cells), and its worst hold
+path at BC ends at a data input of a macro with 0.7 ps.
 
 Runs that did not reach a routed design are listed below.
 
@@ -737,10 +747,11 @@ Runs that did not reach a routed design are listed below.
        the other passed and gives the figures in the table above. Its detailed routing metrics report no DRC
        violation.
 
-``lnh_buf_bank``, ``lnh_buf_writer``, ``lnh_buf_reader``, ``lnh_hubctl`` (whole, with its counters, mailbox and
-``lnh_hubctl_lmp``) and ``lnh_buf_hstore`` were being laid out one after the other on their
-present RTL when these figures were recorded, and have no layout figure yet. ``lnh_tx_framer`` has
-none, and ``lnh_tx_replay`` and ``lnh_tx_framer`` are not laid out again until their present change is done.
+``lnh_buf_writer``, ``lnh_buf_reader``, ``lnh_hubctl`` (whole, with its counters, mailbox and
+``lnh_hubctl_lmp``) and ``lnh_buf_hstore`` were being laid out one after the other on their present RTL when
+these figures were recorded, and have no layout figure yet. ``lnh_tx_framer`` and ``lnh_port`` have none, and
+``lnh_tx_replay``, ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_tx_framer`` have not been laid out on the RTL
+with the withdrawal of held headers and the start hold.
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. The units of
 the pool are laid out one by one, and the glue logic of the hubs (22,752 cells in the small hub) has no layout
 of its own.
