@@ -509,7 +509,10 @@ module lnh_sched_smoke_tb;
     // cut-through on the gen 2 upstream egress
     restart();
     speeds[1] = LNH_GEN1;
-    for (int s = 0; s < NumSlots; s++) slot_stat[s].len = LNH_LEN_W'(100 + s);
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_stat[s].len   = LNH_LEN_W'(100 + s);
+      slot_stat[s].begun = 1'b1;
+    end
     put(UP, 4, LNH_CLS_T2, 1, 0, 1, 0);
     put(UP, 7, LNH_CLS_T2, 2, 0, 1, 1, 0, 700);
     put(UP, 10, LNH_CLS_T2, 3, 0, 1, 0);
@@ -544,7 +547,10 @@ module lnh_sched_smoke_tb;
     settle(10);
     if (taken[DN].size() != 0) fail("gen 1 dph picked before cut_ready");
     slot_stat[1].cut_ready = 1'b1;
-    slot_stat[1].len = LNH_LEN_W'(LNH_MAX_DPP);
+    settle(12);
+    if (taken[DN].size() != 0) fail("gen 1 dph picked before its dpp began");
+    slot_stat[1].begun = 1'b1;
+    slot_stat[1].len   = LNH_LEN_W'(LNH_MAX_DPP);
     settle(12);
     want = '{1};
     expect_order(DN, want, "gen 1 cut-through");

@@ -199,7 +199,15 @@ module lnh_buf_slots
       end
     end
 
-    assign slot_stat_o[s] = '{closed: closed_q, bad: bad_q, cut_ready: cut_q, len: len_q};
+    // begun follows the writer's open stream a cycle ahead of len, because the pick of a cut-through dph
+    // waits for it and gen 1 to gen 1 forwarding has no cycle to spare
+    assign slot_stat_o[s] = '{
+            closed: closed_q,
+            bad: bad_q,
+            cut_ready: cut_q,
+            begun: fill_hit || (len_q != '0),
+            len: len_q
+        };
     assign lines_o[s] = lines_q;
 
 `ifndef LNH_NO_SVA

@@ -301,7 +301,7 @@ module lnh_hubctl_mbx
   /* verilator lint_off UNUSEDSIGNAL */
   logic rx_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign rx_unused = ^{enq_i, rx_stat.cut_ready};
+  assign rx_unused = ^{enq_i, rx_stat.cut_ready, rx_stat.begun};
   assign rx_valid = rx_state_q == RX_VALID;
   assign rx_pop = rx_state_q == RX_IDLE && rx_head_valid;
 

@@ -155,11 +155,10 @@ module lnh_sched
 
       assign slot = head[c][i].desc[LNH_DESC_W-1:1];
       // The pool reader holds the first beat, and with it the framer holds the start set, until the start
-      // threshold is in. A dph from a gen 2 port is
-      // picked once its dpp has begun, so that the framer never waits for a dpp the rate rule does not bound,
-      // and a dph from a gen 1 port at once, which its latency needs.
-      assign dph_ready_now = slot_stat_i[slot].closed || (cut_allowed && slot_stat_i[slot].cut_ready &&
-          (src_speed == LNH_GEN1 || slot_stat_i[slot].len != '0));
+      // threshold is in. A dph is picked only once the writer has taken its dpp's first beat, so that the
+      // framer never waits for a dpp that the rate rule does not bound.
+      assign dph_ready_now = slot_stat_i[slot].closed ||
+          (cut_allowed && slot_stat_i[slot].cut_ready && slot_stat_i[slot].begun);
 
       // slot status is registered, so a new head waits one cycle before a dph can be picked
       always_ff @(posedge clk_i or negedge rst_ni) begin

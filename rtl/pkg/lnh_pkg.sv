@@ -493,6 +493,7 @@ package lnh_pkg;
     logic                 closed;
     logic                 bad;
     logic                 cut_ready;
+    logic                 begun;
     logic [LNH_LEN_W-1:0] len;
   } lnh_slot_stat_t;
 
