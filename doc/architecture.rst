@@ -130,10 +130,11 @@ with its bank wait and SECDED is only the fallback for a line the reader did not
 start rule has two parts:
 
 - ``lnh_sched`` picks a cut-through DPH once its slot reports ``cut_ready`` (from the bind on with ``CUT_LINES``
-  at 0) and, from a Gen 2 port, once the writer has taken in the DPP's first beat. A DPH from a Gen 1 port is
-  picked at once, because waiting for its first beat would cost about 7 cycles more than the target allows.
-  The header therefore travels through the header store, ``lnh_tx_replay`` and the framer while the DPP arrives.
-  Until the threshold is in, the framer holds the header and sends only link commands.
+  at 0) and ``begun``, which the slot state raises in the cycle after the writer takes the DPP's first beat,
+  from a source port of either speed. ``begun`` follows the writer's open stream directly, one cycle ahead of the
+  registered length, because the Gen 1 to Gen 1 latency has no cycle to spare. The header then travels through
+  the header store, ``lnh_tx_replay`` and the framer while the next bytes arrive. Until the threshold is in,
+  the framer holds the header and sends only link commands.
 - The reader gives the framer the DPP's first beat, and the framer sends the start set only with that beat,
   once the writer has taken in the start threshold x = 8 bytes (``LNH_CUT_GATE_BYTES``), the same for every
   speed pair and both builds, and every line ahead of the first line the reader takes from the window is in the
@@ -180,12 +181,12 @@ Terms
        header word is generated while the output is still empty)
      - 5 (Gen 2), 4 (Gen 1)
    * - H
-     - header path at idle: last header symbol to the scheduler's header store request, 13 cycles for a TP,
-       14 for a DPH from a Gen 1 port, whose slot state is registered once more, and 4 cycles after the first
-       beat is on ``dpp_i`` for one from a Gen 2 port (18), then the header store, the prefetch buffer and
-       ``lnh_tx_replay`` to the framer (7), the framer's read request and the reader's confirmation of its early
-       start (2), then the first beat as in G
-     - the first beat can leave 24 (Gen 1 port) or 28 (Gen 2 port) cycles after the last header symbol
+     - header path at idle: last header symbol to the scheduler's header store request, 13 cycles for a TP and
+       3 cycles after the DPP's first beat is on ``dpp_i`` for a DPH (16 to 17 from a Gen 2 port, 21 to 22 from a
+       Gen 1 port), then the header store, the prefetch buffer and ``lnh_tx_replay`` to the framer (7), the framer's
+       read request and the reader's confirmation of its early start (2), then the first beat as in G
+     - the first beat can leave 26 to 27 (Gen 2 port) or 31 to 32 (Gen 1 port) cycles after the last header
+       symbol
    * - W
      - bank wait bound, 2·NE-1
      - 11 (small), 17 (large)
@@ -204,7 +205,9 @@ The start set is offered 4 cycles after the first beat leaves the reader, which 
 and the gate path, and taken at the first ``tx_ready_i`` from then on, 0 or 1 cycle later on Gen 2 and 0 to 3
 on Gen 1. The gate opens D + 5 cycles after the word with symbol x+7 (data byte 15) is on ``rx_sym_i``. After
 the last header symbol, that word comes after 24 symbols on Gen 2 (the replica, SDPSTART, 16 bytes) and 20 on
-Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 cycles later.
+Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 cycles later. The header path
+of a DPH starts from its first beat, which is on ``dpp_i`` D cycles after the word with data byte 11, one word
+ahead of the gate beat.
 
 .. list-table::
    :header-rows: 1
@@ -216,40 +219,44 @@ Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 
      - Measured, small
      - Measured, large
    * - Gen 2 to Gen 2
-     - 28
+     - 26 to 27
      - 9 + 4 + 5 = 18
-     - 28 + 4 + 0..1 = 32 to 33 cycles
-     - 32 to 33
-     - 32 to 33
+     - 26..27 + 4 + 0..1 = 30 to 32 cycles
+     - 31 to 32
+     - 30 to 31
    * - Gen 2 to Gen 1
-     - 28
+     - 26 to 27
      - 18
-     - 28 + 4 + 0..3 = 32 to 35 cycles
-     - 34
-     - 34
+     - 26..27 + 4 + 0..3 = 30 to 34 cycles
+     - 31 to 33
+     - 31
    * - Gen 1 to Gen 1
-     - 24
+     - 31 to 32
      - 18 + 4 + 5 = 27
-     - 27 + 4 + 0..3 = 31 to 34 cycles
-     - 31 to 32
-     - 31 to 32
+     - 31..32 + 4 + 0..3 = 35 to 39 cycles
+     - 39
+     - 39
    * - Gen 1 to Gen 2
      - not cut through
      - whole DPP
      - about 960 cycles, a listed miss
-     - 963 to 965
-     - 963 to 965
+     - 962 to 965
+     - 962 to 967
 
-The measured figures are from ``make test-top_perf`` (small) and ``make test-top_perf_large`` (large), two
-samples per pair.
+The measured figures are from ``make test-top_perf_small`` and ``make test-top_perf_large``, two samples per
+pair. The same binaries run with ``+seed=2`` to ``+seed=9`` gave 35 to 39 cycles on Gen 1 to Gen 1, 31 to 34 on
+Gen 2 to Gen 1 and 31 to 32 on Gen 2 to Gen 2 on both builds.
 
-Neither part depends on the build: the window has no bank in it, and the header path is the one a TP takes.
-The figures hold for the PCS pattern of ``dv/top``, which sends words at the link rate and puts in single SKP
-symbols at random (5,000 per million lanes), as ``make test-top_perf`` measures them. A word of SKP between the
-last header symbol and data byte 15 moves the gate by one word time, 1.5 cycles on Gen 2 and 3.6 on Gen 1,
-which leaves Gen 1 to Gen 1 at 38 cycles. An SKP ordered set of two words there would give about 42 cycles on
-Gen 1 to Gen 1, so the 40-cycle figure for that pair assumes no SKP ordered set in those 20 symbols. Gen 1 to Gen 2 cannot cut through, because the egress
-would drain the DPP faster than it arrives, and it waits for its whole DPP.
+Neither path depends on the build, because the window has no bank in it. The figures hold for the PCS pattern
+of ``dv/top``, which sends words at the link rate and puts in single SKP symbols at random (5,000 per million
+lanes), as ``make test-top_perf`` measures them. Because the header path of a DPH follows its first beat, every
+SKP symbol between the last header symbol and data byte 11 delays the start set, by about 0.4 cycles on Gen 2
+and 0.9 on Gen 1. A word of SKP there would take Gen 1 to Gen 1 to about 43 cycles, so the 40-cycle figure for
+that pair holds only without an SKP word or ordered set in those 16 symbols. The start set of that pair leaves
+about 28 cycles after the threshold byte (data byte 7). If the 16-symbol SKP margin of the Rates section is spent
+between that byte and data byte 11, it leaves about 42 cycles after it, past the 40 cycles of the Forwarding
+section. Both are estimates from this budget, and no test provokes them. Gen 1 to Gen 2 cannot cut through,
+because the egress would drain the DPP faster than it arrives, and it waits for its whole DPP.
 
 Window path under load
 ----------------------
@@ -334,20 +341,20 @@ one cycle before it opens the next. A line goes to the pool only in these cases,
 Waiting for the DPP
 -------------------
 
-The Rates section bounds the ingress only from SDPSTART on. A DPH from a Gen 2 port is picked once its first
-beat is in, so its wait for the threshold is bounded by the Rates section, and in practice the threshold is in
-before the header reaches the framer. A DPH from a Gen 1 port is picked at its bind, before SDPSTART, and its
-wait is bounded by the ingress link and not by the specification. While
-the DPH waits in the framer, the egress sends link commands, and every later header of that egress waits behind
-it. An LRTY withdraws the waiting DPH, which has not begun, and the DPH goes out again after it. An ingress link that
-leaves U0 before SDPSTART ends the DPP when it enters U0 again or goes down: the deframer closes a DPP it owes
-to an accepted DPH as an empty bad stream at that point, the window shows the bad end, and the framer sends the
-DPH with a DPPABORT. With a partner that sends the DPP right after its DPH, as the PCS models of ``dv/top`` do,
-the wait is the gate path above. On Gen 1 to Gen 1 the pick after the first beat would cost about 7 cycles and
-give 38 to 41 cycles. A DPH picked at its bind made ``make test-top_goodput`` fall to a ratio of 0.791, because
-an LBAD on a loaded egress more often found a DPH waiting in the framer and its LRTY then followed that DPH's
-whole DPP. With the pick after the first beat from a Gen 2 port the ratio is 0.847. Both figures were measured
-before the framer withdrew a header that has not begun when it takes an LRTY.
+The Rates section bounds the ingress only from SDPSTART on. A DPH is picked only once its first beat is in, so
+its wait for the threshold in the framer is bounded by the Rates section, and with the hub idle the threshold is
+in before the header reaches the framer. An ingress that pauses between a DPH and its SDPSTART holds only the
+headers queued behind that DPH in its own class and source queue, and the egress goes on with every other
+source. While a DPH waits in the framer, the egress sends link commands, and every later header of that egress
+waits behind it. An LRTY withdraws the waiting DPH, which has not begun, and the DPH goes out again after it. An
+ingress link that leaves U0 before SDPSTART ends the DPP when it enters U0 again or goes down: the deframer
+closes a DPP it owes to an accepted DPH as an empty bad stream at that point, the closed slot makes the DPH
+ready, and the framer sends it with a DPPABORT.
+
+A DPH picked at its bind, before its first beat, made ``make test-top_goodput`` fall to a ratio of 0.791,
+because an LBAD on a loaded egress more often found a DPH waiting in the framer and its LRTY then followed that
+DPH's whole DPP. That figure was measured before the framer withdrew a header that has not begun when it takes
+an LRTY. With the pick after the first beat from every port the ratio is 0.854.
 
 A reader that leaves the window for the pool takes up the window again when the next line it needs is the
 writer's open line. No read holds a line from both sources, and a read stopped by ``rd_abort_i`` or port down

@@ -512,9 +512,9 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - A DPH picked at its bind waits in the framer for its first beat, and the Rates section does not bound the
        time before SDPSTART, so a pausing ingress holds the egress and its LRTY.
      - medium
-     - A DPH from a Gen 2 port is picked only once its first beat is in. A DPH from a Gen 1 port is still
-       picked at its bind, which is listed in ``README.md``.
-     - ``top_cut_stress``, ``top_ingress_pause``, listed
+     - A DPH is picked only once its first beat is in, from a Gen 2 port first and, after case F2, from a Gen 1
+       port too.
+     - ``top_cut_stress``, ``top_ingress_pause``
    * - W3
      - The Gen 1 to Gen 1 latency of 31 to 34 cycles would reach about 42 with an SKP ordered set of two words
        in the first 16 bytes.
@@ -602,10 +602,10 @@ early run of ``top_cut_stress`` at ``IDLE_US`` 10.
        reached the host for about 2,300 cycles. The host's LGOOD_n and LRTY stayed within their bounds, and the
        DPH arrived once with its DPP ended by DPPABORT.
      - medium
-     - None yet. A DPH from a Gen 1 port is picked at its bind, because a pick after its first beat would give
-       38 to 41 cycles on Gen 1 to Gen 1 against 40 (``doc/architecture.rst``, Cut-through forwarding). Listed
-       in ``README.md``.
-     - ``top_ingress_pause`` (fails, listed in ``dv/known_failing.txt``)
+     - A DPH from a Gen 1 port is picked, like one from a Gen 2 port, only once the writer has taken its DPP's
+       first beat. The slot state shows that beat (``begun``) one cycle ahead of the length, which keeps Gen 1 to
+       Gen 1 at 35 to 39 cycles (``doc/architecture.rst``, Latency with the hub idle).
+     - ``top_ingress_pause`` (failed on the old RTL), ``sched_smoke`` (mutant M126)
 
 Cases from the models and proofs
 ================================

@@ -704,9 +704,12 @@ and hold slack at both corners.
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
 Correction write-back, and the ``lnh_lpm`` run predates its timers started from the wire, with every input timed
-from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp``, ``lnh_hubctl_lmp`` and ``lnh_buf_slots`` were laid out on the
-present RTL with the unit rule of Constraints, and clock tree synthesis of each found no hold violation. The
-same holds for ``lnh_router`` and ``lnh_sched``, laid out on their present RTL. The router took 56
+from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_lmp`` were laid out on the present RTL with the
+unit rule of Constraints, and clock tree synthesis of each found no hold violation. The same holds for
+``lnh_router``, laid out on its present RTL, and for ``lnh_buf_slots`` and ``lnh_sched``, laid out before the
+pick of a cut-through DPH waited for the slot's ``begun``. That change adds the combinational ``begun`` field to
+the slot status, from the writer's registers through ``lnh_buf_slots`` to a register of ``lnh_sched``, and
+neither unit has been laid out or synthesized since. The router took 56
 minutes on three cores of a shared machine. The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input
 to its ``lmp_ready_o`` output (11 cells), so it carries both port delays.
 

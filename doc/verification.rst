@@ -767,15 +767,15 @@ because the start threshold of 8 bytes is in the writer once the deframer has re
      - Target
    * - TP forwarding latency (cycles)
      - 24
-     - 23
-     - 24 to 26
+     - 23, 23 to 24
+     - 23, 23 to 25
      - 23 to 24
      - 40
    * - DPH forwarding latency (cycles)
-     - 31 to 32
-     - 963 to 965
-     - 34
-     - 32 to 33
+     - 39
+     - 962 to 965, 962 to 967
+     - 31 to 33, 31
+     - 31 to 32, 30 to 31
      - 40
 
 .. list-table::
@@ -971,10 +971,10 @@ its default seed 1, not on seed 3). On the large build only the four tests in th
      - Fails. 877 LGOOD_n between packets, worst 405 cycles (four above 120). 56 LBAD between packets, worst
        14 cycles.
    * - top_ingress_pause
-     - Fails in both rounds with the upstream port at Gen 1: no header reached the host while the DPH waited,
-       the host's LBAD drew no LRTY within 120 cycles, and after the DPH was let go a second header followed an
-       LBAD before LRTY, as in top_cut_replay. With the upstream port at Gen 2 both rounds pass,
-       with LGOOD_n to the host within 11 cycles, both LBADs answered and the DPH delivered once with DPPABORT.
+     - Passes in all four rounds. LGOOD_n to the host within 11 cycles with the upstream port at Gen 2 and 14
+       cycles at Gen 1, two LRTY and one resent header checked in each round. Before the DPH waited for its
+       first beat, both rounds with the upstream port at Gen 1 failed, because no header reached the host while
+       the DPH waited.
      - The same as the small build.
 
 A corrected single-bit error counts ``ECC_CORR`` once for every word read, so a DP of 1,024 bytes with one error
@@ -1479,10 +1479,11 @@ fault is the first operator of the list below that fits the line.
    * - ``N'dK``
      - ``N'd(K+1)``
 
-Rows M122 to M126 were not drawn. They were placed on the lines that withdraw headers on LBAD (the framer's
-withdraw condition and the abort of a withdrawn read, the replay buffer's comparison of its replay end with the
-started headers and the states in which it is made, and the discard of the read in flight), and each takes the
-first operator of the list that fits. All five run ``tx_link_lbad``.
+Rows M122 to M125 were not drawn. They were placed on the lines that withdraw headers on LBAD (the framer's
+withdraw condition and the abort of a withdrawn read, the state in which the replay buffer's replay end follows
+its cursor, and the discard of the read in flight), and each takes the first operator of the list that fits. All
+four run ``tx_link_lbad``. Row M126 was not drawn either. It drops the wait for the DPP's first beat from the
+pick condition of a cut-through DPH in ``lnh_sched`` and runs ``sched_smoke``.
 
 Later draws only add rows, and a row leaves the table only when it does not build or its line is gone. The
 ``unit`` column holds the name given to the draw, so the early rows of the parts of ``lnh_buf`` and
@@ -1502,7 +1503,7 @@ such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor 
 Results
 -------
 
-The table has 124 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
+The table has 125 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
 was drawn, and each proof was run with the command in ``equivalent.txt``. The merged table runs in ``make ci``.
 
 .. list-table::
@@ -1663,9 +1664,9 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 1
    * - ``lnh_sched``
+     - 8
+     - 5
      - 7
-     - 4
-     - 6
      - 1
      - 0
      - 0
@@ -1726,9 +1727,9 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 0
    * - all
-     - 124
-     - 75
-     - 106
+     - 125
+     - 76
+     - 107
      - 10
      - 2
      - 6

@@ -43,7 +43,7 @@ NR = 2·NP + 2 release sources.
    * - ``slot_stat_o[NS]``
      - out
      - ``lnh_slot_stat_t``
-     - closed, bad, cut_ready and byte count per slot
+     - closed, bad, cut_ready, begun and byte count per slot
    * - ``hs_wr_i``, ``hs_wr_valid_i``
      - in
      - ``lnh_hs_wr_t``
@@ -340,7 +340,9 @@ A held slot is freed when live[2s] and live[2s+1] are clear, its writer is close
 starting in that cycle counts). A release that arrives while the writer is still open therefore only clears the
 live bit, and the slot is freed once the writer closes. cut_ready is set when the writer has taken in
 32·``cut_lines_i`` bytes or the slot is closed. While the writer is open the length counts the bytes it has taken
-in, in whole beats, which can be ahead of the lines stored.
+in, in whole beats, which can be ahead of the lines stored. begun is set while the writer's open stream belongs
+to the slot and whenever the length is not zero, so it rises in the cycle after the writer takes the first beat,
+one cycle ahead of the length. It is the only field of the status that is not registered in the slot state.
 
 ``port_down_i`` is a level. The writer closes every open slot of the port through its own queues as described
 under Writers, so a slot is never closed ahead of its writer. A beat that arrives after port down without

@@ -137,9 +137,8 @@ A queue head can be picked when all of these hold:
   are clear,
 * the remote credit of its class, ``credit_i[cls]``, exceeds the number of headers of that class already picked
   and not yet taken by ``lnh_tx_replay``,
-* for a DPH (``has_dpp``), its slot is closed, or cut-through is allowed, the slot reports ``cut_ready`` and,
-  for a source port at Gen 2, the slot shows bytes of the DPP. The pool reader holds the start set until the
-  start threshold is in (``doc/units/buf.rst``, Readers).
+* for a DPH (``has_dpp``), its slot is closed, or cut-through is allowed and the slot reports both
+  ``cut_ready`` and ``begun`` (the writer has taken the DPP's first beat). The pool reader holds the start set until the start threshold is in (``doc/units/buf.rst``, Readers).
 
 Cut-through is allowed when the source is a port whose speed is at least this port's speed and either this port
 runs at Gen 1 or the ingress Length replica was valid (``len_ok``). Controller and deferred entries never cut

@@ -77,7 +77,7 @@ of wall time and 70 CPU minutes (66 user, 3.4 system) on a shared machine, and p
 | `make synth-unit UNIT=name` | Synthesis and timing of one unit (not in CI). |
 | `make pnr`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design. The hubs are past 40,000 cells, so layout is run unit by unit (not in CI). |
 | `make gls` | Synthesis of `lnh_hub_small`, a check of the flip-flop models used by Verilator against the platform's, then the netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator (not in CI). |
-| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault run against its test. The rows of a test share one schemata build of a generated copy of `rtl/` and are chosen by a plusarg, and a row that does not fit the schemata runs on a copy of its own. Of its 124 rows 106 are killed, 10 are proved equivalent, 2 are waived and 6 are open known issues (`doc/verification.rst`, Mutants). |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, each deliberate fault run against its test. The rows of a test share one schemata build of a generated copy of `rtl/` and are chosen by a plusarg, and a row that does not fit the schemata runs on a copy of its own. Of its 125 rows 107 are killed, 10 are proved equivalent, 2 are waived and 6 are open known issues (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row of the mutant table on a copy of its own, the reference for `make mutants` (not in CI, because it takes about 85 CPU minutes). |
 | `make test-NAME` | One test. |
 
@@ -98,10 +98,10 @@ its start set out, with the hub idle and both links in U0.
 | Figure | Measured | Target |
 |---|---|---|
 | TP forwarding latency, every speed pair | 23 to 26 cycles | 40 cycles |
-| DPH forwarding latency, Gen 2 to Gen 2 | 32 to 33 cycles | 40 cycles |
-| DPH forwarding latency, Gen 2 to Gen 1 | 34 cycles | 40 cycles |
-| DPH forwarding latency, Gen 1 to Gen 1 | 31 to 32 cycles | 40 cycles |
-| DPH forwarding latency, Gen 1 to Gen 2 | 963 to 965 cycles | 40 cycles (missed) |
+| DPH forwarding latency, Gen 2 to Gen 2 | 31 to 32, 30 to 31 cycles | 40 cycles |
+| DPH forwarding latency, Gen 2 to Gen 1 | 31 to 33, 31 cycles | 40 cycles |
+| DPH forwarding latency, Gen 1 to Gen 1 | 39 cycles | 40 cycles |
+| DPH forwarding latency, Gen 1 to Gen 2 | 962 to 965, 962 to 967 cycles | 40 cycles (missed) |
 | LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 348, 391 cycles | 120 cycles (missed) |
 | LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 13, 14 cycles | 120 cycles |
 | LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 88 cycles | 120 cycles |
@@ -121,7 +121,9 @@ cut-through stress ran on the binary before the last fix of the pool writer, the
 
 Synthesis and timing before placement (`make synth`, ASAP7, 2.22 ns clock, ideal clocks and reset, no wire
 parasitics) were run on the RTL before the withdrawal of held headers on LBAD and the start hold for acknowledgments, which
-changed `lnh_tx_replay`, `lnh_tx_framer`, `lnh_rx_ack`, `lnh_rx_deframer` and `lnh_port`. Each hub keeps its units as modules, and `make synth` writes the cells and registers of every
+changed `lnh_tx_replay`, `lnh_tx_framer`, `lnh_rx_ack`, `lnh_rx_deframer` and `lnh_port`, and before the pick of a
+cut-through DPH waited for its first beat, which changed `lnh_sched` and `lnh_buf_slots` and adds a path from the
+pool writer's registers to the scheduler that has not been timed. Each hub keeps its units as modules, and `make synth` writes the cells and registers of every
 unit instance to `lnh_units_synth.txt` in its reports folder. The per-unit tables are in
 `doc/implementation.rst` (Results). Registers include the RAM macros.
 
@@ -131,16 +133,17 @@ unit instance to `lnh_units_synth.txt` in its reports folder. The per-unit table
 | `lnh_hub_large` | 613,129 | 90,794 | 36 | 501.1 ps | 1,156.2 ps |
 
 Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_rx_deframer`,
-`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_buf_slots`, `lnh_router` and
-`lnh_sched` are routed with no DRC violation and positive setup and hold slack at both corners on their present RTL.
-`lnh_tx_replay` and `lnh_lpm` were routed the same way before their timers were moved to the wire. Their
+`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp` and `lnh_router` are routed with no DRC
+violation and positive setup and hold slack at both corners on their present RTL. `lnh_tx_replay` and `lnh_lpm`
+were routed the same way before their timers were moved to the wire, and `lnh_buf_slots` and `lnh_sched` before
+the pick of a cut-through DPH waited for the slot's `begun`. Their
 figures, and the runs that stopped, are listed in `doc/implementation.rst`.
 
 ## Known issues
 
 Targets that are missed:
 
-- DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles (963 to 965 on both builds), because the egress
+- DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles (962 to 967), because the egress
   would drain the DPP faster than it arrives and the DPH waits for its whole DPP. Every other pair cuts through
   from the writer's window (`doc/architecture.rst`, Cut-through forwarding).
 - The acknowledgment latency with every port loaded misses 120 cycles (348 cycles small, 391 large), because link
@@ -154,28 +157,19 @@ Targets that are missed:
 
 Faults and gaps:
 
-- A cut-through DPH from a Gen 1 port is picked at its bind, before its DPP's SDPSTART, while the Ordering
-  section of `doc/interface.rst` counts a header as ready only once its DPP has reached the start threshold
-  (review case F2). The framer holds the DPH until the threshold is in, and the Rates section bounds that wait
-  only from SDPSTART on, so a Gen 1 ingress that pauses between a DPH and its DPP holds the egress for as long,
-  and a device that never sends the DPP while its link stays in U0 holds it without limit. LGOOD_n and LRTY do
-  not wait for it, because link commands go out between packets and the framer withdraws a held header that has
-  not begun when it takes an LRTY. `top_ingress_pause` provokes the pause with the upstream port at Gen 1 and
-  fails on both builds, because no header from another port reached the host for about 2,300 cycles, while its
-  other checks pass (no Recovery on the upstream link, LGOOD_n within 14 cycles, LRTY after at most the packet
-  in progress, the DPH delivered once with its DPP ended by DPPABORT). With the upstream port at Gen 2, where the
-  DPH waits for its whole DPP, both rounds pass. The test is listed in `dv/known_failing.txt`. A pick after the
-  first beat, as for a Gen 2 port, would give 38 to 41 cycles on Gen 1 to Gen 1 (`doc/architecture.rst`,
-  Cut-through forwarding).
 - An early LDN, 4 cycles after the previous symbol from the hub, was seen once in a run of `top_cut_stress` at
   `IDLE_US` 10 and not again in 12 seeds on each build. Its mechanism, an expiry held across a word that
   `tx_ready_i` holds, shows at `IDLE_US` 1, whose interval the 600-cycle stalls outlast, and is fixed (review
   case A2). Whether the one run at `IDLE_US` 10 had the same cause was not confirmed, because its binary is gone.
   `top_cut_stress` and `top_cut_replay` run at the reset value of `IDLE_US` (10), `top_cut_idle` runs the stress
   at `IDLE_US` 1, and every top-level test checks both ends of the idle interval.
-- The Gen 1 to Gen 1 figure of 31 to 32 cycles holds for the PCS pattern of `dv/top` (single SKP symbols). An
-  SKP ordered set of two words between the DPH's last symbol and data byte 15 would give about 42 cycles
-  (`doc/architecture.rst`, Latency with the hub idle).
+- The Gen 1 to Gen 1 figure of 39 cycles (35 to 39 over seeds 2 to 9) holds for the PCS pattern of `dv/top`
+  (single SKP symbols). A DPH is picked only once its DPP's first beat is in, so every SKP symbol between the
+  DPH's last symbol and data byte 11 delays its start set, and a word of SKP there would give about 43 cycles.
+  The 16-symbol SKP margin of the Rates section, spent between the threshold byte and data byte 11, would make
+  the start set leave about 42 cycles after the threshold byte, past the 40 cycles of the Forwarding section of
+  `doc/interface.rst`. Both figures are estimates from the budget (`doc/architecture.rst`, Latency with the hub
+  idle), and no test provokes either.
 - A PCS outside the rate rules of `doc/interface.rst` (Rates), with more than the 16-symbol SKP margin inside a
   DPP or a `tx_ready_i` above the link rate, can make a cut-through DPP end with DPPABORT. `top_stream` ran with
   21 SKP symbols in a DPP before its PCS models were held to the margin, and 1 of 48 (small) and 8 of 84
