@@ -254,6 +254,12 @@ each on two cores of a shared machine, timing included.
      - 501.1
      - 1,398.9
 
+A later run of ``make synth BUILD=small`` on the RTL in which the pick of a cut-through DPH waits for its first
+beat gave 349,251 cells, 55,376 registers and 18 macros, with a setup slack of 673.8 ps at WC (733.9 ps
+internal) and 1,164.9 ps at BC (1,510.9 ps internal). Its worst paths start and end where those of the earlier
+run do, and the path from the pool writer through the slot's ``begun`` to the scheduler is not among them. The
+per-unit figures below are from the earlier run.
+
 The worst path of the small hub at WC is a port path, which carries the estimated 444 ps input delay. It runs
 from ``link_i`` into a queue of port 0's scheduler (20 cells). Its worst internal paths at both corners run from
 one pool reader into the fill state of another (34 cells at WC). In the large hub the worst path at WC runs
