@@ -254,6 +254,12 @@ each on two cores of a shared machine, timing included.
      - 501.1
      - 1,398.9
 
+A later run of ``make synth BUILD=small`` on the RTL in which the pick of a cut-through DPH waits for its first
+beat gave 349,251 cells, 55,376 registers and 18 macros, with a setup slack of 673.8 ps at WC (733.9 ps
+internal) and 1,164.9 ps at BC (1,510.9 ps internal). Its worst paths start and end where those of the earlier
+run do, and the path from the pool writer through the slot's ``begun`` to the scheduler is not among them. The
+per-unit figures below are from the earlier run.
+
 The worst path of the small hub at WC is a port path, which carries the estimated 444 ps input delay. It runs
 from ``link_i`` into a queue of port 0's scheduler (20 cells). Its worst internal paths at both corners run from
 one pool reader into the fill state of another (34 cells at WC). In the large hub the worst path at WC runs
@@ -711,9 +717,12 @@ and hold slack at both corners.
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
 Correction write-back, and the ``lnh_lpm`` run predates its timers started from the wire, with every input timed
-from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp``, ``lnh_hubctl_lmp`` and ``lnh_buf_slots`` were laid out on the
-present RTL with the unit rule of Constraints, and clock tree synthesis of each found no hold violation. The
-same holds for ``lnh_router`` and ``lnh_sched``, laid out on their present RTL. The router took 56
+from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_lmp`` were laid out on the present RTL with the
+unit rule of Constraints, and clock tree synthesis of each found no hold violation. The same holds for
+``lnh_router``, laid out on its present RTL, and for ``lnh_buf_slots`` and ``lnh_sched``, laid out before the
+pick of a cut-through DPH waited for the slot's ``begun``. That change adds the combinational ``begun`` field to
+the slot status, from the writer's registers through ``lnh_buf_slots`` to a register of ``lnh_sched``, and
+neither unit has been laid out or synthesized since. The router took 56
 minutes on three cores of a shared machine. The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input
 to its ``lmp_ready_o`` output (11 cells), so it carries both port delays. ``lnh_buf_bank`` (one bank with its arbiter
 ``lnh_buf_arb`` and nine ``fakeram7_256x32`` macros) took 48 minutes. Its registers include the macros. Its worst
