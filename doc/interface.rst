@@ -816,8 +816,10 @@ Ordering
 Each link delivers each header exactly once and in sequence order. Headers from one ingress port to one egress port
 in one class leave in the order they arrived. Type 1 headers may pass Type 2 headers. An egress sends Type 1 ahead of
 Type 2, but after ``TYPE2_WAIT`` Type 1 headers in a row while a Type 2 header is ready, a Type 2 header goes next.
-A header is ready when it is queued for the egress, its DPP is far enough along for the cut-through rule above
-and the link holds a credit of its class. It counts as sent when the egress picks it for transmission.
+A header is ready when it is queued for the egress and the link holds a credit of its class, and a DPH only once
+its whole DPP is stored or, where the cut-through rule above lets it start early, the first data bytes of its DPP
+have arrived. A ready cut-through DPH starts once its start threshold is in. A header counts as sent when the egress
+picks it for transmission.
 Among ingress ports of one class the order is round robin, so it is free between ports. Nothing is sent to a port
 outside U0. Remote credits stay between 0 and the advertised count.
 
