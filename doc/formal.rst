@@ -287,6 +287,9 @@ with other jobs, and for the first 9 minutes with a ``make model`` run on the sa
 average between 21 and 38 on eight cores, so each job got less than its core. In an earlier run, with
 ``rx_ack_switch`` still bounded, ``rx_ack_gen1`` took 733 s, which is why the receive jobs have the longer limit.
 
+On the RTL with the start hold for acknowledgments and the pick of a cut-through DPH after its first beat, a
+``taskset -c 2-7 make -j2 formal`` run at a load average near 7 proved every job unbounded in 371 s.
+
 ``make formal`` is not part of ``make ci``. Together with ``make model`` it took far more than the five minutes
 that CI on two cores can spare (see the README).
 

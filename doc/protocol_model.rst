@@ -228,7 +228,9 @@ Results
 Every run below passed with no error, every liveness property proved and every scenario reached. The figures
 are those printed by one ``taskset -c 2-7 make model`` run on two threads, which took 531 s in all. The machine
 was shared with other jobs and with a ``make formal`` run on the same cores, at a one-minute load average between
-33 and 38 on eight cores throughout, so the times are wall times under load.
+33 and 38 on eight cores throughout, so the times are wall times under load. A later ``make -j2 model`` run on
+the present RTL, at a load average near 7, gave the same state counts in 250 s in all (15, 32, 83 and 80 s in
+the order of the table, and 13 s for ``lnh_lpm``).
 
 .. list-table::
    :header-rows: 1

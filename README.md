@@ -81,12 +81,12 @@ of wall time and 70 CPU minutes (66 user, 3.4 system) on a shared machine, and p
 | `make mutants-copies` | Every row of the mutant table on a copy of its own, the reference for `make mutants` (not in CI, because it takes about 85 CPU minutes). |
 | `make test-NAME` | One test. |
 
-`make formal` and `make model` stay out of `make ci` because on two cores they take far longer than the five
-minutes that CI can spare. After the withdraw on LBAD both were run together with `taskset -c 2-7` on an
-eight-core machine that other jobs kept at a load average of 21 to 38. `make formal` passed in 1,062 s with every
-job proved unbounded, and `make model` passed in 531 s, each model within its limit of 300 s of wall time. The
-Gen 2 message model now carries two headers per direction, because with three it did not finish within that
-limit at this load (`doc/protocol_model.rst`, Limits). The limit is wall time, so a loaded machine can fail it.
+`make formal` and `make model` stay out of `make ci` because on two cores they take longer than the five minutes
+that CI can spare. On the present RTL, each run alone with `make -j2` on six cores of an eight-core machine at a
+load average near 7, `make formal` passed in 371 s with every job proved unbounded and `make model` passed in
+250 s, each model within its limit of 300 s of wall time. The Gen 2 message model carries two headers per
+direction, because with three it did not finish within that limit on a loaded machine (`doc/protocol_model.rst`,
+Limits). The limit is wall time, so a loaded machine can fail it.
 
 ## Measured results
 
