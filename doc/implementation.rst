@@ -258,7 +258,9 @@ A later run of ``make synth BUILD=small`` on the RTL in which the pick of a cut-
 beat gave 349,251 cells, 55,376 registers and 18 macros, with a setup slack of 673.8 ps at WC (733.9 ps
 internal) and 1,164.9 ps at BC (1,510.9 ps internal). Its worst paths start and end where those of the earlier
 run do, and the path from the pool writer through the slot's ``begun`` to the scheduler is not among them. The
-per-unit figures below are from the earlier run.
+A run of ``make synth BUILD=large`` on the same RTL (23 minutes on two cores) gave 605,790 cells, 90,879
+registers and 36 macros, with a setup slack of 484.7 ps at WC (484.7 ps internal) and 1,156.9 ps at BC
+(1,392.7 ps internal). The per-unit figures below are from the earlier runs.
 
 The worst path of the small hub at WC is a port path, which carries the estimated 444 ps input delay. It runs
 from ``link_i`` into a queue of port 0's scheduler (20 cells). Its worst internal paths at both corners run from

@@ -120,17 +120,16 @@ run was started by hand with the arguments of `make test-long`. The timer runs a
 cut-through stress ran on the binary before the last fix of the pool writer, the small build's stress on both.
 
 Synthesis and timing before placement (`make synth`, ASAP7, 2.22 ns clock, ideal clocks and reset, no wire
-parasitics) were run for `lnh_hub_small` on the present RTL (`make synth BUILD=small`). For `lnh_hub_large` they
-were run on the RTL before the withdrawal of held headers on LBAD and the start hold for acknowledgments, which
-changed `lnh_tx_replay`, `lnh_tx_framer`, `lnh_rx_ack`, `lnh_rx_deframer` and `lnh_port`, and before the pick of a
-cut-through DPH waited for its first beat, which changed `lnh_sched` and `lnh_buf_slots`. Each hub keeps its units as modules, and `make synth` writes the cells and registers of every
-unit instance to `lnh_units_synth.txt` in its reports folder. The per-unit tables in `doc/implementation.rst`
-(Results) are from the earlier run of both builds. Registers include the RAM macros.
+parasitics) were run on the present RTL of both builds (`make synth BUILD=small`, `make synth BUILD=large`). Each
+hub keeps its units as modules, and `make synth` writes the cells and registers of every unit instance to
+`lnh_units_synth.txt` in its reports folder. The per-unit tables in `doc/implementation.rst` (Results) are from an
+earlier run of both builds, before the withdrawal of held headers on LBAD, the start hold for acknowledgments and
+the pick of a cut-through DPH after its first beat. Registers include the RAM macros.
 
 | Build | Cells | Registers | RAM macros | WC setup slack | BC setup slack |
 |---|---|---|---|---|---|
 | `lnh_hub_small` | 349,251 | 55,376 | 18 | 673.8 ps | 1,164.9 ps |
-| `lnh_hub_large` | 613,129 | 90,794 | 36 | 501.1 ps | 1,156.2 ps |
+| `lnh_hub_large` | 605,790 | 90,879 | 36 | 484.7 ps | 1,156.9 ps |
 
 Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_rx_deframer`,
 `lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router`, `lnh_buf_bank` and
