@@ -794,7 +794,7 @@ because the start threshold of 8 bytes is in the writer once the deframer has re
      - 1.10 GB/s
      - ``make test-top_perf``
    * - acknowledgment latency, every port loaded, worst case
-     - 348, 391 cycles
+     - 351, 390 cycles (348, 391 before the pick after the first beat)
      - 120 cycles
      - ``make test-top_ack_latency``
    * - the same with no packet in progress on that link
@@ -802,7 +802,7 @@ because the start threshold of 8 bytes is in the writer once the deframer has re
      - 120 cycles
      - ``make test-top_ack_latency``
    * - LBAD latency, every port loaded, worst case
-     - 61, 88 cycles (61, 90 before the start hold)
+     - 60, 100 cycles (61, 88 before the pick after the first beat, 61, 90 before the start hold)
      - 120 cycles
      - ``make test-top_ack_latency``
 
@@ -813,7 +813,8 @@ the framer held new starts for a header being checked, the worst such LGOOD_n on
 after the start set of a cut-through DPH had left on the same link and waited for that DPH's DPP (review case A1).
 In the same runs every header was delivered exactly once and in order.
 
-top_goodput gives a goodput ratio of 0.853 against its target of 0.80 on its reduced count (0.847 before the start hold, 0.851 before the
+top_goodput gives a goodput ratio of 0.854 against its target of 0.80 on its reduced count (0.853 before the pick
+after the first beat, 0.847 before the start hold, 0.851 before the
 window with the same seed). top_stream's gen 1 phase ended DPPs with DPPABORT while its PCS models exceeded the
 SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
 builds (240 DPPs small, 420 large) and top_cut_replay fails on both, as listed. Of the other top-level tests,
@@ -1801,6 +1802,17 @@ builds were done after 13 minutes and the last mutant row after 27 minutes. The 
 the count line was added to the mutant report. The two cores were shared with other builds and a layout run at a
 load average near 30, so the wall time is longer than on an idle machine. The run
 leaves the top-level run lengths and testbench builds as they were, and no run at eight jobs has been made.
+
+On the present tree (125 rows, 86 tests) a clean-clone run of ``.ci/run`` restricted to cores 0 and 1 with an
+empty HOME took 2,086 s (34 minutes 46 seconds) of wall time and 69 CPU minutes (3,947 s user, 194 s system),
+while the other six cores ran layout and synthesis jobs, and passed: lint and elab of both builds, 84 tests
+passed with ``top_ack_latency`` and ``tx_replay_ecc`` as the listed failures, and 107 rows killed, 10 proved
+equivalent, 2 waived and 6 open. Every schemata group passed its tests with no row chosen. An earlier run of the
+same scheme fell back to per-row copies for the group of ``deframer_directed`` and ``link_loopback``, because the
+group's run with no row chosen drew another random sequence than ``rtl/`` and hit a fault of the
+``link_loopback`` testbench (a withdrawn stalled read asked for again without its stall). The fallback kept every
+result right and cost about 20 minutes. The testbench fault was fixed, and ``link_loopback`` passes on seeds 1 to
+16.
 
 Not covered
 ===========

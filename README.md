@@ -60,8 +60,11 @@ when it is installed. Rumur (Debian package `rumur`) is needed for `make model`,
 the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME` for `make synth` and `make pnr`.
 
 The test command is `make ci`, which runs `lint`, `test`, `elab` and `mutants`. `.ci/run` installs the host
-packages and runs it. A clean-clone run of `.ci/run` on two cores (`taskset -c 0,1`, empty HOME) took 36 minutes
-of wall time and 70 CPU minutes (66 user, 3.4 system) on a shared machine, and passed.
+packages and runs it with one job per core. A clean-clone run of `.ci/run` restricted to two cores of an
+eight-core machine (`taskset -c 0,1`, empty HOME, so `make -j2 ci`) took 34 minutes 46 seconds of wall time and
+69 CPU minutes (65.8 user, 3.2 system), and passed with 84 tests passing, the two listed failures and every mutant
+row as in the table. The other six cores ran layout and synthesis jobs at the time. No run at eight jobs has been
+timed on the present tree.
 
 | Target | What it does |
 |---|---|
@@ -102,14 +105,14 @@ its start set out, with the hub idle and both links in U0.
 | DPH forwarding latency, Gen 2 to Gen 1 | 31 to 33, 31 cycles | 40 cycles |
 | DPH forwarding latency, Gen 1 to Gen 1 | 39 cycles | 40 cycles |
 | DPH forwarding latency, Gen 1 to Gen 2 | 962 to 965, 962 to 967 cycles | 40 cycles (missed) |
-| LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 348, 391 cycles | 120 cycles (missed) |
+| LGOOD_n latency, every port loaded (`make test-top_ack_latency`) | 351, 390 cycles | 120 cycles (missed) |
 | LGOOD_n latency, no packet in progress on the link (`make test-top_ack_latency`) | 13, 14 cycles | 120 cycles |
-| LBAD latency, every port loaded (`make test-top_ack_latency`) | 61, 88 cycles | 120 cycles |
+| LBAD latency, every port loaded (`make test-top_ack_latency`) | 60, 100 cycles | 120 cycles |
 | LGOOD_n latency, link between packets at the header's last symbol, every port loaded (`make test-top_ack_idle`) | 14 cycles | 120 cycles |
 | LBAD latency, link between packets at the header's last symbol, every port loaded (`make test-top_ack_idle`) | 11 cycles | 120 cycles |
 | LBAD latency, idle links | 11 cycles | 120 cycles |
 | Bulk IN, 1,024-byte DPs, one Gen 2 port to the upstream port | 1.109 GB/s | 1.10 GB/s |
-| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`, small build) | 0.853 (600 transfers, 0.847 before the start hold) | 0.80 |
+| Goodput at one corrupted symbol in 10^4 on every link, relative to the clean run, reduced count (`make test-top_goodput`, small build) | 0.854 (600 transfers) | 0.80 |
 | The same with power transitions on every link (`make test-top_goodput_lpm`, small build) | 0.435 (150 transfers) | none, 0.80 applies to links held in U0 |
 
 The runs of `make test-long` give a goodput ratio of 0.802 over 20,000 transfers (1.580 GB/s on clean links,
@@ -145,7 +148,7 @@ Targets that are missed:
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles (962 to 967), because the egress
   would drain the DPP faster than it arrives and the DPH waits for its whole DPP. Every other pair cuts through
   from the writer's window (`doc/architecture.rst`, Cut-through forwarding).
-- The acknowledgment latency with every port loaded misses 120 cycles (348 cycles small, 391 large), because link
+- The acknowledgment latency with every port loaded misses 120 cycles (351 cycles small, 390 large), because link
   commands cannot interrupt a DP that is already leaving on the same link (review case R9). `top_ack_latency`
   measures it and is listed in `dv/known_failing.txt`. With no packet in progress at the header's last symbol the
   worst LGOOD_n takes 13 and 14 cycles, because the framer starts no new packet while its receiver checks a
@@ -255,14 +258,12 @@ Faults and gaps:
   in it through the RAM model and applies the pool's rule, so it fails: a single flipped bit leaves in the header
   under a good CRC-16, and a flipped sequence number makes the partner refuse the header on every resend until the
   link goes down. The test is listed in `dv/known_failing.txt`.
-- `make ci` is above its half-hour aim. A clean-clone run of `.ci/run` on two cores (`taskset -c 0,1` of an
-  eight-core machine, empty HOME, `make -j2 ci`) took 36 minutes of wall time and 70 CPU minutes, and passed with
-  the three listed test failures and every mutant row as in the table. Other builds and a layout run shared those
-  two cores and held the load average near 30, so the wall time on an idle two-core machine should be shorter.
-  Before the mutant schemata, a clean-clone `make ci` at eight jobs took 29 minutes and 214 CPU minutes, of which
-  the 113 mutant rows took about 85 because each built its own testbench. `make mutants` now builds one schemata
-  per test group (`doc/verification.rst`, Mutants), and `make mutants-copies` keeps the old way outside CI. No run
-  at eight jobs has been made since.
+- `make ci` is above its half-hour aim: 34 minutes 46 seconds on two cores (`.ci/run`, see Building and
+  testing), within the hour that CI allows. Before the mutant schemata, a clean-clone `make ci` at eight jobs took
+  29 minutes and 214 CPU minutes, of which the 113 mutant rows of the time took about 85 because each built its
+  own testbench. `make mutants` now builds one schemata per test group (`doc/verification.rst`, Mutants), and
+  `make mutants-copies` keeps the old way outside CI. `make coverage` is not part of `make ci`, because it builds
+  its own instrumented testbenches and took about two hours on six loaded cores.
 - Six mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039, M059,
   M061, M079, M084 and M109). Three change a reset value that no port shows while it is valid, M039 moves the CRC-16
   update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. M109, which no
