@@ -1810,8 +1810,8 @@ passed with ``top_ack_latency`` and ``tx_replay_ecc`` as the listed failures, an
 equivalent, 2 waived and 6 open. Every schemata group passed its tests with no row chosen. An earlier run of the
 same scheme fell back to per-row copies for the group of ``deframer_directed`` and ``link_loopback``, because the
 group's run with no row chosen drew another random sequence than ``rtl/`` and hit a fault of the
-``link_loopback`` testbench (a withdrawn stalled read asked for again without its stall). The fallback kept every
-result right and cost about 20 minutes. The testbench fault was fixed, and ``link_loopback`` passes on seeds 1 to
+``link_loopback`` testbench (a withdrawn stalled read asked for again without its stall). That run was stopped
+before its end, so its time was not measured. The testbench fault was fixed, and ``link_loopback`` passes on seeds 1 to
 16.
 
 Not covered
