@@ -797,5 +797,6 @@ and with the macro models of ``dv/gls``. The checks and their simulators are des
      - Icarus 13, 2,035 cycles from X, 31 minutes for the whole target. No unknown output after reset, and every
        output matches the RTL run.
    * - ``make gls-top_smoke``, ``make gls-top_errors``
-     - not finished
-     - The Verilator build had not finished when these figures were recorded (see ``doc/verification.rst``).
+     - ``PASS top_smoke``, ``PASS top_errors``
+     - The netlist under the top-level testbench in Verilator, from random initial values (see
+       ``doc/verification.rst``).

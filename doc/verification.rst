@@ -1141,14 +1141,16 @@ held headers on LBAD and the start hold for acknowledgments (348,321 cells, of w
        the simulators can order those two processes differently. The traces are written 0.2 ns after each
        edge, so they end before that edge and are identical. This reading comes from the testbench and was
        not checked in a waveform.
-   * - ``make gls-top_smoke``, ``make gls-top_errors``
-     - not finished
-     - The Verilator build of the netlist under the top-level testbench, with ``lnh_gls_seq.v``, had not left
-       Verilator's front end when these figures were recorded. A first build was ended from outside after 13
-       CPU minutes in the front end. The second had used 32 CPU minutes in 54 minutes on a machine loaded
-       about five times over its cores, still at a steady 3.3 GB. The flip-flop models removed the cause found
-       with the router copies above, but some other step of the front end is still slow on 348,321 cells, and
-       which one is not known. Verilator's ``--stats`` on the netlist alone would name it.
+   * - ``make gls-top_smoke``
+     - ``PASS top_smoke``
+     - The netlist under the top-level testbench, built with ``lnh_gls_seq.v`` and the platform's other cell
+       models. The Verilator build took more than an hour on the loaded machine, most of it compiling the C++ in
+       a single job. Its link was repeated by hand after a second compile in the same folder had left the
+       object archive incomplete, and both tests were then run from that binary by hand with the arguments of
+       the targets. The run took 2.3 CPU seconds against 0.4 s on the RTL.
+   * - ``make gls-top_errors``
+     - ``PASS top_errors``
+     - The same binary, 28.6 CPU seconds.
 
 An earlier run, on the flat netlist of the RTL before the pool writer started every line from zeros, failed
 in cycle 704. The controller's writer (``u_buf.g_writer[5]``) keeps the line it assembles in ``line_q``, which

@@ -240,12 +240,13 @@ Faults and gaps:
   four-state simulation this made `make gls-xcheck` fail while the writer left those bytes X. The writer now
   starts every line from zeros, and `make gls-xcheck` passes on the netlist of the RTL before the withdrawal and the
   start hold.
-- `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level testbench in Verilator) have not run. The
-  earlier build spent more than 80 minutes in Verilator's front end. One cause is the platform's flip-flop model,
-  whose scheduling in Verilator grows faster than the square of the number of flip-flops. The build now takes its
-  flip-flops and latches from `dv/gls/lnh_gls_seq.v`, but its front end was still running after 32 CPU minutes on
-  the loaded machine, so another step of Verilator is slow on this netlist, and neither the build time nor the
-  result is known. The requirement that the netlist passes one top-level test is therefore not yet shown.
+- `make gls` ran on the netlist of `make synth BUILD=small` of the RTL before the withdrawal of held headers, the
+  start hold and the pick after the first beat: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output
+  known after reset and matching the RTL), `gls-top_smoke` and `gls-top_errors` (the netlist under the top-level
+  testbench in Verilator, from random initial values) pass. The Verilator build of the netlist took more than an
+  hour on a loaded machine, most of it compiling C++ in a single job, and its link was repeated by hand after a
+  second compile in the same folder had left the object archive incomplete, so the two tests were run from
+  that binary by hand with the targets' arguments. It has not been run on the present RTL.
 - `make coverage` passes with 98.9 % of lines and 99.3 % of branch arms of `rtl/` and all 410 functional bins
   that are not excluded hit, on the RTL before the withdrawal and the start hold (`doc/verification.rst`, Coverage). It has not been run on
   the present RTL. A run from nothing takes about two
