@@ -487,14 +487,16 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - medium
      - Covergroups and cover points with a failing ``make coverage``, unbounded proofs of ``lnh_tx_replay``,
        mutant rows in every unit, and ``make gls``.
-     - ``make coverage`` (fails, 48 bins not hit, see ``README.md``), ``make formal``, ``make mutants``,
-       ``make gls-xcheck`` (fails, see ``README.md``)
+     - ``make coverage`` (passes, 410 of 410 bins, on the RTL before the withdrawal and the start hold),
+       ``make formal`` (every job unbounded), ``make mutants`` (125 rows), ``make gls-cells``,
+       ``make gls-xcheck``, ``gls-top_smoke`` and ``gls-top_errors`` (pass on the netlist of that earlier RTL)
    * - K5
      - Only four units had been laid out, and ``lnh_lmp`` failed hold repair at its boundary.
      - medium
-     - A unit run times its minimum input delay from a register clock of the unit. ``lnh_lmp``, ``lnh_itp`` and
-       ``lnh_tx_itp_patch`` are laid out.
-     - ``make pnr-unit`` (``doc/implementation.rst``), open for the other units
+     - A unit run times its minimum input delay from a register clock of the unit. ``lnh_lmp``, ``lnh_itp``,
+       ``lnh_tx_itp_patch``, ``lnh_router``, ``lnh_sched``, ``lnh_buf_bank`` and ``lnh_buf_writer`` are laid
+       out.
+     - ``make pnr-unit`` (``doc/implementation.rst``), open for the other units and ``lnh_port``
    * - K6
      - The upstream port's LMP dispatch goes through the controller, because the digest gives no bit positions
        for Force_LinkPM_Accept or the timeout value.
