@@ -1809,7 +1809,9 @@ On the present tree (125 rows, 86 tests) a clean-clone run of ``.ci/run`` restri
 empty HOME took 2,086 s (34 minutes 46 seconds) of wall time and 69 CPU minutes (3,947 s user, 194 s system),
 while the other six cores ran layout and synthesis jobs, and passed: lint and elab of both builds, 84 tests
 passed with ``top_ack_latency`` and ``tx_replay_ecc`` as the listed failures, and 107 rows killed, 10 proved
-equivalent, 2 waived and 6 open. Every schemata group passed its tests with no row chosen. An earlier run of the
+equivalent, 2 waived and 6 open. The same run on all eight cores (``make -j8 ci``) took 607 s and 74 CPU minutes
+(4,234 s user, 214 s system) with the same results, while the layout job was paused and only a gate-level link
+and two short gate-level simulations ran beside it. Every schemata group passed its tests with no row chosen. An earlier run of the
 same scheme fell back to per-row copies for the group of ``deframer_directed`` and ``link_loopback``, because the
 group's run with no row chosen drew another random sequence than ``rtl/`` and hit a fault of the
 ``link_loopback`` testbench (a withdrawn stalled read asked for again without its stall). That run was stopped

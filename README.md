@@ -63,8 +63,9 @@ The test command is `make ci`, which runs `lint`, `test`, `elab` and `mutants`. 
 packages and runs it with one job per core. A clean-clone run of `.ci/run` restricted to two cores of an
 eight-core machine (`taskset -c 0,1`, empty HOME, so `make -j2 ci`) took 34 minutes 46 seconds of wall time and
 69 CPU minutes (65.8 user, 3.2 system), and passed with 84 tests passing, the two listed failures and every mutant
-row as in the table. The other six cores ran layout and synthesis jobs at the time. No run at eight jobs has been
-timed on the present tree.
+row as in the table. The other six cores ran layout and synthesis jobs at the time. The same run with all eight
+cores (`make -j8 ci`, the layout job paused, one gate-level link and two short simulations beside it) took 10
+minutes 6 seconds and 74 CPU minutes, with the same results.
 
 | Target | What it does |
 |---|---|
@@ -259,8 +260,8 @@ Faults and gaps:
   in it through the RAM model and applies the pool's rule, so it fails: a single flipped bit leaves in the header
   under a good CRC-16, and a flipped sequence number makes the partner refuse the header on every resend until the
   link goes down. The test is listed in `dv/known_failing.txt`.
-- `make ci` is above its half-hour aim: 34 minutes 46 seconds on two cores (`.ci/run`, see Building and
-  testing), within the hour that CI allows. Before the mutant schemata, a clean-clone `make ci` at eight jobs took
+- `make ci` is above its half-hour aim on two cores: 34 minutes 46 seconds (`.ci/run`, see Building and
+  testing), within the hour that CI allows, and 10 minutes 6 seconds at eight jobs. Before the mutant schemata, a clean-clone `make ci` at eight jobs took
   29 minutes and 214 CPU minutes, of which the 113 mutant rows of the time took about 85 because each built its
   own testbench. `make mutants` now builds one schemata per test group (`doc/verification.rst`, Mutants), and
   `make mutants-copies` keeps the old way outside CI. `make coverage` is not part of `make ci`, because it builds
