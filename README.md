@@ -30,13 +30,18 @@ and has an APB4 register block for the hub's embedded controller.
   symbols.
 - Header CRC-16 and CRC-5, DPP CRC-32, Gen 2 Length replica, link command copies with single-copy recovery.
 - Per-link LGOOD_n, LBAD, LRTY replay, sequence numbers modulo 8 or 16, remote credits A to D per class, the
-  advertisement on entry to U0, PENDING_HP_TIMER and CREDIT_HP_TIMER, escalation to Recovery.
+  advertisement on entry to U0, PENDING_HP_TIMER and CREDIT_HP_TIMER, escalation to Recovery. LRTY follows at
+  most the packet in progress, because headers taken for sending but not begun are withdrawn and resent with DL.
+- A new packet is held while the link's receiver checks a header (at most 48 cycles), so that the LGOOD_n or LBAD
+  of a header arriving between packets goes first. A LUP or LDN that falls due while a stall holds another word
+  is dropped, because that word restarts the idle interval.
 - Fixed receive buffers per port and credit class, backed by a pool of 32-byte lines with (72,64) SECDED, and a
   bank arbiter whose wait is bounded and proved.
 - Routing by Route String and Hub Depth, hub address match, deferral with DF and Hub Depth, cut-through DPP
   forwarding in which the egress reader takes the DPP from its writer's open line and falls back to the pool for
   any line it could not take.
-- Per-egress scheduling with Type 1 ahead of Type 2 and a bounded wait, round robin among sources.
+- Per-egress scheduling with Type 1 ahead of Type 2 and a bounded wait, round robin among sources. A cut-through
+  DPH is picked only once its DPP has begun.
 - ITP multicast to every downstream port in U0 with configuration complete, with Correction increased by the
   residence time in a configured unit and kept on resends.
 - Port Capability, Port Configuration and Port Configuration Response on every link, traffic gated until
