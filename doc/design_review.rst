@@ -494,8 +494,8 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - Only four units had been laid out, and ``lnh_lmp`` failed hold repair at its boundary.
      - medium
      - A unit run times its minimum input delay from a register clock of the unit. ``lnh_lmp``, ``lnh_itp``,
-       ``lnh_tx_itp_patch``, ``lnh_router``, ``lnh_sched``, ``lnh_buf_bank`` and ``lnh_buf_writer`` are laid
-       out.
+       ``lnh_tx_itp_patch``, ``lnh_router``, ``lnh_sched``, ``lnh_buf_bank``, ``lnh_buf_writer`` and
+       ``lnh_buf_reader`` are laid out.
      - ``make pnr-unit`` (``doc/implementation.rst``), open for the other units and ``lnh_port``
    * - K6
      - The upstream port's LMP dispatch goes through the controller, because the digest gives no bit positions

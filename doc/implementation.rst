@@ -722,6 +722,13 @@ and hold slack at both corners.
      - 1,245.5
      - 29.3
      - 27.0
+   * - ``make pnr-unit UNIT=lnh_buf_reader``
+     - 19,889
+     - 1,007
+     - 650.8
+     - 1,044.0
+     - 34.5
+     - 23.9
 
 The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
 ``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
@@ -736,7 +743,7 @@ minutes on three cores of a shared machine. The worst setup path of ``lnh_sched`
 to its ``lmp_ready_o`` output (11 cells), so it carries both port delays. ``lnh_buf_bank`` (one bank with its arbiter
 ``lnh_buf_arb`` and nine ``fakeram7_256x32`` macros) took 48 minutes. Its registers include the macros. Its worst
 setup path at WC also runs from an input (``addr_i``) to an output (``grant_o``, 16 cells), and its worst hold
-path at BC ends at a data input of a macro with 0.7 ps. ``lnh_buf_writer`` took 19 minutes.
+path at BC ends at a data input of a macro with 0.7 ps. ``lnh_buf_writer`` took 19 minutes and ``lnh_buf_reader`` 24 minutes.
 
 Runs that did not reach a routed design are listed below.
 
@@ -765,8 +772,8 @@ Runs that did not reach a routed design are listed below.
        the other passed and gives the figures in the table above. Its detailed routing metrics report no DRC
        violation.
 
-``lnh_buf_reader``, ``lnh_hubctl`` (whole, with its counters, mailbox and ``lnh_hubctl_lmp``) and
-``lnh_buf_hstore`` were being laid out one after the other on their present RTL when
+``lnh_hubctl`` (whole, with its counters, mailbox and ``lnh_hubctl_lmp``) and ``lnh_buf_hstore`` were being
+laid out one after the other on their present RTL when
 these figures were recorded, and have no layout figure yet. ``lnh_tx_framer`` and ``lnh_port`` have none, and
 ``lnh_tx_replay``, ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_tx_framer`` have not been laid out on the RTL
 with the withdrawal of held headers and the start hold.

@@ -141,8 +141,8 @@ the pick of a cut-through DPH after its first beat. Registers include the RAM ma
 | `lnh_hub_large` | 605,790 | 90,879 | 36 | 484.7 ps | 1,156.9 ps |
 
 Each build is past 40,000 cells, so layout runs unit by unit (`make pnr-unit UNIT=name`). `lnh_rx_deframer`,
-`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router`, `lnh_buf_bank` and
-`lnh_buf_writer` are routed with no DRC violation and positive setup and hold slack at both corners. `lnh_rx_deframer` and `lnh_rx_ack`
+`lnh_rx_ack`, `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router`, `lnh_buf_bank`,
+`lnh_buf_writer` and `lnh_buf_reader` are routed with no DRC violation and positive setup and hold slack at both corners. `lnh_rx_deframer` and `lnh_rx_ack`
 were routed before the start hold added a busy output to each, `lnh_buf_slots` and `lnh_sched` before the pick of
 a cut-through DPH waited for the slot's `begun`, and `lnh_tx_replay` and `lnh_lpm` before their timers were moved
 to the wire. Their figures, and the runs that stopped, are listed in `doc/implementation.rst`.
@@ -228,8 +228,8 @@ Faults and gaps:
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks "at most one of two crossing
   requests succeeds" always, but "exactly one" only without traffic or a lost command during the crossing, because
   the rules refuse both when a header arrives meanwhile.
-- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. `lnh_buf_reader`,
-  `lnh_hubctl` and `lnh_buf_hstore` were still being laid out when these figures were
+- Only some units have been laid out (`make pnr-unit`), see `doc/implementation.rst`. `lnh_hubctl` and
+  `lnh_buf_hstore` were still being laid out when these figures were
   recorded, and `lnh_tx_framer` and `lnh_port` have no layout. A unit run now
   times the minimum delay of its inputs from a register clock of the unit, because inside the hub they are launched
   by registers on the same clock tree. With every input timed from the clock port, `lnh_router`, `lnh_itp` and
