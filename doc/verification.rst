@@ -1752,8 +1752,8 @@ than ``rtl/``, because every wrapped copy is simulated, and its rows took 5 to 1
 M108 of ``lnh_port`` share one top-level build at ``-O0``. Four rows run on their own copies: M088 and M106 (a
 line of a package) and M032 and M114 (part of a statement over several lines).
 
-When the table had 113 rows, 90 take the line form, 19 run behind wrapped copies (M002, M004, M010, M022, M024, M029,
-M031, M042, M043, M046, M051, M059, M073, M093, M096, M099, M100, M107 and M108) and four run on copies of their
+When the table had 113 rows, 90 took the line form, 19 ran behind wrapped copies (M002, M004, M010, M022, M024, M029,
+M031, M042, M043, M046, M051, M059, M073, M093, M096, M099, M100, M107 and M108) and four ran on copies of their
 own. The schemata was checked against ``dv/mutants/run.sh`` on copies of their own for a sample of rows, each
 with the same result on both: M012, M014, M017, M047, M054, M079, M089 and M110 of the line form, and M004,
 M010, M042, M051 and M073 behind wrapped copies. In the clean-clone run of ``.ci/run`` on two cores (see Run time
