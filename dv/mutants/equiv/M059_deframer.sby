@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 1
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DLNH_NO_SVA --top lnh_rx_deframer_count_fv lnh_pkg.sv lnh_rx_dpp_strip.sv lnh_rx_deframer.sv M059_deframer_fv.sv
+prep -top lnh_rx_deframer_count_fv
+
+[files]
+../../../rtl/pkg/lnh_pkg.sv
+../../../rtl/link/lnh_rx_dpp_strip.sv
+../../../rtl/link/lnh_rx_deframer.sv
+M059_deframer_fv.sv

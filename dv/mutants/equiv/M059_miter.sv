@@ -1,0 +1,120 @@
+module lnh_rx_dpp_strip_miter
+  import lnh_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      ev_valid_i,
+    input logic [LNH_LANES-1:0][7:0] ev_data_i,
+    input logic [          2:0]      ev_count_i,
+    input logic                      ev_kerr_i,
+    input logic                      ev_start_i,
+    input logic                      ev_stop_i,
+    input logic                      ev_check_i,
+    input logic                      ev_quiet_i,
+    input logic                      ev_drop_i,
+    input logic [LNH_TAG_W-1:0]      ev_tag_i
+);
+
+  lnh_dpp_beat_t gold_dpp;
+  logic          gold_dpp_valid;
+  logic          gold_dpp_bad;
+
+  lnh_dpp_beat_t mutant_dpp;
+  logic          mutant_dpp_valid;
+  logic          mutant_dpp_bad;
+
+  lnh_rx_dpp_strip gold (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ev_valid_i (ev_valid_i),
+      .ev_data_i  (ev_data_i),
+      .ev_count_i (ev_count_i),
+      .ev_kerr_i  (ev_kerr_i),
+      .ev_start_i (ev_start_i),
+      .ev_stop_i  (ev_stop_i),
+      .ev_check_i (ev_check_i),
+      .ev_quiet_i (ev_quiet_i),
+      .ev_drop_i  (ev_drop_i),
+      .ev_tag_i   (ev_tag_i),
+      .dpp_o      (gold_dpp),
+      .dpp_valid_o(gold_dpp_valid),
+      .dpp_bad_o  (gold_dpp_bad)
+  );
+
+  lnh_rx_dpp_strip_mutant mutant (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ev_valid_i (ev_valid_i),
+      .ev_data_i  (ev_data_i),
+      .ev_count_i (ev_count_i),
+      .ev_kerr_i  (ev_kerr_i),
+      .ev_start_i (ev_start_i),
+      .ev_stop_i  (ev_stop_i),
+      .ev_check_i (ev_check_i),
+      .ev_quiet_i (ev_quiet_i),
+      .ev_drop_i  (ev_drop_i),
+      .ev_tag_i   (ev_tag_i),
+      .dpp_o      (mutant_dpp),
+      .dpp_valid_o(mutant_dpp_valid),
+      .dpp_bad_o  (mutant_dpp_bad)
+  );
+
+  // every register but hold_q, whose bytes past the held count are never read
+  logic same_state;
+  logic same_held;
+
+  assign same_state = gold.open_q == mutant.open_q &&
+      gold.first_q == mutant.first_q &&
+      gold.kerr_q == mutant.kerr_q &&
+      gold.crc_q == mutant.crc_q &&
+      gold.hold_count_q == mutant.hold_count_q &&
+      gold.tag_q == mutant.tag_q &&
+      gold.tail_valid_q == mutant.tail_valid_q &&
+      gold.tail_q == mutant.tail_q;
+
+  always_comb begin
+    same_held = 1'b1;
+    for (int i = 0; i < 7; i++) begin
+      if (i < int'(gold.hold_count_q) && gold.hold_q[i] != mutant.hold_q[i]) same_held = 1'b0;
+    end
+  end
+
+  // reset in the first cycle
+  // Both copies power up in the same arbitrary state, so the registers without a
+  // reset start equal.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+      assume (same_state);
+      assume (gold.hold_q == mutant.hold_q);
+      assume (gold_dpp == mutant_dpp);
+    end
+  end
+
+  // parser output
+  // The parser passes at most four DPP bytes a cycle (Link framing, Receive
+  // deframer, Datapath). M059_deframer.sby proves it of lnh_rx_deframer.
+  always_comb begin
+    if (ev_valid_i) assume (ev_count_i <= 3'd4);
+  end
+
+  // outputs and state
+  // The fifth lane writes the joined byte at the held count plus four, which is
+  // never below the held count plus the event's count, so it reaches only held
+  // bytes past the held count. A tail beat needs more than eight joined bytes, so
+  // the byte lies past the tail as well. Reads past the held bytes or the lanes are
+  // free values in each copy (setundef -anyseq in M059.sby).
+  always_comb begin
+    assert (gold_dpp == mutant_dpp);
+    assert (gold_dpp_valid == mutant_dpp_valid);
+    assert (gold_dpp_bad == mutant_dpp_bad);
+    assert (same_state);
+    assert (same_held);
+    assert (gold.hold_count_q <= 4'd7);
+  end
+
+endmodule
