@@ -1498,10 +1498,32 @@ Survivors
 
 A row that passes its test is proved equivalent, waived or listed as open. A proof is entered in
 ``dv/mutants/equivalent.txt`` with its reason and command. It is run with eqy, or with SymbiYosys through
-``dv/mutants/equiv/prove_reset.sh`` when the mutant changes only a reset value, and needs the copy that ``run.sh``
-leaves in ``build/mutants``. ``dv/mutants/waived.txt`` holds at most two waivers, each with its reason.
+``dv/mutants/equiv/prove_reset.sh``, which compares the original and the mutated module side by side from reset,
+and needs the copy that ``run.sh`` leaves in ``build/mutants``. ``dv/mutants/waived.txt`` holds at most two
+waivers, each with its reason.
 ``dv/mutants/open.txt`` lists every other survivor with its reason, and these are known issues. ``run.sh`` reports
 such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor fails ``make mutants``.
+
+M039 and M059 are equivalent only under a rule that the neighbour of the mutated module keeps. Their jobs assume
+the rule, and a second job proves it of the neighbour with every input of the neighbour free, so the two form an
+assume-guarantee proof. Each was first run as a bounded check (``mode bmc``, depth 24 for M039 and 20 for M059),
+which found no difference, and then closed by k-induction.
+
+* M039 (``lnh_tx_itp_patch``) assumes that every word on ``sym_i`` carries 1 to 4 symbols (Symbol interface), and
+  ``M039_framer.sby`` proves it of ``lnh_tx_framer`` for both settings of ``UPSTREAM_FACING``. The mutated stage
+  has the CRC-16 change ready in the fourth cycle after a start set is taken instead of the third, and the CRC
+  bytes of a header cannot be on ``sym_i`` before that cycle.
+* M059 (``lnh_rx_dpp_strip``) assumes at most four DPP bytes per event (Link framing, Receive deframer), and
+  ``M059_deframer.sby`` proves it of ``lnh_rx_deframer``. The job turns every read past the end of an array into
+  a free value in each copy (``setundef -anyseq``), so the proof does not rest on the value that a tool gives such
+  a read. The extra byte reaches only held bytes past the held count, which are never read, and never ``dpp_o``,
+  so every output is compared in every cycle, the bytes of ``dpp_o`` past the beat's count included.
+
+Bounded runs of modified copies of these jobs, which are not kept, show that the assumptions and the free values
+matter. With words of up to 7 symbols, the outputs of the two copies of M039 differ three cycles after reset.
+With every held byte compared, the copies of M059 differ one cycle after reset, while the original compared with
+itself in the same way does not, so the free byte does reach the mutated copy. The neighbour jobs fail when the
+bound they prove is lowered by one.
 
 Results
 -------
@@ -1663,9 +1685,9 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 2
      - 1
      - 1
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
    * - ``lnh_sched``
      - 8
      - 5
@@ -1719,9 +1741,9 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 4
      - 2
      - 3
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
    * - ``lnh_tx_replay``
      - 12
      - 8
@@ -1733,14 +1755,15 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 125
      - 76
      - 107
-     - 10
+     - 12
      - 2
-     - 6
+     - 4
 
 Of the 18 survivors, ten change the reset value of a register that no port shows while it matters, or a default
 that is overwritten wherever it is read. Five run a loop one step past its last lane, class or port, M012 adds
-where the design subtracts in a field that wraps to the same value, and M039 moves the CRC-16 update of a
-patched ITP into a cycle of slack. M109 restarts the LUP and LDN interval only on words taken, which the drop
+where the design subtracts in a field that wraps to the same value, and M039 makes the CRC-16 change of a
+patched ITP ready one cycle later, still ahead of the CRC bytes. M109 restarts the LUP and LDN interval only on
+words taken, which the drop
 of a due LUP or LDN on every word taken has made harmless. M052, which gives every bank cycle to requester 0, passed the earlier checks
 of ``buf_directed`` and is killed by the bank owner check added for it.
 
