@@ -30,10 +30,11 @@ sed -E "s/^module $module( |\$)/module ${module}_mutant\1/" "$copy" > "$work/${m
   || { echo "FAIL equiv-$id: could not rename module $module in $copy"; exit 1; }
 
 depth=$(sed -n 's/^depth *//p' "dv/mutants/equiv/$id.sby")
-(cd dv/mutants/equiv && sby -f -d "../../../$work/sby" "$id.sby") > "$work/sby.log" 2>&1
+# a hang past the timeout of the .sby file fails as well
+(cd dv/mutants/equiv && timeout 1200 sby -f -d "../../../$work/sby" "$id.sby") > "$work/sby.log" 2>&1
 status=$(head -n 1 "$work/sby/status" 2> /dev/null | cut -d ' ' -f 1)
 if [[ $status == PASS ]] && grep -q 'induction: Status returned by engine for induction: pass' "$work/sby.log"; then
-  echo "PASS equiv-$id: outputs equal from reset, k-induction closed at depth $depth"
+  echo "PASS equiv-$id: the assertions of the miter hold from reset, k-induction closed at depth $depth"
 else
   echo "FAIL equiv-$id: ${status:-no status}, see $work/sby.log"
   exit 1
