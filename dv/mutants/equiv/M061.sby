@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 1
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DLNH_NO_SVA --top lnh_rx_ack_miter lnh_pkg.sv lnh_fifo.sv lnh_rx_ack.sv lnh_rx_ack_mutant.sv M061_miter.sv
+prep -top lnh_rx_ack_miter
+
+[files]
+../../../rtl/pkg/lnh_pkg.sv
+../../../rtl/common/lnh_fifo.sv
+../../../rtl/link/lnh_rx_ack.sv
+../../../build/equiv/M061/lnh_rx_ack_mutant.sv
+M061_miter.sv
