@@ -1503,6 +1503,40 @@ leaves in ``build/mutants``. ``dv/mutants/waived.txt`` holds at most two waivers
 ``dv/mutants/open.txt`` lists every other survivor with its reason, and these are known issues. ``run.sh`` reports
 such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor fails ``make mutants``.
 
+A reset-value proof places the original and the mutated module side by side in a miter. Both start from the
+same arbitrary power-up state with reset asserted in the first cycle, and the miter asserts that the outputs are
+equal and that every other register matches, so that k-induction closes at depth 1. An output may be left
+free only where the unit's page defines no value for it, and the row in ``equivalent.txt`` then names the page
+and the section. The table below lists the proofs that compare less than every output in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - Comparison
+   * - M001
+     - ``rx_lc_o`` only while ``rx_lc_valid_o`` is set (``doc/units/rx_ack.rst``, Link commands)
+   * - M061
+     - ``bind_o`` only while ``bind_valid_o`` is set (``doc/units/rx_ack.rst``, Header decision)
+   * - M013
+     - every output of the mailbox but the tags of ``bind_o`` and ``dpp_o``, and every output of the pool
+       writer of the controller endpoint, the only reader of the tag, which the miter includes
+   * - M084
+     - ``slot_stat_o`` of a slot only once it has been bound or closed since reset. The consumers are not
+       covered, so the row stays in ``open.txt``.
+
+``read_slang`` turns a case statement into a ROM, and a k-induction step starts from any state, including any
+ROM contents. The two copies then disagree on a decode such as the mailbox's word hit, and the induction fails
+with no real difference. The mailbox and slot state miters (M013, M079 and M084) therefore read the sources with
+``--no-proc`` and run ``proc -norom``.
+
+The miters of M001, M013, M061, M079 and M084 were each checked once in the build folder, outside CI. With the
+qualified comparison of M001, M061 and M084, or the comparison of ``rx_bad_q`` in M079, made unconditional, the
+job fails in its base case. Cover runs reach an accepted bind with a link command passed (M001, M061), a bind of
+the controller whose tags differ while the writer commits a line (M013), a shown packet marked bad (M079) and a
+bound slot that reports begun while another slot's status differs (M084), in 2 to 9 steps.
+
 Results
 -------
 
@@ -1593,9 +1627,9 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 5
      - 3
      - 3
+     - 2
      - 0
-     - 1
-     - 1
+     - 0
    * - ``lnh_itp``
      - 5
      - 3
@@ -1649,9 +1683,9 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 7
      - 4
      - 5
+     - 2
      - 0
-     - 1
-     - 1
+     - 0
    * - ``lnh_rx_deframer``
      - 9
      - 5
@@ -1733,12 +1767,13 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 125
      - 76
      - 107
-     - 10
-     - 2
-     - 6
+     - 14
+     - 0
+     - 4
 
 Of the 18 survivors, ten change the reset value of a register that no port shows while it matters, or a default
-that is overwritten wherever it is read. Five run a loop one step past its last lane, class or port, M012 adds
+that is overwritten wherever it is read. The one exception is M013, whose tag does reach a port but is read
+only by an assertion of the pool writer. Five run a loop one step past its last lane, class or port, M012 adds
 where the design subtracts in a field that wraps to the same value, and M039 moves the CRC-16 update of a
 patched ITP into a cycle of slack. M109 restarts the LUP and LDN interval only on words taken, which the drop
 of a due LUP or LDN on every word taken has made harmless. M052, which gives every bank cycle to requester 0, passed the earlier checks
