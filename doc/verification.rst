@@ -1503,11 +1503,12 @@ leaves in ``build/mutants``. ``dv/mutants/waived.txt`` holds at most two waivers
 ``dv/mutants/open.txt`` lists every other survivor with its reason, and these are known issues. ``run.sh`` reports
 such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor fails ``make mutants``.
 
-A reset-value proof places the original and the mutated module side by side in a miter. Both start from the
-same arbitrary power-up state with reset asserted in the first cycle, and the miter asserts that the outputs are
-equal and that every other register matches, so that k-induction closes at depth 1. An output may be left
-free only where the unit's page defines no value for it, and the row in ``equivalent.txt`` then names the page
-and the section. The table below lists the proofs that compare less than every output in every cycle.
+A reset-value proof places the original and the mutated module side by side in a miter. Both start from the same
+arbitrary power-up state with reset asserted in the first cycle. The miter asserts that the outputs are equal and,
+where the argument needs it, that the other registers match, so that k-induction closes at depth 1. The rx_ack
+miters run at PORT 1 and the mailbox miters in the small build. An output may be left free only where the unit's
+page defines no value for it, and the row in ``equivalent.txt`` then names the page and the section. The table
+below lists the proofs that compare less than every output in every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1531,11 +1532,11 @@ ROM contents. The two copies then disagree on a decode such as the mailbox's wor
 with no real difference. The mailbox and slot state miters (M013, M079 and M084) therefore read the sources with
 ``--no-proc`` and run ``proc -norom``.
 
-The miters of M001, M013, M061, M079 and M084 were each checked once in the build folder, outside CI. With the
-qualified comparison of M001, M061 and M084, or the comparison of ``rx_bad_q`` in M079, made unconditional, the
-job fails in its base case. Cover runs reach an accepted bind with a link command passed (M001, M061), a bind of
-the controller whose tags differ while the writer commits a line (M013), a shown packet marked bad (M079) and a
-bound slot that reports begun while another slot's status differs (M084), in 2 to 9 steps.
+The miters of M001, M013, M061, M079 and M084 were each checked once outside CI. M001 and M061 also pass at PORT 0
+and PORT 7. With the qualified comparison of M001, M061 and M084, or the comparison of ``rx_bad_q`` in M079, made
+unconditional, the job fails in its base case. Cover runs reach an accepted bind with a link command passed (M001,
+M061), a bind of the controller whose tags differ while the writer commits a line (M013), a shown packet marked bad
+(M079) and a bound slot that reports begun while another slot's status differs (M084), in 2 to 9 steps.
 
 Results
 -------
