@@ -1506,9 +1506,9 @@ such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor 
 A reset-value proof places the original and the mutated module side by side in a miter. Both start from the same
 arbitrary power-up state with reset asserted in the first cycle. The miter asserts that the outputs are equal and,
 where the argument needs it, that the other registers match, so that k-induction closes at depth 1. The rx_ack
-miters run at PORT 1 and the mailbox miters in the small build. An output may be left free only where the unit's
-page defines no value for it, and the row in ``equivalent.txt`` then names the page and the section. The table
-below lists the proofs that compare less than every output in every cycle.
+miters run at PORT 1 and the mailbox and slot state miters in the small build. An output may be left free only
+where the unit's page defines no value for it, and the row in ``equivalent.txt`` then names the page and the
+section. The table below lists the proofs that compare less than every output in every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1533,10 +1533,11 @@ with no real difference. The mailbox and slot state miters (M013, M079 and M084)
 ``--no-proc`` and run ``proc -norom``.
 
 The miters of M001, M013, M061, M079 and M084 were each checked once outside CI. M001 and M061 also pass at PORT 0
-and PORT 7. With the qualified comparison of M001, M061 and M084, or the comparison of ``rx_bad_q`` in M079, made
-unconditional, the job fails in its base case. Cover runs reach an accepted bind with a link command passed (M001,
-M061), a bind of the controller whose tags differ while the writer commits a line (M013), a shown packet marked bad
-(M079) and a bound slot that reports begun while another slot's status differs (M084), in 2 to 9 steps.
+and PORT 7, and M013, M079 and M084 (at 25 slots) in the large build. With the qualified comparison of M001, M061
+and M084, or the comparison of ``rx_bad_q`` in M079, made unconditional, the job fails in its base case. Cover runs
+reach an accepted bind with a link command passed (M001, M061), a bind of the controller whose tags differ while
+the writer commits a line (M013), a shown packet marked bad (M079) and a bound slot that reports begun while
+another slot's status differs (M084), in 2 to 9 steps.
 
 Results
 -------

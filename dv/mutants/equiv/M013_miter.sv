@@ -271,7 +271,7 @@ module lnh_hubctl_mbx_miter
         gold_writer.u_lines.out_valid_q != mutant_writer.u_lines.out_valid_q) begin
       same_queues = 1'b0;
     end
-    for (int entry = 0; entry < 4; entry++) begin
+    for (int entry = 0; entry < int'(lnh_writer_lines(CFG)); entry++) begin
       if (gold_writer.u_lines.storage[entry] != mutant_writer.u_lines.storage[entry]) same_queues = 1'b0;
     end
   end
@@ -344,6 +344,14 @@ module lnh_hubctl_mbx_miter
     assert (gold_writer_out == mutant_writer_out);
     assert (same_state);
     assert (mutant.tx_tag_q == gold.tx_tag_q - 2'd1);
+  end
+
+  // In the large build the line queue has five entries, and a pointer past the last one reads an entry that
+  // does not exist, whose value the solver picks freely in each copy. The bounds hold from reset and are
+  // kept as invariants for the induction.
+  always_comb begin
+    assert (int'(gold_writer.u_lines.write_ptr_q) < int'(lnh_writer_lines(CFG)));
+    assert (int'(gold_writer.u_lines.read_ptr_q) < int'(lnh_writer_lines(CFG)));
   end
 
 endmodule
