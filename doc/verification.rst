@@ -1488,10 +1488,47 @@ its cursor, and the discard of the read in flight), and each takes the first ope
 four run ``tx_link_lbad``. Row M126 was not drawn either. It drops the wait for the DPP's first beat from the
 pick condition of a cut-through DPH in ``lnh_sched`` and runs ``sched_smoke``.
 
-Later draws only add rows, and a row leaves the table only when it does not build or its line is gone. The
-``unit`` column holds the name given to the draw, so the early rows of the parts of ``lnh_buf`` and
-``lnh_hubctl`` are listed under ``buf`` and ``hubctl``. No operator swaps two branches of a priority chain,
-because such a chain spans several lines.
+Later draws must only add rows, and a row may leave the table only when it does not build or its line is gone.
+The rows that changed or left otherwise are listed in History of the table below. The ``unit`` column holds the
+name given to the draw, so the early rows of the parts of ``lnh_buf`` and ``lnh_hubctl`` are listed under
+``buf`` and ``hubctl``. No operator swaps two branches of a priority chain, because such a chain spans several
+lines.
+
+History of the table
+--------------------
+
+Row ids were renumbered when branches that had added rows were merged, so the history of the table is read by
+the file, old text and new text of each row. Apart from added rows and line numbers that followed edits of the
+RTL, the table changed in the places below. None of the rows concerned was listed in ``waived.txt``,
+``equivalent.txt`` or ``open.txt`` while it was in the table, and no run is recorded that showed one of them
+surviving.
+
+* M009 was drawn on the line of ``lnh_sched`` that selects the class of a header leaving the output,
+  ``leave_out[c] = (take || out_drain) && pkt_o.entry.cls == lnh_class_e'(c);``, with ``==`` changed to ``!=``.
+  When the scheduler began to take local LMP and ITP headers, the line became
+  ``leave_out[c] = out_pop && out.pkt.entry.cls == lnh_class_e'(c);``, and the row was rewritten with the same
+  fault on the new line. It kept its id.
+* M019 changed ``||`` to ``&&`` in ``cut_q <= closed_next || (lines_next >= LNH_LINE_CNT_W'(cut_lines_i));`` of
+  ``lnh_buf_slots``. When the slots began to compare a byte count with the cut-through threshold, the line became
+  ``cut_q <= closed_next || (len_next >= LNH_LEN_W'({cut_lines_i, 5'd0}));`` and the row was removed, although
+  that line still sets ``cut_q``. The same fault on that line is row M127.
+* The rows first placed on the withdrawal on LBAD were five. The two in ``lnh_tx_framer`` are M122 and M123. The
+  three in ``lnh_tx_replay`` changed ``&&`` to ``||`` in the comparison of the replay end with the headers
+  started (``if (end_follows && (ptr_t'(started_d - oldest_d) > ptr_t'(replay_end_q - oldest_d))) begin``), the
+  first ``==`` to ``!=`` in the states that allow it (``assign end_follows = (state_q == StateNormal) || ...``),
+  and the first ``&&`` to ``||`` in ``rd_pending_q <= read_issue && !flush && !lbad_act;``. When the replay end
+  was made to follow the cursor in normal operation, the first two lines were deleted. No line compares the
+  replay end with the headers started any more, and the line that now sets it carries M124, which is the fault
+  of the second row on its state test. The third line lost its LBAD term, which moved to ``hdr_valid_d`` (M125),
+  but still sets ``rd_pending_q``. Its row was removed nonetheless, and the same fault on the present line is
+  row M128.
+* The test of M107 and M108 was narrowed from ``top_lgo_gate`` and ``top_lmp``, which run on both builds, to
+  their runs on the small build (``top_lgo_gate-small``, ``top_lmp-small``), so that the two rows share one
+  top-level build.
+
+M127 and M128 were run with ``dv/mutants/run.sh`` on copies of their own and through the schemata of their
+tests, as ``make mutants`` runs them, and both are killed. In ``buf_directed`` a slot closes without ``cut_ready`` under M127, and under M128
+the assertion ``a_first_not_resend`` of ``lnh_tx_replay`` fails in ``tx_link_lbad``.
 
 Survivors
 ---------
@@ -1506,8 +1543,9 @@ such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor 
 Results
 -------
 
-The table has 125 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
-was drawn, and each proof was run with the command in ``equivalent.txt``. The merged table runs in ``make ci``.
+The table has 127 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
+was drawn or added, and each proof was run with the command in ``equivalent.txt``. The merged table runs in
+``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -1548,9 +1586,9 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 0
    * - ``lnh_buf_slots``
-     - 4
+     - 5
      - 2
-     - 3
+     - 4
      - 0
      - 0
      - 1
@@ -1723,16 +1761,16 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 0
      - 1
    * - ``lnh_tx_replay``
+     - 13
+     - 9
      - 12
-     - 8
-     - 11
      - 1
      - 0
      - 0
    * - all
-     - 125
-     - 76
-     - 107
+     - 127
+     - 77
+     - 109
      - 10
      - 2
      - 6
@@ -1758,7 +1796,7 @@ own. The schemata was checked against ``dv/mutants/run.sh`` on copies of their o
 with the same result on both: M012, M014, M017, M047, M054, M079, M089 and M110 of the line form, and M004,
 M010, M042, M051 and M073 behind wrapped copies. In the clean-clone run of ``.ci/run`` on two cores (see Run time
 of make ci) every group passed its test with no row chosen, no row was sent to its own copy for disagreeing with
-the lists, and the 113 rows gave the results of the table above.
+the lists, and the 113 rows gave the results that they have in the table above.
 
 Run time of make ci
 ===================
@@ -1805,7 +1843,7 @@ the count line was added to the mutant report. The two cores were shared with ot
 load average near 30, so the wall time is longer than on an idle machine. The run
 leaves the top-level run lengths and testbench builds as they were, and no run at eight jobs has been made.
 
-On the present tree (125 rows, 86 tests) a clean-clone run of ``.ci/run`` restricted to cores 0 and 1 with an
+On the tree with 125 rows and 86 tests, a clean-clone run of ``.ci/run`` restricted to cores 0 and 1 with an
 empty HOME took 2,086 s (34 minutes 46 seconds) of wall time and 69 CPU minutes (3,947 s user, 194 s system),
 while the other six cores ran layout and synthesis jobs, and passed: lint and elab of both builds, 84 tests
 passed with ``top_ack_latency`` and ``tx_replay_ecc`` as the listed failures, and 107 rows killed, 10 proved
