@@ -4,12 +4,16 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who had only the requirements
 and the plan. They worked concrete cases through it and reported faults they could show. A second review of the
-revised plan followed, with the same method. The table keeps each finding, its fix and the test or run that covers
-it. "Not covered yet" means that no test exercises the case in the current suite.
+revised plan followed, with the same method. A third review worked cases through the specification and the
+architecture documents, without the RTL, for ITP multicast, link management, power management and the
+cut-through start rule. Later reviews, test runs, models and proofs added the cases of the last five tables.
 
-A third review worked cases through the specification and the architecture documents, without the RTL, for ITP
-multicast, link management, power management and the cut-through start rule. "Open" means that no test or run has
-been assigned to the case yet.
+Each table keeps the failing case, its severity, the fix or the reason for none, and what covers it. A test name
+is a test of ``make test`` (``dv/*/rules.mk``), run by ``make test-NAME``. An assertion named there runs in every
+simulation of its unit. ``make formal``, ``make model``, ``make coverage``, ``make mutants`` and ``make gls`` are
+named with the job, model, bin or row that covers the case. Which RTL each of these last ran on is given in the
+README (Sign-off status). "None" marks a case that no test or run of the repository checks, with the reason, and
+"specification only" a fix that changed only the specification, so there is nothing in the RTL to test.
 
 First review
 ============
@@ -30,8 +34,9 @@ First review
      - high
      - A DPH is eligible only when its DPP can follow without a pause: at once for a same-speed or slower egress,
        after the whole DPP otherwise. The Gen 2 Length replica comes from a valid ingress replica or the stored
-       byte count.
-     - ``top_routing`` (DPH and DPP contiguous across speed pairs), ``top_perf`` (Gen 1 to Gen 2 DPH waits for its DPP)
+       byte count. Since W2 and F2 a cut-through DPH also waits for its DPP's first beat.
+     - ``top_routing`` (DPH and DPP contiguous across speed pairs), ``top_perf`` (Gen 1 to Gen 2 DPH waits for its
+       DPP), ``top_stream`` (no DPPABORT of a clean DPP on any speed pair)
    * - R2
      - A header for a port in Recovery was deferred with no copy, so a second deferred endpoint never reached the
        device. Copies sat in a separate queue and could pass earlier headers.
@@ -45,8 +50,10 @@ First review
      - high
      - The power unit holds an entry gate that stops new headers from LGO_Ux or LAU until LXU, timer expiry or
        the return to U0, and decides on LGO_Ux or LAU only after the gate has been set for 4 cycles.
-     - ``lpm`` (gate and settle time on every command), the gate assertions of ``lnh_port``. Not covered yet at
-       the top level.
+     - ``lpm`` (gate and settle time on every command), ``a_gate_before_entry_command`` of ``lnh_lpm`` and
+       ``a_gate_no_pick`` and ``a_no_header_after_lgo`` of ``lnh_port``, ``top_lgo_gate`` (a TP in every cycle
+       around the device's and the hub's LGO_U2), the entry gate check of ``top_random_lpm`` and
+       ``top_goodput_lpm``, ``make model`` (``lnh_lpm``, no header started in a handshake)
    * - R4
      - The per-egress pool cap could not be enforced, so a slow Gen 1 egress could take the whole shared pool.
      - medium
@@ -71,36 +78,43 @@ First review
        resends forever after a Recovery.
      - high
      - Entry to U0 clears the ignore state and the failure count and ends any replay.
-     - ``rx_ack_directed``, ``tx_replay_directed`` and the ``lnh_link`` Rumur invariant
+     - ``rx_ack_directed``, ``tx_replay_directed``, ``make formal`` (``rx_ack_*``, whose checker clears the
+       ignore state and failure count on entry to U0, and ``p_offer_oldest`` of ``tx_replay_*``), ``make model``
+       (``lnh_link_gen1``, ``lnh_link_gen2``)
    * - R8
      - A good header with the wrong sequence number went to Recovery, while the requirements ask for LBAD.
      - medium
      - A sequence mismatch draws LBAD and counts toward the three strikes.
-     - ``rx_ack_directed``, ``tx_replay_directed`` (lost LGOOD at the wrap) and the ``lnh_link`` Rumur covers
+     - ``rx_ack_directed``, ``tx_replay_directed`` (lost LGOOD at the wrap), ``top_errors`` (a lost TP counted
+       in ``SEQ_ERR``, a lost LGOOD at the wrap both ways), ``p_events`` of ``make formal`` (``rx_ack_*``),
+       ``make model`` (``lnh_link_gen1`` and ``lnh_link_gen2`` must reach a lost LGOOD and a sequence mismatch
+       at the wrap), ``make coverage`` (``cg_lgood_wrap``, ``lnh_tx_replay_tb_wrap_cg``)
    * - R9
      - The 120-cycle acknowledgment target cannot be met while a DP is leaving on the same link, because link
        commands may not interrupt a packet.
      - high
      - None possible. The target is measured as stated and its miss is listed with the worst case and the worst
        case with no packet in progress.
-     - ``top_perf`` (LGOOD_n 310 cycles loaded and 18 with no packet in progress, LBAD 404 loaded and 11 idle),
-       ``top_ack_idle`` (between packets, checked against 120 cycles)
+     - ``top_ack_latency`` (fails as listed in ``dv/known_failing.txt``, the worst case and the worst case with
+       no packet in progress), ``top_ack_idle`` (every header that arrives between packets, against 120 cycles),
+       ``top_perf`` (LBAD on idle links)
    * - R10
      - In the small build bulk IN could be held to one credit, which gives only 1.08 GB/s.
      - high
      - Every downstream port has two Type 2 buffers of its own (case S3).
-     - ``top_perf`` (1.109 GB/s, 1.132 before the start hold of A1)
+     - ``top_perf`` (bulk IN with the upstream link trained first, checked against 1.10 GB/s)
    * - R11
      - A DPH from a Gen 1 port to the Gen 2 upstream port cannot meet the 40-cycle forwarding target, because
        its DPP must follow without a pause.
      - medium
      - None possible. Listed as a known miss for that speed pair with its measured figure.
-     - ``top_perf`` (969 to 977 cycles)
+     - ``top_perf`` (the figure is printed as a listed miss and not checked)
    * - R12
      - Ignoring every link command whose copies differ turned one command in about 2,500 into a Recovery.
      - medium
      - A command is accepted when exactly one copy checks or both check and agree.
-     - ``deframer_directed`` (every copy combination), ``top_goodput``
+     - ``deframer_directed`` (every copy combination), ``top_errors`` (one bad copy and copies that disagree),
+       ``top_goodput``, ``make coverage`` (``cg_copies``, ``lnh_link_tb_copies_cg``)
 
 Second review
 =============
@@ -128,17 +142,19 @@ Second review
      - high
      - LGO_U3 is sent only with nothing unacknowledged, and headers still queued for a port that reaches U3 are
        returned upstream as deferred and their buffers freed.
-     - ``lpm`` (LGO_U3 only with nothing in flight), the LGO_U3 assertions of ``lnh_lpm`` and ``lnh_port``,
-       ``sched_smoke`` (the return of picked and queued headers, deferred copies released) and ``router_smoke``
-       (returns enqueued upstream), ``top_u3_stranded`` (queued headers), ``top_u3_picked`` (a TP ready behind a
-       full replay window, behind a DP, with ``tx_ready_i`` low and around the write of ``U3_REQ``)
+     - ``lpm`` (LGO_U3 only with nothing in flight), ``a_lgo_u3_quiet`` of ``lnh_lpm`` and
+       ``a_lgo_u3_nothing_unacked`` of ``lnh_port``, ``sched_smoke`` (the return of picked and queued headers,
+       deferred copies released) and ``router_smoke`` (returns enqueued upstream), ``top_u3_stranded`` (queued
+       headers), ``top_u3_picked`` (a TP ready but not yet sent, reached only behind a full replay window. Behind a
+       DP and with ``tx_ready_i`` low the TP leaves before the gate.)
    * - S3
      - Idle links kept shared buffer space they had been granted, which starved the streaming port and left the
        controller with no buffer.
      - high
      - Fixed buffers: one Type 1 and two Type 2 per port and one for the controller, 16 KiB of 16 KiB in the
        small build and 25 KiB of 32 KiB in the large.
-     - ``buf_random``, ``top_perf`` (bulk IN with the upstream link trained first)
+     - ``buf_random``, ``top_perf`` (bulk IN with the upstream link trained first), ``top_egress_down`` (the full
+       advertisement on every idle link)
    * - S4
      - Cut-through with no start threshold underran on error-free packets, through line fill, ECC, bank waits
        and SKP inside the DPP.
@@ -147,14 +163,15 @@ Second review
        covers line fill, one bank wait and the SKP margin of the rate rules. Bank waits are bounded by owner
        cycles, proved and asserted.
      - ``buf_directed`` (cut-through read behind a slow writer), ``top_cut_lines`` (threshold and
-       ``CUT_LINES`` of 0, 1, 2, 3 and 7), ``top_stream``, ``make formal`` (``buf_arb_*``), the bank-wait
-       assertion of ``lnh_buf``
+       ``CUT_LINES`` of 0, 1, 2, 3 and 7), ``top_stream``, ``top_cut_stress`` (rate rules at their limits),
+       ``make formal`` (``buf_arb_*``), ``buf_arb_sva``, ``a_wait_bound`` of ``lnh_buf_bank``
    * - S5
      - Crossing LGO_Ux requests could both be accepted and leave the two ends in different states.
      - medium
      - A downstream port that has sent LGO_Ux answers a crossing request with LXU. An upstream port in that
        position waits for the partner's answer first.
-     - ``lpm`` (both port kinds), ``top_lgo_crossing``
+     - ``lpm`` (both port kinds), ``top_lgo_crossing``, ``top_lpm_faults`` (crossings of LGO_U1, LGO_U2 and
+       LGO_U3), ``make model`` (``lnh_lpm``, at most one of two crossing requests accepted)
 
 Third review
 ============
@@ -180,7 +197,7 @@ Third review
        answered by the responder rule, with the gate kept set and the settle time restarted. A held U3_REQ stays
        held. ``lnh_lpm`` already left the initiation for the responder state, and the specification now states it.
      - ``lpm`` (LGO_U1 in the settle time on both port kinds, LGO_U1 in the quiet wait before LGO_U3 with the
-       U3_REQ still held)
+       U3_REQ still held), ``make model`` (``lnh_lpm`` must reach an LGO_Ux received in the settle time)
    * - T2
      - Both copies of the host's LGOOD_n for the upstream port's Port Configuration Response fail their CRC-5,
        so the command is ignored. The host then sends its first DPH. The port is not configured, so the DPH is
@@ -219,7 +236,8 @@ Third review
      - The budget table now names the cycle: one cycle of beat rounding in the writer, less the two cycles in
        which the framer moves words while its output is empty. The start term also counts the framer's
        first-beat handshake, which sets the thresholds of the Forwarding table.
-     - ``top_stream`` (no DPPABORT of a clean DPP), ``top_cut_lines``
+     - ``top_stream`` (no DPPABORT of a clean DPP), ``top_cut_stress`` (the SKP margin and the bank wait at
+       their limits), ``top_cut_lines``
    * - T5
      - The first symbol of an ITP copy's start set is taken in cycle t, and in cycle t+1 the link enters
        Recovery. The specification fixes the Correction at this first transmission for every resend. The
@@ -285,7 +303,8 @@ V12 to V14 were found in the fixes of earlier cases of this review.
      - medium
      - U3_REQ is held until the link is in U3 or down, or LXU refuses LGO_U3. After a lost LGO_U3, an expiry or a
        Recovery the port sends LGO_U3 again in U0.
-     - ``lpm`` (second LGO_U3 after an expiry)
+     - ``lpm`` (second LGO_U3 after an expiry), ``top_lpm_faults`` (LGO_U3 sent again after a lost LAU and
+       Recovery)
    * - V3
      - The U2 Inactivity Timeout LMP from the host is written to U2_TIMEOUT of port 0, where it sets when the
        upstream port sends LGO_U2 in U0. The upstream port never moves from U1 to U2 on inactivity. After the
@@ -297,7 +316,8 @@ V12 to V14 were found in the fixes of earlier cases of this review.
        received 00h as FFh on the upstream port. The upstream port's own LGO_U1 and LGO_U2 need the hub's U1 and
        U2 enables (U1_ENABLE and U2_ENABLE of ``LPM_CFG``), so U2_TIMEOUT no longer lets it send LGO_U2.
      - ``lpm`` (upstream port, U2 on the 257th tick without U2_ENABLE, nothing from the timeouts without the
-       enables, each enable alone), ``hubctl_regs`` (the enables read back and reach ``lpm_cfg_o``)
+       enables, each enable alone), ``hubctl_regs`` (the enables read back and reach ``lpm_cfg_o``),
+       ``top_lpm_enable``
    * - V4
      - The initiator requests U1 or U2 in the cycle after its framer takes LPMA. An LTSSM that leaves U0 before
        both words of LPMA have been taken by the PCS cuts the command off, and the framer discards the rest. The
@@ -356,7 +376,8 @@ V12 to V14 were found in the fixes of earlier cases of this review.
        ``link_loopback`` (reports checked against the symbols taken), ``tx_replay_directed`` (headers that leave
        up to six ticks after their start),
        ``top_pm_timers`` (PENDING_HP_TIMER, PM_LC_TIMER and PM_ENTRY_TIMER behind a 1,024-byte DP at Gen 1 and
-       Gen 2, ``US_CYCLES`` 45), ``top_pm_timers_long`` (``US_CYCLES`` 450, without PM_LC_TIMER)
+       Gen 2, ``US_CYCLES`` 45), ``make test-long`` (``top_pm_timers_long`` at ``US_CYCLES`` 450, without
+       PM_LC_TIMER)
    * - V11
      - A header is enqueued for a downstream port two cycles before the port decides how to answer the device's
        LGO_U1. The enqueue itself makes the port busy for one cycle, and the scheduler reports the queued header
@@ -374,7 +395,8 @@ V12 to V14 were found in the fixes of earlier cases of this review.
      - low
      - ``lnh_port`` passes a U1, U2 or U3 request to the LTSSM only when the pm holding register is empty and
        ``tx_sym_o`` has been idle for four cycles, so LPMA is on the wire before the LTSSM can act.
-     - top-level runs only (no port-level unit test)
+     - none. ``lnh_port`` has no unit testbench, and the LTSSM model of ``dv/top`` enters a low-power state only
+       after its partner has received LPMA, so it never acts at the earliest moment the rule allows.
    * - V13
      - The counting rule first written for V1 and V9 says that a command the framer holds as the link leaves U0
        is neither sent nor counted. A command taken in U0 stays in the framer's holding register for at least two
@@ -393,7 +415,8 @@ V12 to V14 were found in the fixes of earlier cases of this review.
      - low
      - U3_REQ is dropped after a second PM_LC_TIMER expiry in a row for LGO_U3. ``PORT_RETRAIN`` also ends a held
        request.
-     - ``lpm`` (two unanswered LGO_U3, then silence)
+     - ``lpm`` (two unanswered LGO_U3, then silence), ``top_lpm_faults`` (two lost LAU in a row, the request
+       given up)
    * - V15
      - The controller writes ``LMP_TX_CTRL`` for a downstream port two cycles before the port decides how to answer
        the device's LGO_U1. The port has taken the LMP, but the LMP reaches the busy signal only when it is loaded
@@ -432,7 +455,8 @@ write had passed one or two cycles before and reads whose forward went to anothe
      - medium
      - The table bounds the first beat by the later of line 0 and line 1 (max(c1, s + K) + 9 + W), and row 2
        requires the slot to be closed at the early start.
-     - the review's standalone simulation only
+     - none. The review's standalone simulation is not in the repository, and ``buf_random`` checks only the
+       contention and early start bounds of the timing table (``doc/units/buf_unit_tests.rst``, Checks).
    * - P2
      - A request placed before the write of its line takes the line from that write only when its reader is the
        lowest endpoint waiting for the line. Every other reader waiting for it becomes a read in the next cycle
@@ -466,7 +490,7 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
        bound and the pool read.
      - high
      - The egress reader takes the DPP from its writer's window and reads the pool only for lines it could not
-       take. 32 to 34 cycles on every pair that cuts through, both builds.
+       take. 32 to 34 cycles on every pair that cuts through, both builds, at the time of the fix.
      - ``top_perf`` (both builds), ``top_cut_stress``, ``top_stream``, ``top_cut_lines``, ``buf_directed``
    * - K2
      - PM_LC_TIMER and PM_ENTRY_TIMER started when the framer took the command, so behind a leaving DP they
@@ -487,16 +511,15 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - medium
      - Covergroups and cover points with a failing ``make coverage``, unbounded proofs of ``lnh_tx_replay``,
        mutant rows in every unit, and ``make gls``.
-     - ``make coverage`` (passes, 410 of 410 bins, on the RTL before the withdrawal and the start hold),
-       ``make formal`` (every job unbounded), ``make mutants`` (125 rows), ``make gls-cells``,
-       ``make gls-xcheck``, ``gls-top_smoke`` and ``gls-top_errors`` (pass on the netlist of that earlier RTL)
+     - ``make coverage``, ``make formal`` (every job unbounded), ``make mutants``, ``make gls`` (``gls-cells``,
+       ``gls-xcheck``, ``gls-top_smoke`` and ``gls-top_errors``). ``make coverage`` and ``make gls`` last ran on
+       the RTL before the withdrawal and the start hold.
    * - K5
      - Only four units had been laid out, and ``lnh_lmp`` failed hold repair at its boundary.
      - medium
-     - A unit run times its minimum input delay from a register clock of the unit. ``lnh_lmp``, ``lnh_itp``,
-       ``lnh_tx_itp_patch``, ``lnh_router``, ``lnh_sched``, ``lnh_buf_bank``, ``lnh_buf_writer`` and
-       ``lnh_buf_reader`` are laid out.
-     - ``make pnr-unit`` (``doc/implementation.rst``), open for the other units and ``lnh_port``
+     - A unit run times its minimum input delay from a register clock of the unit, and more units are laid out.
+     - ``make pnr-unit`` for the units listed in ``doc/implementation.rst`` (Layout). None for ``lnh_tx_framer``,
+       ``lnh_port``, ``lnh_hubctl``, ``lnh_buf_hstore`` and the glue logic of the hubs, which have no layout.
    * - K6
      - The upstream port's LMP dispatch goes through the controller, because the digest gives no bit positions
        for Force_LinkPM_Accept or the timeout value.
@@ -516,19 +539,21 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - medium
      - A DPH is picked only once its first beat is in, from a Gen 2 port first and, after case F2, from a Gen 1
        port too.
-     - ``top_cut_stress``, ``top_ingress_pause``
+     - ``top_cut_stress``, ``top_ingress_pause``, ``sched_smoke`` (mutant M126)
    * - W3
      - The Gen 1 to Gen 1 latency of 31 to 34 cycles would reach about 42 with an SKP ordered set of two words
        in the first 16 bytes.
      - low
      - The budget states the PCS pattern its figures hold for.
-     - ``top_perf``, listed
+     - ``top_perf`` (single SKP symbols only). No test sends an SKP word in those bytes, and the case is a known
+       issue in the README.
    * - W4
      - The specification kept a start set window of 1 to 40 cycles from the threshold byte and a threshold per
        build.
      - low
      - The Forwarding section gives one threshold of 8 bytes for every pair and build.
-     - specification only
+     - ``top_cut_lines`` (Gen 2 to Gen 2, small build), ``buf_directed`` and ``buf_random`` (no first beat
+       before 8 bytes)
    * - W5
      - Seven assertions of the reader restated the expressions that drive its outputs and could not fail.
      - medium
@@ -540,7 +565,8 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
        within 20 (small) and 26 (large) cycles, not 18 and 24.
      - low
      - The budget gives 20 and 26, which leaves 3 cycles at Gen 2 in the small build.
-     - ``top_cut_stress``, ``buf_directed``
+     - ``top_cut_stress``, ``buf_directed``, the cover statements of the fallback in ``lnh_buf_reader`` under
+       ``make coverage``. That the fallback is always in time rests on the budget and is not proved.
    * - W7
      - At 1,024 bytes the window still showed line 31 while the empty final beat of a full DPP was written into
        the writer's line register. A reader that got room for line 31 in the cycles before it saw the slot
@@ -548,7 +574,8 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
        wrong under a good CRC-32. Found by the 20,000-transfer goodput run, once in about a million cycles.
      - high
      - A beat without data, or past 1,024 bytes, leaves the line register as it is.
-     - ``buf_directed`` (the stall ending at every cycle around the close, fails on the old RTL)
+     - ``buf_directed`` (the stall ending at every cycle around the close, fails on the old RTL),
+       ``make test-long`` (``top_goodput_long``)
 
 Cases from test runs
 ====================
@@ -577,7 +604,10 @@ early run of ``top_cut_stress`` at ``IDLE_US`` 10.
        cycle, and ends the withdrawn header's pool read with ``rd_abort_o``. ``hdr_start_o`` reports the begin
        of a start set. Every header read out before the LBAD, withdrawn or begun, is resent with DL.
      - ``tx_link_lbad`` (fails on the RTL before the fix), ``link_loopback``, ``tx_replay_directed``,
-       ``top_cut_replay``
+       ``top_cut_replay`` and ``top_ingress_pause`` (LRTY and resend checks), ``make formal`` (``p_withdraw``,
+       ``p_rty_prompt`` and ``p_offer_once`` of ``tx_replay_*``), ``make model`` (``lnh_replay_pipe_gen1`` and
+       ``lnh_replay_pipe_gen2``, nothing but the packet in progress between LBAD and LRTY), ``make mutants``
+       (M122 to M125)
    * - A1
      - On the large build an LGOOD_n for a header that arrived with no packet in progress on the link took 399
        cycles against 120. The framer had started a DPH while the header was still in the deframer and
@@ -596,7 +626,8 @@ early run of ``top_cut_stress`` at ``IDLE_US`` 10.
      - An expiry that is due is dropped when the PCS takes any word or the framer takes any other item first,
        and LUP or LDN is taken only in a cycle in which no word leaves. The specification states the rule.
      - ``link_loopback`` (a command held across the expiry in three rounds), ``top_cut_idle`` (``IDLE_US`` 1),
-       both failing on the old RTL
+       both failing on the old RTL, and the idle interval check of every top-level test. The one early LDN at
+       ``IDLE_US`` 10 was not reproduced, so its cause is not confirmed.
    * - F2
      - With the upstream port at Gen 1, a Gen 1 device sent a DPH and then held its DPP until its link entered
        Recovery or went down. The DPH was picked for the upstream port at its bind, although the Ordering section
@@ -607,12 +638,12 @@ early run of ``top_cut_stress`` at ``IDLE_US`` 10.
      - A DPH from a Gen 1 port is picked, like one from a Gen 2 port, only once the writer has taken its DPP's
        first beat. The slot state shows that beat (``begun``) one cycle ahead of the length, which keeps Gen 1 to
        Gen 1 at 35 to 39 cycles (``doc/architecture.rst``, Latency with the hub idle).
-     - ``top_ingress_pause`` (failed on the old RTL), ``sched_smoke`` (mutant M126)
+     - ``top_ingress_pause`` (failed on the old RTL), ``sched_smoke``, ``make mutants`` (M126)
 
-Cases from the models and proofs
-================================
+Cases from the models, proofs and gate-level runs
+=================================================
 
-These cases were found by a Rumur model or a SymbiYosys proof.
+These cases were found by a Rumur model, a SymbiYosys proof or a run of ``make gls``.
 
 .. list-table::
    :header-rows: 1
@@ -632,4 +663,16 @@ These cases were found by a Rumur model or a SymbiYosys proof.
      - ``replay_end`` follows the cursor in NORMAL again, and no read starts while an LBAD arrives or acts, so
        every header read out before the LBAD is resent with DL, withdrawn ones included, as the specification
        states. The transmit checker and the pipeline model check that rule.
-     - ``make formal`` (``p_resend_dl``), ``make model`` (DL check of ``lnh_replay_pipe``)
+     - ``make formal`` (``p_resend_dl`` of ``tx_replay_*``), ``tx_replay_sva``, ``make model`` (the DL check of
+       ``lnh_replay_pipe_gen1`` and ``lnh_replay_pipe_gen2``)
+   * - G1
+     - The flat netlist of the small hub, started from X in ``make gls-xcheck``, failed in cycle 704. The controller's
+       pool writer keeps the line it assembles in a register without reset and wrote bytes 16 to 31 of the line
+       of a 16-byte DPP to the pool as X. Two of the line's four SECDED codewords were X, so the reader's error
+       flags, which are the OR over all four codewords, the bad flag of the DPP's last beat and the framer's
+       choice between END and DPPABORT were X.
+     - medium
+     - The writer starts every line from zeros. The reader still takes the error flags of a DPP from all four
+       codewords of its last line, so a double error in pool bytes past the end of a DPP marks a good DPP bad.
+       That is listed as a known issue in the README.
+     - ``make gls`` (``gls-xcheck``), on the netlist of the RTL before the withdrawal and the start hold
