@@ -127,8 +127,8 @@ Only `make ci` and its parts run in CI. Every other target in the table runs by 
 
 ## Results
 
-The figures below are in cycles of `clk_i` at 450 MHz, measured with the partner and PCS models of `dv/top`. Two
-figures are for the small and the large build, and one figure holds for both. Forwarding latency runs from the
+Latencies are in cycles of `clk_i` at 450 MHz, measured with the partner and PCS models of `dv/top`. Two figures
+are for the small and the large build, and one figure holds for both. Forwarding latency runs from the
 last symbol of a header in to the first symbol of its start set out, with the hub idle and both links in U0.
 Each target is the requirements' figure. The figures are on the release RTL unless the RTL column names an
 earlier one (see Sign-off status), and the details are in `doc/verification.rst` (Metrics, Results).
@@ -281,13 +281,13 @@ good CRC-16, which is data corruption under a soft error. Each of these is an it
   rounds end with the header at the device, as the specification allows. Whether the scheduler had picked the
   returned header or only queued it cannot be seen at the ports.
 - In `top_random_lpm` and `top_goodput_lpm` the partners refuse LGO_U1 and LGO_U2 while one of their transfers
-  waits for a reply. With partners that accept whenever their link is idle, at a U1_TIMEOUT of 1 to 3 µs, the
-  traffic drained too slowly for the test. A reply deferred to a device in U1 was sent again after the device's
-  ERDY and found the link in U1 again, and every deferred header holds the upstream port's single Type 1 buffer
-  until its copy has left after the wake. The hub follows the specification in this, but devices that accept U1
-  this readily can get very little throughput through it. With that partner rule `top_random_lpm` defers no
-  host reply on the small build at its registered seed (seeds 2 to 4 deferred one to four), so that path is
-  exercised mainly by `top_goodput_lpm` and the large build.
+  waits for a reply. Partners that accept whenever their link is idle, at a U1_TIMEOUT of 1 to 3 µs, drained the
+  traffic too slowly for the test: a reply deferred to a device in U1 was sent again after its ERDY and found the
+  link in U1 again, and every deferred header holds the upstream port's single Type 1 buffer until its copy has
+  left after the wake. The hub follows the specification, but such devices can get very little throughput
+  through it. With the refusal rule `top_random_lpm` defers no host reply on the small build at its registered
+  seed (seeds 2 to 4 deferred one to four), so that path is exercised mainly by `top_goodput_lpm` and the large
+  build.
 - The upstream port's own LGO_U2 is shown only in a quiet window of `top_random_lpm` at `US_CYCLES` 45 with the
   ITP stream held, because an ITP every 2,250 cycles restarts its inactivity count. Each power test runs on one
   seed per build.
@@ -328,11 +328,10 @@ good CRC-16, which is data corruption under a soft error. Each of these is an it
   its own, the reset leaves the synchronizer on one unbuffered net (8,409 loads in the small hub), which would
   otherwise give -44,970.6 ps of setup slack. Its buffer tree and the paths from it are timed only in a hub
   layout, which has not been made.
-- `make gls` ran on the netlist of `make synth BUILD=small` of the RTL before the withdrawal. The Verilator build
-  of the netlist took more than an hour on a loaded machine, most of it compiling C++ in a single job, and its
-  link was repeated by hand after a second compile in the same folder had left the object archive incomplete, so
-  `gls-top_smoke` and `gls-top_errors` were run from that binary by hand with the targets' arguments. It has not
-  been run on the release RTL.
+- `make gls` has not been run on the release RTL. On the earlier netlist the Verilator build took more than an
+  hour on a loaded machine, mostly compiling C++ in one job, and its link was repeated by hand after a second
+  compile in the same folder had left the object archive incomplete, so `gls-top_smoke` and `gls-top_errors` ran
+  from that binary by hand with the targets' arguments.
 - `make coverage` and `make formal` are not part of `make ci`, although the requirements place both in CI.
   `make coverage` builds its own instrumented testbenches, and a run from nothing takes hours (see Sign-off
   status), mostly in the two top-level builds, each of which compiles its C++ in one job. `make ci` alone is
