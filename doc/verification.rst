@@ -167,8 +167,8 @@ Scoreboard checks
   The first LUP or LDN after an entry to U0 or after a write of either register is not timed.
 * In U0 the hub must offer a word on ``tx_sym_o`` before the idle window of Timer and register checks has passed
   since the last word the PCS took, so an idle link gets its LUP or LDN in time. Once the hub offers a word that
-  the PCS does not take, the interval is no longer watched, because the specification does not say what becomes
-  of an LUP or LDN that falls due while a stall holds other traffic. An interval that starts within 1,024 cycles
+  the PCS does not take, this watch stops until a word is taken, and top_idle_stall checks the interval across
+  such stalls. An interval that starts within 1,024 cycles
   of a write of ``US_CYCLES`` or ``IDLE_US`` is not watched either, because the specification does not say when a
   written value takes effect. The watch runs on every port in every top-level test.
 * In top_cut_replay and top_ingress_pause each partner checks the answer to its own LBAD. At most one header may
@@ -599,6 +599,22 @@ table in the design review document.
        within the idle window. The host then sends LDN and every device LUP, and ``LCMD_DROP`` and ``RECOVERY``
        must stay at zero. Traffic follows with the partners checking every LUP and LDN.
      - ``IDLE_US``, LUP, LDN
+   * - top_idle_stall
+     - Both builds, ``IDLE_US`` 2 at ``US_CYCLES`` 100. Two phases, first with the upstream port at Gen 2,
+       device 1 at Gen 1 and device 2 at Gen 2, then with each of the three at the other speed. Ports 0, 1 and 2
+       run rounds in turn, each starting once the port's LUP or LDN has been taken. The PCS of the port then
+       holds ``tx_ready_i`` low for (``IDLE_US`` + 1) × ``US_CYCLES`` + 64 cycles, so that the interval ends
+       inside the hold. The rounds hold an idle link, a link that gets a header, a link command (the LGOOD_n of
+       a TP from its partner) or a DP of 512 bytes at steps of 25 cycles on either side of the expiry, and a link
+       whose DPP is leaving. A monitor parses the words taken and times every word offered. Each LUP and LDN
+       must be offered no earlier than ``IDLE_US`` × ``US_CYCLES`` + 1 and no later than (``IDLE_US`` + 1) ×
+       ``US_CYCLES`` + 4 cycles after the previous word was taken, where the 4 cycles are the allowance of the
+       Timers section of ``doc/interface.rst``, and after every word taken another word must be offered within
+       that upper limit. An LUP or LDN may not share a word with earlier symbols, and nothing but SDPSTART may
+       follow a DPH that is not deferred. Each port of each phase must see an LUP or LDN fall due during a hold,
+       and a header, a link command and a DPP each offered before the earliest expiry and held across it. The
+       scoreboard checks apply, and ``HDR_ERR``, ``NO_CREDIT`` and ``RECOVERY`` must read zero.
+     - LUP and LDN across a stalled PCS, a word held across the expiry (review case A2)
    * - top_irq
      - ``IRQ_ENABLE`` at reset, clear of ``IRQ_STATUS``, a Recovery request while masked (``irq_o`` must stay low
        and the status must read ``RECOVERY``), a write of zero, enable, mask by another bit, enable and clear, a

@@ -407,6 +407,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_cov.svh"
   `include "lnh_tb_tests_hop.svh"
   `include "lnh_tb_tests_closure.svh"
+  `include "lnh_tb_tests_stall.svh"
 
   // reset behaviour seen at the ports, from the second cycle because the event-driven model of an
   // asynchronous reset only acts on an edge
@@ -679,6 +680,19 @@ module lnh_tb_top;
       "top_ingress_pause": begin
         test_claimed = 1'b1;
         test_ingress_pause();
+        tests_done = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // the idle interval across a stalled PCS
+  initial begin
+    wait (tests_go);
+    case (test)
+      "top_idle_stall": begin
+        test_claimed = 1'b1;
+        test_idle_stall();
         tests_done = 1'b1;
       end
       default: ;
