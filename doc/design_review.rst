@@ -596,7 +596,8 @@ early run of ``top_cut_stress`` at ``IDLE_US`` 10.
      - An expiry that is due is dropped when the PCS takes any word or the framer takes any other item first,
        and LUP or LDN is taken only in a cycle in which no word leaves. The specification states the rule.
      - ``link_loopback`` (a command held across the expiry in three rounds), ``top_cut_idle`` (``IDLE_US`` 1),
-       both failing on the old RTL
+       both failing on the old RTL, and ``top_idle_stall`` (a header, a link command and a DPP held across the
+       expiry on each speed, not run on the old RTL)
    * - F2
      - With the upstream port at Gen 1, a Gen 1 device sent a DPH and then held its DPP until its link entered
        Recovery or went down. The DPH was picked for the upstream port at its bind, although the Ordering section

@@ -605,8 +605,8 @@ table in the design review document.
        run rounds in turn, each starting once the port's LUP or LDN has been taken. The PCS of the port then
        holds ``tx_ready_i`` low for (``IDLE_US`` + 1) × ``US_CYCLES`` + 64 cycles, so that the interval ends
        inside the hold. The rounds hold an idle link, a link that gets a header, a link command (the LGOOD_n of
-       a TP from its partner) or a DP of 512 bytes at steps of 25 cycles on either side of the expiry, and a link
-       whose DPP is leaving. A monitor parses the words taken and times every word offered. Each LUP and LDN
+       a TP from its partner) or a DP of 512 bytes at steps of 40 cycles (``+step=``) on either side of the
+       expiry, and a link whose DPP is leaving, with the hold starting at steps of 80 cycles. A monitor parses the words taken and times every word offered. Each LUP and LDN
        must be offered no earlier than ``IDLE_US`` × ``US_CYCLES`` + 1 and no later than (``IDLE_US`` + 1) ×
        ``US_CYCLES`` + 4 cycles after the previous word was taken, where the 4 cycles are the allowance of the
        Timers section of ``doc/interface.rst``, and after every word taken another word must be offered within

@@ -146,9 +146,10 @@ $(eval $(call lnh_top_both,top_cut_idle,top_cut_stress,+idle_us=1))
 TESTS += top_itp_gen1 top_lpm_faults top_ack_idle top_ingress_pause
 $(foreach test,top_itp_gen1 top_lpm_faults top_ack_idle top_ingress_pause,$(eval $(call lnh_top_both,$(test))))
 
-# LUP and LDN with tx_ready_i held low across the end of the interval, at IDLE_US 2 and US_CYCLES 100
+# LUP and LDN with tx_ready_i held low across the end of the interval, at IDLE_US 2 and US_CYCLES 100. Steps of
+# 40 cycles keep the large build near 25 CPU seconds, and the default of 25 doubles that.
 TESTS += top_idle_stall
-$(eval $(call lnh_top_both,top_idle_stall))
+$(eval $(call lnh_top_both,top_idle_stall,,+step=40))
 
 # the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick and a longer cut-through
 # stress, outside make test
