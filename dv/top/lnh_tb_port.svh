@@ -93,8 +93,8 @@ class lnh_tb_port;
   endfunction
 
   // Once per cycle after the take. The hub must offer a word, LUP or LDN on an idle link, within the idle
-  // window of the last word taken. A word that the PCS holds back ends the watch until it is taken, because
-  // the specification does not say what becomes of an LUP or LDN that falls due behind it. An interval that
+  // window of the last word taken. A word that the PCS holds back ends the watch until it is taken, and
+  // top_idle_stall times the LUP or LDN that falls due behind such a word. An interval that
   // starts within 1,024 cycles of a write of US_CYCLES or IDLE_US is not timed, because the specification does
   // not say when a written value takes effect.
   function void watch(bit valid, bit ready, bit hub_running);
