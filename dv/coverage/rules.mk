@@ -64,23 +64,30 @@ $(COV_DIR)/%/sim: $$(call cov_build_files,$$*) $$(wildcard $$(addsuffix *.svh,$$
 # make passes over a goal whose prerequisites are still being made and comes back to it only after every other
 # goal has started, so each top-level build compiles its own copy of the reference model. The two longest
 # builds then start first.
+# Their C++ files are compiled by a recursive make in the job pool of COV_JOBS rather than by the one-job make
+# of --binary. The flags are those of --binary, and the compiler options stay at the defaults of verilated.mk.
 $(COV_DIR)/top_%/sim: $(COV_TOP_SOURCES) dv/top/model/lnh_ref.c dv/top/model/lnh_ref.h
 	@mkdir -p $(@D)
 	@test -f "$(LIST_$*)" || { echo "FAIL coverage: file list $(LIST_$*) is missing"; exit 1; }
 	@$(CC) -O2 -Wall -c -o $(@D)/lnh_ref.o dv/top/model/lnh_ref.c \
 		|| { echo "FAIL coverage: build top_$* failed in the reference model"; exit 1; }
-	@$(VERILATOR_TEST) $(DV_TOP_FLAGS) -j 1 $(COV_FLAGS) $(if $(filter large,$*),-DLNH_TB_LARGE) -F $(LIST_$*) \
+	@$(VERILATOR) --cc --exe --main --timing --assert -j 1 -Wno-fatal lint/verilator.vlt $(DV_TOP_FLAGS) \
+		$(COV_FLAGS) $(if $(filter large,$*),-DLNH_TB_LARGE) -F $(LIST_$*) \
 		--top-module lnh_tb_top --Mdir $(@D) -o sim \
 		$(DV_TOP_DIR)/lnh_tb_pkg.sv $(DV_TOP_DIR)/lnh_tb_top.sv $(abspath $(@D)/lnh_ref.o) \
 		> $(@D)/build.log 2>&1 \
 		|| { echo "FAIL coverage: build top_$* failed, see $(@D)/build.log"; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vlnh_tb_top.mk sim >> $(@D)/build.log 2>&1 \
+		|| { echo "FAIL coverage: build top_$* failed, see $(@D)/build.log"; exit 1; }
 
 # runs
 # top_models_loopback is left out because it contains no RTL.
-# the tests that run on both builds get a run per build, named with _small or _large
+# the tests that run on both builds get a run per build, named with _small or _large, except the small run of
+# top_perf, which keeps the test's name
 COV_BOTH_TESTS = top_itp top_stream top_ecc $(DV_TOP_LINK_TESTS) top_goodput_lpm top_itp_gen1 top_lpm_faults \
-	top_cut_stress top_cut_replay top_ack_latency $(DV_TOP_PM_TESTS)
+	top_cut_stress top_cut_replay top_ack_latency top_cut_idle top_ack_idle top_ingress_pause $(DV_TOP_PM_TESTS)
 COV_TOP_RUNS = $(filter-out top_models_loopback top_random,$(DV_TOP_TESTS)) top_random_small top_random_large \
+	top_perf_large \
 	$(foreach test,$(COV_BOTH_TESTS),$(test)_small $(test)_large) top_wire_rate
 COV_UNIT_RUNS = deframer_directed link_loopback \
 	rx_ack_directed $(addprefix rx_ack_random_,$(COV_RANDOM_SEEDS)) \
@@ -100,6 +107,9 @@ cov_args = $(if $(filter $(1),$(COV_TOP_RUNS)),$(or $(cov_args_$(1)),+name=$(1) 
 
 cov_args_top_random_small = +name=top_random_small +test=top_random +seed=3 $(DV_TOP_RUN)
 cov_args_top_random_large = +name=top_random_large +test=top_random +seed=3 $(DV_TOP_RUN)
+cov_args_top_perf_large = +name=top_perf_large +test=top_perf $(DV_TOP_RUN)
+cov_args_top_cut_idle_small = +name=top_cut_idle_small +test=top_cut_stress +idle_us=1 $(DV_TOP_RUN)
+cov_args_top_cut_idle_large = +name=top_cut_idle_large +test=top_cut_stress +idle_us=1 $(DV_TOP_RUN)
 
 cov_build_deframer_directed := link
 cov_args_deframer_directed := +name=deframer_directed +verilator+quiet +seed=11
