@@ -1164,16 +1164,18 @@ pool bytes past the end of a DPP marks a good DPP bad. That fault is listed in t
 Coverage
 ========
 
-``make coverage`` measures line, branch and functional coverage with Verilator's own coverage
-(``--coverage-line`` and ``--coverage-user``). It builds the top-level testbench of the small and the large build
-and every unit testbench once more with coverage, each in its own folder under ``build/coverage``. The unit
-testbenches are those of the link units, ``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_buf``, ``lnh_hubctl`` (both
-sizes), ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_lpm``, the tests of the common blocks, the five
-smoke tests and the three SVA testbenches of ``dv/formal_sva``. Every test then runs with the seeds and plusargs of
-``make test`` and writes its own coverage data, and ``verilator_coverage`` merges them. A run is repeated only
-when its binary or ``dv/coverage/rules.mk`` has changed, because every run has a fixed seed. The per-file table,
-every functional bin with its count and the result are written to ``build/coverage/merge/report.txt``. The target
-is not part of ``make ci``.
+``make coverage`` measures line, branch and functional coverage with Verilator's own coverage (``--coverage-line``
+and ``--coverage-user``). It builds the top-level testbench of the small and the large build and every unit
+testbench once more with coverage, each in its own folder under ``build/coverage``. The unit testbenches are those
+of the link units, ``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_buf``, ``lnh_hubctl`` (both sizes), ``lnh_itp``,
+``lnh_tx_itp_patch``, ``lnh_tx_replay`` with ``lnh_tx_framer`` (``tx_link_lbad``), ``lnh_lmp`` and ``lnh_lpm``, the
+tests of the common blocks, the five smoke tests and the three SVA testbenches of ``dv/formal_sva``. A unit
+testbench is built in one job, and the C++ files of the two top-level builds are compiled one by one in the same
+pool of ``COV_JOBS`` jobs (default 2), at Verilator's default ``-Os``. Every test then runs with the seeds and
+plusargs of ``make test`` and writes its own coverage data, and ``verilator_coverage`` merges them. A run is
+repeated only when its binary or ``dv/coverage/rules.mk`` has changed, because every run has a fixed seed. The
+per-file table, every functional bin with its count and the result are written to
+``build/coverage/merge/report.txt``. The target is not part of ``make ci``.
 
 The requirement asks for 90 % of lines and branches. ``make coverage`` fails below 98 % of lines or below 95 % of
 branch arms, when a functional bin or cover statement is not hit and not excluded, when a run fails that is not
@@ -1319,11 +1321,12 @@ are applied to the coverage data by file and line before the merge, and no pragm
 Results
 -------
 
-The figures below were measured by ``make coverage`` (``COV_JOBS=3``) from 102 runs, on the RTL of the main
-branch before the present changes to ``lnh_tx_replay`` and ``lnh_tx_framer``. The runs are the top-level tests on
-their build, the tests that run on both builds once per build, and every unit test named above. ``top_ack_latency``,
-``top_cut_replay`` (once per build) and ``tx_replay_ecc`` are known failures and stop at ``$fatal``, which writes
-no coverage data, so they add nothing. ``top_models_loopback`` is not run because it contains no RTL.
+The figures below were measured by ``make coverage`` (``COV_JOBS=4``, on four cores) from 115 runs, on the RTL
+with the withdrawal of held headers on LRTY, the start hold, the drop of a due LUP or LDN and the pick of a
+cut-through DPH only once its slot has begun. The runs are the top-level tests on their build, the tests that run
+on both builds once per build, and every unit test named above. ``top_ack_latency`` (once per build) and
+``tx_replay_ecc`` are known failures and stop at ``$fatal``, which writes no coverage data, so 112 runs are
+merged. ``top_models_loopback`` is not run because it contains no RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1332,23 +1335,21 @@ no coverage data, so they add nothing. ``top_models_loopback`` is not run becaus
      - Measured
      - Target
    * - Lines
-     - 98.9 % (2,924 of 2,957)
+     - 99.1 % (2,963 of 2,991)
      - 98 %
    * - Branch arms
-     - 99.3 % (971 of 978)
+     - 99.4 % (982 of 988)
      - 95 %
    * - Functional bins and cover statements
      - 410 of 410 hit, 26 more excluded
      - every bin not excluded
 
-``make coverage`` reports PASS with these figures. A first merge of the same runs had reported FAIL with 409 bins,
-for two reasons that were then fixed. The known failures of tests that run on both builds carry the build in their
-run name (``top_cut_replay_small``), so they were not found in ``dv/known_failing.txt``, and the rule now also
-looks up the test name without the build. The bin ``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb`` was not hit,
-see below. The repeated ``make coverage`` ran all 107 runs again and rebuilt the two ``lnh_lpm`` testbenches in
-1,222 s of wall time and 1,936 s of CPU time. Every file of ``rtl/`` not listed below has 100 % of its lines and
-branch arms, except seven that hold no coverage point (the two build tops, the SECDED package, encoder and decoder,
-the buffer package and the fakeram stubs).
+``make coverage`` reports PASS with these figures. Every file of ``rtl/`` not listed below has 100 % of its lines
+and branch arms, except seven that hold no coverage point (the two build tops, the SECDED package, encoder and
+decoder, the buffer package and the fakeram stubs). Every line and arm added for these four changes is hit, but
+conditions inside an expression are not measured, so whether the start hold ever reached its cut-off of 48 cycles
+is not known. The three arms of ``lnh_tx_framer`` that are not hit are a replica with no DPP behind it and the two
+arms of an aborted pool read whose request is not yet accepted.
 
 .. list-table::
    :header-rows: 1
@@ -1366,11 +1367,11 @@ the buffer package and the fakeram stubs).
      - 98.1 %
      - 100 %
    * - ``link/lnh_rx_deframer.sv``
-     - 98.4 %
+     - 98.5 %
      - 100 %
    * - ``link/lnh_tx_framer.sv``
-     - 98.6 %
-     - 95.9 %
+     - 100 %
+     - 97.2 %
    * - ``core/lnh_router.sv``
      - 99.1 %
      - 100 %
@@ -1389,26 +1390,17 @@ Every bin of the required corner cases is hit: an LBAD during a replay of the hu
 (top level) and in ``lnh_tx_replay``, a lost LGOOD_15 at the wrap in both directions (top level) and a lost
 LGOOD_15 and LGOOD_7 in ``lnh_tx_replay``, link command copies that disagree (top level and ``lnh_rx_deframer``),
 a Gen 2 DPH with a hit Length field and an intact replica (top level and ``lnh_rx_deframer``), and a downstream
-port entering U2 while a header is on its way to it, after a handshake started by the device and by the hub.
+port entering U2 while a header is on its way to it, after a handshake started by the device and by the hub. Most
+of the top-level corner bins are hit once or twice in all runs together, so a change of stimulus can lose them.
 
-The previous run, before top_itp_gen1, top_lpm_faults and the directed cases of top_irq and top_errors were added,
-hit 347 of 395 bins. Its 48 missed bins are hit now. Merged with the unit runs, top_irq, top_errors and the small
-runs of top_itp_gen1 and top_lpm_faults alone hit ``MBX_TX_DONE``, the LBAD from the hub during the host's replay,
-every ITP path from a Gen 1 upstream link to ports 1 to 4 and the 27 handshake combinations of refusal, lost
-command and crossing. Which run hits the ITP paths to ports 5 to 7 was not looked up. The bin
-``upstream_x_hub_x_u2_x_accept`` of ``lnh_lpm_tb`` is no longer hit since the upstream port sends LGO_U2 only on
-``U2_ENABLE``, so the outcome test of ``lnh_lpm_tb`` now has the partner accept one. Run by itself from its
-coverage build, ``lpm_upstream`` passes and hits the bin, and ``lpm_downstream`` passes.
-
-The run took about two hours of wall time on six cores (``taskset -c 2-7``) of an eight-core machine that other
-jobs kept at a load average of 25 to 37. The two top-level builds take most of it, because each compiles its
-55 MB (small) or 77 MB (large) of C++ in one job at Verilator's default ``-Os``. They took 65 and 76 minutes of
-wall time, with a second compile job added by hand for part of it. One file of the small build took 98 s of CPU
-time for 3.5 MB, which puts the two builds near 20 and 27 CPU minutes. The top-level runs took about 21 CPU
-minutes (49 runs that report their CPU time) and the unit runs 16 minutes of wall time one at a time. The run was
-stopped once from outside while the top-level builds were compiling. Those builds went on in their own processes,
-the runs were made through the rules of ``make coverage``, and the last ``make coverage`` took those builds and
-ran every run again.
+The figures come from two invocations of ``make coverage`` in one build folder. The first built all 42
+testbenches, ran 108 runs and passed with the same figures from 105 of them, in 53 minutes of wall time. The
+builds took the first 34 minutes, and the two top-level builds finished last. Each of them was verilated in about
+30 s and then compiled in the shared pool of four jobs, on cores that other jobs kept at a load average of 8 to 15. The second ran only the seven runs added
+to the list since (``top_perf`` on the large build, ``top_cut_idle``, ``top_ack_idle`` and ``top_ingress_pause``
+on both) and merged all 115, in 178 s of wall time and 258 s of CPU time. The seven runs hit no line, arm or bin
+that the others had missed. The top-level runs that report their CPU time (64 runs) took 29 CPU minutes
+together. The CPU time of the builds was not measured.
 
 Mutants
 =======
