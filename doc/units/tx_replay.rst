@@ -324,7 +324,9 @@ it takes before it takes LRTY, so it never withdraws one.
 delays a first beat by up to eight cycles, and a parser of ``sym_o``. Each case acknowledges one TP, then queues a
 DPH with a 160-byte DPP (the packet in progress) and zero to three headers behind it, and sends LBAD at every
 second cycle across that packet's header, data and end, with ``sym_ready_i`` always high and at 70 %. A further
-24 cases send a second LBAD after the first resend has begun, while later resends are held. The parsed wire is
+24 cases send a second LBAD after the first resend has begun, while later resends are held. The last 48 cases send
+LBAD across the end of that packet while the model accepts a read request only after a stall of 8 to 40 cycles,
+so that LRTY withdraws a header whose read request is still waiting. The parsed wire is
 checked against the rule of the interface specification, from the stimulus alone: every header ahead of an LRTY
 began no later than two cycles after its LBAD reached ``rx_lc_i`` (by ``hdr_start_o``), each LRTY restarts the
 order at the oldest unacknowledged header, DL is set after an LRTY exactly on headers that the replay buffer had
@@ -334,4 +336,6 @@ the units' internal state at the LBAD, the headers read out and not yet begun an
 unless every count from zero to two meets every phase (idle, header words, DPP data, DPP end), except two held
 during header words, which cannot occur because the packet in progress fills the framer's holding register until
 its last header word. Three held cannot occur at all, because the framer holds one header and the replay buffer
-one more (output register or read stage), so the cases with three headers queued leave the third unread.
+one more (output register or read stage), so the cases with three headers queued leave the third unread. The test
+also fails unless the framer has withdrawn at least one read before its request was accepted (its read phase
+``RdAbortWait``).

@@ -174,6 +174,11 @@ module lnh_tx_link_tb;
   int first_delay = 0;
   int first_delay_max = 0;
   int reads_aborted = 0;
+  bit req_stalls = 1'b0;
+  int req_stall_left = 0;
+  int aborts_before_accept = 0;
+  bit abort_waiting;
+  bit abort_waiting_q = 1'b0;
 
   always @(posedge clk) begin
     bit v;
@@ -216,7 +221,21 @@ module lnh_tx_link_tb;
       end
       rd_valid <= v;
     end
-    rd_req_ready <= $urandom_range(3) != 0;
+
+    // Long request stalls keep the read of the header behind the packet in progress unaccepted when LRTY
+    // withdraws that header.
+    if (!req_stalls) begin
+      rd_req_ready <= $urandom_range(3) != 0;
+    end else if (req_stall_left > 0) begin
+      req_stall_left--;
+      rd_req_ready <= 1'b0;
+    end else begin
+      req_stall_left = $urandom_range(40, 8);
+      rd_req_ready <= 1'b1;
+    end
+    abort_waiting = rst_n && u_framer.rd_phase_q.name() == "RdAbortWait";
+    if (abort_waiting && !abort_waiting_q) aborts_before_accept++;
+    abort_waiting_q = abort_waiting;
   end
 
   // wire parser
@@ -675,12 +694,22 @@ module lnh_tx_link_tb;
       end
     end
 
+    // LRTY while the read of the withdrawn header waits for its request to be accepted
+    req_stalls = 1'b1;
+    for (int behind = 1; behind <= 3; behind++) begin
+      for (int offset = LongDpp / 4 - 16; offset < LongDpp / 4 + 16; offset += 2) begin
+        first_delay_max = 0;
+        run_case(behind, offset, -1, 1'b0);
+      end
+    end
+    req_stalls = 1'b0;
+
     for (int held = 0; held < 4; held++) begin
       $display("held %0d: idle %0d, header words %0d, DPP data %0d, DPP end %0d", held, cover_count[held][0],
                cover_count[held][1], cover_count[held][2], cover_count[held][3]);
     end
-    $display("%0d reads aborted, %0d second LBADs with resends held, at most %0d headers held", reads_aborted,
-             replay_held_hits, max_held);
+    $display("%0d reads aborted, %0d of them before the request was accepted", reads_aborted, aborts_before_accept);
+    $display("%0d second LBADs with resends held, at most %0d headers held", replay_held_hits, max_held);
 
     // the framer holds one header and the replay buffer one more, so two is the most that can be held, and
     // only one while the packet in progress is still in its header words, because it fills the framer's
@@ -693,6 +722,7 @@ module lnh_tx_link_tb;
       end
     end
     if (reads_aborted == 0) fail("no pool read withdrawn");
+    if (aborts_before_accept == 0) fail("no pool read withdrawn before its request was accepted");
     if (replay_held_hits == 0) fail("no LBAD during a replay with resends held");
 
     if (errors == 0) begin
