@@ -1338,7 +1338,7 @@ merged. ``top_models_loopback`` is not run because it contains no RTL.
      - 99.1 % (2,963 of 2,991)
      - 98 %
    * - Branch arms
-     - 99.4 % (982 of 988)
+     - 99.6 % (984 of 988)
      - 95 %
    * - Functional bins and cover statements
      - 410 of 410 hit, 26 more excluded
@@ -1348,8 +1348,7 @@ merged. ``top_models_loopback`` is not run because it contains no RTL.
 and branch arms, except seven that hold no coverage point (the two build tops, the SECDED package, encoder and
 decoder, the buffer package and the fakeram stubs). Every line and arm added for these four changes is hit, but
 conditions inside an expression are not measured, so whether the start hold ever reached its cut-off of 48 cycles
-is not known. The three arms of ``lnh_tx_framer`` that are not hit are a replica with no DPP behind it and the two
-arms of an aborted pool read whose request is not yet accepted.
+is not known. The arm of ``lnh_tx_framer`` that is not hit is a replica with no DPP behind it.
 
 .. list-table::
    :header-rows: 1
@@ -1371,7 +1370,7 @@ arms of an aborted pool read whose request is not yet accepted.
      - 100 %
    * - ``link/lnh_tx_framer.sv``
      - 100 %
-     - 97.2 %
+     - 99.1 %
    * - ``core/lnh_router.sv``
      - 99.1 %
      - 100 %
@@ -1393,14 +1392,18 @@ a Gen 2 DPH with a hit Length field and an intact replica (top level and ``lnh_r
 port entering U2 while a header is on its way to it, after a handshake started by the device and by the hub. Most
 of the top-level corner bins are hit once or twice in all runs together, so a change of stimulus can lose them.
 
-The figures come from two invocations of ``make coverage`` in one build folder. The first built all 42
-testbenches, ran 108 runs and passed with the same figures from 105 of them, in 53 minutes of wall time. The
-builds took the first 34 minutes, and the two top-level builds finished last. Each of them was verilated in about
-30 s and then compiled in the shared pool of four jobs, on cores that other jobs kept at a load average of 8 to 15. The second ran only the seven runs added
-to the list since (``top_perf`` on the large build, ``top_cut_idle``, ``top_ack_idle`` and ``top_ingress_pause``
-on both) and merged all 115, in 178 s of wall time and 258 s of CPU time. The seven runs hit no line, arm or bin
-that the others had missed. The top-level runs that report their CPU time (64 runs) took 29 CPU minutes
-together. The CPU time of the builds was not measured.
+The figures are those of the last of four invocations of ``make coverage`` in one build folder, each of which
+repeated only what had changed. The first built all 42 testbenches, ran 108 runs and passed with 99.1 % of lines,
+99.4 % of branch arms and 410 bins from 105 of them, in 53 minutes of wall time. The builds took the first 34
+minutes, and the two top-level builds finished last. Each of them was verilated in about 30 s and then compiled in
+the shared pool of four jobs, on cores that other jobs kept at a load average of 8 to 15. The second ran only the
+seven runs added to the list since (``top_perf`` on the large build, ``top_cut_idle``, ``top_ack_idle`` and
+``top_ingress_pause`` on both) and merged all 115, in 178 s of wall time and 258 s of CPU time, with the same
+figures. The seven runs hit no line, arm or bin that the others had missed. The last two rebuilt ``tx_link_lbad``
+after its cases of a read withdrawn before its request was accepted were added (the second time for a change of its
+printout only), repeated its run and merged again, in 15 s of wall time each. Those cases hit the two arms of
+``lnh_tx_framer`` for that read, which the runs before had missed. The top-level runs that report their CPU time
+(64 runs) took 29 CPU minutes together. The CPU time of the builds was not measured.
 
 Mutants
 =======
