@@ -29,13 +29,16 @@ Targets
    * - ``make synth-unit UNIT=name``
      - one unit with its default parameters (small configuration)
      - As ``synth``, for units such as ``lnh_tx_replay`` or ``lnh_buf``.
+   * - ``make synth-unit UNIT=lnh_port [PORT_CONFIG=upstream|downstream]``
+     - ``lnh_port`` as port 0 (``upstream``, the default) or as port 1 (``downstream``)
+     - As ``synth-unit``.
    * - ``make pnr [BUILD=small|large]``
      - ``lnh_hub_small`` (default) or ``lnh_hub_large``
      - The flow up to its final report (floorplan, placement, clock tree, global and detailed routing, filler
        cells), then timing at both corners on the extracted parasitics. Fails on an unrouted net, a detailed
        router DRC violation, or negative setup or hold slack at either corner.
    * - ``make pnr-unit UNIT=name``
-     - one unit
+     - one unit, with ``PORT_CONFIG`` for ``lnh_port`` as above
      - As ``pnr``, for designs too large to lay out whole.
    * - ``make gls``
      - ``lnh_hub_small``
@@ -43,7 +46,10 @@ Targets
        Gate-level simulation). Fails when any of its four checks fails.
 
 Each top has its own work folder, ``build/syn/<top>``, with the flow's ``logs``, ``reports``, ``results`` and
-``objects`` below it. The flow runs on four cores (``SYN_CORES``). The timing script writes three files to the
+``objects`` below it. ``lnh_port`` is built in ``build/syn/lnh_port_upstream`` or ``build/syn/lnh_port_downstream``.
+The upstream port differs from a downstream one in its scheduler, its ITP time stamps, its framer and the
+direction of its link management and power management. The downstream ports differ from one another only in
+constants (their endpoint number and their first slot), so port 1 stands for all of them. The setting passes ``PORT`` to the flow in ``VERILOG_TOP_PARAMS``, and it is refused for any other unit. The flow runs on four cores (``SYN_CORES``). The timing script writes three files to the
 reports folder of the run. ``lnh_sta_<stage>.txt`` holds one line per figure and ends with ``PASS`` or with
 ``FAIL`` and the reasons. ``lnh_paths_<stage>.txt`` holds the worst paths of each corner and check, a listing of
 the 20 worst endpoints, and the worst path between two registers. ``lnh_units_<stage>.txt`` holds the cells and
@@ -528,7 +534,8 @@ reset and 12,706 with an asynchronous reset, and the four banks hold nine macros
 Units
 -----
 
-The unit runs were made on earlier RTL and have not been repeated. Those of ``lnh_rx_ack``, ``lnh_tx_replay``,
+The two runs of ``lnh_port`` were made on the present RTL, 3.5 and 2.3 minutes on two cores. The other unit
+runs were made on earlier RTL and have not been repeated. Those of ``lnh_rx_ack``, ``lnh_tx_replay``,
 ``lnh_router``, ``lnh_sched``, ``lnh_buf``, ``lnh_rx_deframer`` and ``lnh_tx_framer`` were made before ITP
 multicast, link management, power management and the pool's bank arbiter were added, so the figures of
 ``lnh_tx_replay``, ``lnh_router``, ``lnh_sched``, ``lnh_buf`` and ``lnh_tx_framer`` describe an earlier version
@@ -612,6 +619,24 @@ registers, on the RTL before the pool writer's window).
      - 1,160.7
      - 1,250.9
      - 1,637.9
+   * - ``make synth-unit UNIT=lnh_port PORT_CONFIG=upstream``
+     - 32,523
+     - 5,463
+     - 932.8
+     - 1,139.9
+     - 1,353.4
+   * - ``make synth-unit UNIT=lnh_port PORT_CONFIG=downstream``
+     - 29,657
+     - 4,873
+     - 919.2
+     - 1,131.1
+     - 1,244.4
+
+A run of ``lnh_port`` is flat, because only hub runs keep units as modules. The netlist of the upstream
+configuration holds the slot time stamps of ``g_stamp``, and that of the downstream configuration does not. The
+worst setup path of both is a port path, from ``link_i`` to ``evt_o`` (8 cells) upstream and to ``itp_ready_o``
+(10 cells) downstream. The worst internal path at WC runs in the scheduler from ``inflight_q`` to ``hs_req_o``
+(15 cells) upstream and in the deframer from ``buf_q`` to ``ev_count_q`` (18 cells) downstream.
 
 Layout
 ------

@@ -4,30 +4,42 @@ SYN_CORES ?= 4
 SYN_CONFIG := $(abspath syn/config.mk)
 SYN_STA := $(abspath syn/lnh_sta.tcl)
 
-# $(call lnh_flow,top,build) starts the flow for one top in its own work folder
+# unit configurations
+# lnh_port is built as the upstream port (PORT 0) or as a downstream port (PORT 1). Every downstream port
+# has the same logic, so port 1 stands for all of them.
+PORT_CONFIG ?= upstream
+PORT_CONFIGS := upstream downstream
+lnh_port_params_upstream := PORT 0
+lnh_port_params_downstream := PORT 1
+unit_work = $(if $(filter lnh_port,$(UNIT)),lnh_port_$(PORT_CONFIG),$(UNIT))
+unit_params = $(if $(filter lnh_port,$(UNIT)),$(lnh_port_params_$(PORT_CONFIG)))
+
+# $(call lnh_flow,top,build[,work folder[,top parameters]]) starts the flow for one top in its own work folder
+lnh_work = $(SYN_WORK)/$(or $(3),$(1))
 lnh_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
-	DESIGN_NAME=$(1) LNH_BUILD=$(2) WORK_HOME=$(SYN_WORK)/$(1) NUM_CORES=$(SYN_CORES)
+	DESIGN_NAME=$(1) LNH_BUILD=$(2) WORK_HOME=$(lnh_work) NUM_CORES=$(SYN_CORES) \
+	$(if $(4),VERILOG_TOP_PARAMS="$(4)")
 
-lnh_reports = $(SYN_WORK)/$(1)/reports/asap7/$(1)/base
+lnh_reports = $(lnh_work)/reports/asap7/$(1)/base
 
-# $(call lnh_signoff,top,build,stage,target name)
+# $(call lnh_signoff,top,build,stage,target name[,work folder[,top parameters]])
 define lnh_signoff
-	@rm -f $(call lnh_reports,$(1))/lnh_sta_$(3).txt $(call lnh_reports,$(1))/lnh_units_$(3).txt
-	-@$(call lnh_flow,$(1),$(2)) run RUN_SCRIPT=$(SYN_STA) RUN_LOG_NAME_STEM=lnh_sta_$(3) \
+	@rm -f $(call lnh_reports,$(1),,$(5))/lnh_sta_$(3).txt $(call lnh_reports,$(1),,$(5))/lnh_units_$(3).txt
+	-@$(call lnh_flow,$(1),$(2),$(5),$(6)) run RUN_SCRIPT=$(SYN_STA) RUN_LOG_NAME_STEM=lnh_sta_$(3) \
 		LNH_STAGE=$(3) > /dev/null 2>&1
-	@test -f $(call lnh_reports,$(1))/lnh_paths_$(3).txt && cat $(call lnh_reports,$(1))/lnh_paths_$(3).txt || true
-	@test -f $(call lnh_reports,$(1))/lnh_sta_$(3).txt \
-		|| { echo "FAIL $(4): timing summary missing, see $(SYN_WORK)/$(1)/logs"; exit 1; }
-	@test -f $(call lnh_reports,$(1))/lnh_units_$(3).txt \
-		|| { echo "FAIL $(4): unit table missing, see $(SYN_WORK)/$(1)/logs"; exit 1; }
-	@cat $(call lnh_reports,$(1))/lnh_units_$(3).txt
-	@cat $(call lnh_reports,$(1))/lnh_sta_$(3).txt
-	@tail -n 1 $(call lnh_reports,$(1))/lnh_sta_$(3).txt | grep -q '^PASS$$' \
-		|| { echo "FAIL $(4): $$(tail -n 1 $(call lnh_reports,$(1))/lnh_sta_$(3).txt)"; exit 1; }
+	@test -f $(call lnh_reports,$(1),,$(5))/lnh_paths_$(3).txt && cat $(call lnh_reports,$(1),,$(5))/lnh_paths_$(3).txt || true
+	@test -f $(call lnh_reports,$(1),,$(5))/lnh_sta_$(3).txt \
+		|| { echo "FAIL $(4): timing summary missing, see $(call lnh_work,$(1),,$(5))/logs"; exit 1; }
+	@test -f $(call lnh_reports,$(1),,$(5))/lnh_units_$(3).txt \
+		|| { echo "FAIL $(4): unit table missing, see $(call lnh_work,$(1),,$(5))/logs"; exit 1; }
+	@cat $(call lnh_reports,$(1),,$(5))/lnh_units_$(3).txt
+	@cat $(call lnh_reports,$(1),,$(5))/lnh_sta_$(3).txt
+	@tail -n 1 $(call lnh_reports,$(1),,$(5))/lnh_sta_$(3).txt | grep -q '^PASS$$' \
+		|| { echo "FAIL $(4): $$(tail -n 1 $(call lnh_reports,$(1),,$(5))/lnh_sta_$(3).txt)"; exit 1; }
 	@echo "PASS $(4)"
 endef
 
-.PHONY: synth synth-unit pnr pnr-unit syn-flow-home
+.PHONY: synth synth-unit pnr pnr-unit syn-flow-home syn-unit-config
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -39,11 +51,18 @@ synth: syn-flow-home
 		|| { echo "FAIL synth-$(BUILD): the flow stopped in synthesis"; exit 1; }
 	$(call lnh_signoff,lnh_hub_$(BUILD),$(BUILD),synth,synth-$(BUILD))
 
-synth-unit: syn-flow-home
-	@test -n "$(UNIT)" || { echo "FAIL synth-unit: UNIT is not set"; exit 1; }
-	$(call lnh_flow,$(UNIT),small) synth \
-		|| { echo "FAIL synth-unit-$(UNIT): the flow stopped in synthesis"; exit 1; }
-	$(call lnh_signoff,$(UNIT),small,synth,synth-unit-$(UNIT))
+syn-unit-config:
+	@test -n "$(UNIT)" || { echo "FAIL $(UNIT_TARGET): UNIT is not set"; exit 1; }
+	@test "$(UNIT)" = lnh_port || test "$(origin PORT_CONFIG)" = file \
+		|| { echo "FAIL $(UNIT_TARGET): PORT_CONFIG applies to lnh_port only"; exit 1; }
+	@test -z "$(filter lnh_port,$(UNIT))" || test -n "$(filter $(PORT_CONFIGS),$(PORT_CONFIG))" \
+		|| { echo "FAIL $(UNIT_TARGET): PORT_CONFIG must be upstream or downstream"; exit 1; }
+
+synth-unit: UNIT_TARGET = synth-unit
+synth-unit: syn-flow-home syn-unit-config
+	$(call lnh_flow,$(UNIT),small,$(unit_work),$(unit_params)) synth \
+		|| { echo "FAIL synth-unit-$(unit_work): the flow stopped in synthesis"; exit 1; }
+	$(call lnh_signoff,$(UNIT),small,synth,synth-unit-$(unit_work),$(unit_work),$(unit_params))
 
 pnr: syn-flow-home
 	@test -f "$(RTL_DIR)/lnh_$(BUILD).f" || { echo "FAIL pnr-$(BUILD): no file list for build $(BUILD)"; exit 1; }
@@ -51,8 +70,8 @@ pnr: syn-flow-home
 		|| { echo "FAIL pnr-$(BUILD): the flow stopped before the final report"; exit 1; }
 	$(call lnh_signoff,lnh_hub_$(BUILD),$(BUILD),final,pnr-$(BUILD))
 
-pnr-unit: syn-flow-home
-	@test -n "$(UNIT)" || { echo "FAIL pnr-unit: UNIT is not set"; exit 1; }
-	$(call lnh_flow,$(UNIT),small) finish \
-		|| { echo "FAIL pnr-unit-$(UNIT): the flow stopped before the final report"; exit 1; }
-	$(call lnh_signoff,$(UNIT),small,final,pnr-unit-$(UNIT))
+pnr-unit: UNIT_TARGET = pnr-unit
+pnr-unit: syn-flow-home syn-unit-config
+	$(call lnh_flow,$(UNIT),small,$(unit_work),$(unit_params)) finish \
+		|| { echo "FAIL pnr-unit-$(unit_work): the flow stopped before the final report"; exit 1; }
+	$(call lnh_signoff,$(UNIT),small,final,pnr-unit-$(unit_work),$(unit_work),$(unit_params))
