@@ -109,9 +109,9 @@ top. A unit run has no kept modules, and its table has one line.
 - ``lnh_router``, ``lnh_itp`` and ``lnh_hubctl`` (with its counters, mailbox and ``lnh_hubctl_lmp``).
 
 Logic is not optimized across the ports of a kept unit. Constant inputs are not propagated into it, and logic
-behind outputs that the hub leaves open stays in the netlist. The small hub has 348,321 cells this way. The last
+behind outputs that the hub leaves open stays in the netlist. The small hub has 349,251 cells this way. The last
 flat run had 301,107 on older RTL, so the cost of the hierarchy is not known exactly. Synthesis of the small hub
-took 21 minutes on two cores with the hierarchy, against 43 minutes on three cores flat. The hierarchy also
+took 18 minutes on two cores with the hierarchy, against 43 minutes on three cores flat. The hierarchy also
 leaves the synchronized reset on one net to every unit, which is handled under Exceptions.
 
 Memories
@@ -226,10 +226,8 @@ fakeram macros.
 Hubs
 ----
 
-Both hubs were synthesized with the hierarchy described under Unit hierarchy, on the RTL before the withdrawal of
-held headers on LBAD and the start hold for acknowledgments, which changed ``lnh_tx_replay``, ``lnh_tx_framer``,
-``lnh_rx_ack``, ``lnh_rx_deframer`` and ``lnh_port``. The figures of those units describe them before that change. The small hub took 21 minutes and the large hub 36 minutes,
-each on two cores of a shared machine, timing included.
+Both hubs were synthesized on the present RTL with the hierarchy described under Unit hierarchy. The small hub
+took 18 minutes and the large hub 23 minutes, each on two cores of a shared machine, timing included.
 
 .. list-table::
    :header-rows: 1
@@ -244,292 +242,372 @@ each on two cores of a shared machine, timing included.
      - WC internal (ps)
      - BC internal (ps)
    * - ``make synth BUILD=small``
-     - 348,321
-     - 55,330
+     - 349,251
+     - 55,376
      - 18
-     - 677.3
-     - 1,165.6
-     - 754.8
-     - 1,520.6
+     - 673.8
+     - 1,164.9
+     - 733.9
+     - 1,510.9
    * - ``make synth BUILD=large``
-     - 613,129
-     - 90,794
+     - 605,790
+     - 90,879
      - 36
-     - 501.1
-     - 1,156.2
-     - 501.1
-     - 1,398.9
-
-A later run of ``make synth BUILD=small`` on the RTL in which the pick of a cut-through DPH waits for its first
-beat gave 349,251 cells, 55,376 registers and 18 macros, with a setup slack of 673.8 ps at WC (733.9 ps
-internal) and 1,164.9 ps at BC (1,510.9 ps internal). Its worst paths start and end where those of the earlier
-run do, and the path from the pool writer through the slot's ``begun`` to the scheduler is not among them. The
-A run of ``make synth BUILD=large`` on the same RTL (23 minutes on two cores) gave 605,790 cells, 90,879
-registers and 36 macros, with a setup slack of 484.7 ps at WC (484.7 ps internal) and 1,156.9 ps at BC
-(1,392.7 ps internal). The per-unit figures below are from the earlier runs.
+     - 484.7
+     - 1,156.9
+     - 484.7
+     - 1,392.7
 
 The worst path of the small hub at WC is a port path, which carries the estimated 444 ps input delay. It runs
-from ``link_i`` into a queue of port 0's scheduler (20 cells). Its worst internal paths at both corners run from
-one pool reader into the fill state of another (34 cells at WC). In the large hub the worst path at WC runs
-from the line pointer of a pool writer to the fill state of a pool reader (39 cells). At BC the worst path of
-both hubs is a port path from ``link_i`` to ``link_req_o`` (7 cells).
+from ``link_i`` into the transmit register of port 2's ``lnh_lmp`` (20 cells). Its worst internal paths at both
+corners run inside one pool reader into its ``owned_q`` (32 cells). In the large hub the worst path at WC runs
+from the line pointer of a pool writer to the ``owned_q`` of a pool reader (39 cells). At BC the worst path of
+both hubs is a port path from ``link_i`` to ``link_req_o`` (7 cells in the small hub, 8 in the large).
 
-The unit table of ``make synth BUILD=small`` is summarized below. The flip-flops are 46,913 without reset and
-8,399 with an asynchronous reset, and each bank holds nine ``fakeram7_256x32`` macros, which are counted as
-registers. Where the instances of a unit differ, the range is given.
+The unit tables below were written by ``syn/lnh_units_fold.py`` from the ``lnh_units_synth.txt`` of each run,
+which the timing script counts in the netlist (``python3 syn/lnh_units_fold.py <reports>/lnh_units_synth.txt``).
+The script puts the instances that differ only in their index into one row, keeps port 0 apart because it is
+the upstream port, and fails unless the rows add up to the total line of the file. The row named after the hub
+counts the cells outside every kept unit, which is the glue logic of ``lnh_hub``, ``lnh_port`` and ``lnh_buf``.
+Registers include the fakeram macros, nine in each bank.
+
+The unit table of ``make synth BUILD=small``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 14 16 14 15 15
+   :widths: 40 9 15 14 11 11
 
-   * - Unit
-     - Instances
+   * - Instance
+     - Count
      - Cells each
      - Registers each
      - Cells
      - Registers
-   * - ``lnh_rx_deframer``
-     - ports 0 to 4
-     - 6,933 to 7,080
-     - 845 to 848
-     - 35,209
-     - 4,237
-   * - ``lnh_rx_ack``
-     - ports 0 to 4
-     - 2,937 to 3,024
-     - 689 to 694
-     - 15,011
-     - 3,459
-   * - ``lnh_tx_replay``
-     - ports 0 to 4
-     - 9,084 to 9,154
-     - 1,758
-     - 45,653
-     - 8,790
-   * - ``lnh_tx_framer``
-     - ports 0 to 4
-     - 4,752 to 4,800
-     - 658
-     - 23,859
-     - 3,290
-   * - ``lnh_tx_itp_patch``
-     - ports 0 to 4
-     - 914 to 936
+   * - ``u_hub.g_port[0].u_port.u_deframer``
+     - 1
+     - 7,159
+     - 850
+     - 7,159
+     - 850
+   * - ``u_hub.g_port[0].u_port.u_framer``
+     - 1
+     - 4,836
+     - 665
+     - 4,836
+     - 665
+   * - ``u_hub.g_port[0].u_port.u_itp_patch``
+     - 1
+     - 914
      - 79
-     - 4,592
-     - 395
-   * - ``lnh_lmp``
-     - ports 0 to 4
-     - 1,224 to 1,288
-     - 289 to 297
-     - 6,184
-     - 1,453
-   * - ``lnh_lpm``
-     - ports 0 to 4
-     - 510 to 513
-     - 57 to 60
-     - 2,562
+     - 914
+     - 79
+   * - ``u_hub.g_port[0].u_port.u_lmp``
+     - 1
+     - 1,288
      - 297
-   * - ``lnh_sched``
-     - port 0
-     - 6,160
+     - 1,288
+     - 297
+   * - ``u_hub.g_port[0].u_port.u_lpm``
+     - 1
+     - 510
+     - 57
+     - 510
+     - 57
+   * - ``u_hub.g_port[0].u_port.u_rx_ack``
+     - 1
+     - 2,998
+     - 689
+     - 2,998
+     - 689
+   * - ``u_hub.g_port[0].u_port.u_sched``
+     - 1
+     - 5,969
      - 912
-     - 6,160
+     - 5,969
      - 912
-   * - ``lnh_sched``
-     - ports 1 to 4
-     - 3,505 to 3,544
+   * - ``u_hub.g_port[0].u_port.u_tx_replay``
+     - 1
+     - 9,013
+     - 1,757
+     - 9,013
+     - 1,757
+   * - ``u_hub.g_port[1-4].u_port.u_deframer``
+     - 4
+     - 7,100 to 7,277
+     - 850 to 853
+     - 28,924
+     - 3,403
+   * - ``u_hub.g_port[1-4].u_port.u_framer``
+     - 4
+     - 4,864 to 4,903
+     - 665
+     - 19,573
+     - 2,660
+   * - ``u_hub.g_port[1-4].u_port.u_itp_patch``
+     - 4
+     - 914 to 923
+     - 79
+     - 3,665
+     - 316
+   * - ``u_hub.g_port[1-4].u_port.u_lmp``
+     - 4
+     - 1,224
+     - 289
+     - 4,896
+     - 1,156
+   * - ``u_hub.g_port[1-4].u_port.u_lpm``
+     - 4
+     - 513
+     - 60
+     - 2,052
+     - 240
+   * - ``u_hub.g_port[1-4].u_port.u_rx_ack``
+     - 4
+     - 3,026 to 3,055
+     - 690 to 694
+     - 12,172
+     - 2,770
+   * - ``u_hub.g_port[1-4].u_port.u_sched``
+     - 4
+     - 3,417 to 3,561
      - 559
-     - 14,059
+     - 14,100
      - 2,236
-   * - ``lnh_buf_writer``
-     - 6
-     - 9,880 to 10,083
-     - 1,840
-     - 59,833
-     - 11,040
-   * - ``lnh_buf_reader``
-     - 6
-     - 7,197 to 7,233
-     - 1,007
-     - 43,328
-     - 6,042
-   * - ``lnh_buf_bank``
+   * - ``u_hub.g_port[1-4].u_port.u_tx_replay``
+     - 4
+     - 9,000 to 9,186
+     - 1,757
+     - 36,313
+     - 7,028
+   * - ``u_hub.u_buf.g_bank[0-1].u_bank``
      - 2
      - 10,330 to 10,333
      - 1,444
      - 20,663
      - 2,888
-   * - ``lnh_buf_hstore``
+   * - ``u_hub.u_buf.g_reader[0-5].u_reader``
+     - 6
+     - 7,187 to 7,242
+     - 1,007
+     - 43,235
+     - 6,042
+   * - ``u_hub.u_buf.g_writer[0-5].u_writer``
+     - 6
+     - 9,880 to 10,083
+     - 1,840
+     - 59,833
+     - 11,040
+   * - ``u_hub.u_buf.u_hstore``
      - 1
      - 14,512
      - 2,588
      - 14,512
      - 2,588
-   * - ``lnh_buf_slots``
+   * - ``u_hub.u_buf.u_slots``
      - 1
-     - 3,945
+     - 3,877
      - 400
-     - 3,945
+     - 3,877
      - 400
-   * - ``lnh_router``
+   * - ``u_hub.u_hubctl``
      - 1
-     - 10,688
-     - 2,087
-     - 10,688
-     - 2,087
-   * - ``lnh_itp``
+     - 18,534
+     - 2,973
+     - 18,534
+     - 2,973
+   * - ``u_hub.u_itp``
      - 1
      - 773
      - 173
      - 773
      - 173
-   * - ``lnh_hubctl``
+   * - ``u_hub.u_router``
      - 1
-     - 18,538
-     - 2,973
-     - 18,538
-     - 2,973
-   * - Glue logic in the top module
+     - 10,688
+     - 2,087
+     - 10,688
+     - 2,087
+   * - ``lnh_hub_small``
      - 1
-     - 22,752
+     - 22,754
      - 2,070
-     - 22,752
+     - 22,754
      - 2,070
-   * - Whole hub
-     - 
-     - 
-     - 
-     - 348,321
-     - 55,330
+   * - total
+     -
+     -
+     -
+     - 349,251
+     - 55,376
 
-The unit table of ``make synth BUILD=large`` is summarized in the same way. The flip-flops are 78,052 without
-reset and 12,706 with an asynchronous reset, and the four banks hold nine macros each.
+The unit table of ``make synth BUILD=large``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 14 16 14 15 15
+   :widths: 40 9 15 14 11 11
 
-   * - Unit
-     - Instances
+   * - Instance
+     - Count
      - Cells each
      - Registers each
      - Cells
      - Registers
-   * - ``lnh_rx_deframer``
-     - ports 0 to 7
-     - 7,010 to 7,188
-     - 845 to 848
-     - 56,550
-     - 6,769
-   * - ``lnh_rx_ack``
-     - ports 0 to 7
-     - 2,908 to 3,058
-     - 689 to 698
-     - 24,155
-     - 5,548
-   * - ``lnh_tx_replay``
-     - ports 0 to 7
-     - 9,068 to 9,212
-     - 1,758
-     - 73,200
-     - 14,064
-   * - ``lnh_tx_framer``
-     - ports 0 to 7
-     - 4,758 to 4,850
-     - 658
-     - 38,208
-     - 5,264
-   * - ``lnh_tx_itp_patch``
-     - ports 0 to 7
-     - 856 to 934
+   * - ``u_hub.g_port[0].u_port.u_deframer``
+     - 1
+     - 7,193
+     - 853
+     - 7,193
+     - 853
+   * - ``u_hub.g_port[0].u_port.u_framer``
+     - 1
+     - 4,861
+     - 665
+     - 4,861
+     - 665
+   * - ``u_hub.g_port[0].u_port.u_itp_patch``
+     - 1
+     - 934
      - 79
-     - 7,394
-     - 632
-   * - ``lnh_lmp``
-     - ports 0 to 7
-     - 1,224 to 1,288
-     - 289 to 297
-     - 9,856
-     - 2,320
-   * - ``lnh_lpm``
-     - ports 0 to 7
-     - 521 to 545
-     - 57 to 60
-     - 4,192
-     - 477
-   * - ``lnh_sched``
-     - port 0
-     - 9,384
+     - 934
+     - 79
+   * - ``u_hub.g_port[0].u_port.u_lmp``
+     - 1
+     - 1,288
+     - 297
+     - 1,288
+     - 297
+   * - ``u_hub.g_port[0].u_port.u_lpm``
+     - 1
+     - 545
+     - 57
+     - 545
+     - 57
+   * - ``u_hub.g_port[0].u_port.u_rx_ack``
+     - 1
+     - 2,908
+     - 689
+     - 2,908
+     - 689
+   * - ``u_hub.g_port[0].u_port.u_sched``
+     - 1
+     - 8,721
      - 1,155
-     - 9,384
+     - 8,721
      - 1,155
-   * - ``lnh_sched``
-     - ports 1 to 7
-     - 3,881 to 3,999
+   * - ``u_hub.g_port[0].u_port.u_tx_replay``
+     - 1
+     - 9,106
+     - 1,757
+     - 9,106
+     - 1,757
+   * - ``u_hub.g_port[1-7].u_port.u_deframer``
+     - 7
+     - 7,107 to 7,218
+     - 850 to 853
+     - 50,225
+     - 5,953
+   * - ``u_hub.g_port[1-7].u_port.u_framer``
+     - 7
+     - 4,828 to 4,874
+     - 665
+     - 33,842
+     - 4,655
+   * - ``u_hub.g_port[1-7].u_port.u_itp_patch``
+     - 7
+     - 882 to 934
+     - 79
+     - 6,486
+     - 553
+   * - ``u_hub.g_port[1-7].u_port.u_lmp``
+     - 7
+     - 1,224
+     - 289
+     - 8,568
+     - 2,023
+   * - ``u_hub.g_port[1-7].u_port.u_lpm``
+     - 7
+     - 521
+     - 60
+     - 3,647
+     - 420
+   * - ``u_hub.g_port[1-7].u_port.u_rx_ack``
+     - 7
+     - 2,835 to 3,166
+     - 690 to 698
+     - 21,255
+     - 4,859
+   * - ``u_hub.g_port[1-7].u_port.u_sched``
+     - 7
+     - 3,665 to 3,821
      - 559
-     - 27,832
+     - 26,305
      - 3,913
-   * - ``lnh_buf_writer``
-     - 9
-     - 11,029 to 11,142
-     - 2,122
-     - 99,878
-     - 19,098
-   * - ``lnh_buf_reader``
-     - 9
-     - 10,402 to 11,477
-     - 1,275
-     - 96,220
-     - 11,475
-   * - ``lnh_buf_bank``
+   * - ``u_hub.g_port[1-7].u_port.u_tx_replay``
+     - 7
+     - 9,011 to 9,451
+     - 1,757
+     - 64,245
+     - 12,299
+   * - ``u_hub.u_buf.g_bank[0-3].u_bank``
      - 4
      - 12,318 to 12,515
      - 1,446
      - 49,493
      - 5,784
-   * - ``lnh_buf_hstore``
+   * - ``u_hub.u_buf.g_reader[0-8].u_reader``
+     - 9
+     - 10,423 to 10,724
+     - 1,275
+     - 94,638
+     - 11,475
+   * - ``u_hub.u_buf.g_writer[0-8].u_writer``
+     - 9
+     - 11,029 to 11,142
+     - 2,122
+     - 99,878
+     - 19,098
+   * - ``u_hub.u_buf.u_hstore``
      - 1
      - 21,552
      - 3,818
      - 21,552
      - 3,818
-   * - ``lnh_buf_slots``
+   * - ``u_hub.u_buf.u_slots``
      - 1
-     - 6,989
+     - 6,788
      - 625
-     - 6,989
+     - 6,788
      - 625
-   * - ``lnh_router``
+   * - ``u_hub.u_hubctl``
      - 1
-     - 15,023
-     - 2,851
-     - 15,023
-     - 2,851
-   * - ``lnh_itp``
+     - 24,554
+     - 3,828
+     - 24,554
+     - 3,828
+   * - ``u_hub.u_itp``
      - 1
      - 798
      - 182
      - 798
      - 182
-   * - ``lnh_hubctl``
+   * - ``u_hub.u_router``
      - 1
-     - 25,004
-     - 3,828
-     - 25,004
-     - 3,828
-   * - Glue logic in the top module
+     - 15,023
+     - 2,851
+     - 15,023
+     - 2,851
+   * - ``lnh_hub_large``
      - 1
-     - 47,401
+     - 42,937
      - 2,991
-     - 47,401
+     - 42,937
      - 2,991
-   * - Whole hub
-     - 
-     - 
-     - 
-     - 613,129
-     - 90,794
+   * - total
+     -
+     -
+     -
+     - 605,790
+     - 90,879
 
 Units
 -----
@@ -799,11 +877,12 @@ Runs that did not reach a routed design are listed below.
 
 ``lnh_hubctl`` (whole, with its counters, mailbox and ``lnh_hubctl_lmp``) and ``lnh_buf_hstore`` were being
 laid out one after the other on their present RTL when
-these figures were recorded, and have no layout figure yet. ``lnh_tx_framer`` and ``lnh_port`` have none, and
+these figures were recorded, and have no layout figure yet. ``lnh_tx_framer`` and ``lnh_port`` have none (``lnh_port`` in either
+configuration), and
 ``lnh_tx_replay``, ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_tx_framer`` have not been laid out on the RTL
 with the withdrawal of held headers and the start hold.
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. The units of
-the pool are laid out one by one, and the glue logic of the hubs (22,752 cells in the small hub) has no layout
+the pool are laid out one by one, and the glue logic of the hubs (22,754 cells in the small hub) has no layout
 of its own.
 
 Gate-level simulation
