@@ -489,7 +489,7 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
        mutant rows in every unit, and ``make gls``.
      - ``make coverage`` (passes, 410 of 410 bins, on the RTL before the withdrawal and the start hold),
        ``make formal`` (every job unbounded), ``make mutants`` (125 rows), ``make gls-cells``,
-       ``make gls-xcheck``, ``gls-top_smoke`` and ``gls-top_errors`` (pass on the netlist of that earlier RTL)
+       ``make gls-xcheck``, ``gls-top_smoke`` and ``gls-top_errors`` (pass on the netlist of the present RTL)
    * - K5
      - Only four units had been laid out, and ``lnh_lmp`` failed hold repair at its boundary.
      - medium

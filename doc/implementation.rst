@@ -888,10 +888,11 @@ of its own.
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the netlist of ``make synth BUILD=small`` (348,321 cells, 18 fakeram macros) with the
-platform's cell models in Icarus, with the flip-flop and latch models of ``dv/gls/lnh_gls_seq.v`` in Verilator,
-and with the macro models of ``dv/gls``. The checks and their simulators are described in
-``doc/verification.rst`` (Gate-level simulation).
+``make gls`` simulates the netlist of ``make synth BUILD=small`` on the present RTL (349,251 cells, 18 fakeram
+macros) with the platform's cell models in Icarus, with the flip-flop and latch models of
+``dv/gls/lnh_gls_seq.v`` in Verilator, and with the macro models of ``dv/gls``. The checks and their simulators are described in
+``doc/verification.rst`` (Gate-level simulation). ``make gls`` passed on this netlist, and its four checks are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -905,9 +906,9 @@ and with the macro models of ``dv/gls``. The checks and their simulators are des
      - Icarus 13, 2,999,956 comparisons of the Verilator flip-flop models with the platform's, no difference.
    * - ``make gls-xcheck``
      - ``PASS gls-xcheck``
-     - Icarus 13, 2,035 cycles from X, 31 minutes for the whole target. No unknown output after reset, and every
-       output matches the RTL run.
+     - Icarus 13, 2,035 cycles from X, 7.8 minutes for the whole target. No unknown output after reset, and
+       every output matches the RTL run.
    * - ``make gls-top_smoke``, ``make gls-top_errors``
-     - ``PASS top_smoke``, ``PASS top_errors``
+     - ``PASS gls-top_smoke``, ``PASS gls-top_errors``
      - The netlist under the top-level testbench in Verilator, from random initial values (see
-       ``doc/verification.rst``).
+       ``doc/verification.rst``). The build took 70 minutes with ``make -j2`` on two cores.

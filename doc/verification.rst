@@ -1117,9 +1117,11 @@ between two simulators.
 Results
 -------
 
-The netlist used for the figures below comes from ``make synth BUILD=small`` on the RTL before the withdrawal of
-held headers on LBAD and the start hold for acknowledgments (348,321 cells, of which 46,913 are flip-flops without reset and 8,399 with an asynchronous reset, and 18
-``fakeram7_256x32`` macros).
+The netlist used for the figures below comes from ``make synth BUILD=small`` on the present RTL (349,251 cells, of
+which 46,904 are flip-flops without reset and 8,454 with an asynchronous reset, and 18 ``fakeram7_256x32``
+macros). Each target was first started on its own, on two cores of a shared machine, and ``gls-xcheck`` ran
+beside the build of ``gls-top_smoke``. ``make gls`` then passed all four checks from the finished builds in
+6.2 minutes, with the same figures except 31.5 CPU seconds for top_errors.
 
 .. list-table::
    :header-rows: 1
@@ -1134,23 +1136,21 @@ held headers on LBAD and the start hold for acknowledgments (348,321 cells, of w
    * - ``make gls-xcheck``
      - ``PASS gls-xcheck``
      - The netlist, started from X, has no unknown output after reset and matches the RTL run in every output
-       of all 2,035 cycles of the trace. Port 0 sees the mailbox DW0 24 times and the DPP word 46 times. The
-       target took 31 minutes on a shared machine (Verilator build and run of the RTL, Icarus build, and
-       Icarus run of the netlist) with a peak of 3.7 GB. The two runs report 332 (RTL) and 333 (netlist) words
-       sent by port 0. The count of the last falling edge and the end of the test run in the same edge, and
-       the simulators can order those two processes differently. The traces are written 0.2 ns after each
-       edge, so they end before that edge and are identical. This reading comes from the testbench and was
-       not checked in a waveform.
+       of all 2,035 cycles of the trace. The target took 7.8 minutes (Verilator build and run of the RTL,
+       Icarus build, and Icarus run of the netlist). The netlist run reports the mailbox DW0 24 times and the
+       DPP word 47 times on port 0 and 334 words sent by port 0, and the RTL run 24, 46 and 333. The counts of
+       the last falling edge and the end of the test run in the same edge, and the simulators can order those
+       processes differently. The traces are written 0.2 ns after each edge, so they end before that edge and
+       are identical. This reading comes from the testbench and was not checked in a waveform.
    * - ``make gls-top_smoke``
-     - ``PASS top_smoke``
+     - ``PASS gls-top_smoke``
      - The netlist under the top-level testbench, built with ``lnh_gls_seq.v`` and the platform's other cell
-       models. The Verilator build took more than an hour on the loaded machine, most of it compiling the C++ in
-       a single job. Its link was repeated by hand after a second compile in the same folder had left the
-       object archive incomplete, and both tests were then run from that binary by hand with the arguments of
-       the targets. The run took 2.3 CPU seconds against 0.4 s on the RTL.
+       models. The target took 70 minutes with ``make -j2``. Verilator's conversion ran for 52 minutes on one
+       thread and allocated 6.3 GB, and the 243 C++ files were then compiled in two jobs. The run took 1.0 CPU
+       seconds.
    * - ``make gls-top_errors``
-     - ``PASS top_errors``
-     - The same binary, 28.6 CPU seconds.
+     - ``PASS gls-top_errors``
+     - The same binary, 19.2 CPU seconds.
 
 An earlier run, on the flat netlist of the RTL before the pool writer started every line from zeros, failed
 in cycle 704. The controller's writer (``u_buf.g_writer[5]``) keeps the line it assembles in ``line_q``, which
