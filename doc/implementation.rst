@@ -204,10 +204,12 @@ There are no false paths, multicycle paths or clock groups. The following except
 - In synthesis timing of a hub, the timing arcs of the two flip-flops of the reset synchronizer
   (``u_hub.u_rst_sync``) are disabled, so the synchronized reset is ideal. It leaves the synchronizer on one net
   that reaches every unit, because each unit is a module of its own, and that net has no buffer tree until
-  placement. In the small hub it has 8,409 loads. Timed as it is, it gives a setup slack of -44,970.6 ps at WC
-  on a path of four cells into a pool reader, and a false path from the synchronizer alone is not enough,
-  because the transition of the net still spreads into every gate that it shares with data (392.3 ps at WC).
-  The summary names the exception in an ``ideal-reset`` line. ``make pnr`` times the reset with the rest.
+  placement. In the netlist of ``make synth BUILD=small`` on the present RTL it has 8,464 loads, counted on the
+  net by hand in OpenROAD (``u_hub.g_port[0].u_port.rst_ni``, driven by an inverter after ``rst_no``). Timed as it
+  was, on earlier RTL with 8,409 loads, it gave a setup slack of -44,970.6 ps at WC on a path of four cells into a
+  pool reader, and a false path from the synchronizer alone was not enough, because the transition of the net
+  still spread into every gate that it shares with data (392.3 ps at WC). That timing has not been repeated. The
+  summary names the exception in an ``ideal-reset`` line. ``make pnr`` times the reset with the rest.
 - The fakeram macros have a single timing view, which is read at both corners. Paths through a macro are
   therefore not scaled between WC and BC.
 - Synthesis timing uses ideal clocks and no wire parasitics, so it is optimistic. Only ``make pnr`` gives
