@@ -511,9 +511,9 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - medium
      - Covergroups and cover points with a failing ``make coverage``, unbounded proofs of ``lnh_tx_replay``,
        mutant rows in every unit, and ``make gls``.
-     - ``make coverage``, ``make formal`` (every job unbounded), ``make mutants``, ``make gls`` (``gls-cells``,
-       ``gls-xcheck``, ``gls-top_smoke`` and ``gls-top_errors``). ``make coverage`` and ``make gls`` last ran on
-       the RTL before the withdrawal and the start hold.
+     - ``make coverage`` and ``make gls`` (``gls-cells``, ``gls-xcheck``, ``gls-top_smoke`` and
+       ``gls-top_errors``), both passing on the present RTL, ``make formal`` (every job unbounded),
+       ``make mutants`` and ``make mutant-proofs``.
    * - K5
      - Only four units had been laid out, and ``lnh_lmp`` failed hold repair at its boundary.
      - medium
