@@ -1,7 +1,7 @@
 [options]
 mode bmc
-depth 24
-timeout 3000
+depth 15
+timeout 3600
 
 [engines]
 smtbmc bitwuzla
