@@ -202,6 +202,31 @@ mutant-report:
 	if [ $$status = 0 ]; then echo "PASS mutants"; else echo "FAIL mutants"; fi; \
 	exit $$status
 
+# Every proof of dv/mutants/equivalent.txt and every job in dv/mutants/equiv, outside CI. A row without a proof
+# file fails, and so does a job whose row is in neither equivalent.txt nor open.txt.
+MUTANT_PROOF_DIR := $(BUILD_DIR)/mutant_proofs
+MUTANT_PROOF_IDS = $(sort $(shell awk '$$1 ~ /^M[0-9]+$$/ { print $$1 }' dv/mutants/equivalent.txt) \
+	$(shell ls dv/mutants/equiv | sed -nE 's/^(M[0-9]+)(_[^.]*)?[.](sby|eqy)$$/\1/p'))
+
+.PHONY: mutant-proofs
+mutant-proofs:
+	@test -n "$(strip $(MUTANT_PROOF_IDS))" || { echo "FAIL mutant-proofs: no rows and no proof files"; exit 1; }
+	@rm -rf $(MUTANT_PROOF_DIR)
+	@mkdir -p $(MUTANT_PROOF_DIR)
+	-@$(MAKE) --no-print-directory -k $(MUTANT_PROOF_IDS:%=$(MUTANT_PROOF_DIR)/%.log)
+	@passed=0; failed=0; \
+	for id in $(MUTANT_PROOF_IDS); do \
+		line=$$(tail -n 1 $(MUTANT_PROOF_DIR)/$$id.log 2> /dev/null); \
+		if [[ $$line == "PASS $$id "* ]]; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); [[ $$line == "FAIL $$id"* ]] || line="FAIL $$id: no result, see $(MUTANT_PROOF_DIR)/$$id.log"; fi; \
+		echo "$$line"; \
+	done; \
+	echo "$$passed proofs passed, $$failed failed"; \
+	if [ $$failed = 0 ]; then echo "PASS mutant-proofs"; else echo "FAIL mutant-proofs"; exit 1; fi
+
+$(MUTANT_PROOF_DIR)/%.log:
+	+@dv/mutants/equiv/prove.sh $* > $@ 2>&1
+
 .PHONY: clean
 clean:
 	rm -rf $(BUILD_DIR)
