@@ -221,6 +221,8 @@ mutant-proofs:
 		else failed=$$((failed + 1)); [[ $$line == "FAIL $$id"* ]] || line="FAIL $$id: no result, see $(MUTANT_PROOF_DIR)/$$id.log"; fi; \
 		echo "$$line"; \
 	done; \
+	unread=$$(awk 'NF && $$1 !~ /^(#|M[0-9]+$$)/ { printf " %d", NR }' dv/mutants/equivalent.txt); \
+	if [ -n "$$unread" ]; then echo "FAIL equivalent.txt: no row id on line$$unread"; failed=$$((failed + 1)); fi; \
 	echo "$$passed proofs passed, $$failed failed"; \
 	if [ $$failed = 0 ]; then echo "PASS mutant-proofs"; else echo "FAIL mutant-proofs"; exit 1; fi
 

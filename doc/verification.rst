@@ -1534,12 +1534,23 @@ Survivors
 ---------
 
 A row that passes its test is proved equivalent, waived or listed as open. A proof is entered in
-``dv/mutants/equivalent.txt`` with its reason and command. It is run with eqy, or with SymbiYosys through
-``dv/mutants/equiv/prove_reset.sh``, which compares the original and the mutated module side by side from reset,
-and needs the copy that ``run.sh`` leaves in ``build/mutants``. ``dv/mutants/waived.txt`` holds at most two
-waivers, each with its reason.
+``dv/mutants/equivalent.txt`` with its reason and command, and its jobs are placed in ``dv/mutants/equiv`` under
+the row's id. The proof is an eqy job (``<id>.eqy``) or a SymbiYosys job (``<id>.sby``), which
+``dv/mutants/equiv/prove_reset.sh`` runs on the original and the mutated module side by side from reset. Both
+read the copy that ``run.sh`` leaves in ``build/mutants``. ``dv/mutants/waived.txt`` holds at most two waivers,
+each with its reason.
 ``dv/mutants/open.txt`` lists every other survivor with its reason, and these are known issues. ``run.sh`` reports
 such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor fails ``make mutants``.
+
+``make mutant-proofs`` reruns every proof and is not part of ``make ci``. For each row of ``equivalent.txt``, and
+for each row of ``open.txt`` that has a job in ``dv/mutants/equiv`` (M084), ``dv/mutants/equiv/prove.sh`` first
+makes the copy with ``run.sh``, which must report the row as proved equivalent or as open. It then runs the row's
+eqy or SymbiYosys job and every further job of the row (``<id>_<name>.sby``, such as the neighbour jobs of M039
+and M059). The target prints one PASS or FAIL line per row and the number of each. A row fails when one of its jobs
+fails, ends undecided or is stopped by ``timeout``, which allows 1,200 s for the job of ``prove_reset.sh`` and
+3,600 s for any other job (``PROOF_TIMEOUT``). A row of ``equivalent.txt`` without a job and a job whose row is in
+neither list fail as well. The job of M084 proves the unit only, so that row stays open when it passes. The jobs
+name ``build/mutants``, ``build/eqy`` and ``build/equiv`` directly, and these folders do not follow ``BUILD_DIR``.
 
 M039 and M059 are equivalent only under a rule that the neighbour of the mutated module keeps. Their jobs assume
 the rule, and a second job proves it of the neighbour with every input of the neighbour free, so the two form an
@@ -1597,11 +1608,75 @@ reach an accepted bind with a link command passed (M001, M061), a bind of the co
 the writer commits a line (M013), a shown packet marked bad (M079) and a bound slot that reports begun while
 another slot's status differs (M084), in 2 to 9 steps.
 
+``taskset -c 0-4 make -j2 mutant-proofs`` passed on the table of 127 rows, with the 16 rows of ``equivalent.txt``
+and M084, in 1,258 s of wall time and 29 CPU minutes (1,363 s user and 364 s system, measured with GNU time) on
+five cores shared with other jobs. The time of each row below includes its copy and the test that ``run.sh``
+builds and runs on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 60 28
+
+   * - Row
+     - Jobs
+     - Wall time (s)
+   * - M001
+     - ``M001.sby``
+     - 82
+   * - M004
+     - ``M004.eqy``
+     - 301
+   * - M012
+     - ``M012.eqy`` (6,417 partitions)
+     - 845
+   * - M013
+     - ``M013.sby``
+     - 89
+   * - M017
+     - ``M017.sby``
+     - 80
+   * - M022
+     - ``M022.eqy``
+     - 155
+   * - M023
+     - ``M023.sby``
+     - 57
+   * - M039
+     - ``M039.sby``, ``M039_framer.sby``
+     - 8
+   * - M046
+     - ``M046.eqy``
+     - 130
+   * - M048
+     - ``M048.sby``
+     - 74
+   * - M049
+     - ``M049.eqy``
+     - 231
+   * - M059
+     - ``M059.sby``, ``M059_deframer.sby``
+     - 52
+   * - M061
+     - ``M061.sby``
+     - 24
+   * - M073
+     - ``M073.eqy``
+     - 210
+   * - M079
+     - ``M079.sby``
+     - 51
+   * - M084
+     - ``M084.sby`` (unit only, row open)
+     - 81
+   * - M090
+     - ``M090.sby``
+     - 5
+
 Results
 -------
 
 The table has 127 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
-was drawn or added, and each proof was run with the command in ``equivalent.txt``. The merged table runs in
+was drawn or added, and each proof was last run by ``make mutant-proofs`` (Survivors). The merged table runs in
 ``make ci``.
 
 .. list-table::
