@@ -1609,9 +1609,10 @@ the writer commits a line (M013), a shown packet marked bad (M079) and a bound s
 another slot's status differs (M084), in 2 to 9 steps.
 
 ``taskset -c 0-4 make -j2 mutant-proofs`` passed on the table of 127 rows, with the 16 rows of ``equivalent.txt``
-and M084, in 1,258 s of wall time and 29 CPU minutes (1,363 s user and 364 s system, measured with GNU time) on
+and M084, in 1,535 s of wall time and 22 CPU minutes (1,039 s user and 283 s system, measured with GNU time) on
 five cores shared with other jobs. The time of each row below includes its copy and the test that ``run.sh``
-builds and runs on it.
+builds and runs on it. The eqy job of M012 sets the wall time, and it took 845 s in an earlier run of the target
+that also passed.
 
 .. list-table::
    :header-rows: 1
@@ -1622,55 +1623,55 @@ builds and runs on it.
      - Wall time (s)
    * - M001
      - ``M001.sby``
-     - 82
+     - 12
    * - M004
      - ``M004.eqy``
-     - 301
+     - 227
    * - M012
      - ``M012.eqy`` (6,417 partitions)
-     - 845
+     - 1,289
    * - M013
      - ``M013.sby``
-     - 89
+     - 67
    * - M017
      - ``M017.sby``
-     - 80
+     - 76
    * - M022
      - ``M022.eqy``
-     - 155
+     - 184
    * - M023
      - ``M023.sby``
-     - 57
+     - 47
    * - M039
      - ``M039.sby``, ``M039_framer.sby``
-     - 8
+     - 14
    * - M046
      - ``M046.eqy``
-     - 130
+     - 232
    * - M048
      - ``M048.sby``
-     - 74
+     - 44
    * - M049
      - ``M049.eqy``
-     - 231
+     - 365
    * - M059
      - ``M059.sby``, ``M059_deframer.sby``
-     - 52
+     - 28
    * - M061
      - ``M061.sby``
-     - 24
+     - 11
    * - M073
      - ``M073.eqy``
-     - 210
+     - 237
    * - M079
      - ``M079.sby``
-     - 51
+     - 30
    * - M084
      - ``M084.sby`` (unit only, row open)
-     - 81
+     - 64
    * - M090
      - ``M090.sby``
-     - 5
+     - 6
 
 Results
 -------
