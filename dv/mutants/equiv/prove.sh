@@ -13,11 +13,14 @@ listed_in() { grep -qE "^$id( |\$)" "dv/mutants/$1"; }
 if listed_in equivalent.txt; then
   expect="SURVIVED $id .*\(proved equivalent"
   note=
+elif listed_in waived.txt; then
+  expect="SURVIVED $id .*\(waived\)"
+  note=", row waived in waived.txt, proves the unit only"
 elif listed_in open.txt; then
   expect="KNOWN-SURVIVED $id "
   note=", row open in open.txt, proves the unit only"
 else
-  echo "FAIL $id: $equiv holds a proof of a row that neither equivalent.txt nor open.txt lists"
+  echo "FAIL $id: $equiv holds a proof of a row that none of equivalent.txt, waived.txt and open.txt lists"
   exit 1
 fi
 if [[ -f $equiv/$id.eqy && -f $equiv/$id.sby ]] || [[ ! -f $equiv/$id.eqy && ! -f $equiv/$id.sby ]]; then
