@@ -116,11 +116,12 @@ time of make ci).
 | `make test-long` | The goodput test at 20,000 transactions, the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 without its PM_LC_TIMER cases, and the cut-through stress test with ten times its DPs on both builds. |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, a table of deliberate one-line test faults, run against its test on one schemata build per test group (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants` (about 85 CPU minutes when the table had 113 rows). |
+| `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. |
 | `make coverage` | Line, branch and functional coverage of `rtl/` from every unit and top-level test. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay` and the pool's bank arbiter, failing on any undecided or timed-out proof. |
 | `make model` | The Rumur models of the link protocol, the replay pipeline and the power management handshake, each limited to 300 s of wall time. |
-| `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name` | Synthesis and timing of a hub or a unit at both corners. |
-| `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design, for a hub or a unit. |
+| `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name` | Synthesis and timing of a hub or a unit at both corners. `UNIT=lnh_port` takes `PORT_CONFIG=upstream` (the default) or `downstream`. |
+| `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design, for a hub or a unit, with `PORT_CONFIG` as for `synth-unit`. |
 | `make gls` | Synthesis of `lnh_hub_small`, a check of Verilator's flip-flop models against the platform's, the netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator. |
 
 Only `make ci` and its parts run in CI. Every other target in the table runs by hand.
@@ -148,12 +149,13 @@ earlier one (see Sign-off status), and the details are in `doc/verification.rst`
 | LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles) | the worst of the loaded rows above | `make test-top_ack_latency` | release | met |
 | LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles) | not measured under load, worst LGOOD_n 14 on an upstream link at Gen 1 | `make test-top_ingress_pause` | release | met in that test |
 | Bulk IN of 1,024-byte DPs from one Gen 2 port to the upstream port, at least 1.10 GB/s | 1.109 GB/s | `make test-top_perf` | release | met |
-| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run, 20,000 transactions | 0.802 (1.580 GB/s clean, 1.268 GB/s with errors) | `make test-long` | before the withdrawal | met |
+| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run, 20,000 transactions | 0.818 (1.578 GB/s clean, 1.291 GB/s with errors, 3,676 DPPs caught) | `make test-long` | release | met |
 | The same at the reduced count of `make test`, small build | 0.854 over 600 transfers | `make test-top_goodput` | release | met |
 | No header lost, duplicated or reordered, and every corrupted DPP caught by CRC-32 or DPPABORT, in the same runs | none lost, duplicated or reordered, every corrupted DPP caught | `make test-long`, `make test-top_goodput` | as above | met |
-| PENDING_HP_TIMER of 10 µs, 0 to +50 % | 4,873 cycles at `US_CYCLES` 450 (4,500 to 4,970 allowed) | `make test-top_timers` | earlier | met, and the test passes on the release RTL |
-| CREDIT_HP_TIMER of 5,000 µs at full length, 0 to +50 % | 2,250,290 cycles at `US_CYCLES` 450 (2,250,000 to 2,250,490 allowed) | `make test-long` | earlier | met |
-| PM_LC_TIMER and PM_ENTRY_TIMER at full length, 0 to +50 % | inside their windows, no figure recorded | `make test-top_lpm` | release | met |
+| PENDING_HP_TIMER of 10 µs, 0 to +50 % | 4,805 cycles at `US_CYCLES` 450 (4,500 to 4,970 allowed) | `make test-long` | release | met |
+| CREDIT_HP_TIMER of 5,000 µs at full length, 0 to +50 % | 2,250,290 cycles at `US_CYCLES` 450 (2,250,000 to 2,250,490 allowed) | `make test-long` | release | met |
+| PM_ENTRY_TIMER at full length, 0 to +50 % | 3,748 (Gen 1) and 3,835 (Gen 2) cycles from the wire at `US_CYCLES` 450 (3,601 to 5,400 allowed) | `make test-long` | release | met |
+| PM_LC_TIMER at full length, 0 to +50 % | inside its window, no figure recorded | `make test-top_lpm` | release | met |
 
 With power transitions on every link (`make test-top_goodput_lpm`, 150 transfers) the goodput ratio was 0.435 on
 the small build and 0.491 on the large build, on earlier RTL. The requirements set no target for it, because the
@@ -175,22 +177,22 @@ The RTL column names the RTL that each run was made on, newest first:
 | Lint | `make lint` | pass, both builds | `.ci/run` on two cores, see Building and testing | release |
 | Elaboration | `make elab` | pass, both builds | `.ci/run` on two cores | release |
 | Tests | `make test` | 84 of 86 pass, and `top_ack_latency` and `tx_replay_ecc` fail as listed in `dv/known_failing.txt` | `.ci/run` on two cores | release |
-| Long tests | `make test-long` | pass | each run started by hand with the target's arguments, the timer runs and the large build's cut-through stress on a binary before the last fix of the pool writer | before the withdrawal |
+| Long tests | `make test-long` | pass, all five runs | `taskset -c 0-4 make -j2 test-long` on a shared machine, 48 minutes with the two builds | release |
 | Mutants | `make mutants` | 125 rows, 107 killed, 10 proved equivalent, 2 waived, 6 open | `.ci/run` on two cores | release |
-| Coverage | `make coverage` | pass, 98.9 % of lines, 99.3 % of branch arms, 410 of 410 bins not excluded (the requirements ask for 90 % of lines and branches) | `COV_JOBS=3` on six shared cores, about two hours from nothing | before the withdrawal |
+| Coverage | `make coverage` | pass, 99.1 % of lines, 99.6 % of branch arms, 410 of 410 bins not excluded (the requirements ask for 90 % of lines and branches) | `COV_JOBS=4` on four shared cores, 53 minutes from nothing and 4 minutes more for the runs added after it | release |
 | Formal | `make formal` | pass, all 10 jobs proved unbounded, 371 s | `make -j2 formal` on six cores of a shared machine, load average near 7 | release |
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 349,251 cells, 55,376 registers and 18 RAM macros, setup slack 673.8 ps (WC) and 1,164.9 ps (BC) | shared machine | release |
 | Synthesis, large build | `make synth BUILD=large` | pass, 605,790 cells, 90,879 registers and 36 RAM macros, setup slack 484.7 ps (WC) and 1,156.9 ps (BC) | two cores of a shared machine, 23 minutes | release |
 | Unit layout | `make pnr-unit UNIT=name` | 14 units routed with no DRC violation and positive setup and hold slack at both corners, 8 of them on the release RTL | shared machine, unit by unit | see below |
 | Hub layout | `make pnr` | not run | | |
-| Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | shared machine, the last two from the target's binary by hand (see Known issues) | before the withdrawal |
+| Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on two shared cores, 70 minutes for the Verilator build of the netlist | release |
 
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
 Synthesis timing is taken before placement with ideal clocks and reset and without wire parasitics, at the
 2.22 ns clock (`doc/implementation.rst`, Exceptions). Registers include the RAM macros. The per-unit tables of
-`doc/implementation.rst` (Results) are from runs before the withdrawal.
+`doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit, and both hubs are laid out that
 way. `make pnr` of a whole hub has not been run for either build. Each hub is many times larger (see the
@@ -228,11 +230,13 @@ good CRC-16, which is data corruption under a soft error. Each of these is an it
   header's first start symbol that waits behind a link command held by `tx_ready_i`, and one that goes once the
   hold of 48 cycles is used up. No test provokes either on purpose.
 - An early LDN, 4 cycles after the previous symbol from the hub, was seen once in a run of `top_cut_stress` at
-  `IDLE_US` 10 and not again in 12 seeds on each build. Its mechanism, an expiry held across a word that
+  `IDLE_US` 10 and not again in seeds 1 to 36 on each build. Its mechanism, an expiry held across a word that
   `tx_ready_i` holds, shows at `IDLE_US` 1, whose interval the 600-cycle stalls outlast, and is fixed (review
   case A2). Whether the run at `IDLE_US` 10 had the same cause was not confirmed, because its binary is gone.
   `top_cut_stress` and `top_cut_replay` run at the reset value of `IDLE_US` (10), `top_cut_idle` runs the stress
-  at `IDLE_US` 1, and every top-level test checks both ends of the idle interval.
+  at `IDLE_US` 1, every top-level test checks both ends of the idle interval while no word is held back, and
+  `top_idle_stall` holds `tx_ready_i` low across the end of the interval with nothing, a header, a link command or
+  a DPP to send, on Gen 1 and Gen 2 links, and times every LUP and LDN.
 - The Gen 1 to Gen 1 DPH figure (35 to 39 cycles over seeds 2 to 9) holds for the PCS pattern of `dv/top`, which
   sends single SKP symbols. Every SKP symbol between the DPH's last symbol and data byte 11 delays its start set,
   and a word of SKP there would give about 43 cycles. The 16-symbol SKP margin of the Rates section, spent
@@ -294,14 +298,15 @@ good CRC-16, which is data corruption under a soft error. Each of these is an it
 - Review case T6 with U2_TIMEOUT (`top_lost_advertisement_u2`) is tested with the device's LGO_U2 only. The
   hub's own LGO_U2 cannot fall due with the advertisement missing, because the shortest U2 timeout (256 µs)
   is longer than PENDING_HP_TIMER.
-- The open mutant rows survive their tests and are listed with their reasons in `dv/mutants/open.txt` (M039,
-  M059, M061, M079, M084 and M109). Three change a reset value that no port shows while it is valid, M039 moves the
-  CRC-16 update of a patched ITP into a cycle of slack, and M059 reads a lane that does not exist. M109, which no
-  longer restarts the LUP and LDN interval when the framer takes an item, was killed by `link_loopback` until a
-  due LUP or LDN was dropped on every word taken, which covers the same case. None of them is proved
-  equivalent. Rows M001 and M013 are waived in `dv/mutants/waived.txt`, the two the requirements allow. Rows
+- Mutant row M084, the reset value of a slot's length in `lnh_buf_slots`, survives its test and is waived in
+  `dv/mutants/waived.txt`. The slot state shows that value only for a slot that has been neither bound nor closed
+  since reset. Its unit proof passes, but that no reader asks for the status of such a slot holds only across the
+  whole hub and is not proved. Seventeen other survivors are proved equivalent (`make mutant-proofs`), some of
+  them only under a rule of a neighbouring unit that a second job proves (M039, M059) or with an output
+  compared only where the unit's page defines it (M001, M013, M061), as `doc/verification.rst` (Mutants) states row by row. Rows
   M107 and M108 (the entry gate and the configuration gating in `lnh_port`) are killed only by top-level tests,
-  so they share a top-level testbench of their own, built from the schemata at `-O0`.
+  so they share a top-level testbench of their own, built from the schemata at `-O0`. Row M128 is killed by an
+  assertion of `lnh_tx_replay`, not by a check of its testbench.
 - Set Link Function and U2 Inactivity Timeout reach the power unit only through the controller, which decodes the
   raw LMP and writes `LPM_CFG`, while the requirements have `lnh_lmp` pass them on. The reference digest gives no
   bit positions for their fields (review case K6).
@@ -325,19 +330,14 @@ good CRC-16, which is data corruption under a soft error. Each of these is an it
   inputs that come straight from a hub port are checked against the port's delay only in a hub run, which has
   not been made.
 - The timing of `make synth` treats the synchronized reset of a hub as ideal. Because each unit is a module of
-  its own, the reset leaves the synchronizer on one unbuffered net (8,409 loads in the small hub), which would
-  otherwise give -44,970.6 ps of setup slack. Its buffer tree and the paths from it are timed only in a hub
+  its own, the reset leaves the synchronizer on one unbuffered net (8,464 loads in the small hub), which gave
+  -44,970.6 ps of setup slack on earlier RTL. Its buffer tree and the paths from it are timed only in a hub
   layout, which has not been made.
-- `make gls` has not been run on the release RTL. On the earlier netlist the Verilator build took more than an
-  hour on a loaded machine, mostly compiling C++ in one job, and its link was repeated by hand after a second
-  compile in the same folder had left the object archive incomplete, so `gls-top_smoke` and `gls-top_errors` ran
-  from that binary by hand with the targets' arguments.
 - `make coverage` and `make formal` are not part of `make ci`, although the requirements place both in CI.
-  `make coverage` builds its own instrumented testbenches, and a run from nothing takes hours (see Sign-off
-  status), mostly in the two top-level builds, each of which compiles its C++ in one job. `make ci` alone is
-  already above its half-hour aim on two cores. `make coverage` has not been run on the release RTL.
+  `make coverage` builds its own instrumented testbenches and took 53 minutes from nothing on four cores, and
+  `make formal` took 371 s on two, while `make ci` alone is already above its half-hour aim on two cores.
+  Building the testbenches of `make ci` with coverage and merging their data would be the cheaper way, and it has
+  not been built. `top_idle_stall` is not among the runs of `make coverage`.
 - `make ci` is above its half-hour aim on two cores (see Building and testing). Before the mutant schemata, a
   clean-clone `make ci` at eight jobs took 29 minutes and 214 CPU minutes, of which the 113 mutant rows of the
   time took about 85, because each built its own testbench. `make mutants-copies` keeps that way outside CI.
-- The long tests were last run on the RTL before the withdrawal, and the CREDIT_HP_TIMER figure at full length and
-  the PENDING_HP_TIMER figure date from earlier RTL (see Results).
