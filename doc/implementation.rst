@@ -199,8 +199,8 @@ There are no false paths, multicycle paths or clock groups. The following except
   writes its own SDC after synthesis, which does not keep this tool setting, so ``PRE_FLOORPLAN_TCL`` turns the
   checks off again for the floorplan step. From placement on, the reset pins are timed at both corners.
 - In a unit run the minimum input delays are referred to a register clock pin of the unit, as described under
-  Constraints. The runs of ``lnh_tx_replay``, ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_lpm`` were made
-  before this rule, with every input timed from the clock port.
+  Constraints. The layout of ``lnh_lpm`` in Results was made before this rule, with every input timed from
+  the clock port.
 - In synthesis timing of a hub, the timing arcs of the two flip-flops of the reset synchronizer
   (``u_hub.u_rst_sync``) are disabled, so the synchronized reset is ideal. It leaves the synchronizer on one net
   that reaches every unit, because each unit is a module of its own, and that net has no buffer tree until
@@ -723,7 +723,9 @@ Layout
 
 ``make pnr-unit`` gives the figures below after detailed routing, with parasitics extracted from the routed
 design and propagated clocks. Each run ended with every net routed, no router DRC violation and positive setup
-and hold slack at both corners.
+and hold slack at both corners. The first table gives the worst slack over all paths, port paths included. The
+cell counts include the tap, filler and buffer cells that the flow adds, and the registers of ``lnh_buf_bank``
+include its nine macros.
 
 .. list-table::
    :header-rows: 1
@@ -736,27 +738,27 @@ and hold slack at both corners.
      - BC setup (ps)
      - WC hold (ps)
      - BC hold (ps)
-   * - ``make pnr-unit UNIT=lnh_tx_replay``
-     - 19,523
-     - 1,354
-     - 917.7
-     - 1,223.9
-     - 20.3
-     - 12.6
    * - ``make pnr-unit UNIT=lnh_rx_deframer``
-     - 17,774
-     - 845
-     - 926.0
-     - 1,522.6
-     - 35.8
-     - 19.3
-   * - ``make pnr-unit UNIT=lnh_rx_ack``
-     - 9,241
-     - 689
-     - 1,052.1
-     - 1,228.2
-     - 10.9
-     - 9.3
+     - 18,621
+     - 853
+     - 875.0
+     - 1,459.2
+     - 27.4
+     - 25.2
+   * - ``make pnr-unit UNIT=lnh_tx_replay``
+     - 24,447
+     - 1,757
+     - 844.3
+     - 1,145.0
+     - 24.5
+     - 27.9
+   * - ``make pnr-unit UNIT=lnh_tx_framer``
+     - 13,522
+     - 665
+     - 989.5
+     - 1,164.4
+     - 23.2
+     - 27.1
    * - ``make pnr-unit UNIT=lnh_lpm``
      - 1,475
      - 60
@@ -764,20 +766,6 @@ and hold slack at both corners.
      - 1,533.4
      - 2.9
      - 13.6
-   * - ``make pnr-unit UNIT=lnh_itp``
-     - 2,716
-     - 173
-     - 1,003.1
-     - 1,177.1
-     - 42.8
-     - 31.7
-   * - ``make pnr-unit UNIT=lnh_tx_itp_patch``
-     - 2,696
-     - 79
-     - 988.5
-     - 1,191.8
-     - 22.6
-     - 24.4
    * - ``make pnr-unit UNIT=lnh_lmp``
      - 4,374
      - 297
@@ -785,20 +773,13 @@ and hold slack at both corners.
      - 1,140.7
      - 43.0
      - 35.2
-   * - ``make pnr-unit UNIT=lnh_hubctl_lmp``
-     - 16,994
-     - 998
-     - 477.6
-     - 907.0
-     - 27.3
-     - 28.1
-   * - ``make pnr-unit UNIT=lnh_buf_slots``
-     - 11,551
-     - 400
-     - 1,225.9
-     - 1,526.4
-     - 31.6
-     - 27.7
+   * - ``make pnr-unit UNIT=lnh_tx_itp_patch``
+     - 2,696
+     - 79
+     - 988.5
+     - 1,191.8
+     - 22.6
+     - 24.4
    * - ``make pnr-unit UNIT=lnh_router``
      - 28,827
      - 2,087
@@ -813,13 +794,13 @@ and hold slack at both corners.
      - 973.8
      - 25.1
      - 24.4
-   * - ``make pnr-unit UNIT=lnh_buf_bank``
-     - 41,261
-     - 1,444
-     - 106.7
-     - 742.8
-     - 70.7
-     - 0.7
+   * - ``make pnr-unit UNIT=lnh_itp``
+     - 2,716
+     - 173
+     - 1,003.1
+     - 1,177.1
+     - 42.8
+     - 31.7
    * - ``make pnr-unit UNIT=lnh_buf_writer``
      - 25,637
      - 1,840
@@ -834,21 +815,191 @@ and hold slack at both corners.
      - 1,044.0
      - 34.5
      - 23.9
+   * - ``make pnr-unit UNIT=lnh_buf_bank``
+     - 41,261
+     - 1,444
+     - 106.7
+     - 742.8
+     - 70.7
+     - 0.7
+   * - ``make pnr-unit UNIT=lnh_buf_hstore``
+     - 37,283
+     - 2,588
+     - 798.4
+     - 1,261.2
+     - 36.0
+     - 28.8
+   * - ``make pnr-unit UNIT=lnh_buf_slots``
+     - 11,551
+     - 400
+     - 1,225.9
+     - 1,526.4
+     - 31.6
+     - 27.7
+   * - ``make pnr-unit UNIT=lnh_hubctl``
+     - 54,479
+     - 2,973
+     - 648.9
+     - 1,029.0
+     - 22.5
+     - 24.2
+   * - ``make pnr-unit UNIT=lnh_hubctl_lmp``
+     - 16,994
+     - 998
+     - 477.6
+     - 907.0
+     - 27.3
+     - 28.1
 
-The cell counts include the tap, filler and buffer cells that the flow adds. ``lnh_rx_deframer`` and
-``lnh_rx_ack`` are unchanged since their runs, while the ``lnh_tx_replay`` run predates its local headers and
-Correction write-back, and the ``lnh_lpm`` run predates its timers started from the wire, with every input timed
-from the clock port. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_lmp`` were laid out on the present RTL with the
-unit rule of Constraints, and clock tree synthesis of each found no hold violation. The same holds for
-``lnh_router``, laid out on its present RTL, and for ``lnh_buf_slots`` and ``lnh_sched``, laid out before the
-pick of a cut-through DPH waited for the slot's ``begun``. That change adds the combinational ``begun`` field to
-the slot status, from the writer's registers through ``lnh_buf_slots`` to a register of ``lnh_sched``, and
-neither unit has been laid out or synthesized since. The router took 56
-minutes on three cores of a shared machine. The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input
-to its ``lmp_ready_o`` output (11 cells), so it carries both port delays. ``lnh_buf_bank`` (one bank with its arbiter
-``lnh_buf_arb`` and nine ``fakeram7_256x32`` macros) took 48 minutes. Its registers include the macros. Its worst
-setup path at WC also runs from an input (``addr_i``) to an output (``grant_o``, 16 cells), and its worst hold
-path at BC ends at a data input of a macro with 0.7 ps. ``lnh_buf_writer`` took 19 minutes and ``lnh_buf_reader`` 24 minutes.
+The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
+two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
+package fields that it reads are those of the present RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 8 12 12 12 12
+
+   * - Unit
+     - RTL
+     - Minutes
+     - WC setup internal (ps)
+     - BC setup internal (ps)
+     - WC hold internal (ps)
+     - BC hold internal (ps)
+   * - ``lnh_rx_deframer``
+     - present
+     - 17.7
+     - 875.0
+     - 1,630.6
+     - 89.3
+     - 40.3
+   * - ``lnh_tx_replay``
+     - present
+     - 17.6
+     - 1,105.0
+     - 1,678.3
+     - 81.4
+     - 37.1
+   * - ``lnh_tx_framer``
+     - present
+     - 12.4
+     - 1,320.3
+     - 1,814.9
+     - 73.3
+     - 35.1
+   * - ``lnh_lpm``
+     - before its timers started from the wire
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+   * - ``lnh_lmp``
+     - present
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+   * - ``lnh_tx_itp_patch``
+     - present
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+   * - ``lnh_router``
+     - present
+     - 55.7
+     - 1,142.4
+     - 1,703.4
+     - 86.5
+     - 42.6
+   * - ``lnh_sched``
+     - before the ``begun`` field
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+   * - ``lnh_itp``
+     - present
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+   * - ``lnh_buf_writer``
+     - present
+     - 18.7
+     - 857.9
+     - 1,570.2
+     - 82.0
+     - 37.1
+   * - ``lnh_buf_reader``
+     - before the ``begun`` field
+     - 24.1
+     - 933.5
+     - 1,606.4
+     - 88.9
+     - 40.2
+   * - ``lnh_buf_bank``
+     - present
+     - 47.7
+     - 696.4
+     - 1,506.3
+     - 93.1
+     - 0.7
+   * - ``lnh_buf_hstore``
+     - present
+     - 28.2
+     - 1,083.2
+     - 1,635.2
+     - 95.2
+     - 45.6
+   * - ``lnh_buf_slots``
+     - before the ``begun`` field
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+   * - ``lnh_hubctl``
+     - present
+     - 41.1
+     - 1,256.3
+     - 1,773.0
+     - 75.2
+     - 33.5
+   * - ``lnh_hubctl_lmp``
+     - present
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+
+``lnh_rx_deframer``, ``lnh_tx_replay``, ``lnh_tx_framer``, ``lnh_buf_hstore`` and ``lnh_hubctl`` (whole, with its
+counters, mailbox and ``lnh_hubctl_lmp``) were laid out on the present RTL, with the withdrawal of held headers,
+the start hold and the ``begun`` field of the slot status. ``lnh_router``, ``lnh_buf_writer`` and
+``lnh_buf_bank`` were laid out on the RTL before these changes, none of which touches their sources or a field
+that they read. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_lmp`` were laid out earlier with
+the unit rule of Constraints, and their sources have not changed since. Clock tree synthesis of each of these
+four found no hold violation.
+
+The following units have no layout on the present RTL. ``lnh_rx_ack`` changed with the start hold and has not
+been laid out since. ``lnh_buf_slots`` and ``lnh_sched`` were laid out before the pick of a cut-through DPH waited
+for the slot's ``begun``. That change adds the combinational ``begun`` field to the slot status, from the
+writer's registers through ``lnh_buf_slots`` to a register of ``lnh_sched``. ``lnh_buf_reader`` was laid out on
+its present source, but its slot status input has gained the ``begun`` field since. The ``lnh_lpm`` run predates
+its timers started from the wire and the unit rule, with every input timed from the clock port. ``lnh_port`` has
+no layout in either configuration.
+
+The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (11 cells),
+so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
+``lnh_buf_arb`` and nine ``fakeram7_256x32`` macros) at WC also runs from an input (``addr_i``) to an output
+(``grant_o``, 16 cells), and its worst hold path at BC ends at a data input of a macro with 0.7 ps. The worst
+setup path of ``lnh_hubctl`` at WC runs from the APB request input to a port counter (13 cells).
 
 Runs that did not reach a routed design are listed below.
 
@@ -859,30 +1010,27 @@ Runs that did not reach a routed design are listed below.
    * - Target
      - Outcome
    * - ``make pnr-unit UNIT=lnh_router``
-     - On this release's RTL with every input timed from the clock port, clock tree synthesis stopped. Hold
-       repair found 1,624 endpoints in violation and stopped at the flow's buffer limit after 2,409 buffers.
-       The run on the present RTL with the unit rule is the one in the table above.
+     - With every input timed from the clock port, clock tree synthesis stopped. Hold repair found 1,624
+       endpoints in violation and stopped at the flow's buffer limit after 2,409 buffers. The run with the unit
+       rule is the one in the tables above.
    * - ``make pnr-unit UNIT=lnh_itp``
      - The first run, with every input timed from the clock port, stopped in clock tree synthesis with 202
        endpoints in hold violation (worst -72.8 ps) after 250 buffers. The second run, with the unit rule,
-       found no hold violation after clock tree synthesis and is the one in the table above.
+       found no hold violation after clock tree synthesis and is the one in the tables above.
    * - ``make pnr-unit UNIT=lnh_lmp``
      - Two earlier runs, with every input timed from the clock port, stopped in clock tree synthesis, the second
        at a core utilization of 55 % and a placement density of 0.70. See Constraints for the cause. The third
-       run, with the unit rule, is the one in the table above.
+       run, with the unit rule, is the one in the tables above.
    * - ``make pnr-unit UNIT=lnh_sched``
      - In detailed routing the make processes of the run were ended from outside the flow (``Terminated``),
        while the detailed router itself ran to its end, so its log was lost. The run was then resumed from the
        routed result twice at the same time in the same work folder. One copy stopped at the filler cells, and
-       the other passed and gives the figures in the table above. Its detailed routing metrics report no DRC
+       the other passed and gives the figures in the tables above. Its detailed routing metrics report no DRC
        violation.
+   * - ``make pnr-unit UNIT=lnh_buf_hstore``
+     - An earlier run on the RTL before the start hold ended with exit status 2 after 76 seconds. Its cause was
+       not kept. The run on the present RTL is the one in the tables above.
 
-``lnh_hubctl`` (whole, with its counters, mailbox and ``lnh_hubctl_lmp``) and ``lnh_buf_hstore`` were being
-laid out one after the other on their present RTL when
-these figures were recorded, and have no layout figure yet. ``lnh_tx_framer`` and ``lnh_port`` have none (``lnh_port`` in either
-configuration), and
-``lnh_tx_replay``, ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_tx_framer`` have not been laid out on the RTL
-with the withdrawal of held headers and the start hold.
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. The units of
 the pool are laid out one by one, and the glue logic of the hubs (22,754 cells in the small hub) has no layout
 of its own.
