@@ -767,10 +767,10 @@ Results
 -------
 
 The figures below were measured on both builds by the make targets named, and are the same on both unless two
-figures are given (small, large),, with the per-test random
-initial state of ``dv/top/rules.mk``. Speeds are given as ingress to egress. Every cut-through DPH figure
-includes the time to receive SDPSTART and the first 16 bytes of its DPP, about 18 cycles at Gen 1 and 9 at Gen 2,
-because the start threshold of 8 bytes is in the writer once the deframer has released them.
+figures are given (small, large), with the per-test random initial state of ``dv/top/rules.mk``. Speeds are
+given as ingress to egress. Every cut-through DPH figure includes the time to receive SDPSTART and the first 16
+bytes of its DPP, about 18 cycles at Gen 1 and 9 at Gen 2, because the start threshold of 8 bytes is in the
+writer once the deframer has released them.
 
 .. list-table::
    :header-rows: 1
@@ -830,15 +830,12 @@ after the start set of a cut-through DPH had left on the same link and waited fo
 In the same runs every header was delivered exactly once and in order.
 
 top_goodput gives a goodput ratio of 0.854 against its target of 0.80 on its reduced count (0.853 before the pick
-after the first beat, 0.847 before the start hold, 0.851 before the
-window with the same seed). top_stream's gen 1 phase ended DPPs with DPPABORT while its PCS models exceeded the
-SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
-builds (240 DPPs small, 420 large) and top_cut_replay fails on both, as listed. Of the other top-level tests,
-top_cut_lines, top_wire_rate and top_random were run on this revision and pass. The goodput run of ``make test-long``
-gives 0.802 over 20,000 transactions (0.810 before the window), with every header delivered exactly once and in
-order. On the RTL before the last writer fix the same run found bytes 992 to 995 of a 1,024-byte DPP changed
-under a good CRC-32 eight times (review case W7). The CREDIT_HP_TIMER run at ``US_CYCLES`` 450, top_pm_timers at
-``US_CYCLES`` 450 and top_cut_stress with 100 DPs per stream on both builds pass. The lost-header phase of
+after the first beat, 0.847 before the start hold, 0.851 before the window with the same seed). top_stream's gen
+1 phase ended DPPs with DPPABORT while its PCS models exceeded the SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
+builds (240 DPPs small, 420 large), and top_cut_replay and top_ack_idle pass on both in ``make ci``. Neither is in
+``dv/known_failing.txt``. Of the other top-level tests, top_cut_lines, top_wire_rate and top_random were run on
+this revision and pass. On the RTL before the last writer fix the goodput run of ``make test-long`` found bytes
+992 to 995 of a 1,024-byte DPP changed under a good CRC-32 eight times (review case W7). The lost-header phase of
 top_errors sends Type 2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP
 holds it. top_type2_wait runs on the large build and the others on the small build, top_random on both. The
 figures of the timer, idle and cut-through tests are below.
@@ -922,7 +919,8 @@ ITP counts of top_goodput are cumulative over the test.
      - 117 ITPs, 795 copies, 24 replaced, residence 19 to 1,910 cycles
    * - top_goodput
      - clean links: 62 ITPs, 248 copies, none replaced, residence 19 to 44 cycles. With errors: 135 ITPs and
-       540 copies, none replaced, residence 19 to 45 cycles. Goodput ratio 0.851
+       540 copies, none replaced, residence 19 to 45 cycles. Goodput ratio 0.851, on the RTL before the
+       writer's window (0.854 on the present RTL, see above)
      - not run
    * - top_stream, Gen 2 host then Gen 1 host, before the window and before its SKP was held to the margin
      - 48 and 48 good DPPs, 1.414 and 0.707 GB/s through the hub, no DPPABORT
@@ -953,15 +951,17 @@ replay phase still part of top_cut_stress). Neither has been run on the large bu
        symbols inside one DPP where a word-per-cycle stretch earned them, and egress stalls of up to 599 cycles.
        The three phases also passed before the window.
    * - top_cut_replay
-     - Fails with and without the window. After 10 LBADs from the partners and 10 replays, ``RECOVERY`` reads 1
-       or 2 on three ports, from PENDING_HP_TIMER after an LRTY held behind further packets (see the known
-       issues in ``README.md``). Every DPP, the replayed ones included, arrived with a good CRC-32 and the bytes
-       sent.
+     - Failed with and without the window, on the RTL before the withdrawal of held headers on LBAD. After 10
+       LBADs from the partners and 10 replays, ``RECOVERY`` read 1 or 2 on three ports, from PENDING_HP_TIMER
+       after an LRTY held behind further packets. Every DPP, the replayed ones included, arrived with a good
+       CRC-32 and the bytes sent. It passes on the present RTL in ``make ci``.
 
 The runs below were made with the idle watch on every port and the LRTY and resend checks, on simulation
 binaries built from this testbench with the plusargs of ``dv/top/rules.mk``. On the small build every other
 top-level test was run once with the idle watch and passed, apart from the listed top_ack_latency (top_random on
-its default seed 1, not on seed 3). On the large build only the four tests in the table were run.
+its default seed 1, not on seed 3). On the large build only the four tests in the table were run. These runs were
+made on the RTL before the withdrawal of held headers on LBAD and the start hold, and the failures of
+top_cut_replay and top_ack_idle below are those of that RTL. Both tests pass on the present RTL in ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -977,15 +977,15 @@ its default seed 1, not on seed 3). On the large build only the four tests in th
      - Passes, with 203 to 349 egress stalls of up to 600 cycles per phase.
      - Passes, with 387 to 906 egress stalls of up to 600 cycles per phase.
    * - top_cut_replay
-     - Fails. Seven LBADs were followed by a second header before LRTY, and ``RECOVERY`` read 3, 1 and 1 on
+     - Failed. Seven LBADs were followed by a second header before LRTY, and ``RECOVERY`` read 3, 1 and 1 on
        ports 1 to 3. 18 LBADs drew LRTY and 8 resent headers were checked, with no header out of order or
        without DL.
-     - Fails. Two LBADs were followed by a second header before LRTY, and ``RECOVERY`` read 1 on port 5.
+     - Failed. Two LBADs were followed by a second header before LRTY, and ``RECOVERY`` read 1 on port 5.
        12 LBADs drew LRTY and 12 resent headers were checked, with no header out of order or without DL.
    * - top_ack_idle
-     - Fails. 491 LGOOD_n between packets, worst 404 cycles (five above 120). 35 LBAD between packets, worst
+     - Failed. 491 LGOOD_n between packets, worst 404 cycles (five above 120). 35 LBAD between packets, worst
        17 cycles.
-     - Fails. 877 LGOOD_n between packets, worst 405 cycles (four above 120). 56 LBAD between packets, worst
+     - Failed. 877 LGOOD_n between packets, worst 405 cycles (four above 120). 56 LBAD between packets, worst
        14 cycles.
    * - top_ingress_pause
      - Passes in all four rounds. LGOOD_n to the host within 11 cycles with the upstream port at Gen 2 and 14
@@ -994,11 +994,56 @@ its default seed 1, not on seed 3). On the large build only the four tests in th
        the DPH waited.
      - The same as the small build.
 
+``make test-top_ack_idle`` measured a worst LGOOD_n of 14 cycles and a worst LBAD of 11 cycles for a header that
+arrives while its link is between packets (target 120). These figures were measured before the pick of a
+cut-through DPH waited for its first beat and have not been measured since.
+
 A corrected single-bit error counts ``ECC_CORR`` once for every word read, so a DP of 1,024 bytes with one error
-in each of its lines and in its header counted 33 on port 1. top_timers measured 4,766 cycles for
-PENDING_HP_TIMER with the advertisement missing (allowed 4,500 to 4,970), and top_timers_long measured 2,250,290
-cycles for CREDIT_HP_TIMER at ``US_CYCLES`` 450 (allowed 2,250,000 to 2,250,490, 221 s of simulation) on the
-RTL before ITP, LMP and power management were added. It has not been run since.
+in each of its lines and in its header counted 33 on port 1. ``make test-top_timers`` measured 4,766 cycles for
+PENDING_HP_TIMER with the advertisement missing (allowed 4,500 to 4,970).
+
+The long tests were run on the present RTL with ``taskset -c 0-4 make -j2 test-long``, which took 48 minutes
+with both top-level builds. All five passed: top_goodput_long, top_timers_long, top_pm_timers_long,
+top_cut_stress_long_small and top_cut_stress_long_large. top_goodput_long ran 20,000 transfers with every header
+delivered exactly once and in order. Its figures and those of the timer runs are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure (``make test-long``)
+     - Measured
+     - Target or allowed
+   * - goodput, clean links
+     - 1.578 GB/s
+     - none
+   * - goodput at one symbol in 10^4
+     - 1.291 GB/s
+     - none
+   * - goodput ratio
+     - 0.818
+     - 0.80
+   * - symbols corrupted, DPPs caught by CRC-32 or EDB
+     - 4,507 symbols, 3,676 DPPs
+     - none
+   * - ITPs, clean links and with errors
+     - 2,081 and 4,626, residence 19 to 54 and 19 to 438 cycles, 5 resent, none replaced
+     - none
+   * - PENDING_HP_TIMER at ``US_CYCLES`` 450 (top_timers_long)
+     - 4,805 cycles
+     - 4,500 to 4,970
+   * - CREDIT_HP_TIMER at ``US_CYCLES`` 450 (top_timers_long)
+     - 2,250,290 cycles
+     - 2,250,000 to 2,250,490
+   * - PENDING_HP_TIMER with the advertisement missing (top_timers_long)
+     - 4,812 cycles
+     - 4,500 to 4,970
+   * - PENDING_HP_TIMER from the wire (top_pm_timers_long)
+     - 4,690 cycles (Gen 1, port 1), 4,700 (Gen 2, port 0)
+     - 4,501 to 4,954
+   * - PM_ENTRY_TIMER (top_pm_timers_long)
+     - 3,748 cycles (Gen 1, port 1), 3,835 (Gen 2, port 2)
+     - 3,601 to 5,400
 
 ``make test-top_lost_advertisement`` measured PENDING_HP_TIMER with the advertisement missing at 4,573 to
 4,698 cycles over its four rounds on both builds (allowed 4,500 to 4,970), and the hub sent no LGO_U1 and
