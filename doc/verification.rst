@@ -2059,10 +2059,9 @@ Not covered
   picked before a Recovery and sent after it, are not provoked on clean links. Under corruption such copies are
   let go without a check. A write of ``ITP_UNIT`` while a copy is in the hub, and a residence long enough for
   the time counter to wrap, are not tested.
-* No ITP is sent with the upstream link at Gen 1, and ports 2, 5 and 6 receive no ITP copy at Gen 1 (see
-  Coverage).
 * ``US_CYCLES`` is checked through the two timers and the idle interval at 45 and 450 only, not at its limits.
-* The ``MBX_TX_DONE`` interrupt cause is not checked, and neither is a Recovery that the partner starts. Whether ``MBX_RX`` can be cleared while a packet still waits is not specified and not tested.
+* A Recovery that the partner starts is not checked as an interrupt cause. Whether ``MBX_RX`` can be cleared
+  while a packet still waits is not specified and not tested.
   The delay of one cycle from status to ``irq_o`` is checked only as "within two cycles of the write".
 * ``TYPE2_WAIT`` is checked only at 1 to 4, at the upstream egress, in the large build, and with at most four
   Type 1 headers waiting. Values above 4 and a downstream egress are not checked.
@@ -2072,9 +2071,10 @@ Not covered
   at. An ingress that pauses between a DPH and its SDPSTART, which the rate rules do not bound, is provoked only
   in top_ingress_pause, from a Gen 1 device, and there the pause always ends with the link leaving U0, never with
   the DPP following late.
-* The lost advertisement of T6 is tested with U1_TIMEOUT only, not with a U2_TIMEOUT. A header that a downstream
-  port has picked but not yet sent when it reaches U3 is not provoked, and top_u3_stranded holds at most one
-  header in each of the upstream port's three receive buffers at U3 entry.
+* The lost advertisement of T6 is tested with a U2_TIMEOUT only on the device's LGO_U2 (top_lost_advertisement_u2),
+  because the shortest U2 timeout is far longer than PENDING_HP_TIMER. A header that a downstream port has
+  picked but not yet sent when it reaches U3 is provoked only on port 1 at Gen 1 (top_u3_picked), and
+  top_u3_stranded holds at most one header in each of the upstream port's three receive buffers at U3 entry.
 * Power transitions under traffic run on one seed per build in each of top_random_lpm and top_goodput_lpm. The
   upstream port's own LGO_U2 is seen only in the quiet window at ``US_CYCLES`` 45 with the ITP stream held, and
   the partners of the power mix refuse LGO_Ux while they wait for a reply, so a device in U1 with a reply on its
