@@ -24,7 +24,8 @@ and has an APB4 register block for the hub's embedded controller.
                                   APB --> lnh_hubctl (registers, mailbox, LMP queues, counters, irq)
 ```
 
-This is release 1.0 of the block. The specification is `doc/interface.rst`.
+This is release 1.0 of the block, with the conditions it does not yet meet listed at the start of Known issues.
+The specification is `doc/interface.rst`.
 
 | Document | Contents |
 |---|---|
@@ -184,7 +185,7 @@ The RTL column names the RTL that each run was made on, newest first:
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 349,251 cells, 55,376 registers and 18 RAM macros, setup slack 673.8 ps (WC) and 1,164.9 ps (BC) | shared machine | release |
 | Synthesis, large build | `make synth BUILD=large` | pass, 605,790 cells, 90,879 registers and 36 RAM macros, setup slack 484.7 ps (WC) and 1,156.9 ps (BC) | two cores of a shared machine, 23 minutes | release |
-| Unit layout | `make pnr-unit UNIT=name` | 14 units routed with no DRC violation and positive setup and hold slack at both corners, 8 of them on the release RTL | shared machine, unit by unit | see below |
+| Unit layout | `make pnr-unit UNIT=name` | 17 units routed with no DRC violation and positive setup and hold slack at both corners, 12 of them on the release RTL | shared machine, unit by unit | see below |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on two shared cores, 70 minutes for the Verilator build of the netlist | release |
 
@@ -198,26 +199,24 @@ The requirements allow a design past 40,000 cells to be laid out unit by unit, a
 way. `make pnr` of a whole hub has not been run for either build. Each hub is many times larger (see the
 synthesis rows above) than what the flow can route within its limits, about 30,000 cells an hour and about 18 GB
 of memory for 60,000 cells on ASAP7. These two rates are rules of thumb for the flow, not measurements made
-here. The unit runs whose time was recorded took 19 to 56 minutes (`doc/implementation.rst`, Layout).
+here. The unit runs whose time was recorded took 12 to 56 minutes (`doc/implementation.rst`, Layout).
 
-- Laid out on the release RTL: `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router`,
-  `lnh_buf_bank` (with `lnh_buf_arb`), `lnh_buf_writer` and `lnh_buf_reader`.
-- Laid out on earlier RTL: `lnh_rx_deframer` and `lnh_rx_ack` (before the start hold), `lnh_sched` and
-  `lnh_buf_slots` (before the pick), `lnh_tx_replay` (before its local headers and the Correction write-back)
-  and `lnh_lpm` (before its timers started from the wire).
-- Not laid out: `lnh_tx_framer`, `lnh_port`, `lnh_hubctl` as a whole with its counters and mailbox,
-  `lnh_buf_hstore`, and the glue logic of each hub. `lnh_hubctl` and `lnh_buf_hstore` were being laid out when
-  these figures were recorded.
+- Laid out on the release RTL: `lnh_rx_deframer`, `lnh_tx_replay`, `lnh_tx_framer`, `lnh_buf_hstore`,
+  `lnh_hubctl` (whole), `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router`, `lnh_buf_bank`
+  (with `lnh_buf_arb`) and `lnh_buf_writer`.
+- Laid out on earlier RTL: `lnh_rx_ack` (before the start hold), `lnh_sched`, `lnh_buf_slots` and
+  `lnh_buf_reader` (before the `begun` field of the slot status) and `lnh_lpm` (before its timers started from
+  the wire).
+- Not laid out: `lnh_port` in either configuration, and the glue logic of each hub.
 
 ## Known issues
 
-Release 1.0 does not meet every condition of the requirements. Two targets are missed. `make pnr` is not passed,
-because the unit-by-unit layout is incomplete, some of its units were laid out on earlier RTL, and the paths that
-only a hub layout times (hub ports and the reset tree) are untimed. `make coverage`, `make gls` and `make test-long`
-have not been run on the release RTL. `make ci` does not run `make coverage` or `make formal`, which the
-requirements place in CI, and it is above its half-hour aim on two cores. Mutant rows survive without a new test
-or an equivalence proof. A bit flip in the Tx header buffer of `lnh_tx_replay` can send a wrong header under a
-good CRC-16, which is data corruption under a soft error. Each of these is an item of the list below.
+Release 1.0 does not yet meet every condition of the requirements. Two targets are missed. `make pnr` is not
+passed, because the unit-by-unit layout is incomplete (`lnh_port` is not laid out and five units were laid out
+on earlier RTL), and the paths that only a hub layout times (hub ports and the reset tree) are untimed.
+`make ci` does not run `make coverage` or `make formal`, which the requirements place in CI, and it is above its
+half-hour aim on two cores. A bit flip in the Tx header buffer of `lnh_tx_replay` can send a wrong header under
+a good CRC-16, which is data corruption under a soft error. Each of these is an item of the list below.
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
@@ -320,9 +319,8 @@ good CRC-16, which is data corruption under a soft error. Each of these is an it
   crossing requests succeeds, but that exactly one does only without traffic or a lost command during the
   crossing, because the rules refuse both when a header arrives meanwhile.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
-- `make pnr` is not passed. Some units were laid out only on earlier RTL, and `lnh_tx_framer`, `lnh_port`,
-  `lnh_hubctl`, `lnh_buf_hstore` and the glue logic of the hubs have not been laid out at all (see Sign-off
-  status). No layout of a whole hub has been made.
+- `make pnr` is not passed. Some units were laid out only on earlier RTL, and `lnh_port` and the glue logic of the
+  hubs have not been laid out at all (see Sign-off status). No layout of a whole hub has been made.
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
