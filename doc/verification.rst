@@ -1498,10 +1498,11 @@ Survivors
 
 A row that passes its test is proved equivalent, waived or listed as open. A proof is entered in
 ``dv/mutants/equivalent.txt`` with its reason and command. It is run with eqy, or with SymbiYosys through
-``dv/mutants/equiv/prove_reset.sh`` when the mutant changes only a reset value, and needs the copy that ``run.sh``
-leaves in ``build/mutants``. ``dv/mutants/waived.txt`` holds at most two waivers, each with its reason.
-``dv/mutants/open.txt`` lists every other survivor with its reason, and these are known issues. ``run.sh`` reports
-such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor fails ``make mutants``.
+``dv/mutants/equiv/prove_reset.sh`` when the mutant changes a reset value or the timing of a register that no port
+shows (M109), and needs the copy that ``run.sh`` leaves in ``build/mutants``. ``dv/mutants/waived.txt`` holds at
+most two waivers, each with its reason. ``dv/mutants/open.txt`` lists every other survivor with its reason, and
+these are known issues. ``run.sh`` reports such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other
+survivor fails ``make mutants``.
 
 Results
 -------
@@ -1712,9 +1713,9 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 12
      - 10
      - 10
-     - 1
+     - 2
      - 0
-     - 1
+     - 0
    * - ``lnh_tx_itp_patch``
      - 4
      - 2
@@ -1733,16 +1734,17 @@ was drawn, and each proof was run with the command in ``equivalent.txt``. The me
      - 125
      - 76
      - 107
-     - 10
+     - 11
      - 2
-     - 6
+     - 5
 
 Of the 18 survivors, ten change the reset value of a register that no port shows while it matters, or a default
 that is overwritten wherever it is read. Five run a loop one step past its last lane, class or port, M012 adds
 where the design subtracts in a field that wraps to the same value, and M039 moves the CRC-16 update of a
 patched ITP into a cycle of slack. M109 restarts the LUP and LDN interval only on words taken, which the drop
-of a due LUP or LDN on every word taken has made harmless. M052, which gives every bank cycle to requester 0, passed the earlier checks
-of ``buf_directed`` and is killed by the bank owner check added for it.
+of a due LUP or LDN on every word taken has made harmless (see Proof of M109). M052, which gives every bank
+cycle to requester 0, passed the earlier checks of ``buf_directed`` and is killed by the bank owner check added
+for it.
 
 On a copy of its own, a row of ``rtl/common`` takes about 5 s of CPU time and a row of ``hubctl_regs`` or
 ``buf_directed`` 60 to 100 s, most of it in building the testbench, and the 113 rows take about 85 CPU minutes
@@ -1759,6 +1761,50 @@ with the same result on both: M012, M014, M017, M047, M054, M079, M089 and M110 
 M010, M042, M051 and M073 behind wrapped copies. In the clean-clone run of ``.ci/run`` on two cores (see Run time
 of make ci) every group passed its test with no row chosen, no row was sent to its own copy for disagreeing with
 the lists, and the 113 rows gave the results of the table above.
+
+Proof of M109
+-------------
+
+M109 drops ``idle_taken`` from the restart of the framer's LUP and LDN interval, so the interval restarts only on
+a word taken by the PCS, on entry to U0 and when the timer has stopped with nothing due. ``dv/mutants/equiv/M109_miter.sv`` holds the
+original and the mutated ``lnh_tx_framer`` side by side with shared inputs, once for each value of
+``UPSTREAM_FACING``, and asserts every output equal in every cycle. The only assumptions are a reset in the first
+cycle and the same power-up value in both copies for the registers without a reset. No rule of the framer's
+neighbours is assumed and no small setting is used (``idle_us_i`` keeps its 16 bits), so the result holds for
+every input sequence, legal or not.
+
+The copies part only when the generator takes an item in a cycle in which no word leaves, because only the
+original restarts its interval then. The item's start set reaches the empty output register within two cycles,
+and the generator takes nothing more until the PCS takes that word, which restarts both intervals and drops both
+due flags. Leaving U0 stops both timers and drops both flags. Three assertions strengthen the induction:
+
+* Every register other than the idle timer and the due flag is equal in the two copies.
+* The timers' running and expired flags and the due flags are equal, and so are the counts while the timers run,
+  unless a word is in the output register or a start set of four symbols waits in front of it.
+* ``out_q.valid`` equals ``out_valid_q`` out of reset, because only the second has a reset.
+
+``M109_bmc.sby`` runs the same miter as a bounded check of the outputs alone, with the strengthening left out
+(``MITER_OUTPUTS_ONLY``). Both jobs take the renamed copy that ``prove_reset.sh`` writes, so the bounded check is
+started after it and in a folder of its own.
+
+.. list-table:: Runs of the M109 miter (smtbmc with bitwuzla)
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Command
+     - Result
+     - Time
+   * - ``dv/mutants/equiv/prove_reset.sh M109``
+     - PASS, k-induction closed at depth 1
+     - 90 CPU s, 2.8 min wall
+   * - ``cd dv/mutants/equiv && sby -f -d ../../../build/equiv/M109_bmc M109_bmc.sby``
+     - PASS, no difference in steps 0 to 14 (depth 15)
+     - 46 CPU min, 50 min wall
+   * - The bounded check on a copy that drops ``sent`` instead of ``idle_taken``
+     - ``sym_o`` differs in step 10
+     - about 1 min wall
+
+The last run is a check of the miter itself and used a copy made by hand, which is not kept.
 
 Run time of make ci
 ===================
