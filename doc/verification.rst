@@ -1599,13 +1599,13 @@ each with its reason.
 such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor fails ``make mutants``.
 
 ``make mutant-proofs`` reruns every proof and is not part of ``make ci``. For each row of ``equivalent.txt``, and
-for each row of ``open.txt`` that has a job in ``dv/mutants/equiv`` (M084), ``dv/mutants/equiv/prove.sh`` first
-makes the copy with ``run.sh``, which must report the row as proved equivalent or as open. It then runs the row's
+for each row of ``waived.txt`` or ``open.txt`` that has a job in ``dv/mutants/equiv`` (M084), ``dv/mutants/equiv/prove.sh`` first
+makes the copy with ``run.sh``, which must report the row as proved equivalent, waived or open. It then runs the row's
 eqy or SymbiYosys job and every further job of the row (``<id>_<name>.sby``, such as the neighbour jobs of M039
 and M059). The target prints one PASS or FAIL line per row and the number of each. A row fails when one of its jobs
 fails, ends undecided or is stopped by ``timeout``, which allows 1,200 s for the job of ``prove_reset.sh`` and
 3,600 s for any other job (``PROOF_TIMEOUT``). A row of ``equivalent.txt`` without a job and a job whose row is in
-neither list fail as well. The job of M084 proves the unit only, so that row stays open when it passes. The jobs
+none of the lists fail as well. The job of M084 proves the unit only, so that row stays waived when it passes. The jobs
 name ``build/mutants``, ``build/eqy`` and ``build/equiv`` directly, and these folders do not follow ``BUILD_DIR``.
 
 M039 and M059 are equivalent only under a rule that the neighbour of the mutated module keeps. Their jobs assume
@@ -1628,6 +1628,7 @@ matter. With words of up to 7 symbols, the outputs of the two copies of M039 dif
 With every held byte compared, the copies of M059 differ one cycle after reset, while the original compared with
 itself in the same way does not, so the free byte does reach the mutated copy. The neighbour jobs fail when the
 bound they prove is lowered by one.
+
 A reset-value proof places the original and the mutated module side by side in a miter. Both start from the same
 arbitrary power-up state with reset asserted in the first cycle. The miter asserts that the outputs are equal and,
 where the argument needs it, that the other registers match, so that k-induction closes at depth 1. The rx_ack
@@ -1650,7 +1651,7 @@ section. The table below lists the proofs that compare less than every output in
        writer of the controller endpoint, the only reader of the tag, which the miter includes
    * - M084
      - ``slot_stat_o`` of a slot only once it has been bound or closed since reset. The consumers are not
-       covered, so the row stays in ``open.txt``.
+       covered, so the row is waived in ``waived.txt``.
 
 ``read_slang`` turns a case statement into a ROM, and a k-induction step starts from any state, including any
 ROM contents. The two copies then disagree on a decode such as the mailbox's word hit, and the induction fails
@@ -1939,9 +1940,9 @@ was drawn or added, and each proof was last run by ``make mutant-proofs`` (Survi
      - 12
      - 10
      - 10
-     - 1
+     - 2
      - 0
-     - 1
+     - 0
    * - ``lnh_tx_itp_patch``
      - 4
      - 2
@@ -1962,15 +1963,16 @@ was drawn or added, and each proof was last run by ``make mutant-proofs`` (Survi
      - 109
      - 10
      - 2
-     - 6
+     - 5
 
 Of the 18 survivors, ten change the reset value of a register that no port shows while it matters, or a default
 that is overwritten wherever it is read. The one exception is M013, whose tag does reach a port but is read
 only by an assertion of the pool writer. Five run a loop one step past its last lane, class or port, M012 adds
 where the design subtracts in a field that wraps to the same value, and M039 moves the CRC-16 update of a
 patched ITP into a cycle of slack. M109 restarts the LUP and LDN interval only on words taken, which the drop
-of a due LUP or LDN on every word taken has made harmless. M052, which gives every bank cycle to requester 0, passed the earlier checks
-of ``buf_directed`` and is killed by the bank owner check added for it.
+of a due LUP or LDN on every word taken has made harmless (see Proof of M109). M052, which gives every bank
+cycle to requester 0, passed the earlier checks of ``buf_directed`` and is killed by the bank owner check added
+for it.
 
 On a copy of its own, a row of ``rtl/common`` takes about 5 s of CPU time and a row of ``hubctl_regs`` or
 ``buf_directed`` 60 to 100 s, most of it in building the testbench, and the 113 rows take about 85 CPU minutes
@@ -1987,6 +1989,51 @@ with the same result on both: M012, M014, M017, M047, M054, M079, M089 and M110 
 M010, M042, M051 and M073 behind wrapped copies. In the clean-clone run of ``.ci/run`` on two cores (see Run time
 of make ci) every group passed its test with no row chosen, no row was sent to its own copy for disagreeing with
 the lists, and the 113 rows gave the results that they have in the table above.
+
+Proof of M109
+-------------
+
+M109 drops ``idle_taken`` from the restart of the framer's LUP and LDN interval, so the interval restarts only on
+a word taken by the PCS, on entry to U0 and when the timer has stopped with nothing due. ``dv/mutants/equiv/M109_miter.sv`` holds the
+original and the mutated ``lnh_tx_framer`` side by side with shared inputs, once for each value of
+``UPSTREAM_FACING``, and asserts every output equal in every cycle. The only assumptions are a reset in the first
+cycle and the same power-up value in both copies for the registers without a reset. No rule of the framer's
+neighbours is assumed and no small setting is used (``idle_us_i`` keeps its 16 bits), so the result holds for
+every input sequence, legal or not.
+
+The copies part only when the generator takes an item in a cycle in which no word leaves, because only the
+original restarts its interval then. The item's start set reaches the empty output register within two cycles,
+and the generator takes nothing more until the PCS takes that word, which restarts both intervals and drops both
+due flags. Leaving U0 stops both timers and drops both flags. Three assertions strengthen the induction:
+
+* Every register other than the idle timer and the due flag is equal in the two copies.
+* The timers' running and expired flags and the due flags are equal, and so are the counts while the timers run,
+  unless a word is in the output register or a start set of four symbols waits in front of it.
+* ``out_q.valid`` equals ``out_valid_q`` out of reset, because only the second has a reset.
+
+``bmc_M109.sby`` runs the same miter as a bounded check of the outputs alone, with the strengthening left out
+(``MITER_OUTPUTS_ONLY``). Both jobs take the renamed copy that ``prove_reset.sh`` writes, so the bounded check is
+started after it and in a folder of its own. Its name does not begin with the row's id, so
+``make mutant-proofs`` leaves it out.
+
+.. list-table:: Runs of the M109 miter (smtbmc with bitwuzla)
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Command
+     - Result
+     - Time
+   * - ``dv/mutants/equiv/prove_reset.sh M109``
+     - PASS, k-induction closed at depth 1
+     - 90 CPU s, 2.8 min wall
+   * - ``cd dv/mutants/equiv && sby -f -d ../../../build/equiv/bmc_M109 bmc_M109.sby``
+     - PASS, no difference in steps 0 to 14 (depth 15)
+     - 46 CPU min, 50 min wall
+   * - The bounded check on a copy that drops ``sent`` instead of ``idle_taken``
+     - ``sym_o`` differs in step 10
+     - about 1 min wall
+
+The last run is a check of the miter itself and used a copy made by hand, which is not kept.
 
 Run time of make ci
 ===================

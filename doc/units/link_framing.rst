@@ -202,9 +202,10 @@ stopped by the port's own link-down signal instead. An accepted header or link c
 like one lost on the wire, which the replay buffer and the advertisement on entry to U0 recover. ``hdr_ready_o``
 and the link command ready signals are low outside U0. LUP (upstream-facing port) or LDN (downstream-facing port)
 is sent on the ``idle_us_i`` + 1-th tick with nothing sent. The interval restarts with every word taken by the
-PCS and with every item the generator takes, because an expiry between the take of a command and its last
-symbol would otherwise send LUP or LDN right behind it. An expiry is held as due until the generator takes LUP
-or LDN, and it is dropped when the generator takes any other item first or when the PCS takes a word. The
+PCS and with every item the generator takes. An expiry is held as due until the generator takes LUP or LDN, and
+it is dropped when the generator takes any other item first or when the PCS takes a word. The restart on an item
+taken cannot be seen at the ports, because the item's first word restarts the interval and drops a due expiry
+before LUP or LDN could follow it. The
 generator takes LUP or LDN only in a cycle in which no word leaves. Without that rule, a word held by
 ``tx_ready_i`` across the expiry would leave and LUP or LDN would follow it in the next word.
 

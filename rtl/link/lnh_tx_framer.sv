@@ -246,8 +246,8 @@ module lnh_tx_framer
 
   assign sent = out_valid_q && sym_ready_i;
 
-  // the interval also restarts when an item is taken, because an expiry before that item's last symbol has
-  // left would send LUP or LDN right behind it
+  // the interval also restarts when an item is taken, although the drop of a due LUP or LDN on the next word
+  // taken already keeps them from leaving right behind the item
   lnh_tick_timer #(
       .WIDTH(IdleTimerW)
   ) u_idle_timer (
