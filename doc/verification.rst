@@ -1780,8 +1780,8 @@ was drawn or added, and each proof was last run by ``make mutant-proofs`` (Survi
      - 2
      - 4
      - 0
-     - 0
      - 1
+     - 0
    * - ``lnh_buf_writer``
      - 4
      - 2
@@ -1961,9 +1961,9 @@ was drawn or added, and each proof was last run by ``make mutant-proofs`` (Survi
      - 127
      - 77
      - 109
-     - 10
-     - 2
-     - 5
+     - 17
+     - 1
+     - 0
 
 Of the 18 survivors, ten change the reset value of a register that no port shows while it matters, or a default
 that is overwritten wherever it is read. The one exception is M013, whose tag does reach a port but is read
