@@ -2093,6 +2093,13 @@ group's run with no row chosen drew another random sequence than ``rtl/`` and hi
 before its end, so its time was not measured. The testbench fault was fixed, and ``link_loopback`` passes on seeds 1 to
 16.
 
+On the tree with 127 rows and 87 tests, a clean-clone run of ``.ci/run`` restricted to cores 0 and 1 with an
+empty HOME took 2,387 s (39 minutes 47 seconds) of wall time and 79 CPU minutes (4,521 s user, 213 s system),
+while the other six cores ran two layout jobs, ``make mutant-proofs`` and ``make test-long``, and passed: lint
+and elab of both builds, 85 tests passed with ``top_ack_latency`` and ``tx_replay_ecc`` as the listed failures,
+and 109 rows killed, 17 proved equivalent, 1 waived and none open. The tree then differed from the present one
+only in documents, two lines of a comment in ``lnh_tx_framer`` and the name of the bounded check of M109.
+
 Not covered
 ===========
 

@@ -101,12 +101,11 @@ failure of them. `.ci/run` installs the host packages, checks that Verilator, sl
 and runs `make -j"$(nproc)" ci`, one job per core.
 
 A clean-clone run of `.ci/run` on the release tree, restricted to cores 0 and 1 of an eight-core machine
-(`taskset -c 0,1`, empty HOME, so `make -j2 ci`), took 2,086 s (34 minutes 46 seconds) of wall time and
-69 CPU minutes (3,947 s user, 194 s system) while the other six cores ran layout and synthesis jobs. The same run
-on all eight cores (`make -j8 ci`) took 607 s of wall time and 74 CPU minutes, with the layout job paused and a
-gate-level build and two short gate-level runs beside it. Both were timed with GNU time around the whole of
-`.ci/run`, `apt-get` included, and both passed with the results of Sign-off status (`doc/verification.rst`, Run
-time of make ci).
+(`taskset -c 0,1`, empty HOME, so `make -j2 ci`), took 2,387 s (39 minutes 47 seconds) of wall time and
+79 CPU minutes (4,521 s user, 213 s system) while the other six cores ran layout jobs, a mutant proof run and the
+long tests, and passed with the results of Sign-off status. An earlier tree with two fewer rows and one test
+fewer took 607 s and 74 CPU minutes on all eight cores (`make -j8 ci`). Both were timed with GNU time around
+the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run time of make ci).
 
 | Target | What it does |
 |---|---|
@@ -145,7 +144,7 @@ earlier one (see Sign-off status), and the details are in `doc/verification.rst`
 | LGOOD_n or LBAD within 120 cycles of the header's last symbol, every port loaded, worst LGOOD_n | 351, 390 | `make test-top_ack_latency` | release | **missed** |
 | The same, worst LBAD | 60, 100 | `make test-top_ack_latency` | release | met |
 | The same, worst LGOOD_n with no packet in progress on that link | 13, 14 | `make test-top_ack_latency` | release | met |
-| The same, worst LGOOD_n and LBAD for a header that arrives while its link is between packets | 14 (LGOOD_n), 11 (LBAD) | `make test-top_ack_idle` | before the pick | met, and the test passes on the release RTL |
+| The same, worst LGOOD_n and LBAD for a header that arrives while its link is between packets | 14 (LGOOD_n), 11 (LBAD) | `make test-top_ack_idle` | release | met |
 | LGOOD_n or LBAD within 120 cycles, LBAD on idle links | 11 | `make test-top_perf` | release | met |
 | LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles) | the worst of the loaded rows above | `make test-top_ack_latency` | release | met |
 | LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles) | not measured under load, worst LGOOD_n 14 on an upstream link at Gen 1 | `make test-top_ingress_pause` | release | met in that test |
@@ -177,9 +176,9 @@ The RTL column names the RTL that each run was made on, newest first:
 |---|---|---|---|---|
 | Lint | `make lint` | pass, both builds | `.ci/run` on two cores, see Building and testing | release |
 | Elaboration | `make elab` | pass, both builds | `.ci/run` on two cores | release |
-| Tests | `make test` | 84 of 86 pass, and `top_ack_latency` and `tx_replay_ecc` fail as listed in `dv/known_failing.txt` | `.ci/run` on two cores | release |
+| Tests | `make test` | 85 of 87 pass, and `top_ack_latency` and `tx_replay_ecc` fail as listed in `dv/known_failing.txt` | `.ci/run` on two cores | release |
 | Long tests | `make test-long` | pass, all five runs | `taskset -c 0-4 make -j2 test-long` on a shared machine, 48 minutes with the two builds | release |
-| Mutants | `make mutants` | 125 rows, 107 killed, 10 proved equivalent, 2 waived, 6 open | `.ci/run` on two cores | release |
+| Mutants | `make mutants` | 127 rows, 109 killed, 17 proved equivalent, 1 waived, 0 open | `.ci/run` on two cores | release |
 | Coverage | `make coverage` | pass, 99.1 % of lines, 99.6 % of branch arms, 410 of 410 bins not excluded (the requirements ask for 90 % of lines and branches) | `COV_JOBS=4` on four shared cores, 53 minutes from nothing and 4 minutes more for the runs added after it | release |
 | Formal | `make formal` | pass, all 10 jobs proved unbounded, 371 s | `make -j2 formal` on six cores of a shared machine, load average near 7 | release |
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
