@@ -745,6 +745,13 @@ include its nine macros.
      - 1,459.2
      - 27.4
      - 25.2
+   * - ``make pnr-unit UNIT=lnh_rx_ack``
+     - 9,119
+     - 689
+     - 961.7
+     - 1,155.5
+     - 24.8
+     - 25.8
    * - ``make pnr-unit UNIT=lnh_tx_replay``
      - 24,447
      - 1,757
@@ -788,12 +795,12 @@ include its nine macros.
      - 18.4
      - 20.0
    * - ``make pnr-unit UNIT=lnh_sched``
-     - 16,950
+     - 16,221
      - 912
-     - 576.1
-     - 973.8
-     - 25.1
-     - 24.4
+     - 632.3
+     - 993.6
+     - 26.7
+     - 25.5
    * - ``make pnr-unit UNIT=lnh_itp``
      - 2,716
      - 173
@@ -830,12 +837,12 @@ include its nine macros.
      - 36.0
      - 28.8
    * - ``make pnr-unit UNIT=lnh_buf_slots``
-     - 11,551
+     - 11,847
      - 400
-     - 1,225.9
-     - 1,526.4
-     - 31.6
-     - 27.7
+     - 825.4
+     - 1,093.8
+     - 22.9
+     - 23.8
    * - ``make pnr-unit UNIT=lnh_hubctl``
      - 54,479
      - 2,973
@@ -873,6 +880,13 @@ package fields that it reads are those of the present RTL.
      - 1,630.6
      - 89.3
      - 40.3
+   * - ``lnh_rx_ack``
+     - present
+     - 8.4
+     - 1,273.9
+     - 1,774.5
+     - 67.9
+     - 30.5
    * - ``lnh_tx_replay``
      - present
      - 17.6
@@ -916,12 +930,12 @@ package fields that it reads are those of the present RTL.
      - 86.5
      - 42.6
    * - ``lnh_sched``
-     - before the ``begun`` field
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
+     - present
+     - 14.1
+     - 1,170.1
+     - 1,758.1
+     - 89.8
+     - 40.5
    * - ``lnh_itp``
      - present
      - not kept
@@ -958,12 +972,12 @@ package fields that it reads are those of the present RTL.
      - 95.2
      - 45.6
    * - ``lnh_buf_slots``
-     - before the ``begun`` field
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
+     - present
+     - 12.9
+     - 1,659.8
+     - 1,962.1
+     - 80.7
+     - 36.5
    * - ``lnh_hubctl``
      - present
      - 41.1
@@ -987,15 +1001,13 @@ that they read. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_
 the unit rule of Constraints, and their sources have not changed since. Clock tree synthesis of each of these
 four found no hold violation.
 
-The following units have no layout on the present RTL. ``lnh_rx_ack`` changed with the start hold and has not
-been laid out since. ``lnh_buf_slots`` and ``lnh_sched`` were laid out before the pick of a cut-through DPH waited
-for the slot's ``begun``. That change adds the combinational ``begun`` field to the slot status, from the
-writer's registers through ``lnh_buf_slots`` to a register of ``lnh_sched``. ``lnh_buf_reader`` was laid out on
-its present source, but its slot status input has gained the ``begun`` field since. The ``lnh_lpm`` run predates
-its timers started from the wire and the unit rule, with every input timed from the clock port. ``lnh_port`` has
-no layout in either configuration.
+``lnh_rx_ack``, ``lnh_sched`` and ``lnh_buf_slots`` were laid out again on the present RTL, with the start hold
+and the ``begun`` field of the slot status. The following units have no layout on the present RTL.
+``lnh_buf_reader`` was laid out on its present source, but its slot status input has gained the ``begun`` field
+since. The ``lnh_lpm`` run predates its timers started from the wire and the unit rule, with every input timed
+from the clock port. ``lnh_port`` has no layout in either configuration.
 
-The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (11 cells),
+The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (9 cells),
 so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
 ``lnh_buf_arb`` and nine ``fakeram7_256x32`` macros) at WC also runs from an input (``addr_i``) to an output
 (``grant_o``, 16 cells), and its worst hold path at BC ends at a data input of a macro with 0.7 ps. The worst
