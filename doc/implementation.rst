@@ -199,8 +199,7 @@ There are no false paths, multicycle paths or clock groups. The following except
   writes its own SDC after synthesis, which does not keep this tool setting, so ``PRE_FLOORPLAN_TCL`` turns the
   checks off again for the floorplan step. From placement on, the reset pins are timed at both corners.
 - In a unit run the minimum input delays are referred to a register clock pin of the unit, as described under
-  Constraints. The layout of ``lnh_lpm`` in Results was made before this rule, with every input timed from
-  the clock port.
+  Constraints.
 - In synthesis timing of a hub, the timing arcs of the two flip-flops of the reset synchronizer
   (``u_hub.u_rst_sync``) are disabled, so the synchronized reset is ideal. It leaves the synchronizer on one net
   that reaches every unit, because each unit is a module of its own, and that net has no buffer tree until
@@ -767,12 +766,12 @@ include its nine macros.
      - 23.2
      - 27.1
    * - ``make pnr-unit UNIT=lnh_lpm``
-     - 1,475
+     - 1,602
      - 60
-     - 1,243.5
-     - 1,533.4
-     - 2.9
-     - 13.6
+     - 1,114.4
+     - 1,471.2
+     - 41.5
+     - 30.9
    * - ``make pnr-unit UNIT=lnh_lmp``
      - 4,374
      - 297
@@ -902,12 +901,12 @@ package fields that it reads are those of the present RTL.
      - 73.3
      - 35.1
    * - ``lnh_lpm``
-     - before its timers started from the wire
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
+     - present
+     - 3.8
+     - 1,542.8
+     - 1,912.0
+     - 85.6
+     - 38.7
    * - ``lnh_lmp``
      - present
      - not kept
@@ -1002,10 +1001,10 @@ the unit rule of Constraints, and their sources have not changed since. Clock tr
 four found no hold violation.
 
 ``lnh_rx_ack``, ``lnh_sched`` and ``lnh_buf_slots`` were laid out again on the present RTL, with the start hold
-and the ``begun`` field of the slot status. The following units have no layout on the present RTL.
-``lnh_buf_reader`` was laid out on its present source, but its slot status input has gained the ``begun`` field
-since. The ``lnh_lpm`` run predates its timers started from the wire and the unit rule, with every input timed
-from the clock port. ``lnh_port`` has no layout in either configuration.
+and the ``begun`` field of the slot status, and ``lnh_lpm`` with its timers started from the wire and the unit
+rule of Constraints. ``lnh_buf_reader`` has no layout on the present RTL. It was laid out on its present source,
+but its slot status input has gained the ``begun`` field since. ``lnh_port`` has no layout in either
+configuration.
 
 The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (9 cells),
 so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
