@@ -7,7 +7,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -DLNH_NO_SVA --top lnh_rx_ack_miter lnh_pkg.sv lnh_fifo.sv lnh_rx_ack.sv lnh_rx_ack_mutant.sv M061_miter.sv
+read_slang -DLNH_NO_SVA --top lnh_rx_ack_miter lnh_pkg.sv lnh_fifo.sv lnh_rx_ack.sv lnh_rx_ack_mutant.sv lnh_rx_ack_miter.sv -G QUALIFY_BIND=1
 prep -top lnh_rx_ack_miter
 
 [files]
@@ -15,4 +15,4 @@ prep -top lnh_rx_ack_miter
 ../../../rtl/common/lnh_fifo.sv
 ../../../rtl/link/lnh_rx_ack.sv
 ../../../build/equiv/M061/lnh_rx_ack_mutant.sv
-M061_miter.sv
+lnh_rx_ack_miter.sv

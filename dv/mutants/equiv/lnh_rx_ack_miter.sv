@@ -1,7 +1,8 @@
 module lnh_rx_ack_miter
   import lnh_pkg::*;
 #(
-    parameter int unsigned PORT = 1
+    parameter int unsigned PORT = 1,
+    parameter bit QUALIFY_BIND = 1'b0
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
@@ -21,8 +22,6 @@ module lnh_rx_ack_miter
 );
 
   typedef struct packed {
-    lnh_bind_t    binding;
-    logic         binding_valid;
     lnh_rx_pkt_t  pkt;
     logic         pkt_valid;
     lnh_lc_info_t ack_lc;
@@ -43,6 +42,10 @@ module lnh_rx_ack_miter
   logic gold_rx_lc_valid;
   lnh_lc_info_t mutant_rx_lc;
   logic mutant_rx_lc_valid;
+  lnh_bind_t gold_bind;
+  logic gold_bind_valid;
+  lnh_bind_t mutant_bind;
+  logic mutant_bind_valid;
 
   lnh_rx_ack #(
       .PORT(PORT)
@@ -59,8 +62,8 @@ module lnh_rx_ack_miter
       .lc_valid_i   (lc_valid_i),
       .slot_free_i  (slot_free_i),
       .periodic_tt_i(periodic_tt_i),
-      .bind_o       (gold_out.binding),
-      .bind_valid_o (gold_out.binding_valid),
+      .bind_o       (gold_bind),
+      .bind_valid_o (gold_bind_valid),
       .pkt_o        (gold_out.pkt),
       .pkt_valid_o  (gold_out.pkt_valid),
       .pkt_ready_i  (pkt_ready_i),
@@ -95,8 +98,8 @@ module lnh_rx_ack_miter
       .lc_valid_i   (lc_valid_i),
       .slot_free_i  (slot_free_i),
       .periodic_tt_i(periodic_tt_i),
-      .bind_o       (mutant_out.binding),
-      .bind_valid_o (mutant_out.binding_valid),
+      .bind_o       (mutant_bind),
+      .bind_valid_o (mutant_bind_valid),
       .pkt_o        (mutant_out.pkt),
       .pkt_valid_o  (mutant_out.pkt_valid),
       .pkt_ready_i  (pkt_ready_i),
@@ -136,7 +139,7 @@ module lnh_rx_ack_miter
     end
   end
 
-  // every register but rx_lc_q
+  // every register but the one whose reset value is mutated
   logic same_state;
 
   assign same_state = same_queues &&
@@ -157,7 +160,8 @@ module lnh_rx_ack_miter
       gold.ignore_q == mutant.ignore_q &&
       gold.fail_q == mutant.fail_q &&
       gold.expected_q == mutant.expected_q &&
-      gold.bind_q == mutant.bind_q &&
+      (QUALIFY_BIND || gold.bind_q == mutant.bind_q) &&
+      (!QUALIFY_BIND || gold.rx_lc_q == mutant.rx_lc_q) &&
       gold.bind_valid_q == mutant.bind_valid_q &&
       gold.recovery_q == mutant.recovery_q &&
       gold.hdr_err_q == mutant.hdr_err_q &&
@@ -187,12 +191,20 @@ module lnh_rx_ack_miter
   end
 
   // outputs and state
-  // The unit page (Link commands) defines rx_lc_o only for a command passed with rx_lc_valid_o, and
-  // the command that sets rx_lc_valid_q also writes rx_lc_q, so rx_lc_o is compared only then.
+  // The unit page defines rx_lc_o only for a command passed with rx_lc_valid_o (Link commands) and bind_o
+  // only for a bind issued with bind_valid_o (Header decision). The cycle that sets either valid also writes
+  // the whole data register, so the output of the mutated register is compared only while its valid is set.
   always_comb begin
     assert (gold_out == mutant_out);
     assert (gold_rx_lc_valid == mutant_rx_lc_valid);
-    assert (!gold_rx_lc_valid || gold_rx_lc == mutant_rx_lc);
+    assert (gold_bind_valid == mutant_bind_valid);
+    if (QUALIFY_BIND) begin
+      assert (gold_rx_lc == mutant_rx_lc);
+      assert (!gold_bind_valid || gold_bind == mutant_bind);
+    end else begin
+      assert (!gold_rx_lc_valid || gold_rx_lc == mutant_rx_lc);
+      assert (gold_bind == mutant_bind);
+    end
     assert (same_state);
   end
 
