@@ -51,10 +51,6 @@ function automatic int stall_most();
   return (stall_idle_us + 1) * stall_us_cycles + 4;
 endfunction
 
-function automatic void stall_fail(string text);
-  fail(text);
-endfunction
-
 function automatic void stall_reset_port(int p);
   stall_last_take[p] = 0;
   stall_offer_at[p] = 0;
@@ -73,7 +69,7 @@ function automatic void stall_command_done(int p);
   if (info != LcLup && info != LcLdn) return;
   expected = p == 0 ? LcLup : LcLdn;
   if (info != expected) begin
-    stall_fail($sformatf("port %0d sent %s at %0d", p, info == LcLup ? "LUP" : "LDN", lnh_tb_now));
+    fail($sformatf("port %0d sent %s at %0d", p, info == LcLup ? "LUP" : "LDN", lnh_tb_now));
     return;
   end
   if (stall_command_prev[p] == 0) return;
@@ -83,7 +79,7 @@ function automatic void stall_command_done(int p);
   stall_idle_checked[p]++;
   if (stall_command_in_hold[p]) stall_idle_held[p]++;
   if (gap < stall_least() || gap > stall_most()) begin
-    stall_fail($sformatf("port %0d offered %s at %0d, %0d cycles after the word taken at %0d, allowed %0d to %0d",
+    fail($sformatf("port %0d offered %s at %0d, %0d cycles after the word taken at %0d, allowed %0d to %0d",
                          p, p == 0 ? "LUP" : "LDN", stall_command_offer[p], gap, stall_command_prev[p],
                          stall_least(), stall_most()));
   end
@@ -98,7 +94,7 @@ function automatic void stall_parse_symbol(int p, int lane, lnh_kind_e kind, bit
           stall_set_length[p] = 1;
           if (stall_dpp_due[p] && kind != LNH_K_SDP) begin
             stall_dpp_due[p] = 0;
-            stall_fail($sformatf("port %0d started %s between a DPH and its DPP at %0d", p, kind.name(), lnh_tb_now));
+            fail($sformatf("port %0d started %s between a DPH and its DPP at %0d", p, kind.name(), lnh_tb_now));
           end
           if (kind == LNH_K_SLC) begin
             stall_command_offer[p] = stall_offer_at[p];
@@ -130,15 +126,15 @@ function automatic void stall_parse_symbol(int p, int lane, lnh_kind_e kind, bit
             stall_parse[p] = ParseCommand;
             stall_left[p] = 4;
           end
-          default: stall_fail($sformatf("port %0d sent a DPP end outside a DPP at %0d", p, lnh_tb_now));
+          default: fail($sformatf("port %0d sent a DPP end outside a DPP at %0d", p, lnh_tb_now));
         endcase
       end else begin
         stall_set_length[p] = 0;
-        stall_fail($sformatf("port %0d sent %s between packets at %0d", p, kind.name(), lnh_tb_now));
+        fail($sformatf("port %0d sent %s between packets at %0d", p, kind.name(), lnh_tb_now));
       end
     end
     ParseHeader: begin
-      if (kind != LNH_K_DATA) stall_fail($sformatf("port %0d sent %s inside a header at %0d", p, kind.name(), lnh_tb_now));
+      if (kind != LNH_K_DATA) fail($sformatf("port %0d sent %s inside a header at %0d", p, kind.name(), lnh_tb_now));
       if (stall_left[p] == stall_header_length[p]) stall_header_type[p] = data;
 
       // a DPH that is not deferred (DF, LCW bit 10) is followed by its DPP
@@ -149,7 +145,7 @@ function automatic void stall_parse_symbol(int p, int lane, lnh_kind_e kind, bit
       if (stall_left[p] == 0) stall_parse[p] = ParseIdle;
     end
     ParseCommand: begin
-      if (kind != LNH_K_DATA) stall_fail($sformatf("port %0d sent %s inside a link command at %0d", p, kind.name(), lnh_tb_now));
+      if (kind != LNH_K_DATA) fail($sformatf("port %0d sent %s inside a link command at %0d", p, kind.name(), lnh_tb_now));
       stall_command_bytes[p][4-stall_left[p]] = data;
       stall_left[p]--;
       if (stall_left[p] == 0) begin
@@ -159,7 +155,7 @@ function automatic void stall_parse_symbol(int p, int lane, lnh_kind_e kind, bit
     end
     default: begin
       if (!(kind inside {LNH_K_DATA, LNH_K_END, LNH_K_EDB, LNH_K_EPF})) begin
-        stall_fail($sformatf("port %0d sent %s inside a DPP at %0d", p, kind.name(), lnh_tb_now));
+        fail($sformatf("port %0d sent %s inside a DPP at %0d", p, kind.name(), lnh_tb_now));
       end
       if (kind inside {LNH_K_END, LNH_K_EDB}) begin
         stall_set_length[p]++;
@@ -202,7 +198,7 @@ always @(negedge clk) begin
     end else if (!tx_sym[p].valid && stall_last_take[p] != 0 && !stall_late_seen[p] &&
                  int'(lnh_tb_now - stall_last_take[p]) > stall_most()) begin
       stall_late_seen[p] = 1;
-      stall_fail($sformatf("port %0d offered nothing %0d cycles after the word taken at %0d, allowed %0d", p,
+      fail($sformatf("port %0d offered nothing %0d cycles after the word taken at %0d, allowed %0d", p,
                            lnh_tb_now - stall_last_take[p], stall_last_take[p], stall_most()));
     end
   end
@@ -264,7 +260,7 @@ task automatic stall_quiet(int p, string where);
   while (open_transfers() != 0) begin
     cycles(1);
     if (++waited > 200_000) begin
-      stall_fail($sformatf("%s: %0d transfers still open after %0d cycles", where, open_transfers(), waited));
+      fail($sformatf("%s: %0d transfers still open after %0d cycles", where, open_transfers(), waited));
       return;
     end
   end
@@ -273,7 +269,7 @@ task automatic stall_quiet(int p, string where);
   while (stall_idle_checked[p] == checked) begin
     cycles(1);
     if (++waited > 4 * stall_most()) begin
-      stall_fail($sformatf("%s: port %0d sent no %s in %0d cycles", where, p, p == 0 ? "LUP" : "LDN", waited));
+      fail($sformatf("%s: port %0d sent no %s in %0d cycles", where, p, p == 0 ? "LUP" : "LDN", waited));
       return;
     end
   end
@@ -348,9 +344,9 @@ task automatic stall_phase(bit [7:0] gen2_mask, int step, int length, string pha
     $display("%s: %0d %s checked, %0d of them offered during a hold, held across the expiry: %0d headers, %0d link commands, %0d DPPs",
              where, stall_idle_checked[p], p == 0 ? "LUP" : "LDN", stall_idle_held[p], stall_held[p][StallHeader],
              stall_held[p][StallCommand], stall_held[p][StallDpp]);
-    if (stall_idle_held[p] == 0) stall_fail($sformatf("%s: no %s fell due during a hold", where, p == 0 ? "LUP" : "LDN"));
+    if (stall_idle_held[p] == 0) fail($sformatf("%s: no %s fell due during a hold", where, p == 0 ? "LUP" : "LDN"));
     for (int kind = StallHeader; kind <= StallDpp; kind++) begin
-      if (stall_held[p][kind] == 0) stall_fail($sformatf("%s: the PCS never held %s across the expiry", where, stall_names[kind]));
+      if (stall_held[p][kind] == 0) fail($sformatf("%s: the PCS never held %s across the expiry", where, stall_names[kind]));
     end
   end
   for (int p = 0; p < NumPorts; p++) stall_watch[p] = 0;
