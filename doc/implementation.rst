@@ -849,6 +849,13 @@ include its nine macros.
      - 1,029.0
      - 22.5
      - 24.2
+   * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=downstream``
+     - 78,530
+     - 4,873
+     - 442.5
+     - 901.0
+     - 16.1
+     - 17.8
    * - ``make pnr-unit UNIT=lnh_hubctl_lmp``
      - 16,994
      - 998
@@ -984,6 +991,13 @@ package fields that it reads are those of the present RTL.
      - 1,773.0
      - 75.2
      - 33.5
+   * - ``lnh_port`` (downstream)
+     - present
+     - 95.6
+     - 961.4
+     - 1,639.6
+     - 66.4
+     - 27.6
    * - ``lnh_hubctl_lmp``
      - present
      - not kept
@@ -1003,8 +1017,13 @@ four found no hold violation.
 ``lnh_rx_ack``, ``lnh_sched`` and ``lnh_buf_slots`` were laid out again on the present RTL, with the start hold
 and the ``begun`` field of the slot status, and ``lnh_lpm`` with its timers started from the wire and the unit
 rule of Constraints. ``lnh_buf_reader`` has no layout on the present RTL. It was laid out on its present source,
-but its slot status input has gained the ``begun`` field since. ``lnh_port`` has no layout in either
-configuration.
+but its slot status input has gained the ``begun`` field since.
+
+``lnh_port`` was laid out as a downstream port (``PORT_CONFIG=downstream``, port 1) on the present RTL. It
+contains every link unit of the port with its scheduler and is the largest block laid out here, 29,657 cells in
+synthesis and 78,530 after layout with the tap, filler and buffer cells. Its worst setup path at both corners
+runs from the ``link_i`` input to the ``itp_ready_o`` output (11 cells), so it carries both port delays. The
+upstream configuration had not finished its layout when these figures were recorded.
 
 The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (9 cells),
 so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
