@@ -203,9 +203,9 @@ here. The unit runs whose time was recorded took 4 to 96 minutes (`doc/implement
 - Laid out on the release RTL: `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_tx_framer`, `lnh_sched`,
   `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_hubctl` (whole), `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_lpm`,
   `lnh_hubctl_lmp`, `lnh_router`, `lnh_buf_bank` (with `lnh_buf_arb`) and `lnh_buf_writer`.
-- Laid out on earlier RTL: `lnh_buf_reader` (before the `begun` field of the slot status).
 - `lnh_port` as a downstream port (`PORT_CONFIG=downstream`) on the release RTL, 78,530 cells after layout in
   96 minutes, the largest block laid out here.
+- Laid out on earlier RTL: `lnh_buf_reader` (before the `begun` field of the slot status).
 - Not laid out: `lnh_port` as the upstream port, and the glue logic of each hub.
 
 ## Known issues
