@@ -815,12 +815,12 @@ include its nine macros.
      - 29.3
      - 27.0
    * - ``make pnr-unit UNIT=lnh_buf_reader``
-     - 19,889
+     - 19,779
      - 1,007
-     - 650.8
-     - 1,044.0
-     - 34.5
-     - 23.9
+     - 722.5
+     - 1,115.9
+     - 32.1
+     - 28.5
    * - ``make pnr-unit UNIT=lnh_buf_bank``
      - 41,261
      - 1,444
@@ -957,12 +957,12 @@ package fields that it reads are those of the present RTL.
      - 82.0
      - 37.1
    * - ``lnh_buf_reader``
-     - before the ``begun`` field
-     - 24.1
-     - 933.5
-     - 1,606.4
-     - 88.9
-     - 40.2
+     - present
+     - 17.1
+     - 986.7
+     - 1,664.9
+     - 88.3
+     - 39.4
    * - ``lnh_buf_bank``
      - present
      - 47.7
@@ -1015,9 +1015,8 @@ the unit rule of Constraints, and their sources have not changed since. Clock tr
 four found no hold violation.
 
 ``lnh_rx_ack``, ``lnh_sched`` and ``lnh_buf_slots`` were laid out again on the present RTL, with the start hold
-and the ``begun`` field of the slot status, and ``lnh_lpm`` with its timers started from the wire and the unit
-rule of Constraints. ``lnh_buf_reader`` has no layout on the present RTL. It was laid out on its present source,
-but its slot status input has gained the ``begun`` field since.
+and the ``begun`` field of the slot status, ``lnh_buf_reader`` with that field at its slot status input, and
+``lnh_lpm`` with its timers started from the wire and the unit rule of Constraints.
 
 ``lnh_port`` was laid out as a downstream port (``PORT_CONFIG=downstream``, port 1) on the present RTL. It
 contains every link unit of the port with its scheduler and is the largest block laid out here, 29,657 cells in

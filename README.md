@@ -184,7 +184,7 @@ The RTL column names the RTL that each run was made on, newest first:
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 349,251 cells, 55,376 registers and 18 RAM macros, setup slack 673.8 ps (WC) and 1,164.9 ps (BC) | shared machine | release |
 | Synthesis, large build | `make synth BUILD=large` | pass, 605,790 cells, 90,879 registers and 36 RAM macros, setup slack 484.7 ps (WC) and 1,156.9 ps (BC) | two cores of a shared machine, 23 minutes | release |
-| Unit layout | `make pnr-unit UNIT=name` | 17 units and the downstream `lnh_port` routed with no DRC violation and positive setup and hold slack at both corners, all but `lnh_buf_reader` on the release RTL | shared machine, unit by unit | see below |
+| Unit layout | `make pnr-unit UNIT=name` | 17 units and the downstream `lnh_port` routed with no DRC violation and positive setup and hold slack at both corners, all on the release RTL | shared machine, unit by unit | see below |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on two shared cores, 70 minutes for the Verilator build of the netlist | release |
 
@@ -202,17 +202,15 @@ here. The unit runs whose time was recorded took 4 to 96 minutes (`doc/implement
 
 - Laid out on the release RTL: `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_tx_framer`, `lnh_sched`,
   `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_hubctl` (whole), `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_lpm`,
-  `lnh_hubctl_lmp`, `lnh_router`, `lnh_buf_bank` (with `lnh_buf_arb`) and `lnh_buf_writer`.
+  `lnh_hubctl_lmp`, `lnh_router`, `lnh_buf_bank` (with `lnh_buf_arb`), `lnh_buf_writer` and `lnh_buf_reader`.
 - `lnh_port` as a downstream port (`PORT_CONFIG=downstream`) on the release RTL, 78,530 cells after layout in
   96 minutes, the largest block laid out here.
-- Laid out on earlier RTL: `lnh_buf_reader` (before the `begun` field of the slot status).
 - Not laid out: `lnh_port` as the upstream port, and the glue logic of each hub.
 
 ## Known issues
 
 Release 1.0 does not yet meet every condition of the requirements. Two targets are missed. `make pnr` is not
-passed, because the unit-by-unit layout is incomplete (the upstream `lnh_port` is not laid out and `lnh_buf_reader`
-was laid out on earlier RTL), and the paths that only a hub layout times (hub ports and the reset tree) are untimed.
+passed, because the unit-by-unit layout is incomplete (the upstream `lnh_port` is not laid out), and the paths that only a hub layout times (hub ports and the reset tree) are untimed.
 `make ci` does not run `make coverage` or `make formal`, which the requirements place in CI, and it is above its
 half-hour aim on two cores. A bit flip in the Tx header buffer of `lnh_tx_replay` can send a wrong header under
 a good CRC-16, which is data corruption under a soft error. Each of these is an item of the list below.
@@ -318,8 +316,8 @@ a good CRC-16, which is data corruption under a soft error. Each of these is an 
   crossing requests succeeds, but that exactly one does only without traffic or a lost command during the
   crossing, because the rules refuse both when a header arrives meanwhile.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
-- `make pnr` is not passed. `lnh_buf_reader` was laid out only on earlier RTL, and the upstream `lnh_port` and the
-  glue logic of the hubs have not been laid out (see Sign-off status). No layout of a whole hub has been made.
+- `make pnr` is not passed. The upstream `lnh_port` and the glue logic of the hubs have not been laid out (see
+  Sign-off status). No layout of a whole hub has been made.
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
