@@ -210,8 +210,8 @@ here. The unit runs whose time was recorded took 4 to 96 minutes (`doc/implement
 ## Known issues
 
 Release 1.0 does not yet meet every condition of the requirements. Two targets are missed. `make pnr` is not
-passed, because the unit-by-unit layout is incomplete (the upstream `lnh_port` is not laid out), and the paths that only a hub layout times (hub ports and the reset tree) are untimed.
-`make ci` does not run `make coverage` or `make formal`, which the requirements place in CI, and it is above its
+passed, because the upstream `lnh_port` is not laid out and the paths that only a hub layout times (hub ports
+and the reset tree) are untimed. `make ci` does not run `make coverage` or `make formal`, which the requirements place in CI, and it is above its
 half-hour aim on two cores. A bit flip in the Tx header buffer of `lnh_tx_replay` can send a wrong header under
 a good CRC-16, which is data corruption under a soft error. Each of these is an item of the list below.
 
