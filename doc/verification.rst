@@ -2103,7 +2103,9 @@ empty HOME took 2,387 s (39 minutes 47 seconds) of wall time and 79 CPU minutes 
 while the other six cores ran two layout jobs, ``make mutant-proofs`` and ``make test-long``, and passed: lint
 and elab of both builds, 85 tests passed with ``top_ack_latency`` and ``tx_replay_ecc`` as the listed failures,
 and 109 rows killed, 17 proved equivalent, 1 waived and none open. The tree then differed from the present one
-only in documents, two lines of a comment in ``lnh_tx_framer`` and the name of the bounded check of M109.
+in documents, two lines of a comment in ``lnh_tx_framer``, the name of the bounded check of M109, the shared
+miter of M001 and M061, and a wrapper of ``fail`` removed from ``top_idle_stall``, which then passed on both
+builds with ``make test-top_idle_stall``.
 
 Not covered
 ===========
