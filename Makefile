@@ -203,7 +203,7 @@ mutant-report:
 	exit $$status
 
 # Every proof of dv/mutants/equivalent.txt and every job in dv/mutants/equiv, outside CI. A row without a proof
-# file fails, and so does a job whose row is in neither equivalent.txt nor open.txt.
+# file fails, and so does a job whose row is in none of equivalent.txt, waived.txt and open.txt.
 MUTANT_PROOF_DIR := $(BUILD_DIR)/mutant_proofs
 MUTANT_PROOF_IDS = $(sort $(shell awk '$$1 ~ /^M[0-9]+$$/ { print $$1 }' dv/mutants/equivalent.txt) \
 	$(shell ls dv/mutants/equiv | sed -nE 's/^(M[0-9]+)(_[^.]*)?[.](sby|eqy)$$/\1/p'))
