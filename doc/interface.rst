@@ -890,6 +890,16 @@ and carry no check bits, like the rest of the header path, so an upset there is 
 
 Every LBAD sent counts in ``LBAD_SENT``, every replay in ``REPLAY`` and every Recovery request in ``RECOVERY``.
 
+The pool keeps a DPP in lines of 32 bytes, each made of four SECDED codewords, and codeword w of line L holds
+bytes 32·L + 8·w to 32·L + 8·w + 7 of the DPP. An egress that reads a line of a DPP from the pool checks only the
+codewords that hold at least one byte of the DPP as stored, which are those with 32·L + 8·w less than its stored
+length (at most 1,024 bytes). A codeword past the end of the DPP is not checked, because none of its bytes are
+sent. An error in it is not counted in ``ECC_CORR`` or ``ECC_UNCORR``, raises no interrupt and does not end the
+DPP with DPPABORT, whether it is a single-bit or a double-bit error. Among the checked codewords of one line read,
+a corrected error counts once in ``ECC_CORR`` and a double-bit error counts once in ``ECC_UNCORR`` of the egress
+port, however many codewords have one. A line that the egress takes from its ingress before the line reaches the
+pool is not checked.
+
 Resets
 ======
 

@@ -201,9 +201,9 @@ ended, and the lines ahead of it cannot fall behind: every pool line before the 
 or, when the read took no line from the window, the first two lines are, as a read of a stored slot always did.
 Beats carry four bytes. The beat with the final byte has ``last`` set once the end is known, from the window or
 from the closed slot, and its count holds the remaining bytes. ``bad`` is set on it when the stream ended bad or
-an uncorrectable error was read. A beat without ``last`` never completes the DPP, because the framer checks it
-against the Length replica. It leaves only when the writer has taken in a later byte, when the length in
-``rd_req_i`` shows more bytes to come, or when that length is 0. ``lnh_sched`` gives the replica's length for a
+an uncorrectable error was read in a codeword of the stream (see ECC events). A beat without ``last`` never
+completes the DPP, because the framer checks it against the Length replica. It leaves only when the writer has
+taken in a later byte, when the length in ``rd_req_i`` shows more bytes to come, or when that length is 0. ``lnh_sched`` gives the replica's length for a
 DPH that has one and 0 for one without a replica whose slot is open, which goes to a Gen 1 egress. When the
 reader has sent every byte and the stream then ends on a beat boundary, the final beat carries no data
 (count 0).
@@ -333,7 +333,7 @@ Slot state and release
      - closed, writer closed, length final, bad from the stream
    * - bind with accept and ``has_dpp`` set while ``port_down_i[p]`` is set
      - slot held, closed and bad with length 0, live[2s] set
-   * - uncorrectable line read by a reader on the slot
+   * - uncorrectable codeword of the stream read by a reader on the slot
      - bad
 
 A held slot is freed when live[2s] and live[2s+1] are clear, its writer is closed and no reader is on it (a read
@@ -351,8 +351,15 @@ under Writers, so a slot is never closed ahead of its writer. A beat that arrive
 ECC events
 ----------
 
-A pool line with any corrected word gives one ``ecc_corr_o`` pulse at the egress that read it, and a line with an
-uncorrectable word gives one ``ecc_uncorr_o`` pulse. A line handed to an ahead request at its write carries the
+A reader checks only the codewords of a pool line that hold bytes of the stream. Codeword w of line L holds bytes
+32·L + 8·w to 32·L + 8·w + 7, and it is checked when 32·L + 8·w is less than the slot's length. Only the last
+line of a stream can have codewords past its end. Their bytes are the zeros that the writer starts every line
+with and are never sent, so an error there, single or double, gives no pulse and does not set ``bad`` on the last
+beat or in the slot state.
+
+A pool line with a corrected error in a checked codeword gives one ``ecc_corr_o`` pulse at the egress that read
+it, and a line with an uncorrectable error in a checked codeword gives one ``ecc_uncorr_o`` pulse, sets ``bad``
+on the last beat and marks the slot bad. A line handed to an ahead request at its write carries the
 code word that was written, and a line taken from the window never passes the RAM, so an error that reaches the
 RAM later is found only by a later read of that line. The window, like the header path, is built from flops
 without check bits.
