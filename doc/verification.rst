@@ -1218,9 +1218,10 @@ in cycle 704. The controller's writer (``u_buf.g_writer[5]``) keeps the line it 
 has no reset, and wrote bytes 16 to 31 of the line of a 16-byte DPP to the pool as X. Two of the line's four
 SECDED codewords and their check bits were X, so the reader's ``corr`` and ``uncorr`` flags, which are the OR
 over all four codewords, were X, and with them the bad flag of the DPP's last beat and the framer's choice
-between END and DPPABORT. The writer now starts every line from zeros, and the run above shows no X there. The
-reader still takes the error flags of a DPP from all four codewords of its last line, so a double error in
-pool bytes past the end of a DPP marks a good DPP bad. That fault is listed in the README's known issues.
+between END and DPPABORT. The writer now starts every line from zeros, and the run above shows no X there.
+Since that run the reader also leaves out the codewords of a DPP's last line that hold none of its bytes
+(``doc/interface.rst``, Errors), so a double error there no longer marks a good DPP bad. ``make gls`` has not
+been run on that change.
 
 Coverage
 ========

@@ -355,7 +355,9 @@ A reader checks only the codewords of a pool line that hold bytes of the stream.
 32·L + 8·w to 32·L + 8·w + 7, and it is checked when 32·L + 8·w is less than the slot's length. Only the last
 line of a stream can have codewords past its end. Their bytes are the zeros that the writer starts every line
 with and are never sent, so an error there, single or double, gives no pulse and does not set ``bad`` on the last
-beat or in the slot state.
+beat or in the slot state. The bank returns the error flags of every codeword with the line, and the reader
+records for each line buffer, as it takes the line, which codewords are checked. A line taken before the end of
+the stream is known is always full, so every codeword of it is checked.
 
 A pool line with a corrected error in a checked codeword gives one ``ecc_corr_o`` pulse at the egress that read
 it, and a line with an uncorrectable error in a checked codeword gives one ``ecc_uncorr_o`` pulse, sets ``bad``
@@ -381,17 +383,21 @@ releases only of live descriptors. The readers' assertions cover the window: a p
 window line only in its own, the window never leaving a bound line before it is full, each beat taken from the
 buffer of the line at the read position, no beat past the end and never a beat without ``last`` that completes
 the DPP, the end taken from the window equal to the closed slot's, a pool read only of a line the slot state
-counts as written (``a_behind_writer``, ``a_ahead_in_order``), and (``a_window_as_pool`` in ``lnh_buf``) a full
-window line equal to the line its writer stores. That ``last`` comes only after the end, that a bad end reaches
+counts as written (``a_behind_writer``, ``a_ahead_in_order``), no byte sent from a codeword that was not checked
+(``a_sent_checked``), the checked codewords of a pool line being exactly those that hold bytes of the stream
+(``a_pool_held_exact``, ``a_held_first``), and (``a_window_as_pool`` in ``lnh_buf``) a full window line equal
+to the line its writer stores. That ``last`` comes only after the end, that a bad end reaches
 the last beat and that every byte is sent exactly once are checked by the unit testbench's model, which compares
 every beat, its ``last`` and its ``bad`` with the stream it wrote, and not by an assertion, because inside the
 reader they are the same expressions that drive the outputs. Cover points in the reader mark the window path (``c_window_line``, ``c_window_first``,
 ``c_window_end``, ``c_window_end_bad``, ``c_window_rejoin``), each kind of fallback (``c_fallback_late_start``,
 ``c_fallback_full``, ``c_fallback_slow_egress``, ``c_fallback_stall``, ``c_fallback_behind``), the start
 threshold holding a first beat (``c_gate_hold``), a beat held because it could be the last
-(``c_hold_not_last``), an empty last beat after a window end (``c_end_empty``) and a stop while a line follows
-the window (``c_stop_on_window``). A fallback counts as full when the reader's output was moving, as slow egress
-when its output queue was full, and as a stall when ``rd_ready_i`` had been low for four cycles or more.
+(``c_hold_not_last``), an empty last beat after a window end (``c_end_empty``), a stop while a line follows
+the window (``c_stop_on_window``) and a corrected or uncorrectable error past the end of a stream that is not
+counted (``c_unchecked_corr``, ``c_unchecked_uncorr``). A fallback counts as full when the reader's output was
+moving, as slow egress when its output queue was full, and as a stall when ``rd_ready_i`` had been low for four
+cycles or more.
 
 Smoke test
 ----------

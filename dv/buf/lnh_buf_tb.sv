@@ -280,6 +280,7 @@ module lnh_buf_tb;
   bit detached_uncertain[NE];
   int detached_flip[NE];
   int detached_line[NE];
+  int detached_bit[NE];
   int pace_credit[NE];
   int stall_left[NE];
   int dry_events = 0;
@@ -371,6 +372,12 @@ module lnh_buf_tb;
 
   function automatic int lines_of(int bytes);
     return (bytes + LineBytes - 1) / LineBytes;
+  endfunction
+
+  // Codeword w of a line holds its bytes 8w to 8w+7 in RAM bits 72w to 72w+71, and a flip counts only in a
+  // codeword that holds a byte of the stream as stored.
+  function automatic bit flip_counts(int line, int bit_index, int len);
+    return line * LineBytes + 8 * (bit_index / 72) < len;
   endfunction
 
   // a byte may leave once its beat has been delivered, because the reader takes the open line from the
@@ -720,11 +727,13 @@ module lnh_buf_tb;
     int uncorr;
     int kind;
     int line;
+    int bit_index;
     corr = 0;
     uncorr = 0;
     kind = detached[e] ? detached_flip[e] : flip_applied[slot] ? plan[slot].flip : 0;
     line = detached[e] ? detached_line[e] : plan[slot].flip_line;
-    if (kind != 0 && line < lines_of(total)) begin
+    bit_index = detached[e] ? detached_bit[e] : plan[slot].flip_bit;
+    if (kind != 0 && flip_counts(line, bit_index, total)) begin
       if (kind == 1) corr = 1;
       else uncorr = 1;
     end
@@ -750,6 +759,7 @@ module lnh_buf_tb;
     detached_uncertain[e] = bad_uncertain[slot];
     detached_flip[e] = flip_applied[slot] ? plan[slot].flip : 0;
     detached_line[e] = plan[slot].flip_line;
+    detached_bit[e] = plan[slot].flip_bit;
     read_busy[slot] = 0;
   endfunction
 
@@ -787,7 +797,10 @@ module lnh_buf_tb;
                         detached_len[e]));
         break;
       end
-      if (detached_flip[e] == 2 && index / LineBytes == detached_line[e]) continue;
+      if (detached_flip[e] == 2 && index / LineBytes == detached_line[e] &&
+          flip_counts(detached_line[e], detached_bit[e], detached_len[e])) begin
+        continue;
+      end
       if (b.data[i] != detached_data[e][index]) begin
         error($sformatf("egress %0d byte %0d read %02h after its slot was freed, written %02h", e, index,
                         b.data[i], detached_data[e][index]));
@@ -801,7 +814,8 @@ module lnh_buf_tb;
     if (read_pos[e] != detached_len[e]) begin
       error($sformatf("egress %0d read %0d bytes of a freed slot of %0d", e, read_pos[e], detached_len[e]));
     end
-    expect_bad = detached_bad[e] || (detached_flip[e] == 2 && detached_line[e] < lines_of(read_pos[e]));
+    expect_bad = detached_bad[e] ||
+        (detached_flip[e] == 2 && flip_counts(detached_line[e], detached_bit[e], read_pos[e]));
     if (!detached_uncertain[e] && b.bad != expect_bad) begin
       error($sformatf("egress %0d last beat bad=%0d after its slot was freed, expected %0d", e, b.bad,
                       expect_bad));
@@ -838,7 +852,10 @@ module lnh_buf_tb;
                         slot, avail));
         break;
       end
-      if (plan[slot].flip == 2 && flip_applied[slot] && index / LineBytes == plan[slot].flip_line) continue;
+      if (plan[slot].flip == 2 && flip_applied[slot] && index / LineBytes == plan[slot].flip_line &&
+          flip_counts(plan[slot].flip_line, plan[slot].flip_bit, stored_len(slot))) begin
+        continue;
+      end
       if (b.data[i] != wdata[slot][index]) begin
         error($sformatf("egress %0d slot %0d byte %0d read %02h, written %02h", e, slot, index,
                         b.data[i], wdata[slot][index]));
@@ -859,7 +876,8 @@ module lnh_buf_tb;
                       stored_len(slot)));
     end
     expect_bad = plan[slot].bad_end || truncated[slot] || runaway[slot] || uncorr_done[slot] ||
-        (flip_applied[slot] && plan[slot].flip == 2 && plan[slot].flip_line < lines_of(total));
+        (flip_applied[slot] && plan[slot].flip == 2 &&
+         flip_counts(plan[slot].flip_line, plan[slot].flip_bit, total));
     if (!bad_uncertain[slot] && b.bad != expect_bad) begin
       error($sformatf("egress %0d slot %0d last beat bad=%0d, expected %0d", e, slot, b.bad, expect_bad));
     end
@@ -875,7 +893,8 @@ module lnh_buf_tb;
     cut = int'(cut_lines_i);
     if (cycle < bound_edge[slot] + 2) return;
     may_be_bad = plan[slot].bad_end && stream_ended[slot] || truncated[slot] || runaway[slot] ||
-        uncorr_done[slot] || bad_uncertain[slot] || (plan[slot].flip == 2 && flip_applied[slot]);
+        uncorr_done[slot] || bad_uncertain[slot] || (plan[slot].flip == 2 && flip_applied[slot] &&
+        flip_counts(plan[slot].flip_line, plan[slot].flip_bit, stored_len(slot)));
     if (st.bad && !may_be_bad && !free_late_reported[slot]) begin
       error($sformatf("slot %0d reports bad", slot));
       free_late_reported[slot] = 1;

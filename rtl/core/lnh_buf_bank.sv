@@ -225,7 +225,7 @@ module lnh_buf_bank
 
   always_ff @(posedge clk_i) begin
     if (raw_valid_q) begin
-      ret_q <= '{reader: raw_reader_q, corr: |single, uncorr: |double, data: fixed};
+      ret_q <= '{reader: raw_reader_q, corr: single, uncorr: double, data: fixed};
     end
   end
 

@@ -26,12 +26,12 @@ package lnh_buf_pkg;
     lnh_line_t       data;
   } lnh_buf_wline_t;
 
-  // pool read data on its way back to a reader
+  // pool read data on its way back to a reader, with the error flags of each codeword
   typedef struct packed {
-    logic [LNH_EP_W-1:0] reader;
-    logic                corr;
-    logic                uncorr;
-    lnh_line_t           data;
+    logic [LNH_EP_W-1:0]           reader;
+    logic [LNH_WORDS_PER_LINE-1:0] corr;
+    logic [LNH_WORDS_PER_LINE-1:0] uncorr;
+    lnh_line_t                     data;
   } lnh_buf_ret_t;
 
   // bank arbitration: the NE writers and NE readers each own a bank once in every 2·NE cycles

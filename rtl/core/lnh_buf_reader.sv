@@ -133,6 +133,7 @@ module lnh_buf_reader
   lnh_line_t [LINES-1:0] line_q;
   logic [LINES-1:0][FillWidth-1:0] fill_q;
   logic [LINES-1:0] from_win_q;
+  logic [LINES-1:0][LNH_WORDS_PER_LINE-1:0] held_q;
   logic [PtrWidth-1:0] alloc_ptr_q;
   logic [PtrWidth-1:0] read_ptr_q;
   logic [PtrWidth-1:0] second_ptr;
@@ -165,17 +166,19 @@ module lnh_buf_reader
   lnh_line_t ret_data;
   logic ret_corr;
   logic ret_uncorr;
+  logic [LNH_WORDS_PER_LINE-1:0] ret_word_corr;
+  logic [LNH_WORDS_PER_LINE-1:0] ret_word_uncorr;
 
   always_comb begin
-    ret_data   = '0;
-    ret_corr   = 1'b0;
-    ret_uncorr = 1'b0;
+    ret_data        = '0;
+    ret_word_corr   = '0;
+    ret_word_uncorr = '0;
     for (int b = 0; b < BANKS; b++) begin
       ret_hit[b] = ret_valid_i[b] && (ret_i[b].reader == LNH_EP_W'(ENDPOINT));
       if (ret_hit[b]) begin
-        ret_data   = ret_i[b].data;
-        ret_corr   = ret_i[b].corr;
-        ret_uncorr = ret_i[b].uncorr;
+        ret_data        = ret_i[b].data;
+        ret_word_corr   = ret_i[b].corr;
+        ret_word_uncorr = ret_i[b].uncorr;
       end
     end
   end
@@ -218,6 +221,26 @@ module lnh_buf_reader
   logic [PtrWidth-1:0] back_ptr;
 
   assign back_ptr = back_ptr_q[back_rd_q];
+
+  // codewords that hold bytes of the stream
+  // Errors in the codewords of the last line past the end are dropped, because those bytes are never sent.
+  // A line taken before the end is known is full.
+  logic [LNH_WORDS_PER_LINE-1:0] next_held;
+
+  always_comb begin
+    for (int w = 0; w < LNH_WORDS_PER_LINE; w++) begin
+      next_held[w] = !end_known || (end_len > {next_line_q, 2'(w), 3'd0});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_win || take_pool) begin
+      held_q[alloc_ptr_q] <= next_held;
+    end
+  end
+
+  assign ret_corr   = |(ret_word_corr & held_q[back_ptr]);
+  assign ret_uncorr = |(ret_word_uncorr & held_q[back_ptr]);
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < LINES; i++) begin
@@ -623,6 +646,27 @@ module lnh_buf_reader
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       emit && end_known |-> sent_q + LNH_LEN_W'(beat.count) <= end_len);
 
+  // only checked codewords are sent, and a pool line checks every codeword that holds bytes of the stream
+  function automatic logic [LNH_WORDS_PER_LINE-1:0] words_of(logic [LNH_LINE_IDX_W-1:0] line,
+                                                             logic [LNH_LEN_W-1:0] len);
+    for (int w = 0; w < LNH_WORDS_PER_LINE; w++) begin
+      words_of[w] = int'(line) * LNH_LINE_BYTES + 8 * w < int'(len);
+    end
+  endfunction
+
+  a_sent_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && !drained |-> held_q[read_ptr_q][word[2:1]]);
+  a_held_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_win || take_pool |-> next_held[0] && (next_held & (next_held + 1'b1)) == '0);
+  a_pool_held_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && !drained && end_known && !from_win_q[read_ptr_q] |->
+      held_q[read_ptr_q] == words_of(
+      entry_line_q[read_ptr_q], end_len
+  ));
+
   // the end: never a beat without last that completes the DPP, and the window's end equal to the slot's
   // once closed
   a_not_last_short :
@@ -691,6 +735,12 @@ module lnh_buf_reader
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit && beat.last && beat.count == '0 && end_q);
   c_stop_on_window :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stop && bound_q);
+
+  // an error past the end of the stream, dropped
+  c_unchecked_corr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) keep && (ret_word_corr & ~held_q[back_ptr]) != '0);
+  c_unchecked_uncorr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) keep && (ret_word_uncorr & ~held_q[back_ptr]) != '0);
 `endif
 
 endmodule
