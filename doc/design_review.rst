@@ -673,7 +673,7 @@ These cases were found by a Rumur model, a SymbiYosys proof or a run of ``make g
        flags, which are the OR over all four codewords, the bad flag of the DPP's last beat and the framer's
        choice between END and DPPABORT were X.
      - medium
-     - The writer starts every line from zeros. The reader still takes the error flags of a DPP from all four
-       codewords of its last line, so a double error in pool bytes past the end of a DPP marks a good DPP bad.
-       That is listed as a known issue in the README.
-     - ``make gls`` (``gls-xcheck``), on the netlist of the RTL before the withdrawal and the start hold
+     - The writer starts every line from zeros. The reader checks only the codewords of a DPP's last line that
+       hold bytes of the DPP, so an error in the bytes past its end is neither counted nor makes the DPP bad.
+     - ``make gls`` (``gls-xcheck``), on the netlist of the RTL before the withdrawal and the start hold, and
+       ``make test-buf_directed`` (errors past the end of every length class)

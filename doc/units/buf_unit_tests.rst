@@ -47,9 +47,11 @@ Checks
      - response exactly LNH_HS_LATENCY cycles after the handshake, in order, with the entry as it was before a
        write in the same cycle
    * - ECC
-     - a single flipped bit is corrected and counted once per read of the line at the reading egress, two flipped
-       bits in one word end the read bad, set the slot bad and pulse ``ecc_uncorr_o``, and the same holds for the
-       header store at the requester
+     - a single flipped bit in a codeword that holds bytes of the stream is corrected and counted once per read
+       of the line at the reading egress, and two flipped bits in such a codeword end the read bad, set the slot
+       bad and pulse ``ecc_uncorr_o``. One or two flipped bits in a codeword of the last line past the end of the
+       stream leave every byte as written, give no event and leave the read and the slot good. The same holds
+       for the header store at the requester. A flip lies in codeword ⌊b/72⌋ of its line for RAM bit b.
    * - handshakes
      - ``rd_o`` held while stalled, no ``rd_valid_o`` without a read, nothing valid or ready during reset
    * - contention
@@ -126,7 +128,8 @@ Tests
        egress stall ends at every cycle from 20 to 199 after byte 900, an egress slower than its ingress, reads that
        start after the writer has passed line 0 to 7 drained at 2.7 bytes per cycle, an abort while a read
        follows the window with a second whole read, an ingress that goes down while a reader follows its
-       window, ECC in pool and header store, a header store
+       window, ECC in pool and header store, one and two flipped bits in the codeword with the last byte and in
+       every codeword past the end of a DPP of each length modulo 32 (160 DPPs), a header store
        read meeting a write, every requester at once, a 1,064-byte stream into the next slot and past the last
        slot, Gen 2 contention, then reset in mid-traffic and a bind in the first cycle after reset
    * - ``make test-buf_random``
@@ -172,8 +175,10 @@ Measured with the targets above. All three pass on this revision. The small buil
      - 3,446, 6 cycles
      - 2,554, 6 cycles
 
-``buf_directed`` checks 24 early starts, every one at 2 cycles, 907 window waits, worst 6 cycles, and 53 first
-beats against the start threshold, worst 6 cycles after the threshold's beat. The bank wait is inferred from the ports as the
+``buf_directed`` checks 24 early starts, every one at 2 cycles, 913 window waits, worst 6 cycles, and 232 first
+beats against the start threshold, worst 6 cycles after the threshold's beat. On the reader as it was before it
+left out the codewords past the end, which checked all four codewords of the last line, ``buf_directed`` fails in
+the case past the end of a DPP, with the last beat and the slot bad after a double flip there. The bank wait is inferred from the ports as the
 first-beat latency under contention minus the idle latency, because the testbench does not look inside the
 unit. With mutant M031 of ``dv/mutants/mutants.tsv`` applied (a slot counts as live for the early start only
 while both of its descriptors are live), ``buf_directed`` fails, because a slot without a copy then gives its

@@ -2238,6 +2238,68 @@ module lnh_buf_tb;
     hs_flip[slot] = 0;
   endtask
 
+  // Every length class modulo 32 gets DPPs with one and two flipped bits in each codeword of its last line
+  // past the end, which must leave the DPP intact and good with no event, and in the codeword that holds its
+  // last byte, which must count and, with two bits, end the read bad.
+  task automatic case_ecc_tail();
+    plan_t p;
+    plan_t plans[$];
+    int corr_want[NE];
+    int uncorr_want[NE];
+    int len;
+    int last_line;
+    int end_word;
+    int k;
+    int reads_before;
+
+    check_ecc_counts("before ecc tail case");
+    for (int i = 0; i < NE; i++) begin
+      corr_seen[i] = 0;
+      uncorr_seen[i] = 0;
+      corr_min[i] = 0;
+      corr_max[i] = 0;
+      uncorr_min[i] = 0;
+      uncorr_max[i] = 0;
+      corr_want[i] = 0;
+      uncorr_want[i] = 0;
+    end
+    for (int tail = 0; tail < LineBytes; tail++) begin
+      len = LineBytes * (1 + (7 * tail) % 31) + tail;
+      last_line = lines_of(len) - 1;
+      end_word = (len - 1) % LineBytes / 8;
+      for (int w = 0; w < 4; w++) begin
+        if (w < end_word) continue;
+        for (int kind = 1; kind <= 2; kind++) begin
+          p = base_plan();
+          p.len = len;
+          p.flip = kind;
+          p.flip_line = last_line;
+          p.flip_bit = 72 * w + (kind == 1 ? (5 * tail + 11 * w) % 72 : (3 * tail + w) % 64);
+          p.rd_egress[0] = (plans.size() + tail) % NE;
+          p.rd_ready[0] = (tail % 2 == 0) ? 1000 : 400;
+          p.pace = (w % 2 == 0) ? 1000 : Gen2Pace;
+          if (w == end_word) begin
+            if (kind == 1) corr_want[p.rd_egress[0]]++;
+            else uncorr_want[p.rd_egress[0]]++;
+          end
+          plans.push_back(p);
+        end
+      end
+    end
+    reads_before = reads_done;
+    k = 0;
+    foreach (plans[i]) begin
+      plan_queue[slot_of(i % NE, k)].push_back(plans[i]);
+      if (i % NE == NE - 1) k++;
+    end
+    wait_idle("ecc past the end", 100000);
+    if (reads_done - reads_before != plans.size()) begin
+      error($sformatf("ecc past the end: %0d of %0d reads completed", reads_done - reads_before, plans.size()));
+    end
+    for (int e = 0; e < NE; e++) expect_ecc("ecc past the end", e, corr_want[e], uncorr_want[e]);
+    check_ecc_counts("ecc past the end");
+  endtask
+
   task automatic case_hs_collide();
     plan_t p;
     p = base_plan();
@@ -2430,6 +2492,7 @@ module lnh_buf_tb;
       case_late_start();
       case_window_stop();
       case_ecc();
+      case_ecc_tail();
       case_hs_collide();
       case_runaway();
       case_contention(6000);
