@@ -670,7 +670,7 @@ These cases were found by a Rumur model, a SymbiYosys proof or a run of ``make g
      - The flat netlist of the small hub, started from X in ``make gls-xcheck``, failed in cycle 704. The controller's
        pool writer keeps the line it assembles in a register without reset and wrote bytes 16 to 31 of the line
        of a 16-byte DPP to the pool as X. Two of the line's four SECDED codewords were X, so the reader's error
-       flags, which are the OR over all four codewords, the bad flag of the DPP's last beat and the framer's
+       flags, which were then the OR over all four codewords, the bad flag of the DPP's last beat and the framer's
        choice between END and DPPABORT were X.
      - medium
      - The writer starts every line from zeros. The reader checks only the codewords of a DPP's last line that

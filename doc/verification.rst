@@ -1216,7 +1216,7 @@ beside the build of ``gls-top_smoke``. ``make gls`` then passed all four checks 
 An earlier run, on the flat netlist of the RTL before the pool writer started every line from zeros, failed
 in cycle 704. The controller's writer (``u_buf.g_writer[5]``) keeps the line it assembles in ``line_q``, which
 has no reset, and wrote bytes 16 to 31 of the line of a 16-byte DPP to the pool as X. Two of the line's four
-SECDED codewords and their check bits were X, so the reader's ``corr`` and ``uncorr`` flags, which are the OR
+SECDED codewords and their check bits were X, so the reader's ``corr`` and ``uncorr`` flags, which were the OR
 over all four codewords, were X, and with them the bad flag of the DPP's last beat and the framer's choice
 between END and DPPABORT. The writer now starts every line from zeros, and the run above shows no X there.
 Since that run the reader also leaves out the codewords of a DPP's last line that hold none of its bytes
@@ -2113,7 +2113,9 @@ Not covered
 
 * At the top level, ECC errors are injected only into the pool banks and the header store. Which port counts
   ``ECC_CORR`` for a corrected word is not checked, only that one does. The double-bit cases run with the hub
-  otherwise idle. The replay buffer of ``lnh_tx_replay`` is tested only in its unit testbench
+  otherwise idle. top_ecc flips bits of the first codeword of each line only, so an error past the end of a
+  DPP, which must not count, is tested only in ``make test-buf_directed``. The replay buffer of
+  ``lnh_tx_replay`` is tested only in its unit testbench
   (``make test-tx_replay_ecc``, see Replay buffer errors), which fails because the buffer has no check bits.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.
