@@ -710,12 +710,25 @@ registers, on the RTL before the pool writer's window).
      - 919.2
      - 1,131.1
      - 1,244.4
+   * - ``make synth-unit UNIT=lnh_buf_reader``
+     - 7,281
+     - 1,019
+     - 965.6
+     - 1,158.5
+     - 1,405.2
 
 A run of ``lnh_port`` is flat, because only hub runs keep units as modules. The netlist of the upstream
 configuration holds the slot time stamps of ``g_stamp``, and that of the downstream configuration does not. The
 worst setup path of both is a port path, from ``link_i`` to ``evt_o`` (8 cells) upstream and to ``itp_ready_o``
 (10 cells) downstream. The worst internal path at WC runs in the scheduler from ``inflight_q`` to ``hs_req_o``
 (15 cells) upstream and in the deframer from ``buf_q`` to ``ev_count_q`` (18 cells) downstream.
+
+The run of ``lnh_buf_reader`` is on the present RTL, in which the reader checks only the codewords that hold
+bytes of the DPP. The same target on the RTL just before that change gave 7,277 cells, 1,007 registers and
+1,056.6 ps (WC), 1,199.9 ps (BC) and 1,436.8 ps (WC internal). In both runs the worst setup path is the port
+path from ``rd_req_valid_i`` to ``start_o``, which the change does not touch (5 cells before, 6 after), and the
+worst internal path starts at ``end_q``. The twelve added registers are the codeword flags of the three line
+buffers.
 
 Layout
 ------
@@ -1016,7 +1029,10 @@ four found no hold violation.
 
 ``lnh_rx_ack``, ``lnh_sched`` and ``lnh_buf_slots`` were laid out again on the present RTL, with the start hold
 and the ``begun`` field of the slot status, ``lnh_buf_reader`` with that field at its slot status input, and
-``lnh_lpm`` with its timers started from the wire and the unit rule of Constraints.
+``lnh_lpm`` with its timers started from the wire and the unit rule of Constraints. The layouts of
+``lnh_buf_reader`` and ``lnh_buf_bank`` predate the reader's check of only the codewords that hold bytes of the
+DPP, which adds twelve registers to the reader and widens the bank's error flags to one per codeword. Neither
+has been laid out again since.
 
 ``lnh_port`` was laid out as a downstream port (``PORT_CONFIG=downstream``, port 1) on the present RTL. It
 contains every link unit of the port with its scheduler and is the largest block laid out here, 29,657 cells in
