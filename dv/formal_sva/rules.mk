@@ -4,6 +4,7 @@ FORMAL_SVA_DIR := $(BUILD_DIR)/formal_sva
 RX_ACK_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv formal/lnh_rx_ack_sva.sv \
 	formal/lnh_rx_ack_fv.sv dv/formal_sva/lnh_rx_ack_sva_tb.sv
 TX_REPLAY_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv \
+	$(RTL_DIR)/common/lnh_secded_pkg.sv $(RTL_DIR)/common/lnh_secded_enc.sv $(RTL_DIR)/common/lnh_secded_dec.sv \
 	$(RTL_DIR)/link/lnh_tx_replay.sv formal/lnh_tx_replay_fv_pkg.sv formal/lnh_tx_replay_ref.sv \
 	formal/lnh_tx_replay_sva.sv formal/lnh_tx_replay_fv.sv dv/formal_sva/lnh_tx_replay_sva_tb.sv
 

@@ -133,6 +133,7 @@ module lnh_hubctl_tb
       .link_i         (link),
       .retrain_o      (retrain),
       .port_evt_i     (port_evt),
+      .ecc_second_i   ('0),
       .hs_drop_i      (hs_drop),
       .misroute_i     (misroute),
       .itp_drop_i     (itp_drop),

@@ -15,6 +15,7 @@ module lnh_hubctl
     input  lnh_link_status_t [        NP-1:0]            link_i,
     output logic             [        NP-1:0]            retrain_o,
     input  lnh_port_evt_t    [        NP-1:0]            port_evt_i,
+    input  logic             [        NP-1:0][1:0]       ecc_second_i,
     input  logic             [        NP-1:0]            hs_drop_i,
     input  logic                                         misroute_i,
     input  logic                                         itp_drop_i,
@@ -58,6 +59,8 @@ module lnh_hubctl
   localparam int unsigned AddrW = LNH_APB_ADDR_W;
   localparam int unsigned CntW = 16;
   localparam int unsigned PortCnts = 16;
+  localparam int unsigned CntEccCorr = 9;
+  localparam int unsigned CntEccUncorr = 10;
   localparam int unsigned GlobalCnts = 3;
   localparam int unsigned IrqW = 7;
 
@@ -449,6 +452,7 @@ module lnh_hubctl
 
   for (genvar p = 0; p < NP; p++) begin : g_port
     logic [PortCnts-1:0] events;
+    logic [PortCnts-1:0] seconds;
 
     assign events = {
       port_evt_i[p].lpm_reject,
@@ -469,14 +473,21 @@ module lnh_hubctl
       port_evt_i[p].hdr_err
     };
 
+    // the pool and the tx header buffer can report an ecc event of the port in the same cycle
+    always_comb begin
+      seconds = '0;
+      seconds[CntEccCorr] = ecc_second_i[p][0];
+      seconds[CntEccUncorr] = ecc_second_i[p][1];
+    end
+
     for (genvar k = 0; k < PortCnts; k++) begin : g_cnt
       lnh_hubctl_counter #(
           .WIDTH(CntW),
-          .INC_W(1)
+          .INC_W(2)
       ) u_cnt (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .inc_i  (events[k]),
+          .inc_i  (2'(events[k]) + 2'(seconds[k])),
           .clear_i(reading && cnt_hit && int'(cnt_port) == p && int'(cnt_index) == k),
           .value_o(port_value[p][k])
       );

@@ -35,7 +35,9 @@ module lnh_tx_replay
     output logic                                  idle_o,
     output logic                                  local_ack_o,
     input  lnh_corr_wr_t                          corr_wr_i,
-    input  logic                                  corr_wr_valid_i
+    input  logic                                  corr_wr_valid_i,
+    output logic                                  ecc_corr_o,
+    output logic                                  ecc_uncorr_o
 );
 
   localparam int unsigned Depth = 8;
@@ -61,6 +63,8 @@ module lnh_tx_replay
   } entry_t;
 
   localparam int unsigned EntryW = $bits(entry_t);
+  localparam int unsigned EntryCodeW = EntryW + lnh_secded_pkg::check_count(EntryW);
+  localparam int unsigned CorrCodeW = LNH_CORR_W + lnh_secded_pkg::check_count(LNH_CORR_W);
 
   // the formal harness names these codes
   typedef enum logic [2:0] {
@@ -124,7 +128,7 @@ module lnh_tx_replay
   logic [Depth-1:0] local_q;
   logic [Depth-1:0] itp_q;
   logic [Depth-1:0] corr_fixed_q;
-  logic [LNH_CORR_W-1:0] corr_q[Depth];
+  logic [CorrCodeW-1:0] corr_q[Depth];
 
   logic [IndexW-1:0] oldest_index;
   logic [IndexW-1:0] cursor_index;
@@ -228,12 +232,17 @@ module lnh_tx_replay
   logic [LNH_SLOT_W-1:0] rd_slot_q;
   logic rd_fixed_q;
   logic [LNH_CORR_W-1:0] rd_corr_q;
+  logic [CorrCodeW-1:0] rd_corr_code_q;
   logic [IndexW-1:0] rd_index_q;
   logic [IndexW-1:0] hdr_index_q;
   entry_t rd_entry;
   logic hdr_valid_q;
   lnh_tx_hdr_t hdr_q;
   logic hdr_take;
+  logic ecc_stop_q;
+  logic ecc_stop_d;
+  logic read_single;
+  logic read_double;
 
   assign need_credit = (cursor_q == paid_q) && (paid_q != write_q);
   assign cursor_class = class_q[cursor_index];
@@ -241,7 +250,7 @@ module lnh_tx_replay
   // offered on hdr_o.
   assign read_hold = lc_lbad_q || (rx_lc_valid_i && (rx_kind == LNH_LC_K_LBAD));
   assign read_issue = ((state_q == StateNormal) || (state_q == StateReplay)) && in_u0 && !read_hold &&
-      act_enable && (cursor_q != write_q) && !rd_pending_q && !hdr_valid_q &&
+      act_enable && (cursor_q != write_q) && !rd_pending_q && !hdr_valid_q && !ecc_stop_q &&
       (!need_credit || (credit_q[cursor_class] != '0));
   assign read_resend = (cursor_offset < end_offset);
   assign hdr_take = hdr_valid_q && hdr_ready_i;
@@ -424,7 +433,7 @@ module lnh_tx_replay
 
   assign used_d = write_d - oldest_d;
   assign accept_open = (state_d == StateNormal) && in_u0 && !link_reset_i && !u0_entry_i &&
-      (used_d < capacity);
+      !ecc_stop_d && (used_d < capacity);
   assign ready_d[0] = accept_open && (credit_d[0] != '0);
   assign ready_d[1] = gen2 ? (accept_open && (credit_d[1] != '0)) : ready_d[0];
 
@@ -445,17 +454,41 @@ module lnh_tx_replay
 
   // header buffer
 
+  entry_t wr_entry;
+  logic [EntryCodeW-1:0] wr_code;
+  logic [EntryCodeW-1:0] rd_code;
+  logic entry_single;
+  logic entry_double;
+
+  assign wr_entry = entry_t'{entry: pkt_i.entry, seq: next_seq_q, itp: pkt_i.itp, stamp: pkt_i.stamp};
+
+  lnh_secded_enc #(
+      .DATA_WIDTH(EntryW)
+  ) u_entry_enc (
+      .data_i(wr_entry),
+      .code_o(wr_code)
+  );
+
   lnh_ram_1r1w #(
-      .WIDTH(EntryW),
+      .WIDTH(EntryCodeW),
       .DEPTH(Depth)
   ) u_buffer (
       .clk_i  (clk_i),
       .we_i   (accept),
       .waddr_i(write_index),
-      .wdata_i(entry_t'{entry: pkt_i.entry, seq: next_seq_q, itp: pkt_i.itp, stamp: pkt_i.stamp}),
+      .wdata_i(wr_code),
       .re_i   (read_issue),
       .raddr_i(cursor_index),
-      .rdata_o(rd_entry)
+      .rdata_o(rd_code)
+  );
+
+  lnh_secded_dec #(
+      .DATA_WIDTH(EntryW)
+  ) u_entry_dec (
+      .code_i  (rd_code),
+      .data_o  (rd_entry),
+      .single_o(entry_single),
+      .double_o(entry_double)
   );
 
   always_ff @(posedge clk_i) begin
@@ -481,6 +514,14 @@ module lnh_tx_replay
   seq_t corr_offset;
   logic [IndexW-1:0] corr_index;
   logic corr_hit;
+  logic [CorrCodeW-1:0] corr_code;
+
+  lnh_secded_enc #(
+      .DATA_WIDTH(LNH_CORR_W)
+  ) u_corr_enc (
+      .data_i(corr_wr_i.corr),
+      .code_o(corr_code)
+  );
 
   assign corr_offset = (corr_wr_i.seq - oldest_seq_q) & seq_mask;
   assign corr_index = oldest_index + IndexW'(corr_offset);
@@ -502,7 +543,7 @@ module lnh_tx_replay
 
   always_ff @(posedge clk_i) begin
     if (corr_hit) begin
-      corr_q[corr_index] <= corr_wr_i.corr;
+      corr_q[corr_index] <= corr_code;
     end
   end
 
@@ -513,6 +554,17 @@ module lnh_tx_replay
   logic rd_hit;
   logic hdr_fixed;
   logic [LNH_CORR_W-1:0] hdr_corr;
+  logic corr_single;
+  logic corr_double;
+
+  lnh_secded_dec #(
+      .DATA_WIDTH(LNH_CORR_W)
+  ) u_corr_dec (
+      .code_i  (rd_corr_code_q),
+      .data_o  (rd_corr_q),
+      .single_o(corr_single),
+      .double_o(corr_double)
+  );
 
   assign rd_hit = corr_hit && (corr_index == rd_index_q);
   assign hdr_fixed = rd_fixed_q || rd_hit;
@@ -542,15 +594,15 @@ module lnh_tx_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_pending_q <= 1'b0;
-      rd_resend_q  <= 1'b0;
-      rd_slot_q    <= '0;
-      rd_fixed_q   <= 1'b0;
-      rd_corr_q    <= '0;
-      rd_index_q   <= '0;
-      hdr_index_q  <= '0;
-      hdr_valid_q  <= 1'b0;
-      hdr_q        <= '0;
+      rd_pending_q   <= 1'b0;
+      rd_resend_q    <= 1'b0;
+      rd_slot_q      <= '0;
+      rd_fixed_q     <= 1'b0;
+      rd_corr_code_q <= '0;
+      rd_index_q     <= '0;
+      hdr_index_q    <= '0;
+      hdr_valid_q    <= 1'b0;
+      hdr_q          <= '0;
     end else begin
       rd_pending_q <= read_issue && !flush;
       // A resend can be read out while the first transmission of the same itp copy is still waiting for
@@ -561,13 +613,13 @@ module lnh_tx_replay
         rd_index_q  <= cursor_index;
         if (corr_hit && (corr_index == cursor_index)) begin
           rd_fixed_q <= 1'b1;
-          rd_corr_q  <= corr_wr_i.corr;
+          rd_corr_code_q <= corr_code;
         end else begin
           rd_fixed_q <= corr_fixed_q[cursor_index];
-          rd_corr_q  <= corr_q[cursor_index];
+          rd_corr_code_q <= corr_q[cursor_index];
         end
       end
-      hdr_valid_q <= hdr_valid_d;
+      hdr_valid_q <= hdr_valid_d && !read_double;
       if (rd_pending_q) begin
         hdr_q       <= hdr_next;
         hdr_index_q <= rd_index_q;
@@ -580,6 +632,34 @@ module lnh_tx_replay
 
   assign hdr_o = hdr_q;
   assign hdr_valid_o = hdr_valid_q;
+
+  // An uncorrectable word or Correction withholds its header and stops all reads until the link resets,
+  // because the port then takes the link down. A stored Correction is checked only when it replaces the
+  // field, since the slot is not written until an ITP copy gets one.
+
+  logic corr_checked;
+  logic ecc_corr_q;
+  logic ecc_uncorr_q;
+
+  assign corr_checked = rd_fixed_q && !rd_hit;
+  assign read_single  = rd_pending_q && !link_reset_i && (entry_single || (corr_checked && corr_single));
+  assign read_double  = rd_pending_q && !link_reset_i && (entry_double || (corr_checked && corr_double));
+  assign ecc_stop_d   = !link_reset_i && (ecc_stop_q || read_double);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_stop_q   <= 1'b0;
+      ecc_corr_q   <= 1'b0;
+      ecc_uncorr_q <= 1'b0;
+    end else begin
+      ecc_stop_q   <= ecc_stop_d;
+      ecc_corr_q   <= read_single && !read_double;
+      ecc_uncorr_q <= read_double;
+    end
+  end
+
+  assign ecc_corr_o   = ecc_corr_q;
+  assign ecc_uncorr_o = ecc_uncorr_q;
 
   // lrty
 
@@ -859,6 +939,19 @@ module lnh_tx_replay
   a_first_not_resend :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hdr_take && !hdr_o.resend |-> state_q != StateAdvWait && state_q != StateAdvDrop);
+
+  // ecc
+  a_ecc_flags_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ecc_corr_o && ecc_uncorr_o));
+  a_ecc_uncorr_stops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_uncorr_o |-> ecc_stop_q);
+  a_ecc_stop_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ecc_stop_q |-> !read_issue && !rd_pending_q && !hdr_valid_o);
+  a_ecc_stop_until_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_stop_q && !link_reset_i |=> ecc_stop_q);
+  a_ecc_stop_no_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_stop_q |-> !pkt_ready_o);
 `endif
 
 endmodule

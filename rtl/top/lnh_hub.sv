@@ -42,6 +42,7 @@ module lnh_hub
   logic           [       NP-1:0]                 retrain;
   lnh_port_evt_t  [       NP-1:0]                 port_evt;
   lnh_port_evt_t  [       NP-1:0]                 unit_evt;
+  logic           [       NP-1:0][           1:0] ecc_second;
   logic           [       NP-1:0]                 hs_drop;
   logic                                           misroute;
   logic                                           itp_drop;
@@ -168,6 +169,7 @@ module lnh_hub
       .link_i         (link_i),
       .retrain_o      (retrain),
       .port_evt_i     (port_evt),
+      .ecc_second_i   (ecc_second),
       .hs_drop_i      (hs_drop),
       .misroute_i     (misroute),
       .itp_drop_i     (itp_drop),
@@ -350,14 +352,16 @@ module lnh_hub
         .ret_ready_i      (ret_ready[p])
     );
 
-    // pool ecc events are counted against the egress port that read the line
+    // pool ecc events are counted against the egress port that read the line, beside the port's own
     always_comb begin
       port_evt[p] = unit_evt[p];
-      port_evt[p].ecc_corr = ecc_corr[p];
-      port_evt[p].ecc_uncorr = ecc_uncorr[p];
+      port_evt[p].ecc_corr = ecc_corr[p] || unit_evt[p].ecc_corr;
+      port_evt[p].ecc_uncorr = ecc_uncorr[p] || unit_evt[p].ecc_uncorr;
       port_evt[p].itp_miss = itp_miss[p];
       port_evt[p].uncfg_drop = uncfg_drop[p];
     end
+
+    assign ecc_second[p] = {ecc_uncorr[p] && unit_evt[p].ecc_uncorr, ecc_corr[p] && unit_evt[p].ecc_corr};
   end
 
 `ifndef LNH_NO_SVA

@@ -299,6 +299,9 @@ module lnh_port
       .ret_ready_i    (ret_ready_i)
   );
 
+  logic tx_ecc_corr;
+  logic tx_ecc_uncorr;
+
   lnh_tx_replay #(
       .PORT(PORT)
   ) u_tx_replay (
@@ -331,7 +334,9 @@ module lnh_port
       .idle_o         (tx_idle),
       .local_ack_o    (local_ack),
       .corr_wr_i      (corr_wr),
-      .corr_wr_valid_i(corr_wr_valid)
+      .corr_wr_valid_i(corr_wr_valid),
+      .ecc_corr_o     (tx_ecc_corr),
+      .ecc_uncorr_o   (tx_ecc_uncorr)
   );
 
   // a tp, dph or itp taken by the router
@@ -540,6 +545,8 @@ module lnh_port
       wake_q <= 1'b0;
     end else begin
       if (link_i.state == LNH_LS_DOWN) retrain_hold_q <= 1'b0;
+      // the partner may hold headers sent after the one lost, so the link goes down as after a core reset
+      if (tx_ecc_uncorr) retrain_hold_q <= 1'b1;
 
       if (link_reset || link_i.state == LNH_LS_RECOVERY) recovery_q <= 1'b0;
       else if ((rx_recovery || tx_recovery || lpm_recovery) && in_u0) recovery_q <= 1'b1;
@@ -562,8 +569,8 @@ module lnh_port
   assign evt_o.recovery = (rx_recovery || tx_recovery || lpm_recovery) && in_u0 && !recovery_q;
   assign evt_o.lcmd_drop = lcmd_drop;
   assign evt_o.dpp_bad = dpp_bad;
-  assign evt_o.ecc_corr = 1'b0;
-  assign evt_o.ecc_uncorr = 1'b0;
+  assign evt_o.ecc_corr = tx_ecc_corr;
+  assign evt_o.ecc_uncorr = tx_ecc_uncorr;
   assign evt_o.itp_miss = 1'b0;
   assign evt_o.uncfg_drop = 1'b0;
 
