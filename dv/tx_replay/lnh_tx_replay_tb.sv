@@ -97,6 +97,8 @@ module lnh_tx_replay_tb;
   logic local_ack_o;
   lnh_corr_wr_t corr_wr_i = '0;
   logic corr_wr_valid_i = 1'b0;
+  logic ecc_corr_o;
+  logic ecc_uncorr_o;
 
   always #1 clk_i = ~clk_i;
 
@@ -132,7 +134,9 @@ module lnh_tx_replay_tb;
       .idle_o         (idle_o),
       .local_ack_o    (local_ack_o),
       .corr_wr_i      (corr_wr_i),
-      .corr_wr_valid_i(corr_wr_valid_i)
+      .corr_wr_valid_i(corr_wr_valid_i),
+      .ecc_corr_o     (ecc_corr_o),
+      .ecc_uncorr_o   (ecc_uncorr_o)
   );
 
   // test control
@@ -227,7 +231,6 @@ module lnh_tx_replay_tb;
   int m_replay_left;
   int m_lbad_in_replay;
   int m_next_taken;
-  bit m_loose = 1'b0;
   int m_changed = 0;
   longint m_last_rty = -100;
   int m_replay_slack;
@@ -241,6 +244,11 @@ module lnh_tx_replay_tb;
   longint m_lc_error_cycle = -100;
   int m_withdrawn[$];
   longint m_local_ack_cycle = -100;
+  int m_corr_pulses;
+  int m_uncorr_pulses;
+  bit ecc_window = 1'b0;
+  bit ecc_flipped = 1'b0;
+  int ecc_after_flip = 0;
 
   function automatic int credit_class(lnh_hentry_t entry);
     return m_gen2 ? int'(entry.cls) : 0;
@@ -366,19 +374,18 @@ module lnh_tx_replay_tb;
       m_changed++;
     end
 
-    // with a double error in the buffer the content that leaves is not specified, only the order and releases
-    if (hdr.hdr[2:0] != words && !m_loose) fail($sformatf("header words differ for seq %0d", item.seq));
-    if ((hdr.itp != item.itp || hdr.stamp != item.stamp) && !m_loose)
+    if (hdr.hdr[2:0] != words) fail($sformatf("header words differ for seq %0d", item.seq));
+    if ((hdr.itp != item.itp || hdr.stamp != item.stamp))
       fail($sformatf("itp flag or stamp not carried for seq %0d", item.seq));
     if (hdr.corr_fixed != item.fixed)
       fail($sformatf(
            "corr_fixed %0b, expected %0b for seq %0d", hdr.corr_fixed, item.fixed, item.seq));
     if (item.fixed) m_fixed_resends++;
     else if (item.itp) m_itp_first++;
-    if (int'(lcw[3:0]) != item.seq && !m_loose)
+    if (int'(lcw[3:0]) != item.seq)
       fail($sformatf(
            "sequence number %0d, expected %0d (index %0d)", lcw[3:0], item.seq, m_next_index));
-    if (lcw[9] != dl && !m_loose || hdr.resend != item.marked)
+    if (lcw[9] != dl || hdr.resend != item.marked)
       fail($sformatf(
            "seq %0d DL %0b resend %0b, expected %0b %0b",
            item.seq,
@@ -387,10 +394,10 @@ module lnh_tx_replay_tb;
            dl,
            item.marked
            ));
-    if ((lcw[10] != item.entry.df || lcw[8:6] != item.entry.depth) && !m_loose) fail("DF or depth not carried");
-    if ((hdr.has_dpp != item.entry.has_dpp || hdr.dph_start != dph_start) && !m_loose)
+    if ((lcw[10] != item.entry.df || lcw[8:6] != item.entry.depth)) fail("DF or depth not carried");
+    if ((hdr.has_dpp != item.entry.has_dpp || hdr.dph_start != dph_start))
       fail("has_dpp or dph_start wrong");
-    if (dph_start && hdr.len != item.entry.len && !m_loose) fail("replica length wrong");
+    if (dph_start && hdr.len != item.entry.len) fail("replica length wrong");
     if (int'(hdr.slot) != item.desc / 2) fail("slot is not the descriptor over two");
     if (item.needs_credit) begin
       c = credit_class(item.entry);
@@ -744,7 +751,7 @@ module lnh_tx_replay_tb;
       sent = item.hdr.hdr[2:0];
       if (expect_pkt.itp)
         sent[1][LNH_CORR_LSB+:LNH_CORR_W] = expect_pkt.entry.hdr[1][LNH_CORR_LSB+:LNH_CORR_W];
-      if (sent != expect_pkt.entry.hdr && !m_loose)
+      if (sent != expect_pkt.entry.hdr)
         fail($sformatf("header seq %0d delivered out of order", seq));
     end
     c = m_gen2 ? int'(expect_pkt.entry.cls) : 0;
@@ -853,7 +860,8 @@ module lnh_tx_replay_tb;
     if (!rst_ni) begin
       if (rst_last && cycle - m_last_rty <= 2) m_replay_slack++;
       model_reset();
-      if (!rst_last && (hdr_valid_o || rty_valid_o || release_valid_o || recovery_o || replay_o))
+      if (!rst_last && (hdr_valid_o || rty_valid_o || release_valid_o || recovery_o || replay_o || ecc_corr_o ||
+                        ecc_uncorr_o))
         fail("output valid during reset");
     end else begin
       // an LBAD withdraws the offered header, which has not started
@@ -905,7 +913,12 @@ module lnh_tx_replay_tb;
       if (hdr_valid_o && hdr_ready_i) begin
         model_hdr(hdr_o);
         took_hdr = 1'b1;
+        ecc_after_flip++;
       end
+      if (ecc_corr_o) m_corr_pulses++;
+      if (ecc_uncorr_o) m_uncorr_pulses++;
+      if ((ecc_corr_o || ecc_uncorr_o) && !ecc_window)
+        fail($sformatf("ecc_corr_o %0b ecc_uncorr_o %0b with no flipped word in the buffer", ecc_corr_o, ecc_uncorr_o));
       if (rty_valid_o && rty_ready_i) model_rty();
       if (hdr_start_i) model_start();
       if (corr_wr_valid_i) model_corr(corr_wr_i);
@@ -1888,44 +1901,90 @@ module lnh_tx_replay_tb;
   endtask
 
   // The buffer is reached through the RAM model, and every word is flipped because the ports do not tell
-  // which word holds which entry. The header read into the output register before the flip leaves clean.
+  // which word holds which entry. A header read into the output register before the flip leaves clean.
   int buffer_ram = -1;
 
   // +ecc_dry runs the same rounds without a flip, to show that every error comes from the flips
   task automatic buffer_flip(int bits[$]);
-    if ($test$plusargs("ecc_dry")) return;
-    for (int a = 0; a < 8; a++) begin
-      foreach (bits[b]) lnh_tx_replay_tb_ram::flips.push_back('{buffer_ram, a, bits[b]});
+    ecc_flipped = !$test$plusargs("ecc_dry");
+    ecc_window  = 1'b1;
+    if (ecc_flipped) begin
+      for (int a = 0; a < lnh_tx_replay_tb_ram::depths[buffer_ram]; a++) begin
+        foreach (bits[b]) lnh_tx_replay_tb_ram::flips.push_back('{buffer_ram, a, bits[b]});
+      end
     end
     step(2);
+    ecc_after_flip = 0;
   endtask
 
-  task automatic case_buffer_error(int bits[$], bit double_error);
+  // Every round buffers four headers taken before the flip. With resend set they are all sent and held
+  // unacknowledged, the first one refused by the partner without an LBAD, and a hand-made LBAD after the flip
+  // makes the unit read every word again.
+  task automatic case_buffer_error(int bits[$], bit double_error, bit resend);
     int changed_before;
-    int delivered_before;
+    int corr_before;
+    int uncorr_before;
     int errors_before;
     int released_before;
+    int handouts_before;
     int buffered;
+    int read_before;
+    int expect_corr;
+    int expect_sent;
     string what;
-    what = $sformatf("%s error at bit %0d", double_error ? "double" : "single", bits[0]);
+
+    what = double_error ? "double" : "single";
+    what = $sformatf("%s error at bit %0d", what, bits[0]);
+    if (resend) what = {what, " on resend"};
     changed_before = m_changed;
-    delivered_before = p_delivered;
     errors_before = errors;
     hdr_hold = 1'b1;
+    if (resend) begin
+      handouts_before = m_handouts;
+      p_manual = 1'b1;
+      p_corrupt_next = 1'b1;
+      hdr_hold = 1'b0;
+    end
     offer_headers(4);
+    if (resend) begin
+      wait_handouts(handouts_before + 4, 2000);
+      while (wire_q.size() != 0) step();
+      hdr_hold = 1'b1;
+    end
     step(20);
     buffered = m_buf.size();
     $assertoff(0, dut);
     buffer_flip(bits);
-    m_loose = double_error;
+
+    // the header in the output register was read before the flip
+    read_before = int'(hdr_valid_o);
+    corr_before = m_corr_pulses;
+    uncorr_before = m_uncorr_pulses;
     hdr_hold = 1'b0;
-    step(3000);
-    $display("ecc: %s, %0d headers buffered, %0d sent with changed content, %0d accepted by the partner, %0d still buffered",
-             what, buffered, m_changed - changed_before, p_delivered - delivered_before, m_buf.size());
-    if (!double_error) begin
-      expect_true(m_changed == changed_before, {what, ": every header leaves as it was taken"});
-      expect_true(m_buf.size() == 0, {what, ": every header acknowledged"});
+    if (resend) begin
+      p_manual = 1'b0;
+      partner_send(LC_LBAD);
     end
+    step(3000);
+
+    $display("ecc: %s, %0d buffered, %0d sent after the flip, %0d with changed content, %0d still buffered, ecc_corr_o %0d, ecc_uncorr_o %0d",
+             what, buffered, ecc_after_flip, m_changed - changed_before, m_buf.size(), m_corr_pulses - corr_before,
+             m_uncorr_pulses - uncorr_before);
+    expect_true(m_changed == changed_before, {what, ": every header sent leaves as it was taken"});
+    if (!double_error || !ecc_flipped) begin
+      expect_sent = buffered;
+      expect_corr = ecc_flipped ? buffered - read_before : 0;
+      expect_true(m_buf.size() == 0, {what, ": every header acknowledged"});
+      expect_true(m_uncorr_pulses == uncorr_before, {what, ": no ecc_uncorr_o"});
+    end else begin
+      expect_sent = read_before;
+      expect_corr = 0;
+      expect_true(m_uncorr_pulses == uncorr_before + 1, {what, ": one ecc_uncorr_o pulse"});
+    end
+    expect_true(ecc_after_flip == expect_sent,
+                $sformatf("%s: %0d headers sent after the flip, expected %0d", what, ecc_after_flip, expect_sent));
+    expect_true(m_corr_pulses == corr_before + expect_corr,
+                $sformatf("%s: %0d ecc_corr_o pulses, expected %0d", what, m_corr_pulses - corr_before, expect_corr));
 
     // a link reset releases every descriptor still buffered, whatever the content of its word
     released_before = m_released;
@@ -1933,8 +1992,8 @@ module lnh_tx_replay_tb;
     foreach (m_buf[i]) if (!m_buf[i].local_hdr) buffered++;
     link_down();
     step(30);
+    ecc_window = 1'b0;
     expect_true(m_released == released_before + buffered, {what, ": the link reset releases every descriptor"});
-    m_loose = 1'b0;
     p_deliver.delete();
     link_up(LNH_GEN2);
     $asserton(0, dut);
@@ -1951,18 +2010,22 @@ module lnh_tx_replay_tb;
     foreach (lnh_tx_replay_tb_ram::paths[i]) begin
       $display("ecc: RAM %s, %0d words of %0d bits", lnh_tx_replay_tb_ram::paths[i], lnh_tx_replay_tb_ram::depths[i],
                lnh_tx_replay_tb_ram::widths[i]);
-      if (lnh_tx_replay_tb_ram::depths[i] == 8) begin
-        if (buffer_ram >= 0) fail("ecc: more than one eight-word RAM in the unit");
-        buffer_ram = i;
-      end
+      if (lnh_tx_replay_tb_ram::paths[i] == "lnh_tx_replay_tb.dut.u_buffer.u_tb_door") buffer_ram = i;
     end
     if (buffer_ram < 0) begin
-      fail("ecc: no eight-word RAM found in the unit");
+      fail("ecc: no RAM named u_buffer in the unit");
       return;
     end
     width = lnh_tx_replay_tb_ram::widths[buffer_ram];
-    for (int b = 2; b < width; b += 24) case_buffer_error('{b}, 1'b0);
-    for (int b = 2; b + 2 < width; b += 58) case_buffer_error('{b, b + 2}, 1'b1);
+
+    // a single flip anywhere in the word, check bits included, is one error in one codeword
+    for (int b = 2; b < width; b += 24) case_buffer_error('{b}, 1'b0, 1'b0);
+    if ((width - 3) % 24 != 0) case_buffer_error('{width - 1}, 1'b0, 1'b0);
+    case_buffer_error('{4}, 1'b0, 1'b1);
+
+    // bits 2 and 4 are the only pair known to share a codeword
+    case_buffer_error('{2, 4}, 1'b1, 1'b0);
+    case_buffer_error('{2, 4}, 1'b1, 1'b1);
   endtask
 
   task automatic run_random();
