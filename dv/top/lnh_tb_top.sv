@@ -700,6 +700,7 @@ module lnh_tb_top;
   end
 
   `include "lnh_tb_tests_pm.svh"
+  `include "lnh_tb_tests_txecc.svh"
 
   initial begin
     void'($value$plusargs("name=%s", name));
