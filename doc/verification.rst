@@ -593,6 +593,17 @@ table in the design review document.
        host's retry completes. A double-bit error in the TP drops it, counts ``HS_DROP`` 1 and ``ECC_UNCORR`` 1 of
        port 1 and sets the interrupt, and the host gets its credit back. Traffic on every port follows.
      - ``ECC_CORR``, ``ECC_UNCORR``, ``HS_DROP``, the ``ECC_UNCORR`` interrupt
+   * - top_txecc
+     - Both builds, every link at Gen 2. Headers are held in the Tx header buffer of port 2 (one TP and two DPs
+       from the host) and of the upstream port (a TP and a DP from each of devices 1 to 3), and their words are
+       flipped before the partner's LBAD makes the hub resend them (see ECC backdoor). Single-bit: every held
+       header reaches the partner intact and in the reference model's order, and ``ECC_CORR`` of the port counts
+       one per resend and no other port counts. Double-bit: no header start set leaves the port after the flip,
+       ``ECC_UNCORR`` of the port counts 1 and sets the interrupt, ``link_req_o`` shows RETRAIN until the LTSSM
+       model reports DOWN, the link returns through Polling, the held headers are the only ones missing, and
+       every credit comes back. Every other link stays in U0 without Recovery, and on the downstream port the
+       other devices send DPs upstream throughout.
+     - Check bits of the Tx header buffer, ``ECC_CORR``, ``ECC_UNCORR`` and RETRAIN on an uncorrectable word
    * - top_idle
      - Idle links at ``IDLE_US`` 3 and 20 with ``US_CYCLES`` 450, and 20 with ``US_CYCLES`` 45, ports at Gen 1 and
        Gen 2. Over eight intervals every port must receive at least seven LUP (port 0) or LDN (ports 1 to 4), each
@@ -762,6 +773,17 @@ stored and waits (a header for a port in Recovery is queued, not deferred). The 
 lets the host send, waits until the hub has acknowledged the header and the DPP is in, and then flips only the
 words that changed. No other traffic runs in that window, so the changed words belong to that packet. The link
 is then let back to U0.
+
+top_txecc reaches the Tx header buffer of port p as ``u_hub.g_port[p].u_port.u_tx_replay.u_buffer``, an
+``lnh_ram_1r1w`` of eight words, through the same ``flip_bit`` task, and flips bit 2 (single-bit) or bits 2 and 4
+(double-bit) of all eight words. To hold headers there, the partner of the port counts the first header it receives
+as damaged and is paused, so it answers nothing and ignores the rest. The hub thus keeps every header it sent
+unacknowledged, and only these words are read again. Once the held headers have left and the flip is made, the
+partner is let go, and its LBAD makes the hub read the flipped words for the resend. A word never read after the
+flip causes no event. Under the rule for the Tx header buffer in ``doc/interface.rst`` (Errors), an
+uncorrectable word takes the link down and discards the whole replay buffer, so the scoreboard drops the held
+headers from its expectations before the partner is let go and first checks that nothing else waits for the
+port (for any port, when it is the upstream one).
 
 Results
 -------
@@ -1173,7 +1195,8 @@ between two simulators.
      - Verilator
      - top_smoke and top_errors of ``dv/top`` on the netlist, built with ``LNH_GLS`` defined. Registers start
        from random values (``--x-initial unique``, ``+verilator+rand+reset+2``), because Verilator has no X.
-       ``LNH_GLS`` replaces the RAM backdoor of top_ecc, which has no arrays to reach in the netlist.
+       ``LNH_GLS`` replaces the RAM backdoors of top_ecc and top_txecc, which have no arrays to reach in the
+       netlist.
 
 Results
 -------

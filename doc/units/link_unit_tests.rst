@@ -242,23 +242,43 @@ a fixed ``+verilator+seed``). Assertions are compiled in (``--assert``).
 Replay buffer errors
 --------------------
 
-``make test-tx_replay_ecc`` injects errors into the Tx header buffer. The testbench binds a small module into every
-``lnh_ram_1r1w``, which flips bits of the RAM model through its ``flip_bit`` task, so the buffer is reached without
-naming its instance. The test requires exactly one eight-word RAM in the unit. Each round holds the framer, lets
-the unit take four headers, flips the same bits in all eight words (the ports do not show which word holds which
-entry) and releases the framer. The header already read into the output register leaves clean, and the other
-three are read from flipped words.
+``make test-tx_replay_ecc`` injects errors into the Tx header buffer, whose words carry SECDED check bits
+(``doc/units/tx_replay.rst``). The testbench binds a small module into every ``lnh_ram_1r1w``, which flips bits of
+the RAM model through its ``flip_bit`` task. The buffer is the RAM whose instance is ``u_buffer``, and the test
+fails if there is none. The width of the word and the place of the check bits are not assumed, except that bits 2
+and 4 lie in the data of one codeword. Because the ports do not show which word holds which entry, every round
+flips the same bits in all eight words.
 
-Single-bit rounds flip bit 2 and every 24th bit after it up to the word width (bits 2, 26, 50, 74, 98, 122 and
-146 of a 148-bit word). Double-bit rounds flip bits b and b+2 for b = 2, 60 and 118. ``doc/interface.rst``
-(Errors) builds the replay buffer from flops without check bits. The single-bit rounds apply the rule of the pool
-and the header store all the same, so every header must leave as it was taken and be acknowledged within 3,000
-cycles, and the test fails against the design as built. The double-bit rounds check only what does not depend on the word, which is
-the order of the headers, the ``resend`` flag, the slot and the releases.
-Every round ends with a link reset, which must release each buffered descriptor once, and then 20 clean headers.
-The unit's assertions are off from each flip to that link reset, because a flipped sequence number trips
-``a_sequence_order``. With ``+ecc_dry`` the same rounds run without a flip and pass, which shows that every
-reported error comes from a flip.
+Each round lets the unit take four headers and flips the words in one of two ways. In the first, the framer is
+held so that the oldest header waits in the output register, and the other three are read from flipped words on
+their first transmission. In the second, all four are sent and left unacknowledged, the partner having refused
+the first one without answering, and an LBAD sent after the flip makes the unit read all four again. Every round
+ends with a link reset, which must release each buffered descriptor exactly once, and then 20 clean headers. The
+unit's assertions are off from each flip to that link reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Round
+     - Expected outcome
+   * - single-bit, first transmission
+     - bit 2 and every 24th bit after it, and the last bit of the word. Every header leaves as it was taken and
+       is acknowledged within 3,000 cycles, and ``ecc_corr_o`` pulses once for each header read after the flip
+       (three).
+   * - single-bit, resend
+     - bit 4. The four resends leave as they were taken, with four ``ecc_corr_o`` pulses.
+   * - double-bit, first transmission
+     - bits 2 and 4. Only the header read before the flip leaves, ``ecc_uncorr_o`` pulses once and
+       ``ecc_corr_o`` never. The other three stay buffered until the link reset.
+   * - double-bit, resend
+     - bits 2 and 4. The LRTY may leave, but no header does, and ``ecc_uncorr_o`` pulses once.
+
+In every test of this testbench ``ecc_corr_o`` and ``ecc_uncorr_o`` must stay low outside the window from a flip
+to the link reset that ends its round, and during reset. With ``+ecc_dry`` the same rounds run without a flip and
+must show no pulse and every header sent, which shows that every reported error comes from a flip. No error is
+injected into the stored ITP Correction, whose check bits are therefore not exercised by this test, and no round
+makes a syndrome of more than two flipped bits.
 
 Results
 -------
@@ -277,14 +297,16 @@ Results
    * - ``make test-tx_replay_random``
      - pass, seeds 11, 23, 37
    * - ``make test-tx_replay_ecc``
-     - fail, listed in ``dv/known_failing.txt``
+     - pass
+   * - ``make test-tx_replay_ecc`` with ``+ecc_dry``, seed 1
+     - pass
 
-The test prints a buffer word of 148 bits from the bound module. That is exactly the entry (119 bits), the
-sequence number, the ``itp`` flag and the stamp that ``doc/units/tx_replay.rst`` places in the word, so the
-word carries no check bits. In every single-bit round the three headers read after the
-flip leave with changed content, which the framer then covers with a good CRC-16. In the round at bit 26 the
-sequence number is hit, and the partner refuses those three headers on every resend, through repeated
-Recovery, until the link reset. The double-bit rounds pass their checks. The test runs in a few seconds.
+The bound module reports a buffer word of 157 bits. The single-bit rounds flip bits 2, 26, 50, 74, 98, 122, 146
+and 156 on first transmission and bit 4 on resend, and the double-bit rounds bits 2 and 4. Every round gave the
+expected ``ecc_corr_o`` and ``ecc_uncorr_o`` counts with no error. Seeds 2 to 5 of ``tx_replay_ecc`` were also run
+once and passed. Run against the RTL before the check bits (a word of 148 bits, the new ports left open), every
+round failed, with headers leaving changed after a single flip and all four headers sent after a double flip.
+The test runs in a few seconds.
 
 Outside these targets, seeds 101 to 130 of both random tests and 2 to 9 of both directed tests were also run once
 and passed. Each testbench was also run with a deliberate error in a copy of its own model (the entry LGOOD_n, the
