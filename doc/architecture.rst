@@ -26,7 +26,8 @@ Units
        their credits, the advertisement on entry to U0.
    * - ``lnh_tx_replay``
      - per port
-     - Sequence numbers, remote credits, the Tx header buffer and replay, PENDING_HP_TIMER and CREDIT_HP_TIMER.
+     - Sequence numbers, remote credits, the Tx header buffer with SECDED and replay, PENDING_HP_TIMER and
+       CREDIT_HP_TIMER.
    * - ``lnh_lmp``
      - per port
      - Port configuration exchange, LMPs of the exchange and of the controller, capture of received LMPs for

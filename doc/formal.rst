@@ -237,8 +237,9 @@ signals inside the unit (pointers, state, side arrays, the buffer words and the 
        the output register in LRTY, and P at W or E at W while sending)
    * - ``i_entries``
      - every buffered word, descriptor, class, local and ITP flag is the one accepted for its number, with the
-       sequence number O's plus its offset outside the drain, the written-back Correction and flag match the
-       model, and an ITP copy started before has its Correction or a write-back on its way
+       sequence number O's plus its offset outside the drain, every buffered word holds its own check bits, the
+       written-back Correction, with its own check bits, and flag match the model, and an ITP copy started before
+       has its Correction or a write-back on its way
    * - ``i_flight``
      - a header in the read stage or the output register is the entry at C - 1, started after S, while sending
        and after a cycle in U0, and the output register holds exactly the header formatted from that entry
@@ -269,6 +270,8 @@ signals inside the unit (pointers, state, side arrays, the buffer words and the 
    * - ``i_watch``
      - a watched header is at or after C in NORMAL, and its wait plus the ready cycles it still needs stays within
        three
+   * - ``i_ecc``
+     - the unit has not stopped on an uncorrectable error, and ``ecc_corr_o`` and ``ecc_uncorr_o`` stay low
 
 Results
 =======
@@ -400,6 +403,10 @@ Not proved
   of PENDING_HP_TIMER, so moving it does not change the proofs.
 * Header and DPP contents beyond the stamped bits in the receive jobs, the replica length, ``bind_o.slot`` of
   rejected binds and ``len`` of transmitted headers are not checked.
+* The harness injects no bit errors, so the transmit jobs prove the unit only with an error-free decode path, and
+  ``i_entries``, ``i_flight`` and ``i_ecc`` state that every buffered word and Correction holds its own code and
+  that no ECC event occurs. The correction of a single-bit error, the stop after an uncorrectable one and the
+  ECC assertions of ``lnh_tx_replay`` are checked only in simulation (``make test-tx_replay_ecc``).
 * Five deliberately broken copies of ``lnh_tx_replay`` were run once, outside the project, in ``tx_replay_gen2``.
   In bounded runs of 16 cycles an LMP acknowledgment also reported for ITP copies failed ``p_local_ack``, a
   release also for local headers failed ``p_release``, and a write-back stored one entry too far failed

@@ -268,7 +268,8 @@ U0, U1, U2, U3 and Recovery. ``link_i.speed`` is valid while the link is up and 
 until the LTSSM reports the matching state (``DOWN`` for ``RETRAIN``), then drops to ``NONE``. The core raises
 requests in this order of priority:
 
-1. ``RETRAIN`` from the core reset until the link reports ``DOWN``, and while ``PORT_RETRAIN`` bit p is set.
+1. ``RETRAIN`` from the core reset until the link reports ``DOWN``, while ``PORT_RETRAIN`` bit p is set, and from
+   an uncorrectable error in the port's Tx header buffer until the link reports ``DOWN`` (see Errors).
 2. ``RECOVERY`` after a link-layer error or timer expiry on that port (see Errors), PM_LC_TIMER included.
 3. ``U0`` when a header is deferred to a downstream port in U1 or U2, while a port in U1 or U2 is busy or holds
    U3_REQ, and after RESUME on a port in U3 (see Power management).
@@ -838,9 +839,25 @@ DPP has ended, and its DPP has been completely received.
 Errors
 ======
 
-SECDED protects the pool banks and the header store, which are SRAM macros. The header buffers of the ports,
-the Tx header buffer of ``lnh_tx_replay`` included (eight entries of 148 bits per port), are built from flops
-and carry no check bits, like the rest of the header path, so an upset there is not detected.
+SECDED protects the pool banks, the header store and the Tx header buffer of every port. The pool and the header
+store carry a (72,64) code on every 64-bit word. Each of the eight words of a port's Tx header buffer holds the
+``lnh_hentry_t``, the sequence number, the ITP flag and the stamp (148 bits) with 9 check bits of one code above
+them (157 bits), and the ITP Correction that the port keeps per entry for resends carries 6 check bits of its own.
+The Rx header buffers, pipeline registers and control state (pointers, descriptors, classes and flags) carry no
+check bits, so an upset there is not detected.
+
+A word of the Tx header buffer is checked each time it is read for sending, on its first transmission and on
+every resend, and so is a stored Correction that the read puts into the header. A single-bit error is corrected in
+the header that leaves and counts one ``ECC_CORR`` event of the port for that read. An uncorrectable error (two
+flipped bits, or a syndrome that matches no single bit) stops the port offering headers, so that header and every
+later one stay unsent, and counts one ``ECC_UNCORR`` event of the port, which also sets the ECC_UNCORR interrupt.
+From the next cycle the port requests ``RETRAIN`` on ``link_req_o`` until its LTSSM reports ``DOWN``, as after
+``PORT_RETRAIN``. The link therefore goes down, and its replay buffer and the headers queued for it are discarded
+as for any link that goes down (see Resets). No header read with an uncorrectable error leaves on ``tx_sym_o``.
+Link commands, the receive side and the headers sent before the error are unaffected until the link leaves U0.
+
+A port's ``ECC_CORR`` and ``ECC_UNCORR`` count the pool's events for that port and its Tx header buffer's events
+together. When both report in the same cycle, the counter advances by two.
 
 .. list-table::
    :header-rows: 1
@@ -872,12 +889,18 @@ and carry no check bits, like the rest of the header path, so an upset there is 
    * - single-bit ECC error in the pool or header store
      - corrected
      - ``ECC_CORR``
+   * - single-bit ECC error in a Tx header buffer word or Correction read for sending
+     - corrected in the header sent
+     - ``ECC_CORR`` of the port
    * - double-bit ECC error in the pool
      - DPP ended with DPPABORT, interrupt
      - ``ECC_UNCORR``
    * - double-bit ECC error in the header store
      - header dropped, interrupt
      - ``HS_DROP``, and ``ECC_UNCORR`` of the port that read the entry
+   * - uncorrectable ECC error in a Tx header buffer word or Correction read for sending
+     - that header and every later one unsent, ``RETRAIN`` until ``DOWN``, interrupt
+     - ``ECC_UNCORR`` of the port
    * - Route String nibble out of range
      - dropped
      - ``MISROUTE``
@@ -1112,7 +1135,7 @@ Interrupts
    * - Bit
      - Set
    * - 0 ECC_UNCORR
-     - by every uncorrectable ECC error of the Errors table, in the cycle it is found
+     - by every uncorrectable ECC error of the Errors table, in the cycle in which it is counted
    * - 1 RECOVERY
      - by every Recovery request of any port
    * - 2 MBX_RX

@@ -2112,8 +2112,9 @@ Not covered
 
 * At the top level, ECC errors are injected only into the pool banks and the header store. Which port counts
   ``ECC_CORR`` for a corrected word is not checked, only that one does. The double-bit cases run with the hub
-  otherwise idle. The replay buffer of ``lnh_tx_replay`` is tested only in its unit testbench
-  (``make test-tx_replay_ecc``, see Replay buffer errors), which fails because the buffer has no check bits.
+  otherwise idle. The Tx header buffer of ``lnh_tx_replay`` is tested only in its unit testbench
+  (``make test-tx_replay_ecc``, see Replay buffer errors), so the retrain that follows an uncorrectable word and
+  the count of both events in one cycle are not tested at the top level.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.
 * An ITP whose port leaves U0 or loses its configuration while its copy waits (a withdrawn copy), and a copy

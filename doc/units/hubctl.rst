@@ -42,6 +42,10 @@ Ports
    * - ``port_evt_i[NP]``
      - in
      - event pulses of each port, one per counter
+   * - ``ecc_second_i[NP]``
+     - in
+     - a second ``ECC_CORR`` (bit 0) or ``ECC_UNCORR`` (bit 1) event of the port in the cycle, when the pool and
+       the port's Tx header buffer report together
    * - ``hs_drop_i[NP]``, ``misroute_i``, ``itp_drop_i``
      - in
      - event pulses for the global counters
@@ -137,7 +141,8 @@ Counters
 Every counter is a 16-bit flop that adds its events and saturates at FFFFh. A read clears the counter in the
 setup cycle of the access, and the value returned is the count up to the cycle before. An event in the setup cycle
 or the access cycle is counted after the clear, so no event is lost or counted twice. ``HS_DROP`` adds every
-``hs_drop_i`` bit that is set in a cycle, plus a header dropped by the mailbox. The per-port counter file has
+``hs_drop_i`` bit that is set in a cycle, plus a header dropped by the mailbox. A port's ``ECC_CORR`` and
+``ECC_UNCORR`` add two when ``ecc_second_i`` is set with the event. The per-port counter file has
 NP × 16 counters, 128 in the large build, and a registered read through one multiplexer. Events are counted in the
 cycle they arrive, so each counter is one 16-bit increment and a saturation test between flops. The read path
 runs from ``paddr`` through the address decode and the multiplexer to ``prdata``, within the setup cycle, because

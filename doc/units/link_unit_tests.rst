@@ -250,11 +250,10 @@ entry) and releases the framer. The header already read into the output register
 three are read from flipped words.
 
 Single-bit rounds flip bit 2 and every 24th bit after it up to the word width (bits 2, 26, 50, 74, 98, 122 and
-146 of a 148-bit word). Double-bit rounds flip bits b and b+2 for b = 2, 60 and 118. ``doc/interface.rst``
-(Errors) builds the replay buffer from flops without check bits. The single-bit rounds apply the rule of the pool
-and the header store all the same, so every header must leave as it was taken and be acknowledged within 3,000
-cycles, and the test fails against the design as built. The double-bit rounds check only what does not depend on the word, which is
-the order of the headers, the ``resend`` flag, the slot and the releases.
+146 of the 157-bit word). Double-bit rounds flip bits b and b+2 for b = 2, 60 and 118. The single-bit rounds apply
+the rule of ``doc/interface.rst`` (Errors), so every header must leave as it was taken and be acknowledged within
+3,000 cycles. The double-bit rounds check only what does not depend on the word, which is the order of the
+headers, the ``resend`` flag, the slot and the releases.
 Every round ends with a link reset, which must release each buffered descriptor once, and then 20 clean headers.
 The unit's assertions are off from each flip to that link reset, because a flipped sequence number trips
 ``a_sequence_order``. With ``+ecc_dry`` the same rounds run without a flip and pass, which shows that every
@@ -277,14 +276,13 @@ Results
    * - ``make test-tx_replay_random``
      - pass, seeds 11, 23, 37
    * - ``make test-tx_replay_ecc``
-     - fail, listed in ``dv/known_failing.txt``
+     - pass
 
-The test prints a buffer word of 148 bits from the bound module. That is exactly the entry (119 bits), the
-sequence number, the ``itp`` flag and the stamp that ``doc/units/tx_replay.rst`` places in the word, so the
-word carries no check bits. In every single-bit round the three headers read after the
-flip leave with changed content, which the framer then covers with a good CRC-16. In the round at bit 26 the
-sequence number is hit, and the partner refuses those three headers on every resend, through repeated
-Recovery, until the link reset. The double-bit rounds pass their checks. The test runs in a few seconds.
+The test prints a buffer word of 157 bits from the bound module, the entry (119 bits), the sequence number, the
+``itp`` flag and the stamp with 9 check bits above them. In every single-bit round no header left with changed
+content and all four were acknowledged. In every double-bit round the header already in the output register left
+and was acknowledged, and the three behind it stayed buffered until the link reset. The test runs in a few
+seconds.
 
 Outside these targets, seeds 101 to 130 of both random tests and 2 to 9 of both directed tests were also run once
 and passed. Each testbench was also run with a deliberate error in a copy of its own model (the entry LGOOD_n, the

@@ -130,7 +130,9 @@ PM_ENTRY_TIMER are ``lnh_tick_timer`` instances with limits 4 and 8, so they exp
 ``req_o`` is U0 while the link is in U1 or U2 and ``busy_i`` or a held U3_REQ is set, and while RESUME is held in
 U3. A wake is kept through Recovery until U0. Otherwise it is U2 for a link in U1 whose U2 timeout is due, on both
 port kinds, and otherwise the target of the REQUEST state. ``lnh_port`` gives RETRAIN, link-layer RECOVERY
-(PM_LC_TIMER expiry included) and the router's wake precedence over ``req_o``. It passes U1, U2 and U3 in U0 on
+(PM_LC_TIMER expiry included) and the router's wake precedence over ``req_o``. It holds RETRAIN from the core
+reset, and from the cycle after ``ecc_uncorr_o`` of ``lnh_tx_replay``, until the LTSSM reports ``DOWN``, and while
+the port's ``PORT_RETRAIN`` bit is set. It passes U1, U2 and U3 in U0 on
 to ``link_req_o`` only once the pm channel's holding register is empty and ``tx_sym_o`` has been quiet for 4
 cycles, so LPMA is on the wire before the LTSSM can act.
 

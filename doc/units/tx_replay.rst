@@ -66,6 +66,12 @@ Ports
      - in
      - Correction of an ITP copy at its first start, with the copy's sequence number (``lnh_corr_wr_t``), from
        ``lnh_tx_itp_patch``
+   * - ``ecc_corr_o``
+     - out
+     - pulse, a single-bit error was corrected in a buffer word or Correction read for sending
+   * - ``ecc_uncorr_o``
+     - out
+     - pulse, an uncorrectable error was found in a buffer word or Correction read for sending
 
 Every output is registered except ``pkt_ready_o``, which selects one of two registered per-class flags by the class
 of ``pkt_i``, and ``credit_o[1]``, which ``speed_i`` switches to the one count on Gen 1.
@@ -73,9 +79,10 @@ of ``pkt_i``, and ``credit_o[1]``, which ``speed_i`` switches to the one count o
 Buffer and pointers
 -------------------
 
-The Tx header buffer holds up to eight headers in transmission order in an ``lnh_ram_1r1w`` of eight words. A word
-holds the ``lnh_hentry_t``, the sequence number and the ITP flag and stamp (148 bits). The array is small enough
-to be built from flops and carries no check bits. The descriptor and the class of each entry are kept in flops,
+The Tx header buffer holds up to eight headers in transmission order in an ``lnh_ram_1r1w`` of eight words
+(``u_buffer``). A word holds the ``lnh_hentry_t``, the sequence number and the ITP flag and stamp (148 bits) in
+bits 147:0 and 9 check bits in bits 156:148 (see Check bits). The array is small enough to be built from flops.
+The descriptor and the class of each entry are kept in flops,
 because the release reads the oldest entry and the credit check reads the cursor entry in the same cycle as the
 buffer read. Six pointers of four bits (three index bits and a wrap bit) divide the buffer. A seventh pointer
 marks the end of the entries that an advertisement acknowledges (see Entry to U0).
@@ -131,7 +138,7 @@ Transmission
 ------------
 
 A new header is accepted when ``pkt_valid_i`` and ``pkt_ready_o`` are high. ``pkt_ready_o`` is high only in NORMAL,
-in U0, with room in the buffer and a credit of the header's class. The header is written at W with the next
+in U0, with room in the buffer and a credit of the header's class, and never after an uncorrectable error. The header is written at W with the next
 sequence number, and one credit of its class is consumed in the same cycle.
 
 The read-out issues one buffer read at C when the state is NORMAL or REPLAY, C is not W, no read is in flight, the
@@ -166,6 +173,27 @@ entry in the read stage and in the output register. It arrives two cycles after 
 taken, and the framer takes its next header no earlier than three cycles after that symbol, so a resend always
 leaves with the written-back value. A copy withdrawn by an LBAD before it began has no write-back, and it takes
 its Correction when it first begins after the LRTY, with DL set.
+
+Check bits
+----------
+
+Every buffer word is one (157,148) Hsiao code, and every stored Correction is a (19,13) code of the same family,
+both from ``lnh_secded_enc`` and ``lnh_secded_dec`` with a data width parameter. The columns of the check matrix
+are every weight-3 pattern in ascending order, then as many as the data needs of the weight-5 rotation classes,
+each started at its smallest member and rotated left, so the check rows stay balanced. The word uses all 84
+weight-3 columns and 64 of weight 5, and the Correction 13 weight-3 columns. With 8 check bits and 64 data bits the
+same rule gives the pool's (72,64) code bit for bit.
+The word is encoded on its write at W, and the Correction on its write-back. The decoder sits between the buffer's
+read register and the output register, so the read-out keeps its two cycles.
+
+The stored Correction is checked only when the read replaces DW1 bits 20:8 with it, because the slot is not written
+until the ITP copy's first start. A write-back in the cycle of the read supplies the value directly, and the stored
+one is not checked. A single-bit error in the word, in the Correction or in both pulses ``ecc_corr_o`` once, one
+cycle after the read data is decoded, and the header leaves corrected. An uncorrectable error in either pulses
+``ecc_uncorr_o`` instead. The header is then not offered, no further read starts and ``pkt_ready_o`` stays low until
+``link_reset_i``, while LGOOD_n, LCRD_x, LBAD, LRTY and the timers go on as before. A read in flight when
+``link_reset_i`` rises reports nothing. ``lnh_port`` counts both pulses and requests RETRAIN after
+``ecc_uncorr_o``.
 
 Acknowledgment and credits
 --------------------------
@@ -300,6 +328,10 @@ Assertions
      - a local header is Type 1 without a DPP, and every ITP copy is a local header
    * - ``a_corr_for_itp``, ``a_fixed_only_resend``
      - a write-back lands only on an ITP entry, and a fixed Correction goes out only on a resend
+   * - ``a_ecc_flags_exclusive``, ``a_ecc_uncorr_stops``
+     - ``ecc_corr_o`` and ``ecc_uncorr_o`` never pulse together, and ``ecc_uncorr_o`` comes with the stop
+   * - ``a_ecc_stop_quiet``, ``a_ecc_stop_until_reset``, ``a_ecc_stop_no_accept``
+     - after an uncorrectable error no read starts, nothing is offered and nothing is accepted until ``link_reset_i``
 
 Verification
 ------------
