@@ -922,8 +922,8 @@ not observed. The IN stream stays above the 1.10 GB/s bulk IN target.
      - none
 
 The ITP, streaming, wire-rate and ECC figures below were printed by the runs of the simulation binaries that
-``make test-top_itp``, ``make test-top_stream``, ``make test-top_ecc``, ``make test-top_wire_rate`` and
-``make test-top_random`` build, with the seeds and plusargs of ``dv/top/rules.mk``. Every run listed passed. The
+``make test-top_itp``, ``make test-top_stream``, ``make test-top_ecc``, ``make test-top_txecc``,
+``make test-top_wire_rate`` and ``make test-top_random`` build, with the seeds and plusargs of ``dv/top/rules.mk``. Every run listed passed. The
 ITP counts of top_goodput are cumulative over the test.
 
 .. list-table::
@@ -950,6 +950,11 @@ ITP counts of top_goodput are cumulative over the test.
    * - top_ecc, words hit by a double-bit error
      - 32 pool words (``ECC_UNCORR`` 32 on port 1) and 1 header store word (``HS_DROP`` 1, ``ECC_UNCORR`` 1 on
        port 1)
+     - the same
+   * - top_txecc
+     - ``ECC_CORR`` 3 on port 2 and 6 on port 0 for the single-bit rounds, ``ECC_UNCORR`` 1 on the hit port for
+       each double-bit round, every other port 0. RETRAIN 13 cycles after the partner's LBAD was let go, DOWN in
+       the cycle the LTSSM model saw it.
      - the same
    * - top_wire_rate
      - not run (large build only)
@@ -2133,10 +2138,12 @@ builds with ``make test-top_idle_stall``.
 Not covered
 ===========
 
-* At the top level, ECC errors are injected only into the pool banks and the header store. Which port counts
-  ``ECC_CORR`` for a corrected word is not checked, only that one does. The double-bit cases run with the hub
-  otherwise idle. The replay buffer of ``lnh_tx_replay`` is tested only in its unit testbench
-  (``make test-tx_replay_ecc``, see Replay buffer errors), which fails because the buffer has no check bits.
+* At the top level, top_ecc injects errors into the pool banks and the header store, and which port counts
+  ``ECC_CORR`` for a corrected word there is not checked, only that one does. Its double-bit cases run with the
+  hub otherwise idle. top_txecc flips the Tx header buffer of port 2 and of the upstream port only, always at bit 2
+  or bits 2 and 4 of every word, with Gen 2 links, and only for resends. A pool event and a Tx header buffer event
+  of one port in the same cycle, an error on a first transmission, and errors in the stored ITP Correction are not
+  tested at the top level, and the unit testbench injects none into the Correction either.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.
 * An ITP whose port leaves U0 or loses its configuration while its copy waits (a withdrawn copy), and a copy
