@@ -545,7 +545,7 @@ module lnh_port
       wake_q <= 1'b0;
     end else begin
       if (link_i.state == LNH_LS_DOWN) retrain_hold_q <= 1'b0;
-      // the partner may hold headers sent after the one lost, so the link goes down as after a core reset
+      // a header that cannot be sent leaves a gap in the sequence numbers, so the link is taken down
       if (tx_ecc_uncorr) retrain_hold_q <= 1'b1;
 
       if (link_reset || link_i.state == LNH_LS_RECOVERY) recovery_q <= 1'b0;
@@ -584,6 +584,9 @@ module lnh_port
 
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(link_req_o));
+
+  a_ecc_retrain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_ecc_uncorr |=> link_req_o == LNH_REQ_RETRAIN);
 
   // the framer's output register may still offer one word in the cycle the link leaves U0, and the pcs
   // takes nothing outside U0
