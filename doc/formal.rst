@@ -237,9 +237,9 @@ signals inside the unit (pointers, state, side arrays, the buffer words and the 
        the output register in LRTY, and P at W or E at W while sending)
    * - ``i_entries``
      - every buffered word, descriptor, class, local and ITP flag is the one accepted for its number, with the
-       sequence number O's plus its offset outside the drain, every buffered word holds its own check bits, the
-       written-back Correction, with its own check bits, and flag match the model, and an ITP copy started before
-       has its Correction or a write-back on its way
+       sequence number O's plus its offset outside the drain, the written-back Correction and flag match the
+       model, and an ITP copy started before has its Correction or a write-back on its way. Only the data bits of
+       a word and of a Correction are compared.
    * - ``i_flight``
      - a header in the read stage or the output register is the entry at C - 1, started after S, while sending
        and after a cycle in U0, and the output register holds exactly the header formatted from that entry
@@ -292,6 +292,12 @@ average between 21 and 38 on eight cores, so each job got less than its core. In
 
 On the RTL with the start hold for acknowledgments and the pick of a cut-through DPH after its first beat, a
 ``taskset -c 2-7 make -j2 formal`` run at a load average near 7 proved every job unbounded in 371 s.
+
+With SECDED on the Tx header buffer, only the three transmit jobs were run again
+(``taskset -c 0-4 make -j2 build/formal/tx_replay_gen1.line build/formal/tx_replay_gen2.line
+build/formal/tx_replay_switch.line``, at a load average near 15 on eight cores). They proved unbounded
+in 172 s (``tx_replay_gen1``), 294 s (``tx_replay_gen2``) and 196 s (``tx_replay_switch``) of wall time, 369 s in
+all. The receive and arbiter jobs, whose sources did not change, were not run again.
 
 ``make formal`` is not part of ``make ci``. Together with ``make model`` it took far more than the five minutes
 that CI on two cores can spare (see the README).
@@ -403,10 +409,12 @@ Not proved
   of PENDING_HP_TIMER, so moving it does not change the proofs.
 * Header and DPP contents beyond the stamped bits in the receive jobs, the replica length, ``bind_o.slot`` of
   rejected binds and ``len`` of transmitted headers are not checked.
-* The harness injects no bit errors, so the transmit jobs prove the unit only with an error-free decode path, and
-  ``i_entries``, ``i_flight`` and ``i_ecc`` state that every buffered word and Correction holds its own code and
-  that no ECC event occurs. The correction of a single-bit error, the stop after an uncorrectable one and the
-  ECC assertions of ``lnh_tx_replay`` are checked only in simulation (``make test-tx_replay_ecc``).
+* The transmit jobs assume that every read of the Tx header buffer and of a stored Correction decodes without an
+  error (``read_single`` and ``read_double`` of ``lnh_tx_replay`` stay low), so the check bits are not part of
+  the proof. An invariant that carried the code of every buffered word left the induction step undecided after
+  more than six minutes. The encoder, the correction of a single-bit error, the stop after an uncorrectable one
+  and the ECC assertions of the unit are checked only in simulation (``make test-tx_replay_ecc``), and in
+  ``tx_replay_sva`` the assumption is an assertion.
 * Five deliberately broken copies of ``lnh_tx_replay`` were run once, outside the project, in ``tx_replay_gen2``.
   In bounded runs of 16 cycles an LMP acknowledgment also reported for ITP copies failed ``p_local_ack``, a
   release also for local headers failed ``p_release``, and a write-back stored one entry too far failed

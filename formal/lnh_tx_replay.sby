@@ -12,13 +12,16 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-gen1: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=0 --top lnh_tx_replay_fv lnh_pkg.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
-gen2: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
-switch: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 --top lnh_tx_replay_fv lnh_pkg.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+gen1: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=0 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+gen2: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+switch: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
 prep -top lnh_tx_replay_fv
 
 [files]
 ../rtl/pkg/lnh_pkg.sv
+../rtl/common/lnh_secded_pkg.sv
+../rtl/common/lnh_secded_enc.sv
+../rtl/common/lnh_secded_dec.sv
 ../rtl/common/lnh_ram_1r1w.sv
 ../rtl/common/lnh_tick_timer.sv
 ../rtl/link/lnh_tx_replay.sv

@@ -291,6 +291,9 @@ module lnh_tx_replay_fv
     end
   end
 
+  logic ecc_corr;
+  logic ecc_uncorr;
+
   lnh_tx_replay #(
       .PORT(PORT)
   ) u_dut (
@@ -323,7 +326,9 @@ module lnh_tx_replay_fv
       .idle_o         (idle),
       .local_ack_o    (local_ack),
       .corr_wr_i      (corr_wr),
-      .corr_wr_valid_i(corr_wr_valid)
+      .corr_wr_valid_i(corr_wr_valid),
+      .ecc_corr_o     (ecc_corr),
+      .ecc_uncorr_o   (ecc_uncorr)
   );
 
   // strengthening invariants
@@ -350,6 +355,8 @@ module lnh_tx_replay_fv
     logic                      itp;
     logic [LNH_ITP_TIME_W-1:0] stamp;
   } word_t;
+
+  localparam int unsigned WordW = $bits(word_t);
 
   logic [2:0] unit_state;
   logic [3:0] oldest_ptr;
@@ -386,7 +393,7 @@ module lnh_tx_replay_fv
   assign reading = unit_state inside {StNormal, StReplay};
 
   for (genvar k = 0; k < 8; k++) begin : g_word
-    assign word[k] = word_t'(u_dut.u_buffer.g_array.mem[k]);
+    assign word[k] = word_t'(u_dut.u_buffer.g_array.mem[k][WordW-1:0]);
     assign word_stamp[k] = stamp_t'(word[k].entry.hdr[2][StampW-1:0]);
     assign live[k] = 4'(3'(k - oldest_ptr[2:0])) < used;
     assign live_id[k] = acked + id_t'(3'(k - oldest_ptr[2:0]));
@@ -430,6 +437,7 @@ module lnh_tx_replay_fv
   logic inv_history;
   logic inv_watch;
   logic inv_offer;
+  logic inv_ecc;
 
   assign inv_model_copy = u_ref.mode_q == `LNH_TX_CHECKER.u_ref.mode_q &&
       u_ref.accepted_q == `LNH_TX_CHECKER.u_ref.accepted_q && u_ref.acked_q == `LNH_TX_CHECKER.u_ref.acked_q &&
@@ -495,9 +503,9 @@ module lnh_tx_replay_fv
         (u_dut.desc_q[k] == live_id[k] && u_dut.local_q[k] == word_stamp[k].local_hdr &&
          u_dut.itp_q[k] == word_stamp[k].itp && u_ref.local_q[k] == word_stamp[k].local_hdr &&
          u_ref.itp_q[k] == word_stamp[k].itp && u_dut.corr_fixed_q[k] == u_ref.fixed_q[k] &&
-         (!u_dut.corr_fixed_q[k] || (word_stamp[k].itp && u_dut.corr_q[k] == corr_written(
-        live_id[k]
-    ) && 4'(3'(k - oldest_ptr[2:0])) < wire_ahead_q)) &&
+         (!u_dut.corr_fixed_q[k] || (word_stamp[k].itp &&
+         u_dut.corr_q[k][LNH_CORR_W-1:0] == corr_written(live_id[k]) &&
+         4'(3'(k - oldest_ptr[2:0])) < wire_ahead_q)) &&
         (unit_state == StDrain || !word_stamp[k].itp || 4'(3'(k - oldest_ptr[2:0])) >= wire_ahead_q
          || u_dut.corr_fixed_q[k] || (patch_valid_q[0] && patch_id_q[0] == live_id[k]) ||
          (patch_valid_q[1] && patch_id_q[1] == live_id[k])) && (unit_state == StDrain || (entry_ok(
@@ -539,7 +547,7 @@ module lnh_tx_replay_fv
       (!u_dut.rd_pending_q || (u_dut.u_buffer.g_array.rdata_q == u_dut.u_buffer.g_array.mem[flight_index] &&
                                u_dut.rd_slot_q == u_dut.desc_q[flight_index][LNH_DESC_W-1:1] &&
                                u_dut.rd_fixed_q == u_dut.corr_fixed_q[flight_index] &&
-                               (!u_dut.rd_fixed_q || u_dut.rd_corr_q == u_dut.corr_q[flight_index]))) &&
+                               (!u_dut.rd_fixed_q || u_dut.rd_corr_code_q == u_dut.corr_q[flight_index]))) &&
       (!u_dut.hdr_valid_q || u_dut.hdr_q == flight_hdr));
 
   // the checker's count of headers ever offered, against the replay end and the cursor
@@ -653,6 +661,8 @@ module lnh_tx_replay_fv
       (!(unit_state inside {StDrain, StAdvWait, StAdvDrop}) || offered == 4'd0) &&
       (unit_state != StLrty || offered <= cursor_offset);
 
+  assign inv_ecc = !u_dut.ecc_stop_q && !ecc_corr && !ecc_uncorr;
+
   // the watched header and the ready cycles it still needs
   logic [3:0] watch_offset;
   logic [3:0] watch_left;
@@ -679,6 +689,12 @@ module lnh_tx_replay_fv
     if (!started_q)
       assume (!rst_ni);
       else assume (rst_ni);
+  end
+
+  // The check bits are left out of the proof, which would otherwise have to carry the code of every buffered
+  // word through the induction. Every read is taken as error free, and the decoder then passes the data bits.
+  always_comb begin
+    assume (!u_dut.read_single && !u_dut.read_double);
   end
 
   i_model_copy :
@@ -709,6 +725,8 @@ module lnh_tx_replay_fv
   assert property (@(posedge clk_i) !rst_ni || inv_watch);
   i_offer :
   assert property (@(posedge clk_i) !rst_ni || inv_offer);
+  i_ecc :
+  assert property (@(posedge clk_i) !rst_ni || inv_ecc);
 
   lnh_tx_replay_sva #(
       .PORT(PORT)
@@ -768,6 +786,10 @@ module lnh_tx_replay_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch);
   a_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_offer);
+  a_read_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !u_dut.read_single && !u_dut.read_double);
+  a_ecc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_ecc);
 `endif
 
   `undef LNH_TX_CHECKER
