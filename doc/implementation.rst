@@ -613,11 +613,15 @@ The unit table of ``make synth BUILD=large``:
 Units
 -----
 
-The two runs of ``lnh_port`` were made on the present RTL, 3.5 and 2.3 minutes on two cores. The other unit
-runs were made on earlier RTL and have not been repeated. Those of ``lnh_rx_ack``, ``lnh_tx_replay``,
+The two runs of ``lnh_port`` were made on the RTL before SECDED was added to the Tx header buffer, 3.5 and 2.3
+minutes on two cores. The run of ``lnh_tx_replay`` was made on the present RTL. Its worst internal path runs from
+the buffer's read register through the SECDED decoder to ``ecc_uncorr_o``. The same target on the RTL before
+SECDED gave 9,201 cells, 1,757 registers, and 1,116.0 ps (WC), 1,226.4 ps (BC) and 1,481.3 ps (WC internal) of
+setup slack. The other unit
+runs were made on earlier RTL and have not been repeated. Those of ``lnh_rx_ack``,
 ``lnh_router``, ``lnh_sched``, ``lnh_buf``, ``lnh_rx_deframer`` and ``lnh_tx_framer`` were made before ITP
 multicast, link management, power management and the pool's bank arbiter were added, so the figures of
-``lnh_tx_replay``, ``lnh_router``, ``lnh_sched``, ``lnh_buf`` and ``lnh_tx_framer`` describe an earlier version
+``lnh_router``, ``lnh_sched``, ``lnh_buf`` and ``lnh_tx_framer`` describe an earlier version
 of those units. The runs of ``lnh_hubctl``, ``lnh_hubctl_lmp``, ``lnh_itp`` and ``lnh_tx_itp_patch`` were made
 later, with the flat synthesis of the small hub that preceded the present one (301,107 cells and 51,938
 registers, on the RTL before the pool writer's window).
@@ -639,11 +643,11 @@ registers, on the RTL before the pool writer's window).
      - 1,254.8
      - 1,660.0
    * - ``make synth-unit UNIT=lnh_tx_replay``
-     - 7,082
-     - 1,354
-     - 1,125.3
-     - 1,248.2
-     - 1,475.5
+     - 11,411
+     - 1,949
+     - 989.4
+     - 1,244.1
+     - 1,287.5
    * - ``make synth-unit UNIT=lnh_router``
      - 9,086
      - 1,864
