@@ -955,7 +955,8 @@ ITP counts of top_goodput are cumulative over the test.
      - ``ECC_CORR`` 3 on port 2 and 6 on port 0 for the single-bit rounds, ``ECC_UNCORR`` 1 on the hit port for
        each double-bit round, every other port 0. RETRAIN 13 cycles after the partner's LBAD was let go, DOWN in
        the cycle the LTSSM model saw it. Measured on the RTL before the assertion on that RETRAIN request was
-       added to ``lnh_port``, which has not been run at the top level.
+       added to ``lnh_port``, which has not been run at the top level. Seeds 2 to 5 (``+seed=``) were also run
+       once on both builds and passed.
      - the same
    * - top_wire_rate
      - not run (large build only)
