@@ -593,6 +593,17 @@ table in the design review document.
        host's retry completes. A double-bit error in the TP drops it, counts ``HS_DROP`` 1 and ``ECC_UNCORR`` 1 of
        port 1 and sets the interrupt, and the host gets its credit back. Traffic on every port follows.
      - ``ECC_CORR``, ``ECC_UNCORR``, ``HS_DROP``, the ``ECC_UNCORR`` interrupt
+   * - top_txecc
+     - Both builds, every link at Gen 2. Headers are held in the Tx header buffer of port 2 (one TP and two DPs
+       from the host) and of the upstream port (a TP and a DP from each of devices 1 to 3), and their words are
+       flipped before the partner's LBAD makes the hub resend them (see ECC backdoor). Single-bit: every held
+       header reaches the partner intact and in the reference model's order, and ``ECC_CORR`` of the port counts
+       one per resend and no other port counts. Double-bit: no header start set leaves the port after the flip,
+       ``ECC_UNCORR`` of the port counts 1 and sets the interrupt, ``link_req_o`` shows RETRAIN until the LTSSM
+       model reports DOWN, the link returns through Polling, the held headers are the only ones missing, and
+       every credit comes back. Every other link stays in U0 without Recovery, and on the downstream port the
+       other devices send DPs upstream throughout.
+     - Check bits of the Tx header buffer, ``ECC_CORR``, ``ECC_UNCORR`` and RETRAIN on an uncorrectable word
    * - top_idle
      - Idle links at ``IDLE_US`` 3 and 20 with ``US_CYCLES`` 450, and 20 with ``US_CYCLES`` 45, ports at Gen 1 and
        Gen 2. Over eight intervals every port must receive at least seven LUP (port 0) or LDN (ports 1 to 4), each
@@ -763,6 +774,17 @@ lets the host send, waits until the hub has acknowledged the header and the DPP 
 words that changed. No other traffic runs in that window, so the changed words belong to that packet. The link
 is then let back to U0.
 
+top_txecc reaches the Tx header buffer of port p as ``u_hub.g_port[p].u_port.u_tx_replay.u_buffer``, an
+``lnh_ram_1r1w`` of eight words, through the same ``flip_bit`` task, and flips bit 2 (single-bit) or bits 2 and 4
+(double-bit) of all eight words. To hold headers there, the partner of the port counts the first header it receives
+as damaged and is paused, so it answers nothing and ignores the rest. The hub thus keeps every header it sent
+unacknowledged, and only these words are read again. Once the held headers have left and the flip is made, the
+partner is let go, and its LBAD makes the hub read the flipped words for the resend. A word never read after the
+flip causes no event. Under the rule for the Tx header buffer in ``doc/interface.rst`` (Errors), an
+uncorrectable word takes the link down and discards the whole replay buffer, so the scoreboard drops the held
+headers from its expectations before the partner is let go and first checks that nothing else waits for the
+port (for any port, when it is the upstream one).
+
 Results
 -------
 
@@ -900,8 +922,8 @@ not observed. The IN stream stays above the 1.10 GB/s bulk IN target.
      - none
 
 The ITP, streaming, wire-rate and ECC figures below were printed by the runs of the simulation binaries that
-``make test-top_itp``, ``make test-top_stream``, ``make test-top_ecc``, ``make test-top_wire_rate`` and
-``make test-top_random`` build, with the seeds and plusargs of ``dv/top/rules.mk``. Every run listed passed. The
+``make test-top_itp``, ``make test-top_stream``, ``make test-top_ecc``, ``make test-top_txecc``,
+``make test-top_wire_rate`` and ``make test-top_random`` build, with the seeds and plusargs of ``dv/top/rules.mk``. Every run listed passed. The
 ITP counts of top_goodput are cumulative over the test.
 
 .. list-table::
@@ -928,6 +950,13 @@ ITP counts of top_goodput are cumulative over the test.
    * - top_ecc, words hit by a double-bit error
      - 32 pool words (``ECC_UNCORR`` 32 on port 1) and 1 header store word (``HS_DROP`` 1, ``ECC_UNCORR`` 1 on
        port 1)
+     - the same
+   * - top_txecc
+     - ``ECC_CORR`` 3 on port 2 and 6 on port 0 for the single-bit rounds, ``ECC_UNCORR`` 1 on the hit port for
+       each double-bit round, every other port 0. RETRAIN 13 cycles after the partner's LBAD was let go, DOWN in
+       the cycle the LTSSM model saw it. Measured on the RTL before the assertion on that RETRAIN request was
+       added to ``lnh_port``, which has not been run at the top level. Seeds 2 to 5 (``+seed=``) were also run
+       once on both builds and passed.
      - the same
    * - top_wire_rate
      - not run (large build only)
@@ -1173,7 +1202,8 @@ between two simulators.
      - Verilator
      - top_smoke and top_errors of ``dv/top`` on the netlist, built with ``LNH_GLS`` defined. Registers start
        from random values (``--x-initial unique``, ``+verilator+rand+reset+2``), because Verilator has no X.
-       ``LNH_GLS`` replaces the RAM backdoor of top_ecc, which has no arrays to reach in the netlist.
+       ``LNH_GLS`` replaces the RAM backdoors of top_ecc and top_txecc, which have no arrays to reach in the
+       netlist.
 
 Results
 -------
@@ -2111,12 +2141,14 @@ builds with ``make test-top_idle_stall``.
 Not covered
 ===========
 
-* At the top level, ECC errors are injected only into the pool banks and the header store. Which port counts
-  ``ECC_CORR`` for a corrected word is not checked, only that one does. The double-bit cases run with the hub
-  otherwise idle. top_ecc flips bits of the first codeword of each line only, so an error past the end of a
-  DPP, which must not count, is tested only in ``make test-buf_directed``. The replay buffer of
-  ``lnh_tx_replay`` is tested only in its unit testbench
-  (``make test-tx_replay_ecc``, see Replay buffer errors), which fails because the buffer has no check bits.
+* At the top level, top_ecc injects errors into the pool banks and the header store, and which port counts
+  ``ECC_CORR`` for a corrected word there is not checked, only that one does. Its double-bit cases run with the
+  hub otherwise idle, and it flips bits of the first codeword of each line only, so an error past the end of a
+  DPP, which must not count, is tested only in ``make test-buf_directed``. top_txecc flips the Tx header buffer of
+  port 2 and of the upstream port only, always at bit 2 or bits 2 and 4 of every word, with Gen 2 links, and only
+  for resends. A pool event and a Tx header buffer event of one port in the same cycle, an error on a first
+  transmission, and errors in the stored ITP Correction are not tested at the top level, and the unit testbench
+  injects none into the Correction either.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.
 * An ITP whose port leaves U0 or loses its configuration while its copy waits (a withdrawn copy), and a copy
