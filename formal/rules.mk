@@ -2,7 +2,7 @@ SBY ?= sby
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch tx_replay_gen1 tx_replay_gen2 tx_replay_switch \
-	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large
+	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small
 FORMAL_KNOWN := formal/known_failing.txt
 
 FORMAL_RX_SRC := formal/lnh_rx_ack.sby formal/lnh_rx_ack_fv.sv formal/lnh_rx_ack_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
@@ -12,6 +12,8 @@ FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_tx_replay_fv_pkg.sv formal/
 	$(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv $(RTL_DIR)/link/lnh_tx_replay.sv
 FORMAL_ARB_SRC := formal/lnh_buf_arb.sby formal/lnh_buf_arb_fv.sv formal/lnh_buf_arb_sva.sv \
 	$(RTL_DIR)/common/lnh_rr_arb.sv $(RTL_DIR)/core/lnh_buf_arb.sv
+FORMAL_SLOTS_SRC := formal/lnh_buf_slots.sby formal/lnh_buf_slots_fv.sv formal/lnh_buf_slots_sva.sv \
+	$(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/core/lnh_buf_slots.sv
 
 # $(call lnh_formal_result,job,status file): one line per job from the sby status and the known-failing list
 define lnh_formal_result
@@ -40,6 +42,19 @@ $(FORMAL_DIR)/buf_arb_%.line: $(FORMAL_ARB_SRC)
 	@mkdir -p $(FORMAL_DIR)
 	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/buf_arb_$* lnh_buf_arb.sby $* > /dev/null 2>&1
 	@$(call lnh_formal_result,buf_arb_$*,$(FORMAL_DIR)/buf_arb_$*/status) > $@
+
+$(FORMAL_DIR)/buf_slots_%.line: $(FORMAL_SLOTS_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/buf_slots_$* lnh_buf_slots.sby $* > /dev/null 2>&1
+	@$(call lnh_formal_result,buf_slots_$*,$(FORMAL_DIR)/buf_slots_$*/status) > $@
+
+# the large build takes longer than the three minutes a job may take, so it runs on its own
+.PHONY: formal-buf_slots_large
+formal-buf_slots_large:
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal-buf_slots_large: $(SBY) not found"; exit 1; }
+	@rm -f $(FORMAL_DIR)/buf_slots_large.line
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/buf_slots_large.line
+	@cat $(FORMAL_DIR)/buf_slots_large.line; grep -q '^PASS' $(FORMAL_DIR)/buf_slots_large.line
 
 .PHONY: formal
 formal:
