@@ -1,4 +1,4 @@
-TESTS += rx_ack_sva tx_replay_sva buf_arb_sva
+TESTS += rx_ack_sva tx_replay_sva buf_arb_sva buf_slots_sva
 
 FORMAL_SVA_DIR := $(BUILD_DIR)/formal_sva
 RX_ACK_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv formal/lnh_rx_ack_sva.sv \
@@ -9,6 +9,8 @@ TX_REPLAY_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv
 
 BUF_ARB_SVA_SRC := $(RTL_DIR)/common/lnh_rr_arb.sv $(RTL_DIR)/core/lnh_buf_arb.sv formal/lnh_buf_arb_sva.sv \
 	formal/lnh_buf_arb_fv.sv dv/formal_sva/lnh_buf_arb_sva_tb.sv
+BUF_SLOTS_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/core/lnh_buf_slots.sv \
+	formal/lnh_buf_slots_sva.sv formal/lnh_buf_slots_fv.sv dv/formal_sva/lnh_buf_slots_sva_tb.sv
 
 # $(call lnh_formal_sva_test,name,top module,sources)
 define lnh_formal_sva_test
@@ -27,3 +29,4 @@ endef
 $(eval $(call lnh_formal_sva_test,rx_ack_sva,lnh_rx_ack_sva_tb,$(RX_ACK_SVA_SRC)))
 $(eval $(call lnh_formal_sva_test,tx_replay_sva,lnh_tx_replay_sva_tb,$(TX_REPLAY_SVA_SRC)))
 $(eval $(call lnh_formal_sva_test,buf_arb_sva,lnh_buf_arb_sva_tb,$(BUF_ARB_SVA_SRC)))
+$(eval $(call lnh_formal_sva_test,buf_slots_sva,lnh_buf_slots_sva_tb,$(BUF_SLOTS_SVA_SRC)))
