@@ -382,6 +382,221 @@ proof covers the arbiter alone. That a writer's line queue never holds back its 
 rests on the argument in the packet buffer section and on the assertion ``a_line_queue_room``, which every
 simulation checks, and it is not proved.
 
+Pool slot state
+===============
+
+``lnh_buf_slots`` holds the slot state of the pool: which slots are held, which descriptors are live, whether
+the writer of a slot is still open, and the status that the readers follow. It decides when a slot is free again
+(``slot_free_o``), which is when the credit of its buffer goes back to the ingress. The harness
+``formal/lnh_buf_slots_fv.sv`` plays every neighbour of the unit inside ``lnh_buf``. The checker
+``formal/lnh_buf_slots_sva.sv`` rebuilds the expected state of every slot from the unit's ports alone, following
+the Slot state and release section of the packet buffer page and the Packet release section of the interface
+specification, and states the properties. No property reads a signal inside the unit. The properties exist in
+both forms, as for the link units.
+
+For each slot the checker keeps whether a packet is bound to it, the two descriptors, whether its writer is open,
+and the bad flag, length and line count that the page gives. A packet has ended in the cycle in which both
+descriptors are released, the writer has closed and no reader is on the slot, a read starting in that cycle
+included. The packet then leaves the slot, and the slot must pulse ``slot_free_o`` in the next cycle.
+
+Environment
+-----------
+
+The harness assumes the following.
+
+* Reset is asserted in the first cycle only.
+* Each ingress binds only its own slots (three per port, one for the controller). It accepts a bind only for a
+  slot whose ``slot_free_o`` it has seen since its last accepted bind of that slot, or sees in the same cycle,
+  as ``lnh_rx_ack`` does. A rejected bind names any slot.
+* Each writer commits and reports its bytes only for a slot that it holds open, which is a slot bound with
+  ``has_dpp`` while its port was up, until the commit with ``last``. Lines are committed in order, at most 32,
+  and every commit writes a line, closes the slot or both. Byte counts, lengths and the bad flag are free. The
+  open slots of one writer may close in any order, which is more than the writer does.
+* The router writes the header store once per bound packet, at most once per cycle, in a cycle after the bind
+  and while the primary descriptor is still live. ``copy`` is free.
+* A release names a live descriptor that is not being set in the same cycle, and two sources never release the
+  same descriptor in one cycle, as the assertions of the unit require.
+* A reader starts when it is idle or in the cycle its read ends, on any slot whose ingress has not yet seen it
+  freed. This covers a start on a live descriptor and also a start after the last release, which the rule that
+  counts a read starting in the cycle is there for. ``read_uncorr_i`` is raised only while the reader is busy.
+* ``port_down_i`` and ``cut_lines_i`` change freely.
+
+Properties
+----------
+
+.. list-table:: ``lnh_buf_slots``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Checks
+   * - ``p_bind_exclusive``
+     - a slot is bound only after the packet bound to it before has ended. The ingress binds on
+       ``slot_free_o``, so a slot freed while in use is bound to a second packet, and this property fails.
+   * - ``p_free_once``
+     - ``slot_free_o`` pulses only in the cycle after the packet has ended, so at most once per bind, and never
+       while a descriptor is live, the writer is open or a reader is on the slot
+   * - ``p_free_progress``
+     - ``slot_free_o`` pulses in the cycle after the packet has ended. With ``p_free_once`` the credit of every
+       bind comes back exactly once, two cycles after the last release, the closing commit or the last cycle
+       with a reader on the slot, whichever comes last.
+   * - ``p_live``
+     - ``slot_live_o`` shows in every cycle whether either descriptor of the slot is live, so a released slot is
+       shown dead until it is bound again and an early start of a reader gives it up
+   * - ``p_closed``
+     - while a packet is bound, ``closed`` is set exactly when its writer has closed, or from the bind on when the
+       bind had no DPP or came while the port was down. A slot never closes ahead of its writer.
+   * - ``p_bad``
+     - while a packet is bound, ``bad`` is set by a bind with DPP during port down, a closing commit with ``bad``
+       or an uncorrectable line read from the slot, and by nothing else since the bind
+   * - ``p_len``
+     - while a packet is bound, ``len`` is 0 from the bind, then the writer's byte count, and the closing
+       commit's length once closed
+   * - ``p_lines``
+     - while a packet is bound, ``lines_o`` counts the lines committed since the bind
+   * - ``p_cut_ready``
+     - while a packet is bound, ``cut_ready`` is set exactly when the slot is closed or ``len`` is at least 32
+       times ``cut_lines_i`` of the previous cycle
+   * - ``p_begun``
+     - while a packet is bound, ``begun`` is set exactly when the writer reports bytes for the slot in this cycle
+       or ``len`` is not zero
+
+Every property is stated for every slot, and every property is in every job.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Ports, slots, release sources
+     - Engine
+     - Result
+     - Time (s)
+   * - ``buf_slots_one_port``
+     - 1, 4, 4 (the smallest size)
+     - abc pdr
+     - proved unbounded
+     - 10 (3)
+   * - ``buf_slots_small``
+     - 5, 16, 12 (the small build)
+     - abc pdr
+     - proved unbounded
+     - 120 (54)
+   * - ``buf_slots_large``
+     - 8, 25, 18 (the large build)
+     - abc pdr
+     - proved unbounded, outside ``make formal``
+     - 653 (229)
+
+The times are wall time and, in parentheses, processor time, from one run of each job on a machine shared with
+other jobs at a load average near 16. The first two are runs of their rules in ``formal/rules.mk``
+(``taskset -c 0-4 make build/formal/buf_slots_one_port.line`` and the same for ``buf_slots_small``). Both are in
+``FORMAL_JOBS`` and have a limit of 180 s. The large build takes longer than the three minutes a job of
+``make formal`` may take, so it is not in ``FORMAL_JOBS``. It runs alone with ``make formal-buf_slots_large``,
+with a limit of 900 s, and its time is that of one run of the same job with a longer limit.
+
+The Verilator test ``buf_slots_sva`` binds the concurrent form to the harness at one port and at the small build
+and runs 200,000 cycles of random choices from seed 1. The rates of binds, releases, reads and port down change
+every 1,000 cycles. The test fails if either size sees fewer than 5,000 free pulses, or fewer than 50 cycles in
+which only a reader holds back a free, binds during port down, header store writes with ``copy`` or
+uncorrectable lines marked on a bound slot. The assertions of the unit itself are on in this test.
+
+Deliberate test faults
+----------------------
+
+The faults below were planted one at a time in a copy of ``lnh_buf_slots.sv`` outside the project and run once
+in the job ``buf_slots_one_port``, and again in a bounded ``smtbmc`` run of 16 cycles to list every property that
+fails in the first failing cycle. They are deliberate test bugs and are not part of the project. Two of the
+copies were also run in ``buf_slots_sva``. With a reader not counted the test stopped after about 16,500 cycles
+on the unit's own assertion ``a_no_free_while_read``, and with ``begun`` only from the length it stopped after
+about 4,500 cycles on ``a_begun`` of the checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Fault in the copy
+     - Job ``buf_slots_one_port``, failing at the end of its trace
+     - Bounded run, first failing cycle from reset and properties
+   * - ``held_q`` not cleared by the free, so the credit comes back again in every later cycle
+     - ``p_bind_exclusive``, ``p_free_once``
+     - 6: ``p_free_once``
+   * - a reader on the slot not counted
+     - ``p_free_progress``
+     - 5: ``p_free_once``
+   * - a read starting in the cycle not counted
+     - ``p_bind_exclusive``, ``p_free_once``
+     - 5: ``p_free_once``
+   * - ``live[2s+1]`` left out of the free condition
+     - ``p_free_progress``
+     - 6: ``p_free_once``
+   * - a bad slot never freed, so its credit is lost
+     - ``p_free_progress``
+     - 5: ``p_free_progress``
+   * - a bind with DPP during port down leaves the writer open
+     - ``p_free_progress``
+     - 5: ``p_free_progress``
+   * - a bind with DPP during port down leaves the slot not closed
+     - ``p_closed``
+     - 3: ``p_closed``
+   * - a closing commit that also writes a line does not close
+     - ``p_bad``
+     - 4: ``p_bad``
+   * - ``bad`` kept from the previous packet at a bind
+     - ``p_bad``
+     - 6: ``p_bad``
+   * - an uncorrectable line read does not set ``bad``
+     - ``p_bad``
+     - 5: ``p_bad``
+   * - the closing commit's length ignored
+     - ``p_begun``, ``p_len``
+     - 4: ``p_begun``, ``p_len``
+   * - the line count kept at a bind
+     - ``p_lines``
+     - 6: ``p_lines``
+   * - ``cut_ready`` only above the threshold
+     - ``p_cut_ready``
+     - 3: ``p_cut_ready``
+   * - ``begun`` only from the length
+     - ``p_begun``
+     - 3: ``p_begun``
+   * - a header store write with ``copy`` sets ``live[2s]`` instead of ``live[2s+1]``
+     - ``p_free_progress``
+     - 5: ``p_live``
+   * - releases of the last source ignored
+     - ``p_free_progress``, ``p_live``
+     - 4: ``p_live``
+
+Cases
+-----
+
+The page and the unit disagree or the page is silent in these cases. The properties follow the page where it
+speaks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Stimulus
+     - Expected from the page
+     - Observed, proved
+   * - last release and closing commit in cycle t, a reader busy on the slot until cycle t+10
+     - Reader and writer timing: a pulse a short fixed delay after the later of the two, so near t+2.
+       Slot state and release: no pulse while a reader is on the slot.
+     - pulse in cycle t+12, as the Slot state section says. The sentence in Reader and writer timing leaves
+       out the reader.
+   * - last release in cycle t, nothing else holding the slot
+     - a pulse a short fixed delay later, with no number given
+     - pulse in cycle t+2
+   * - ``cut_lines_i`` lowered in cycle t, ``len`` already above the new threshold
+     - ``cut_ready`` set when the writer has taken in 32 times ``cut_lines_i`` bytes, with no timing given
+     - ``cut_ready`` rises in cycle t+1
+   * - bind with ``accept`` and ``has_dpp`` clear on a slot whose last packet closed bad
+     - slot held and closed with length 0. The table does not say whether ``bad`` is cleared.
+     - ``bad`` cleared. ``p_bad`` expects this, because the bind starts a new packet.
+
 Not proved
 ==========
 
@@ -418,3 +633,14 @@ Not proved
   invariants. The unit before the withdraw, which offered LRTY only after FINISH, fails ``p_rty_prompt`` 7
   cycles from reset. The unit of the first withdraw change, in which E followed the started headers, failed
   ``p_resend_dl`` 14 cycles from reset (design review M1).
+* In the slot state jobs, that a packet ends at all rests on its neighbours: the writer closing every stream it
+  opened, every reader ending and every descriptor being released. The harness lets each of them wait for ever,
+  and the proof shows only that the pulse follows once all three have happened.
+* The slot state proof ends at ``slot_free_o``. That the pulse of slot s reaches ``lnh_rx_ack`` of the port that
+  owns it is wiring in ``lnh_buf`` and the core and is not proved. The credit that ``lnh_rx_ack`` then returns is
+  proved in the receive jobs.
+* The slot state harness never writes the header store in the cycle of the bind, which ``a_hs_write_held``
+  allows, and never binds from an endpoint that does not own the slot. The unit sets ``live[2s]`` for an accepted bind from
+  any endpoint, and only the writer's assertion ``a_bind_own_slot`` keeps that from happening.
+* That a reader raises ``read_uncorr_i`` only while it is still busy on the slot rests on the timing of the
+  reader's registered flag, and is not proved.
