@@ -14,6 +14,11 @@ FORMAL_ARB_SRC := formal/lnh_buf_arb.sby formal/lnh_buf_arb_fv.sv formal/lnh_buf
 	$(RTL_DIR)/common/lnh_rr_arb.sv $(RTL_DIR)/core/lnh_buf_arb.sv
 FORMAL_SLOTS_SRC := formal/lnh_buf_slots.sby formal/lnh_buf_slots_fv.sv formal/lnh_buf_slots_sva.sv \
 	$(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/core/lnh_buf_slots.sv
+FORMAL_WRITER_SRC := formal/lnh_buf_writer.sby formal/lnh_buf_writer_fv.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
+	$(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/common/lnh_rr_arb.sv \
+	$(RTL_DIR)/core/lnh_buf_arb.sv $(RTL_DIR)/core/lnh_buf_writer.sv
+FORMAL_WRITER_JOBS := buf_writer_small buf_writer_large buf_writer_small_owner buf_writer_large_owner \
+	buf_writer_small_arbiters buf_writer_large_arbiters
 
 # $(call lnh_formal_result,job,status file): one line per job from the sby status and the known-failing list
 define lnh_formal_result
@@ -48,6 +53,11 @@ $(FORMAL_DIR)/buf_slots_%.line: $(FORMAL_SLOTS_SRC)
 	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/buf_slots_$* lnh_buf_slots.sby $* > /dev/null 2>&1
 	@$(call lnh_formal_result,buf_slots_$*,$(FORMAL_DIR)/buf_slots_$*/status) > $@
 
+$(FORMAL_DIR)/buf_writer_%.line: $(FORMAL_WRITER_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/buf_writer_$* lnh_buf_writer.sby $* > /dev/null 2>&1
+	@$(call lnh_formal_result,buf_writer_$*,$(FORMAL_DIR)/buf_writer_$*/status) > $@
+
 # the large build takes longer than the three minutes a job may take, so it runs on its own
 .PHONY: formal-buf_slots_large
 formal-buf_slots_large:
@@ -55,6 +65,21 @@ formal-buf_slots_large:
 	@rm -f $(FORMAL_DIR)/buf_slots_large.line
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/buf_slots_large.line
 	@cat $(FORMAL_DIR)/buf_slots_large.line; grep -q '^PASS' $(FORMAL_DIR)/buf_slots_large.line
+
+# no job of the writer's line queue closes within three minutes, see doc/formal.rst
+.PHONY: formal-buf_writer
+formal-buf_writer:
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal-buf_writer: $(SBY) not found"; exit 1; }
+	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_WRITER_JOBS)))
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 \
+		$(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_WRITER_JOBS)))
+	@status=0; \
+	for job in $(FORMAL_WRITER_JOBS); do \
+		line=$$(cat $(FORMAL_DIR)/$$job.line 2>/dev/null); \
+		echo "$${line:-FAIL formal-$$job: no result}"; \
+		case "$$line" in PASS*) ;; *) status=1 ;; esac; \
+	done; \
+	exit $$status
 
 .PHONY: formal
 formal:

@@ -1,0 +1,190 @@
+module lnh_buf_writer_fv
+  import lnh_pkg::*;
+  import lnh_buf_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 5,
+    parameter int unsigned BANKS = 2,
+    parameter int unsigned LINES = 4,
+    // 0: any grant within the wait bound, 1: any grant and one in every owned cycle,
+    // 2: the bank arbiters of lnh_buf with free other requesters
+    parameter int unsigned GRANTS = 0
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       bind_go_i,
+    input logic                       bind_accept_i,
+    input logic                       beat_go_i,
+    input logic                       beat_last_i,
+    input logic [                2:0] beat_count_i,
+    input logic                       grant_go_i,
+    input logic [2*(NUM_PORTS+1)-1:0] others_want_i
+);
+
+  // a bank request waits at most this many cycles, as make formal proves on lnh_buf_arb
+  localparam int unsigned BankWait = 2 * (NUM_PORTS + 1) - 1;
+  localparam int unsigned WaitWidth = $clog2(BankWait + 1);
+
+  lnh_bind_t bind_rec;
+  logic bind_valid;
+  lnh_dpp_beat_t beat;
+  logic beat_valid;
+  logic req_valid;
+  logic [$clog2(BANKS)-1:0] req_bank;
+  logic [LNH_POOL_ADDR_W-1:0] req_addr;
+  lnh_line_t wdata;
+  logic grant;
+  logic commit_valid;
+  lnh_buf_commit_t commit;
+  logic fill_valid;
+  logic [LNH_SLOT_W-1:0] fill_slot;
+  logic [LNH_LEN_W-1:0] fill_bytes;
+  lnh_buf_win_t window;
+
+  // The link delivers each DPH's bind ahead of its DPP and a beat per cycle at most. A stream with data
+  // follows the last beat of the one before after at least eight cycles (CRC-32, DPPEND, a header and
+  // SDPSTART), and the empty bad beat of a DPP that never started after at least four (a header).
+  localparam int unsigned DataGap = 8;
+  localparam int unsigned EmptyGap = 4;
+
+  logic [1:0] pending_q;
+  logic in_stream_q;
+  logic [3:0] gap_q;
+  logic [WaitWidth-1:0] wait_q;
+  logic empty_stream;
+  logic stream_start;
+
+  assign empty_stream = beat_last_i && beat_count_i == '0;
+  assign bind_valid = bind_go_i && pending_q < 2'd2;
+  assign stream_start = beat_go_i && !in_stream_q && pending_q != '0 &&
+      int'(gap_q) >= (empty_stream ? EmptyGap : DataGap);
+  assign beat_valid = beat_go_i && (in_stream_q || stream_start);
+
+  always_comb begin
+    bind_rec = '0;
+    bind_rec.accept = bind_accept_i;
+    bind_rec.has_dpp = 1'b1;
+
+    beat = '0;
+    beat.first = !in_stream_q;
+    beat.last = beat_last_i;
+    beat.count = beat_last_i ? ((beat_count_i > 3'd4) ? 3'd4 : beat_count_i) : 3'd4;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q   <= '0;
+      in_stream_q <= 1'b0;
+      gap_q       <= 4'hf;
+      wait_q      <= '0;
+    end else begin
+      pending_q <= pending_q + 2'(bind_valid) - 2'(stream_start);
+      if (beat_valid) in_stream_q <= !beat_last_i;
+      if (beat_valid) gap_q <= '0;
+      else if (gap_q != 4'hf) gap_q <= gap_q + 1'b1;
+      wait_q <= (req_valid && !grant) ? wait_q + 1'b1 : '0;
+    end
+  end
+
+  localparam int unsigned NumReq = 2 * (NUM_PORTS + 1);
+
+  if (GRANTS == 0) begin : g_wait
+    // the bank grants at will, and at the latest when the wait bound runs out
+    assign grant = req_valid && (grant_go_i || int'(wait_q) == BankWait);
+  end else if (GRANTS == 1) begin : g_owner
+    // Writer 0 owns bank b in the cycles t after reset with t mod NumReq equal to b times the stride,
+    // and the owner is granted in an owned cycle whenever it asks.
+    localparam int unsigned Stride = (NumReq + BANKS - 1) / BANKS;
+
+    logic [$clog2(NumReq)-1:0] cycle_q;
+    logic owned;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) cycle_q <= '0;
+      else cycle_q <= (int'(cycle_q) == NumReq - 1) ? '0 : cycle_q + 1'b1;
+    end
+
+    assign owned = int'(cycle_q) == (int'(req_bank) * Stride) % NumReq;
+    assign grant = req_valid && (grant_go_i || owned);
+  end else begin : g_arbiters
+    // every other requester raises a request on any bank at will and holds it until granted
+    logic [BANKS-1:0][NumReq-1:0] held_q;
+    logic [BANKS-1:0][NumReq-1:0] req;
+    logic [BANKS-1:0][NumReq-1:0] bank_grant;
+    logic [BANKS-1:0] writer_grant;
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      logic [$clog2(NumReq)-1:0] grant_idx;
+      logic grant_valid;
+
+      always_comb begin
+        req[b] = held_q[b] | others_want_i;
+        req[b][0] = req_valid && int'(req_bank) == b;
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) held_q[b] <= '0;
+        else held_q[b] <= req[b] & ~bank_grant[b];
+      end
+
+      lnh_buf_arb #(
+          .NUM_REQ(NumReq),
+          .BANKS  (BANKS),
+          .BANK   (b)
+      ) u_arb (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .req_i      (req[b]),
+          .grant_o    (bank_grant[b]),
+          .grant_idx_o(grant_idx),
+          .valid_o    (grant_valid)
+      );
+
+      assign writer_grant[b] = bank_grant[b][0];
+    end
+
+    assign grant = writer_grant != '0;
+  end
+
+  lnh_buf_writer #(
+      .ENDPOINT (0),
+      .NUM_PORTS(NUM_PORTS),
+      .BANKS    (BANKS),
+      .LINES    (LINES)
+  ) u_writer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .down_i        (1'b0),
+      .bind_i        (bind_rec),
+      .bind_valid_i  (bind_valid),
+      .dpp_i         (beat),
+      .dpp_valid_i   (beat_valid),
+      .req_valid_o   (req_valid),
+      .req_bank_o    (req_bank),
+      .req_addr_o    (req_addr),
+      .wdata_o       (wdata),
+      .grant_i       (grant),
+      .commit_valid_o(commit_valid),
+      .commit_o      (commit),
+      .fill_valid_o  (fill_valid),
+      .fill_slot_o   (fill_slot),
+      .fill_bytes_o  (fill_bytes),
+      .win_o         (window)
+  );
+
+`ifdef LNH_FORMAL
+  // start in reset, then stay out of it
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_comb begin
+    if (!started_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
+  end
+
+  p_line_queue_room :
+  assert property (@(posedge clk_i) !rst_ni || !u_writer.cur_valid || u_writer.line_ready);
+  p_stage_room :
+  assert property (@(posedge clk_i) !rst_ni || !u_writer.beat_in_valid_q || u_writer.stage_ready);
+`endif
+
+endmodule
