@@ -380,7 +380,7 @@ In the ``make formal`` run of the Results section the four jobs took 1, 1, 8 and
 A copy of the checker with the bound lowered by one cycle fails ``buf_arb_four_bank0``, so the bound is exact. The
 proof covers the arbiter alone. That a writer's line queue never holds back its assembler at a word per cycle
 rests on the argument in the packet buffer section and on the assertion ``a_line_queue_room``, which every
-simulation checks, and it is not proved.
+simulation checks, and it is not proved (see Pool writer line queue).
 
 Pool slot state
 ===============
@@ -596,6 +596,75 @@ speaks.
    * - bind with ``accept`` and ``has_dpp`` clear on a slot whose last packet closed bad
      - slot held and closed with length 0. The table does not say whether ``bad`` is cleared.
      - ``bad`` cleared. ``p_bad`` expects this, because the bind starts a new packet.
+
+Pool writer line queue
+======================
+
+Each writer of the pool queues its assembled lines until their bank grants the write (four lines in the small
+build, five in the large build). The packet buffer page sizes the queue from the bank arbitration (Bank
+arbitration), and the assertion ``a_line_queue_room`` checks in every simulation that the assembler never waits
+for the queue. The harness ``formal/lnh_buf_writer_fv.sv`` drives one writer (endpoint 0) and states that
+assertion as ``p_line_queue_room`` and the room of the staging FIFO as ``p_stage_room``. Both read signals inside
+the writer, and their concurrent form is the writer's own assertions. The data bytes are held at zero, because
+neither property depends on them.
+
+The harness assumes the following.
+
+* Reset is asserted in the first cycle only, and the port stays up.
+* Every stream follows its bind, and at most two binds wait for their streams.
+* At most one beat arrives per cycle. Middle beats carry four bytes and a last beat 0 to 4.
+* A stream that carries data starts at least eight cycles after the last beat of the stream before, which is
+  the CRC-32, DPPEND, a header and SDPSTART at four symbols a cycle (interface specification, Framing and Rates).
+  The one empty beat of a DPP that never started follows after at least four cycles, the next header
+  (``doc/units/link_framing.rst``, Records and streams).
+
+The grants of the writer's bank requests are modelled in three ways, each a pair of tasks for the small and the
+large build in ``formal/lnh_buf_writer.sby``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Tasks
+     - Grants
+   * - ``small``, ``large``
+     - in any cycle with a request, and at the latest when the request has waited 2·NE-1 cycles, the bound that
+       ``buf_arb_small`` and ``buf_arb_large`` prove
+   * - ``small_owner``, ``large_owner``
+     - in any cycle with a request, and always in a cycle that the writer owns on the requested bank, as Bank
+       arbitration gives the owned cycles
+   * - ``small_arbiters``, ``large_arbiters``
+     - from the arbiters of ``lnh_buf`` themselves, one per bank, with every other requester raising a request on
+       any bank at will and holding it until granted
+
+None of the jobs closes within the three minutes that a job of ``make formal`` may take, so none is in
+``FORMAL_JOBS``. ``make formal-buf_writer`` runs all six with the usual limit of 180 s and fails until they
+close. The results below are those of single runs of the small-build tasks outside the make rules, with a limit
+of 1,200 s, at a load average near 18. The large-build tasks have not been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Task
+     - Result
+   * - ``small``
+     - false. The harness run in Verilator outside the project, with a 1,024-byte DPP at a beat per cycle and
+       every line granted only when its wait bound runs out, holds back the assembler about 70 cycles after reset
+       (``a_line_queue_room``). The writer completes a line every eight cycles, while a line can spend twelve at
+       the head of the queue, so the queue grows by one line for every three lines written. ``abc pdr`` did
+       not decide within 180 s, nor in a run stopped by hand after ten minutes, and the counterexample lies
+       deeper than a bounded run reached.
+   * - ``small_owner``
+     - undecided, ``abc pdr`` stopped at the limit
+   * - ``small_arbiters``
+     - undecided, ``abc pdr`` stopped at the limit
+
+The wait bound alone does not keep the queue within its size, so the argument in Bank arbitration rests on the
+owned cycles of consecutive banks being K cycles apart, and that part stays unproved. The same directed DPP,
+run once with grants only in owned cycles and once against the real arbiters with every other requester asking
+for both banks in every cycle, waited at most 10 cycles for a grant and never queued more than two lines. That
+is one case and not a proof.
 
 Not proved
 ==========
