@@ -226,6 +226,7 @@ consecutive banks. A writer that receives a word in every cycle completes a line
 most eight, so each line is granted within 2·NE-1 cycles of its completion and no wait adds to the next one. The
 line queue therefore holds at most ⌈(2·NE+1)/8⌉ full lines, plus a short final line and an empty closing entry,
 which gives the four and five entries above. An assertion checks that the assembler never waits for the queue.
+This is not proved, and the wait bound alone does not give it (``doc/formal.rst``, Pool writer line queue).
 
 The reader's buffer covers one bank wait and eight cycles of return pipeline against the Gen 2 egress, which
 takes a line in about twelve cycles, which gives 1 + ⌈(2·NE-1+8)/11⌉ lines. A line the reader had no room for
@@ -343,6 +344,8 @@ live bit, and the slot is freed once the writer closes. cut_ready is set when th
 in, in whole beats, which can be ahead of the lines stored. begun is set while the writer's open stream belongs
 to the slot and whenever the length is not zero, so it rises in the cycle after the writer takes the first beat,
 one cycle ahead of the length. It is the only field of the status that is not registered in the slot state.
+The table and the rules above are proved in ``make formal`` at one port and at the small build (``doc/formal.rst``,
+Pool slot state).
 
 ``port_down_i`` is a level. The writer closes every open slot of the port through its own queues as described
 under Writers, so a slot is never closed ahead of its writer. A beat that arrives after port down without
