@@ -639,8 +639,8 @@ large build in ``formal/lnh_buf_writer.sby``.
 
 None of the jobs closes within the three minutes that a job of ``make formal`` may take, so none is in
 ``FORMAL_JOBS``. ``make formal-buf_writer`` runs all six with the usual limit of 180 s and fails until they
-close. The results below are those of single runs of the small-build tasks outside the make rules, with a limit
-of 1,200 s, at a load average near 18. The large-build tasks have not been run.
+close. The results below are those of single runs of the small-build tasks outside the make rules, at a load
+average near 18. The large-build tasks have not been run.
 
 .. list-table::
    :header-rows: 1
@@ -656,9 +656,9 @@ of 1,200 s, at a load average near 18. The large-build tasks have not been run.
        not decide within 180 s, nor in a run stopped by hand after ten minutes, and the counterexample lies
        deeper than a bounded run reached.
    * - ``small_owner``
-     - undecided, ``abc pdr`` stopped at the limit
+     - undecided, ``abc pdr`` stopped by hand after 12 minutes
    * - ``small_arbiters``
-     - undecided, ``abc pdr`` stopped at the limit
+     - undecided, ``abc pdr`` stopped at the limit of 1,200 s
 
 The wait bound alone does not keep the queue within its size, so the argument in Bank arbitration rests on the
 owned cycles of consecutive banks being K cycles apart, and that part stays unproved. The same directed DPP,
