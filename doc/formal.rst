@@ -274,8 +274,8 @@ Results
 =======
 
 ``make formal`` runs every job, two at a time, and fails on any failure, error, time-out or undecided proof. A
-job that runs past its limit of wall time (1,800 s for the receive jobs, 900 s for the others) is stopped and
-counts as failed. Jobs listed in ``formal/known_failing.txt`` are
+job that runs past its limit of wall time (1,800 s for the receive jobs, 900 s for the transmit jobs and 180 s
+for the slot state jobs) is stopped and counts as failed. The bank arbiter jobs have no limit. Jobs listed in ``formal/known_failing.txt`` are
 reported as known failures and do not fail the target, and the list is empty. A
 proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth, and every job is such
 a proof. ``formal/rules.mk`` reports a job run with ``mode bmc`` as bounded to its depth, and none is left. Every
