@@ -478,22 +478,22 @@ Results
      - 1, 4, 4 (the smallest size)
      - abc pdr
      - proved unbounded
-     - 10 (3)
+     - 6 (3)
    * - ``buf_slots_small``
      - 5, 16, 12 (the small build)
      - abc pdr
      - proved unbounded
-     - 120 (54)
+     - 93 (56)
    * - ``buf_slots_large``
      - 8, 25, 18 (the large build)
      - abc pdr
      - proved unbounded, outside ``make formal``
      - 653 (229)
 
-The times are wall time and, in parentheses, processor time, from one run of each job on a machine shared with
-other jobs at a load average near 16. The first two are runs of their rules in ``formal/rules.mk``
-(``taskset -c 0-4 make build/formal/buf_slots_one_port.line`` and the same for ``buf_slots_small``). Both are in
-``FORMAL_JOBS`` and have a limit of 180 s. The large build takes longer than the three minutes a job of
+The times are wall time and, in parentheses, processor time. The first two come from one
+``taskset -c 0-4 make formal`` run of all twelve jobs of ``FORMAL_JOBS``, two at a time, on a machine shared
+with other jobs at a load average near 16. Every job passed and the run took 1,126 s. Both slot state jobs have a
+limit of 180 s. The large build takes longer than the three minutes a job of
 ``make formal`` may take, so it is not in ``FORMAL_JOBS``. It runs alone with ``make formal-buf_slots_large``,
 with a limit of 900 s, and its time is that of one run of the same job with a longer limit.
 
