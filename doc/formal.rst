@@ -406,8 +406,8 @@ The harness assumes the following.
 
 * Reset is asserted in the first cycle only.
 * Each ingress binds only its own slots (three per port, one for the controller). It accepts a bind only for a
-  slot whose ``slot_free_o`` it has seen since its last accepted bind of that slot, or sees in the same cycle,
-  as ``lnh_rx_ack`` does. A rejected bind names any slot.
+  slot whose ``slot_free_o`` it has seen since its last accepted bind of that slot, counting a pulse in the same
+  cycle, which is more than ``lnh_rx_ack`` allows. A rejected bind names any slot.
 * Each writer commits and reports its bytes only for a slot that it holds open, which is a slot bound with
   ``has_dpp`` while its port was up, until the commit with ``last``. Lines are committed in order, at most 32,
   and every commit writes a line, closes the slot or both. Byte counts, lengths and the bad flag are free. The
