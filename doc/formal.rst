@@ -488,14 +488,15 @@ Results
      - 8, 25, 18 (the large build)
      - abc pdr
      - proved unbounded, outside ``make formal``
-     - 653 (229)
+     - 112 (92)
 
 The times are wall time and, in parentheses, processor time. The first two come from one
 ``taskset -c 0-4 make formal`` run of all twelve jobs of ``FORMAL_JOBS``, two at a time, on a machine shared
 with other jobs at a load average near 16. Every job passed and the run took 1,126 s. Both slot state jobs have a
-limit of 180 s. The large build takes longer than the three minutes a job of
-``make formal`` may take, so it is not in ``FORMAL_JOBS``. It runs alone with ``make formal-buf_slots_large``,
-with a limit of 900 s, and its time is that of one run of the same job with a longer limit.
+limit of 180 s. The large build is not in ``FORMAL_JOBS``, because it can take longer than
+the three minutes a job of ``make formal`` may take. It runs alone with ``make formal-buf_slots_large``, with a
+limit of 900 s, and its time is that of one such run at a load average near 10. An earlier run of the same job
+at a load average near 16 took 653 s (229 s of processor time).
 
 The Verilator test ``buf_slots_sva`` binds the concurrent form to the harness at one port and at the small build
 and runs 200,000 cycles of random choices from seed 1. The rates of binds, releases, reads and port down change
