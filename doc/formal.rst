@@ -657,7 +657,8 @@ average near 18. The large-build tasks have not been run.
        not decide within 180 s, nor in a run stopped by hand after ten minutes, and the counterexample lies
        deeper than a bounded run reached.
    * - ``small_owner``
-     - undecided, ``abc pdr`` stopped by hand after 12 minutes
+     - undecided, ``abc pdr`` stopped by hand after 12 minutes, and again at the limit of 900 s in a second run
+       at a load average near 10
    * - ``small_arbiters``
      - undecided, ``abc pdr`` stopped at the limit of 1,200 s
 
