@@ -2,7 +2,7 @@ SBY ?= sby
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch tx_replay_gen1 tx_replay_gen2 tx_replay_switch \
-	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large
+	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small
 FORMAL_KNOWN := formal/known_failing.txt
 
 FORMAL_RX_SRC := formal/lnh_rx_ack.sby formal/lnh_rx_ack_fv.sv formal/lnh_rx_ack_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
@@ -13,6 +13,13 @@ FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_tx_replay_fv_pkg.sv formal/
 	$(RTL_DIR)/link/lnh_tx_replay.sv
 FORMAL_ARB_SRC := formal/lnh_buf_arb.sby formal/lnh_buf_arb_fv.sv formal/lnh_buf_arb_sva.sv \
 	$(RTL_DIR)/common/lnh_rr_arb.sv $(RTL_DIR)/core/lnh_buf_arb.sv
+FORMAL_SLOTS_SRC := formal/lnh_buf_slots.sby formal/lnh_buf_slots_fv.sv formal/lnh_buf_slots_sva.sv \
+	$(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/core/lnh_buf_slots.sv
+FORMAL_WRITER_SRC := formal/lnh_buf_writer.sby formal/lnh_buf_writer_fv.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
+	$(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/common/lnh_rr_arb.sv \
+	$(RTL_DIR)/core/lnh_buf_arb.sv $(RTL_DIR)/core/lnh_buf_writer.sv
+FORMAL_WRITER_JOBS := buf_writer_small buf_writer_large buf_writer_small_owner buf_writer_large_owner \
+	buf_writer_small_arbiters buf_writer_large_arbiters
 
 # $(call lnh_formal_result,job,status file): one line per job from the sby status and the known-failing list
 define lnh_formal_result
@@ -41,6 +48,39 @@ $(FORMAL_DIR)/buf_arb_%.line: $(FORMAL_ARB_SRC)
 	@mkdir -p $(FORMAL_DIR)
 	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/buf_arb_$* lnh_buf_arb.sby $* > /dev/null 2>&1
 	@$(call lnh_formal_result,buf_arb_$*,$(FORMAL_DIR)/buf_arb_$*/status) > $@
+
+$(FORMAL_DIR)/buf_slots_%.line: $(FORMAL_SLOTS_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/buf_slots_$* lnh_buf_slots.sby $* > /dev/null 2>&1
+	@$(call lnh_formal_result,buf_slots_$*,$(FORMAL_DIR)/buf_slots_$*/status) > $@
+
+$(FORMAL_DIR)/buf_writer_%.line: $(FORMAL_WRITER_SRC)
+	@mkdir -p $(FORMAL_DIR)
+	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/buf_writer_$* lnh_buf_writer.sby $* > /dev/null 2>&1
+	@$(call lnh_formal_result,buf_writer_$*,$(FORMAL_DIR)/buf_writer_$*/status) > $@
+
+# the large build can take longer than the three minutes a job may take, so it runs on its own
+.PHONY: formal-buf_slots_large
+formal-buf_slots_large:
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal-buf_slots_large: $(SBY) not found"; exit 1; }
+	@rm -f $(FORMAL_DIR)/buf_slots_large.line
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/buf_slots_large.line
+	@cat $(FORMAL_DIR)/buf_slots_large.line; grep -q '^PASS' $(FORMAL_DIR)/buf_slots_large.line
+
+# no job of the writer's line queue closes within three minutes, see doc/formal.rst
+.PHONY: formal-buf_writer
+formal-buf_writer:
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal-buf_writer: $(SBY) not found"; exit 1; }
+	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_WRITER_JOBS)))
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 \
+		$(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_WRITER_JOBS)))
+	@status=0; \
+	for job in $(FORMAL_WRITER_JOBS); do \
+		line=$$(cat $(FORMAL_DIR)/$$job.line 2>/dev/null); \
+		echo "$${line:-FAIL formal-$$job: no result}"; \
+		case "$$line" in PASS*) ;; *) status=1 ;; esac; \
+	done; \
+	exit $$status
 
 .PHONY: formal
 formal:
