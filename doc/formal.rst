@@ -277,7 +277,7 @@ Results
 =======
 
 ``make formal`` runs every job, two at a time, and fails on any failure, error, time-out or undecided proof. A
-job that runs past its limit of wall time (1,800 s for the receive jobs, 900 s for the transmit jobs and 180 s
+job that runs past its limit of wall time (1,800 s for the receive jobs, 900 s for the transmit jobs and 600 s
 for the slot state jobs) is stopped and counts as failed. The bank arbiter jobs have no limit. Jobs listed in ``formal/known_failing.txt`` are
 reported as known failures and do not fail the target, and the list is empty. A
 proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth, and every job is such
@@ -502,8 +502,8 @@ Results
 The times are wall time and, in parentheses, processor time. The first two come from one
 ``taskset -c 0-4 make formal`` run of all twelve jobs of ``FORMAL_JOBS``, two at a time, on a machine shared
 with other jobs at a load average near 16. Every job passed and the run took 1,126 s. Both slot state jobs have a
-limit of 180 s. The large build is not in ``FORMAL_JOBS``, because it can take longer than
-the three minutes a job of ``make formal`` may take. It runs alone with ``make formal-buf_slots_large``, with a
+limit of 600 s, several times their run time, so that a loaded machine does not stop them. The large build is
+not in ``FORMAL_JOBS``, because on a loaded machine it can take longer than that. It runs alone with ``make formal-buf_slots_large``, with a
 limit of 900 s, and its time is that of one such run at a load average near 10. An earlier run of the same job
 at a load average near 16 took 653 s (229 s of processor time).
 
@@ -647,9 +647,8 @@ large build in ``formal/lnh_buf_writer.sby``.
      - from the arbiters of ``lnh_buf`` themselves, one per bank, with every other requester raising a request on
        any bank at will and holding it until granted
 
-None of the jobs closes within the three minutes that a job of ``make formal`` may take, so none is in
-``FORMAL_JOBS``. ``make formal-buf_writer`` runs all six with the usual limit of 180 s and fails until they
-close. The results below are those of single runs of the small-build tasks outside the make rules, at a load
+None of the jobs closes within 180 s, so none is in ``FORMAL_JOBS``. ``make formal-buf_writer`` runs all six
+with that limit and fails until they close. The results below are those of single runs of the small-build tasks outside the make rules, at a load
 average near 18. The large-build tasks have not been run.
 
 .. list-table::

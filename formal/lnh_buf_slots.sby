@@ -4,7 +4,7 @@ small
 large
 
 [options]
-~large: timeout 180
+~large: timeout 600
 large: timeout 900
 mode prove
 
