@@ -62,6 +62,11 @@ package lnh_tb_pkg;
   import "DPI-C" function int lnh_ref_pending(input int egress);
   import "DPI-C" function int unsigned lnh_ref_oldest(input int egress);
   import "DPI-C" function int lnh_ref_count(input int what);
+  import "DPI-C" function void lnh_ref_may_lose(input int unsigned id);
+  import "DPI-C" function int lnh_ref_state(
+    input int unsigned id,
+    output int egress
+  );
   import "DPI-C" function void lnh_ref_expect_itp(
     input int egress,
     input int unsigned id

@@ -408,6 +408,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_hop.svh"
   `include "lnh_tb_tests_closure.svh"
   `include "lnh_tb_tests_stall.svh"
+  `include "lnh_tb_tests_ecc_load.svh"
 
   // reset behaviour seen at the ports, from the second cycle because the event-driven model of an
   // asynchronous reset only acts on an edge

@@ -151,6 +151,10 @@ $(foreach test,top_itp_gen1 top_lpm_faults top_ack_idle top_ingress_pause,$(eval
 TESTS += top_idle_stall
 $(eval $(call lnh_top_both,top_idle_stall,,+step=40))
 
+# pool and header store errors under traffic, and errors past the end of a stored DPP
+TESTS += top_ecc_load top_ecc_tail
+$(foreach test,top_ecc_load top_ecc_tail,$(eval $(call lnh_top_both,$(test))))
+
 # the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick and a longer cut-through
 # stress, outside make test
 .PHONY: test-long

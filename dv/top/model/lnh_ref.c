@@ -362,6 +362,27 @@ uint32_t lnh_ref_oldest(int egress) {
   return 0;
 }
 
+/* a header that the hub may drop is skipped without a reorder when a later one of its queue arrives */
+void lnh_ref_may_lose(uint32_t id) {
+  for (int egress = 0; egress < LNH_REF_ENDS; egress++) {
+    int index = lnh_ref_find(egress, id);
+    if (index >= 0) lnh_ref_records[index].may_skip = 1;
+  }
+}
+
+/* state of the first record of the header (0 pending, 1 delivered, 2 lossy), or -1 without one */
+int lnh_ref_state(uint32_t id, int *egress) {
+  *egress = -1;
+  for (int end = 0; end < LNH_REF_ENDS; end++) {
+    int index = lnh_ref_find(end, id);
+    if (index >= 0) {
+      *egress = end;
+      return lnh_ref_records[index].state;
+    }
+  }
+  return -1;
+}
+
 /* 0 expected, 1 delivered, 2 unknown, 3 duplicate, 4 reorder, 5 late, 6 flushed, 7 itp copies skipped */
 int lnh_ref_count(int what) { return (what >= 0 && what < 8) ? lnh_ref_counts[what] : 0; }
 

@@ -63,6 +63,8 @@ void lnh_ref_forget(uint32_t id);
 int lnh_ref_pending(int egress);
 uint32_t lnh_ref_oldest(int egress);
 int lnh_ref_count(int what);
+void lnh_ref_may_lose(uint32_t id);
+int lnh_ref_state(uint32_t id, int *egress);
 
 void lnh_ref_expect_itp(int egress, uint32_t id);
 void lnh_ref_itp_supersede(int egress);
