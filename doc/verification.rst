@@ -593,6 +593,28 @@ table in the design review document.
        host's retry completes. A double-bit error in the TP drops it, counts ``HS_DROP`` 1 and ``ECC_UNCORR`` 1 of
        port 1 and sets the interrupt, and the host gets its credit back. Traffic on every port follows.
      - ``ECC_CORR``, ``ECC_UNCORR``, ``HS_DROP``, the ``ECC_UNCORR`` interrupt
+   * - top_ecc_load
+     - Both builds. DPs of 1 to 1,024 bytes both ways and TPs both ways on every downstream port, with the ITP
+       stream, eight rounds per port (``+count=``). Every 150 to 550 cycles one to three pool words and one header
+       store entry that the hub wrote since the last round are hit by a single-bit or a double-bit error (see ECC
+       backdoor). No header or DPP may arrive changed under a good CRC, and every DPP must arrive good or end with
+       DPPABORT, the latter only if a double-bit error hit one of its lines. Every header that is not delivered
+       must be one whose entry took a double-bit error, and the reference model lets only those be skipped.
+       ``HS_DROP`` must equal the headers lost, ``TX_EDB`` of each port the DPPABORTs its partner saw, and
+       ``ECC_UNCORR`` of each port must be at least its DPPABORTs and its lost headers. ``ECC_UNCORR`` and
+       ``ECC_CORR`` may not exceed the words hit by double-bit and single-bit errors, and ``IRQ_STATUS.ECC_UNCORR``
+       and ``irq_o`` must be set exactly when an uncorrectable error was counted. Transfers broken by a lost
+       header are started again once no traffic moves, and they may not outnumber the lost headers. The ITP
+       checks, ``HDR_ERR``, ``NO_CREDIT``, ``RECOVERY`` and ``DPP_BAD`` at zero and the idle credits then apply.
+     - ECC under traffic, ``HS_DROP``, ``TX_EDB``
+   * - top_ecc_tail
+     - Both builds. Single and double-bit errors in the codewords of a DPP's last line that hold no byte of the
+       DPP, for DPs of 1,000, 13 and 56 bytes held for port 1 as in top_ecc. The DPP must arrive good without a
+       retry, and ``ECC_CORR``, ``ECC_UNCORR``, ``TX_EDB`` and ``HS_DROP`` must stay at zero with no interrupt.
+       A double-bit error in codeword 3 of the last line of a 1,024-byte DP comes first and must end it with
+       DPPABORT, count ``ECC_UNCORR`` 1 and ``TX_EDB`` 1 on port 1 and set the interrupt, which shows that the
+       flipped bits lie in a checked codeword.
+     - Codewords past the end of a DPP (``doc/interface.rst``, Errors)
    * - top_idle
      - Idle links at ``IDLE_US`` 3 and 20 with ``US_CYCLES`` 450, and 20 with ``US_CYCLES`` 45, ports at Gen 1 and
        Gen 2. Over eight intervals every port must receive at least seven LUP (port 0) or LDN (ports 1 to 4), each
@@ -762,6 +784,23 @@ stored and waits (a header for a port in Recovery is queued, not deferred). The 
 lets the host send, waits until the hub has acknowledged the header and the DPP is in, and then flips only the
 words that changed. No other traffic runs in that window, so the changed words belong to that packet. The link
 is then let back to U0.
+
+top_ecc_load and top_ecc_tail use the same tasks and the RAM word layout of ``doc/units/buf.rst`` (Header store),
+in which codeword w occupies bits 72·w to 72·w+71 with its data in the low 64 bits. A bit is flipped at 72·w+2,
+and a double-bit error adds 72·w+4. Under traffic the words cannot be isolated, so each word is named by its
+contents before it is hit. A header store word names the header whose DW0 to DW2 it holds in a row, matched
+against every header sent. A pool word at bank b and address a holds line L = a·B + b of the pool (B banks), so
+line L mod 32 of the DPP in buffer L / 32, and it names the DP whose payload bytes it holds at that position. The
+header in the buffer's header store entry is tried first, and any DP of the run after it, which must then match
+at least eight bytes. A word that names nothing is hit only by a single-bit error. A double-bit error in the
+header store is placed only on a TP or DP header, never on an ITP, because the copies of a dropped ITP are not
+counted the same way as replaced ones. A pool word is hit only in a codeword that holds bytes of its DPP, so that
+top_ecc_load does not depend on the rule for codewords past the end, which top_ecc_tail checks on its own.
+
+Each round of top_ecc_load copies both arrays right after its flips, and the next round picks only words that
+differ from that copy. A word is therefore hit again only after the hub has written it again, and two rounds
+never add up to a double-bit error. A flip made in the cycle before the hub writes the word is lost, so the hit
+headers and DPPs are those that may be affected, not those that were.
 
 Results
 -------
@@ -2111,8 +2150,11 @@ Not covered
 ===========
 
 * At the top level, ECC errors are injected only into the pool banks and the header store. Which port counts
-  ``ECC_CORR`` for a corrected word is not checked, only that one does. The double-bit cases run with the hub
-  otherwise idle. The replay buffer of ``lnh_tx_replay`` is tested only in its unit testbench
+  ``ECC_CORR`` for a corrected word is not checked, only that one does (top_ecc) or that no more are counted than
+  words were hit (top_ecc_load). Under traffic (top_ecc_load) a double-bit error lands in the header store only
+  on TP and DP headers, not on ITPs, and the lower bounds of ``ECC_UNCORR`` count a lost header and a DPPABORT of
+  one port apart, not added up. Codewords past the end of a DPP are hit only with the hub otherwise idle
+  (top_ecc_tail). The replay buffer of ``lnh_tx_replay`` is tested only in its unit testbench
   (``make test-tx_replay_ecc``, see Replay buffer errors), which fails because the buffer has no check bits.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.

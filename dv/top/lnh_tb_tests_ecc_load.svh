@@ -178,7 +178,7 @@ task automatic load_round(lnh_tb_rng rng);
   end
 
   // pool words, each hit in a codeword that holds bytes of its DPP
-  picks = pool_words.size() < 2 ? pool_words.size() : 1 + rng.below(2);
+  picks = pool_words.size() < 3 ? pool_words.size() : 1 + rng.below(3);
   pool_words.shuffle();
   for (int i = 0; i < picks; i++) begin
     int unsigned id;
@@ -332,7 +332,7 @@ task automatic test_ecc_load();
       stop = 1;
     end
     while (!stop) begin
-      cycles(300 + rng.below(700));
+      cycles(150 + rng.below(400));
       load_round(rng);
     end
   join
