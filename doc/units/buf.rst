@@ -201,9 +201,9 @@ ended, and the lines ahead of it cannot fall behind: every pool line before the 
 or, when the read took no line from the window, the first two lines are, as a read of a stored slot always did.
 Beats carry four bytes. The beat with the final byte has ``last`` set once the end is known, from the window or
 from the closed slot, and its count holds the remaining bytes. ``bad`` is set on it when the stream ended bad or
-an uncorrectable error was read. A beat without ``last`` never completes the DPP, because the framer checks it
-against the Length replica. It leaves only when the writer has taken in a later byte, when the length in
-``rd_req_i`` shows more bytes to come, or when that length is 0. ``lnh_sched`` gives the replica's length for a
+an uncorrectable error was read in a codeword of the stream (see ECC events). A beat without ``last`` never
+completes the DPP, because the framer checks it against the Length replica. It leaves only when the writer has
+taken in a later byte, when the length in ``rd_req_i`` shows more bytes to come, or when that length is 0. ``lnh_sched`` gives the replica's length for a
 DPH that has one and 0 for one without a replica whose slot is open, which goes to a Gen 1 egress. When the
 reader has sent every byte and the stream then ends on a beat boundary, the final beat carries no data
 (count 0).
@@ -333,7 +333,7 @@ Slot state and release
      - closed, writer closed, length final, bad from the stream
    * - bind with accept and ``has_dpp`` set while ``port_down_i[p]`` is set
      - slot held, closed and bad with length 0, live[2s] set
-   * - uncorrectable line read by a reader on the slot
+   * - uncorrectable codeword of the stream read by a reader on the slot
      - bad
 
 A held slot is freed when live[2s] and live[2s+1] are clear, its writer is closed and no reader is on it (a read
@@ -351,8 +351,17 @@ under Writers, so a slot is never closed ahead of its writer. A beat that arrive
 ECC events
 ----------
 
-A pool line with any corrected word gives one ``ecc_corr_o`` pulse at the egress that read it, and a line with an
-uncorrectable word gives one ``ecc_uncorr_o`` pulse. A line handed to an ahead request at its write carries the
+A reader checks only the codewords of a pool line that hold bytes of the stream. Codeword w of line L holds bytes
+32·L + 8·w to 32·L + 8·w + 7, and it is checked when 32·L + 8·w is less than the slot's length. Only the last
+line of a stream can have codewords past its end. Their bytes are the zeros that the writer starts every line
+with and are never sent, so an error there, single or double, gives no pulse and does not set ``bad`` on the last
+beat or in the slot state. The bank returns the error flags of every codeword with the line, and the reader
+records for each line buffer, as it takes the line, which codewords are checked. A line taken before the end of
+the stream is known is always full, so every codeword of it is checked.
+
+A pool line with a corrected error in a checked codeword gives one ``ecc_corr_o`` pulse at the egress that read
+it, and a line with an uncorrectable error in a checked codeword gives one ``ecc_uncorr_o`` pulse, sets ``bad``
+on the last beat and marks the slot bad. A line handed to an ahead request at its write carries the
 code word that was written, and a line taken from the window never passes the RAM, so an error that reaches the
 RAM later is found only by a later read of that line. The window, like the header path, is built from flops
 without check bits.
@@ -374,17 +383,21 @@ releases only of live descriptors. The readers' assertions cover the window: a p
 window line only in its own, the window never leaving a bound line before it is full, each beat taken from the
 buffer of the line at the read position, no beat past the end and never a beat without ``last`` that completes
 the DPP, the end taken from the window equal to the closed slot's, a pool read only of a line the slot state
-counts as written (``a_behind_writer``, ``a_ahead_in_order``), and (``a_window_as_pool`` in ``lnh_buf``) a full
-window line equal to the line its writer stores. That ``last`` comes only after the end, that a bad end reaches
+counts as written (``a_behind_writer``, ``a_ahead_in_order``), no byte sent from a codeword that was not checked
+(``a_sent_checked``), the checked codewords of a pool line being exactly those that hold bytes of the stream
+(``a_pool_held_exact``, ``a_held_first``), and (``a_window_as_pool`` in ``lnh_buf``) a full window line equal
+to the line its writer stores. That ``last`` comes only after the end, that a bad end reaches
 the last beat and that every byte is sent exactly once are checked by the unit testbench's model, which compares
 every beat, its ``last`` and its ``bad`` with the stream it wrote, and not by an assertion, because inside the
 reader they are the same expressions that drive the outputs. Cover points in the reader mark the window path (``c_window_line``, ``c_window_first``,
 ``c_window_end``, ``c_window_end_bad``, ``c_window_rejoin``), each kind of fallback (``c_fallback_late_start``,
 ``c_fallback_full``, ``c_fallback_slow_egress``, ``c_fallback_stall``, ``c_fallback_behind``), the start
 threshold holding a first beat (``c_gate_hold``), a beat held because it could be the last
-(``c_hold_not_last``), an empty last beat after a window end (``c_end_empty``) and a stop while a line follows
-the window (``c_stop_on_window``). A fallback counts as full when the reader's output was moving, as slow egress
-when its output queue was full, and as a stall when ``rd_ready_i`` had been low for four cycles or more.
+(``c_hold_not_last``), an empty last beat after a window end (``c_end_empty``), a stop while a line follows
+the window (``c_stop_on_window``) and a corrected or uncorrectable error past the end of a stream that is not
+counted (``c_unchecked_corr``, ``c_unchecked_uncorr``). A fallback counts as full when the reader's output was
+moving, as slow egress when its output queue was full, and as a stall when ``rd_ready_i`` had been low for four
+cycles or more.
 
 Smoke test
 ----------
