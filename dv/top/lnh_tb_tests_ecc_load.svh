@@ -158,6 +158,21 @@ function automatic int unsigned load_dpp_of(longint slot, logic [511:0] word, ou
   return 0;
 endfunction
 
+// the word's header store entry names a header that its egress partner has not yet received
+function automatic bit load_waiting(longint slot);
+  longint entry;
+  int unsigned id;
+  int egress;
+  entry = slot;
+  if (slot >> 32 != LoadStoreBank) begin
+    entry = (LoadStoreBank << 32) | longint'((int'(slot[31:0]) * int'(Cfg.pool_banks) + int'(slot >> 32)) / 32);
+  end
+  if (load_changed.exists(entry)) id = load_header_of(load_changed[entry]);
+  else if (load_shadow.exists(entry)) id = load_header_of(load_shadow[entry]);
+  else id = 0;
+  return id != 0 && lnh_ref_state(id, egress) == 0;
+endfunction
+
 function automatic void load_flip(longint slot, int codeword, int flips);
   load_flip_slot.push_back(slot);
   load_flip_bit.push_back(72 * codeword + 2);
@@ -169,17 +184,26 @@ endfunction
 task automatic load_round(lnh_tb_rng rng);
   longint pool_words[$];
   longint store_words[$];
+  longint later[$];
   int picks;
 
+  // words of packets whose headers have not yet arrived go first, because the hub may still read them
   load_backdoor(LoadScan);
   foreach (load_changed[slot]) begin
-    if (slot >> 32 == LoadStoreBank) store_words.push_back(slot);
+    if (!load_waiting(slot)) later.push_back(slot);
+    else if (slot >> 32 == LoadStoreBank) store_words.push_back(slot);
     else pool_words.push_back(slot);
+  end
+  store_words.shuffle();
+  pool_words.shuffle();
+  later.shuffle();
+  foreach (later[i]) begin
+    if (later[i] >> 32 == LoadStoreBank) store_words.push_back(later[i]);
+    else pool_words.push_back(later[i]);
   end
 
   // pool words, each hit in a codeword that holds bytes of its DPP
   picks = pool_words.size() < 3 ? pool_words.size() : 1 + rng.below(3);
-  pool_words.shuffle();
   for (int i = 0; i < picks; i++) begin
     int unsigned id;
     int line;
@@ -210,7 +234,7 @@ task automatic load_round(lnh_tb_rng rng);
     int unsigned id;
     int flips;
     longint slot;
-    slot = store_words[rng.below(store_words.size())];
+    slot = store_words[0];
     id = load_header_of(load_changed[slot]);
     flips = 1 + rng.below(2);
     if (id == 0 || sb.sent_words[id][4:0] == TypeItp) flips = 1;
