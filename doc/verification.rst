@@ -799,7 +799,8 @@ top_ecc_load does not depend on the rule for codewords past the end, which top_e
 
 Each round of top_ecc_load copies both arrays right after its flips, and the next round picks only words that
 differ from that copy. A word is therefore hit again only after the hub has written it again, and two rounds
-never add up to a double-bit error. A flip made in the cycle before the hub writes the word is lost, so the hit
+never add up to a double-bit error. Words whose buffer's header store entry names a header that has not yet
+reached its egress partner are picked first, because the hub may still read them. A flip made in the cycle before the hub writes the word is lost, so the hit
 headers and DPPs are those that may be affected, not those that were.
 
 Results
