@@ -940,8 +940,9 @@ not observed. The IN stream stays above the 1.10 GB/s bulk IN target.
      - none
 
 The ITP, streaming, wire-rate and ECC figures below were printed by the runs of the simulation binaries that
-``make test-top_itp``, ``make test-top_stream``, ``make test-top_ecc``, ``make test-top_wire_rate`` and
-``make test-top_random`` build, with the seeds and plusargs of ``dv/top/rules.mk``. Every run listed passed. The
+``make test-top_itp``, ``make test-top_stream``, ``make test-top_ecc``, ``make test-top_ecc_load``, ``make
+test-top_ecc_tail``, ``make test-top_wire_rate`` and ``make test-top_random`` build, with the seeds and plusargs
+of ``dv/top/rules.mk``. Every run listed passed. The
 ITP counts of top_goodput are cumulative over the test.
 
 .. list-table::
@@ -969,10 +970,27 @@ ITP counts of top_goodput are cumulative over the test.
      - 32 pool words (``ECC_UNCORR`` 32 on port 1) and 1 header store word (``HS_DROP`` 1, ``ECC_UNCORR`` 1 on
        port 1)
      - the same
+   * - top_ecc_load, seed 1
+     - 49 single-bit and 46 double-bit flips (16 in the header store), no header lost. 12 DPPs ended with
+       DPPABORT, all toward the host, with ``TX_EDB`` 12 and ``ECC_UNCORR`` 15 on port 0, and ``ECC_CORR`` 16
+       on port 0
+     - 96 single-bit and 64 double-bit flips (20 in the header store), 1 header lost (``HS_DROP`` 1) and its
+       transfer started again. 13 DPPs ended with DPPABORT toward the host, with ``TX_EDB`` 13 and
+       ``ECC_UNCORR`` 18 on port 0, and ``ECC_CORR`` 24 on port 0
+   * - top_ecc_tail
+     - ``ECC_UNCORR`` 1 and ``TX_EDB`` 1 on port 1 for the error in the last bytes, all counters at zero for the
+       five cases past the end
+     - the same
    * - top_wire_rate
      - not run (large build only)
      - 168 DPs whole, longest burst 529 to 829 words per port, port 0 received a word in 23,353 of 37,335
        cycles
+
+The top_ecc_load and top_ecc_tail rows were printed by binaries built with ``DV_TOP_OPT=-O0``, with the lines of
+``lnh_buf_reader`` that leave out the codewords past the end of a DPP. top_ecc_load also passed at ``+seed=2`` to
+``+seed=4`` on both builds, with 0 to 3 headers lost per run. In every run all DPPABORTs and all but two
+``ECC_UNCORR`` and ``ECC_CORR`` counts fell on port 0, because a downstream egress takes most of its lines from the
+writer's window and so rarely reads a hit line from the pool.
 
 ``make test-top_cut_stress`` and ``make test-top_cut_replay`` gave the figures below on the small build, with
 the writer's window and, where named, with the design before it (the same testbench, six DPs per stream and the
