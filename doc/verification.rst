@@ -988,8 +988,8 @@ ITP counts of top_goodput are cumulative over the test.
 
 The top_ecc_load and top_ecc_tail rows were printed by binaries built with ``DV_TOP_OPT=-O0``, with the lines of
 ``lnh_buf_reader`` that leave out the codewords past the end of a DPP. top_ecc_load also passed at ``+seed=2`` to
-``+seed=4`` on both builds, with 0 to 3 headers lost per run. In every run all DPPABORTs and all but two
-``ECC_UNCORR`` and ``ECC_CORR`` counts fell on port 0, because a downstream egress takes most of its lines from the
+``+seed=4`` on both builds, with 0 to 3 headers lost per run. In every run all DPPABORTs fell on port 0, and all but three
+``ECC_UNCORR`` and ``ECC_CORR`` counts of the eight runs, because a downstream egress takes most of its lines from the
 writer's window and so rarely reads a hit line from the pool.
 
 ``make test-top_cut_stress`` and ``make test-top_cut_replay`` gave the figures below on the small build, with
@@ -2173,8 +2173,9 @@ Not covered
   ``ECC_CORR`` for a corrected word is not checked, only that one does (top_ecc) or that no more are counted than
   words were hit (top_ecc_load). Under traffic (top_ecc_load) a double-bit error lands in the header store only
   on TP and DP headers, not on ITPs, and the lower bounds of ``ECC_UNCORR`` count a lost header and a DPPABORT of
-  one port apart, not added up. Codewords past the end of a DPP are hit only with the hub otherwise idle
-  (top_ecc_tail). The replay buffer of ``lnh_tx_replay`` is tested only in its unit testbench
+  one port apart, not added up. Nearly every error that top_ecc_load finds is read by the upstream egress, so a
+  DPPABORT or a lost header at a downstream egress under traffic is rare. Codewords past the end of a DPP are hit
+  only with the hub otherwise idle (top_ecc_tail). The replay buffer of ``lnh_tx_replay`` is tested only in its unit testbench
   (``make test-tx_replay_ecc``, see Replay buffer errors), which fails because the buffer has no check bits.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.
