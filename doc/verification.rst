@@ -988,9 +988,9 @@ ITP counts of top_goodput are cumulative over the test.
 
 The top_ecc_load and top_ecc_tail rows were printed by binaries built with ``DV_TOP_OPT=-O0``, with the lines of
 ``lnh_buf_reader`` that leave out the codewords past the end of a DPP. top_ecc_load also passed at ``+seed=2`` to
-``+seed=4`` on both builds, with 0 to 3 headers lost per run. In every run all DPPABORTs fell on port 0, and all but three
-``ECC_UNCORR`` and ``ECC_CORR`` counts of the eight runs, because a downstream egress takes most of its lines from the
-writer's window and so rarely reads a hit line from the pool.
+``+seed=4`` on both builds, with 0 to 3 headers lost per run. Over the eight runs every DPPABORT and all but three
+of the ``ECC_UNCORR`` and ``ECC_CORR`` counts fell on port 0, because a downstream egress takes most of its lines
+from the writer's window and so rarely reads a hit line from the pool.
 
 ``make test-top_cut_stress`` and ``make test-top_cut_replay`` gave the figures below on the small build, with
 the writer's window and, where named, with the design before it (the same testbench, six DPs per stream and the
