@@ -990,7 +990,8 @@ The top_ecc_load and top_ecc_tail rows were printed by binaries built with ``DV_
 ``lnh_buf_reader`` that leave out the codewords past the end of a DPP. top_ecc_load also passed at ``+seed=2`` to
 ``+seed=4`` on both builds, with 0 to 3 headers lost per run. Over the eight runs every DPPABORT and all but three
 of the ``ECC_UNCORR`` and ``ECC_CORR`` counts fell on port 0, because a downstream egress takes most of its lines
-from the writer's window and so rarely reads a hit line from the pool. That reason is inferred, not traced in a waveform.
+from the writer's window and so rarely reads a hit line from the pool. That reason is inferred, not traced in a
+waveform.
 
 ``make test-top_cut_stress`` and ``make test-top_cut_replay`` gave the figures below on the small build, with
 the writer's window and, where named, with the design before it (the same testbench, six DPs per stream and the
