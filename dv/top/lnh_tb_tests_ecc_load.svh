@@ -22,7 +22,6 @@ int load_double;
 int load_store_double;
 int load_unnamed;
 int load_aborts[MaxPorts];
-int load_abort_stray;
 bit load_watch_on;
 lnh_tb_packet load_watch[MaxPorts];
 
@@ -273,7 +272,6 @@ function automatic void load_dpp_end(int egress, lnh_tb_packet packet);
     DppAbort: begin
       load_aborts[egress]++;
       if (!load_hit_dpp.exists(packet.id())) begin
-        load_abort_stray++;
         fail($sformatf("port %0d: the DPP of %08h ended with DPPABORT, and no double-bit error hit its lines", egress,
                        packet.id()));
       end
