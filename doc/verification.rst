@@ -1275,7 +1275,7 @@ beside the build of ``gls-top_smoke``. ``make gls`` then passed all four checks 
 An earlier run, on the flat netlist of the RTL before the pool writer started every line from zeros, failed
 in cycle 704. The controller's writer (``u_buf.g_writer[5]``) keeps the line it assembles in ``line_q``, which
 has no reset, and wrote bytes 16 to 31 of the line of a 16-byte DPP to the pool as X. Two of the line's four
-SECDED codewords and their check bits were X, so the reader's ``corr`` and ``uncorr`` flags, which are the OR
+SECDED codewords and their check bits were X, so the reader's ``corr`` and ``uncorr`` flags, which were the OR
 over all four codewords, were X, and with them the bad flag of the DPP's last beat and the framer's choice
 between END and DPPABORT. The writer now starts every line from zeros, and the run above shows no X there.
 Since that run the reader also leaves out the codewords of a DPP's last line that hold none of its bytes
@@ -2175,8 +2175,10 @@ Not covered
   words were hit (top_ecc_load). Under traffic (top_ecc_load) a double-bit error lands in the header store only
   on TP and DP headers, not on ITPs, and the lower bounds of ``ECC_UNCORR`` count a lost header and a DPPABORT of
   one port apart, not added up. Nearly every error that top_ecc_load finds is read by the upstream egress, so a
-  DPPABORT or a lost header at a downstream egress under traffic is rare. Codewords past the end of a DPP are hit
-  only with the hub otherwise idle (top_ecc_tail). The replay buffer of ``lnh_tx_replay`` is tested only in its unit testbench
+  DPPABORT or a lost header at a downstream egress under traffic is rare. top_ecc and top_ecc_load hit only
+  codewords that hold bytes of a DPP, so an error past the end of a DPP, which must not count, is tested in
+  ``make test-buf_directed`` and at the top level only with the hub otherwise idle (top_ecc_tail). The replay
+  buffer of ``lnh_tx_replay`` is tested only in its unit testbench
   (``make test-tx_replay_ecc``, see Replay buffer errors), which fails because the buffer has no check bits.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.
