@@ -604,6 +604,28 @@ table in the design review document.
        every credit comes back. Every other link stays in U0 without Recovery, and on the downstream port the
        other devices send DPs upstream throughout.
      - Check bits of the Tx header buffer, ``ECC_CORR``, ``ECC_UNCORR`` and RETRAIN on an uncorrectable word
+   * - top_ecc_load
+     - Both builds. DPs of 1 to 1,024 bytes both ways and TPs both ways on every downstream port, with the ITP
+       stream, eight rounds per port (``+count=``). Every 150 to 550 cycles one to three pool words and one header
+       store entry that the hub wrote since the last round are hit by a single-bit or a double-bit error (see ECC
+       backdoor). No header or DPP may arrive changed under a good CRC, and every DPP must arrive good or end with
+       DPPABORT, the latter only if a double-bit error hit one of its lines. Every header that is not delivered
+       must be one whose entry took a double-bit error, and the reference model lets only those be skipped.
+       ``HS_DROP`` must equal the headers lost, ``TX_EDB`` of each port the DPPABORTs its partner saw, and
+       ``ECC_UNCORR`` of each port must be at least its DPPABORTs and its lost headers. ``ECC_UNCORR`` and
+       ``ECC_CORR`` may not exceed the words hit by double-bit and single-bit errors, and ``IRQ_STATUS.ECC_UNCORR``
+       and ``irq_o`` must be set exactly when an uncorrectable error was counted. Transfers broken by a lost
+       header are started again once no traffic moves, and they may not outnumber the lost headers. The ITP
+       checks, ``HDR_ERR``, ``NO_CREDIT``, ``RECOVERY`` and ``DPP_BAD`` at zero and the idle credits then apply.
+     - ECC under traffic, ``HS_DROP``, ``TX_EDB``
+   * - top_ecc_tail
+     - Both builds. Single and double-bit errors in the codewords of a DPP's last line that hold no byte of the
+       DPP, for DPs of 1,000, 13 and 56 bytes held for port 1 as in top_ecc. The DPP must arrive good without a
+       retry, and ``ECC_CORR``, ``ECC_UNCORR``, ``TX_EDB`` and ``HS_DROP`` must stay at zero with no interrupt.
+       A double-bit error in codeword 3 of the last line of a 1,024-byte DP comes first and must end it with
+       DPPABORT, count ``ECC_UNCORR`` 1 and ``TX_EDB`` 1 on port 1 and set the interrupt, which shows that the
+       flipped bits lie in a checked codeword.
+     - Codewords past the end of a DPP (``doc/interface.rst``, Errors)
    * - top_idle
      - Idle links at ``IDLE_US`` 3 and 20 with ``US_CYCLES`` 450, and 20 with ``US_CYCLES`` 45, ports at Gen 1 and
        Gen 2. Over eight intervals every port must receive at least seven LUP (port 0) or LDN (ports 1 to 4), each
@@ -785,6 +807,24 @@ uncorrectable word takes the link down and discards the whole replay buffer, so 
 headers from its expectations before the partner is let go and first checks that nothing else waits for the
 port (for any port, when it is the upstream one).
 
+top_ecc_load and top_ecc_tail use the same tasks and the RAM word layout of ``doc/units/buf.rst`` (Header store),
+in which codeword w occupies bits 72·w to 72·w+71 with its data in the low 64 bits. A bit is flipped at 72·w+2,
+and a double-bit error adds 72·w+4. Under traffic the words cannot be isolated, so each word is named by its
+contents before it is hit. A header store word names the header whose DW0 to DW2 it holds in a row, matched
+against every header sent. A pool word at bank b and address a holds line L = a·B + b of the pool (B banks), so
+line L mod 32 of the DPP in buffer L / 32, and it names the DP whose payload bytes it holds at that position. The
+header in the buffer's header store entry is tried first, and any DP of the run after it, which must then match
+at least eight bytes. A word that names nothing is hit only by a single-bit error. A double-bit error in the
+header store is placed only on a TP or DP header, never on an ITP, because the copies of a dropped ITP are not
+counted the same way as replaced ones. A pool word is hit only in a codeword that holds bytes of its DPP, so that
+top_ecc_load does not depend on the rule for codewords past the end, which top_ecc_tail checks on its own.
+
+Each round of top_ecc_load copies both arrays right after its flips, and the next round picks only words that
+differ from that copy. A word is therefore hit again only after the hub has written it again, and two rounds
+never add up to a double-bit error. Words whose buffer's header store entry names a header that has not yet
+reached its egress partner are picked first, because the hub may still read them. A flip made in the cycle before the hub writes the word is lost, so the hit
+headers and DPPs are those that may be affected, not those that were.
+
 Results
 -------
 
@@ -923,7 +963,8 @@ not observed. The IN stream stays above the 1.10 GB/s bulk IN target.
 
 The ITP, streaming, wire-rate and ECC figures below were printed by the runs of the simulation binaries that
 ``make test-top_itp``, ``make test-top_stream``, ``make test-top_ecc``, ``make test-top_txecc``,
-``make test-top_wire_rate`` and ``make test-top_random`` build, with the seeds and plusargs of ``dv/top/rules.mk``. Every run listed passed. The
+``make test-top_ecc_load``, ``make test-top_ecc_tail``, ``make test-top_wire_rate`` and ``make test-top_random``
+build, with the seeds and plusargs of ``dv/top/rules.mk``. Every run listed passed. The
 ITP counts of top_goodput are cumulative over the test.
 
 .. list-table::
@@ -958,10 +999,28 @@ ITP counts of top_goodput are cumulative over the test.
        added to ``lnh_port``, which has not been run at the top level. Seeds 2 to 5 (``+seed=``) were also run
        once on both builds and passed.
      - the same
+   * - top_ecc_load, seed 1
+     - 49 single-bit and 46 double-bit flips (16 in the header store), no header lost. 12 DPPs ended with
+       DPPABORT, all toward the host, with ``TX_EDB`` 12 and ``ECC_UNCORR`` 15 on port 0, and ``ECC_CORR`` 16
+       on port 0
+     - 96 single-bit and 64 double-bit flips (20 in the header store), 1 header lost (``HS_DROP`` 1) and its
+       transfer started again. 13 DPPs ended with DPPABORT toward the host, with ``TX_EDB`` 13 and
+       ``ECC_UNCORR`` 18 on port 0, and ``ECC_CORR`` 24 on port 0
+   * - top_ecc_tail
+     - ``ECC_UNCORR`` 1 and ``TX_EDB`` 1 on port 1 for the error in the last bytes, all counters at zero for the
+       five cases past the end
+     - the same
    * - top_wire_rate
      - not run (large build only)
      - 168 DPs whole, longest burst 529 to 829 words per port, port 0 received a word in 23,353 of 37,335
        cycles
+
+The top_ecc_load and top_ecc_tail rows were printed by binaries built with ``DV_TOP_OPT=-O0``, with the lines of
+``lnh_buf_reader`` that leave out the codewords past the end of a DPP. top_ecc_load also passed at ``+seed=2`` to
+``+seed=4`` on both builds, with 0 to 3 headers lost per run. Over the eight runs every DPPABORT and all but three
+of the ``ECC_UNCORR`` and ``ECC_CORR`` counts fell on port 0, because a downstream egress takes most of its lines
+from the writer's window and so rarely reads a hit line from the pool. That reason is inferred, not traced in a
+waveform.
 
 ``make test-top_cut_stress`` and ``make test-top_cut_replay`` gave the figures below on the small build, with
 the writer's window and, where named, with the design before it (the same testbench, six DPs per stream and the
@@ -2141,14 +2200,18 @@ builds with ``make test-top_idle_stall``.
 Not covered
 ===========
 
-* At the top level, top_ecc injects errors into the pool banks and the header store, and which port counts
-  ``ECC_CORR`` for a corrected word there is not checked, only that one does. Its double-bit cases run with the
-  hub otherwise idle, and it flips bits of the first codeword of each line only, so an error past the end of a
-  DPP, which must not count, is tested only in ``make test-buf_directed``. top_txecc flips the Tx header buffer of
-  port 2 and of the upstream port only, always at bit 2 or bits 2 and 4 of every word, with Gen 2 links, and only
-  for resends. A pool event and a Tx header buffer event of one port in the same cycle, an error on a first
-  transmission, and errors in the stored ITP Correction are not tested at the top level, and the unit testbench
-  injects none into the Correction either.
+* At the top level, top_ecc and top_ecc_load inject errors into the pool banks and the header store. Which port
+  counts ``ECC_CORR`` for a corrected word is not checked, only that one does (top_ecc) or that no more are
+  counted than words were hit (top_ecc_load). Under traffic (top_ecc_load) a double-bit error lands in the header
+  store only on TP and DP headers, not on ITPs, and the lower bounds of ``ECC_UNCORR`` count a lost header and a
+  DPPABORT of one port apart, not added up. Nearly every error that top_ecc_load finds is read by the upstream
+  egress, so a DPPABORT or a lost header at a downstream egress under traffic is rare. top_ecc and top_ecc_load
+  hit only codewords that hold bytes of a DPP, so an error past the end of a DPP, which must not count, is tested
+  in ``make test-buf_directed`` and at the top level only with the hub otherwise idle (top_ecc_tail).
+* top_txecc flips the Tx header buffer of port 2 and of the upstream port only, always at bit 2 or bits 2 and 4
+  of every word, with Gen 2 links, and only for resends. A pool event and a Tx header buffer event of one port in
+  the same cycle, an error on a first transmission, and errors in the stored ITP Correction are not tested at the
+  top level, and the unit testbench injects none into the Correction either.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.
 * An ITP whose port leaves U0 or loses its configuration while its copy waits (a withdrawn copy), and a copy
