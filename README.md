@@ -63,7 +63,10 @@ header is `sw/include/lnh_regs.h`.
   of a header arriving between packets goes first. A LUP or LDN that falls due while a stall holds another word
   is dropped, because that word restarts the idle interval.
 - Fixed receive buffers per port and credit class, backed by a pool of 32-byte lines with (72,64) SECDED, and a
-  bank arbiter whose wait is bounded and proved.
+  bank arbiter whose wait is bounded and proved. Only the codewords that hold bytes of a DPP are checked.
+- SECDED on the Tx header buffer of every link and on the stored ITP Correction. A single-bit error is corrected,
+  and an uncorrectable word stops the link's headers and takes the link down with RETRAIN, so that no changed
+  header leaves.
 - Routing by Route String and Hub Depth, hub address match, deferral with DF and Hub Depth, and cut-through DPP
   forwarding in which the egress reader takes the DPP from its writer's open line and falls back to the pool for
   any line it could not take. A cut-through DPH is picked only once its DPP has begun.
@@ -85,7 +88,8 @@ header is `sw/include/lnh_regs.h`.
   during operation. The PCS and LTSSM exist only as testbench models in `dv/top`.
 - Decoding of LMP payloads and of the hub's own endpoint-0 traffic. Both reach the controller as raw
   doublewords, because the reference digest does not lay their fields out.
-- Check bits on the header path outside the pool and the header store (see Known issues).
+- Check bits on the pipeline registers and control state of the header path. SECDED covers the pool, the header
+  store and the Tx header buffers (`doc/interface.rst`, Errors).
 - U1_MIN_RESIDENCY_TIMER, which is left to the LTSSM (review case V8).
 - Firmware for the embedded controller.
 
@@ -118,7 +122,7 @@ the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run time of 
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants` (about 85 CPU minutes when the table had 113 rows). |
 | `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table in 26 minutes at `-j2`. |
 | `make coverage` | Line, branch and functional coverage of `rtl/` from every unit and top-level test. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
-| `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay` and the pool's bank arbiter, failing on any undecided or timed-out proof. |
+| `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay`, the pool's bank arbiter and the pool's slot state (`lnh_buf_slots`), failing on any undecided or timed-out proof. |
 | `make model` | The Rumur models of the link protocol, the replay pipeline and the power management handshake, each limited to 300 s of wall time. |
 | `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name` | Synthesis and timing of a hub or a unit at both corners. `UNIT=lnh_port` takes `PORT_CONFIG=upstream` (the default) or `downstream`. |
 | `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design, for a hub or a unit, with `PORT_CONFIG` as for `synth-unit`. |
@@ -212,8 +216,7 @@ here. The unit runs whose time was recorded took 4 to 96 minutes (`doc/implement
 Release 1.0 does not yet meet every condition of the requirements. Two targets are missed. `make pnr` is not
 passed, because the upstream `lnh_port` is not laid out and the paths that only a hub layout times (hub ports
 and the reset tree) are untimed. `make ci` does not run `make coverage` or `make formal`, which the requirements place in CI, and it is above its
-half-hour aim on two cores. A bit flip in the Tx header buffer of `lnh_tx_replay` can send a wrong header under
-a good CRC-16, which is data corruption under a soft error. Each of these is an item of the list below.
+half-hour aim on two cores. Each of these is an item of the list below.
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
@@ -250,20 +253,17 @@ a good CRC-16, which is data corruption under a soft error. Each of these is an 
   own. That the fallback covers these reads rests on the budget and on an argument in `doc/units/buf.rst` (Reader
   and writer timing), neither proved. The assertions `a_ahead_unwritten` and `a_read_written` check the request
   rule in every simulation.
-- The pool writer's line queue (four lines, five in the large build) is sized from the bank wait bound, which
-  `make formal` proves, by an argument in `doc/units/buf.rst` that is not proved. The assertion
-  `a_line_queue_room` checks it in every simulation.
-- The pool reader takes the error flags of a DPP from all four codewords of its last line, so a double error in
-  the pool bytes past the end of a DPP marks a good DPP bad (`doc/verification.rst`, Gate-level simulation). In
-  four-state simulation this made `make gls-xcheck` fail while the writer left those bytes X. The writer now
-  starts every line from zeros.
-- The Tx header buffer of `lnh_tx_replay` (eight words of 148 bits per port) is built from flip-flops without
-  check bits, like the rest of the header path (`doc/interface.rst`, Errors). `make test-tx_replay_ecc` flips bits
-  in it and applies the pool's rule, so it fails: a single flipped bit leaves in the header under a good CRC-16,
-  and a flipped sequence number makes the partner refuse the header on every resend until the link goes down.
-  The test is listed in `dv/known_failing.txt`.
-- At the top level, ECC errors are injected (`top_ecc`) only into the pool banks and the header store, and the
-  double-bit cases only with the hub otherwise idle.
+- The pool writer's line queue (four lines, five in the large build) is sized by an argument in `doc/units/buf.rst`
+  (Bank arbitration) that rests on the owned cycles of consecutive banks. The wait bound that `make formal` proves
+  is not enough on its own (`doc/formal.rst`, Pool writer line queue), and the jobs of `make formal-buf_writer`
+  that model the owned cycles do not close, so that target fails. The assertion `a_line_queue_room` checks the
+  queue in every simulation.
+- At the top level, `top_ecc` and `top_ecc_load` inject ECC errors into the pool banks and the header store,
+  `top_ecc` one packet at a time with the hub otherwise idle and `top_ecc_load` under traffic on every port,
+  but never a double-bit error in an ITP's header store entry. Under traffic nearly every error is read by the
+  upstream egress. `top_ecc_tail` hits the codewords past the end of a DPP only with the hub otherwise idle.
+  `top_txecc` flips the Tx header buffers of port 2 and the upstream port, on resends only. Errors in the stored
+  ITP Correction are injected nowhere.
 - A slow egress can hold both Type 2 buffers of the upstream port and so slow OUT traffic to the other ports to
   its own drain rate (review case R4).
 - In `top_goodput` each ITP lengthens the loaded measurement window by about 90 to 100 cycles, far more than its
@@ -306,7 +306,7 @@ a good CRC-16, which is data corruption under a soft error. Each of these is an 
 - Set Link Function and U2 Inactivity Timeout reach the power unit only through the controller, which decodes the
   raw LMP and writes `LPM_CFG`, while the requirements have `lnh_lmp` pass them on. The reference digest gives no
   bit positions for their fields (review case K6).
-- The formal jobs run at PORT 1 with the harnesses of `formal/`, and what they leave out is listed in
+- The formal jobs of the link units run at PORT 1 with the harnesses of `formal/`, and what they leave out is listed in
   `doc/formal.rst` (Not proved). The strengthening invariants of the `lnh_tx_replay` proof read the unit's
   internal signals, so a change to its state or pointers needs them revised.
 - The Gen 2 message model carries two headers per direction, because with three it did not finish within the
