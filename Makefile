@@ -31,26 +31,30 @@ VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -j 1 -Wno-fatal lint/v
 # unit testbenches run for seconds, so their C++ is one file built without optimization
 VERILATOR_UNIT := --output-split 0 -MAKEFLAGS OPT_FAST=-O0
 
+# Every testbench is built with coverage, and every run writes its own data file, so that make ci gives the
+# coverage figures from its own runs. Mutant runs, on a schemata or on a copy of rtl/, leave it out, because
+# their data must never reach the merge and only slows them down.
+COV_DATA := $(TEST_BUILD)/coverage
+COVERAGE ?= $(if $(MUTANT_ARGS)$(filter-out rtl,$(RTL_DIR)),,yes)
+COV_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
+cov_file = $(if $(COVERAGE),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
+# a run stops with an error when it cannot write its data, so the folder is made for make test-NAME too
+$(if $(COVERAGE),$(shell mkdir -p $(COV_DATA)))
+
 # $(call lnh_verilator_test,name,top module,sources,extra verilator flags,run arguments)
 define lnh_verilator_test
 $(TEST_BUILD)/$(1)/sim: $(3) lint/verilator.vlt
 	@mkdir -p $(TEST_BUILD)/$(1)
-	@$(VERILATOR_TEST) $(VERILATOR_UNIT) $(4) --top-module $(2) --Mdir $(TEST_BUILD)/$(1) -o sim $(3) \
+	@$(VERILATOR_TEST) $(VERILATOR_UNIT) $(COV_FLAGS) $(4) --top-module $(2) --Mdir $(TEST_BUILD)/$(1) -o sim $(3) \
 		> $(TEST_BUILD)/$(1)/build.log 2>&1 \
 		|| { echo "FAIL $(1): build error, see $(TEST_BUILD)/$(1)/build.log"; exit 1; }
 
 .PHONY: test-$(1)
 test-$(1): $(TEST_BUILD)/$(1)/sim
-	@$(TEST_BUILD)/$(1)/sim +name=$(1) +verilator+quiet $(5) $(MUTANT_ARGS)
+	@$(TEST_BUILD)/$(1)/sim +name=$(1) +verilator+quiet $(5) $(MUTANT_ARGS) $(call cov_file,$(1))
 
 $(RESULTS)/$(1).rc: $(TEST_BUILD)/$(1)/sim
 
-# kept for the coverage builds
-LNH_UNIT_TESTS += $(1)
-lnh_unit_top_$(1) := $(2)
-lnh_unit_src_$(1) := $(3)
-lnh_unit_flags_$(1) := $(4)
-lnh_unit_args_$(1) := $(5)
 endef
 
 # A test's result depends on the binaries that its rules name, so that a binary shared by several tests
@@ -78,13 +82,14 @@ TEST_ORDER = $(filter-out $(LATE_TESTS),$(TESTS)) $(filter $(TESTS),$(LATE_TESTS
 ci:
 	@test -n "$(strip $(TESTS))" || { echo "FAIL test: no tests registered"; exit 1; }
 	@test -n "$(strip $(MUTANT_IDS))" || { echo "FAIL mutants: the table has no rows"; exit 1; }
-	@rm -rf $(RESULTS) $(CHECKS) $(MUTANT_DIR)
-	@mkdir -p $(RESULTS) $(CHECKS) $(MUTANT_DIR)
+	@rm -rf $(RESULTS) $(CHECKS) $(MUTANT_DIR) $(COV_DATA)
+	@mkdir -p $(RESULTS) $(CHECKS) $(MUTANT_DIR) $(COV_DATA)
 	-@$(MAKE) --no-print-directory -k $(LONG_BUILDS) $(MUTANT_GOALS) $(TEST_ORDER:%=$(RESULTS)/%.rc) \
 		$(CHECK_STEPS:%=$(CHECKS)/%.rc)
 	@status=0; \
 	$(MAKE) --no-print-directory check-report || status=1; \
 	dv/summarize.sh $(RESULTS) dv/known_failing.txt $(TESTS) || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	$(MAKE) --no-print-directory mutant-report || status=1; \
 	exit $$status
 
@@ -129,8 +134,8 @@ check-report:
 # tests
 test:
 	@test -n "$(strip $(TESTS))" || { echo "FAIL test: no tests registered"; exit 1; }
-	@rm -rf $(RESULTS)
-	@mkdir -p $(RESULTS)
+	@rm -rf $(RESULTS) $(COV_DATA)
+	@mkdir -p $(RESULTS) $(COV_DATA)
 	-@$(MAKE) --no-print-directory -k $(LONG_BUILDS) $(TEST_ORDER:%=$(RESULTS)/%.rc)
 	@dv/summarize.sh $(RESULTS) dv/known_failing.txt $(TESTS)
 

@@ -22,12 +22,12 @@ BUF_DV_FLAGS := --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style 
 
 $(BUF_DV_DIR)/small/Vlnh_buf_tb: $(BUF_DV_SRC)
 	@mkdir -p $(BUF_DV_DIR)/small
-	@verilator $(VERILATOR_UNIT) $(BUF_DV_FLAGS) -Mdir $(BUF_DV_DIR)/small $(BUF_DV_SRC) > $(BUF_DV_DIR)/small/build.log 2>&1 \
+	@verilator $(VERILATOR_UNIT) $(BUF_DV_FLAGS) $(COV_FLAGS) -Mdir $(BUF_DV_DIR)/small $(BUF_DV_SRC) > $(BUF_DV_DIR)/small/build.log 2>&1 \
 		|| { echo "FAIL buf: build error, see $(BUF_DV_DIR)/small/build.log"; exit 1; }
 
 $(BUF_DV_DIR)/large/Vlnh_buf_tb: $(BUF_DV_SRC)
 	@mkdir -p $(BUF_DV_DIR)/large
-	@verilator $(VERILATOR_UNIT) $(BUF_DV_FLAGS) -DLNH_BUF_TB_LARGE -Mdir $(BUF_DV_DIR)/large $(BUF_DV_SRC) \
+	@verilator $(VERILATOR_UNIT) $(BUF_DV_FLAGS) $(COV_FLAGS) -DLNH_BUF_TB_LARGE -Mdir $(BUF_DV_DIR)/large $(BUF_DV_SRC) \
 		> $(BUF_DV_DIR)/large/build.log 2>&1 \
 		|| { echo "FAIL buf: build error, see $(BUF_DV_DIR)/large/build.log"; exit 1; }
 
@@ -37,7 +37,7 @@ define lnh_buf_dv_run
 .PHONY: test-$(1)
 test-$(1): $(BUF_DV_DIR)/$(2)/Vlnh_buf_tb
 	@$(BUF_DV_DIR)/$(2)/Vlnh_buf_tb +name=$(1) $(3) +verilator+rand+reset+2 +verilator+seed+7 $(MUTANT_ARGS) \
-		> $(BUF_DV_DIR)/$(1).log 2>&1; status=$$$$?; \
+		$(call cov_file,$(1)) > $(BUF_DV_DIR)/$(1).log 2>&1; status=$$$$?; \
 		grep -E '^(PASS|FAIL) $(1)' $(BUF_DV_DIR)/$(1).log || \
 		echo "FAIL $(1): simulation stopped, $$$$(grep -m1 -E '%(Error|Fatal)' $(BUF_DV_DIR)/$(1).log)"; \
 		if [ $$$$status -ne 0 ] || ! grep -qx 'PASS $(1)' $(BUF_DV_DIR)/$(1).log; then exit 1; fi

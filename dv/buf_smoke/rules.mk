@@ -23,10 +23,10 @@ BUF_SMOKE_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 .PHONY: test-buf_smoke
 test-buf_smoke:
 	@mkdir -p $(BUF_SMOKE_DIR)
-	@verilator $(VERILATOR_UNIT) --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style \
+	@verilator $(VERILATOR_UNIT) --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style $(COV_FLAGS) \
 		--top-module lnh_buf_smoke_tb -Mdir $(BUF_SMOKE_DIR) $(BUF_SMOKE_SRC) \
 		> $(BUF_SMOKE_DIR)/build.log 2>&1 || { echo "FAIL buf_smoke: build failed"; exit 1; }
-	@$(BUF_SMOKE_DIR)/Vlnh_buf_smoke_tb > $(BUF_SMOKE_DIR)/run.log 2>&1; status=$$?; \
+	@$(BUF_SMOKE_DIR)/Vlnh_buf_smoke_tb $(call cov_file,buf_smoke) > $(BUF_SMOKE_DIR)/run.log 2>&1; status=$$?; \
 		grep -E '^(PASS|FAIL) buf_smoke' $(BUF_SMOKE_DIR)/run.log || \
 		echo "FAIL buf_smoke: simulation stopped, see $(BUF_SMOKE_DIR)/run.log"; \
 		if [ $$status -ne 0 ] || ! grep -q '^PASS buf_smoke' $(BUF_SMOKE_DIR)/run.log; then exit 1; fi

@@ -16,9 +16,9 @@ define lnh_formal_sva_test
 test-$(1):
 	@mkdir -p $(FORMAL_SVA_DIR)/$(1)
 	@verilator $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -j 1 -Wno-fatal -Wno-lint -Wno-style \
-		--top-module $(2) --Mdir $(FORMAL_SVA_DIR)/$(1) -o sim $(3) > $(FORMAL_SVA_DIR)/$(1)/build.log 2>&1 \
+		$(COV_FLAGS) --top-module $(2) --Mdir $(FORMAL_SVA_DIR)/$(1) -o sim $(3) > $(FORMAL_SVA_DIR)/$(1)/build.log 2>&1 \
 		|| { echo "FAIL $(1): build failed, see $(FORMAL_SVA_DIR)/$(1)/build.log"; exit 1; }
-	@$(FORMAL_SVA_DIR)/$(1)/sim +verilator+seed+1 > $(FORMAL_SVA_DIR)/$(1)/run.log 2>&1; status=$$$$?; \
+	@$(FORMAL_SVA_DIR)/$(1)/sim +verilator+seed+1 $(call cov_file,$(1)) > $(FORMAL_SVA_DIR)/$(1)/run.log 2>&1; status=$$$$?; \
 		grep -E '^(PASS|FAIL) $(1)' $(FORMAL_SVA_DIR)/$(1)/run.log \
 		|| echo "FAIL $(1): $$$$(grep -m 1 '%Error' $(FORMAL_SVA_DIR)/$(1)/run.log || echo "stopped without a result (exit $$$$status)")"; \
 		grep -q '^PASS $(1)' $(FORMAL_SVA_DIR)/$(1)/run.log && [ $$$$status -eq 0 ]

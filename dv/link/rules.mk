@@ -14,13 +14,13 @@ LINK_TB_DIR := $(TEST_BUILD)/link
 $(RESULTS)/deframer_directed.rc $(RESULTS)/link_loopback.rc: $(LINK_TB_DIR)/sim
 $(LINK_TB_DIR)/sim: $(LINK_TB_SRC) dv/link/lnh_link_tb_tests.svh lint/verilator.vlt
 	@mkdir -p $(LINK_TB_DIR)
-	@$(VERILATOR_TEST) $(VERILATOR_UNIT) -Idv/link --top-module lnh_link_tb --Mdir $(LINK_TB_DIR) -o sim $(LINK_TB_SRC) \
+	@$(VERILATOR_TEST) $(VERILATOR_UNIT) $(COV_FLAGS) -Idv/link --top-module lnh_link_tb --Mdir $(LINK_TB_DIR) -o sim $(LINK_TB_SRC) \
 		> $(LINK_TB_DIR)/build.log 2>&1 \
 		|| { echo "FAIL link tests: build error, see $(LINK_TB_DIR)/build.log"; exit 1; }
 
 .PHONY: test-deframer_directed test-link_loopback
 test-deframer_directed: $(LINK_TB_DIR)/sim
-	@$< +name=deframer_directed +verilator+quiet +seed=11 $(MUTANT_ARGS)
+	@$< +name=deframer_directed +verilator+quiet +seed=11 $(MUTANT_ARGS) $(call cov_file,deframer_directed)
 
 test-link_loopback: $(LINK_TB_DIR)/sim
-	@$< +name=link_loopback +verilator+quiet +seed=23 $(MUTANT_ARGS)
+	@$< +name=link_loopback +verilator+quiet +seed=23 $(MUTANT_ARGS) $(call cov_file,link_loopback)

@@ -38,7 +38,7 @@ $(DV_TOP_BUILD)/%/sim: $(DV_TOP_DEPS) $(DV_TOP_DIR)/model/lnh_ref.c $(DV_TOP_DIR
 	@test -f "$(LIST_$*)" || { echo "FAIL lnh_tb_top $*: file list $(LIST_$*) is missing"; exit 1; }
 	@$(CC) -O2 -Wall -c -o $(DV_TOP_BUILD)/$*/lnh_ref.o $(DV_TOP_DIR)/model/lnh_ref.c \
 		|| { echo "FAIL lnh_tb_top $*: build error in the reference model"; exit 1; }
-	@$(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal lint/verilator.vlt $(DV_TOP_FLAGS) \
+	@$(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal lint/verilator.vlt $(DV_TOP_FLAGS) $(COV_FLAGS) \
 		$(if $(filter large,$*),-DLNH_TB_LARGE) -F $(LIST_$*) --top-module lnh_tb_top --Mdir $(DV_TOP_BUILD)/$* -o sim \
 		$(DV_TOP_DIR)/lnh_tb_pkg.sv $(DV_TOP_DIR)/lnh_tb_top.sv $(abspath $(DV_TOP_BUILD)/$*/lnh_ref.o) \
 		> $(DV_TOP_BUILD)/$*/build.log 2>&1 \
@@ -61,7 +61,7 @@ DV_TOP_LARGE_TESTS := top_type2_wait
 define lnh_top_test
 .PHONY: test-$(1)
 test-$(1): $(DV_TOP_BUILD)/$(2)/sim
-	@$$< +name=$(1) $(DV_TOP_RUN)
+	@$$< +name=$(1) $(DV_TOP_RUN) $(call cov_file,$(1))
 
 $(RESULTS)/$(1).rc: $(DV_TOP_BUILD)/$(2)/sim
 endef
@@ -69,6 +69,7 @@ $(foreach test,$(DV_TOP_SMALL_TESTS),$(eval $(call lnh_top_test,$(test),small)))
 $(foreach test,$(DV_TOP_LARGE_TESTS),$(eval $(call lnh_top_test,$(test),large)))
 
 # both builds, one result line
+cov_runs_top_random := top_random_small top_random_large
 $(RESULTS)/top_random.rc: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 
 .PHONY: test-top_random
@@ -76,6 +77,7 @@ test-top_random: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	@status=0; \
 	for build in small large; do \
 		$(DV_TOP_BUILD)/$$build/sim +name=top_random_$$build +test=top_random +seed=3 $(DV_TOP_RUN) \
+			$(call cov_file,top_random_$$build) \
 			> $(DV_TOP_BUILD)/top_random_$$build.log 2>&1 || status=1; \
 		grep -qx "PASS top_random_$$build" $(DV_TOP_BUILD)/top_random_$$build.log || status=1; \
 	done; \
@@ -85,6 +87,7 @@ test-top_random: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 
 # $(call lnh_top_both,name[,test,arguments]): the test on both builds, one result line
 define lnh_top_both
+cov_runs_$(1) := $(1)_small $(1)_large
 $(RESULTS)/$(1).rc: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 
 .PHONY: test-$(1)
@@ -92,6 +95,7 @@ test-$(1): $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	@status=0; \
 	for build in small large; do \
 		$(DV_TOP_BUILD)/$$$$build/sim +name=$(1)_$$$$build +test=$(or $(2),$(1)) $(3) $(DV_TOP_RUN) \
+			$(call cov_file,$(1)_$$$$build) \
 			> $(DV_TOP_BUILD)/$(1)_$$$$build.log 2>&1 || status=1; \
 		grep -qx "PASS $(1)_$$$$build" $(DV_TOP_BUILD)/$(1)_$$$$build.log || status=1; \
 	done; \
@@ -117,7 +121,7 @@ $(eval $(call lnh_top_both,top_goodput_lpm))
 define lnh_top_one
 .PHONY: test-$(1)-$(2)
 test-$(1)-$(2): $(DV_TOP_BUILD)/$(2)/sim
-	@$$< +name=$(1)-$(2) +test=$(1) $(DV_TOP_RUN)
+	@$$< +name=$(1)-$(2) +test=$(1) $(DV_TOP_RUN) $(call cov_file,$(1)-$(2))
 endef
 $(foreach test,top_lgo_gate top_lmp,$(eval $(call lnh_top_one,$(test),small)))
 
@@ -156,16 +160,19 @@ $(eval $(call lnh_top_both,top_idle_stall,,+step=40))
 .PHONY: test-long
 test-long: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	@status=0; \
-	$< +name=top_goodput_long +test=top_goodput +count=20000 +watchdog=60000000 $(DV_TOP_RUN) || status=1; \
-	$< +name=top_timers_long +test=top_timers +credit_us_cycles=450 +watchdog=4000000 $(DV_TOP_RUN) || status=1; \
-	$< +name=top_pm_timers_long +test=top_pm_timers +pm_us_cycles=450 $(DV_TOP_RUN) || status=1; \
+	$< +name=top_goodput_long +test=top_goodput +count=20000 +watchdog=60000000 $(DV_TOP_RUN) \
+		$(call cov_file,top_goodput_long) || status=1; \
+	$< +name=top_timers_long +test=top_timers +credit_us_cycles=450 +watchdog=4000000 $(DV_TOP_RUN) \
+		$(call cov_file,top_timers_long) || status=1; \
+	$< +name=top_pm_timers_long +test=top_pm_timers +pm_us_cycles=450 $(DV_TOP_RUN) \
+		$(call cov_file,top_pm_timers_long) || status=1; \
 	for build in small large; do \
 		$(DV_TOP_BUILD)/$$build/sim +name=top_cut_stress_long_$$build +test=top_cut_stress +count=$(CUT_STRESS_LONG) \
-			+seed=17 +watchdog=40000000 $(DV_TOP_RUN) || status=1; \
+			+seed=17 +watchdog=40000000 $(DV_TOP_RUN) $(call cov_file,top_cut_stress_long_$$build) || status=1; \
 	done; \
 	exit $$status
 
 # one build alone
 .PHONY: test-top_perf_small test-top_perf_large
 test-top_perf_small test-top_perf_large: test-top_perf_%: $(DV_TOP_BUILD)/%/sim
-	@$< +name=top_perf_$* +test=top_perf $(DV_TOP_RUN)
+	@$< +name=top_perf_$* +test=top_perf $(DV_TOP_RUN) $(call cov_file,top_perf_$*)

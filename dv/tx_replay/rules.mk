@@ -11,14 +11,15 @@ $(TX_REPLAY_TESTS:%=$(RESULTS)/%.rc): $(TX_REPLAY_DIR)/sim
 $(TX_REPLAY_DIR)/sim: $(TX_REPLAY_SRC)
 	@mkdir -p $(TX_REPLAY_DIR)
 	@verilator $(VERILATOR_UNIT) --binary --timing --assert --timescale 1ns/1ps -j 1 -Wno-fatal -Wno-lint -Wno-style \
-		--top-module lnh_tx_replay_tb --Mdir $(TX_REPLAY_DIR) -o sim \
+		$(COV_FLAGS) --top-module lnh_tx_replay_tb --Mdir $(TX_REPLAY_DIR) -o sim \
 		$(TX_REPLAY_SRC) > $(TX_REPLAY_DIR)/build.log 2>&1 \
 		|| { echo "FAIL tx_replay: build failed, see $(TX_REPLAY_DIR)/build.log"; exit 1; }
 
 # the random test runs three fixed seeds, a failing seed leaves its log
+cov_runs_tx_replay_random := tx_replay_random_11 tx_replay_random_23 tx_replay_random_37
 .PHONY: test-tx_replay_directed test-tx_replay_random test-tx_replay_ecc
 test-tx_replay_directed: $(TX_REPLAY_DIR)/sim
-	@$(TX_REPLAY_DIR)/sim +name=tx_replay_directed +seed=1 $(TX_REPLAY_RUN_ARGS) > $(TX_REPLAY_DIR)/directed.log 2>&1; \
+	@$(TX_REPLAY_DIR)/sim +name=tx_replay_directed +seed=1 $(TX_REPLAY_RUN_ARGS) $(call cov_file,tx_replay_directed) > $(TX_REPLAY_DIR)/directed.log 2>&1; \
 	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_DIR)/directed.log \
 		|| echo "FAIL tx_replay_directed: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_DIR)/directed.log)"; \
 	grep -q '^PASS ' $(TX_REPLAY_DIR)/directed.log && [ $$status -eq 0 ]
@@ -26,7 +27,8 @@ test-tx_replay_directed: $(TX_REPLAY_DIR)/sim
 test-tx_replay_random: $(TX_REPLAY_DIR)/sim
 	@status=0; for seed in 11 23 37; do \
 		log=$(TX_REPLAY_DIR)/random_$$seed.log; \
-		$(TX_REPLAY_DIR)/sim +name=tx_replay_random +random +seed=$$seed $(TX_REPLAY_RUN_ARGS) > $$log 2>&1 \
+		$(TX_REPLAY_DIR)/sim +name=tx_replay_random +random +seed=$$seed $(TX_REPLAY_RUN_ARGS) \
+			$(call cov_file,tx_replay_random_$$seed) > $$log 2>&1 \
 			&& grep -q '^PASS ' $$log \
 			|| { status=1; echo "seed $$seed: $$(grep -m1 -E '^FAIL|%Error' $$log)"; }; \
 	done; \
@@ -34,7 +36,7 @@ test-tx_replay_random: $(TX_REPLAY_DIR)/sim
 	exit $$status
 
 test-tx_replay_ecc: $(TX_REPLAY_DIR)/sim
-	@$(TX_REPLAY_DIR)/sim +name=tx_replay_ecc +ecc +seed=1 $(TX_REPLAY_RUN_ARGS) > $(TX_REPLAY_DIR)/ecc.log 2>&1; \
+	@$(TX_REPLAY_DIR)/sim +name=tx_replay_ecc +ecc +seed=1 $(TX_REPLAY_RUN_ARGS) $(call cov_file,tx_replay_ecc) > $(TX_REPLAY_DIR)/ecc.log 2>&1; \
 	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_DIR)/ecc.log \
 		|| echo "FAIL tx_replay_ecc: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_DIR)/ecc.log)"; \
 	grep -q '^PASS ' $(TX_REPLAY_DIR)/ecc.log && [ $$status -eq 0 ]
