@@ -82,14 +82,16 @@ TEST_ORDER = $(filter-out $(LATE_TESTS),$(TESTS)) $(filter $(TESTS),$(LATE_TESTS
 ci:
 	@test -n "$(strip $(TESTS))" || { echo "FAIL test: no tests registered"; exit 1; }
 	@test -n "$(strip $(MUTANT_IDS))" || { echo "FAIL mutants: the table has no rows"; exit 1; }
-	@rm -rf $(RESULTS) $(CHECKS) $(MUTANT_DIR) $(COV_DATA)
+	@test -n "$(strip $(FORMAL_JOBS))" || { echo "FAIL formal: no jobs registered"; exit 1; }
+	@rm -rf $(RESULTS) $(CHECKS) $(MUTANT_DIR) $(COV_DATA) $(FORMAL_JOBS:%=$(FORMAL_DIR)/%.line)
 	@mkdir -p $(RESULTS) $(CHECKS) $(MUTANT_DIR) $(COV_DATA)
 	-@$(MAKE) --no-print-directory -k $(LONG_BUILDS) $(MUTANT_GOALS) $(TEST_ORDER:%=$(RESULTS)/%.rc) \
-		$(CHECK_STEPS:%=$(CHECKS)/%.rc)
+		$(CHECK_STEPS:%=$(CHECKS)/%.rc) $(FORMAL_JOBS:%=$(FORMAL_DIR)/%.line)
 	@status=0; \
 	$(MAKE) --no-print-directory check-report || status=1; \
 	dv/summarize.sh $(RESULTS) dv/known_failing.txt $(TESTS) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
+	$(MAKE) --no-print-directory formal-report || status=1; \
 	$(MAKE) --no-print-directory mutant-report || status=1; \
 	exit $$status
 

@@ -46,6 +46,11 @@ formal:
 	@command -v $(SBY) > /dev/null || { echo "FAIL formal: $(SBY) not found"; exit 1; }
 	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_JOBS)))
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_JOBS)))
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-report
+
+# one line per job, also the formal part of make ci
+.PHONY: formal-report
+formal-report:
 	@status=0; \
 	for job in $(FORMAL_JOBS); do \
 		line=$$(cat $(FORMAL_DIR)/$$job.line 2>/dev/null); \
