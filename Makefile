@@ -36,7 +36,7 @@ VERILATOR_UNIT := --output-split 0 -MAKEFLAGS OPT_FAST=-O0
 # their data must never reach the merge and only slows them down.
 COV_DATA := $(TEST_BUILD)/coverage
 COVERAGE ?= $(if $(MUTANT_ARGS)$(filter-out rtl,$(RTL_DIR)),,yes)
-COV_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user)
+COV_FLAGS := $(if $(COVERAGE),--coverage-line --coverage-user dv/coverage/testbench.vlt)
 cov_file = $(if $(COVERAGE),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
 # a run stops with an error when it cannot write its data, so the folder is made for make test-NAME too
 $(if $(COVERAGE),$(shell mkdir -p $(COV_DATA)))
