@@ -1225,23 +1225,27 @@ pool bytes past the end of a DPP marks a good DPP bad. That fault is listed in t
 Coverage
 ========
 
-``make coverage`` measures line, branch and functional coverage with Verilator's own coverage (``--coverage-line``
-and ``--coverage-user``). It builds the top-level testbench of the small and the large build and every unit
-testbench once more with coverage, each in its own folder under ``build/coverage``. The unit testbenches are those
-of the link units, ``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_buf``, ``lnh_hubctl`` (both sizes), ``lnh_itp``,
-``lnh_tx_itp_patch``, ``lnh_tx_replay`` with ``lnh_tx_framer`` (``tx_link_lbad``), ``lnh_lmp`` and ``lnh_lpm``, the
-tests of the common blocks, the five smoke tests and the three SVA testbenches of ``dv/formal_sva``. A unit
-testbench is built in one job, and the C++ files of the two top-level builds are compiled one by one in the same
-pool of ``COV_JOBS`` jobs (default 2), at Verilator's default ``-Os``. Every test then runs with the seeds and
-plusargs of ``make test`` and writes its own coverage data, and ``verilator_coverage`` merges them. A run is
-repeated only when its binary or ``dv/coverage/rules.mk`` has changed, because every run has a fixed seed. The
-per-file table, every functional bin with its count and the result are written to
-``build/coverage/merge/report.txt``. The target is not part of ``make ci``.
+Line, branch and functional coverage are measured with Verilator's own coverage (``--coverage-line`` and
+``--coverage-user``) on the runs of ``make test``, and no run is made for coverage alone. Every testbench of
+``make test`` is built once, with coverage, and every run writes its own data file to ``build/test/coverage``.
+The file is named after the test, or after the test and its build, seed or port kind when the test makes more
+than one run (``top_itp_large``, ``rx_ack_random_23``, ``lpm_upstream``). Only the points of ``rtl/`` are
+counted, so the testbenches and the formal harnesses are built without line and branch points
+(``dv/coverage/testbench.vlt``). Their covergroups are kept.
 
-The requirement asks for 90 % of lines and branches. ``make coverage`` fails below 98 % of lines or below 95 % of
-branch arms, when a functional bin or cover statement is not hit and not excluded, when a run fails that is not
-listed in ``dv/known_failing.txt``, when a build fails, and when a coverage file is missing or holds a line that
-cannot be parsed.
+The coverage step of ``make ci`` starts after every run of the job pool has ended. It takes the data of every
+test that passed, merges it with ``verilator_coverage`` and applies ``dv/coverage/report.sh``, which writes the
+per-file table, every functional bin with its count and the result to ``build/coverage/merge/report.txt``.
+``make coverage`` runs the builds and runs of ``make test`` and then the same step, so it gives the same result
+by itself. ``top_models_loopback`` and ``regs_header`` hold no RTL and write no data. Mutant runs, which choose a
+row with ``MUTANT_ARGS`` or run on a copy of ``rtl/``, are built without coverage, and their data never reaches
+the merge.
+
+The requirement asks for 90 % of lines and branches. The coverage step fails below 98 % of lines or below 95 % of
+branch arms, when a functional bin or cover statement is not hit and not excluded, when a test fails that is not
+listed in ``dv/known_failing.txt``, when a test passes without its data file, and when a coverage file is missing
+or holds a line that cannot be parsed. A listed test that fails gives no data from any of its runs and is
+reported as ``KNOWN-FAIL``, one line per run.
 
 Verilator places a line point on every block of statements, every ``case`` item and every branch of an
 ``else if`` chain. It places a branch point on each arm of every ``if`` (an ``if`` without ``else`` gets an
@@ -1261,7 +1265,7 @@ bin of its own, named by its file and label (``rtl/core/lnh_buf_reader.sv:c_wind
 instance and every testbench that holds it, like a branch arm. This includes the statements in the
 ``ifndef LNH_NO_SVA`` regions that line coverage leaves out. Counted by hierarchy, each statement would have to be
 hit in every reader of every testbench, the smoke testbench of the pool included. The bins of the required corner cases are listed in ``dv/coverage/rules.mk``
-(``COV_PROTECTED_BINS``), and ``make coverage`` fails when an exclusion names one of them.
+(``COV_PROTECTED_BINS``), and the coverage step fails when an exclusion names one of them.
 
 The top-level covergroups are in ``dv/top/lnh_tb_cov.svh``. They are sampled by the partner models, the
 scoreboard and the ITP checker, so they see the hub from its ports. The unit covergroups sample the ports of
@@ -1382,12 +1386,19 @@ are applied to the coverage data by file and line before the merge, and no pragm
 Results
 -------
 
-The figures below were measured by ``make coverage`` (``COV_JOBS=4``, on four cores) from 115 runs, on the RTL
-with the withdrawal of held headers on LRTY, the start hold, the drop of a due LUP or LDN and the pick of a
-cut-through DPH only once its slot has begun. The runs are the top-level tests on their build, the tests that run
-on both builds once per build, and every unit test named above. ``top_ack_latency`` (once per build) and
-``tx_replay_ecc`` are known failures and stop at ``$fatal``, which writes no coverage data, so 112 runs are
-merged. ``top_models_loopback`` is not run because it contains no RTL.
+The coverage step of ``make ci`` merges 117 runs: every top-level test on its build, the tests that run on both
+builds once per build, the three seeds of each random unit test and every other unit test, the SVA testbenches
+of ``dv/formal_sva`` included. ``top_ack_latency`` (once per build) and ``tx_replay_ecc`` are known failures, so
+114 runs are merged when both fail as listed.
+
+The figures below were measured before the testbenches of ``make test`` were built with coverage, by a
+``make coverage`` that built its own copies of them (``COV_JOBS=4``, on four cores) and made 115 runs. 114 of
+those runs are runs of ``make test`` with the same testbench, seeds and plusargs, and the small run of
+``top_perf`` is the run that ``make test`` names ``top_perf_small``. The run name is only printed, and the test
+is the same. The two runs of ``top_idle_stall`` are the only runs that the coverage step adds. The figures have
+not yet been measured by the coverage step of ``make ci``. The RTL was that with the withdrawal of held headers
+on LRTY, the start hold, the drop of a due LUP or LDN and the pick of a cut-through DPH only once its slot had
+begun.
 
 .. list-table::
    :header-rows: 1
@@ -1405,7 +1416,7 @@ merged. ``top_models_loopback`` is not run because it contains no RTL.
      - 410 of 410 hit, 26 more excluded
      - every bin not excluded
 
-``make coverage`` reports PASS with these figures. Every file of ``rtl/`` not listed below has 100 % of its lines
+``make coverage`` reported PASS with these figures. Every file of ``rtl/`` not listed below has 100 % of its lines
 and branch arms, except seven that hold no coverage point (the two build tops, the SECDED package, encoder and
 decoder, the buffer package and the fakeram stubs). Every line and arm added for these four changes is hit, but
 conditions inside an expression are not measured, so whether the start hold ever reached its cut-off of 48 cycles
@@ -2043,7 +2054,38 @@ The last run is a check of the miter itself and used a copy made by hand, which 
 Run time of make ci
 ===================
 
-``make ci`` runs every step in one job pool, and ``.ci/run`` gives it one job per core. Before the mutant
+``make ci`` runs lint, elab, every test, every job of ``formal/rules.mk`` and the mutant rows in one job pool, and
+``.ci/run`` gives it one job per core. The reports of the tests, of coverage, of the formal jobs and of the mutants
+follow once every job has ended. Coverage adds no build and no run of its own. Its cost is the coverage counters
+in the RTL of every testbench of ``make test``, which make each build and each run longer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 36 20
+
+   * - Part
+     - Measured
+     - Source
+   * - C++ of the small top-level testbench, as Verilator writes it
+     - 44.4 MB without coverage, 54.2 MB with coverage of ``rtl/``, 56.7 MB with the testbench counted too
+     - the build rule of ``dv/top/rules.mk``
+   * - Build of ``lnh_buf_tb`` (small), Verilator runtime included
+     - 68.4 CPU s without coverage, 79.2 CPU s with it
+     - ``make -j1``, empty ccache
+   * - Run of ``buf_random``
+     - 38.6 CPU s without coverage, 54.2 CPU s with it
+     - ``make test-buf_random``
+   * - The 10 formal jobs
+     - 371 s of wall time at two jobs
+     - ``make -j2 formal`` (``doc/formal.rst``, Results)
+
+The two builds of ``lnh_buf_tb`` and its two runs were made side by side on three shared cores at a load average
+near 16. The CPU time of the top-level builds with and without coverage was not measured. Three such builds,
+stopped after 13 to 23 minutes at that load, had compiled fewer than 20 of their 127 to 156 C++ files each.
+Leaving the testbench out of line and branch coverage (``dv/coverage/testbench.vlt``) removes 4 % of the C++ of a
+top-level build and the counters of every testbench statement from the runs.
+
+Before the mutant
 schemata, a clean-clone ``make ci`` at eight jobs took 29 minutes of wall time and 214 CPU minutes (204 user, 10
 system), about 110 minutes on two cores. The parts below were measured with ``/usr/bin/time`` around each recipe
 of ``make ci`` on two cores of the shared machine, a run that was stopped after the top-level builds had begun,
