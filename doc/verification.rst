@@ -2068,24 +2068,36 @@ in the RTL of every testbench of ``make test``, which make each build and each r
      - Source
    * - C++ of the small top-level testbench, as Verilator writes it
      - 44.4 MB without coverage, 54.2 MB with coverage of ``rtl/``, 56.7 MB with the testbench counted too
-     - the build rule of ``dv/top/rules.mk``
+     - the Verilator step of ``make build/test/top/small/sim``
    * - Build of ``lnh_buf_tb`` (small), Verilator runtime included
      - 68.4 CPU s without coverage, 79.2 CPU s with it
-     - ``make -j1``, empty ccache
+     - ``make -j1 build/test/bufdv/small/Vlnh_buf_tb``, empty ccache
    * - Run of ``buf_random``
      - 38.6 CPU s without coverage, 54.2 CPU s with it
      - ``make test-buf_random``
+   * - Build of ``lnh_link_tb``
+     - 43.1 CPU s without coverage, 48.2 CPU s with it
+     - ``make -j1 build/test/link/sim``
+   * - Run of ``link_loopback``
+     - 0.7 CPU s without coverage, 1.0 CPU s with it
+     - ``make test-link_loopback``
+   * - Build of ``lnh_tx_replay_tb``
+     - 12.6 CPU s without coverage, 12.9 CPU s with it
+     - ``make -j1 build/test/tx_replay/sim``
+   * - Three runs of ``tx_replay_random``
+     - 5.8 CPU s without coverage, 5.7 CPU s with it
+     - ``make test-tx_replay_random``
    * - The 10 formal jobs
      - 371 s of wall time at two jobs
      - ``make -j2 formal`` (``doc/formal.rst``, Results)
 
-The two builds of ``lnh_buf_tb`` and its two runs were made side by side on three shared cores at a load average
-near 16. The CPU time of the top-level builds with and without coverage was not measured. Three such builds,
+The unit builds and runs without and with coverage were made side by side, one job each, on three shared cores
+at a load average near 16, with ccache holding the Verilator runtime after the first build. The CPU time of the top-level builds with and without coverage was not measured. Three such builds,
 stopped after 13 to 23 minutes at that load, had compiled fewer than 20 of their 127 to 156 C++ files each.
 Leaving the testbench out of line and branch coverage (``dv/coverage/testbench.vlt``) removes 4 % of the C++ of a
 top-level build and the counters of every testbench statement from the runs.
 
-Before the mutant
+The measurements below were made before coverage and the formal jobs joined ``make ci``. Before the mutant
 schemata, a clean-clone ``make ci`` at eight jobs took 29 minutes of wall time and 214 CPU minutes (204 user, 10
 system), about 110 minutes on two cores. The parts below were measured with ``/usr/bin/time`` around each recipe
 of ``make ci`` on two cores of the shared machine, a run that was stopped after the top-level builds had begun,
