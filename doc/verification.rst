@@ -2097,6 +2097,14 @@ stopped after 13 to 23 minutes at that load, had compiled fewer than 20 of their
 Leaving the testbench out of line and branch coverage (``dv/coverage/testbench.vlt``) removes 4 % of the C++ of a
 top-level build and the counters of every testbench statement from the runs.
 
+The run time of this ``make ci`` on two cores has not been measured. A clean-clone run of ``.ci/run``, restricted
+to cores 0 and 1 with an empty HOME, was stopped after 81 minutes, when it had used 78 CPU minutes. The two cores
+were shared with top-level builds of four other trees, formal and synthesis jobs on cores 0 to 4 and a layout run
+on cores 5 to 7, at a load average of 14 to 17 on eight cores for its first hour and 8 to 10 after it. The
+top-level builds were done after 62 minutes, every mutant row had run (109 killed, 18 survived, before the
+report that sorts the survivors), and 9 tests had passed and written their coverage data. No formal job had
+started. The tools check of ``.ci/run`` passed, sby and the engine programs included.
+
 The measurements below were made before coverage and the formal jobs joined ``make ci``. Before the mutant
 schemata, a clean-clone ``make ci`` at eight jobs took 29 minutes of wall time and 214 CPU minutes (204 user, 10
 system), about 110 minutes on two cores. The parts below were measured with ``/usr/bin/time`` around each recipe
