@@ -2101,9 +2101,9 @@ The run time of this ``make ci`` on two cores has not been measured. A clean-clo
 to cores 0 and 1 with an empty HOME, was stopped after 81 minutes, when it had used 78 CPU minutes. The two cores
 were shared with top-level builds of four other trees, formal and synthesis jobs on cores 0 to 4 and a layout run
 on cores 5 to 7, at a load average of 14 to 17 on eight cores for its first hour and 8 to 10 after it. The
-top-level builds were done after 62 minutes, every mutant row had run (109 killed, 18 survived, before the
-report that sorts the survivors), and 9 tests had passed, the 8 of them that hold RTL with their coverage data. No formal job had
-started. The tools check of ``.ci/run`` passed, sby and the engine programs included.
+top-level builds were done after 62 minutes, every mutant row had run (109 killed, 18 survived, before the report
+that sorts the survivors), and 9 tests had passed, the 8 of them that hold RTL with their coverage data. No formal
+job had started. The tools check of ``.ci/run`` passed, sby and the engine programs included.
 
 The measurements below were made before coverage and the formal jobs joined ``make ci``. Before the mutant
 schemata, a clean-clone ``make ci`` at eight jobs took 29 minutes of wall time and 214 CPU minutes (204 user, 10
