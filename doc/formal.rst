@@ -299,8 +299,8 @@ build/formal/tx_replay_switch.line``, at a load average near 15 on eight cores).
 in 172 s (``tx_replay_gen1``), 294 s (``tx_replay_gen2``) and 196 s (``tx_replay_switch``) of wall time, 369 s in
 all. The receive and arbiter jobs, whose sources did not change, were not run again.
 
-``make formal`` is not part of ``make ci``. Together with ``make model`` it took far more than the five minutes
-that CI on two cores can spare (see the README).
+The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which prints one line per job as
+``make formal`` does and fails on the same results.
 
 .. list-table::
    :header-rows: 1

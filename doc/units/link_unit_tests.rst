@@ -100,8 +100,9 @@ model with a random delay to the link partner, which runs the receive rules and 
        LBAD or LRTY.
 
 Each random draw is made in a statement of its own, never in an operand of ``&&`` or ``||`` or a branch of
-``?:``. Verilator evaluates such a call in the ``make test`` build even when the operand is not needed, but not in
-the ``--coverage-line`` build of ``make coverage``, so the two builds would draw different random streams.
+``?:``. Verilator evaluates such a call in a build without coverage even when the operand is not needed, but not in
+a ``--coverage-line`` build, so the mutant builds (without coverage) and the ``make test`` builds (with it) would
+draw different random streams.
 
 Every header handed to the framer must be the next one in the model's order: the oldest unacknowledged after each
 LRTY and after each entry to U0, otherwise the one after the last sent. The model checks the header words, sequence
