@@ -97,12 +97,14 @@ header is `sw/include/lnh_regs.h`.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Icarus Verilog 13, GNU make, gcc and python3. The
 testbench builds use ccache when it is installed. Rumur (Debian package `rumur`) is needed for `make model`,
-SymbiYosys for `make formal`, SymbiYosys and eqy for the mutant proofs of `dv/mutants/equivalent.txt`, and the
+SymbiYosys with yosys-abc and bitwuzla for `make formal` and `make ci`, SymbiYosys and eqy for the mutant proofs of `dv/mutants/equivalent.txt`, and the
 OpenROAD flow with the ASAP7 platform in `$FLOW_HOME` for `make synth`, `make pnr` and `make gls`.
 
-The test command is `make ci`, which runs `lint`, `test`, `elab` and `mutants` in one job pool and fails on any
-failure of them. `.ci/run` installs the host packages, checks that Verilator, slang, Yosys and Icarus are on PATH,
-and runs `make -j"$(nproc)" ci`, one job per core.
+The test command is `make ci`, which runs `lint`, `test`, `elab`, the jobs of `make formal` and `mutants` in one
+job pool, then merges the coverage data of the test runs as `make coverage` does, and fails on any failure of
+them. The testbenches of `make test` are built with coverage, so the coverage step reuses their runs. `.ci/run`
+installs the host packages, checks that Verilator, verilator_coverage, slang, Yosys, Icarus, sby and the programs
+of the engines named in `formal/*.sby` are on PATH, and runs `make -j"$(nproc)" ci`, one job per core.
 
 A clean-clone run of `.ci/run` on the release tree, restricted to cores 0 and 1 of an eight-core machine
 (`taskset -c 0,1`, empty HOME, so `make -j2 ci`), took 2,387 s (39 minutes 47 seconds) of wall time and
@@ -121,8 +123,8 @@ the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run time of 
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, a table of deliberate one-line test faults, run against its test on one schemata build per test group (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants` (about 85 CPU minutes when the table had 113 rows). |
 | `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table in 26 minutes at `-j2`. |
-| `make coverage` | Line, branch and functional coverage of `rtl/` from every unit and top-level test. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
-| `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay`, the pool's bank arbiter and the pool's slot state (`lnh_buf_slots`), failing on any undecided or timed-out proof. |
+| `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
+| `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay`, the pool's bank arbiter and the pool's slot state (`lnh_buf_slots`), failing on any undecided or timed-out proof. Its jobs also run in `make ci`. `make formal-buf_slots_large` proves the slot state at the large build, and `make formal-buf_writer` runs the undecided proofs of the pool writer's line queue (see Known issues). |
 | `make model` | The Rumur models of the link protocol, the replay pipeline and the power management handshake, each limited to 300 s of wall time. |
 | `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name` | Synthesis and timing of a hub or a unit at both corners. `UNIT=lnh_port` takes `PORT_CONFIG=upstream` (the default) or `downstream`. |
 | `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design, for a hub or a unit, with `PORT_CONFIG` as for `synth-unit`. |
