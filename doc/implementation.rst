@@ -769,12 +769,12 @@ include its nine macros.
      - 24.8
      - 25.8
    * - ``make pnr-unit UNIT=lnh_tx_replay``
-     - 24,447
-     - 1,757
-     - 844.3
-     - 1,145.0
-     - 24.5
-     - 27.9
+     - 29,665
+     - 1,949
+     - 734.8
+     - 1,123.9
+     - 25.3
+     - 23.9
    * - ``make pnr-unit UNIT=lnh_tx_framer``
      - 13,522
      - 665
@@ -912,11 +912,11 @@ package fields that it reads are those of the present RTL.
      - 30.5
    * - ``lnh_tx_replay``
      - present
-     - 17.6
-     - 1,105.0
-     - 1,678.3
-     - 81.4
-     - 37.1
+     - 42.2
+     - 997.7
+     - 1,649.9
+     - 81.1
+     - 36.3
    * - ``lnh_tx_framer``
      - present
      - 12.4
