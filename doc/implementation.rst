@@ -832,12 +832,12 @@ include its nine macros.
      - 29.3
      - 27.0
    * - ``make pnr-unit UNIT=lnh_buf_reader``
-     - 19,779
-     - 1,007
-     - 722.5
-     - 1,115.9
-     - 32.1
-     - 28.5
+     - 20,081
+     - 1,019
+     - 701.9
+     - 1,055.1
+     - 44.2
+     - 31.0
    * - ``make pnr-unit UNIT=lnh_buf_bank``
      - 41,261
      - 1,444
@@ -866,6 +866,13 @@ include its nine macros.
      - 1,029.0
      - 22.5
      - 24.2
+   * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=upstream``
+     - 90,570
+     - 5,668
+     - 554.2
+     - 983.6
+     - 18.7
+     - 19.0
    * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=downstream``
      - 78,530
      - 4,873
@@ -975,11 +982,11 @@ package fields that it reads are those of the present RTL.
      - 37.1
    * - ``lnh_buf_reader``
      - present
-     - 17.1
-     - 986.7
-     - 1,664.9
-     - 88.3
-     - 39.4
+     - 23.1
+     - 901.1
+     - 1,590.4
+     - 98.3
+     - 42.9
    * - ``lnh_buf_bank``
      - present
      - 47.7
@@ -1008,8 +1015,15 @@ package fields that it reads are those of the present RTL.
      - 1,773.0
      - 75.2
      - 33.5
-   * - ``lnh_port`` (downstream)
+   * - ``lnh_port`` (upstream)
      - present
+     - 63.0
+     - 861.3
+     - 1,603.1
+     - 65.8
+     - 31.7
+   * - ``lnh_port`` (downstream)
+     - before the check bits
      - 95.6
      - 961.4
      - 1,639.6
