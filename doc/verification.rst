@@ -1476,19 +1476,11 @@ are applied to the coverage data by file and line before the merge, and no pragm
 Results
 -------
 
-The coverage step of ``make ci`` merges 117 runs: every top-level test on its build, the tests that run on both
+The coverage step of ``make ci`` lists 124 runs: every top-level test on its build, the tests that run on both
 builds once per build, the three seeds of each random unit test and every other unit test, the SVA testbenches
-of ``dv/formal_sva`` included. ``top_ack_latency`` (once per build) and ``tx_replay_ecc`` are known failures, so
-114 runs are merged when both fail as listed.
-
-The figures below were measured before the testbenches of ``make test`` were built with coverage, by a
-``make coverage`` that built its own copies of them (``COV_JOBS=4``, on four cores) and made 115 runs. 114 of
-those runs are runs of ``make test`` with the same testbench, seeds and plusargs, and the small run of
-``top_perf`` is the run that ``make test`` names ``top_perf_small``. The run name is only printed, and the test
-is the same. The two runs of ``top_idle_stall`` are the only runs that the coverage step adds. The figures have
-not yet been measured by the coverage step of ``make ci``. The RTL was that with the withdrawal of held headers
-on LRTY, the start hold, the drop of a due LUP or LDN and the pick of a cut-through DPH only once its slot had
-begun.
+of ``dv/formal_sva`` included. ``top_ack_latency`` (once per build) is a known failure, so 122 runs are merged.
+The figures below come from the coverage step of the clean-clone ``.ci/run`` on two cores of the release tree
+(see Run time of make ci).
 
 .. list-table::
    :header-rows: 1
@@ -1497,20 +1489,19 @@ begun.
      - Measured
      - Target
    * - Lines
-     - 99.1 % (2,963 of 2,991)
+     - 99.1 % (2,984 of 3,012)
      - 98 %
    * - Branch arms
-     - 99.6 % (984 of 988)
+     - 99.6 % (990 of 994)
      - 95 %
    * - Functional bins and cover statements
-     - 410 of 410 hit, 26 more excluded
+     - 412 of 412 hit, 26 more excluded
      - every bin not excluded
 
-``make coverage`` reported PASS with these figures. Every file of ``rtl/`` not listed below has 100 % of its lines
-and branch arms, except seven that hold no coverage point (the two build tops, the SECDED package, encoder and
-decoder, the buffer package and the fakeram stubs). Every line and arm added for these four changes is hit, but
-conditions inside an expression are not measured, so whether the start hold ever reached its cut-off of 48 cycles
-is not known. The arm of ``lnh_tx_framer`` that is not hit is a replica with no DPP behind it.
+The coverage step reported PASS with these figures. Every file of ``rtl/`` not listed below has 100 % of its
+lines and branch arms, except seven that hold no coverage point (the two build tops, the SECDED package, encoder
+and decoder, the buffer package and the fakeram stubs). Conditions inside an expression are not measured, so
+whether the start hold ever reached its cut-off of 48 cycles is not known. The arm of ``lnh_tx_framer`` that is not hit is a replica with no DPP behind it.
 
 .. list-table::
    :header-rows: 1
@@ -1537,7 +1528,7 @@ is not known. The arm of ``lnh_tx_framer`` that is not hit is a replica with no 
      - 99.1 %
      - 100 %
    * - ``link/lnh_tx_replay.sv``
-     - 99.2 %
+     - 99.3 %
      - 98.9 %
    * - ``core/lnh_hubctl_mbx.sv``
      - 99.5 %
@@ -1554,18 +1545,11 @@ a Gen 2 DPH with a hit Length field and an intact replica (top level and ``lnh_r
 port entering U2 while a header is on its way to it, after a handshake started by the device and by the hub. Most
 of the top-level corner bins are hit once or twice in all runs together, so a change of stimulus can lose them.
 
-The figures are those of the last of four invocations of ``make coverage`` in one build folder, each of which
-repeated only what had changed. The first built all 42 testbenches, ran 108 runs and passed with 99.1 % of lines,
-99.4 % of branch arms and 410 bins from 105 of them, in 53 minutes of wall time. The builds took the first 34
-minutes, and the two top-level builds finished last. Each of them was verilated in about 30 s and then compiled in
-the shared pool of four jobs, on cores that other jobs kept at a load average of 8 to 15. The second ran only the
-seven runs added to the list since (``top_perf`` on the large build, ``top_cut_idle``, ``top_ack_idle`` and
-``top_ingress_pause`` on both) and merged all 115, in 178 s of wall time and 258 s of CPU time, with the same
-figures. The seven runs hit no line, arm or bin that the others had missed. The last two rebuilt ``tx_link_lbad``
-after its cases of a read withdrawn before its request was accepted were added (the second time for a change of its
-printout only), repeated its run and merged again, in 15 s of wall time each. Those cases hit the two arms of
-``lnh_tx_framer`` for that read, which the runs before had missed. The top-level runs that report their CPU time
-(64 runs) took 29 CPU minutes together. The CPU time of the builds was not measured.
+Before the testbenches of ``make test`` were built with coverage, a ``make coverage`` with its own builds
+(``COV_JOBS=4``, four shared cores) made 115 runs on the RTL before the check bits of the Tx header buffer and the
+reader's rule for codewords past the end of a DPP, and passed with 99.1 % of lines, 99.6 % of branch arms and 410
+of 410 bins in 53 minutes of wall time from nothing. 114 of those runs are runs of ``make test`` with the same
+testbench, seeds and plusargs.
 
 Mutants
 =======
@@ -2187,13 +2171,20 @@ stopped after 13 to 23 minutes at that load, had compiled fewer than 20 of their
 Leaving the testbench out of line and branch coverage (``dv/coverage/testbench.vlt``) removes 4 % of the C++ of a
 top-level build and the counters of every testbench statement from the runs.
 
-The run time of this ``make ci`` on two cores has not been measured. A clean-clone run of ``.ci/run``, restricted
-to cores 0 and 1 with an empty HOME, was stopped after 81 minutes, when it had used 78 CPU minutes. The two cores
-were shared with top-level builds of four other trees, formal and synthesis jobs on cores 0 to 4 and a layout run
-on cores 5 to 7, at a load average of 14 to 17 on eight cores for its first hour and 8 to 10 after it. The
-top-level builds were done after 62 minutes, every mutant row had run (109 killed, 18 survived, before the report
-that sorts the survivors), and 9 tests had passed, the 8 of them that hold RTL with their coverage data. No formal
-job had started. The tools check of ``.ci/run`` passed, sby and the engine programs included.
+A clean-clone run of ``.ci/run`` on the release tree, restricted to cores 0 and 1 (``taskset -c 0,1``) with an
+empty HOME, so ``make -j2 ci``, took 3,161 s (52 minutes 41 seconds) of wall time and 105 CPU minutes (6,037 s
+user, 241 s system), and passed. The other six cores ran a layout on cores 5 to 7, and synthesis of the large
+hub, ``make gls`` and unit layouts on cores 2 to 4, at a load average near 8. The two top-level builds were done
+after 15 and 17 minutes, the formal jobs ended between 48 and 51 minutes, and the last test after 53 minutes.
+The run gave lint and elab PASS on both builds, 90 tests passed with ``top_ack_latency`` as the listed failure,
+coverage of 99.1 % of lines and 99.6 % of branch arms with 412 of 412 bins and cover statements hit (26
+excluded) from 122 runs, every one of the 12 formal jobs proved unbounded, and 109 mutant rows killed, 17 proved
+equivalent, 1 waived and none open.
+
+An earlier clean-clone run of the same scheme, before the release tree's last tests and the check bits of the Tx
+header buffer, was stopped after 81 minutes, when it had used 78 CPU minutes. Its two cores were shared with
+top-level builds of four other trees, formal and synthesis jobs on cores 0 to 4 and a layout run on cores 5 to
+7, at a load average of 14 to 17, and its top-level builds took 62 minutes.
 
 The measurements below were made before coverage and the formal jobs joined ``make ci``. Before the mutant
 schemata, a clean-clone ``make ci`` at eight jobs took 29 minutes of wall time and 214 CPU minutes (204 user, 10
