@@ -109,7 +109,7 @@ top. A unit run has no kept modules, and its table has one line.
 - ``lnh_router``, ``lnh_itp`` and ``lnh_hubctl`` (with its counters, mailbox and ``lnh_hubctl_lmp``).
 
 Logic is not optimized across the ports of a kept unit. Constant inputs are not propagated into it, and logic
-behind outputs that the hub leaves open stays in the netlist. The small hub has 349,251 cells this way. The last
+behind outputs that the hub leaves open stays in the netlist. The small hub has 361,138 cells this way. The last
 flat run had 301,107 on older RTL, so the cost of the hierarchy is not known exactly. Synthesis of the small hub
 took 18 minutes on two cores with the hierarchy, against 43 minutes on three cores flat. The hierarchy also
 leaves the synchronized reset on one net to every unit, which is handled under Exceptions.
@@ -228,7 +228,7 @@ Hubs
 ----
 
 Both hubs were synthesized on the present RTL with the hierarchy described under Unit hierarchy. The small hub
-took 18 minutes and the large hub 23 minutes, each on two cores of a shared machine, timing included.
+took about 14 minutes and the large hub 23 minutes, each on two cores of a shared machine, timing included.
 
 .. list-table::
    :header-rows: 1
@@ -243,27 +243,27 @@ took 18 minutes and the large hub 23 minutes, each on two cores of a shared mach
      - WC internal (ps)
      - BC internal (ps)
    * - ``make synth BUILD=small``
-     - 349,251
-     - 55,376
+     - 361,138
+     - 56,429
      - 18
-     - 673.8
-     - 1,164.9
-     - 733.9
-     - 1,510.9
+     - 650.7
+     - 1,168.7
+     - 725.2
+     - 1,509.8
    * - ``make synth BUILD=large``
-     - 605,790
-     - 90,879
+     - 628,004
+     - 92,601
      - 36
-     - 484.7
-     - 1,156.9
-     - 484.7
-     - 1,392.7
+     - 454.8
+     - 1,147.9
+     - 454.8
+     - 1,373.5
 
 The worst path of the small hub at WC is a port path, which carries the estimated 444 ps input delay. It runs
-from ``link_i`` into the transmit register of port 2's ``lnh_lmp`` (20 cells). Its worst internal paths at both
-corners run inside one pool reader into its ``owned_q`` (32 cells). In the large hub the worst path at WC runs
-from the line pointer of a pool writer to the ``owned_q`` of a pool reader (39 cells). At BC the worst path of
-both hubs is a port path from ``link_i`` to ``link_req_o`` (7 cells in the small hub, 8 in the large).
+from ``link_i`` into the ``ready_q`` register of port 4's ``lnh_tx_replay`` (21 cells). Its worst internal paths at
+both corners run from the line pointer of one pool reader to the ``fill_q`` of another (32 cells). In the large hub
+the worst path at WC is of the same kind inside one pool reader (37 cells). At BC the worst path of both hubs is a
+port path from ``link_i`` to ``link_req_o`` (8 cells).
 
 The unit tables below were written by ``syn/lnh_units_fold.py`` from the ``lnh_units_synth.txt`` of each run,
 which the timing script counts in the netlist (``python3 syn/lnh_units_fold.py <reports>/lnh_units_synth.txt``).
@@ -286,21 +286,21 @@ The unit table of ``make synth BUILD=small``:
      - Registers
    * - ``u_hub.g_port[0].u_port.u_deframer``
      - 1
-     - 7,159
-     - 850
-     - 7,159
-     - 850
+     - 7,273
+     - 853
+     - 7,273
+     - 853
    * - ``u_hub.g_port[0].u_port.u_framer``
      - 1
-     - 4,836
+     - 4,857
      - 665
-     - 4,836
+     - 4,857
      - 665
    * - ``u_hub.g_port[0].u_port.u_itp_patch``
      - 1
-     - 914
+     - 909
      - 79
-     - 914
+     - 909
      - 79
    * - ``u_hub.g_port[0].u_port.u_lmp``
      - 1
@@ -322,33 +322,33 @@ The unit table of ``make synth BUILD=small``:
      - 689
    * - ``u_hub.g_port[0].u_port.u_sched``
      - 1
-     - 5,969
+     - 5,965
      - 912
-     - 5,969
+     - 5,965
      - 912
    * - ``u_hub.g_port[0].u_port.u_tx_replay``
      - 1
-     - 9,013
-     - 1,757
-     - 9,013
-     - 1,757
+     - 11,343
+     - 1,949
+     - 11,343
+     - 1,949
    * - ``u_hub.g_port[1-4].u_port.u_deframer``
      - 4
-     - 7,100 to 7,277
+     - 7,154 to 7,182
      - 850 to 853
-     - 28,924
-     - 3,403
+     - 28,700
+     - 3,409
    * - ``u_hub.g_port[1-4].u_port.u_framer``
      - 4
-     - 4,864 to 4,903
+     - 4,886 to 4,915
      - 665
-     - 19,573
+     - 19,631
      - 2,660
    * - ``u_hub.g_port[1-4].u_port.u_itp_patch``
      - 4
-     - 914 to 923
+     - 909 to 929
      - 79
-     - 3,665
+     - 3,656
      - 316
    * - ``u_hub.g_port[1-4].u_port.u_lmp``
      - 4
@@ -358,45 +358,45 @@ The unit table of ``make synth BUILD=small``:
      - 1,156
    * - ``u_hub.g_port[1-4].u_port.u_lpm``
      - 4
-     - 513
+     - 502
      - 60
-     - 2,052
+     - 2,008
      - 240
    * - ``u_hub.g_port[1-4].u_port.u_rx_ack``
      - 4
-     - 3,026 to 3,055
+     - 3,045 to 3,166
      - 690 to 694
-     - 12,172
+     - 12,326
      - 2,770
    * - ``u_hub.g_port[1-4].u_port.u_sched``
      - 4
-     - 3,417 to 3,561
+     - 3,391 to 3,543
      - 559
-     - 14,100
+     - 13,718
      - 2,236
    * - ``u_hub.g_port[1-4].u_port.u_tx_replay``
      - 4
-     - 9,000 to 9,186
-     - 1,757
-     - 36,313
-     - 7,028
+     - 11,404 to 11,744
+     - 1,949
+     - 46,042
+     - 7,796
    * - ``u_hub.u_buf.g_bank[0-1].u_bank``
      - 2
-     - 10,330 to 10,333
-     - 1,444
-     - 20,663
-     - 2,888
+     - 10,359 to 10,417
+     - 1,450
+     - 20,776
+     - 2,900
    * - ``u_hub.u_buf.g_reader[0-5].u_reader``
      - 6
-     - 7,187 to 7,242
-     - 1,007
-     - 43,235
-     - 6,042
+     - 7,277 to 7,313
+     - 1,019
+     - 43,733
+     - 6,114
    * - ``u_hub.u_buf.g_writer[0-5].u_writer``
      - 6
      - 9,880 to 10,083
      - 1,840
-     - 59,833
+     - 59,727
      - 11,040
    * - ``u_hub.u_buf.u_hstore``
      - 1
@@ -406,15 +406,15 @@ The unit table of ``make synth BUILD=small``:
      - 2,588
    * - ``u_hub.u_buf.u_slots``
      - 1
-     - 3,877
+     - 3,896
      - 400
-     - 3,877
+     - 3,896
      - 400
    * - ``u_hub.u_hubctl``
      - 1
-     - 18,534
+     - 18,526
      - 2,973
-     - 18,534
+     - 18,526
      - 2,973
    * - ``u_hub.u_itp``
      - 1
@@ -424,22 +424,22 @@ The unit table of ``make synth BUILD=small``:
      - 173
    * - ``u_hub.u_router``
      - 1
-     - 10,688
+     - 10,300
      - 2,087
-     - 10,688
+     - 10,300
      - 2,087
    * - ``lnh_hub_small``
      - 1
-     - 22,754
+     - 22,775
      - 2,070
-     - 22,754
+     - 22,775
      - 2,070
    * - total
      -
      -
      -
-     - 349,251
-     - 55,376
+     - 361,138
+     - 56,429
 
 The unit table of ``make synth BUILD=large``:
 
@@ -455,15 +455,15 @@ The unit table of ``make synth BUILD=large``:
      - Registers
    * - ``u_hub.g_port[0].u_port.u_deframer``
      - 1
-     - 7,193
+     - 7,341
      - 853
-     - 7,193
+     - 7,341
      - 853
    * - ``u_hub.g_port[0].u_port.u_framer``
      - 1
-     - 4,861
+     - 4,788
      - 665
-     - 4,861
+     - 4,788
      - 665
    * - ``u_hub.g_port[0].u_port.u_itp_patch``
      - 1
@@ -479,45 +479,45 @@ The unit table of ``make synth BUILD=large``:
      - 297
    * - ``u_hub.g_port[0].u_port.u_lpm``
      - 1
-     - 545
+     - 510
      - 57
-     - 545
+     - 510
      - 57
    * - ``u_hub.g_port[0].u_port.u_rx_ack``
      - 1
-     - 2,908
+     - 3,022
      - 689
-     - 2,908
+     - 3,022
      - 689
    * - ``u_hub.g_port[0].u_port.u_sched``
      - 1
-     - 8,721
+     - 8,676
      - 1,155
-     - 8,721
+     - 8,676
      - 1,155
    * - ``u_hub.g_port[0].u_port.u_tx_replay``
      - 1
-     - 9,106
-     - 1,757
-     - 9,106
-     - 1,757
+     - 11,508
+     - 1,949
+     - 11,508
+     - 1,949
    * - ``u_hub.g_port[1-7].u_port.u_deframer``
      - 7
-     - 7,107 to 7,218
-     - 850 to 853
-     - 50,225
-     - 5,953
+     - 7,011 to 7,187
+     - 853
+     - 49,395
+     - 5,971
    * - ``u_hub.g_port[1-7].u_port.u_framer``
      - 7
-     - 4,828 to 4,874
+     - 4,774 to 4,837
      - 665
-     - 33,842
+     - 33,481
      - 4,655
    * - ``u_hub.g_port[1-7].u_port.u_itp_patch``
      - 7
-     - 882 to 934
+     - 900 to 934
      - 79
-     - 6,486
+     - 6,504
      - 553
    * - ``u_hub.g_port[1-7].u_port.u_lmp``
      - 7
@@ -533,39 +533,39 @@ The unit table of ``make synth BUILD=large``:
      - 420
    * - ``u_hub.g_port[1-7].u_port.u_rx_ack``
      - 7
-     - 2,835 to 3,166
+     - 3,028 to 3,066
      - 690 to 698
-     - 21,255
+     - 21,294
      - 4,859
    * - ``u_hub.g_port[1-7].u_port.u_sched``
      - 7
-     - 3,665 to 3,821
+     - 3,645 to 3,962
      - 559
-     - 26,305
+     - 25,864
      - 3,913
    * - ``u_hub.g_port[1-7].u_port.u_tx_replay``
      - 7
-     - 9,011 to 9,451
-     - 1,757
-     - 64,245
-     - 12,299
+     - 11,374 to 11,496
+     - 1,949
+     - 80,056
+     - 13,643
    * - ``u_hub.u_buf.g_bank[0-3].u_bank``
      - 4
-     - 12,318 to 12,515
-     - 1,446
-     - 49,493
-     - 5,784
+     - 11,708 to 12,921
+     - 1,452
+     - 49,125
+     - 5,808
    * - ``u_hub.u_buf.g_reader[0-8].u_reader``
      - 9
-     - 10,423 to 10,724
-     - 1,275
-     - 94,638
-     - 11,475
+     - 10,636 to 10,734
+     - 1,291
+     - 96,252
+     - 11,619
    * - ``u_hub.u_buf.g_writer[0-8].u_writer``
      - 9
-     - 11,029 to 11,142
+     - 10,900 to 11,142
      - 2,122
-     - 99,878
+     - 99,677
      - 19,098
    * - ``u_hub.u_buf.u_hstore``
      - 1
@@ -575,15 +575,15 @@ The unit table of ``make synth BUILD=large``:
      - 3,818
    * - ``u_hub.u_buf.u_slots``
      - 1
-     - 6,788
+     - 6,828
      - 625
-     - 6,788
+     - 6,828
      - 625
    * - ``u_hub.u_hubctl``
      - 1
-     - 24,554
+     - 24,632
      - 3,828
-     - 24,554
+     - 24,632
      - 3,828
    * - ``u_hub.u_itp``
      - 1
@@ -593,22 +593,22 @@ The unit table of ``make synth BUILD=large``:
      - 182
    * - ``u_hub.u_router``
      - 1
-     - 15,023
+     - 15,105
      - 2,851
-     - 15,023
+     - 15,105
      - 2,851
    * - ``lnh_hub_large``
      - 1
-     - 42,937
+     - 47,159
      - 2,991
-     - 42,937
+     - 47,159
      - 2,991
    * - total
      -
      -
      -
-     - 605,790
-     - 90,879
+     - 628,004
+     - 92,601
 
 Units
 -----
