@@ -107,11 +107,11 @@ installs the host packages, checks that Verilator, verilator_coverage, slang, Yo
 of the engines named in `formal/*.sby` are on PATH, and runs `make -j"$(nproc)" ci`, one job per core.
 
 A clean-clone run of `.ci/run` on the release tree, restricted to cores 0 and 1 of an eight-core machine
-(`taskset -c 0,1`, empty HOME, so `make -j2 ci`), took 2,387 s (39 minutes 47 seconds) of wall time and
-79 CPU minutes (4,521 s user, 213 s system) while the other six cores ran layout jobs, a mutant proof run and the
-long tests, and passed with the results of Sign-off status. An earlier tree with two fewer rows and one test
-fewer took 607 s and 74 CPU minutes on all eight cores (`make -j8 ci`). Both were timed with GNU time around
-the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run time of make ci).
+(`taskset -c 0,1`, empty HOME, so `make -j2 ci`), took 3,161 s (52 minutes 41 seconds) of wall time and
+105 CPU minutes (6,037 s user, 241 s system) while the other six cores ran layout, synthesis and gate-level jobs,
+and passed with the results of Sign-off status. It was timed with GNU time around the whole of `.ci/run`,
+`apt-get` included (`doc/verification.rst`, Run time of make ci). Before coverage and the formal jobs joined
+`make ci`, a tree with four fewer tests took 39 minutes 47 seconds and 79 CPU minutes in the same way.
 
 | Target | What it does |
 |---|---|
@@ -172,6 +172,9 @@ the small build and 0.491 on the large build, on earlier RTL. The requirements s
 The RTL column names the RTL that each run was made on, newest first:
 
 - release: the RTL of this release.
+- before the check bits: before SECDED on the Tx header buffer and the rule that the pool reader checks only the
+  codewords that hold bytes of a DPP, which changed `lnh_tx_replay`, `lnh_port`, `lnh_hub`, `lnh_hubctl`, the
+  SECDED encoder and decoder, `lnh_buf_reader` and `lnh_buf_bank`.
 - before the pick: before a cut-through DPH from every port was picked only after its first beat, which changed
   `lnh_sched` and `lnh_buf_slots`.
 - before the withdrawal: also before the withdrawal of held headers on LBAD and the start hold for
@@ -182,14 +185,14 @@ The RTL column names the RTL that each run was made on, newest first:
 |---|---|---|---|---|
 | Lint | `make lint` | pass, both builds | `.ci/run` on two cores, see Building and testing | release |
 | Elaboration | `make elab` | pass, both builds | `.ci/run` on two cores | release |
-| Tests | `make test` | 85 of 87 pass, and `top_ack_latency` and `tx_replay_ecc` fail as listed in `dv/known_failing.txt` | `.ci/run` on two cores | release |
+| Tests | `make test` | 90 of 91 pass, and `top_ack_latency` fails as listed in `dv/known_failing.txt` | `.ci/run` on two cores | release |
 | Long tests | `make test-long` | pass, all five runs | `taskset -c 0-4 make -j2 test-long` on a shared machine, 48 minutes with the two builds | release |
 | Mutants | `make mutants` | 127 rows, 109 killed, 17 proved equivalent, 1 waived, 0 open | `.ci/run` on two cores | release |
-| Coverage | `make coverage` | pass, 99.1 % of lines, 99.6 % of branch arms, 410 of 410 bins not excluded (the requirements ask for 90 % of lines and branches) | `COV_JOBS=4` on four shared cores, 53 minutes from nothing and 4 minutes more for the runs added after it | release |
-| Formal | `make formal` | pass, all 10 jobs proved unbounded, 371 s | `make -j2 formal` on six cores of a shared machine, load average near 7 | release |
+| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.6 % of branch arms, 412 of 412 bins and cover statements not excluded, from 122 runs (the requirements ask for 90 % of lines and branches) | `.ci/run` on two cores | release |
+| Formal | `make formal`, its jobs in `make ci` | pass, all 12 jobs proved unbounded | `.ci/run` on two cores | release |
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
-| Synthesis, small build | `make synth BUILD=small` | pass, 349,251 cells, 55,376 registers and 18 RAM macros, setup slack 673.8 ps (WC) and 1,164.9 ps (BC) | shared machine | release |
-| Synthesis, large build | `make synth BUILD=large` | pass, 605,790 cells, 90,879 registers and 36 RAM macros, setup slack 484.7 ps (WC) and 1,156.9 ps (BC) | two cores of a shared machine, 23 minutes | release |
+| Synthesis, small build | `make synth BUILD=small` | pass, 361,138 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine, about 14 minutes | release |
+| Synthesis, large build | `make synth BUILD=large` | pass, 628,004 cells, 92,601 registers and 36 RAM macros, setup slack 454.8 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine, 23 minutes | release |
 | Unit layout | `make pnr-unit UNIT=name` | 17 units and the downstream `lnh_port` routed with no DRC violation and positive setup and hold slack at both corners, all on the release RTL | shared machine, unit by unit | see below |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on two shared cores, 70 minutes for the Verilator build of the netlist | release |
@@ -216,9 +219,9 @@ here. The unit runs whose time was recorded took 4 to 96 minutes (`doc/implement
 ## Known issues
 
 Release 1.0 does not yet meet every condition of the requirements. Two targets are missed. `make pnr` is not
-passed, because the upstream `lnh_port` is not laid out and the paths that only a hub layout times (hub ports
-and the reset tree) are untimed. `make ci` does not run `make coverage` or `make formal`, which the requirements place in CI, and it is above its
-half-hour aim on two cores. Each of these is an item of the list below.
+passed, because no hub has been laid out whole, so the glue logic of each hub and the paths that only a hub
+layout times (hub ports and the reset tree) are untimed. `make ci` is above its half-hour aim on two cores. Each
+of these is an item of the list below.
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
@@ -318,8 +321,8 @@ half-hour aim on two cores. Each of these is an item of the list below.
   crossing requests succeeds, but that exactly one does only without traffic or a lost command during the
   crossing, because the rules refuse both when a header arrives meanwhile.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
-- `make pnr` is not passed. The upstream `lnh_port` and the glue logic of the hubs have not been laid out (see
-  Sign-off status). No layout of a whole hub has been made.
+- `make pnr` is not passed. The glue logic of the hubs has not been laid out (see Sign-off status), and no
+  layout of a whole hub has been made.
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
@@ -330,11 +333,8 @@ half-hour aim on two cores. Each of these is an item of the list below.
   its own, the reset leaves the synchronizer on one unbuffered net (8,464 loads in the small hub), which gave
   -44,970.6 ps of setup slack on earlier RTL. Its buffer tree and the paths from it are timed only in a hub
   layout, which has not been made.
-- `make coverage` and `make formal` are not part of `make ci`, although the requirements place both in CI.
-  `make coverage` builds its own instrumented testbenches and took 53 minutes from nothing on four cores, and
-  `make formal` took 371 s on two, while `make ci` alone is already above its half-hour aim on two cores.
-  Building the testbenches of `make ci` with coverage and merging their data would be the cheaper way, and it has
-  not been built. `top_idle_stall` is not among the runs of `make coverage`.
-- `make ci` is above its half-hour aim on two cores (see Building and testing). Before the mutant schemata, a
+- `make ci` is above its half-hour aim on two cores, at 52 minutes 41 seconds and 105 CPU minutes (see Building
+  and testing). Its two top-level testbench builds were done after 15 and 17 minutes, and the coverage counters
+  make a run up to about 40 % longer (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a
   clean-clone `make ci` at eight jobs took 29 minutes and 214 CPU minutes, of which the 113 mutant rows of the
   time took about 85, because each built its own testbench. `make mutants-copies` keeps that way outside CI.
