@@ -2161,8 +2161,8 @@ in the RTL of every testbench of ``make test``, which make each build and each r
    * - Three runs of ``tx_replay_random``
      - 5.8 CPU s without coverage, 5.7 CPU s with it
      - ``make test-tx_replay_random``
-   * - The 10 formal jobs
-     - 371 s of wall time at two jobs
+   * - The 12 formal jobs
+     - 1,126 s of wall time at two jobs, at a load average near 16
      - ``make -j2 formal`` (``doc/formal.rst``, Results)
 
 The unit builds and runs without and with coverage were made side by side, one job each, on three shared cores
