@@ -839,12 +839,12 @@ include its nine macros.
      - 44.2
      - 31.0
    * - ``make pnr-unit UNIT=lnh_buf_bank``
-     - 41,261
-     - 1,444
-     - 106.7
-     - 742.8
-     - 70.7
-     - 0.7
+     - 40,896
+     - 1,450
+     - 130.8
+     - 758.4
+     - 37.7
+     - 3.0
    * - ``make pnr-unit UNIT=lnh_buf_hstore``
      - 37,283
      - 2,588
@@ -989,11 +989,11 @@ package fields that it reads are those of the present RTL.
      - 42.9
    * - ``lnh_buf_bank``
      - present
-     - 47.7
-     - 696.4
-     - 1,506.3
-     - 93.1
-     - 0.7
+     - 30.5
+     - 757.8
+     - 1,501.0
+     - 68.7
+     - 3.0
    * - ``lnh_buf_hstore``
      - present
      - 28.2
@@ -1061,7 +1061,7 @@ upstream configuration had not finished its layout when these figures were recor
 The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (9 cells),
 so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
 ``lnh_buf_arb`` and nine ``fakeram7_256x32`` macros) at WC also runs from an input (``addr_i``) to an output
-(``grant_o``, 16 cells), and its worst hold path at BC ends at a data input of a macro with 0.7 ps. The worst
+(``grant_o``, 16 cells), and its worst hold path at BC ends at a data input of a macro with 3.0 ps. The worst
 setup path of ``lnh_hubctl`` at WC runs from the APB request input to a port counter (13 cells).
 
 Runs that did not reach a routed design are listed below.
