@@ -874,12 +874,12 @@ include its nine macros.
      - 18.7
      - 19.0
    * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=downstream``
-     - 78,530
-     - 4,873
-     - 442.5
-     - 901.0
-     - 16.1
-     - 17.8
+     - 82,414
+     - 5,065
+     - 334.6
+     - 828.3
+     - 29.3
+     - 27.8
    * - ``make pnr-unit UNIT=lnh_hubctl_lmp``
      - 16,994
      - 998
@@ -890,7 +890,8 @@ include its nine macros.
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
-package fields that it reads are those of the present RTL.
+package fields that it reads are those of the present RTL. "Before the check bits" means the RTL before SECDED on
+the Tx header buffer and the reader's check of only the codewords that hold bytes of a DPP.
 
 .. list-table::
    :header-rows: 1
@@ -995,7 +996,7 @@ package fields that it reads are those of the present RTL.
      - 68.7
      - 3.0
    * - ``lnh_buf_hstore``
-     - present
+     - before the check bits
      - 28.2
      - 1,083.2
      - 1,635.2
@@ -1009,7 +1010,7 @@ package fields that it reads are those of the present RTL.
      - 80.7
      - 36.5
    * - ``lnh_hubctl``
-     - present
+     - before the check bits
      - 41.1
      - 1,256.3
      - 1,773.0
@@ -1023,12 +1024,12 @@ package fields that it reads are those of the present RTL.
      - 65.8
      - 31.7
    * - ``lnh_port`` (downstream)
-     - before the check bits
-     - 95.6
-     - 961.4
-     - 1,639.6
-     - 66.4
-     - 27.6
+     - present
+     - 39.9
+     - 938.2
+     - 1,643.9
+     - 69.7
+     - 30.2
    * - ``lnh_hubctl_lmp``
      - present
      - not kept
@@ -1037,26 +1038,22 @@ package fields that it reads are those of the present RTL.
      - not kept
      - not kept
 
-``lnh_rx_deframer``, ``lnh_tx_replay``, ``lnh_tx_framer``, ``lnh_buf_hstore`` and ``lnh_hubctl`` (whole, with its
-counters, mailbox and ``lnh_hubctl_lmp``) were laid out on the present RTL, with the withdrawal of held headers,
-the start hold and the ``begun`` field of the slot status. ``lnh_router``, ``lnh_buf_writer`` and
-``lnh_buf_bank`` were laid out on the RTL before these changes, none of which touches their sources or a field
-that they read. ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_lmp`` were laid out earlier with
-the unit rule of Constraints, and their sources have not changed since. Clock tree synthesis of each of these
-four found no hold violation.
+``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank`` and both configurations of ``lnh_port`` were laid out
+again on the present RTL, with the check bits of the Tx header buffer and the bank's error flags of one per
+codeword. ``lnh_buf_hstore`` and ``lnh_hubctl`` (whole, with its counters, mailbox and ``lnh_hubctl_lmp``) were
+laid out before the check bits. Since then the SECDED encoder and decoder of the header store have taken a data
+width, with the (72,64) code unchanged, and the port counters of the controller count up to two events a cycle.
+The other units were laid out on RTL whose sources and package fields have not changed since.
+``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_lmp`` were laid out with the unit rule of
+Constraints, and clock tree synthesis of each of these four found no hold violation.
 
-``lnh_rx_ack``, ``lnh_sched`` and ``lnh_buf_slots`` were laid out again on the present RTL, with the start hold
-and the ``begun`` field of the slot status, ``lnh_buf_reader`` with that field at its slot status input, and
-``lnh_lpm`` with its timers started from the wire and the unit rule of Constraints. The layouts of
-``lnh_buf_reader`` and ``lnh_buf_bank`` predate the reader's check of only the codewords that hold bytes of the
-DPP, which adds twelve registers to the reader and widens the bank's error flags to one per codeword. Neither
-has been laid out again since.
-
-``lnh_port`` was laid out as a downstream port (``PORT_CONFIG=downstream``, port 1) on the present RTL. It
-contains every link unit of the port with its scheduler and is the largest block laid out here, 29,657 cells in
-synthesis and 78,530 after layout with the tap, filler and buffer cells. Its worst setup path at both corners
-runs from the ``link_i`` input to the ``itp_ready_o`` output (11 cells), so it carries both port delays. The
-upstream configuration had not finished its layout when these figures were recorded.
+``lnh_port`` contains every link unit of the port with its scheduler and is the largest block laid out here. As
+the upstream port (``PORT_CONFIG=upstream``, port 0) it has 90,570 cells after layout with the tap, filler and
+buffer cells, and its worst setup path at WC runs from the ``link_i`` input into the tag storage of its
+``lnh_sched`` (21 cells). As a downstream port (``PORT_CONFIG=downstream``, port 1) it has 82,414 cells, and its
+worst setup path at both corners runs from the ``link_i`` input to the ``itp_ready_o`` output (11 cells), so it
+carries both port delays. On the RTL before the check bits the two configurations had 85,421 cells (upstream,
+WC setup slack 626.6 ps, 72 minutes) and 78,530 cells (downstream, 442.5 ps, 96 minutes), and both passed.
 
 The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (9 cells),
 so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
