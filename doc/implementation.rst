@@ -1098,7 +1098,7 @@ of its own.
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the netlist of ``make synth BUILD=small`` on the present RTL (349,251 cells, 18 fakeram
+``make gls`` simulates the netlist of ``make synth BUILD=small`` on the present RTL (361,138 cells, 18 fakeram
 macros) with the platform's cell models in Icarus, with the flip-flop and latch models of
 ``dv/gls/lnh_gls_seq.v`` in Verilator, and with the macro models of ``dv/gls``. The checks and their simulators are described in
 ``doc/verification.rst`` (Gate-level simulation). ``make gls`` passed on this netlist, and its four checks are

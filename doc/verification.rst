@@ -1267,11 +1267,15 @@ between two simulators.
 Results
 -------
 
-The netlist used for the figures below comes from ``make synth BUILD=small`` on the present RTL (349,251 cells, of
-which 46,904 are flip-flops without reset and 8,454 with an asynchronous reset, and 18 ``fakeram7_256x32``
-macros). Each target was first started on its own, on two cores of a shared machine, and ``gls-xcheck`` ran
-beside the build of ``gls-top_smoke``. ``make gls`` then passed all four checks from the finished builds in
-6.2 minutes, with the same figures except 31.5 CPU seconds for top_errors.
+The netlist of the present RTL comes from ``make synth BUILD=small`` (361,138 cells and 18 ``fakeram7_256x32``
+macros). ``make -j2 gls`` passed all four checks on it in 45 minutes on shared cores, after the synthesis, of
+which Verilator's conversion of the netlist took 31 minutes on one thread and 6.6 GB. It printed the same
+comparison count, unknown outputs and mailbox counts as the table below, and top_smoke and top_errors took 0.8 and
+13.3 CPU seconds. The other figures of the table come from the netlist before the check bits (349,251 cells, of
+which 46,904 are flip-flops without reset and 8,454 with an asynchronous reset), on which each target was first
+started on its own, on two cores of a shared machine, with ``gls-xcheck`` beside the build of
+``gls-top_smoke``. ``make gls`` then passed all four checks from the finished builds in 6.2 minutes, with the
+same figures except 31.5 CPU seconds for top_errors.
 
 .. list-table::
    :header-rows: 1
