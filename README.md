@@ -193,9 +193,9 @@ The RTL column names the RTL that each run was made on, newest first:
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,138 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine, about 14 minutes | release |
 | Synthesis, large build | `make synth BUILD=large` | pass, 628,004 cells, 92,601 registers and 36 RAM macros, setup slack 454.8 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine, 23 minutes | release |
-| Unit layout | `make pnr-unit UNIT=name` | 17 units and the downstream `lnh_port` routed with no DRC violation and positive setup and hold slack at both corners, all on the release RTL | shared machine, unit by unit | see below |
+| Unit layout | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | release, except the two named below |
 | Hub layout | `make pnr` | not run | | |
-| Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on two shared cores, 70 minutes for the Verilator build of the netlist | release |
+| Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on three shared cores, 45 minutes after synthesis | release |
 
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
@@ -209,12 +209,17 @@ synthesis rows above) than what the flow can route within its limits, about 30,0
 of memory for 60,000 cells on ASAP7. These two rates are rules of thumb for the flow, not measurements made
 here. The unit runs whose time was recorded took 4 to 96 minutes (`doc/implementation.rst`, Layout).
 
-- Laid out on the release RTL: `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_tx_framer`, `lnh_sched`,
-  `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_hubctl` (whole), `lnh_itp`, `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_lpm`,
-  `lnh_hubctl_lmp`, `lnh_router`, `lnh_buf_bank` (with `lnh_buf_arb`), `lnh_buf_writer` and `lnh_buf_reader`.
-- `lnh_port` as a downstream port (`PORT_CONFIG=downstream`) on the release RTL, 78,530 cells after layout in
-  96 minutes, the largest block laid out here.
-- Not laid out: `lnh_port` as the upstream port, and the glue logic of each hub.
+- Laid out on the release RTL, or on earlier RTL whose sources and package fields have not changed since:
+  `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_tx_framer`, `lnh_sched`, `lnh_buf_slots`, `lnh_itp`,
+  `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_lpm`, `lnh_hubctl_lmp`, `lnh_router`, `lnh_buf_bank` (with `lnh_buf_arb`),
+  `lnh_buf_writer` and `lnh_buf_reader`.
+- `lnh_port` on the release RTL, as the upstream port (`PORT_CONFIG=upstream`, 90,570 cells after layout in
+  63 minutes) and as a downstream port (`PORT_CONFIG=downstream`, 82,414 cells in 40 minutes), the largest blocks
+  laid out here.
+- Laid out before the check bits: `lnh_buf_hstore` and `lnh_hubctl` (whole). Since then the header store's SECDED
+  encoder and decoder take a data width, with the same (72,64) code, and the controller's port counters count up
+  to two events a cycle.
+- Not laid out: the glue logic of each hub.
 
 ## Known issues
 
