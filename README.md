@@ -274,6 +274,10 @@ of these is an item of the list below.
   upstream egress. `top_ecc_tail` hits the codewords past the end of a DPP only with the hub otherwise idle.
   `top_txecc` flips the Tx header buffers of port 2 and the upstream port, on resends only. Errors in the stored
   ITP Correction are injected nowhere.
+- The formal jobs of `lnh_tx_replay` assume that every read of its Tx header buffer decodes without error, so
+  what the unit does with a corrected or an uncorrectable word is checked only in simulation
+  (`make test-tx_replay_ecc`, `top_txecc`). A word that an LBAD withdraws in the cycle it is read still counts
+  its event, and an uncorrectable one still takes the link down.
 - A slow egress can hold both Type 2 buffers of the upstream port and so slow OUT traffic to the other ports to
   its own drain rate (review case R4).
 - In `top_goodput` each ITP lengthens the loaded measurement window by about 90 to 100 cycles, far more than its
