@@ -518,8 +518,8 @@ against it and worked through cycle by cycle in standalone simulations of ``lnh_
      - Only four units had been laid out, and ``lnh_lmp`` failed hold repair at its boundary.
      - medium
      - A unit run times its minimum input delay from a register clock of the unit, and more units are laid out.
-     - ``make pnr-unit`` for the units listed in ``doc/implementation.rst`` (Layout). None for ``lnh_tx_framer``,
-       ``lnh_port``, ``lnh_hubctl``, ``lnh_buf_hstore`` and the glue logic of the hubs, which have no layout.
+     - ``make pnr-unit`` for the 17 units and both configurations of ``lnh_port`` listed in
+       ``doc/implementation.rst`` (Layout). None for the glue logic of the hubs, which has no layout of its own.
    * - K6
      - The upstream port's LMP dispatch goes through the controller, because the digest gives no bit positions
        for Force_LinkPM_Accept or the timeout value.
@@ -675,5 +675,5 @@ These cases were found by a Rumur model, a SymbiYosys proof or a run of ``make g
      - medium
      - The writer starts every line from zeros. The reader checks only the codewords of a DPP's last line that
        hold bytes of the DPP, so an error in the bytes past its end is neither counted nor makes the DPP bad.
-     - ``make gls`` (``gls-xcheck``), on the netlist of the RTL before the withdrawal and the start hold, and
+     - ``make gls`` (``gls-xcheck``), on the netlist of the present RTL, and
        ``make test-buf_directed`` (errors past the end of every length class)

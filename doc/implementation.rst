@@ -111,8 +111,8 @@ top. A unit run has no kept modules, and its table has one line.
 Logic is not optimized across the ports of a kept unit. Constant inputs are not propagated into it, and logic
 behind outputs that the hub leaves open stays in the netlist. The small hub has 361,138 cells this way. The last
 flat run had 301,107 on older RTL, so the cost of the hierarchy is not known exactly. Synthesis of the small hub
-took 18 minutes on two cores with the hierarchy, against 43 minutes on three cores flat. The hierarchy also
-leaves the synchronized reset on one net to every unit, which is handled under Exceptions.
+took about 14 minutes on two cores with the hierarchy, against 43 minutes on three cores flat on older RTL. The
+hierarchy also leaves the synchronized reset on one net to every unit, which is handled under Exceptions.
 
 Memories
 --------
@@ -1092,8 +1092,8 @@ Runs that did not reach a routed design are listed below.
        not kept. The run on the present RTL is the one in the tables above.
 
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. The units of
-the pool are laid out one by one, and the glue logic of the hubs (22,754 cells in the small hub) has no layout
-of its own.
+the pool are laid out one by one, and the glue logic of the hubs (22,775 cells in the small hub and 47,159 in
+the large) has no layout of its own.
 
 Gate-level simulation
 ---------------------
@@ -1116,9 +1116,9 @@ listed below.
      - Icarus 13, 2,999,956 comparisons of the Verilator flip-flop models with the platform's, no difference.
    * - ``make gls-xcheck``
      - ``PASS gls-xcheck``
-     - Icarus 13, 2,035 cycles from X, 7.8 minutes for the whole target. No unknown output after reset, and
-       every output matches the RTL run.
+     - Icarus 13, 2,035 cycles from X. No unknown output after reset, and every output matches the RTL run.
    * - ``make gls-top_smoke``, ``make gls-top_errors``
      - ``PASS gls-top_smoke``, ``PASS gls-top_errors``
      - The netlist under the top-level testbench in Verilator, from random initial values (see
-       ``doc/verification.rst``). The build took 70 minutes with ``make -j2`` on two cores.
+       ``doc/verification.rst``). The whole of ``make -j2 gls`` took 45 minutes after synthesis, of which
+       Verilator's conversion of the netlist took 31 minutes on one thread and 6.6 GB.

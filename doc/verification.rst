@@ -1024,7 +1024,8 @@ waveform.
 
 ``make test-top_cut_stress`` and ``make test-top_cut_replay`` gave the figures below on the small build, with
 the writer's window and, where named, with the design before it (the same testbench, six DPs per stream and the
-replay phase still part of top_cut_stress). Neither has been run on the large build.
+replay phase still part of top_cut_stress). The table gives the small build, and both tests run on both builds
+in ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -1311,10 +1312,10 @@ in cycle 704. The controller's writer (``u_buf.g_writer[5]``) keeps the line it 
 has no reset, and wrote bytes 16 to 31 of the line of a 16-byte DPP to the pool as X. Two of the line's four
 SECDED codewords and their check bits were X, so the reader's ``corr`` and ``uncorr`` flags, which were the OR
 over all four codewords, were X, and with them the bad flag of the DPP's last beat and the framer's choice
-between END and DPPABORT. The writer now starts every line from zeros, and the run above shows no X there.
-Since that run the reader also leaves out the codewords of a DPP's last line that hold none of its bytes
-(``doc/interface.rst``, Errors), so a double error there no longer marks a good DPP bad. ``make gls`` has not
-been run on that change.
+between END and DPPABORT. The writer now starts every line from zeros. The reader also leaves out the
+codewords of a DPP's last line that hold none of its bytes (``doc/interface.rst``, Errors), so a double error
+there no longer marks a good DPP bad. The run on the netlist of the present RTL, described above, includes both
+changes and shows no X there.
 
 Coverage
 ========
@@ -1642,8 +1643,8 @@ lines.
 History of the table
 --------------------
 
-Row ids were renumbered when branches that had added rows were merged, so the history of the table is read by
-the file, old text and new text of each row. Apart from added rows and line numbers that followed edits of the
+Row ids have been renumbered as rows were added, so the history of the table is read by the file, old text
+and new text of each row. Apart from added rows and line numbers that followed edits of the
 RTL, the table changed in the places below. None of the rows concerned was listed in ``waived.txt``,
 ``equivalent.txt`` or ``open.txt`` while it was in the table, and no run is recorded that showed one of them
 surviving.
@@ -1818,7 +1819,7 @@ that also passed.
      - ``M079.sby``
      - 30
    * - M084
-     - ``M084.sby`` (unit only, row open)
+     - ``M084.sby`` (unit only, row waived)
      - 64
    * - M090
      - ``M090.sby``
@@ -1827,9 +1828,8 @@ that also passed.
 Results
 -------
 
-The table has 127 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row on the branch where it
-was drawn or added, and each proof was last run by ``make mutant-proofs`` (Survivors). The merged table runs in
-``make ci``.
+The table has 127 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row when it was drawn or
+added, and each proof was last run by ``make mutant-proofs`` (Survivors). The whole table runs in ``make ci``.
 
 .. list-table::
    :header-rows: 1

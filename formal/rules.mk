@@ -59,7 +59,7 @@ $(FORMAL_DIR)/buf_writer_%.line: $(FORMAL_WRITER_SRC)
 	-@cd formal && $(SBY) -f -d $(abspath $(FORMAL_DIR))/buf_writer_$* lnh_buf_writer.sby $* > /dev/null 2>&1
 	@$(call lnh_formal_result,buf_writer_$*,$(FORMAL_DIR)/buf_writer_$*/status) > $@
 
-# the large build can take longer than the three minutes a job may take, so it runs on its own
+# the large build can take longer than the 600 s of the other slot jobs, so it runs on its own
 .PHONY: formal-buf_slots_large
 formal-buf_slots_large:
 	@command -v $(SBY) > /dev/null || { echo "FAIL formal-buf_slots_large: $(SBY) not found"; exit 1; }
