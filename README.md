@@ -48,8 +48,7 @@ The specification is `doc/interface.rst`.
 
 Each port has one Type 1 and two Type 2 receive buffers, and the controller has one buffer for the packets it
 sends (`doc/architecture.rst`, Buffers and credits). Both tops fix the configuration struct of `lnh_hub`, and
-nothing else differs between them. The C register
-header is `sw/include/lnh_regs.h`.
+nothing else differs between them. The C register header is `sw/include/lnh_regs.h`.
 
 ### Features
 
@@ -83,13 +82,14 @@ header is `sw/include/lnh_regs.h`.
 
 ### Not in this release
 
-- The later work of the requirements: a Gen 2x2 upstream port with credits A to G, the port LTSSM and PCS behind
+- Parts of the requirements left to a later release: a Gen 2x2 upstream port with credits A to G, the port LTSSM and PCS behind
   PIPE, hardware link-delay measurement through PTM, and per-port bit-error-rate estimation that retunes links
   during operation. The PCS and LTSSM exist only as testbench models in `dv/top`.
 - Decoding of LMP payloads and of the hub's own endpoint-0 traffic. Both reach the controller as raw
   doublewords, because the reference digest does not lay their fields out.
-- Check bits on the pipeline registers and control state of the header path. SECDED covers the pool, the header
-  store and the Tx header buffers (`doc/interface.rst`, Errors).
+- Check bits on the Rx header buffers, the pipeline registers and the control state (pointers, descriptors,
+  classes and flags), so an upset there is not detected. SECDED covers the pool, the header store and the Tx
+  header buffers (`doc/interface.rst`, Errors).
 - U1_MIN_RESIDENCY_TIMER, which is left to the LTSSM (review case V8).
 - Firmware for the embedded controller.
 
@@ -121,7 +121,7 @@ and passed with the results of Sign-off status. It was timed with GNU time aroun
 | `make test-NAME` | One test. `make test-top_perf_small` and `make test-top_perf_large` run the latency and throughput test on one build. |
 | `make test-long` | The goodput test at 20,000 transactions, the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 without its PM_LC_TIMER cases, and the cut-through stress test with ten times its DPs on both builds. |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, a table of deliberate one-line test faults, run against its test on one schemata build per test group (`doc/verification.rst`, Mutants). |
-| `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants` (about 85 CPU minutes when the table had 113 rows). |
+| `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants`. |
 | `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table in 26 minutes at `-j2`. |
 | `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay`, the pool's bank arbiter and the pool's slot state (`lnh_buf_slots`), failing on any undecided or timed-out proof. Its jobs also run in `make ci`. `make formal-buf_slots_large` proves the slot state at the large build, and `make formal-buf_writer` runs the undecided proofs of the pool writer's line queue (see Known issues). |
@@ -204,10 +204,11 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit, and both hubs are laid out that
-way. `make pnr` of a whole hub has not been run for either build. Each hub is many times larger (see the
-synthesis rows above) than what the flow can route within its limits, about 30,000 cells an hour and about 18 GB
-of memory for 60,000 cells on ASAP7. These two rates are rules of thumb for the flow, not measurements made
-here. The unit runs whose time was recorded took 4 to 96 minutes (`doc/implementation.rst`, Layout).
+way. `make pnr` of a whole hub has not been run for either build. After synthesis the hubs have 361,138 (small)
+and 628,004 (large) cells. The largest block laid out here, the upstream `lnh_port`, has about a tenth of the
+small hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and took 63 minutes
+(`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for this machine
+(8 cores, 23 GB) and was not tried, so how long it would take is not known. UNIT_TIMES_LINE
 
 - Laid out on the release RTL, or on earlier RTL whose sources and package fields have not changed since:
   `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_tx_framer`, `lnh_sched`, `lnh_buf_slots`, `lnh_itp`,
@@ -223,10 +224,8 @@ here. The unit runs whose time was recorded took 4 to 96 minutes (`doc/implement
 
 ## Known issues
 
-Release 1.0 does not yet meet every condition of the requirements. Two targets are missed. `make pnr` is not
-passed, because no hub has been laid out whole, so the glue logic of each hub and the paths that only a hub
-layout times (hub ports and the reset tree) are untimed. `make ci` is above its half-hour aim on two cores. Each
-of these is an item of the list below.
+Release 1.0 misses two targets of the requirements, `make pnr` is not passed because no hub has been laid out
+whole, and `make ci` takes more than the requirements' half hour on two cores.
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
@@ -246,16 +245,17 @@ of these is an item of the list below.
   at `IDLE_US` 1, every top-level test checks both ends of the idle interval while no word is held back, and
   `top_idle_stall` holds `tx_ready_i` low across the end of the interval with nothing, a header, a link command or
   a DPP to send, on Gen 1 and Gen 2 links, and times every LUP and LDN.
-- The Gen 1 to Gen 1 DPH figure (35 to 39 cycles over seeds 2 to 9) holds for the PCS pattern of `dv/top`, which
+- The Gen 1 to Gen 1 DPH figure (35 to 39 cycles with the binaries of `make test-top_perf` at `+seed=2` to
+  `+seed=9`, `doc/architecture.rst`, Latency with the hub idle) holds for the PCS pattern of `dv/top`, which
   sends single SKP symbols. Every SKP symbol between the DPH's last symbol and data byte 11 delays its start set,
   and a word of SKP there would give about 43 cycles. The 16-symbol SKP margin of the Rates section, spent
   between the threshold byte and data byte 11, would make the start set leave about 42 cycles after the
   threshold byte, past the 40 cycles of the Forwarding section. Both are estimates from the budget
   (`doc/architecture.rst`, Latency with the hub idle), and no test provokes either.
 - A PCS outside the rate rules of `doc/interface.rst` (Rates), with more than the 16-symbol SKP margin inside a
-  DPP or a `tx_ready_i` above the link rate, can make a cut-through DPP end with DPPABORT. `top_stream` ran with
-  21 SKP symbols in a DPP before its PCS models were held to the margin, and 1 of 48 (small) and 8 of 84
-  (large) Gen 1 to Gen 1 DPPs then ended with DPPABORT.
+  DPP or a `tx_ready_i` above the link rate, can make a cut-through DPP end with DPPABORT. `make test-top_stream`
+  ended some Gen 1 to Gen 1 DPPs with DPPABORT on both builds while its PCS models put more SKP symbols into a
+  DPP than the margin allows, before they were held to it.
 - In the full-buffer fallback of the cut-through reader a pool line arrives 3 cycles before the Gen 2 egress
   needs it in the small build (`doc/architecture.rst`, Fallback to the pool). That the fallback is safe rests on
   that budget, not on a proof.
@@ -280,8 +280,7 @@ of these is an item of the list below.
   its event, and an uncorrectable one still takes the link down.
 - A slow egress can hold both Type 2 buffers of the upstream port and so slow OUT traffic to the other ports to
   its own drain rate (review case R4).
-- In `top_goodput` each ITP lengthens the loaded measurement window by about 90 to 100 cycles, far more than its
-  time on the wire. The likely cause, not yet measured, is that the scheduler takes a local header only with
+- In `top_goodput` each ITP lengthens the loaded measurement window far more than its time on the wire. The likely cause, not yet measured, is that the scheduler takes a local header only with
   nothing outstanding at its egress, so every ITP copy first drains the egress prefetch on each downstream port.
 - The Correction of an ITP copy is right only while its residence stays below 2^24 time units (37 ms at the
   reset value of `ITP_UNIT`), because the time counter wraps.
@@ -300,7 +299,7 @@ of these is an item of the list below.
   link in U1 again, and every deferred header holds the upstream port's single Type 1 buffer until its copy has
   left after the wake. The hub follows the specification, but such devices can get very little throughput
   through it. With the refusal rule `top_random_lpm` defers no host reply on the small build at its registered
-  seed (seeds 2 to 4 deferred one to four), so that path is exercised mainly by `top_goodput_lpm` and the large
+  seed, so that path is exercised mainly by `top_goodput_lpm` and the large
   build.
 - The upstream port's own LGO_U2 is shown only in a quiet window of `top_random_lpm` at `US_CYCLES` 45 with the
   ITP stream held, because an ITP every 2,250 cycles restarts its inactivity count. Each power test runs on one
@@ -329,9 +328,14 @@ of these is an item of the list below.
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks that at most one of two
   crossing requests succeeds, but that exactly one does only without traffic or a lost command during the
   crossing, because the rules refuse both when a header arrives meanwhile.
+- No test checks that `lnh_port` passes a U1, U2 or U3 request to the LTSSM only after `tx_sym_o` has been idle
+  for four cycles (review case V12), because the LTSSM model of `dv/top` acts only after its partner has received
+  LPMA. No test checks the bound on the first beat of a pool read that waits for line 1 (review case P1), because
+  `buf_random` checks only the contention and early start bounds.
+- `make gls` simulates the netlist of the small build only.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
-- `make pnr` is not passed. The glue logic of the hubs has not been laid out (see Sign-off status), and no
-  layout of a whole hub has been made.
+- `make pnr` is not passed, because no layout of a whole hub has been made (see Sign-off status). The glue
+  logic of each hub and the paths that only a hub layout times (hub ports and the reset tree) are untimed.
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
