@@ -1755,11 +1755,11 @@ reach an accepted bind with a link command passed (M001, M061), a bind of the co
 the writer commits a line (M013), a shown packet marked bad (M079) and a bound slot that reports begun while
 another slot's status differs (M084), in 2 to 9 steps.
 
-On the present table, with the 17 rows of ``equivalent.txt`` and the waived M084,
-``taskset -c 2-4 make -j2 mutant-proofs`` passed in 1,581 s of wall time and 33 CPU minutes (1,623 s user,
-331 s system) beside a two-core ``make ci`` and two layout runs. M001 and M061 then moved onto one miter of ``lnh_rx_ack``
-(``lnh_rx_ack_miter.sv``, whose parameter ``QUALIFY_BIND`` picks the output compared only while valid), and both
-passed again through ``dv/mutants/equiv/prove.sh``. The times per row below are from an earlier run, in which
+On the present table and RTL, with the 17 rows of ``equivalent.txt`` (M001 and M061 on one miter of
+``lnh_rx_ack``, ``lnh_rx_ack_miter.sv``, whose parameter ``QUALIFY_BIND`` picks the output compared only while
+valid) and the waived M084, ``taskset -c 0,1 make -j2 mutant-proofs`` passed on a clean clone in 2,613 s of wall
+time and 37 CPU minutes of user time, measured with GNU time, beside two layout runs and other jobs that shared
+the two cores. The times per row below are from an earlier run, in which
 ``taskset -c 0-4 make -j2 mutant-proofs`` passed on the table of 127 rows, with the 16 rows of ``equivalent.txt``
 and M084, in 1,535 s of wall time and 22 CPU minutes (1,039 s user and 283 s system, measured with GNU time) on
 five cores shared with other jobs. The time of each row below includes its copy and the test that ``run.sh``

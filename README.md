@@ -122,7 +122,7 @@ and passed with the results of Sign-off status. It was timed with GNU time aroun
 | `make test-long` | The goodput test at 20,000 transactions, the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 without its PM_LC_TIMER cases, and the cut-through stress test with ten times its DPs on both builds. |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, a table of deliberate one-line test faults, run against its test on one schemata build per test group (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants`. |
-| `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table in 26 minutes at `-j2`. |
+| `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table and RTL in 44 minutes at `-j2` on two shared cores. |
 | `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay`, the pool's bank arbiter and the pool's slot state (`lnh_buf_slots`), failing on any undecided or timed-out proof. Its jobs also run in `make ci`. `make formal-buf_slots_large` proves the slot state at the large build, and `make formal-buf_writer` runs the undecided proofs of the pool writer's line queue (see Known issues). |
 | `make model` | The Rumur models of the link protocol, the replay pipeline and the power management handshake, each limited to 300 s of wall time. |
