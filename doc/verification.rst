@@ -832,7 +832,9 @@ The figures below were measured on both builds by the make targets named, and ar
 figures are given (small, large), with the per-test random initial state of ``dv/top/rules.mk``. Speeds are
 given as ingress to egress. Every cut-through DPH figure includes the time to receive SDPSTART and the first 16
 bytes of its DPP, about 18 cycles at Gen 1 and 9 at Gen 2, because the start threshold of 8 bytes is in the
-writer once the deframer has released them.
+writer once the deframer has released them. The figures of top_perf, top_ack_latency, top_ack_idle and
+top_ingress_pause were last measured on the present RTL, with the binaries of ``make test-long`` and the plusargs
+of ``dv/top/rules.mk``.
 
 .. list-table::
    :header-rows: 1
@@ -1084,8 +1086,10 @@ top_cut_replay and top_ack_idle below are those of that RTL. Both tests pass on 
      - The same as the small build.
 
 ``make test-top_ack_idle`` measured a worst LGOOD_n of 14 cycles and a worst LBAD of 11 cycles for a header that
-arrives while its link is between packets (target 120). These figures were measured before the pick of a
-cut-through DPH waited for its first beat and have not been measured since.
+arrives while its link is between packets (target 120), on both builds of the present RTL (509 LGOOD_n and 34 LBAD
+on the small build, 900 and 56 on the large). ``make test-top_ingress_pause`` passed all four rounds on both
+builds of the present RTL, with LGOOD_n to the host within 11 cycles with the upstream port at Gen 2 and 14 at
+Gen 1.
 
 A corrected single-bit error counts ``ECC_CORR`` once for every word read, so a DP of 1,024 bytes with one error
 in each of its lines and in its header counted 33 on port 1. ``make test-top_timers`` measured 4,766 cycles for

@@ -152,8 +152,8 @@ earlier one (see Sign-off status), and the details are in `doc/verification.rst`
 | The same, worst LGOOD_n with no packet in progress on that link | 13, 14 | `make test-top_ack_latency` | release | met |
 | The same, worst LGOOD_n and LBAD for a header that arrives while its link is between packets | 14 (LGOOD_n), 11 (LBAD) | `make test-top_ack_idle` | release | met |
 | LGOOD_n or LBAD within 120 cycles, LBAD on idle links | 11 | `make test-top_perf` | release | met |
-| LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles) | the worst of the loaded rows above | `make test-top_ack_latency` | release | met |
-| LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles) | not measured under load, worst LGOOD_n 14 on an upstream link at Gen 1 | `make test-top_ingress_pause` | release | met in that test |
+| LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles), every port loaded | 351, 390 (LGOOD_n), 60, 100 (LBAD) | `make test-top_ack_latency` | release | met |
+| LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles) | not measured with every port loaded; worst LGOOD_n to the host 14 with the upstream port at Gen 1 | `make test-top_ingress_pause` | release | **not measured under load**, met in that test |
 | Bulk IN of 1,024-byte DPs from one Gen 2 port to the upstream port, at least 1.10 GB/s | 1.109 GB/s | `make test-top_perf` | release | met |
 | Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run, 20,000 transactions | 0.818 (1.578 GB/s clean, 1.291 GB/s with errors, 3,676 DPPs caught) | `make test-long` | release | met |
 | The same at the reduced count of `make test`, small build | 0.854 over 600 transfers | `make test-top_goodput` | release | met |
