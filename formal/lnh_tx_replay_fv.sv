@@ -4,7 +4,9 @@ module lnh_tx_replay_fv
 #(
     parameter int unsigned PORT  = 1,
     // 0 Gen 1, 1 Gen 2, 2 either, chosen while the link is down
-    parameter int unsigned SPEED = 2
+    parameter int unsigned SPEED = 2,
+    // read errors: 0 none, 1 at most one flipped bit per code word, 2 at most two
+    parameter int unsigned ERRORS = 0
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -29,7 +31,9 @@ module lnh_tx_replay_fv
     input logic        start_choice_i,
     input logic        rty_ready_choice_i,
     input logic        symbol_choice_i,
-    input logic        stale_corr_choice_i
+    input logic        stale_corr_choice_i,
+    input logic [156:0] word_flip_i,
+    input logic [ 18:0] corr_flip_i
 );
 
   localparam logic [1:0] LinkStay = 2'd0;
@@ -367,6 +371,9 @@ module lnh_tx_replay_fv
   logic [3:0] end_offset;
   logic [3:0] drop_offset;
   logic in_flight;
+  logic held;
+  logic lost;
+  logic stopped;
   logic flight_resend;
   logic [2:0] flight_index;
   logic gen2;
@@ -386,6 +393,7 @@ module lnh_tx_replay_fv
   assign end_offset = u_dut.replay_end_q - u_dut.oldest_q;
   assign drop_offset = u_dut.drop_end_q - u_dut.oldest_q;
   assign in_flight = u_dut.rd_pending_q || u_dut.hdr_valid_q;
+  assign held = in_flight || lost;
   assign flight_resend = u_dut.rd_pending_q ? u_dut.rd_resend_q : u_dut.hdr_q.resend;
   assign flight_index = u_dut.rd_pending_q ? u_dut.rd_index_q : u_dut.hdr_index_q;
   assign gen2 = speed == LNH_GEN2;
@@ -568,9 +576,10 @@ module lnh_tx_replay_fv
   assign inv_sent = sent <= offered_before && offered_before <= used &&
       `LNH_TX_CHECKER.started_ahead_q <= sent && buffered_at_entry <= used &&
       (unit_state != StNormal ||
-       ((offered_before == cursor_offset || (in_flight && offered_before + 4'd1 == cursor_offset)) &&
+       ((offered_before == cursor_offset || (held && offered_before + 4'd1 == cursor_offset)) &&
         buffered_at_entry <= cursor_offset)) &&
-      (!(unit_state inside {StLrty, StReplay}) || end_offset == resend_end) &&
+      (!(unit_state inside {StLrty, StReplay}) || end_offset == resend_end ||
+       (stopped && end_offset == resend_end + 4'd1)) &&
       (!(unit_state inside {StAdvWait, StAdvDrop}) || buffered_at_entry == used) &&
       (!(u_dut.rd_pending_q || fresh_offer) ||
        flight_resend == (flight_offset < offered_before || flight_offset < buffered_at_entry)) &&
@@ -589,7 +598,7 @@ module lnh_tx_replay_fv
     );
   end
   assign inv_credit = `LNH_TX_CHECKER.letter_q == u_dut.letter_q && session <= used && session <= sent &&
-      started_offset <= session && (!reading || cursor_offset - 4'(in_flight) <= session) &&
+      started_offset <= session && (!reading || cursor_offset - 4'(held) <= session) &&
       (!taken_valid_q || 4'(taken_id_q - acked) < session) &&
       (unit_state == StDrain ||
        (session <= paid_offset && credit_sum_ok == 2'b11)) &&
@@ -610,7 +619,7 @@ module lnh_tx_replay_fv
                                                             !u_dut.corr_fixed_q[taken_id_q[2:0]]) &&
                                           taken_seq_q == ((oldest_seq + started_offset) & seq_mask) &&
                                           (!taken_patch_q || u_ref.itp_q[taken_id_q[2:0]]))) &&
-      (!reading || cursor_offset - started_offset == 4'(in_flight) + 4'(taken_valid_q)) &&
+      (!reading || cursor_offset - started_offset == 4'(held) + 4'(taken_valid_q)) &&
       (unit_state != StLrty || cursor_offset - started_offset >= 4'(taken_valid_q)) &&
       // a resend can be acknowledged before its own start set leaves, never a first transmission
       (!pending_q || (state_prev_q == LNH_LS_U0 && !taken_valid_q && cool_q == 2'd0 &&
@@ -646,8 +655,8 @@ module lnh_tx_replay_fv
        `LNH_TX_CHECKER.withdraw_q || (u_dut.hdr_valid_q && `LNH_TX_CHECKER.offer == `LNH_TX_CHECKER.offer_q)) &&
       (!`LNH_TX_CHECKER.rty_pending_q || state_q != LNH_LS_U0 || u0_entry || u_dut.rty_valid_q) &&
       (`LNH_TX_CHECKER.restart_q || `LNH_TX_CHECKER.last_id_q + id_t'(1) - acked <= accepted - acked) &&
-      (!reading || (`LNH_TX_CHECKER.restart_q ? cursor_offset - 4'(in_flight) == 4'd0 :
-                    cursor_offset - 4'(in_flight) == 4'(`LNH_TX_CHECKER.last_id_q + id_t'(1) - acked))) &&
+      (!reading || (`LNH_TX_CHECKER.restart_q ? cursor_offset - 4'(held) == 4'd0 :
+                    cursor_offset - 4'(held) == 4'(`LNH_TX_CHECKER.last_id_q + id_t'(1) - acked))) &&
       (unit_state != StLrty || (`LNH_TX_CHECKER.restart_q ? started_offset == 4'd0 && !taken_valid_q :
                                 started_offset + 4'(taken_valid_q) ==
                                 4'(`LNH_TX_CHECKER.last_id_q + id_t'(1) - acked)));
@@ -656,12 +665,107 @@ module lnh_tx_replay_fv
   logic [3:0] offered;
   assign offered = `LNH_TX_CHECKER.offer_ahead_q;
   assign inv_offer = offered <= used &&
-      (!reading || offered == cursor_offset - 4'(u_dut.rd_pending_q) -
+      (!reading || offered == cursor_offset - 4'(u_dut.rd_pending_q) - 4'(lost) -
                                4'(u_dut.hdr_valid_q && !`LNH_TX_CHECKER.offer_pending_q)) &&
       (!(unit_state inside {StDrain, StAdvWait, StAdvDrop}) || offered == 4'd0) &&
       (unit_state != StLrty || offered <= cursor_offset);
 
-  assign inv_ecc = !u_dut.ecc_stop_q && !ecc_corr && !ecc_uncorr;
+  // read errors and the events they are due to raise
+
+  localparam int unsigned WordCodeW = $bits(word_flip_i);
+  localparam int unsigned CorrCodeW = $bits(corr_flip_i);
+
+  logic decode;
+  logic corr_read;
+  logic [7:0] word_weight;
+  logic [4:0] corr_weight;
+  logic single_due;
+  logic double_due;
+  logic corr_due_q;
+  logic uncorr_due_q;
+  logic halt_q;
+  logic lost_q;
+
+  // The stored Correction is decoded when the entry had one written back before the read and no write-back
+  // supplies it in the cycle of the decode.
+  assign decode = u_dut.rd_pending_q && !link_reset;
+  assign corr_read = u_ref.fixed_q[flight_index] && !(u_ref.corr_hit && u_ref.corr_id[2:0] == flight_index);
+  assign word_weight = 8'($countones(word_flip_i));
+  assign corr_weight = corr_read ? 5'($countones(corr_flip_i)) : 5'd0;
+  assign double_due = decode && (word_weight == 8'd2 || corr_weight == 5'd2);
+  assign single_due = decode && !double_due && (word_weight == 8'd1 || corr_weight == 5'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_due_q <= 1'b0;
+      uncorr_due_q <= 1'b0;
+      halt_q <= 1'b0;
+      lost_q <= 1'b0;
+    end else begin
+      corr_due_q <= single_due;
+      uncorr_due_q <= double_due;
+      halt_q <= !link_reset && (halt_q || double_due);
+      // the dropped read stays counted in the cursor until the next restart
+      lost_q <= !link_reset && !u0_entry && (double_due || (lost_q && !(rty_valid && rty_ready)));
+    end
+  end
+
+  assign stopped = ERRORS == 2 && u_dut.ecc_stop_q;
+  assign lost = ERRORS == 2 && lost_q;
+
+  // every buffered word and written Correction is a code word
+  logic [7:0] word_code_ok;
+  logic [7:0] corr_code_ok;
+  for (genvar k = 0; k < 8; k++) begin : g_code
+    logic [WordCodeW-1:0] word_code;
+    logic [CorrCodeW-1:0] corr_code;
+    lnh_secded_enc #(
+        .DATA_WIDTH(WordW)
+    ) u_word_enc (
+        .data_i(u_dut.u_buffer.g_array.mem[k][WordW-1:0]),
+        .code_o(word_code)
+    );
+    lnh_secded_enc #(
+        .DATA_WIDTH(LNH_CORR_W)
+    ) u_corr_enc (
+        .data_i(u_dut.corr_q[k][LNH_CORR_W-1:0]),
+        .code_o(corr_code)
+    );
+    assign word_code_ok[k] = !live[k] || u_dut.u_buffer.g_array.mem[k] == word_code;
+    assign corr_code_ok[k] = !live[k] || !u_dut.corr_fixed_q[k] || u_dut.corr_q[k] == corr_code;
+  end
+
+  logic inv_code;
+  assign inv_code = word_code_ok == 8'hff && corr_code_ok == 8'hff;
+
+  // the word and Correction in the read stage as stored, before the harness flips any bit
+  logic [WordCodeW-1:0] read_word_code;
+  logic [CorrCodeW-1:0] read_corr_code;
+  logic read_clean;
+
+  lnh_secded_enc #(
+      .DATA_WIDTH(WordW)
+  ) u_read_word_enc (
+      .data_i(u_dut.rd_code[WordW-1:0]),
+      .code_o(read_word_code)
+  );
+  lnh_secded_enc #(
+      .DATA_WIDTH(LNH_CORR_W)
+  ) u_read_corr_enc (
+      .data_i(u_dut.rd_corr_code_q[LNH_CORR_W-1:0]),
+      .code_o(read_corr_code)
+  );
+  assign read_clean = u_dut.rd_code == read_word_code && (!u_dut.rd_fixed_q || u_dut.rd_corr_code_q == read_corr_code);
+
+  if (ERRORS == 2) begin : g_ecc_stop
+    assign inv_ecc = u_dut.ecc_stop_q == halt_q && ecc_uncorr == uncorr_due_q && (!lost_q || halt_q) &&
+        (!halt_q || (!in_flight && u_dut.ready_q == 2'b00 && (ecc_uncorr || !`LNH_TX_CHECKER.watch_q))) &&
+        ecc_corr == corr_due_q;
+  end else if (ERRORS == 1) begin : g_ecc_single
+    assign inv_ecc = !u_dut.ecc_stop_q && !ecc_uncorr && !halt_q && !lost_q && ecc_corr == corr_due_q;
+  end else begin : g_ecc_none
+    assign inv_ecc = !u_dut.ecc_stop_q && !ecc_corr && !ecc_uncorr;
+  end
 
   // the watched header and the ready cycles it still needs
   logic [3:0] watch_offset;
@@ -675,7 +779,7 @@ module lnh_tx_replay_fv
     else if (busy) watch_left = 4'd1;
     else watch_left = 4'd2;
   end
-  assign inv_watch = !`LNH_TX_CHECKER.watch_q ||
+  assign inv_watch = !`LNH_TX_CHECKER.watch_q || (stopped && ecc_uncorr) ||
       (unit_state == StNormal && state_prev_q == LNH_LS_U0 && `LNH_TX_CHECKER.watch_id_q - acked < accepted - acked &&
        (cursor_offset == watch_offset + 4'(in_flight && flight_index == 3'(oldest_ptr[2:0] + watch_offset[2:0])) ||
         cursor_offset == watch_offset) &&
@@ -691,10 +795,30 @@ module lnh_tx_replay_fv
       else assume (rst_ni);
   end
 
-  // The check bits are left out of the proof, which would otherwise have to carry the code of every buffered
-  // word through the induction. Every read is taken as error free, and the decoder then passes the data bits.
-  always_comb begin
-    assume (!u_dut.read_single && !u_dut.read_double);
+  // The check bits are left out of the error-free proof, which would otherwise have to carry the code of every
+  // buffered word through the induction. Every read is taken as error free, and the decoder then passes the
+  // data bits.
+  if (ERRORS == 0) begin : g_clean
+    always_comb begin
+      assume (!u_dut.read_single && !u_dut.read_double);
+    end
+  end else begin : g_flip
+    // As in the error-free jobs the check bits of the buffer are left out of the induction. Every word and
+    // Correction is taken to be stored as a code word, so the harness's flips are the only errors.
+    always_comb begin
+      assume ($countones(word_flip_i) <= ERRORS && $countones(corr_flip_i) <= ERRORS);
+      assume (!u_dut.rd_pending_q || read_clean);
+    end
+    p_read_corrected :
+    assert property (@(posedge clk_i) !rst_ni || ecc_corr == corr_due_q);
+    p_read_uncorrectable :
+    assert property (@(posedge clk_i) !rst_ni || ecc_uncorr == uncorr_due_q);
+    p_read_offer :
+    assert property (@(posedge clk_i) !rst_ni || !hdr_valid || (u_sva.body_ok && u_sva.seq_ok));
+    p_read_halt :
+    assert property (@(posedge clk_i) !rst_ni || !(halt_q || double_due) || !hdr_valid);
+    p_read_halt_accept :
+    assert property (@(posedge clk_i) !rst_ni || !halt_q || !pkt_ready);
   end
 
   i_model_copy :
@@ -755,7 +879,8 @@ module lnh_tx_replay_fv
       .idle_o         (idle),
       .local_ack_o    (local_ack),
       .corr_wr_i      (corr_wr),
-      .corr_wr_valid_i(corr_wr_valid)
+      .corr_wr_valid_i(corr_wr_valid),
+      .ecc_uncorr_o   (ecc_uncorr)
   );
 `else
   a_model_copy :
@@ -786,10 +911,38 @@ module lnh_tx_replay_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch);
   a_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_offer);
-  a_read_clean :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !u_dut.read_single && !u_dut.read_double);
   a_ecc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_ecc);
+
+  if (ERRORS == 0) begin : g_clean
+    a_read_clean :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !u_dut.read_single && !u_dut.read_double);
+  end else begin : g_flip
+    a_code :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) inv_code);
+    a_read_corrected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) single_due |=> ecc_corr)
+    else $error("no ecc_corr_o after a read with a single-bit error");
+    a_read_corrected_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_corr |-> $past(single_due))
+    else $error("ecc_corr_o without a read with a single-bit error");
+    a_read_uncorrectable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) double_due |=> ecc_uncorr)
+    else $error("no ecc_uncorr_o after a read with an uncorrectable error");
+    a_read_uncorrectable_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_uncorr |-> $past(double_due))
+    else $error("ecc_uncorr_o without a read with an uncorrectable error");
+    a_read_offer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_valid |-> `LNH_TX_CHECKER.body_ok &&
+                     `LNH_TX_CHECKER.seq_ok)
+    else $error("header %0d offered with a wrong body or sequence number", `LNH_TX_CHECKER.hdr_id);
+    a_read_halt :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) double_due || halt_q |-> !hdr_valid)
+    else $error("header %0d offered after an uncorrectable read", `LNH_TX_CHECKER.hdr_id);
+    a_read_halt_accept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q |-> !pkt_ready)
+    else $error("pkt_ready_o high after an uncorrectable read");
+  end
 `endif
 
   `undef LNH_TX_CHECKER

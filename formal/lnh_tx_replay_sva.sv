@@ -29,7 +29,8 @@ module lnh_tx_replay_sva
     input logic                                  idle_o,
     input logic                                  local_ack_o,
     input lnh_corr_wr_t                          corr_wr_i,
-    input logic                                  corr_wr_valid_i
+    input logic                                  corr_wr_valid_i,
+    input logic                                  ecc_uncorr_o
 );
 
   // the environment hands out descriptors 0, 1, 2 and so on to every header, local or not, and
@@ -303,7 +304,8 @@ module lnh_tx_replay_sva
       offer_ahead_q == 4'(outstanding) &&
       !lbad_pending_q && !lbad_withdraw && !rty_valid_o && !watch_q;
   assign watch_done = hdr_take && hdr_id == watch_id_q;
-  assign watch_abort = !in_u0 || u0_entry_i || lbad_withdraw;
+  // an uncorrectable read stops the headers until the link resets
+  assign watch_abort = !in_u0 || u0_entry_i || lbad_withdraw || ecc_uncorr_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
