@@ -1,11 +1,14 @@
-module lnh_tx_replay_sva_tb;
+module lnh_tx_replay_sva_tb #(
+    // read errors injected, as in the harness
+    parameter int unsigned ERRORS = 0
+);
   import lnh_pkg::*;
 
   localparam int unsigned Cycles = 200000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  string name = "tx_replay_sva";
+  string name = ERRORS == 0 ? "tx_replay_sva" : "tx_replay_ecc_sva";
 
   logic [1:0] link_choice;
   logic speed_choice;
@@ -29,6 +32,8 @@ module lnh_tx_replay_sva_tb;
   logic hdr_ready_choice;
   logic start_choice;
   logic rty_ready_choice;
+  logic [156:0] word_flip = '0;
+  logic [18:0] corr_flip = '0;
 
   int unsigned release_count = 0;
   int unsigned replay_count = 0;
@@ -37,10 +42,14 @@ module lnh_tx_replay_sva_tb;
   int unsigned late_corr_count = 0;
   int unsigned held_withdraw_count = 0;
   int unsigned offer_withdraw_count = 0;
+  int unsigned word_corr_count = 0;
+  int unsigned code_corr_count = 0;
+  int unsigned uncorr_count = 0;
 
   lnh_tx_replay_fv #(
-      .PORT (1),
-      .SPEED(2)
+      .PORT  (1),
+      .SPEED (2),
+      .ERRORS(ERRORS)
   ) u_fv (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -65,7 +74,9 @@ module lnh_tx_replay_sva_tb;
       .start_choice_i     (start_choice),
       .rty_ready_choice_i (rty_ready_choice),
       .symbol_choice_i    (symbol_choice),
-      .stale_corr_choice_i(stale_corr_choice)
+      .stale_corr_choice_i(stale_corr_choice),
+      .word_flip_i        (word_flip),
+      .corr_flip_i        (corr_flip)
   );
 
   bind lnh_tx_replay lnh_tx_replay_sva #(.PORT(PORT)) u_sva (.*);
@@ -75,13 +86,27 @@ module lnh_tx_replay_sva_tb;
   endfunction
 
   logic [1:0][1:0] partner_letter;
+  logic retrain = 1'b0;
+
+  function automatic logic [156:0] flips(int unsigned width, int unsigned count);
+    logic [156:0] pattern;
+    int unsigned first;
+    int unsigned second;
+    first = $urandom % width;
+    second = (first + 1 + $urandom % (width - 1)) % width;
+    pattern = 157'(1) << first;
+    if (count > 1) pattern = pattern | (157'(1) << second);
+    return pattern;
+  endfunction
 
   always #1 clk = !clk;
 
   always @(posedge clk) begin
     logic type2;
     type2 = 1'($urandom);
-    if (chance(1) && chance(30)) link_choice <= chance(30) ? 2'd1 : 2'd3;
+    // the port retrains the link after an uncorrectable read
+    if (retrain) link_choice <= 2'd1;
+    else if (chance(1) && chance(30)) link_choice <= chance(30) ? 2'd1 : 2'd3;
     else if (u_fv.state_q != LNH_LS_U0 && chance(10)) link_choice <= 2'd2;
     else link_choice <= 2'd0;
     speed_choice <= 1'($urandom);
@@ -105,6 +130,18 @@ module lnh_tx_replay_sva_tb;
     hdr_ready_choice <= chance(70);
     start_choice <= chance(60);
     rty_ready_choice <= chance(60);
+    if (ERRORS != 0) begin
+      word_flip <= chance(20) ? flips(157, ERRORS > 1 && chance(3) ? 2 : 1) : '0;
+      corr_flip <= chance(20) ? 19'(flips(19, ERRORS > 1 && chance(3) ? 2 : 1)) : '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (u_fv.ecc_uncorr) retrain <= 1'b1;
+    else if (u_fv.state_q == LNH_LS_DOWN) retrain <= 1'b0;
+    if (u_fv.single_due && u_fv.word_weight == 8'd1) word_corr_count <= word_corr_count + 1;
+    if (u_fv.single_due && u_fv.corr_weight == 5'd1) code_corr_count <= code_corr_count + 1;
+    if (u_fv.double_due) uncorr_count <= uncorr_count + 1;
   end
 
   // letters the partner has sent since entry to U0
@@ -135,7 +172,8 @@ module lnh_tx_replay_sva_tb;
     rst_n <= 1'b1;
     repeat (Cycles) @(posedge clk);
     if (release_count < 2000 || replay_count < 20 || local_ack_count < 200 || corr_count < 20 ||
-        late_corr_count < 20 || held_withdraw_count < 20 || offer_withdraw_count < 20) begin
+        late_corr_count < 20 || held_withdraw_count < 20 || offer_withdraw_count < 20 ||
+        (ERRORS != 0 && (word_corr_count < 200 || code_corr_count < 20 || uncorr_count < 20))) begin
       $display("FAIL %s: stimulus too weak", name);
     end else begin
       $display("PASS %s", name);
@@ -146,6 +184,9 @@ module lnh_tx_replay_sva_tb;
     $display("%0d write-backs into the read stage or the output register", late_corr_count);
     $display("%0d held headers withdrawn by LRTY, %0d offered or read headers withdrawn by LBAD",
              held_withdraw_count, offer_withdraw_count);
+    if (ERRORS != 0)
+      $display("%0d reads with a corrected word, %0d with a corrected Correction, %0d uncorrectable",
+               word_corr_count, code_corr_count, uncorr_count);
     $finish;
   end
 
