@@ -4,6 +4,7 @@ gen2
 switch
 ecc_single
 ecc_double
+ecc_decode
 
 [options]
 timeout 900
@@ -17,11 +18,12 @@ smtbmc bitwuzla
 gen1: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=0 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
 gen2: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
 switch: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
-ecc_single: ! sed 's/^module lnh_secded_dec$/module lnh_secded_dec_core/' lnh_secded_dec.sv > lnh_secded_dec_core.sv
-ecc_single: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 -G ERRORS=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec_core.sv lnh_secded_dec_flip.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
-ecc_double: ! sed 's/^module lnh_secded_dec$/module lnh_secded_dec_core/' lnh_secded_dec.sv > lnh_secded_dec_core.sv
-ecc_double: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 -G ERRORS=2 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec_core.sv lnh_secded_dec_flip.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
-prep -top lnh_tx_replay_fv
+ecc_single: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 -G ERRORS=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec_flip.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+ecc_double: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 -G ERRORS=2 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec_flip.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+ecc_decode: ! sed 's/^module lnh_secded_dec$/module lnh_secded_dec_core/' lnh_secded_dec.sv > lnh_secded_dec_core.sv
+ecc_decode: read_slang -DLNH_NO_SVA -DLNH_FORMAL --top lnh_secded_dec_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec_core.sv lnh_secded_dec_flip.sv lnh_secded_dec_fv.sv
+~ecc_decode: prep -top lnh_tx_replay_fv
+ecc_decode: prep -top lnh_secded_dec_fv
 
 [files]
 ../rtl/pkg/lnh_pkg.sv
@@ -36,3 +38,4 @@ lnh_tx_replay_ref.sv
 lnh_tx_replay_sva.sv
 lnh_tx_replay_fv.sv
 lnh_secded_dec_flip.sv
+lnh_secded_dec_fv.sv

@@ -620,7 +620,7 @@ module lnh_tx_replay_fv
                                           taken_seq_q == ((oldest_seq + started_offset) & seq_mask) &&
                                           (!taken_patch_q || u_ref.itp_q[taken_id_q[2:0]]))) &&
       (!reading || cursor_offset - started_offset == 4'(held) + 4'(taken_valid_q)) &&
-      (unit_state != StLrty || cursor_offset - started_offset >= 4'(taken_valid_q)) &&
+      (unit_state != StLrty || cursor_offset - started_offset >= 4'(taken_valid_q) + 4'(lost)) &&
       // a resend can be acknowledged before its own start set leaves, never a first transmission
       (!pending_q || (state_prev_q == LNH_LS_U0 && !taken_valid_q && cool_q == 2'd0 &&
                       (!pending_patch_q || pending_id_q - acked < accepted - acked) &&
@@ -758,8 +758,11 @@ module lnh_tx_replay_fv
   assign read_clean = u_dut.rd_code == read_word_code && (!u_dut.rd_fixed_q || u_dut.rd_corr_code_q == read_corr_code);
 
   if (ERRORS == 2) begin : g_ecc_stop
-    assign inv_ecc = u_dut.ecc_stop_q == halt_q && ecc_uncorr == uncorr_due_q && (!lost_q || halt_q) &&
-        (!halt_q || (!in_flight && u_dut.ready_q == 2'b00 && (ecc_uncorr || !`LNH_TX_CHECKER.watch_q))) &&
+    assign inv_ecc = u_dut.ecc_stop_q == halt_q && ecc_uncorr == uncorr_due_q &&
+        (!lost_q || (halt_q && unit_state inside {StNormal, StLrty, StReplay, StOff} &&
+                     started_offset < cursor_offset)) &&
+        (!halt_q || (unit_state != StDrain && !in_flight && u_dut.ready_q == 2'b00 && !ecc_corr &&
+                     (ecc_uncorr || !`LNH_TX_CHECKER.watch_q))) &&
         ecc_corr == corr_due_q;
   end else if (ERRORS == 1) begin : g_ecc_single
     assign inv_ecc = !u_dut.ecc_stop_q && !ecc_uncorr && !halt_q && !lost_q && ecc_corr == corr_due_q;

@@ -7,7 +7,7 @@ FORMAL_KNOWN := formal/known_failing.txt
 
 FORMAL_RX_SRC := formal/lnh_rx_ack.sby formal/lnh_rx_ack_fv.sv formal/lnh_rx_ack_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv
-FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_secded_dec_flip.sv formal/lnh_tx_replay_fv_pkg.sv formal/lnh_tx_replay_ref.sv \
+FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_secded_dec_flip.sv formal/lnh_secded_dec_fv.sv formal/lnh_tx_replay_fv_pkg.sv formal/lnh_tx_replay_ref.sv \
 	formal/lnh_tx_replay_fv.sv formal/lnh_tx_replay_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv $(RTL_DIR)/common/lnh_secded_pkg.sv $(RTL_DIR)/common/lnh_secded_enc.sv $(RTL_DIR)/common/lnh_secded_dec.sv \
 	$(RTL_DIR)/link/lnh_tx_replay.sv
@@ -18,6 +18,7 @@ FORMAL_SLOTS_SRC := formal/lnh_buf_slots.sby formal/lnh_buf_slots_fv.sv formal/l
 FORMAL_WRITER_SRC := formal/lnh_buf_writer.sby formal/lnh_buf_writer_fv.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/common/lnh_rr_arb.sv \
 	$(RTL_DIR)/core/lnh_buf_arb.sv $(RTL_DIR)/core/lnh_buf_writer.sv
+FORMAL_ECC_JOBS := tx_replay_ecc_decode tx_replay_ecc_single tx_replay_ecc_double
 FORMAL_WRITER_JOBS := buf_writer_small buf_writer_large buf_writer_small_owner buf_writer_large_owner \
 	buf_writer_small_arbiters buf_writer_large_arbiters
 
@@ -76,6 +77,21 @@ formal-buf_writer:
 		$(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_WRITER_JOBS)))
 	@status=0; \
 	for job in $(FORMAL_WRITER_JOBS); do \
+		line=$$(cat $(FORMAL_DIR)/$$job.line 2>/dev/null); \
+		echo "$${line:-FAIL formal-$$job: no result}"; \
+		case "$$line" in PASS*) ;; *) status=1 ;; esac; \
+	done; \
+	exit $$status
+
+# the read-error jobs of lnh_tx_replay take longer than a job of make ci may, so they run on their own, one at a time
+.PHONY: formal-tx_replay_ecc
+formal-tx_replay_ecc:
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal-tx_replay_ecc: $(SBY) not found"; exit 1; }
+	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_ECC_JOBS)))
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+		$(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_ECC_JOBS)))
+	@status=0; \
+	for job in $(FORMAL_ECC_JOBS); do \
 		line=$$(cat $(FORMAL_DIR)/$$job.line 2>/dev/null); \
 		echo "$${line:-FAIL formal-$$job: no result}"; \
 		case "$$line" in PASS*) ;; *) status=1 ;; esac; \
