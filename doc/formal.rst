@@ -12,13 +12,17 @@ a signal inside the unit. The strengthening invariants of the transmit proof do 
 Every property exists in two forms. With ``LNH_FORMAL`` defined it is a clocked ``assert property`` of one
 boolean expression, which Yosys reads through ``read_slang``, and any history it needs is held in registers of
 the checker. Without the define the checker holds the same property as concurrent SVA, and it is bound to the
-unit in the Verilator tests ``rx_ack_sva`` and ``tx_replay_sva`` (``dv/formal_sva``). These tests run the same
+unit in the Verilator tests ``rx_ack_sva``, ``tx_replay_sva`` and ``tx_replay_ecc_sva`` (``dv/formal_sva``). These tests run the same
 harness with random choices for 200,000 cycles from seed 1. A run fails if the random partner leads to fewer
 than 1,000 accepted headers (receive), or to fewer than 2,000 releases, 20 replays, 200 LMP acknowledgments, 20
 resends with a written-back Correction, 20 write-backs that reach a resend already in the read stage or the
 output register of ``lnh_tx_replay``, 20 held headers withdrawn by LRTY and 20 headers withdrawn from the output
-register or the read stage by LBAD (transmit). The transmit test also checks every invariant of the transmit
-proof in every cycle.
+register or the read stage by LBAD (transmit). The transmit tests also check every invariant of the transmit
+proof in every cycle. ``tx_replay_ecc_sva`` runs the harness of the read-error jobs (see Read errors) with
+the same thresholds. In about one read in five it flips one bit of the word read, in about one in five one bit
+of the Correction, and about one flip in 33 is of two bits. After every ``ecc_uncorr_o`` the link goes down, as the port's
+RETRAIN request would take it. The run fails with fewer than 200 reads with a corrected word, 20 with a
+corrected Correction or 20 uncorrectable reads.
 
 Method
 ======
@@ -96,6 +100,43 @@ The transmit harness assumes the following.
   is one that began before it. The framer drops what it holds when the link leaves U0, and a start set
   whose first symbol has not left by then draws no write-back. ``rty_ready_i``, ``tick_i`` and
   ``wait_credit_i`` are free.
+
+Read errors
+-----------
+
+The jobs ``tx_replay_ecc_single`` and ``tx_replay_ecc_double`` run the transmit harness with its ``ERRORS``
+parameter at 1 and 2. In these builds ``formal/lnh_secded_dec_flip.sv`` takes the place of ``lnh_secded_dec``
+and applies a free input of the harness to the code word it is given. ``word_flip_i`` (157 bits) reaches the
+decoder of the buffer word and ``corr_flip_i`` (19 bits) that of the stored Correction. Both decoders sit
+directly after the read register of the buffer and that of the Correction, so a flip is an error in the word as
+read, new in every read. The harness assumes at most one set bit in each input in every cycle for the
+single-error job and at most two for the double-error job, so the double-error job also contains single errors,
+and errors in the word and the Correction of one read.
+
+The two jobs do not solve the code in the induction. The stand-in gives the decoder's outcome instead: the data
+bits of the word as stored and ``single_o`` for one flipped bit, and the flipped data bits and ``double_o`` for
+two. The job ``tx_replay_ecc_decode`` proves that the project's decoder gives exactly this outcome at both
+widths (148 and 13 data bits) for the code words of ``lnh_secded_enc`` and every flip of at most two bits, the
+148-bit word in two parts (see Not proved). The build copies ``rtl/common/lnh_secded_dec.sv`` under the name ``lnh_secded_dec_core`` for it, with
+only the module name changed. ``tx_replay_ecc_sva`` runs the copied decoder itself behind the flips.
+
+The harness takes every word and Correction as stored to be a code word (the read stage holds the encoder's
+output for its data bits), as the error-free jobs leave the check bits out, so the flips are the only errors.
+From the flips and the model it derives the event each read must raise. A read is not visible at the ports, so
+these properties read the read stage of the unit (``rd_pending_q`` and the index of the entry read), and they
+take every other input from the model. A read counts when the read stage is full and ``link_reset_i`` is low.
+Its stored Correction is decoded when the model has marked the entry as written back and no write-back names the
+entry in the cycle of the decode. A read is uncorrectable when either code word
+has two flipped bits, and corrected when it is not uncorrectable and either has one.
+
+The unit pages leave three cases open, and the harness expects the following for them.
+
+* A read that an LBAD or the link leaving U0 discards while it is decoded still reports its error, and an
+  uncorrectable one still stops the unit. Only ``link_reset_i`` suppresses the report.
+* After the stop the link can return to U0 without going down. The unit stays stopped, and LGOOD_n, LCRD_x,
+  LBAD and LRTY still act.
+* Three or more flipped bits in one code word are not injected. The decoder can take such a word for a
+  single-bit error and correct it wrongly.
 
 Properties
 ==========
@@ -199,7 +240,34 @@ Properties
      - no header is offered twice between two LRTYs or entries to U0, counting offers that were withdrawn
    * - ``p_hdr_progress``
      - a header accepted when every older entry has been offered and no replay is pending is taken within
-       three cycles in which the framer is ready, unless an LBAD acts or the link leaves U0
+       three cycles in which the framer is ready, unless an LBAD acts, the link leaves U0 or ``ecc_uncorr_o``
+       pulses
+
+The read-error jobs add the following properties, which the harness states (``formal/lnh_tx_replay_fv.sv``)
+because they need its flips.
+
+.. list-table:: ``lnh_tx_replay``, read errors
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Checks
+   * - ``p_read_corrected``
+     - ``ecc_corr_o`` pulses in the cycle after every corrected read and in no other cycle, so once per read
+       with a single-bit error in the word, the Correction or both
+   * - ``p_read_uncorrectable``
+     - ``ecc_uncorr_o`` pulses in the cycle after every uncorrectable read and in no other cycle. It never pulses
+       in the single-error job.
+   * - ``p_read_offer``
+     - every header offered, not only every header taken, has the body and sequence number that ``p_hdr_body``
+       and ``p_hdr_seq`` require, so a corrected read leaves as if it had no error
+   * - ``p_read_halt``
+     - no header is offered from the cycle in which an uncorrectable read is decoded until ``link_reset_i``
+   * - ``p_read_halt_accept``
+     - ``pkt_ready_o`` stays low from the cycle after an uncorrectable read until ``link_reset_i``
+
+All properties of the error-free jobs stay in both read-error jobs, so the release, acknowledgment, credit and
+LRTY rules also hold while the unit is stopped.
 
 Invariants
 ==========
@@ -271,7 +339,17 @@ signals inside the unit (pointers, state, side arrays, the buffer words and the 
      - a watched header is at or after C in NORMAL, and its wait plus the ready cycles it still needs stays within
        three
    * - ``i_ecc``
-     - the unit has not stopped on an uncorrectable error, and ``ecc_corr_o`` and ``ecc_uncorr_o`` stay low
+     - in the error-free jobs the unit has not stopped on an uncorrectable error, and ``ecc_corr_o`` and
+       ``ecc_uncorr_o`` stay low. In the single-error job the unit has not stopped and ``ecc_corr_o`` follows the
+       harness. In the double-error job the unit is stopped exactly from the cycle after an uncorrectable read
+       to the link reset, and while it is stopped nothing is in flight, both ready flags are low and no header is
+       watched after the cycle of ``ecc_uncorr_o``.
+
+The read dropped by an uncorrectable error stays counted in C until the next LRTY or entry to U0, so in the
+double-error job ``i_sent``, ``i_credit``, ``i_framer``, ``i_history`` and ``i_offer`` count it with the header in
+flight, and in LRTY and REPLAY E can be one more than ``i_sent`` allows otherwise. In ``tx_replay_ecc_sva`` the
+assertion ``a_code`` further checks in every cycle that every buffered word and written-back Correction is a code
+word of ``lnh_secded_enc``.
 
 Results
 =======
@@ -282,7 +360,7 @@ for the slot state jobs) is stopped and counts as failed. The bank arbiter jobs 
 reported as known failures and do not fail the target, and the list is empty. A
 proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth, and every job is such
 a proof. ``formal/rules.mk`` reports a job run with ``mode bmc`` as bounded to its depth, and none is left. Every
-property of a unit is in every job of that unit.
+property of a unit is in every job of that unit, and the read-error jobs of ``lnh_tx_replay`` add their own.
 
 The times are those of one ``taskset -c 2-7 make formal`` run, two jobs in parallel, which took 1,062 s (17
 minutes 42 seconds) in all, with the withdraw on LBAD in ``lnh_tx_replay`` and its proof. The machine was shared
@@ -298,6 +376,17 @@ With SECDED on the Tx header buffer, only the three transmit jobs were run again
 build/formal/tx_replay_switch.line``, at a load average near 15 on eight cores). They proved unbounded
 in 172 s (``tx_replay_gen1``), 294 s (``tx_replay_gen2``) and 196 s (``tx_replay_switch``) of wall time, 369 s in
 all. The receive and arbiter jobs, whose sources did not change, were not run again.
+
+With the read-error jobs, each job was run alone through its own target (``make
+build/formal/tx_replay_ecc_decode.line`` and so on), one at a time, at a load average between 15 and 20 on eight
+cores. The three read-error jobs proved unbounded in 26 s (``tx_replay_ecc_decode``), 151 s
+(``tx_replay_ecc_single``) and 98 s (``tx_replay_ecc_double``) of wall time. A job of ``make ci`` may take
+120 s, so ``tx_replay_ecc_decode`` and ``tx_replay_ecc_double`` are in ``FORMAL_JOBS`` and
+``tx_replay_ecc_single`` is not. It runs alone with ``make formal-tx_replay_ecc_single``, and an earlier run of
+it on a slightly different harness took 117 s. The error-free transmit jobs, whose harness and checker changed
+with them, proved unbounded in 157 s (``tx_replay_switch``), 80 s (``tx_replay_gen1``) and 121 s
+(``tx_replay_gen2``). The other jobs were not
+run again, and no full ``make formal`` run was made.
 
 The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which prints one line per job as
 ``make formal`` does and fails on the same results.
@@ -341,6 +430,21 @@ The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which print
      - smtbmc, k-induction of depth 3
      - proved
      - 176
+   * - ``tx_replay_ecc_decode``
+     - none (decoder alone)
+     - smtbmc, k-induction of depth 3
+     - proved
+     - 26
+   * - ``tx_replay_ecc_single``
+     - either, chosen while down
+     - smtbmc, k-induction of depth 3
+     - proved, outside ``make formal``
+     - 151
+   * - ``tx_replay_ecc_double``
+     - either, chosen while down
+     - smtbmc, k-induction of depth 3
+     - proved
+     - 98
 
 The transmit jobs use k-induction of depth 3: the properties and invariants hold in the first three cycles from
 reset, and any three consecutive cycles in which they all hold are followed by a cycle in which they hold.
@@ -694,12 +798,35 @@ Not proved
   of PENDING_HP_TIMER, so moving it does not change the proofs.
 * Header and DPP contents beyond the stamped bits in the receive jobs, the replica length, ``bind_o.slot`` of
   rejected binds and ``len`` of transmitted headers are not checked.
-* The transmit jobs assume that every read of the Tx header buffer and of a stored Correction decodes without an
-  error (``read_single`` and ``read_double`` of ``lnh_tx_replay`` stay low), so the check bits are not part of
-  the proof. An invariant that carried the code of every buffered word left the induction step undecided after
-  more than six minutes. The encoder, the correction of a single-bit error, the stop after an uncorrectable one
-  and the ECC assertions of the unit are checked only in simulation (``make test-tx_replay_ecc``), and in
-  ``tx_replay_sva`` the assumption is an assertion.
+* The error-free transmit jobs assume that every read of the Tx header buffer and of a stored Correction
+  decodes without an error (``read_single`` and ``read_double`` of ``lnh_tx_replay`` stay low), and in
+  ``tx_replay_sva`` the assumption is an assertion. The read-error jobs assume instead that the word and the
+  Correction in the read stage are code words before the harness flips bits in them. Neither proves that the
+  check bits are stored and read back unchanged, because an invariant that carried the code of every buffered
+  word left the induction step undecided after more than six minutes in an earlier attempt, and a first
+  read-error job with the project's decoder inside the induction did not finish its induction step in eight
+  minutes and was stopped. That every buffered word and written-back Correction is a code word is checked in
+  simulation only (``a_code`` in ``tx_replay_ecc_sva``). The ECC assertions inside the unit (``a_ecc_*``) are
+  left out of every formal job by ``LNH_NO_SVA`` and are checked in ``tx_replay_ecc_sva`` and
+  ``make test-tx_replay_ecc``.
+* Three deliberately broken copies of ``lnh_tx_replay`` were run once, outside the project, in
+  ``tx_replay_ecc_sva`` and in a read-error job. They are test faults and not in the product. A corrected
+  Correction that does not raise ``ecc_corr_o`` failed ``a_ecc`` in simulation and ``p_read_corrected`` and
+  ``i_ecc`` in ``tx_replay_ecc_single``. A header offered after an uncorrectable read failed the unit's own
+  ``a_ecc_stop_quiet`` in simulation and ``p_read_halt``, ``i_ecc`` and ``i_offer`` in ``tx_replay_ecc_double``.
+  A stop that lasts one cycle failed ``a_ecc`` in simulation and ``i_ecc`` in ``tx_replay_ecc_double``. Every
+  formal failure was in the induction step, so ``make formal`` fails on them without a trace from reset.
+* ``tx_replay_ecc_decode`` checks the 148-bit word in two parts, every code word decoding clean and every flip
+  of the zero code word decoding as the stand-in says. They join because the syndrome is the XOR of fixed
+  subsets of the code bits, which holds by the decoder's construction and is not itself proved. The 13-bit
+  Correction is checked whole.
+* The read-error jobs inject at most two flipped bits per code word and read. What the unit does with three or
+  more is checked nowhere, and the decoder can correct such a word wrongly. A read that an LBAD or the link
+  leaving U0 discards is expected to report its error, a rule the unit pages do not state (see Read errors).
+* That ``lnh_port`` counts the events, raises the ECC_UNCORR interrupt and requests RETRAIN after
+  ``ecc_uncorr_o`` is outside the proof. ``tx_replay_ecc_sva`` only takes the link down after every
+  ``ecc_uncorr_o``, so the stopped unit returning to U0 without a link reset is reached in the formal jobs
+  alone.
 * Five deliberately broken copies of ``lnh_tx_replay`` were run once, outside the project, in ``tx_replay_gen2``.
   In bounded runs of 16 cycles an LMP acknowledgment also reported for ITP copies failed ``p_local_ack``, a
   release also for local headers failed ``p_release``, and a write-back stored one entry too far failed

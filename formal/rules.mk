@@ -2,6 +2,7 @@ SBY ?= sby
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch tx_replay_gen1 tx_replay_gen2 tx_replay_switch \
+	tx_replay_ecc_decode tx_replay_ecc_double \
 	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small
 FORMAL_KNOWN := formal/known_failing.txt
 
@@ -18,7 +19,6 @@ FORMAL_SLOTS_SRC := formal/lnh_buf_slots.sby formal/lnh_buf_slots_fv.sv formal/l
 FORMAL_WRITER_SRC := formal/lnh_buf_writer.sby formal/lnh_buf_writer_fv.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/common/lnh_rr_arb.sv \
 	$(RTL_DIR)/core/lnh_buf_arb.sv $(RTL_DIR)/core/lnh_buf_writer.sv
-FORMAL_ECC_JOBS := tx_replay_ecc_decode tx_replay_ecc_single tx_replay_ecc_double
 FORMAL_WRITER_JOBS := buf_writer_small buf_writer_large buf_writer_small_owner buf_writer_large_owner \
 	buf_writer_small_arbiters buf_writer_large_arbiters
 
@@ -68,6 +68,14 @@ formal-buf_slots_large:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/buf_slots_large.line
 	@cat $(FORMAL_DIR)/buf_slots_large.line; grep -q '^PASS' $(FORMAL_DIR)/buf_slots_large.line
 
+# the single-error job of lnh_tx_replay can take longer than a job of make ci may, so it runs on its own
+.PHONY: formal-tx_replay_ecc_single
+formal-tx_replay_ecc_single:
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal-tx_replay_ecc_single: $(SBY) not found"; exit 1; }
+	@rm -f $(FORMAL_DIR)/tx_replay_ecc_single.line
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/tx_replay_ecc_single.line
+	@cat $(FORMAL_DIR)/tx_replay_ecc_single.line; grep -q '^PASS' $(FORMAL_DIR)/tx_replay_ecc_single.line
+
 # no job of the writer's line queue closes within three minutes, see doc/formal.rst
 .PHONY: formal-buf_writer
 formal-buf_writer:
@@ -77,21 +85,6 @@ formal-buf_writer:
 		$(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_WRITER_JOBS)))
 	@status=0; \
 	for job in $(FORMAL_WRITER_JOBS); do \
-		line=$$(cat $(FORMAL_DIR)/$$job.line 2>/dev/null); \
-		echo "$${line:-FAIL formal-$$job: no result}"; \
-		case "$$line" in PASS*) ;; *) status=1 ;; esac; \
-	done; \
-	exit $$status
-
-# the read-error jobs of lnh_tx_replay take longer than a job of make ci may, so they run on their own, one at a time
-.PHONY: formal-tx_replay_ecc
-formal-tx_replay_ecc:
-	@command -v $(SBY) > /dev/null || { echo "FAIL formal-tx_replay_ecc: $(SBY) not found"; exit 1; }
-	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_ECC_JOBS)))
-	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
-		$(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_ECC_JOBS)))
-	@status=0; \
-	for job in $(FORMAL_ECC_JOBS); do \
 		line=$$(cat $(FORMAL_DIR)/$$job.line 2>/dev/null); \
 		echo "$${line:-FAIL formal-$$job: no result}"; \
 		case "$$line" in PASS*) ;; *) status=1 ;; esac; \
