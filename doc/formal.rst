@@ -6,8 +6,9 @@ Formal properties
 (``formal/lnh_rx_ack_fv.sv``, ``formal/lnh_tx_replay_fv.sv``) that drives every input as the deframer, the framer,
 the pool, the scheduler, the LTSSM and the link partner would. A checker module (``formal/lnh_rx_ack_sva.sv``,
 ``formal/lnh_tx_replay_sva.sv``) rebuilds the expected state from the unit's ports alone, as the unit pages and
-the Link layer section of the interface specification describe it, and states the properties. No property reads
-a signal inside the unit. The strengthening invariants of the transmit proof do (see Invariants).
+the Link layer section of the interface specification describe it, and states the properties. No checker property reads
+a signal inside the unit. The strengthening invariants of the transmit proof and the read-error properties of
+its harness do (see Invariants and Read errors).
 
 Every property exists in two forms. With ``LNH_FORMAL`` defined it is a clocked ``assert property`` of one
 boolean expression, which Yosys reads through ``read_slang``, and any history it needs is held in registers of
