@@ -2,12 +2,13 @@ SBY ?= sby
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch tx_replay_gen1 tx_replay_gen2 tx_replay_switch \
+	tx_replay_ecc_decode tx_replay_ecc_double \
 	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small
 FORMAL_KNOWN := formal/known_failing.txt
 
 FORMAL_RX_SRC := formal/lnh_rx_ack.sby formal/lnh_rx_ack_fv.sv formal/lnh_rx_ack_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv
-FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_tx_replay_fv_pkg.sv formal/lnh_tx_replay_ref.sv \
+FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_secded_dec_flip.sv formal/lnh_secded_dec_fv.sv formal/lnh_tx_replay_fv_pkg.sv formal/lnh_tx_replay_ref.sv \
 	formal/lnh_tx_replay_fv.sv formal/lnh_tx_replay_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv $(RTL_DIR)/common/lnh_secded_pkg.sv $(RTL_DIR)/common/lnh_secded_enc.sv $(RTL_DIR)/common/lnh_secded_dec.sv \
 	$(RTL_DIR)/link/lnh_tx_replay.sv
@@ -66,6 +67,14 @@ formal-buf_slots_large:
 	@rm -f $(FORMAL_DIR)/buf_slots_large.line
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/buf_slots_large.line
 	@cat $(FORMAL_DIR)/buf_slots_large.line; grep -q '^PASS' $(FORMAL_DIR)/buf_slots_large.line
+
+# the single-error job of lnh_tx_replay can take longer than a job of make ci may, so it runs on its own
+.PHONY: formal-tx_replay_ecc_single
+formal-tx_replay_ecc_single:
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal-tx_replay_ecc_single: $(SBY) not found"; exit 1; }
+	@rm -f $(FORMAL_DIR)/tx_replay_ecc_single.line
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/tx_replay_ecc_single.line
+	@cat $(FORMAL_DIR)/tx_replay_ecc_single.line; grep -q '^PASS' $(FORMAL_DIR)/tx_replay_ecc_single.line
 
 # no job of the writer's line queue closes within three minutes, see doc/formal.rst
 .PHONY: formal-buf_writer
