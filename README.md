@@ -124,7 +124,7 @@ and passed with the results of Sign-off status. It was timed with GNU time aroun
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants`. |
 | `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table and RTL in 44 minutes at `-j2` on two shared cores. |
 | `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
-| `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay`, the pool's bank arbiter and the pool's slot state (`lnh_buf_slots`), failing on any undecided or timed-out proof. Its jobs also run in `make ci`. `make formal-buf_slots_large` proves the slot state at the large build, and `make formal-buf_writer` runs the undecided proofs of the pool writer's line queue (see Known issues). |
+| `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay`, the pool's bank arbiter and the pool's slot state (`lnh_buf_slots`), failing on any undecided or timed-out proof. Its jobs also run in `make ci`. `make formal-buf_slots_large` proves the slot state at the large build, and `make formal-buf_writer` runs the undecided proofs of the pool writer's line queue (see Known issues), and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
 | `make model` | The Rumur models of the link protocol, the replay pipeline and the power management handshake, each limited to 300 s of wall time. |
 | `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name` | Synthesis and timing of a hub or a unit at both corners. `UNIT=lnh_port` takes `PORT_CONFIG=upstream` (the default) or `downstream`. |
 | `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design, for a hub or a unit, with `PORT_CONFIG` as for `synth-unit`. |
@@ -274,10 +274,13 @@ whole, and `make ci` takes more than the requirements' half hour on two cores.
   upstream egress. `top_ecc_tail` hits the codewords past the end of a DPP only with the hub otherwise idle.
   `top_txecc` flips the Tx header buffers of port 2 and the upstream port, on resends only. Errors in the stored
   ITP Correction are injected nowhere.
-- The formal jobs of `lnh_tx_replay` assume that every read of its Tx header buffer decodes without error, so
-  what the unit does with a corrected or an uncorrectable word is checked only in simulation
-  (`make test-tx_replay_ecc`, `top_txecc`). A word that an LBAD withdraws in the cycle it is read still counts
-  its event, and an uncorrectable one still takes the link down.
+- The read-error proofs of `lnh_tx_replay` (`tx_replay_ecc_decode` and `tx_replay_ecc_double` in `make formal`,
+  and `make formal-tx_replay_ecc_single`) inject at most two flipped bits per word and read, and take every word
+  and Correction as stored to be a code word, so the storage of the check bits is checked only in simulation
+  (`tx_replay_ecc_sva`, `make test-tx_replay_ecc`, `top_txecc`). The decoder proof of the 148-bit word is made in
+  two parts and rests on the linearity of the syndrome, which is not proved. A word that an LBAD or the link
+  leaving U0 discards in the cycle it is decoded still counts its event, and an uncorrectable one still stops the
+  unit, a rule that the unit pages do not state.
 - A slow egress can hold both Type 2 buffers of the upstream port and so slow OUT traffic to the other ports to
   its own drain rate (review case R4).
 - In `top_goodput` each ITP lengthens the loaded measurement window far more than its time on the wire. The likely cause, not yet measured, is that the scheduler takes a local header only with
