@@ -1580,8 +1580,9 @@ Every module that a row mutates is copied once per row, with that row's line cha
 module itself becomes a wrapper with the same name, parameters and ports. It instantiates every copy and passes
 on the outputs of the chosen one. The copies not chosen are held in reset through ``rst_ni``, because every
 assertion of the design is disabled in reset. A module that a testbench or an assertion reaches into by a
-hierarchical path, or that has no ``rst_ni``, keeps its name instead. A row whose line is a whole statement or an
-``if`` then gets the line rewritten as a choice between its old and new text on the plusarg. A row that fits
+hierarchical path, or that has no ``rst_ni``, keeps its name instead. A row whose line is a whole statement, an
+``if`` or a named port connection then gets the line rewritten as a choice between its old and new text on the
+plusarg. The line form is taken wherever it fits, because it adds no logic. A row that fits
 neither form (a line of a package or a fragment of a statement that spans several lines) runs on a copy of its
 own.
 
@@ -2073,8 +2074,9 @@ On a copy of its own, a row of ``rtl/common`` takes about 5 s of CPU time and a 
 in all. On the schemata the group of ``deframer_directed`` and ``link_loopback`` (15 rows) took 107 CPU
 seconds, of which 73 went to its build. The schemata of ``buf_directed`` and ``hubctl_regs`` runs more slowly
 than ``rtl/``, because every wrapped copy is simulated, and its rows took 5 to 16 s each. The rows M107 and
-M108 of ``lnh_port`` share one top-level build at ``-O0``. Four rows run on their own copies: M088 and M106 (a
-line of a package) and M032 and M114 (part of a statement over several lines).
+M108 of ``lnh_port`` are port connections in the line form and share one top-level build at ``-O0``. Five rows
+run on their own copies: M088 and M106 (a line of a package), M032 and M114 (part of a statement over several
+lines) and M004 (a loop header in ``lnh_tx_replay``, which testbenches reach into).
 
 When the table had 113 rows, 90 took the line form, 19 ran behind wrapped copies (M002, M004, M010, M022, M024, M029,
 M031, M042, M043, M046, M051, M059, M073, M093, M096, M099, M100, M107 and M108) and four ran on copies of their

@@ -166,10 +166,12 @@ def wrapper(name, header, rows):
 STATEMENT = re.compile(r"^(assign\s+)?(\S.*?)\s*(<=|=)\s*(.+);$")
 DECLARATION = re.compile(r"^(localparam|parameter|logic|bit|int|integer|wire|reg|var|const|automatic|static)\b")
 CONDITION = re.compile(r"^((?:end\s+)?(?:else\s+)?if)\s*\((.*)\)\s*begin$")
+CONNECTION = re.compile(r"^\.(\w+)\s*\((.*)\)\s*(,?)$")
 
 
 def line_form(row):
-    """The row's line with both texts behind the selector, where the line is a whole statement or an if."""
+    """The row's line with both texts behind the selector, where the line is a whole statement, an if or a
+    named port connection."""
     chosen = f"(mutant == {int(row['id'][1:])})"
     old, new = STATEMENT.match(row["old"]), STATEMENT.match(row["new"])
     if old and new and old.group(1, 2, 3) == new.group(1, 2, 3) and ";" not in old.group(4) + new.group(4) \
@@ -178,6 +180,9 @@ def line_form(row):
     old, new = CONDITION.match(row["old"]), CONDITION.match(row["new"])
     if old and new and old.group(1) == new.group(1):
         return f"{old.group(1)} ({chosen} ? ({new.group(2)}) : ({old.group(2)})) begin"
+    old, new = CONNECTION.match(row["old"]), CONNECTION.match(row["new"])
+    if old and new and old.group(1, 3) == new.group(1, 3):
+        return f".{old.group(1)} ({chosen} ? ({new.group(2)}) : ({old.group(2)})){old.group(3)}"
     return None
 
 
