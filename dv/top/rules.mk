@@ -32,6 +32,13 @@ $(DV_TOP_BUILD)/loop/sim: $(DV_TOP_DEPS) $(DV_TOP_DIR)/lnh_tb_loop.sv $(DV_TOP_B
 # naming it as a prerequisite.
 DV_TOP_OPT := -O1
 
+# Verilator writes the initial processes of lnh_tb_top (the test sequences, drivers and monitors) to files
+# that hold nothing else. They are half of the C++ that would be optimized and two thirds of its compile
+# time, but a few percent of the run time, so they are compiled with the slow files, without optimization.
+# DV_TOP_TASKS_FAST=yes keeps them at DV_TOP_OPT.
+DV_TOP_TASKS_FAST ?=
+dv_top_classes = sed -n '/^VM_CLASSES_$(1) /,/^$$/s/^  *\(V[A-Za-z0-9_]*\).*/\1/p' Vlnh_tb_top_classes.mk
+
 $(DV_TOP_BUILD)/%/sim: $(DV_TOP_DEPS) $(DV_TOP_DIR)/model/lnh_ref.c $(DV_TOP_DIR)/model/lnh_ref.h \
 		$(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.sv)
 	@mkdir -p $(DV_TOP_BUILD)/$*
@@ -43,8 +50,15 @@ $(DV_TOP_BUILD)/%/sim: $(DV_TOP_DEPS) $(DV_TOP_DIR)/model/lnh_ref.c $(DV_TOP_DIR
 		$(DV_TOP_DIR)/lnh_tb_pkg.sv $(DV_TOP_DIR)/lnh_tb_top.sv $(abspath $(DV_TOP_BUILD)/$*/lnh_ref.o) \
 		> $(DV_TOP_BUILD)/$*/build.log 2>&1 \
 		|| { echo "FAIL lnh_tb_top $*: build error, see $(DV_TOP_BUILD)/$*/build.log"; exit 1; }
-	+@$(MAKE) --no-print-directory -C $(DV_TOP_BUILD)/$* -f Vlnh_tb_top.mk OPT_FAST=$(DV_TOP_OPT) sim \
-		>> $(DV_TOP_BUILD)/$*/build.log 2>&1 \
+	+@cd $(DV_TOP_BUILD)/$* && fast= && tasks= \
+	&& for class in $$($(call dv_top_classes,FAST)); do \
+		if [ -z "$(DV_TOP_TASKS_FAST)" ] && [[ $$class == Vlnh_tb_top_lnh_tb_top__[0-9]* ]] \
+			&& awk '/^[A-Za-z].*\) \{$$/ { n++; if (/___eval_initial__/) k++ } END { exit !(n && n == k) }' $$class.cpp; \
+		then tasks="$$tasks $$class"; else fast="$$fast $$class"; fi; \
+	done \
+	&& echo "initial processes compiled as slow files:$$tasks" >> build.log \
+	&& $(MAKE) --no-print-directory -f Vlnh_tb_top.mk OPT_FAST=$(DV_TOP_OPT) VM_CLASSES_FAST="$$fast" \
+		VM_CLASSES_SLOW="$$($(call dv_top_classes,SLOW))$$tasks" sim >> build.log 2>&1 \
 		|| { echo "FAIL lnh_tb_top $*: build error, see $(DV_TOP_BUILD)/$*/build.log"; exit 1; }
 
 .PHONY: test-top_models_loopback
