@@ -2139,6 +2139,106 @@ Run time of make ci
 follow once every job has ended. Coverage adds no build and no run of its own. Its cost is the coverage counters
 in the RTL of every testbench of ``make test``, which make each build and each run longer.
 
+Parts of the run
+----------------
+
+The parts below were measured on the release tree in a clean build folder, with ``make -j2`` and
+``/usr/bin/time`` around every recipe that make started (a wrapper given as ``SHELL``). CPU
+time is the user and system time of a recipe and its children. The other six cores ran layout and other builds
+at a load average near 15, which makes every CPU time longer than on an idle machine, so the figures compare
+parts with each other and are not summed to a whole run. After is the tree with the two changes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 22 24
+
+   * - Part
+     - Before (CPU s)
+     - After (CPU s)
+     - Measured by
+   * - Verilator front end of the top-level testbench, small and large build
+     - 46 and 68
+     - unchanged
+     - the recipe of ``build/test/top/<build>/sim``
+   * - C++ of the small top-level build with coverage
+     - 923, of which about 620 in the 14 files of initial processes at ``-O1``
+     - about 410, of which 108 in the 14 files at ``-O0``
+     - the same recipe, and the new rule run again on a copy of its folder with the 14 objects removed
+   * - C++ of the large top-level build with coverage
+     - 1,028, of which 617 in the 14 files of initial processes at ``-O1``
+     - about 520, estimated with the small build's ratio and not built
+     - the same recipe
+   * - ccache on an empty cache
+     - 0.3 per C++ file of a top-level build (341 files in both) more than the compiler alone
+     - unchanged
+     - two files of the small build compiled both ways
+   * - Mutant rows M107 and M108 of ``lnh_port``
+     - about 690, estimated as two top-level builds at ``-O0`` on copies (335 each, as the schemata build) and the
+       same two runs
+     - 576, one schemata build (335), the runs with no row chosen (162 and 62) and the two rows (2 and 15)
+     - ``make build/mutant_results/top_lgo_gate-small+top_lmp-small.group``, both rows killed
+   * - Mutant group ``buf_directed`` (21 rows on the schemata)
+     - 594, of which 125 for the build at ``-O0`` and 526 for 22 runs
+     - unchanged
+     - the group's recipe and its runs
+   * - Mutant group ``hubctl_regs`` (14 rows)
+     - 363, of which 321 for 15 runs, 154 of them in M045, which ends at the watchdog
+     - unchanged
+     - the same
+   * - Mutant group ``deframer_directed`` and ``link_loopback`` (22 rows)
+     - 174, of which 144 for the build with the Verilator runtime and 93 for 23 runs
+     - unchanged
+     - the same
+   * - Mutant group ``lpm`` (11 rows)
+     - 32
+     - unchanged
+     - the same
+   * - Top-level test runs on the ``-O1`` builds
+     - top_lmp 102, top_u3_picked 88, top_lpm_enable 87, top_stream 74, top_itp 59, top_lost_response_ack 56,
+       top_lost_advertisement 50, top_u3_stranded 49, top_txecc 45, top_idle 44, top_routing 37, top_wire_rate
+       28, top_pm_timers 26, top_slow_egress 21, top_defer 18, top_errors 15, top_egress_down 11, top_cut_lines 9,
+       top_type2_wait 8, top_reset 8, top_irq 7, top_smoke 2 (both builds where the test runs on both)
+     - a few percent longer, see below
+     - the recipe of ``build/results/<test>.rc``, every one passed
+
+Most of the C++ of a top-level build is the initial processes of ``lnh_tb_top`` (test sequences, drivers and
+monitors). Verilator writes them to 14 files of their own, about 22 MB of the 44 MB that are compiled at
+``DV_TOP_OPT``, and they took two thirds of that compile time. The rule of ``dv/top/rules.mk`` now moves these
+files to the slow class list of the Verilator makefile, so they are compiled at ``-O0`` with the slow
+precompiled header, which is about five times faster for them. A file is moved only when every function in it is
+an initial process, so the design's evaluation stays at ``-O1``. In a profile of top_lpm on the small build
+with the new rule (``perf record``), 1.7 % of the samples fall in the initial processes and 83 % in the design's
+evaluation. Runs of the same tests on both binaries side by side took 1.05 and 1.10 s (top_smoke), 14.5 and
+15.0 s (top_errors), 98.8 and 96.0 s (top_random on the small build), 113.1 and 106.5 s (top_goodput) and 31.2
+and 43.3 s (top_lpm on the small build), before and after. The spread is that of the load, and the profile
+bounds the real cost to a few percent of the run time. The sources, checks, seeds and plusargs of every test
+are unchanged and no test moved to ``make test-long``. The coverage figures were not measured again.
+
+M107 and M108 are port connections of ``lnh_port``, which the testbench reaches into. They ran on copies of
+their own, each with its own top-level build, until ``dv/mutants/schemata.py`` gave port connections the line
+form. Their group now builds one schemata.
+
+Taken together, the two changes save about 1,000 CPU s of the top-level builds and about 110 CPU s of the
+mutants, less a few percent of the top-level run time, so about 18 CPU minutes of the 105 of the clean-clone
+run on the release tree below. The whole-run time with the changes has not been measured.
+
+The following were tried and not kept:
+
+* The schemata of ``hubctl_regs`` built at ``-O1`` compiled in 249 s instead of about 40 s and ran with no row
+  chosen in 2.8 s instead of 11.4 s. Over its 15 runs that saves about 30 s, which is within the noise.
+* The schemata of ``buf_directed`` built at ``-O1`` compiled in 338 s instead of 44 s and ran with no row chosen
+  in 2.2 s instead of 71 s. Its 22 runs would save about 200 s in all. The change was not made, because the
+  coverage builds of ``lnh_buf_tb`` share the rule and were not measured at ``-O1``.
+* Leaving ccache out of the top-level builds would save about 100 s on an empty cache but would lose the hits
+  of a developer's rebuild, so it was left in.
+
+The formal jobs, lint, elab, the unit testbench builds with coverage and their runs, the coverage merge, the
+remaining mutant groups and copies, and the top-level tests not listed above were not measured in this run. The
+order of the job pool was not changed.
+
+Earlier measurements
+--------------------
+
 .. list-table::
    :header-rows: 1
    :widths: 44 36 20
