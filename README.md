@@ -137,6 +137,8 @@ Only `make ci` and its parts run in CI. Every other target in the table runs by 
 Latencies are in cycles of `clk_i` at 450 MHz, measured with the partner and PCS models of `dv/top`. Two figures
 are for the small and the large build, and one figure holds for both. Forwarding latency runs from the
 last symbol of a header in to the first symbol of its start set out, with the hub idle and both links in U0.
+Acknowledgment latency is counted to the cycle in which the partner model holds the whole LGOOD_n or LBAD, which
+is later than the first symbol on `tx_sym_o` that the specification counts, so those figures are upper bounds.
 Each target is the requirements' figure. The figures are on the release RTL unless the RTL column names an
 earlier one (see Sign-off status), and the details are in `doc/verification.rst` (Metrics, Results).
 
