@@ -46,15 +46,23 @@ module lnh_buf_writer_fv
   localparam int unsigned DataGap = 8;
   localparam int unsigned EmptyGap = 4;
 
+  // The port has three receive buffers, and a buffer's credit returns only after its writer has closed the
+  // slot with the commit of the stream's last entry. An accepted bind therefore waits while three accepted
+  // streams are still open, and taking it one cycle after the closing commit is earlier than the hub can.
+  localparam int unsigned Slots = LNH_SLOTS_PER_PORT;
+
   logic [1:0] pending_q;
   logic in_stream_q;
   logic [3:0] gap_q;
   logic [WaitWidth-1:0] wait_q;
+  logic [1:0] open_q;
+  logic closed;
   logic empty_stream;
   logic stream_start;
 
   assign empty_stream = beat_last_i && beat_count_i == '0;
-  assign bind_valid = bind_go_i && pending_q < 2'd2;
+  assign closed = commit_valid && commit.last;
+  assign bind_valid = bind_go_i && pending_q < 2'd2 && (!bind_accept_i || int'(open_q) < Slots);
   assign stream_start = beat_go_i && !in_stream_q && pending_q != '0 &&
       int'(gap_q) >= (empty_stream ? EmptyGap : DataGap);
   assign beat_valid = beat_go_i && (in_stream_q || stream_start);
@@ -76,8 +84,10 @@ module lnh_buf_writer_fv
       in_stream_q <= 1'b0;
       gap_q       <= 4'hf;
       wait_q      <= '0;
+      open_q      <= '0;
     end else begin
       pending_q <= pending_q + 2'(bind_valid) - 2'(stream_start);
+      open_q <= open_q + 2'(bind_valid && bind_accept_i) - 2'(closed);
       if (beat_valid) in_stream_q <= !beat_last_i;
       if (beat_valid) gap_q <= '0;
       else if (gap_q != 4'hf) gap_q <= gap_q + 1'b1;
@@ -181,10 +191,44 @@ module lnh_buf_writer_fv
       else assume (rst_ni);
   end
 
+  // Lemmas. An accepted stream stays counted in open_q from its bind to the commit of its last entry, and the
+  // assembler takes every staged beat in the cycle after it is staged.
+  logic [2:0] open_count;
+  logic [1:0] bind_index;
+  logic [$clog2(LINES)-1:0] line_index;
+
+  always_comb begin
+    open_count = 3'(u_writer.bind_in_valid_q && u_writer.bind_in_q.accept) +
+        3'(u_writer.in_stream_q && u_writer.accept_q) + 3'(commit_valid && commit.last);
+    for (int i = 0; i < 4; i++) begin
+      bind_index = 2'(int'(u_writer.u_binds.read_ptr_q) + i);
+      if (i < int'(u_writer.bind_count) && u_writer.u_binds.storage[bind_index].accept) begin
+        open_count = open_count + 3'd1;
+      end
+    end
+    for (int i = 0; i < LINES; i++) begin
+      line_index = ($clog2(LINES))'((int'(u_writer.u_lines.read_ptr_q) + i) % LINES);
+      if (i < int'(u_writer.line_count) && u_writer.u_lines.storage[line_index].commit.last) begin
+        open_count = open_count + 3'd1;
+      end
+    end
+  end
+
+  l_open_streams :
+  assert property (@(posedge clk_i) !rst_ni || open_count == 3'(open_q));
+  l_stage_count :
+  assert property (@(posedge clk_i) !rst_ni || u_writer.stage_count <= 1);
+  l_bind_count :
+  assert property (@(posedge clk_i) !rst_ni || int'(u_writer.bind_count) + int'(u_writer.bind_in_valid_q) <= 3);
+
   p_line_queue_room :
   assert property (@(posedge clk_i) !rst_ni || !u_writer.cur_valid || u_writer.line_ready);
   p_stage_room :
   assert property (@(posedge clk_i) !rst_ni || !u_writer.beat_in_valid_q || u_writer.stage_ready);
+
+  // the queue can fill, so the room property is not met by an environment that never loads it
+  c_line_queue_full :
+  cover property (@(posedge clk_i) rst_ni && int'(u_writer.line_count) == LINES);
 `endif
 
 endmodule
