@@ -214,6 +214,18 @@ module lnh_buf_writer_fv
     end
   end
 
+  l_stage_fifo :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (u_writer.u_stage.write_ptr_q == 3'(u_writer.u_stage.read_ptr_q + u_writer.stage_count) &&
+       u_writer.u_stage.out_valid_q == (u_writer.stage_count != '0)));
+  l_bind_fifo :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (u_writer.u_binds.write_ptr_q == 2'(u_writer.u_binds.read_ptr_q + u_writer.bind_count) &&
+       u_writer.u_binds.out_valid_q == (u_writer.bind_count != '0)));
+  l_line_fifo :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (int'(u_writer.u_lines.write_ptr_q) == (int'(u_writer.u_lines.read_ptr_q) + int'(u_writer.line_count)) % LINES &&
+       int'(u_writer.line_count) <= LINES && u_writer.u_lines.out_valid_q == (u_writer.line_count != '0)));
   l_open_streams :
   assert property (@(posedge clk_i) !rst_ni || open_count == 3'(open_q));
   l_stage_count :

@@ -19,7 +19,7 @@ FORMAL_WRITER_SRC := formal/lnh_buf_writer.sby formal/lnh_buf_writer_fv.sv $(RTL
 	$(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/common/lnh_rr_arb.sv \
 	$(RTL_DIR)/core/lnh_buf_arb.sv $(RTL_DIR)/core/lnh_buf_writer.sv
 FORMAL_WRITER_JOBS := buf_writer_small buf_writer_large buf_writer_small_owner buf_writer_large_owner \
-	buf_writer_small_arbiters buf_writer_large_arbiters
+	buf_writer_small_arbiters buf_writer_large_arbiters buf_writer_small_owner_cover
 
 # $(call lnh_formal_result,job,status file): one line per job from the sby status and the known-failing list
 define lnh_formal_result
@@ -27,6 +27,7 @@ status=$$(cat $(2) 2>/dev/null | head -n 1 | cut -d ' ' -f 1); \
 	known=$$(grep -c "^$(1) " $(FORMAL_KNOWN) 2>/dev/null); \
 	depth=$$(sed -n 's/^depth *//p' $(dir $(2))config.sby 2>/dev/null); \
 	if grep -q '^mode *bmc' $(dir $(2))config.sby 2>/dev/null; then result="bounded to depth $$depth"; \
+	elif grep -q '^mode *cover' $(dir $(2))config.sby 2>/dev/null; then result="every cover reached within depth $$depth"; \
 	else result="proved unbounded"; fi; \
 	if [ "$$status" = PASS ] && [ "$$known" = 0 ]; then echo "PASS formal-$(1): $$result"; \
 	elif [ "$$status" = PASS ]; then echo "FAIL formal-$(1): passes but is listed in $(FORMAL_KNOWN)"; \
