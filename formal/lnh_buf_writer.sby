@@ -19,7 +19,8 @@ small_owner_cover: smtbmc yices
 
 [script]
 small: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=4 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
-small_owner small_owner_cover: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=4 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
+small_owner: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=4 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
+small_owner_cover: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=4 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
 large_owner: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=8 -G BANKS=4 -G LINES=5 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
 small_arbiters: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=4 -G GRANTS=2 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_rr_arb.sv lnh_buf_arb.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
 large_arbiters: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=8 -G BANKS=4 -G LINES=5 -G GRANTS=2 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_rr_arb.sv lnh_buf_arb.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
