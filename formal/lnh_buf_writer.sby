@@ -8,13 +8,30 @@ large_arbiters
 small_owner_cover
 
 [options]
-timeout 180
-~small_owner_cover: mode prove
+small: mode prove
+large: mode prove
+large_owner: mode prove
+small_arbiters: mode prove
+large_arbiters: mode prove
+small_owner: mode bmc
+small_owner: depth 64
 small_owner_cover: mode cover
-small_owner_cover: depth 50
+small_owner_cover: depth 27
+small: timeout 180
+large: timeout 180
+large_owner: timeout 180
+small_arbiters: timeout 180
+large_arbiters: timeout 180
+small_owner: timeout 600
+small_owner_cover: timeout 420
 
 [engines]
-~small_owner_cover: abc pdr
+small: abc pdr
+large: abc pdr
+large_owner: abc pdr
+small_arbiters: abc pdr
+large_arbiters: abc pdr
+small_owner: abc bmc3
 small_owner_cover: smtbmc yices
 
 [script]

@@ -68,7 +68,7 @@ formal-buf_slots_large:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/buf_slots_large.line
 	@cat $(FORMAL_DIR)/buf_slots_large.line; grep -q '^PASS' $(FORMAL_DIR)/buf_slots_large.line
 
-# no job of the writer's line queue closes within three minutes, see doc/formal.rst
+# the line queue jobs fail or do not close, see doc/formal.rst (Pool writer line queue)
 .PHONY: formal-buf_writer
 formal-buf_writer:
 	@command -v $(SBY) > /dev/null || { echo "FAIL formal-buf_writer: $(SBY) not found"; exit 1; }
