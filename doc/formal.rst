@@ -279,7 +279,8 @@ Results
 ``make formal`` runs every job, two at a time, and fails on any failure, error, time-out or undecided proof. A
 job that runs past its limit of wall time (1,800 s for the receive jobs, 900 s for the transmit jobs and 600 s
 for the slot state jobs) is stopped and counts as failed. The bank arbiter jobs have no limit. Jobs listed in ``formal/known_failing.txt`` are
-reported as known failures and do not fail the target, and the list is empty. A
+reported as known failures and do not fail the target. The list holds only jobs of the writer's line queue, which
+are not part of ``make formal`` (see Pool writer line queue). A
 proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth, and every job is such
 a proof. ``formal/rules.mk`` reports a job run with ``mode bmc`` as bounded to its depth, and none is left. Every
 property of a unit is in every job of that unit.
@@ -389,7 +390,7 @@ In the ``make formal`` run of the Results section the four jobs took 1, 1, 8 and
 A copy of the checker with the bound lowered by one cycle fails ``buf_arb_four_bank0``, so the bound is exact. The
 proof covers the arbiter alone. That a writer's line queue never holds back its assembler at a word per cycle
 rests on the argument in the packet buffer section and on the assertion ``a_line_queue_room``, which every
-simulation checks, and it is not proved (see Pool writer line queue).
+simulation checks. A bounded run of the small build shows that it does not hold (see Pool writer line queue).
 
 Pool slot state
 ===============
@@ -622,11 +623,24 @@ The harness assumes the following.
 
 * Reset is asserted in the first cycle only, and the port stays up.
 * Every stream follows its bind, and at most two binds wait for their streams.
+* An accepted bind waits while three accepted streams are open. A stream is open from its bind until the cycle
+  after the writer's commit of its last entry, because the port has three receive buffers (interface
+  specification, Credits and buffers) and a slot is freed only once its writer has closed it
+  (``doc/units/buf.rst``, Slot state and release). The harness binds the freed slot again as early as the cycle
+  after that commit, which is earlier than the credit can reach the partner and come back with a DPH.
 * At most one beat arrives per cycle. Middle beats carry four bytes and a last beat 0 to 4.
 * A stream that carries data starts at least eight cycles after the last beat of the stream before, which is
   the CRC-32, DPPEND, a header and SDPSTART at four symbols a cycle (interface specification, Framing and Rates).
   The one empty beat of a DPP that never started follows after at least four cycles, the next header
   (``doc/units/link_framing.rst``, Records and streams).
+
+Without the limit of three open streams both properties are false for every grant model below. The first line of
+every stream lies in bank 0, because line L of slot s is in bank (32·s + L) mod banks and 32 is a multiple of the
+bank count. DPPs of 4 bytes at the shortest spacing, one every nine cycles, therefore all write bank 0, which the
+writer owns once in every 2·NE cycles. In a Verilator run of the harness without the limit and with grants only in
+owned cycles, the small build's queue grew by one line every 36 cycles and held back the assembler in cycle 122.
+The argument in Bank arbitration, in which consecutive lines lie in consecutive banks, does not cover this case,
+and only the credit limit bounds it.
 
 The grants of the writer's bank requests are modelled in three ways, each a pair of tasks for the small and the
 large build in ``formal/lnh_buf_writer.sby``.
@@ -647,9 +661,34 @@ large build in ``formal/lnh_buf_writer.sby``.
      - from the arbiters of ``lnh_buf`` themselves, one per bank, with every other requester raising a request on
        any bank at will and holding it until granted
 
-None of the jobs closes within 180 s, so none is in ``FORMAL_JOBS``. ``make formal-buf_writer`` runs all six
-with that limit and fails until they close. The results below are those of single runs of the small-build tasks outside the make rules, at a load
-average near 18. The large-build tasks have not been run.
+Every task also proves lemmas over the writer's state, as properties of the same job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Lemma
+     - Statement
+   * - ``l_open_streams``
+     - the open streams that the harness counts are exactly the accepted binds in the writer's input register and
+       bind queue, the accepted stream being assembled, the closing entries in the line queue and a closing commit
+   * - ``l_stage_count``
+     - the staging FIFO holds at most one beat
+   * - ``l_bind_count``
+     - at most three binds wait in the input register and the bind queue
+   * - ``l_stage_fifo``, ``l_bind_fifo``, ``l_line_fifo``
+     - the write pointer of each queue is its read pointer plus its count, and its valid flag follows the count
+
+The task ``small_owner_cover`` runs the cover ``c_line_queue_full`` of the harness, which asks for a full line
+queue, and so shows that the limit of open streams does not keep the queue from filling. Every lemma held
+in random Verilator runs of the small build's harness (owner grants, 5,000,000 cycles each), which were made
+outside the project.
+
+No proof closes, so no job is in ``FORMAL_JOBS``. ``make formal-buf_writer`` runs all seven tasks and fails while
+any of them does not pass. The five jobs that are false, in a bounded run or in simulation, are listed in
+``formal/known_failing.txt`` and are reported as known failures. The results below are those of single runs of
+the tasks outside the make rules, two at a time, at a load average near 16 on eight cores, so each run had about
+half a core.
 
 .. list-table::
    :header-rows: 1
@@ -657,24 +696,46 @@ average near 18. The large-build tasks have not been run.
 
    * - Task
      - Result
-   * - ``small``
-     - false. The harness run in Verilator outside the project, with a 1,024-byte DPP at a beat per cycle and
-       every line granted only when its wait bound runs out, holds back the assembler about 70 cycles after reset
-       (``a_line_queue_room``). The writer completes a line every eight cycles, while a line can spend twelve at
-       the head of the queue, so the queue grows by one line for every three lines written. ``abc pdr`` did
-       not decide within 180 s, nor in a run stopped by hand after ten minutes, and the counterexample lies
-       deeper than a bounded run reached.
    * - ``small_owner``
-     - undecided, ``abc pdr`` stopped by hand after 12 minutes, and again at the limit of 900 s in a second run
-       at a load average near 10
+     - false. ``abc bmc3`` finds ``p_line_queue_room`` violated in step 62, in 358 s of wall time (288 s of
+       process time). ``abc pdr`` had not decided after 900 s with a status per property (frame 31) nor after
+       600 s with the properties joined into one output (``abc orpos; pdr``, frame 21). The task now runs
+       ``abc bmc3`` to depth 64 with a limit of 600 s.
+   * - ``small_owner_cover``
+     - cover reached in step 26, in 354 s of wall time (298 s of process time) with yices, against a limit of
+       420 s
+   * - ``small``, ``large``
+     - not run again. False, as the simulation below shows.
+   * - ``large_owner``, ``large_arbiters``
+     - not run. False in simulation, see below.
    * - ``small_arbiters``
-     - undecided, ``abc pdr`` stopped at the limit of 1,200 s
+     - not run. The trace of ``small_owner`` uses two grants outside the writer's owned cycles, which an arbiter
+       gives when the owner of the cycle does not ask, so this task is expected to be false as well.
 
-The wait bound alone does not keep the queue within its size, so the argument in Bank arbitration rests on the
-owned cycles of consecutive banks being K cycles apart, and that part stays unproved. The same directed DPP,
-run once with grants only in owned cycles and once against the real arbiters with every other requester asking
-for both banks in every cycle, waited at most 10 cycles for a grant and never queued more than two lines. That
-is one case and not a proof.
+In the trace of ``small_owner`` the writer takes in a 65-byte stream, so its last line (one byte, bank 0) misses
+the owned cycle of bank 0 by one cycle and waits eleven more. A 2-byte stream then queues its line for bank 0
+behind it, and a 36-byte stream queues two lines behind that. The 2-byte line takes the next owned cycle of bank
+0, so the first line of the 36-byte stream waits a whole period of 12 cycles more. Two accepted DPHs whose DPPs
+never started add an empty closing entry each, five cycles apart, and the queue is full with three streams open.
+The empty beat of a fourth DPH, which was rejected, reaches the assembler in cycle 61, the cycle in which the queue
+is full and its head is granted. The assembler waits one cycle, because it steps a rejected stream only when the line queue has room, although a
+rejected stream queues nothing. The run stops at the first failure, so whether ``p_stage_room`` can fail as well
+is not known.
+
+The wait bound alone does not keep the queue within its size. A Verilator run of the harness with one
+1,024-byte DPP at a beat per cycle and every line granted only when its wait bound runs out holds back the
+assembler in cycle 69 and overflows the staging FIFO in cycle 84. The case has one stream, so the limit of open
+streams plays no part in it.
+
+The large build is false under this harness in simulation. Random Verilator runs of the harness,
+with grants only in owned cycles apart from a few free ones, held back the assembler after 217,653, 280,329 and
+542,105 cycles (seeds 3, 1 and 2) and then overflowed the staging FIFO in two of the three runs. In the traces,
+DPPs of up to 32 bytes wait behind each other for bank 0 at 18 cycles each, and a longer DPP then fills the queue
+behind them at a line every eight cycles. The failure needs the quick return of a slot. With the harness changed
+to bind a freed slot no earlier than 12 or 24 cycles after the closing commit, 5,000,000 cycles of each seed held nothing back, while with 4 or 7
+cycles every seed still did. The specification gives no lower bound for the path from the writer's close through
+``slot_free_o``, LCRD_x, the partner and the next DPH to the bind, so whether the hub can reach this case is open.
+These runs were made outside the project and are not part of any make target.
 
 Not proved
 ==========
