@@ -719,8 +719,9 @@ behind it, and a 36-byte stream queues two lines behind that. The 2-byte line ta
 never started add an empty closing entry each, five cycles apart, and the queue is full with three streams open.
 The empty beat of a fourth DPH, which was rejected, reaches the assembler in cycle 61, the cycle in which the queue
 is full and its head is granted. The assembler waits one cycle, because it steps a rejected stream only when the line queue has room, although a
-rejected stream queues nothing. The run stops at the first failure, so whether ``p_stage_room`` can fail as well
-is not known.
+rejected stream queues nothing. The same inputs, replayed in Verilator outside the project, make the writer's
+own assertion ``a_line_queue_room`` fail in cycle 61. The run stops at the first failure, so whether
+``p_stage_room`` can fail as well is not known.
 
 The wait bound alone does not keep the queue within its size. A Verilator run of the harness with one
 1,024-byte DPP at a beat per cycle and every line granted only when its wait bound runs out holds back the
