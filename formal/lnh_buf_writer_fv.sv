@@ -238,7 +238,7 @@ module lnh_buf_writer_fv
   p_stage_room :
   assert property (@(posedge clk_i) !rst_ni || !u_writer.beat_in_valid_q || u_writer.stage_ready);
 
-  // the queue can fill, so the room property is not met by an environment that never loads it
+  // a reachable full queue shows that the limit of open streams leaves the room property a case to check
   c_line_queue_full :
   cover property (@(posedge clk_i) rst_ni && int'(u_writer.line_count) == LINES);
 `endif
