@@ -712,6 +712,11 @@ half a core.
      - not run. The trace of ``small_owner`` uses two grants outside the writer's owned cycles, which an arbiter
        gives when the owner of the cycle does not ask, so this task is expected to be false as well.
 
+Through the make rules (``make build/formal/buf_writer_small_owner.line`` and
+``make build/formal/buf_writer_small_owner_cover.line``, at a load average near 15) ``small_owner`` reported
+``KNOWN-FAIL`` with the same failure in step 62 after 288 s of wall time, and ``small_owner_cover`` passed after
+339 s. The cover task is therefore above the 300 s that a job should take on a shared machine.
+
 In the trace of ``small_owner`` the writer takes in a 65-byte stream, so its last line (one byte, bank 0) misses
 the owned cycle of bank 0 by one cycle and waits eleven more. A 2-byte stream then queues its line for bank 0
 behind it, and a 36-byte stream queues two lines behind that. The 2-byte line takes the next owned cycle of bank
