@@ -21,7 +21,7 @@ FORMAL_WRITER_SRC := formal/lnh_buf_writer.sby formal/lnh_buf_writer_fv.sv $(RTL
 	$(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/common/lnh_rr_arb.sv \
 	$(RTL_DIR)/core/lnh_buf_arb.sv $(RTL_DIR)/core/lnh_buf_writer.sv
 FORMAL_WRITER_JOBS := buf_writer_small buf_writer_large buf_writer_small_owner buf_writer_large_owner \
-	buf_writer_small_arbiters buf_writer_large_arbiters
+	buf_writer_small_arbiters buf_writer_large_arbiters buf_writer_small_owner_cover
 
 # $(call lnh_formal_result,job,status file): one line per job from the sby status and the known-failing list
 define lnh_formal_result
@@ -29,6 +29,7 @@ status=$$(cat $(2) 2>/dev/null | head -n 1 | cut -d ' ' -f 1); \
 	known=$$(grep -c "^$(1) " $(FORMAL_KNOWN) 2>/dev/null); \
 	depth=$$(sed -n 's/^depth *//p' $(dir $(2))config.sby 2>/dev/null); \
 	if grep -q '^mode *bmc' $(dir $(2))config.sby 2>/dev/null; then result="bounded to depth $$depth"; \
+	elif grep -q '^mode *cover' $(dir $(2))config.sby 2>/dev/null; then result="every cover reached within depth $$depth"; \
 	else result="proved unbounded"; fi; \
 	if [ "$$status" = PASS ] && [ "$$known" = 0 ]; then echo "PASS formal-$(1): $$result"; \
 	elif [ "$$status" = PASS ]; then echo "FAIL formal-$(1): passes but is listed in $(FORMAL_KNOWN)"; \
@@ -77,7 +78,7 @@ formal-tx_replay_ecc_single:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/tx_replay_ecc_single.line
 	@cat $(FORMAL_DIR)/tx_replay_ecc_single.line; grep -q '^PASS' $(FORMAL_DIR)/tx_replay_ecc_single.line
 
-# no job of the writer's line queue closes within three minutes, see doc/formal.rst
+# the line queue jobs fail or do not close, see doc/formal.rst (Pool writer line queue)
 .PHONY: formal-buf_writer
 formal-buf_writer:
 	@command -v $(SBY) > /dev/null || { echo "FAIL formal-buf_writer: $(SBY) not found"; exit 1; }
