@@ -234,7 +234,7 @@ module lnh_buf_writer_fv
   assert property (@(posedge clk_i) !rst_ni || int'(u_writer.bind_count) + int'(u_writer.bind_in_valid_q) <= 3);
 
   p_line_queue_room :
-  assert property (@(posedge clk_i) !rst_ni || !u_writer.cur_valid || u_writer.line_ready);
+  assert property (@(posedge clk_i) !rst_ni || !u_writer.cur_valid || !u_writer.cur_accept || u_writer.line_ready);
   p_stage_room :
   assert property (@(posedge clk_i) !rst_ni || !u_writer.beat_in_valid_q || u_writer.stage_ready);
 

@@ -224,8 +224,9 @@ module lnh_buf_writer
     merged[32*word+:32] = cur_beat.data;
   end
 
-  // a stream queued before port down without a bind of its own is dropped
-  assign step = cur_valid && (stray || ((in_stream_q || have_bind || draining) && line_ready));
+  // a stream queued before port down without a bind of its own is dropped. A stream that is not accepted
+  // queues no line, so it never waits for room in the line queue.
+  assign step = cur_valid && (stray || ((in_stream_q || have_bind || draining) && (line_ready || !cur_accept)));
   assign beat_take = step && !filler;
   assign bind_pop = step && start && have_bind;
   assign line_push = step && !stray && cur_accept && (full_line || cur_beat.last);
@@ -364,7 +365,7 @@ module lnh_buf_writer
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_in_valid_q |-> stage_ready);
   // the line queue is sized so that it never holds back the assembler
   a_line_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_valid |-> line_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_valid && cur_accept |-> line_ready);
   a_line_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(line_count) <= LineDepth);
   a_bind_no_overflow :
