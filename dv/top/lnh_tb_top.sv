@@ -702,6 +702,7 @@ module lnh_tb_top;
 
   `include "lnh_tb_tests_pm.svh"
   `include "lnh_tb_tests_txecc.svh"
+  `include "lnh_tb_tests_itpecc.svh"
 
   initial begin
     void'($value$plusargs("name=%s", name));

@@ -111,6 +111,9 @@ $(eval $(call lnh_top_test,top_wire_rate,large))
 TESTS += top_txecc
 $(eval $(call lnh_top_both,top_txecc))
 
+TESTS += top_itpecc
+$(eval $(call lnh_top_both,top_itpecc))
+
 DV_TOP_LINK_TESTS := top_lmp top_lpm top_u3_stranded top_lgo_crossing top_lgo_gate top_random_lpm \
 	top_lost_response_ack top_lost_advertisement
 TESTS += $(DV_TOP_LINK_TESTS)
