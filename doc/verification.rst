@@ -604,6 +604,21 @@ table in the design review document.
        every credit comes back. Every other link stays in U0 without Recovery, and on the downstream port the
        other devices send DPs upstream throughout.
      - Check bits of the Tx header buffer, ``ECC_CORR``, ``ECC_UNCORR`` and RETRAIN on an uncorrectable word
+   * - top_itpecc
+     - Both builds, every link at Gen 2. The partner of port 2 rejects the copy of one ITP and is paused, so the
+       copy waits in the Tx header buffer with its Correction written back, and the stored Correction is flipped
+       before the partner's LBAD makes the hub resend it (see ECC backdoor). Single-bit: the resent copy carries
+       DL and the Correction of its first transmission, which must lie in the reference model's window, and
+       ``ECC_CORR`` of port 2 counts 1. Double-bit: no header start set leaves port 2 after the flip,
+       ``ECC_UNCORR`` of port 2 counts 1 and sets the interrupt, ``link_req_o`` shows RETRAIN until the LTSSM
+       model reports DOWN, the link returns through Polling, and the held copy is the only one missing. Every
+       other downstream port gets its copy and every link other than port 2 stays in U0 without Recovery. The
+       upstream port never sends an ITP, so it has no round. Then ``tx_ready_i`` is held low on every
+       downstream port while the header store entry that holds an ITP is hit by a double-bit error. ITP copies
+       are made from the ITP that ``lnh_itp`` holds and read nothing from the header store, so every eligible
+       port must get its copy with a Correction in the window, and ``HS_DROP``, ``ECC_CORR`` and ``ECC_UNCORR``
+       stay at zero with no interrupt.
+     - Check bits of the stored ITP Correction, a double-bit error in the header store entry of an ITP
    * - top_ecc_load
      - Both builds. DPs of 1 to 1,024 bytes both ways and TPs both ways on every downstream port, with the ITP
        stream, eight rounds per port (``+count=``). Every 150 to 550 cycles one to three pool words and one header
@@ -806,6 +821,18 @@ flip causes no event. Under the rule for the Tx header buffer in ``doc/interface
 uncorrectable word takes the link down and discards the whole replay buffer, so the scoreboard drops the held
 headers from its expectations before the partner is let go and first checks that nothing else waits for the
 port (for any port, when it is the upstream one).
+
+top_itpecc reaches the stored Correction of port p as ``u_hub.g_port[p].u_port.u_tx_replay.corr_q``, a flop
+array of eight codewords of 19 bits (13 data and 6 check bits). It is written by hierarchical reference from the
+testbench, which Verilator accepts, so the RTL has no task for it. Its layout is not read from the design, and
+bit 2 or bits 2 and 4 of a codeword are flipped. The entry of the held copy is the one Correction that changed
+between a copy of the array taken before the ITP and the cycles after the copy's first start, and the test fails
+unless exactly one changed. The flipped value is read back two cycles later, before the partner is let go, so a
+flip that the hub overwrote is reported. For the header store round the test copies the header store array,
+holds ``tx_ready_i`` low on every downstream port, sends the ITP and waits until the host has its LGOOD_n. The
+entry written since the copy whose data holds the ITP's DW0 to DW2 in a row is flipped at bits 2 and 4. Since
+no start set can leave a downstream port before the flip, every copy is sent after it, and the entry is read
+again once every copy has arrived to show that it still holds the flip.
 
 top_ecc_load and top_ecc_tail use the same tasks and the RAM word layout of ``doc/units/buf.rst`` (Header store),
 in which codeword w occupies bits 72·w to 72·w+71 with its data in the low 64 bits. A bit is flipped at 72·w+2,
@@ -1261,8 +1288,8 @@ between two simulators.
      - Verilator
      - top_smoke and top_errors of ``dv/top`` on the netlist, built with ``LNH_GLS`` defined. Registers start
        from random values (``--x-initial unique``, ``+verilator+rand+reset+2``), because Verilator has no X.
-       ``LNH_GLS`` replaces the RAM backdoors of top_ecc and top_txecc, which have no arrays to reach in the
-       netlist.
+       ``LNH_GLS`` replaces the backdoors of top_ecc, top_txecc and top_itpecc, which have no arrays to reach in
+       the netlist, by a failure.
 
 Results
 -------
@@ -2260,15 +2287,18 @@ Not covered
 * At the top level, top_ecc and top_ecc_load inject errors into the pool banks and the header store. Which port
   counts ``ECC_CORR`` for a corrected word is not checked, only that one does (top_ecc) or that no more are
   counted than words were hit (top_ecc_load). Under traffic (top_ecc_load) a double-bit error lands in the header
-  store only on TP and DP headers, not on ITPs, and the lower bounds of ``ECC_UNCORR`` count a lost header and a
+  store only on TP and DP headers, not on ITPs (top_itpecc hits the entry of one ITP with the hub otherwise
+  idle), and the lower bounds of ``ECC_UNCORR`` count a lost header and a
   DPPABORT of one port apart, not added up. Nearly every error that top_ecc_load finds is read by the upstream
   egress, so a DPPABORT or a lost header at a downstream egress under traffic is rare. top_ecc and top_ecc_load
   hit only codewords that hold bytes of a DPP, so an error past the end of a DPP, which must not count, is tested
   in ``make test-buf_directed`` and at the top level only with the hub otherwise idle (top_ecc_tail).
 * top_txecc flips the Tx header buffer of port 2 and of the upstream port only, always at bit 2 or bits 2 and 4
   of every word, with Gen 2 links, and only for resends. A pool event and a Tx header buffer event of one port in
-  the same cycle, an error on a first transmission, and errors in the stored ITP Correction are not tested at the
-  top level, and the unit testbench injects none into the Correction either.
+  the same cycle and an error on a first transmission are not tested at the top level. top_itpecc flips the
+  stored Correction of one ITP copy on port 2 only, on a Gen 2 link and for its resend, and an error in the word
+  and the Correction of one read together is not tested. The unit testbench injects no error into the
+  Correction.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.
 * An ITP whose port leaves U0 or loses its configuration while its copy waits (a withdrawn copy), and a copy
