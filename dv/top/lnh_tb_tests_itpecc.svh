@@ -287,12 +287,15 @@ task automatic itpecc_corr_round(int port, int flips, string where);
   check_idle_credits(where);
 endtask
 
-// tx_ready_i is held low on every downstream port from before the ITP arrives until its header store entry
-// has been written and flipped, so no copy can start in between
+// tx_ready_i is held low on every downstream port from before the ITP arrives until every header store
+// entry has taken a double-bit error, so no copy can start before the flips. The hub may write no entry for
+// an ITP at all, so every entry is hit, the ITP's included if there is one. A TP afterwards shows that the
+// backdoor sees the entries the hub writes.
 task automatic itpecc_store_round(string where);
   lnh_tb_packet itp;
+  lnh_tb_packet tp;
   logic [511:0] snapshot[];
-  logic [511:0] written;
+  logic [511:0] written[];
   logic [511:0] mask;
   int corr[MaxPorts];
   int uncorr[MaxPorts];
@@ -300,6 +303,7 @@ task automatic itpecc_store_round(string where);
   int earlier;
   int address;
   int changed;
+  int lost;
   int waited;
   bit [31:0] word;
 
@@ -324,47 +328,50 @@ task automatic itpecc_store_round(string where);
   if (ports[0].link.backlog() != 0) fail({where, ": the hub did not acknowledge the ITP"});
   cycles(100);
 
-  // the entry written since the snapshot that holds the ITP
   itpecc_backdoor(ItpEccStoreRead, 0, 0, 0);
   address = -1;
   changed = 0;
   foreach (itpecc_store[a]) begin
-    if (itpecc_store[a] !== snapshot[a]) begin
-      changed++;
-      if (itpecc_holds(itpecc_store[a], itp)) address = a;
-    end
+    if (itpecc_store[a] !== snapshot[a]) changed++;
+    if (itpecc_holds(itpecc_store[a], itp)) address = a;
   end
+  $display("%s: %0d header store entries written since the ITP arrived, %0s", where, changed,
+           address < 0 ? "none holds the ITP" : $sformatf("entry %0d holds the ITP", address));
+
+  // every entry flipped and read back
   mask = itpecc_mask(2);
-  if (address < 0) begin
-    fail($sformatf("%s: none of the %0d header store entries written since the ITP arrived holds it", where,
-                   changed));
-  end else begin
-    written = itpecc_store[address];
-    itpecc_backdoor(ItpEccStoreFlip, 0, address, 2);
-    itpecc_backdoor(ItpEccStoreRead, 0, 0, 0);
-    if (itpecc_store[address] !== (written ^ mask)) begin
-      fail($sformatf("%s: header store entry %0d does not hold the flipped bits", where, address));
-    end
-    $display("%s: header store entry %0d holds the ITP, %0d entries written", where, address, changed);
+  written = itpecc_store;
+  foreach (written[a]) itpecc_backdoor(ItpEccStoreFlip, 0, a, 2);
+  itpecc_backdoor(ItpEccStoreRead, 0, 0, 0);
+  foreach (written[a]) begin
+    if (itpecc_store[a] !== (written[a] ^ mask)) fail($sformatf("%s: header store entry %0d missed its flip", where, a));
   end
   for (int p = 1; p <= NumDs; p++) begin
-    if (txecc_starts[p] != starts_before[p]) fail($sformatf("%s: a header left port %0d before the flip", where, p));
+    if (txecc_starts[p] != starts_before[p]) fail($sformatf("%s: a header left port %0d before the flips", where, p));
     ports[p].pcs.backpressure_pct = 0;
   end
 
-  // the copies leave from the ITP register, so every eligible port still gets one
+  // the copies leave from the ITP that lnh_itp holds, so every eligible port still gets one
   itp_settle(where);
   itp_expect_windows(where, earlier, NumDs);
-  if (address >= 0) begin
-    itpecc_backdoor(ItpEccStoreRead, 0, 0, 0);
-    if (itpecc_store[address] !== (written ^ mask)) begin
-      fail($sformatf("%s: header store entry %0d was rewritten before every copy had left, so the flip was lost",
-                     where, address));
-    end
-  end
+  itpecc_backdoor(ItpEccStoreRead, 0, 0, 0);
+  lost = 0;
+  foreach (written[a]) if (itpecc_store[a] !== (written[a] ^ mask)) lost++;
+  if (lost != 0) fail($sformatf("%s: %0d header store entries were rewritten before every copy had left", where, lost));
+  foreach (written[a]) itpecc_backdoor(ItpEccStoreFlip, 0, a, 2);
   wait_idle(200_000, where);
   itpecc_counters(0, 0, 0, where);
   ecc_irq(0, where);
+
+  // a TP written after the round is found by the same scan
+  itpecc_backdoor(ItpEccStoreRead, 0, 0, 0);
+  snapshot = itpecc_store;
+  tp = ports[0].agent.start(0, 1, 0);
+  wait_idle(100_000, where);
+  itpecc_backdoor(ItpEccStoreRead, 0, 0, 0);
+  address = -1;
+  foreach (itpecc_store[a]) if (itpecc_store[a] !== snapshot[a] && itpecc_holds(itpecc_store[a], tp)) address = a;
+  if (address < 0) fail({where, ": the scan found no header store entry written for a TP"});
   check_counters_zero(where);
   itp_check_misses(where);
   check_idle_credits(where);
