@@ -613,11 +613,13 @@ table in the design review document.
        ``ECC_UNCORR`` of port 2 counts 1 and sets the interrupt, ``link_req_o`` shows RETRAIN until the LTSSM
        model reports DOWN, the link returns through Polling, and the held copy is the only one missing. Every
        other downstream port gets its copy and every link other than port 2 stays in U0 without Recovery. The
-       upstream port never sends an ITP, so it has no round. Then ``tx_ready_i`` is held low on every
-       downstream port while the header store entry that holds an ITP is hit by a double-bit error. ITP copies
-       are made from the ITP that ``lnh_itp`` holds and read nothing from the header store, so every eligible
-       port must get its copy with a Correction in the window, and ``HS_DROP``, ``ECC_CORR`` and ``ECC_UNCORR``
-       stay at zero with no interrupt.
+       upstream port never sends an ITP, so its round instead puts a double-bit error in every stored
+       Correction while a TP and a DP from devices wait for the host's LBAD, and the resends must arrive intact
+       with no ECC event, because only an ITP copy's read checks the Correction. Then ``tx_ready_i`` is held
+       low on every downstream port while an ITP arrives and every header store entry is hit by a double-bit
+       error. ITP copies are made from the ITP that ``lnh_itp`` holds and read nothing from the header store,
+       so every eligible port must get its copy with a Correction in the window, and ``HS_DROP``, ``ECC_CORR``
+       and ``ECC_UNCORR`` stay at zero with no interrupt.
      - Check bits of the stored ITP Correction, a double-bit error in the header store entry of an ITP
    * - top_ecc_load
      - Both builds. DPs of 1 to 1,024 bytes both ways and TPs both ways on every downstream port, with the ITP
@@ -828,11 +830,16 @@ testbench, which Verilator accepts, so the RTL has no task for it. Its layout is
 bit 2 or bits 2 and 4 of a codeword are flipped. The entry of the held copy is the one Correction that changed
 between a copy of the array taken before the ITP and the cycles after the copy's first start, and the test fails
 unless exactly one changed. The flipped value is read back two cycles later, before the partner is let go, so a
-flip that the hub overwrote is reported. For the header store round the test copies the header store array,
-holds ``tx_ready_i`` low on every downstream port, sends the ITP and waits until the host has its LGOOD_n. The
-entry written since the copy whose data holds the ITP's DW0 to DW2 in a row is flipped at bits 2 and 4. Since
-no start set can leave a downstream port before the flip, every copy is sent after it, and the entry is read
-again once every copy has arrived to show that it still holds the flip.
+flip that the hub overwrote is reported. On the upstream port all eight Corrections are flipped at bits 2 and 4
+while the held headers wait, and each is read back.
+
+For the header store round the test copies the header store array, holds ``tx_ready_i`` low on every downstream
+port, sends the ITP and waits until the host has its LGOOD_n. It then reports how many entries changed and
+whether one holds the ITP's DW0 to DW2 in a row. The hub wrote no entry for the ITP in the run of the small
+build, and the specification does not ask for one, so every entry is flipped at bits 2 and 4 and read back. No
+start set can leave a downstream port before the flips, so every copy is sent after them. Once every copy has
+arrived, each entry must still hold its flip, and is then flipped back. A TP sent afterwards must be found in an
+entry that changed, which shows that the scan sees the entries the hub writes.
 
 top_ecc_load and top_ecc_tail use the same tasks and the RAM word layout of ``doc/units/buf.rst`` (Header store),
 in which codeword w occupies bits 72·w to 72·w+71 with its data in the low 64 bits. A bit is flipped at 72·w+2,
@@ -1026,6 +1033,13 @@ ITP counts of top_goodput are cumulative over the test.
        added to ``lnh_port``, which has not been run at the top level. Seeds 2 to 5 (``+seed=``) were also run
        once on both builds and passed.
      - the same
+   * - top_itpecc
+     - Correction entry 2 of port 2 hit by the single-bit error, ``ECC_CORR`` 1 on port 2. Entry 3 hit by the
+       double-bit error, ``ECC_UNCORR`` 1 on port 2, RETRAIN 14 cycles after the partner was let go and DOWN in
+       the cycle the LTSSM model saw it. No header store entry written for the ITP, no ECC event from the header
+       store round or the upstream round. Run by hand from the binary that ``make test-top_itpecc`` builds,
+       with the plusargs of ``dv/top/rules.mk``
+     - not run
    * - top_ecc_load, seed 1
      - 49 single-bit and 46 double-bit flips (16 in the header store), no header lost. 12 DPPs ended with
        DPPABORT, all toward the host, with ``TX_EDB`` 12 and ``ECC_UNCORR`` 15 on port 0, and ``ECC_CORR`` 16
