@@ -271,11 +271,13 @@ whole, and `make ci` takes more than the requirements' half hour on two cores.
   that model the owned cycles do not close, so that target fails. The assertion `a_line_queue_room` checks the
   queue in every simulation.
 - At the top level, `top_ecc` and `top_ecc_load` inject ECC errors into the pool banks and the header store,
-  `top_ecc` one packet at a time with the hub otherwise idle and `top_ecc_load` under traffic on every port,
-  but never a double-bit error in an ITP's header store entry. Under traffic nearly every error is read by the
-  upstream egress. `top_ecc_tail` hits the codewords past the end of a DPP only with the hub otherwise idle.
-  `top_txecc` flips the Tx header buffers of port 2 and the upstream port, on resends only. Errors in the stored
-  ITP Correction are injected nowhere.
+  `top_ecc` one packet at a time with the hub otherwise idle and `top_ecc_load` under traffic on every port.
+  Under traffic nearly every error is read by the upstream egress. `top_ecc_tail` hits the codewords past the end
+  of a DPP only with the hub otherwise idle. `top_txecc` flips the Tx header buffers of port 2 and the upstream
+  port, on resends only. `top_itpecc` flips the stored Correction of one ITP copy on port 2 (Gen 2), on its resend
+  only, and never in the same read as an error in the header word. It also puts a double-bit error into every
+  header store entry while an ITP's copies wait, and the copies must arrive unharmed, because an ITP has no
+  header store entry (`doc/units/router_sched.rst`, Local headers), which `doc/interface.rst` does not state.
 - The read-error proofs of `lnh_tx_replay` (`tx_replay_ecc_decode` and `tx_replay_ecc_double` in `make formal`,
   and `make formal-tx_replay_ecc_single`) inject at most two flipped bits per word and read, and take every word
   and Correction as stored to be a code word, so the storage of the check bits is checked only in simulation
