@@ -261,10 +261,12 @@ task automatic cut_start();
   cycles(2000);
   cut_limit_pcs();
   cut_monitor_on = 1;
+  stall_monitor_start(lnh_tb_idle_us, lnh_tb_us_cycles);
 endtask
 
 task automatic cut_finish(string where);
   cut_monitor_on = 0;
+  stall_monitor_stop(where);
   if (cut_bad != 0) fail($sformatf("%s: %0d DPPs ended bad on clean links", where, cut_bad));
   if (sb.clean_aborts != 0) begin
     fail($sformatf("%s: the scoreboard counted %0d DPPs ended bad on clean links", where, sb.clean_aborts));

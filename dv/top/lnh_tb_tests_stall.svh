@@ -41,6 +41,13 @@ bit stall_command_in_hold[MaxPorts];
 int stall_idle_checked[MaxPorts];
 int stall_idle_held[MaxPorts];
 int stall_held[MaxPorts][4];
+int stall_crossed[MaxPorts];
+int stall_closest[MaxPorts];
+
+// the last words taken, printed with a failing LUP or LDN
+lnh_tx_sym_t stall_history_word[MaxPorts][$];
+int unsigned stall_history_offer[MaxPorts][$];
+int unsigned stall_history_take[MaxPorts][$];
 
 function automatic int stall_least();
   return stall_idle_us * stall_us_cycles + 1;
@@ -77,11 +84,22 @@ function automatic void stall_command_done(int p);
   // a command that shares its first word with the symbols before it had no idle time at all
   gap = stall_command_shared[p] ? 0 : int'(stall_command_offer[p] - stall_command_prev[p]);
   stall_idle_checked[p]++;
+  if (gap < stall_closest[p]) stall_closest[p] = gap;
   if (stall_command_in_hold[p]) stall_idle_held[p]++;
   if (gap < stall_least() || gap > stall_most()) begin
     fail($sformatf("port %0d offered %s at %0d, %0d cycles after the word taken at %0d, allowed %0d to %0d",
                          p, p == 0 ? "LUP" : "LDN", stall_command_offer[p], gap, stall_command_prev[p],
                          stall_least(), stall_most()));
+    foreach (stall_history_word[p][i]) begin
+      string text;
+      text = "";
+      for (int lane = 0; lane < int'(stall_history_word[p][i].count) && lane < LNH_LANES; lane++) begin
+        text = {text, $sformatf(" %s:%02h", stall_history_word[p][i].word.kind[lane].name(),
+                                stall_history_word[p][i].word.data[lane])};
+      end
+      $display("port %0d gen %0d offered %0d taken %0d:%s", p, ports[p].ltssm.gen2 ? 2 : 1,
+               stall_history_offer[p][i], stall_history_take[p][i], text);
+    end
   end
 endfunction
 
@@ -189,6 +207,18 @@ always @(negedge clk) begin
     end
 
     if (tx_sym[p].valid && tx_ready[p]) begin
+      if (stall_last_take[p] != 0 && int'(stall_offer_at[p] - stall_last_take[p]) < stall_least() &&
+          int'(lnh_tb_now - stall_last_take[p]) >= stall_least()) begin
+        stall_crossed[p]++;
+      end
+      stall_history_word[p].push_back(tx_sym[p]);
+      stall_history_offer[p].push_back(stall_offer_at[p]);
+      stall_history_take[p].push_back(lnh_tb_now);
+      if (stall_history_word[p].size() > 12) begin
+        void'(stall_history_word[p].pop_front());
+        void'(stall_history_offer[p].pop_front());
+        void'(stall_history_take[p].pop_front());
+      end
       for (int lane = 0; lane < int'(tx_sym[p].count) && lane < LNH_LANES; lane++) begin
         stall_parse_symbol(p, lane, tx_sym[p].word.kind[lane], tx_sym[p].word.data[lane]);
       end
@@ -203,6 +233,41 @@ always @(negedge clk) begin
     end
   end
 end
+
+// the same watch on every port under the traffic of another test
+function automatic void stall_monitor_start(int idle_us, int us_cycles);
+  stall_idle_us = idle_us;
+  stall_us_cycles = us_cycles;
+  for (int p = 0; p < NumPorts; p++) begin
+    stall_reset_port(p);
+    stall_idle_checked[p] = 0;
+    stall_crossed[p] = 0;
+    stall_closest[p] = 1 << 30;
+    stall_watch[p] = 1;
+  end
+endfunction
+
+function automatic void stall_monitor_stop(string where);
+  int checked;
+  int crossed;
+  int closest;
+  checked = 0;
+  crossed = 0;
+  closest = 1 << 30;
+  for (int p = 0; p < NumPorts; p++) begin
+    stall_watch[p] = 0;
+    checked += stall_idle_checked[p];
+    crossed += stall_crossed[p];
+    if (stall_closest[p] < closest) closest = stall_closest[p];
+  end
+  if (checked == 0) begin
+    $display("%s: no LUP or LDN timed from the word before it to its offer, %0d words offered before the earliest expiry and taken after it",
+             where, crossed);
+  end else begin
+    $display("%s: %0d LUP and LDN timed from the word before them to their offer, closest %0d cycles (%0d allowed), %0d words offered before the earliest expiry and taken after it",
+             where, checked, closest, stall_least(), crossed);
+  end
+endfunction
 
 function automatic void stall_set_hold(int p, bit on);
   stall_hold[p] = on;
