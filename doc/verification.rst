@@ -167,10 +167,10 @@ Scoreboard checks
   The first LUP or LDN after an entry to U0 or after a write of either register is not timed.
 * In U0 the hub must offer a word on ``tx_sym_o`` before the idle window of Timer and register checks has passed
   since the last word the PCS took, so an idle link gets its LUP or LDN in time. Once the hub offers a word that
-  the PCS does not take, this watch stops until a word is taken, and top_idle_stall checks the interval across
-  such stalls. An interval that starts within 1,024 cycles
-  of a write of ``US_CYCLES`` or ``IDLE_US`` is not watched either, because the specification does not say when a
-  written value takes effect. The watch runs on every port in every top-level test.
+  the PCS does not take, this watch stops until a word is taken, and top_idle_stall and the cut-through tests
+  (top_cut_stress, top_cut_replay, top_cut_idle) check the interval across such stalls. An interval that starts
+  within 1,024 cycles of a write of ``US_CYCLES`` or ``IDLE_US`` is not watched either, because the specification
+  does not say when a written value takes effect. The watch runs on every port in every top-level test.
 * In top_cut_replay and top_ingress_pause each partner checks the answer to its own LBAD. At most one header may
   start after the cycle in which the LBAD's last symbol is on ``rx_sym_i`` and before LRTY, because the framer may
   already hold one. LRTY must then follow within the window of Timer and register checks. After LRTY the partner
@@ -563,7 +563,12 @@ table in the design review document.
        Every speed pair of a phase must carry DPPs, and every pair that may cut through must have DPHs that
        left within 259 cycles of their header's arrival, before the whole DPP can have arrived. ``make
        test-long`` runs it with 100 DPs per stream and phase on another seed. ``IDLE_US`` stays at its reset
-       value of 10, so LUP and LDN meet the stalls (``+idle_us=`` sets another value).
+       value of 10, so LUP and LDN meet the stalls (``+idle_us=`` sets another value). From 2,000 cycles after
+       the reset the monitor of top_idle_stall watches every port. Each LUP and LDN must be offered
+       ``IDLE_US`` × ``US_CYCLES`` + 1 to (``IDLE_US`` + 1) × ``US_CYCLES`` + 4 cycles after the word before it
+       was taken, also when a stall held that word across the end of the interval, and after every word taken
+       another word must be offered within the upper limit. The test prints how many LUP and LDN were timed,
+       the closest of them, and how many words were offered before the earliest expiry and taken after it.
      - Cut-through from the writer's window and from the pool, rate rules at their limits
    * - top_cut_replay
      - Both builds. The streams and PCS models of top_cut_stress on mixed speeds (ports 0, 2, 5 and 6 at
@@ -938,6 +943,14 @@ figures of the timer, idle and cut-through tests are below.
 In top_type2_wait two fill headers led after the release in every round, and the six headers behind them left
 as 121211, 112112, 111212 and 111122 (by type) for ``TYPE2_WAIT`` 1 to 4, as the rule gives. In top_egress_down
 exactly one DPP was cut off at each link loss, and the full advertisement was back on every idle link.
+
+top_cut_stress at the reset value of ``IDLE_US`` (10) was run on seeds 37 to 59 (``+seed=``) on both builds, with
+the other plusargs of ``dv/top/rules.mk`` and the monitor at the offer described in the test plan, and all 46 runs
+passed. The partners timed no LUP or LDN closer than ``IDLE_US`` µs to the word before it. The monitor timed 245
+LUP and LDN on the small build and 1,605 on the large build, the closest offered 4,505 cycles after the word
+before it against 4,501 allowed. 8 (small) and 41 (large) words were offered before the earliest expiry and taken
+after it, the stimulus of review case A2, against 190 and 96 in single runs of top_cut_idle. Seeds 1 to 36 were
+run before the monitor existed, with the partners' check alone.
 
 ``make test-top_slow_egress`` measured the figures below on the small build in the same run. Each throughput runs
 from the first transfer of the test to the last good DPP of its stream. The OUT stream to the Gen 2 port runs at
