@@ -240,13 +240,15 @@ whole, and `make ci` takes more than the requirements' half hour on two cores.
   header's first start symbol that waits behind a link command held by `tx_ready_i`, and one that goes once the
   hold of 48 cycles is used up. No test provokes either on purpose.
 - An early LDN, 4 cycles after the previous symbol from the hub, was seen once in a run of `top_cut_stress` at
-  `IDLE_US` 10 and not again in seeds 1 to 36 on each build. Its mechanism, an expiry held across a word that
-  `tx_ready_i` holds, shows at `IDLE_US` 1, whose interval the 600-cycle stalls outlast, and is fixed (review
-  case A2). Whether the run at `IDLE_US` 10 had the same cause was not confirmed, because its binary is gone.
-  `top_cut_stress` and `top_cut_replay` run at the reset value of `IDLE_US` (10), `top_cut_idle` runs the stress
-  at `IDLE_US` 1, every top-level test checks both ends of the idle interval while no word is held back, and
-  `top_idle_stall` holds `tx_ready_i` low across the end of the interval with nothing, a header, a link command or
-  a DPP to send, on Gen 1 and Gen 2 links, and times every LUP and LDN.
+  `IDLE_US` 10. It was not seen again in seeds 1 to 36, nor in seeds 37 to 59 on each build, in which every LUP
+  and LDN was also timed when offered (1,850 timed, the closest 4,505 cycles after the word before it against
+  4,501 allowed, `doc/verification.rst`, Results). Its mechanism, an expiry held across a word that `tx_ready_i`
+  holds, shows at `IDLE_US` 1 and is fixed (review case A2), and 4 cycles is one take slot of the Gen 1 PCS
+  model, as in A2. Whether that run had the same cause was not confirmed, because it could not be repeated. At
+  `IDLE_US` 10 a word held across the expiry is rare (49 over the 46 runs of seeds 37 to 59), so the sweep is
+  weak evidence that no other cause exists. `top_cut_stress`, `top_cut_replay` and `top_cut_idle` time every LUP
+  and LDN when offered, and `top_idle_stall` holds `tx_ready_i` low across the end of the interval with nothing,
+  a header, a link command or a DPP to send, on Gen 1 and Gen 2 links.
 - The Gen 1 to Gen 1 DPH figure (35 to 39 cycles with the binaries of `make test-top_perf` at `+seed=2` to
   `+seed=9`, `doc/architecture.rst`, Latency with the hub idle) holds for the PCS pattern of `dv/top`, which
   sends single SKP symbols. Every SKP symbol between the DPH's last symbol and data byte 11 delays its start set,
