@@ -594,16 +594,28 @@ table in the design review document.
        port 1 and sets the interrupt, and the host gets its credit back. Traffic on every port follows.
      - ``ECC_CORR``, ``ECC_UNCORR``, ``HS_DROP``, the ``ECC_UNCORR`` interrupt
    * - top_txecc
-     - Both builds, every link at Gen 2. Headers are held in the Tx header buffer of port 2 (one TP and two DPs
-       from the host) and of the upstream port (a TP and a DP from each of devices 1 to 3), and their words are
-       flipped before the partner's LBAD makes the hub resend them (see ECC backdoor). Single-bit: every held
-       header reaches the partner intact and in the reference model's order, and ``ECC_CORR`` of the port counts
-       one per resend and no other port counts. Double-bit: no header start set leaves the port after the flip,
-       ``ECC_UNCORR`` of the port counts 1 and sets the interrupt, ``link_req_o`` shows RETRAIN until the LTSSM
-       model reports DOWN, the link returns through Polling, the held headers are the only ones missing, and
-       every credit comes back. Every other link stays in U0 without Recovery, and on the downstream port the
+     - Both builds. Resends, every link at Gen 2: headers are held in the Tx header buffer of port 2 (one TP and
+       two DPs from the host) and of the upstream port (a TP and a DP from each of devices 1 to 3), and their
+       words are flipped before the partner's LBAD makes the hub resend them (see ECC backdoor). Single-bit: every
+       held header reaches the partner intact and in the reference model's order, and ``ECC_CORR`` of the port
+       counts one per resend and no other port counts. Double-bit: no header start set leaves the port after the
+       flip, ``ECC_UNCORR`` of the port counts 1 and sets the interrupt, ``link_req_o`` shows RETRAIN until the
+       LTSSM model reports DOWN, the link returns through Polling, the held headers are the only ones missing,
+       and every credit comes back. Every other link stays in U0 without Recovery, and on the downstream port the
        other devices send DPs upstream throughout.
-     - Check bits of the Tx header buffer, ``ECC_CORR``, ``ECC_UNCORR`` and RETRAIN on an uncorrectable word
+
+       First transmissions, on port 2 and the upstream port at Gen 2 and then with both at Gen 1: the port's PCS
+       holds ``tx_ready_i`` low while N headers wait for it, and every word is flipped before ``tx_ready_i``
+       rises. N is 3 on port 2 (one TP and two DPs from the host) and 8 or 4 on the upstream port (a TP and a DP
+       from each of devices 1 to 4 at Gen 2, and from devices 1 and 2 at Gen 1). Single-bit: every held header
+       reaches the partner intact and in order, no partner sends LBAD, ``REPLAY`` stays at zero, and ``ECC_CORR``
+       of the port lies between N − 2 and N − 1 (N when no start set was offered during the hold), while no
+       other port counts. Fewer events than N − 2 fail the test as a lost flip. Double-bit: ``ECC_UNCORR`` of the
+       port counts 1 and sets the interrupt, RETRAIN is held until DOWN, no more than the two headers read
+       before the flip begin on the port or reach the partner, the link returns through Polling, and the
+       transfers that follow complete with every credit back.
+     - Check bits of the Tx header buffer on resends and first transmissions, ``ECC_CORR``, ``ECC_UNCORR`` and
+       RETRAIN on an uncorrectable word
    * - top_ecc_load
      - Both builds. DPs of 1 to 1,024 bytes both ways and TPs both ways on every downstream port, with the ITP
        stream, eight rounds per port (``+count=``). Every 150 to 550 cycles one to three pool words and one header
@@ -806,6 +818,16 @@ flip causes no event. Under the rule for the Tx header buffer in ``doc/interface
 uncorrectable word takes the link down and discards the whole replay buffer, so the scoreboard drops the held
 headers from its expectations before the partner is let go and first checks that nothing else waits for the
 port (for any port, when it is the upstream one).
+
+For a first transmission the PCS model of the port holds ``tx_ready_i`` low, and the headers for the port are
+sent only once every one has been acknowledged at its ingress and 500 further cycles have passed, so each is
+written into the buffer with a credit of the partner. The partner's four credits per class bound N to 8 at Gen 2
+and 4 at Gen 1, and the host's three receive buffers at the hub bound it to 3 on port 2. While ``tx_ready_i`` is
+low the framer keeps the first header in its holding register and the replay unit the second in its output
+register (``doc/units/tx_replay.rst``), so at least N − 2 flipped words are read for the first time after the
+flip. ``doc/interface.rst`` does not say how far the port reads ahead, so the test accepts any count from N − 2
+up to N − 1, or N when no start set was offered during the hold, and a double-bit round lets the headers read
+before the flip go out until the link falls.
 
 top_ecc_load and top_ecc_tail use the same tasks and the RAM word layout of ``doc/units/buf.rst`` (Header store),
 in which codeword w occupies bits 72·w to 72·w+71 with its data in the low 64 bits. A bit is flipped at 72·w+2,
@@ -2266,9 +2288,12 @@ Not covered
   hit only codewords that hold bytes of a DPP, so an error past the end of a DPP, which must not count, is tested
   in ``make test-buf_directed`` and at the top level only with the hub otherwise idle (top_ecc_tail).
 * top_txecc flips the Tx header buffer of port 2 and of the upstream port only, always at bit 2 or bits 2 and 4
-  of every word, with Gen 2 links, and only for resends. A pool event and a Tx header buffer event of one port in
-  the same cycle, an error on a first transmission, and errors in the stored ITP Correction are not tested at the
-  top level, and the unit testbench injects none into the Correction either.
+  of every word. Resends are tested with Gen 2 links, first transmissions at Gen 2 and Gen 1. On a first
+  transmission ``ECC_CORR`` is checked against a range and not per header, because the interface does not say
+  how many headers a port reads ahead of the framer, and the headers whose words are read are those held behind
+  a stalled ``tx_ready_i``, never behind a missing credit (a header without a credit is not written). A pool
+  event and a Tx header buffer event of one port in the same cycle and errors in the stored ITP Correction are
+  not tested at the top level, and the unit testbench injects none into the Correction either.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.
 * An ITP whose port leaves U0 or loses its configuration while its copy waits (a withdrawn copy), and a copy
