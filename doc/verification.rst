@@ -1019,8 +1019,11 @@ ITP counts of top_goodput are cumulative over the test.
        each double-bit round, every other port 0. RETRAIN 13 cycles after the partner's LBAD was let go, DOWN in
        the cycle the LTSSM model saw it. Measured on the RTL before the assertion on that RETRAIN request was
        added to ``lnh_port``, which has not been run at the top level. Seeds 2 to 5 (``+seed=``) were also run
-       once on both builds and passed.
-     - the same
+       once on both builds and passed. First transmissions, on the present RTL: ``ECC_CORR`` 1 on port 2 (3
+       held) at Gen 2 and Gen 1, 6 on port 0 (8 held) at Gen 2 and 2 (4 held) at Gen 1, so N − 2 in every
+       round. In each double-bit round one held header began before DOWN and RETRAIN came 10 to 16 cycles
+       after ``tx_ready_i`` rose.
+     - the same, before the first transmission rounds were added
    * - top_ecc_load, seed 1
      - 49 single-bit and 46 double-bit flips (16 in the header store), no header lost. 12 DPPs ended with
        DPPABORT, all toward the host, with ``TX_EDB`` 12 and ``ECC_UNCORR`` 15 on port 0, and ``ECC_CORR`` 16
