@@ -1022,8 +1022,8 @@ ITP counts of top_goodput are cumulative over the test.
        once on both builds and passed. First transmissions, on the present RTL: ``ECC_CORR`` 1 on port 2 (3
        held) at Gen 2 and Gen 1, 6 on port 0 (8 held) at Gen 2 and 2 (4 held) at Gen 1, so N − 2 in every
        round. In each double-bit round one held header began before DOWN and RETRAIN came 10 to 16 cycles
-       after ``tx_ready_i`` rose.
-     - the same for the resend rounds. The first transmission rounds have not been run on the large build.
+       after ``tx_ready_i`` rose. The run took 25 s on the small build and 62 s on the large one.
+     - the same
    * - top_ecc_load, seed 1
      - 49 single-bit and 46 double-bit flips (16 in the header store), no header lost. 12 DPPs ended with
        DPPABORT, all toward the host, with ``TX_EDB`` 12 and ``ECC_UNCORR`` 15 on port 0, and ``ECC_CORR`` 16
