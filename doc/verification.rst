@@ -599,16 +599,28 @@ table in the design review document.
        port 1 and sets the interrupt, and the host gets its credit back. Traffic on every port follows.
      - ``ECC_CORR``, ``ECC_UNCORR``, ``HS_DROP``, the ``ECC_UNCORR`` interrupt
    * - top_txecc
-     - Both builds, every link at Gen 2. Headers are held in the Tx header buffer of port 2 (one TP and two DPs
-       from the host) and of the upstream port (a TP and a DP from each of devices 1 to 3), and their words are
-       flipped before the partner's LBAD makes the hub resend them (see ECC backdoor). Single-bit: every held
-       header reaches the partner intact and in the reference model's order, and ``ECC_CORR`` of the port counts
-       one per resend and no other port counts. Double-bit: no header start set leaves the port after the flip,
-       ``ECC_UNCORR`` of the port counts 1 and sets the interrupt, ``link_req_o`` shows RETRAIN until the LTSSM
-       model reports DOWN, the link returns through Polling, the held headers are the only ones missing, and
-       every credit comes back. Every other link stays in U0 without Recovery, and on the downstream port the
+     - Both builds. Resends, every link at Gen 2: headers are held in the Tx header buffer of port 2 (one TP and
+       two DPs from the host) and of the upstream port (a TP and a DP from each of devices 1 to 3), and their
+       words are flipped before the partner's LBAD makes the hub resend them (see ECC backdoor). Single-bit: every
+       held header reaches the partner intact and in the reference model's order, and ``ECC_CORR`` of the port
+       counts one per resend and no other port counts. Double-bit: no header start set leaves the port after the
+       flip, ``ECC_UNCORR`` of the port counts 1 and sets the interrupt, ``link_req_o`` shows RETRAIN until the
+       LTSSM model reports DOWN, the link returns through Polling, the held headers are the only ones missing,
+       and every credit comes back. Every other link stays in U0 without Recovery, and on the downstream port the
        other devices send DPs upstream throughout.
-     - Check bits of the Tx header buffer, ``ECC_CORR``, ``ECC_UNCORR`` and RETRAIN on an uncorrectable word
+
+       First transmissions, on port 2 and the upstream port at Gen 2 and then with both at Gen 1: the port's PCS
+       holds ``tx_ready_i`` low while N headers wait for it, and every word is flipped before ``tx_ready_i``
+       rises. N is 3 on port 2 (one TP and two DPs from the host) and 8 or 4 on the upstream port (a TP and a DP
+       from each of devices 1 to 4 at Gen 2, and from devices 1 and 2 at Gen 1). Single-bit: every held header
+       reaches the partner intact and in order, no partner sends LBAD, ``REPLAY`` stays at zero, and ``ECC_CORR``
+       of the port lies between N − 2 and N − 1 (N when no start set was offered during the hold), while no
+       other port counts. Fewer events than N − 2 fail the test as a lost flip. Double-bit: ``ECC_UNCORR`` of the
+       port counts 1 and sets the interrupt, RETRAIN is held until DOWN, no more than the two headers read
+       before the flip begin on the port or reach the partner, the link returns through Polling, and the
+       transfers that follow complete with every credit back.
+     - Check bits of the Tx header buffer on resends and first transmissions, ``ECC_CORR``, ``ECC_UNCORR`` and
+       RETRAIN on an uncorrectable word
    * - top_itpecc
      - Both builds, every link at Gen 2. The partner of port 2 rejects the copy of one ITP and is paused, so the
        copy waits in the Tx header buffer with its Correction written back, and the stored Correction is flipped
@@ -625,7 +637,8 @@ table in the design review document.
        error. ITP copies are made from the ITP that ``lnh_itp`` holds and read nothing from the header store,
        so every eligible port must get its copy with a Correction in the window, and ``HS_DROP``, ``ECC_CORR``
        and ``ECC_UNCORR`` stay at zero with no interrupt.
-     - Check bits of the stored ITP Correction, a double-bit error in the header store entry of an ITP
+     - Check bits of the stored ITP Correction, double-bit errors in the header store while the copies of an ITP
+       wait
    * - top_ecc_load
      - Both builds. DPs of 1 to 1,024 bytes both ways and TPs both ways on every downstream port, with the ITP
        stream, eight rounds per port (``+count=``). Every 150 to 550 cycles one to three pool words and one header
@@ -828,6 +841,16 @@ flip causes no event. Under the rule for the Tx header buffer in ``doc/interface
 uncorrectable word takes the link down and discards the whole replay buffer, so the scoreboard drops the held
 headers from its expectations before the partner is let go and first checks that nothing else waits for the
 port (for any port, when it is the upstream one).
+
+For a first transmission the PCS model of the port holds ``tx_ready_i`` low, and the headers for the port are
+sent only once every one has been acknowledged at its ingress and 500 further cycles have passed, so each is
+written into the buffer with a credit of the partner. The partner's four credits per class bound N to 8 at Gen 2
+and 4 at Gen 1, and the host's three receive buffers at the hub bound it to 3 on port 2. While ``tx_ready_i`` is
+low the framer keeps the first header in its holding register and the replay unit the second in its output
+register (``doc/units/tx_replay.rst``), so at least N − 2 flipped words are read for the first time after the
+flip. ``doc/interface.rst`` does not say how far the port reads ahead, so the test accepts any count from N − 2
+up to N − 1, or N when no start set was offered during the hold, and a double-bit round lets the headers read
+before the flip go out until the link falls.
 
 top_itpecc reaches the stored Correction of port p as ``u_hub.g_port[p].u_port.u_tx_replay.corr_q``, a flop
 array of eight codewords of 19 bits (13 data and 6 check bits). It is written by hierarchical reference from the
@@ -1046,7 +1069,10 @@ ITP counts of top_goodput are cumulative over the test.
        each double-bit round, every other port 0. RETRAIN 13 cycles after the partner's LBAD was let go, DOWN in
        the cycle the LTSSM model saw it. Measured on the RTL before the assertion on that RETRAIN request was
        added to ``lnh_port``, which has not been run at the top level. Seeds 2 to 5 (``+seed=``) were also run
-       once on both builds and passed.
+       once on both builds and passed. First transmissions, on the present RTL: ``ECC_CORR`` 1 on port 2 (3
+       held) at Gen 2 and Gen 1, 6 on port 0 (8 held) at Gen 2 and 2 (4 held) at Gen 1, so N − 2 in every
+       round. In each double-bit round one held header began before DOWN and RETRAIN came 10 to 16 cycles
+       after ``tx_ready_i`` rose. The run took 25 s on the small build and 62 s on the large one.
      - the same
    * - top_itpecc
      - Correction entry 2 of port 2 hit by the single-bit error, ``ECC_CORR`` 1 on port 2. Entry 3 hit by the
@@ -2420,17 +2446,19 @@ Not covered
 * At the top level, top_ecc and top_ecc_load inject errors into the pool banks and the header store. Which port
   counts ``ECC_CORR`` for a corrected word is not checked, only that one does (top_ecc) or that no more are
   counted than words were hit (top_ecc_load). Under traffic (top_ecc_load) a double-bit error lands in the header
-  store only on TP and DP headers, not on ITPs (top_itpecc hits the entry of one ITP with the hub otherwise
-  idle), and the lower bounds of ``ECC_UNCORR`` count a lost header and a
+  store only on TP and DP headers, and an ITP has no header store entry (top_itpecc), and the lower bounds of ``ECC_UNCORR`` count a lost header and a
   DPPABORT of one port apart, not added up. Nearly every error that top_ecc_load finds is read by the upstream
   egress, so a DPPABORT or a lost header at a downstream egress under traffic is rare. top_ecc and top_ecc_load
   hit only codewords that hold bytes of a DPP, so an error past the end of a DPP, which must not count, is tested
   in ``make test-buf_directed`` and at the top level only with the hub otherwise idle (top_ecc_tail).
 * top_txecc flips the Tx header buffer of port 2 and of the upstream port only, always at bit 2 or bits 2 and 4
-  of every word, with Gen 2 links, and only for resends. A pool event and a Tx header buffer event of one port in
-  the same cycle and an error on a first transmission are not tested at the top level. top_itpecc flips the
-  stored Correction of one ITP copy on port 2 only, on a Gen 2 link and for its resend, and an error in the word
-  and the Correction of one read together is not tested. The unit testbench injects no error into the
+  of every word. Resends are tested with Gen 2 links, first transmissions at Gen 2 and Gen 1. On a first
+  transmission ``ECC_CORR`` is checked against a range and not per header, because the interface does not say
+  how many headers a port reads ahead of the framer, and the headers whose words are read are those held behind
+  a stalled ``tx_ready_i``, never behind a missing credit (a header without a credit is not written). A pool
+  event and a Tx header buffer event of one port in the same cycle are not tested at the top level. top_itpecc
+  flips the stored Correction of one ITP copy on port 2 only, on a Gen 2 link and for its resend, and an error in
+  the word and the Correction of one read together is not tested. The unit testbench injects no error into the
   Correction.
 * CREDIT_HP_TIMER runs at ``US_CYCLES`` 45 in ``make test`` and at 450 only in ``make test-long``, and only for
   Type 1 on a Gen 2 link.
