@@ -276,7 +276,9 @@ whole, and `make ci` takes more than the requirements' half hour on two cores.
   `top_ecc` one packet at a time with the hub otherwise idle and `top_ecc_load` under traffic on every port.
   Under traffic nearly every error is read by the upstream egress. `top_ecc_tail` hits the codewords past the end
   of a DPP only with the hub otherwise idle. `top_txecc` flips the Tx header buffers of port 2 and the upstream
-  port, on resends only. `top_itpecc` flips the stored Correction of one ITP copy on port 2 (Gen 2), on its resend
+  port, on resends at Gen 2 and on first transmissions at Gen 2 and Gen 1. On a first transmission `ECC_CORR` is
+  checked only as a range, because `doc/interface.rst` does not say how many headers a port reads ahead of the
+  framer. `top_itpecc` flips the stored Correction of one ITP copy on port 2 (Gen 2), on its resend
   only, and never in the same read as an error in the header word. It also puts a double-bit error into every
   header store entry while an ITP's copies wait, and the copies must arrive unharmed, because an ITP has no
   header store entry (`doc/units/router_sched.rst`, Local headers), which `doc/interface.rst` does not state.
