@@ -666,6 +666,17 @@ These cases were found by a Rumur model, a SymbiYosys proof or a run of ``make g
        states. The transmit checker and the pipeline model check that rule.
      - ``make formal`` (``p_resend_dl`` of ``tx_replay_*``), ``tx_replay_sva``, ``make model`` (the DL check of
        ``lnh_replay_pipe_gen1`` and ``lnh_replay_pipe_gen2``)
+   * - M2
+     - The bounded job ``buf_writer_small_owner`` of the pool writer's line queue failed in step 62. Three accepted
+       streams filled the queue while their lines waited for bank 0, where line 0 of every slot lies, and the
+       empty beat of a rejected DPH then waited one cycle, because the writer stepped any stream only with room in
+       the queue, although a rejected stream queues nothing.
+     - low
+     - A rejected stream is stepped whatever the room in the queue. The assertion ``a_line_queue_room`` applies to
+       accepted streams. That an accepted stream never waits is not proved, and the staging FIFO takes the beats
+       while it would.
+     - ``make formal-buf_writer`` (``buf_writer_small_owner``, undecided after step 62 on the present RTL),
+       ``a_line_queue_room`` and ``a_stage_no_overflow`` in every simulation
    * - G1
      - The flat netlist of the small hub, started from X in ``make gls-xcheck``, failed in cycle 704. The controller's
        pool writer keeps the line it assembles in a register without reset and wrote bytes 16 to 31 of the line

@@ -790,10 +790,10 @@ in random Verilator runs of the small build's harness (owner grants, 5,000,000 c
 outside the project.
 
 No proof closes, so no job is in ``FORMAL_JOBS``. ``make formal-buf_writer`` runs all seven tasks and fails while
-any of them does not pass. The five jobs that are false, in a bounded run or in simulation, are listed in
-``formal/known_failing.txt`` and are reported as known failures. The results below are those of single runs of
-the tasks outside the make rules, two at a time, at a load average near 16 on eight cores, so each run had about
-half a core.
+any of them does not pass. The five jobs that are false in simulation of the harness or undecided (``small_owner``)
+are listed in ``formal/known_failing.txt`` and are reported as known failures. The results below are those of single
+runs of the tasks outside the make rules, two at a time, at a load average near 16 on eight cores, so each run had
+about half a core.
 
 .. list-table::
    :header-rows: 1
@@ -802,7 +802,8 @@ half a core.
    * - Task
      - Result
    * - ``small_owner``
-     - false. ``abc bmc3`` finds ``p_line_queue_room`` violated in step 62, in 358 s of wall time (288 s of
+     - undecided on the present RTL (see below). Before the writer stepped rejected streams without room, false:
+       ``abc bmc3`` found ``p_line_queue_room`` violated in step 62, in 358 s of wall time (288 s of
        process time). ``abc pdr`` had not decided after 900 s with a status per property (frame 31) nor after
        600 s with the properties joined into one output (``abc orpos; pdr``, frame 21). The task now runs
        ``abc bmc3`` to depth 64 with a limit of 600 s.
@@ -828,10 +829,13 @@ behind it, and a 36-byte stream queues two lines behind that. The 2-byte line ta
 0, so the first line of the 36-byte stream waits a whole period of 12 cycles more. Two accepted DPHs whose DPPs
 never started add an empty closing entry each, five cycles apart, and the queue is full with three streams open.
 The empty beat of a fourth DPH, which was rejected, reaches the assembler in cycle 61, the cycle in which the queue
-is full and its head is granted. The assembler waits one cycle, because it steps a rejected stream only when the line queue has room, although a
-rejected stream queues nothing. The same inputs, replayed in Verilator outside the project, make the writer's
-own assertion ``a_line_queue_room`` fail in cycle 61. The run stops at the first failure, so whether
-``p_stage_room`` can fail as well is not known.
+is full and its head is granted. The assembler waited one cycle, because it stepped a rejected stream only when
+the line queue had room, although a rejected stream queues nothing. The same inputs, replayed in Verilator
+outside the project, made the writer's own assertion ``a_line_queue_room`` fail in cycle 61. The writer now steps
+a rejected stream whatever the room in the queue, and ``a_line_queue_room`` and ``p_line_queue_room`` ask for room
+only while the stream is accepted. On that RTL ``make build/formal/buf_writer_small_owner.line`` checked every
+step up to 62 without a failure in 553 s and then reached its limit of 600 s before depth 64, at a load average
+near 15, so the task is undecided and stays listed.
 
 The wait bound alone does not keep the queue within its size. A Verilator run of the harness with one
 1,024-byte DPP at a beat per cycle and every line granted only when its wait bound runs out holds back the

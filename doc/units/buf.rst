@@ -139,7 +139,7 @@ after reset. A bind with ``has_dpp`` set enters the bind queue, and the first be
 bind at the head. The pairing is one-to-one in order, and the tags of beat and bind are compared by an assertion.
 The assembler packs beats of four bytes into a 32-byte line and queues the line when it is full or when the stream
 ends. Every write is a whole line, so no write mask is needed. A stream whose bind was rejected is read from the
-staging FIFO and dropped.
+staging FIFO and dropped. It queues no line, so it never waits for room in the line queue.
 
 The writer reports the bytes it has taken into the open stream in every cycle, and the slot state shows them as the
 slot's length. A line is counted in the slot state as it is written to its bank. The final line of a stream closes
@@ -225,8 +225,12 @@ A requester's owned cycles on consecutive banks are K cycles apart, and consecut
 consecutive banks. A writer that receives a word in every cycle completes a line every eight cycles, and K is at
 most eight, so each line is granted within 2·NE-1 cycles of its completion and no wait adds to the next one. The
 line queue therefore holds at most ⌈(2·NE+1)/8⌉ full lines, plus a short final line and an empty closing entry,
-which gives the four and five entries above. An assertion checks that the assembler never waits for the queue.
-This is not proved, and the wait bound alone does not give it (``doc/formal.rst``, Pool writer line queue).
+which gives the four and five entries above. Line 0 of every slot lies in bank 0, however, so short DPPs in a row
+all write bank 0, which this argument does not cover. Only the three receive buffers of a port, and with them at
+most three open streams per writer, bound that case. An assertion checks that the assembler never waits for the
+queue with an accepted stream, and the eight beats of the staging FIFO take the beats that arrive while it would.
+Neither bound is proved, and the wait bound alone does not give them (``doc/formal.rst``, Pool writer line
+queue).
 
 The reader's buffer covers one bank wait and eight cycles of return pipeline against the Gen 2 egress, which
 takes a line in about twelve cycles, which gives 1 + ⌈(2·NE-1+8)/11⌉ lines. A line the reader had no room for

@@ -124,7 +124,7 @@ and passed with the results of Sign-off status. It was timed with GNU time aroun
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants`. |
 | `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table and RTL in 44 minutes at `-j2` on two shared cores. |
 | `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
-| `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay`, the pool's bank arbiter and the pool's slot state (`lnh_buf_slots`), failing on any undecided or timed-out proof. Its jobs also run in `make ci`. `make formal-buf_slots_large` proves the slot state at the large build, and `make formal-buf_writer` runs the undecided proofs of the pool writer's line queue (see Known issues), and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
+| `make formal` | The SymbiYosys proofs of `lnh_rx_ack`, `lnh_tx_replay`, the pool's bank arbiter and the pool's slot state (`lnh_buf_slots`), failing on any undecided or timed-out proof. Its jobs also run in `make ci`. `make formal-buf_slots_large` proves the slot state at the large build, `make formal-buf_writer` runs the undecided and failing jobs of the pool writer's line queue (see Known issues), and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
 | `make model` | The Rumur models of the link protocol, the replay pipeline and the power management handshake, each limited to 300 s of wall time. |
 | `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name` | Synthesis and timing of a hub or a unit at both corners. `UNIT=lnh_port` takes `PORT_CONFIG=upstream` (the default) or `downstream`. |
 | `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design, for a hub or a unit, with `PORT_CONFIG` as for `synth-unit`. |
@@ -268,10 +268,16 @@ whole, and `make ci` takes more than the requirements' half hour on two cores.
   and writer timing), neither proved. The assertions `a_ahead_unwritten` and `a_read_written` check the request
   rule in every simulation.
 - The pool writer's line queue (four lines, five in the large build) is sized by an argument in `doc/units/buf.rst`
-  (Bank arbitration) that rests on the owned cycles of consecutive banks. The wait bound that `make formal` proves
-  is not enough on its own (`doc/formal.rst`, Pool writer line queue), and the jobs of `make formal-buf_writer`
-  that model the owned cycles do not close, so that target fails. The assertion `a_line_queue_room` checks the
-  queue in every simulation.
+  (Bank arbitration) that does not cover short DPPs in a row, whose first lines all lie in bank 0, and only the
+  three receive buffers of a port bound that case. None of the jobs of `make formal-buf_writer` closes, so that
+  target fails. A bounded job found the assembler waiting one cycle for a full queue with a rejected stream in
+  the small build, which the writer no longer does, and on the present RTL the same job passed every step up to
+  62 before its time limit. In random simulation of the writer harness, outside the project, the large build's
+  assembler was held back and its staging FIFO overflowed when a freed slot was bound again within 4 to 7 cycles
+  of its close, and not at 12 or 24 cycles. The specification gives no lower bound for that loop (the close, the
+  credit, the partner's next DPH and its bind), so whether the hub can reach the case is not known. The
+  assertions `a_line_queue_room` and `a_stage_no_overflow` check the queue and the staging FIFO in every
+  simulation (`doc/formal.rst`, Pool writer line queue).
 - At the top level, `top_ecc` and `top_ecc_load` inject ECC errors into the pool banks and the header store,
   `top_ecc` one packet at a time with the hub otherwise idle and `top_ecc_load` under traffic on every port.
   Under traffic nearly every error is read by the upstream egress. `top_ecc_tail` hits the codewords past the end
