@@ -959,8 +959,7 @@ top_goodput gives a goodput ratio of 0.854 against its target of 0.80 on its red
 after the first beat, 0.847 before the start hold, 0.851 before the window with the same seed). top_stream's gen
 1 phase ended DPPs with DPPABORT while its PCS models exceeded the SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
 builds (240 DPPs small, 420 large), and top_cut_replay and top_ack_idle pass on both in ``make ci``. Neither is in
-``dv/known_failing.txt``. Of the other top-level tests, top_cut_lines, top_wire_rate and top_random were run on
-this revision and pass. On the RTL before the last writer fix the goodput run of ``make test-long`` found bytes
+``dv/known_failing.txt``. Every other top-level test passes in ``make ci`` on the present RTL. On the RTL before the last writer fix the goodput run of ``make test-long`` found bytes
 992 to 995 of a 1,024-byte DPP changed under a good CRC-32 eight times (review case W7). The lost-header phase of
 top_errors sends Type 2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP
 holds it. top_type2_wait runs on the large build and the others on the small build, top_random on both. The
@@ -1067,9 +1066,9 @@ ITP counts of top_goodput are cumulative over the test.
    * - top_txecc
      - ``ECC_CORR`` 3 on port 2 and 6 on port 0 for the single-bit rounds, ``ECC_UNCORR`` 1 on the hit port for
        each double-bit round, every other port 0. RETRAIN 13 cycles after the partner's LBAD was let go, DOWN in
-       the cycle the LTSSM model saw it. Measured on the RTL before the assertion on that RETRAIN request was
-       added to ``lnh_port``, which has not been run at the top level. Seeds 2 to 5 (``+seed=``) were also run
-       once on both builds and passed. First transmissions, on the present RTL: ``ECC_CORR`` 1 on port 2 (3
+       the cycle the LTSSM model saw it. Measured on the RTL before the assertion ``a_ecc_retrain`` on that
+       RETRAIN request was added to ``lnh_port``, which has since held in the top_txecc runs of ``make ci``. Seeds
+       2 to 5 (``+seed=``) were also run once on both builds and passed. First transmissions, on the present RTL: ``ECC_CORR`` 1 on port 2 (3
        held) at Gen 2 and Gen 1, 6 on port 0 (8 held) at Gen 2 and 2 (4 held) at Gen 1, so N − 2 in every
        round. In each double-bit round one held header began before DOWN and RETRAIN came 10 to 16 cycles
        after ``tx_ready_i`` rose. The run took 25 s on the small build and 62 s on the large one.
@@ -1250,6 +1249,40 @@ Entries count moves from U0 to U1 and to U2, and moves from U1 to U2 are counted
        once and U2 7 times. 12 replies of the host were sent again after an ERDY.
      - Clean 1.497 GB/s, with power transitions and errors 0.735 GB/s (0.491 of clean). Port 0 entered U2
        twice and never U1. 8 replies of the host were sent again after an ERDY.
+
+Common cells
+============
+
+The cells of ``rtl/common`` have testbenches of their own in ``dv/common``, each checked against a model in the
+testbench on random traffic from a fixed seed, and run as tests of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Tests
+     - Checks
+   * - ``common_fifo_d1``, ``common_fifo_d3``, ``common_fifo_d4``, ``common_skid``
+     - ``lnh_fifo`` at depths 1, 3 and 4 and ``lnh_skid``: valid, ready, count and data against a queue model in
+       every cycle, nothing valid or ready in reset
+   * - ``common_rr_arb_n1``, ``common_rr_arb_n5``, ``common_rr_arb_n8``
+     - ``lnh_rr_arb`` with 1, 5 and 8 requesters: no grant without a request, the granted index against a
+       round-robin model, and no requester passed over more often than the others
+   * - ``common_ram_1p``, ``common_ram_1r1w``, ``common_fakeram_1p``, ``common_fakeram_1r1w_64``,
+       ``common_fakeram_1r1w_200``, ``common_fakeram_1r1w_32``
+     - the RAM wrappers as behavioural arrays and tiled from ``fakeram7_256x32`` models: read data against a
+       model, and the backdoor tasks ``fill_random`` and ``flip_bit``
+   * - ``common_secded``
+     - the (72,64) code: data carried in the code word, every single-bit error corrected and every double-bit
+       error flagged. The wider codes of the Tx header buffer are tested through ``lnh_tx_replay``
+       (``make test-tx_replay_ecc``, ``tx_replay_ecc_sva`` and the decoder job ``tx_replay_ecc_decode``)
+   * - ``common_rst_sync``
+     - ``lnh_rst_sync``: the output falls at once with the reset and rises two clock edges after it is released
+   * - ``common_tick_timer``
+     - ``lnh_tick_timer``: running and expiry against a model, with stops and restarts, up to the largest limit
+   * - ``common_crc``
+     - the CRC-32, CRC-16, CRC-5 and link command functions of ``lnh_pkg`` against bit-serial models, and the
+       residuals
 
 Gate-level simulation
 =====================

@@ -143,7 +143,7 @@ Tests
 Results
 -------
 
-Measured with the targets above. All three pass on this revision. The small build's figures are from
+Measured with the targets above. All three pass in ``make ci`` on the present RTL. The small build's figures are from
 ``buf_random`` and the large build's from ``buf_random_large``.
 
 .. list-table::

@@ -288,7 +288,7 @@ Results
    :header-rows: 1
 
    * - Make target
-     - Result on this revision
+     - Result on the present RTL (``make ci``)
    * - ``make test-rx_ack_directed``
      - pass
    * - ``make test-rx_ack_random``
