@@ -1267,7 +1267,7 @@ testbench on random traffic from a fixed seed, and run as tests of ``make test``
        every cycle, nothing valid or ready in reset
    * - ``common_rr_arb_n1``, ``common_rr_arb_n5``, ``common_rr_arb_n8``
      - ``lnh_rr_arb`` with 1, 5 and 8 requesters: no grant without a request, the granted index against a
-       round-robin model, and no requester passed over more often than the others
+       round-robin model, and no waiting requester passed over more than N - 1 times
    * - ``common_ram_1p``, ``common_ram_1r1w``, ``common_fakeram_1p``, ``common_fakeram_1r1w_64``,
        ``common_fakeram_1r1w_200``, ``common_fakeram_1r1w_32``
      - the RAM wrappers as behavioural arrays and tiled from ``fakeram7_256x32`` models: read data against a
