@@ -82,9 +82,9 @@ nothing else differs between them. The C register header is `sw/include/lnh_regs
 
 ### Not in this release
 
-- Parts of the requirements left to a later release: a Gen 2x2 upstream port with credits A to G, the port LTSSM and PCS behind
-  PIPE, hardware link-delay measurement through PTM, and per-port bit-error-rate estimation that retunes links
-  during operation. The PCS and LTSSM exist only as testbench models in `dv/top`.
+- Parts of the requirements left to a later release: a Gen 2x2 upstream port with credits A to G, the port LTSSM and
+  PCS behind PIPE, hardware link-delay measurement through PTM, and per-port bit-error-rate estimation that retunes
+  links during operation. The PCS and LTSSM exist only as testbench models in `dv/top`.
 - Decoding of LMP payloads and of the hub's own endpoint-0 traffic. Both reach the controller as raw
   doublewords, because the reference digest does not lay their fields out.
 - Check bits on the Rx header buffers, the pipeline registers and the control state (pointers, descriptors,
@@ -97,8 +97,9 @@ nothing else differs between them. The C register header is `sw/include/lnh_regs
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, Icarus Verilog 13, GNU make, gcc and python3. The
 testbench builds use ccache when it is installed. Rumur (Debian package `rumur`) is needed for `make model`,
-SymbiYosys with yosys-abc and bitwuzla for `make formal` and `make ci`, SymbiYosys and eqy for the mutant proofs of `dv/mutants/equivalent.txt`, and the
-OpenROAD flow with the ASAP7 platform in `$FLOW_HOME` for `make synth`, `make pnr` and `make gls`.
+SymbiYosys with yosys-abc, yosys-smtbmc, yices and bitwuzla for `make formal` and `make ci`, SymbiYosys and eqy for
+the mutant proofs of `dv/mutants/equivalent.txt`, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME` for
+`make synth`, `make pnr` and `make gls`.
 
 The test command is `make ci`, which runs `lint`, `test`, `elab`, the jobs of `make formal` and `mutants` in one
 job pool, then merges the coverage data of the test runs as `make coverage` does, and fails on any failure of
@@ -297,8 +298,9 @@ whole, and `make ci` takes more than the requirements' half hour on two cores.
   unit, a rule that the unit pages do not state.
 - A slow egress can hold both Type 2 buffers of the upstream port and so slow OUT traffic to the other ports to
   its own drain rate (review case R4).
-- In `top_goodput` each ITP lengthens the loaded measurement window far more than its time on the wire. The likely cause, not yet measured, is that the scheduler takes a local header only with
-  nothing outstanding at its egress, so every ITP copy first drains the egress prefetch on each downstream port.
+- In `top_goodput` each ITP lengthens the loaded measurement window far more than its time on the wire. The likely
+  cause, not yet measured, is that the scheduler takes a local header only with nothing outstanding at its egress,
+  so every ITP copy first drains the egress prefetch on each downstream port.
 - The Correction of an ITP copy is right only while its residence stays below 2^24 time units (37 ms at the
   reset value of `ITP_UNIT`), because the time counter wraps.
 - `lnh_rx_ack` gates `ack_valid_o` and `crd_valid_o` with `u0_entry_i` instead of driving them straight from
@@ -327,17 +329,17 @@ whole, and `make ci` takes more than the requirements' half hour on two cores.
 - Mutant row M084, the reset value of a slot's length in `lnh_buf_slots`, survives its test and is waived in
   `dv/mutants/waived.txt`. The slot state shows that value only for a slot that has been neither bound nor closed
   since reset. Its unit proof passes, but that no reader asks for the status of such a slot holds only across the
-  whole hub and is not proved. Seventeen other survivors are proved equivalent (`make mutant-proofs`), some of
-  them only under a rule of a neighbouring unit that a second job proves (M039, M059) or with an output
-  compared only where the unit's page defines it (M001, M013, M061), as `doc/verification.rst` (Mutants) states row by row. Rows
-  M107 and M108 (the entry gate and the configuration gating in `lnh_port`) are killed only by top-level tests,
-  so they share a top-level testbench of their own, built from the schemata at `-O0`. Row M128 is killed by an
+  whole hub and is not proved. Seventeen other survivors are proved equivalent (`make mutant-proofs`), some of them
+  only under a rule of a neighbouring unit that a second job proves (M039, M059) or with an output compared only
+  where the unit's page defines it (M001, M013, M061), as `doc/verification.rst` (Mutants) states row by row. Rows
+  M107 and M108 (the entry gate and the configuration gating in `lnh_port`) are killed only by top-level tests, so
+  they share a top-level testbench of their own, built from the schemata at `-O0`. Row M128 is killed by an
   assertion of `lnh_tx_replay`, not by a check of its testbench.
 - Set Link Function and U2 Inactivity Timeout reach the power unit only through the controller, which decodes the
   raw LMP and writes `LPM_CFG`, while the requirements have `lnh_lmp` pass them on. The reference digest gives no
   bit positions for their fields (review case K6).
-- The formal jobs of the link units run at PORT 1 with the harnesses of `formal/`, and what they leave out is listed in
-  `doc/formal.rst` (Not proved). The strengthening invariants of the `lnh_tx_replay` proof read the unit's
+- The formal jobs of the link units run at PORT 1 with the harnesses of `formal/`, and what they leave out is listed
+  in `doc/formal.rst` (Not proved). The strengthening invariants of the `lnh_tx_replay` proof read the unit's
   internal signals, so a change to its state or pointers needs them revised.
 - The Gen 2 message model carries two headers per direction, because with three it did not finish within the
   300 s limit on a loaded machine (`doc/protocol_model.rst`, Limits). The limit is wall time, so a loaded machine
