@@ -109,7 +109,7 @@ top. A unit run has no kept modules, and its table has one line.
 - ``lnh_router``, ``lnh_itp`` and ``lnh_hubctl`` (with its counters, mailbox and ``lnh_hubctl_lmp``).
 
 Logic is not optimized across the ports of a kept unit. Constant inputs are not propagated into it, and logic
-behind outputs that the hub leaves open stays in the netlist. The small hub has 361,138 cells this way. The last
+behind outputs that the hub leaves open stays in the netlist. The small hub has 361,853 cells this way. The last
 flat run had 301,107 on older RTL, so the cost of the hierarchy is not known exactly. Synthesis of the small hub
 took about 14 minutes on two cores with the hierarchy, against 43 minutes on three cores flat on older RTL. The
 hierarchy also leaves the synchronized reset on one net to every unit, which is handled under Exceptions.
@@ -228,7 +228,8 @@ Hubs
 ----
 
 Both hubs were synthesized on the present RTL with the hierarchy described under Unit hierarchy. The small hub
-took about 14 minutes and the large hub 23 minutes, each on two cores of a shared machine, timing included.
+took 31 minutes and the large hub LARGE_MIN minutes, each on two cores of a shared machine at a load average near 15,
+timing included. On an earlier RTL with a lighter load they took about 14 and 23 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -243,7 +244,7 @@ took about 14 minutes and the large hub 23 minutes, each on two cores of a share
      - WC internal (ps)
      - BC internal (ps)
    * - ``make synth BUILD=small``
-     - 361,138
+     - 361,853
      - 56,429
      - 18
      - 650.7
@@ -394,9 +395,9 @@ The unit table of ``make synth BUILD=small``:
      - 6,114
    * - ``u_hub.u_buf.g_writer[0-5].u_writer``
      - 6
-     - 9,880 to 10,083
+     - 9,989 to 10,146
      - 1,840
-     - 59,727
+     - 60,442
      - 11,040
    * - ``u_hub.u_buf.u_hstore``
      - 1
@@ -438,7 +439,7 @@ The unit table of ``make synth BUILD=small``:
      -
      -
      -
-     - 361,138
+     - 361,853
      - 56,429
 
 The unit table of ``make synth BUILD=large``:
@@ -996,8 +997,8 @@ the Tx header buffer and the reader's check of only the codewords that hold byte
      - 68.7
      - 3.0
    * - ``lnh_buf_hstore``
-     - before the check bits
-     - 28.2
+     - present
+     - 108.6
      - 1,083.2
      - 1,635.2
      - 95.2

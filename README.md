@@ -194,7 +194,7 @@ The RTL column names the RTL that each run was made on, newest first:
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.6 % of branch arms, 412 of 412 bins and cover statements not excluded, from 122 runs (the requirements ask for 90 % of lines and branches) | `.ci/run` on two cores | release |
 | Formal | `make formal`, its jobs in `make ci` | pass, all 12 jobs proved unbounded | `.ci/run` on two cores | release |
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
-| Synthesis, small build | `make synth BUILD=small` | pass, 361,138 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine, about 14 minutes | release |
+| Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | release |
 | Synthesis, large build | `make synth BUILD=large` | pass, 628,004 cells, 92,601 registers and 36 RAM macros, setup slack 454.8 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine, 23 minutes | release |
 | Unit layout | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | release, except the two named below |
 | Hub layout | `make pnr` | not run | | |
@@ -207,7 +207,7 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit, and both hubs are laid out that
-way. `make pnr` of a whole hub has not been run for either build. After synthesis the hubs have 361,138 (small)
+way. `make pnr` of a whole hub has not been run for either build. After synthesis the hubs have 361,853 (small)
 and 628,004 (large) cells. The largest block laid out here, the upstream `lnh_port`, has about a tenth of the
 small hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and took 63 minutes
 (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for this machine
