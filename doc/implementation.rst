@@ -861,12 +861,12 @@ include its nine macros.
      - 22.9
      - 23.8
    * - ``make pnr-unit UNIT=lnh_hubctl``
-     - 54,479
+     - 54,449
      - 2,973
-     - 648.9
-     - 1,029.0
-     - 22.5
-     - 24.2
+     - 606.5
+     - 985.0
+     - 25.2
+     - 23.6
    * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=upstream``
      - 90,570
      - 5,668
@@ -891,8 +891,7 @@ include its nine macros.
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
-package fields that it reads are those of the present RTL. "Before the check bits" means the RTL before SECDED on
-the Tx header buffer and the reader's check of only the codewords that hold bytes of a DPP.
+package fields that it reads are those of the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1011,11 +1010,11 @@ the Tx header buffer and the reader's check of only the codewords that hold byte
      - 80.7
      - 36.5
    * - ``lnh_hubctl``
-     - before the check bits
-     - 41.1
-     - 1,256.3
-     - 1,773.0
-     - 75.2
+     - present
+     - 124.4
+     - 1,158.4
+     - 1,767.8
+     - 77.7
      - 33.5
    * - ``lnh_port`` (upstream)
      - present
@@ -1039,12 +1038,14 @@ the Tx header buffer and the reader's check of only the codewords that hold byte
      - not kept
      - not kept
 
-``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank`` and both configurations of ``lnh_port`` were laid out
-again on the present RTL, with the check bits of the Tx header buffer and the bank's error flags of one per
-codeword. ``lnh_buf_hstore`` and ``lnh_hubctl`` (whole, with its counters, mailbox and ``lnh_hubctl_lmp``) were
-laid out before the check bits. Since then the SECDED encoder and decoder of the header store have taken a data
-width, with the (72,64) code unchanged, and the port counters of the controller count up to two events a cycle.
-The other units were laid out on RTL whose sources and package fields have not changed since.
+``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_hubctl`` (whole, with its
+counters, mailbox and ``lnh_hubctl_lmp``) and both configurations of ``lnh_port`` were laid out again on the
+present RTL, with the check bits of the Tx header buffer and the bank's error flags of one per codeword, and
+``lnh_buf_writer`` once more after its rule for rejected streams. The other units were laid out on RTL whose
+sources and package fields have not changed since. The runs of ``lnh_buf_hstore``, ``lnh_hubctl`` and
+``lnh_buf_writer`` shared the machine at a load average near 15, which explains their times. The header store
+gave the same slack figures as its run before the check bits, in 28.2 minutes, and the controller had 54,479
+cells and 648.9 ps of WC setup slack then, in 41.1 minutes.
 ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_lmp`` were laid out with the unit rule of
 Constraints, and clock tree synthesis of each of these four found no hold violation.
 
@@ -1060,7 +1061,8 @@ The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``l
 so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
 ``lnh_buf_arb`` and nine ``fakeram7_256x32`` macros) at WC also runs from an input (``addr_i``) to an output
 (``grant_o``, 16 cells), and its worst hold path at BC ends at a data input of a macro with 3.0 ps. The worst
-setup path of ``lnh_hubctl`` at WC runs from the APB request input to a port counter (13 cells).
+setup path of ``lnh_hubctl`` at both corners runs from its ``lmp_rx_valid_i`` input to its ``lmp_rx_ready_o``
+output (10 cells), so it carries both port delays.
 
 Runs that did not reach a routed design are listed below.
 
