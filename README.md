@@ -196,7 +196,7 @@ The RTL column names the RTL that each run was made on, newest first:
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | release |
 | Synthesis, large build | `make synth BUILD=large` | pass, 628,004 cells, 92,601 registers and 36 RAM macros, setup slack 454.8 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine, 23 minutes | release |
-| Unit layout | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | release, except the two named below |
+| Unit layout | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | release |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on three shared cores, 45 minutes after synthesis | release |
 
@@ -206,23 +206,21 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 2.22 ns clock (`doc/implementation.rst`, Exceptions). Registers include the RAM macros. The per-unit tables of
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
-The requirements allow a design past 40,000 cells to be laid out unit by unit, and both hubs are laid out that
-way. `make pnr` of a whole hub has not been run for either build. After synthesis the hubs have 361,853 (small)
-and 628,004 (large) cells. The largest block laid out here, the upstream `lnh_port`, has about a tenth of the
-small hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and took 63 minutes
-(`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for this machine
-(8 cores, 23 GB) and was not tried, so how long it would take is not known. UNIT_TIMES_LINE
+The requirements allow a design past 40,000 cells to be laid out unit by unit, and both hubs are laid out that way.
+`make pnr` of a whole hub has not been run for either build. After synthesis the hubs have 361,853 (small) and
+628,004 (large) cells. The largest block laid out here, the upstream `lnh_port`, has about a tenth of the small
+hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and took 63 minutes
+(`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for this machine (8
+cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the tables took 4 to 124
+minutes each on a shared machine (`doc/implementation.rst`, Layout).
 
 - Laid out on the release RTL, or on earlier RTL whose sources and package fields have not changed since:
   `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_tx_framer`, `lnh_sched`, `lnh_buf_slots`, `lnh_itp`,
-  `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_lpm`, `lnh_hubctl_lmp`, `lnh_router`, `lnh_buf_bank` (with `lnh_buf_arb`),
-  `lnh_buf_writer` and `lnh_buf_reader`.
+  `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_lpm`, `lnh_hubctl` (whole, with `lnh_hubctl_lmp`), `lnh_hubctl_lmp` on its
+  own, `lnh_router`, `lnh_buf_bank` (with `lnh_buf_arb`), `lnh_buf_writer`, `lnh_buf_reader` and `lnh_buf_hstore`.
 - `lnh_port` on the release RTL, as the upstream port (`PORT_CONFIG=upstream`, 90,570 cells after layout in
   63 minutes) and as a downstream port (`PORT_CONFIG=downstream`, 82,414 cells in 40 minutes), the largest blocks
   laid out here.
-- Laid out before the check bits: `lnh_buf_hstore` and `lnh_hubctl` (whole). Since then the header store's SECDED
-  encoder and decoder take a data width, with the same (72,64) code, and the controller's port counters count up
-  to two events a cycle.
 - Not laid out: the glue logic of each hub.
 
 ## Known issues
