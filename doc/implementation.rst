@@ -826,12 +826,12 @@ include its nine macros.
      - 42.8
      - 31.7
    * - ``make pnr-unit UNIT=lnh_buf_writer``
-     - 25,637
+     - 26,141
      - 1,840
-     - 696.3
-     - 1,245.5
-     - 29.3
-     - 27.0
+     - 566.6
+     - 1,180.3
+     - 22.2
+     - 22.8
    * - ``make pnr-unit UNIT=lnh_buf_reader``
      - 20,081
      - 1,019
@@ -976,11 +976,11 @@ package fields that it reads are those of the present RTL.
      - not kept
    * - ``lnh_buf_writer``
      - present
-     - 18.7
-     - 857.9
-     - 1,570.2
-     - 82.0
-     - 37.1
+     - 52.6
+     - 924.5
+     - 1,610.2
+     - 84.8
+     - 37.6
    * - ``lnh_buf_reader``
      - present
      - 23.1
@@ -1045,7 +1045,8 @@ present RTL, with the check bits of the Tx header buffer and the bank's error fl
 sources and package fields have not changed since. The runs of ``lnh_buf_hstore``, ``lnh_hubctl`` and
 ``lnh_buf_writer`` shared the machine at a load average near 15, which explains their times. The header store
 gave the same slack figures as its run before the check bits, in 28.2 minutes, and the controller had 54,479
-cells and 648.9 ps of WC setup slack then, in 41.1 minutes.
+cells and 648.9 ps of WC setup slack then, in 41.1 minutes. Before its rule for rejected streams the writer had
+25,637 cells and 696.3 ps of WC setup slack, in 18.7 minutes.
 ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_lmp`` were laid out with the unit rule of
 Constraints, and clock tree synthesis of each of these four found no hold violation.
 
