@@ -228,7 +228,7 @@ Hubs
 ----
 
 Both hubs were synthesized on the present RTL with the hierarchy described under Unit hierarchy. The small hub
-took 31 minutes and the large hub LARGE_MIN minutes, each on two cores of a shared machine at a load average near 15,
+took 31 minutes and the large hub 40 minutes, each on two cores of a shared machine at a load average near 15,
 timing included. On an earlier RTL with a lighter load they took about 14 and 23 minutes.
 
 .. list-table::
@@ -252,18 +252,19 @@ timing included. On an earlier RTL with a lighter load they took about 14 and 23
      - 725.2
      - 1,509.8
    * - ``make synth BUILD=large``
-     - 628,004
+     - 629,344
      - 92,601
      - 36
-     - 454.8
+     - 438.4
      - 1,147.9
-     - 454.8
-     - 1,373.5
+     - 438.4
+     - 1,360.0
 
 The worst path of the small hub at WC is a port path, which carries the estimated 444 ps input delay. It runs
 from ``link_i`` into the ``ready_q`` register of port 4's ``lnh_tx_replay`` (21 cells). Its worst internal paths at
 both corners run from the line pointer of one pool reader to the ``fill_q`` of another (32 cells). In the large hub
-the worst path at WC is of the same kind inside one pool reader (37 cells). At BC the worst path of both hubs is a
+the worst path at both corners runs from the read pointer of one pool writer's line queue to the ``fill_q`` of a
+pool reader (37 cells), through the writer's window. At BC the worst path of both hubs is a
 port path from ``link_i`` to ``link_req_o`` (8 cells).
 
 The unit tables below were written by ``syn/lnh_units_fold.py`` from the ``lnh_units_synth.txt`` of each run,
@@ -564,9 +565,9 @@ The unit table of ``make synth BUILD=large``:
      - 11,619
    * - ``u_hub.u_buf.g_writer[0-8].u_writer``
      - 9
-     - 10,900 to 11,142
+     - 10,938 to 11,284
      - 2,122
-     - 99,677
+     - 101,017
      - 19,098
    * - ``u_hub.u_buf.u_hstore``
      - 1
@@ -608,7 +609,7 @@ The unit table of ``make synth BUILD=large``:
      -
      -
      -
-     - 628,004
+     - 629,344
      - 92,601
 
 Units

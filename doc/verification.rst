@@ -1174,8 +1174,10 @@ A corrected single-bit error counts ``ECC_CORR`` once for every word read, so a 
 in each of its lines and in its header counted 33 on port 1. ``make test-top_timers`` measured 4,766 cycles for
 PENDING_HP_TIMER with the advertisement missing (allowed 4,500 to 4,970).
 
-The long tests were run on the present RTL with ``taskset -c 0-4 make -j2 test-long``, which took 48 minutes
-with both top-level builds. All five passed: top_goodput_long, top_timers_long, top_pm_timers_long,
+The long tests were run on the present RTL from the binaries that ``make -j2 test-long`` built. That target
+ran top_goodput_long, top_timers_long and top_pm_timers_long, and top_timers_long, top_pm_timers_long and both
+cut-through runs were also started by hand beside it with the target's plusargs, because the machine was loaded
+(load average near 15). All five passed: top_goodput_long, top_timers_long, top_pm_timers_long,
 top_cut_stress_long_small and top_cut_stress_long_large. top_goodput_long ran 20,000 transfers with every header
 delivered exactly once and in order. Its figures and those of the timer runs are below.
 

@@ -195,7 +195,7 @@ The RTL column names the RTL that each run was made on, newest first:
 | Formal | `make formal`, its jobs in `make ci` | pass, all 12 jobs proved unbounded | `.ci/run` on two cores | release |
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | release |
-| Synthesis, large build | `make synth BUILD=large` | pass, 628,004 cells, 92,601 registers and 36 RAM macros, setup slack 454.8 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine, 23 minutes | release |
+| Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | release |
 | Unit layout | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | release |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on three shared cores, 45 minutes after synthesis | release |
@@ -208,7 +208,7 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit, and both hubs are laid out that way.
 `make pnr` of a whole hub has not been run for either build. After synthesis the hubs have 361,853 (small) and
-628,004 (large) cells. The largest block laid out here, the upstream `lnh_port`, has about a tenth of the small
+629,344 (large) cells. The largest block laid out here, the upstream `lnh_port`, has about a tenth of the small
 hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and took 63 minutes
 (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for this machine (8
 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the tables took 4 to 124
