@@ -189,7 +189,7 @@ The RTL column names the RTL that each run was made on, newest first:
 | Lint | `make lint` | pass, both builds | `.ci/run` on two cores, see Building and testing | release |
 | Elaboration | `make elab` | pass, both builds | `.ci/run` on two cores | release |
 | Tests | `make test` | 90 of 91 pass, and `top_ack_latency` fails as listed in `dv/known_failing.txt` | `.ci/run` on two cores | release |
-| Long tests | `make test-long` | pass, all five runs | `taskset -c 0-4 make -j2 test-long` on a shared machine, 48 minutes with the two builds | release |
+| Long tests | `make test-long` | pass, all five runs | `make -j2 test-long` and, from its binaries, four of its runs started by hand beside it, on a shared machine | release |
 | Mutants | `make mutants` | 127 rows, 109 killed, 17 proved equivalent, 1 waived, 0 open | `.ci/run` on two cores | release |
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.6 % of branch arms, 412 of 412 bins and cover statements not excluded, from 122 runs (the requirements ask for 90 % of lines and branches) | `.ci/run` on two cores | release |
 | Formal | `make formal`, its jobs in `make ci` | pass, all 12 jobs proved unbounded | `.ci/run` on two cores | release |
