@@ -107,12 +107,14 @@ them. The testbenches of `make test` are built with coverage, so the coverage st
 installs the host packages, checks that Verilator, verilator_coverage, slang, Yosys, Icarus, sby and the programs
 of the engines named in `formal/*.sby` are on PATH, and runs `make -j"$(nproc)" ci`, one job per core.
 
-A clean-clone run of `.ci/run` on the release tree, restricted to cores 0 and 1 of an eight-core machine
-(`taskset -c 0,1`, empty HOME, so `make -j2 ci`), took 3,161 s (52 minutes 41 seconds) of wall time and
-105 CPU minutes (6,037 s user, 241 s system) while the other six cores ran layout, synthesis and gate-level jobs,
-and passed with the results of Sign-off status. It was timed with GNU time around the whole of `.ci/run`,
-`apt-get` included (`doc/verification.rst`, Run time of make ci). Before coverage and the formal jobs joined
-`make ci`, a tree with four fewer tests took 39 minutes 47 seconds and 79 CPU minutes in the same way.
+A clean-clone run of `.ci/run` of release 1.0, restricted to cores 0 and 1 of an eight-core machine
+(`taskset -c 0,1`, empty HOME, so `make -j2 ci`), took 4,595 s (76 minutes 35 seconds) of wall time and
+143 CPU minutes (8,409 s user, 187 s system) while the other six cores ran layout, synthesis, gate-level and long
+test jobs at a load average near 15, and passed with the results of Sign-off status. It was timed with GNU time
+around the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run time of make ci). An earlier tree
+with three fewer tests, two fewer formal jobs and the older build rule of the top-level testbench took 52 minutes
+41 seconds and 105 CPU minutes in the same way, with less load on the other cores. How much of the difference
+comes from the load was not measured.
 
 | Target | What it does |
 |---|---|
@@ -165,6 +167,7 @@ earlier one (see Sign-off status), and the details are in `doc/verification.rst`
 | CREDIT_HP_TIMER of 5,000 µs at full length, 0 to +50 % | 2,250,290 cycles at `US_CYCLES` 450 (2,250,000 to 2,250,490 allowed) | `make test-long` | release | met |
 | PM_ENTRY_TIMER at full length, 0 to +50 % | 3,748 (Gen 1) and 3,835 (Gen 2) cycles from the wire at `US_CYCLES` 450 (3,601 to 5,400 allowed) | `make test-long` | release | met |
 | PM_LC_TIMER at full length, 0 to +50 % | inside its window, no figure recorded | `make test-top_lpm` | release | met |
+| `make ci` within half an hour on two cores | 76 minutes 35 seconds, 143 CPU minutes, with the other six cores loaded | `.ci/run` (`taskset -c 0,1`) | release | **missed** |
 
 With power transitions on every link (`make test-top_goodput_lpm`, 150 transfers) the goodput ratio was 0.435 on
 the small build and 0.491 on the large build, on earlier RTL. The requirements set no target for it, because the
@@ -188,11 +191,11 @@ The RTL column names the RTL that each run was made on, newest first:
 |---|---|---|---|---|
 | Lint | `make lint` | pass, both builds | `.ci/run` on two cores, see Building and testing | release |
 | Elaboration | `make elab` | pass, both builds | `.ci/run` on two cores | release |
-| Tests | `make test` | 90 of 91 pass, and `top_ack_latency` fails as listed in `dv/known_failing.txt` | `.ci/run` on two cores | release |
+| Tests | `make test` | 92 of 93 pass, and `top_ack_latency` fails as listed in `dv/known_failing.txt` | `.ci/run` on two cores | release |
 | Long tests | `make test-long` | pass, all five runs | `make -j2 test-long` and, from its binaries, four of its runs started by hand beside it, on a shared machine | release |
 | Mutants | `make mutants` | 127 rows, 109 killed, 17 proved equivalent, 1 waived, 0 open | `.ci/run` on two cores | release |
-| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.6 % of branch arms, 412 of 412 bins and cover statements not excluded, from 122 runs (the requirements ask for 90 % of lines and branches) | `.ci/run` on two cores | release |
-| Formal | `make formal`, its jobs in `make ci` | pass, all 12 jobs proved unbounded | `.ci/run` on two cores | release |
+| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.6 % of branch arms, 412 of 412 bins and cover statements not excluded, from 125 runs (the requirements ask for 90 % of lines and branches) | `.ci/run` on two cores | release |
+| Formal | `make formal`, its jobs in `make ci` | pass, all 14 jobs proved unbounded | `.ci/run` on two cores | release |
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | release |
 | Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | release |
@@ -225,8 +228,8 @@ minutes each on a shared machine (`doc/implementation.rst`, Layout).
 
 ## Known issues
 
-Release 1.0 misses two targets of the requirements, `make pnr` is not passed because no hub has been laid out
-whole, and `make ci` takes more than the requirements' half hour on two cores.
+Release 1.0 misses two targets of the requirements and the half hour of `make ci`, and `make pnr` is not passed,
+because no hub has been laid out whole.
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
@@ -363,8 +366,7 @@ whole, and `make ci` takes more than the requirements' half hour on two cores.
   its own, the reset leaves the synchronizer on one unbuffered net (8,464 loads in the small hub), which gave
   -44,970.6 ps of setup slack on earlier RTL. Its buffer tree and the paths from it are timed only in a hub
   layout, which has not been made.
-- `make ci` is above its half-hour aim on two cores, at 52 minutes 41 seconds and 105 CPU minutes (see Building
-  and testing). Its two top-level testbench builds were done after 15 and 17 minutes, and the coverage counters
-  make a run up to about 40 % longer (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a
-  clean-clone `make ci` at eight jobs took 29 minutes and 214 CPU minutes, of which the 113 mutant rows of the
-  time took about 85, because each built its own testbench. `make mutants-copies` keeps that way outside CI.
+- `make ci` is above the requirements' half hour on two cores, at 76 minutes 35 seconds and 143 CPU minutes on
+  two cores of a loaded machine (see Building and testing). The top-level testbench builds, the top-level runs with coverage counters, the mutant groups and the formal
+  jobs take most of it (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a clean-clone
+  `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
