@@ -1600,11 +1600,11 @@ are applied to the coverage data by file and line before the merge, and no pragm
 Results
 -------
 
-The coverage step of ``make ci`` lists 124 runs: every top-level test on its build, the tests that run on both
+The coverage step of ``make ci`` lists 127 runs: every top-level test on its build, the tests that run on both
 builds once per build, the three seeds of each random unit test and every other unit test, the SVA testbenches
-of ``dv/formal_sva`` included. ``top_ack_latency`` (once per build) is a known failure, so 122 runs are merged.
-The figures below come from the coverage step of the clean-clone ``.ci/run`` on two cores of the release tree
-(see Run time of make ci).
+of ``dv/formal_sva`` included. ``top_ack_latency`` (once per build) is a known failure, so 125 runs are merged.
+The figures below come from the coverage step of the clean-clone ``.ci/run`` of release 1.0 on two cores (see Run
+time of make ci).
 
 .. list-table::
    :header-rows: 1
@@ -2261,7 +2261,7 @@ in the RTL of every testbench of ``make test``, which make each build and each r
 Parts of the run
 ----------------
 
-The parts below were measured on the release tree in a clean build folder, with ``make -j2`` and
+The parts below were measured on an earlier tree of release 1.0 in a clean build folder, with ``make -j2`` and
 ``/usr/bin/time`` around every recipe that make started (a wrapper given as ``SHELL``). CPU
 time is the user and system time of a recipe and its children. The other six cores ran layout and other builds
 at a load average near 15, which makes every CPU time longer than on an idle machine, so the figures compare
@@ -2339,7 +2339,7 @@ form. Their group now builds one schemata.
 
 Taken together, the two changes save about 1,000 CPU s of the top-level builds and about 110 CPU s of the
 mutants, less a few percent of the top-level run time, so about 18 CPU minutes of the 105 of the clean-clone
-run on the release tree below. The whole-run time with the changes has not been measured.
+run on the earlier tree below. The whole run with the changes is the one of 4,595 s below.
 
 The following were tried and not kept:
 
@@ -2396,17 +2396,22 @@ stopped after 13 to 23 minutes at that load, had compiled fewer than 20 of their
 Leaving the testbench out of line and branch coverage (``dv/coverage/testbench.vlt``) removes 4 % of the C++ of a
 top-level build and the counters of every testbench statement from the runs.
 
-A clean-clone run of ``.ci/run`` on the release tree, restricted to cores 0 and 1 (``taskset -c 0,1``) with an
-empty HOME, so ``make -j2 ci``, took 3,161 s (52 minutes 41 seconds) of wall time and 105 CPU minutes (6,037 s
-user, 241 s system), and passed. The other six cores ran a layout on cores 5 to 7, and synthesis of the large
-hub, ``make gls`` and unit layouts on cores 2 to 4, at a load average near 8. The two top-level builds were done
-after 15 and 17 minutes, the formal jobs ended between 48 and 51 minutes, and the last test after 53 minutes.
-The run gave lint and elab PASS on both builds, 90 tests passed with ``top_ack_latency`` as the listed failure,
-coverage of 99.1 % of lines and 99.6 % of branch arms with 412 of 412 bins and cover statements hit (26
-excluded) from 122 runs, every one of the 12 formal jobs proved unbounded, and 109 mutant rows killed, 17 proved
-equivalent, 1 waived and none open.
+A clean-clone run of ``.ci/run`` of release 1.0, restricted to cores 0 and 1 (``taskset -c 0,1``) with an empty
+HOME, so ``make -j2 ci``, took 4,595 s (76 minutes 35 seconds) of wall time and 143 CPU minutes (8,409 s user,
+187 s system), and passed. The other six cores ran two unit layouts, synthesis of both hubs, ``make gls`` and the
+long tests at a load average near 15. The two top-level builds were done after 11 and 13 minutes and the mutant
+groups after 28 minutes. The formal jobs, which the job pool started last, ran from 66 to 74 minutes, and the last
+test ended after 76 minutes. The run gave lint and elab PASS on both builds, 92 tests passed with
+``top_ack_latency`` as the listed failure, coverage of 99.1 % of lines and 99.6 % of branch arms with 412 of 412
+bins and cover statements hit (26 excluded) from 125 runs, every one of the 14 formal jobs proved unbounded, and
+109 mutant rows killed, 17 proved equivalent, 1 waived and none open.
 
-An earlier clean-clone run of the same scheme, before the release tree's last tests and the check bits of the Tx
+A run of the same scheme on a tree with three fewer tests, two fewer formal jobs and the older build rule of the
+top-level testbench took 3,161 s (52 minutes 41 seconds) and 105 CPU minutes (6,037 s user, 241 s system), at a
+load average near 8 on the other cores, with its top-level builds done after 15 and 17 minutes and its formal jobs
+ended between 48 and 51 minutes. How much of the difference in CPU time comes from the load was not measured.
+
+An earlier clean-clone run of the same scheme, before the last tests of release 1.0 and the check bits of the Tx
 header buffer, was stopped after 81 minutes, when it had used 78 CPU minutes. Its two cores were shared with
 top-level builds of four other trees, formal and synthesis jobs on cores 0 to 4 and a layout run on cores 5 to
 7, at a load average of 14 to 17, and its top-level builds took 62 minutes.

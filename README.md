@@ -196,7 +196,7 @@ The RTL column names the RTL that each run was made on, newest first:
 | Mutants | `make mutants` | 127 rows, 109 killed, 17 proved equivalent, 1 waived, 0 open | `.ci/run` on two cores | release |
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.6 % of branch arms, 412 of 412 bins and cover statements not excluded, from 125 runs (the requirements ask for 90 % of lines and branches) | `.ci/run` on two cores | release |
 | Formal | `make formal`, its jobs in `make ci` | pass, all 14 jobs proved unbounded | `.ci/run` on two cores | release |
-| Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model`, as for `make formal` | release tree (the models do not read the RTL) |
+| Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model` on a shared machine | none (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | release |
 | Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | release |
 | Unit layout | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | release |
