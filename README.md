@@ -175,17 +175,8 @@ the small build and 0.491 on the large build, on earlier RTL. The requirements s
 
 ## Sign-off status
 
-The RTL column names the RTL that each run was made on, newest first:
-
-- release: the RTL of this release.
-- before the check bits: before SECDED on the Tx header buffer and the rule that the pool reader checks only the
-  codewords that hold bytes of a DPP, which changed `lnh_tx_replay`, `lnh_port`, `lnh_hub`, `lnh_hubctl`, the
-  SECDED encoder and decoder, `lnh_buf_reader` and `lnh_buf_bank`.
-- before the pick: before a cut-through DPH from every port was picked only after its first beat, which changed
-  `lnh_sched` and `lnh_buf_slots`.
-- before the withdrawal: also before the withdrawal of held headers on LBAD and the start hold for
-  acknowledgments, which changed `lnh_tx_replay`, `lnh_tx_framer`, `lnh_rx_ack`, `lnh_rx_deframer` and `lnh_port`.
-- earlier: older still, named in `doc/verification.rst` where it is known.
+Every run below was made on the RTL of this release (release in the RTL column), except the models, which read
+no RTL.
 
 | Check | Make target | Result | Where it was run | RTL |
 |---|---|---|---|---|
