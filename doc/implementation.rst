@@ -1103,7 +1103,7 @@ the large) has no layout of its own.
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the netlist of ``make synth BUILD=small`` on the present RTL (361,138 cells, 18 fakeram
+``make gls`` simulates the netlist of ``make synth BUILD=small`` on the present RTL (361,853 cells, 18 fakeram
 macros) with the platform's cell models in Icarus, with the flip-flop and latch models of
 ``dv/gls/lnh_gls_seq.v`` in Verilator, and with the macro models of ``dv/gls``. The checks and their simulators are described in
 ``doc/verification.rst`` (Gate-level simulation). ``make gls`` passed on this netlist, and its four checks are
@@ -1125,5 +1125,5 @@ listed below.
    * - ``make gls-top_smoke``, ``make gls-top_errors``
      - ``PASS gls-top_smoke``, ``PASS gls-top_errors``
      - The netlist under the top-level testbench in Verilator, from random initial values (see
-       ``doc/verification.rst``). The whole of ``make -j2 gls`` took 45 minutes after synthesis, of which
-       Verilator's conversion of the netlist took 31 minutes on one thread and 6.6 GB.
+       ``doc/verification.rst``). The whole of ``make -j2 gls`` took 80 minutes after synthesis on a loaded
+       machine, of which Verilator's conversion of the netlist took 55 minutes on one thread and 6.7 GB.

@@ -1387,11 +1387,11 @@ between two simulators.
 Results
 -------
 
-The netlist of the present RTL comes from ``make synth BUILD=small`` (361,138 cells and 18 ``fakeram7_256x32``
-macros). ``make -j2 gls`` passed all four checks on it in 45 minutes on shared cores, after the synthesis, of
-which Verilator's conversion of the netlist took 31 minutes on one thread and 6.6 GB. It printed the same
-comparison count, unknown outputs and mailbox counts as the table below, and top_smoke and top_errors took 0.8 and
-13.3 CPU seconds. The other figures of the table come from the netlist before the check bits (349,251 cells, of
+The netlist of the present RTL comes from ``make synth BUILD=small`` (361,853 cells and 18 ``fakeram7_256x32``
+macros). ``make -j2 gls`` passed all four checks on it in 80 minutes on shared cores at a load average near 15,
+after the synthesis, of which Verilator's conversion of the netlist took 55 minutes on one thread and 6.7 GB. It
+printed the same comparison count, unknown outputs and mailbox counts as the table below, and top_smoke and
+top_errors took 2.3 and 52.3 CPU seconds. The other figures of the table come from the netlist before the check bits (349,251 cells, of
 which 46,904 are flip-flops without reset and 8,454 with an asynchronous reset), on which each target was first
 started on its own, on two cores of a shared machine, with ``gls-xcheck`` beside the build of
 ``gls-top_smoke``. ``make gls`` then passed all four checks from the finished builds in 6.2 minutes, with the
