@@ -1,36 +1,41 @@
 module lnh_secded_dec_fv
   import lnh_secded_pkg::*;
-(
-    input logic [147:0] word_data_i,
-    input logic [156:0] word_flip_i,
-    input logic [ 12:0] corr_data_i,
-    input logic [ 18:0] corr_flip_i
+#(
+    parameter  int unsigned WORD_W    = 148,
+    parameter  int unsigned CORR_W    = lnh_pkg::LNH_CORR_W,
+    localparam int unsigned WordCodeW = WORD_W + check_count(WORD_W),
+    localparam int unsigned CorrCodeW = CORR_W + check_count(CORR_W)
+) (
+    input logic [   WORD_W-1:0] word_data_i,
+    input logic [WordCodeW-1:0] word_flip_i,
+    input logic [   CORR_W-1:0] corr_data_i,
+    input logic [CorrCodeW-1:0] corr_flip_i
 );
 
-  logic [156:0] word_code;
-  logic [147:0] word_data;
-  logic [  1:0] word_flags;
-  logic [147:0] flip_data;
-  logic [147:0] flip_outcome;
-  logic [  1:0] flip_flags;
-  logic [  1:0] flip_outcome_flags;
-  logic [ 18:0] corr_code;
-  logic [ 12:0] corr_data;
-  logic [ 12:0] corr_outcome;
-  logic [  1:0] corr_flags;
-  logic [  1:0] corr_outcome_flags;
+  logic [WordCodeW-1:0] word_code;
+  logic [   WORD_W-1:0] word_data;
+  logic [          1:0] word_flags;
+  logic [   WORD_W-1:0] flip_data;
+  logic [   WORD_W-1:0] flip_outcome;
+  logic [          1:0] flip_flags;
+  logic [          1:0] flip_outcome_flags;
+  logic [CorrCodeW-1:0] corr_code;
+  logic [   CORR_W-1:0] corr_data;
+  logic [   CORR_W-1:0] corr_outcome;
+  logic [          1:0] corr_flags;
+  logic [          1:0] corr_outcome_flags;
 
   // A SAT solver cannot cancel the 148-bit parity trees of a free word against the flips, so the word is
   // checked in two parts that the decoder's linear syndrome joins: every code word decodes clean, and every
   // flip of the zero code word decodes as the stand-in says.
   lnh_secded_enc #(
-      .DATA_WIDTH(148)
+      .DATA_WIDTH(WORD_W)
   ) u_word_enc (
       .data_i(word_data_i),
       .code_o(word_code)
   );
   lnh_secded_dec_core #(
-      .DATA_WIDTH(148)
+      .DATA_WIDTH(WORD_W)
   ) u_word_dec (
       .code_i  (word_code),
       .data_o  (word_data),
@@ -38,7 +43,7 @@ module lnh_secded_dec_fv
       .double_o(word_flags[1])
   );
   lnh_secded_dec_core #(
-      .DATA_WIDTH(148)
+      .DATA_WIDTH(WORD_W)
   ) u_flip_dec (
       .code_i  (word_flip_i),
       .data_o  (flip_data),
@@ -46,7 +51,7 @@ module lnh_secded_dec_fv
       .double_o(flip_flags[1])
   );
   lnh_secded_dec_flip #(
-      .DATA_WIDTH(148)
+      .DATA_WIDTH(WORD_W)
   ) u_flip_outcome (
       .code_i  ('0),
       .flip_i  (word_flip_i),
@@ -57,13 +62,13 @@ module lnh_secded_dec_fv
 
   // the Correction is small enough to check whole
   lnh_secded_enc #(
-      .DATA_WIDTH(13)
+      .DATA_WIDTH(CORR_W)
   ) u_corr_enc (
       .data_i(corr_data_i),
       .code_o(corr_code)
   );
   lnh_secded_dec_core #(
-      .DATA_WIDTH(13)
+      .DATA_WIDTH(CORR_W)
   ) u_corr_dec (
       .code_i  (corr_code ^ corr_flip_i),
       .data_o  (corr_data),
@@ -71,7 +76,7 @@ module lnh_secded_dec_fv
       .double_o(corr_flags[1])
   );
   lnh_secded_dec_flip #(
-      .DATA_WIDTH(13)
+      .DATA_WIDTH(CORR_W)
   ) u_corr_outcome (
       .code_i  (corr_code),
       .flip_i  (corr_flip_i),
