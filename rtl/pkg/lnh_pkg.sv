@@ -2,21 +2,27 @@ package lnh_pkg;
 
   // build configuration
 
+  // up_type2 is the number of Type 2 receive buffers of port 0 in Gen 2 modes
   typedef struct packed {
     logic [3:0] num_ds;
     logic [3:0] pool_banks;
+    logic [2:0] up_type2;
   } lnh_cfg_t;
 
-  localparam lnh_cfg_t LNH_CFG_SMALL = '{num_ds: 4'd4, pool_banks: 4'd2};
-  localparam lnh_cfg_t LNH_CFG_LARGE = '{num_ds: 4'd7, pool_banks: 4'd4};
+  localparam lnh_cfg_t LNH_CFG_SMALL = '{num_ds: 4'd4, pool_banks: 4'd2, up_type2: 3'd2};
+  localparam lnh_cfg_t LNH_CFG_LARGE = '{num_ds: 4'd7, pool_banks: 4'd4, up_type2: 3'd4};
 
-  // every (port, class) pair owns fixed slots, see lnh_slot_of()
+  // every port owns one Type 1 slot and its Type 2 slots, numbered from port 0, then the controller's
   localparam int unsigned LNH_SLOTS_PER_PORT = 3;
+  localparam int unsigned LNH_MAX_PORT_SLOTS = 5;
   localparam int unsigned LNH_BANK_LINES = 256;
   localparam int unsigned LNH_LINE_BYTES = 32;
   localparam int unsigned LNH_SLOT_LINES = 32;
   localparam int unsigned LNH_MAX_DPP = 1024;
   localparam int unsigned LNH_MAX_CREDITS = 4;
+  localparam int unsigned LNH_MAX_CREDITS_X2 = 7;
+  localparam int unsigned LNH_UP_TX_HDRS = 16;
+  localparam int unsigned LNH_TX_HDRS = 8;
 
   // fixed widths sized for the large build
   localparam int unsigned LNH_MAX_PORTS = 8;
@@ -36,8 +42,30 @@ package lnh_pkg;
     return int'(cfg.num_ds) + 1;
   endfunction
 
+  function automatic int unsigned lnh_port_slots(lnh_cfg_t cfg, int unsigned port);
+    return (port == 0) ? int'(cfg.up_type2) + 1 : LNH_SLOTS_PER_PORT;
+  endfunction
+
+  function automatic int unsigned lnh_slot_base(lnh_cfg_t cfg, int unsigned port);
+    return (port == 0) ? 0 : lnh_port_slots(cfg, 0) + LNH_SLOTS_PER_PORT * (port - 1);
+  endfunction
+
+  function automatic int unsigned lnh_ctl_slot(lnh_cfg_t cfg);
+    return lnh_slot_base(cfg, int'(cfg.num_ds) + 1);
+  endfunction
+
   function automatic int unsigned lnh_num_slots(lnh_cfg_t cfg);
-    return LNH_SLOTS_PER_PORT * (int'(cfg.num_ds) + 1) + 1;
+    return lnh_ctl_slot(cfg) + 1;
+  endfunction
+
+  // the endpoint that writes a slot, the controller for the last one
+  function automatic int unsigned lnh_slot_owner(lnh_cfg_t cfg, int unsigned slot);
+    int unsigned owner;
+    owner = int'(cfg.num_ds) + 1;
+    for (int unsigned p = 0; p <= int'(cfg.num_ds); p++) begin
+      if (slot >= lnh_slot_base(cfg, p) && slot < lnh_slot_base(cfg, p) + lnh_port_slots(cfg, p)) owner = p;
+    end
+    return owner;
   endfunction
 
   // symbols
@@ -54,7 +82,10 @@ package lnh_pkg;
     LNH_K_SKP  = 4'd8
   } lnh_kind_e;
 
+  // downstream ports carry four symbols a word, port 0 eight, and pool beats hold up to eight bytes
   localparam int unsigned LNH_LANES = 4;
+  localparam int unsigned LNH_UP_LANES = 8;
+  localparam int unsigned LNH_BEAT_BYTES = 8;
 
   // cycles from the last symbol of a header on rx_sym_i to its record, when no replica follows
   localparam int unsigned LNH_RX_RECORD_LAG = 3;
@@ -77,6 +108,22 @@ package lnh_pkg;
     logic          valid;
   } lnh_tx_sym_t;
 
+  typedef struct packed {
+    logic [LNH_UP_LANES-1:0][7:0] data;
+    lnh_kind_e [LNH_UP_LANES-1:0] kind;
+  } lnh_up_sym_word_t;
+
+  typedef struct packed {
+    lnh_up_sym_word_t word;
+    logic             valid;
+  } lnh_up_rx_sym_t;
+
+  typedef struct packed {
+    lnh_up_sym_word_t word;
+    logic [3:0]       count;
+    logic             valid;
+  } lnh_up_tx_sym_t;
+
   // link status and requests
 
   typedef enum logic [2:0] {
@@ -98,6 +145,22 @@ package lnh_pkg;
     lnh_link_state_e state;
     lnh_speed_e      speed;
   } lnh_link_status_t;
+
+  typedef enum logic {
+    LNH_X1 = 1'b0,
+    LNH_X2 = 1'b1
+  } lnh_lanes_e;
+
+  // port 0 also reports its lane count, and Gen 1x2 is not a supported mode
+  typedef struct packed {
+    lnh_link_state_e state;
+    lnh_speed_e      speed;
+    lnh_lanes_e      lanes;
+  } lnh_up_link_status_t;
+
+  function automatic logic lnh_up_mode_ok(lnh_up_link_status_t link);
+    return !(link.speed == LNH_GEN1 && link.lanes == LNH_X2);
+  endfunction
 
   typedef enum logic [2:0] {
     LNH_REQ_NONE     = 3'd0,
@@ -215,15 +278,15 @@ package lnh_pkg;
     return LNH_LC_LGOOD | lnh_lc_info_t'(seq);
   endfunction
 
-  // type2 selects LCRD2_x on a Gen 2 link, letter A is 0
-  function automatic lnh_lc_info_t lnh_lc_lcrd(logic type2, logic [1:0] letter);
-    return LNH_LC_LCRD | {7'd0, type2, 1'b0, letter};
+  // type2 selects LCRD2_x on a Gen 2 link, letter A is 0 and G is 6
+  function automatic lnh_lc_info_t lnh_lc_lcrd(logic type2, logic [2:0] letter);
+    return LNH_LC_LCRD | {7'd0, type2, letter};
   endfunction
 
   function automatic lnh_lc_kind_e lnh_lc_kind(lnh_lc_info_t info);
     unique casez (info)
       11'b00_00_000????: return LNH_LC_K_LGOOD;
-      11'b00_01_000?0??: return LNH_LC_K_LCRD;
+      11'b00_01_000????: return LNH_LC_K_LCRD;
       11'b00_10_0000000: return LNH_LC_K_LRTY;
       11'b00_11_0000000: return LNH_LC_K_LBAD;
       11'b01_00_0000001: return LNH_LC_K_LGO_U1;
@@ -261,6 +324,7 @@ package lnh_pkg;
   localparam int unsigned LNH_CRC16_IN_W = 96 + 16;
   localparam int unsigned LNH_CRC5_IN_W = 11 + 5;
   localparam int unsigned LNH_CRC32_IN_W = 32 + 32;
+  localparam int unsigned LNH_CRC32_WIDE_IN_W = 64 + 32;
 
   function automatic logic [15:0][LNH_CRC16_IN_W-1:0] lnh_crc16_masks();
     logic [15:0][LNH_CRC16_IN_W-1:0] state;
@@ -301,9 +365,25 @@ package lnh_pkg;
     return after;
   endfunction
 
+  // one mask set per byte count, 1 to 8 bytes
+  function automatic logic [7:0][31:0][LNH_CRC32_WIDE_IN_W-1:0] lnh_crc32_wide_masks();
+    logic [7:0][31:0][LNH_CRC32_WIDE_IN_W-1:0] after;
+    logic [31:0][LNH_CRC32_WIDE_IN_W-1:0] state;
+    logic [LNH_CRC32_WIDE_IN_W-1:0] feedback;
+    for (int b = 0; b < 32; b++) state[b] = LNH_CRC32_WIDE_IN_W'(1) << (64 + b);
+    for (int i = 0; i < 64; i++) begin
+      feedback = state[31] ^ (LNH_CRC32_WIDE_IN_W'(1) << i);
+      for (int b = 31; b > 0; b--) state[b] = state[b-1] ^ (LNH_CRC32_POLY[b] ? feedback : '0);
+      state[0] = LNH_CRC32_POLY[0] ? feedback : '0;
+      if (i % 8 == 7) after[i/8] = state;
+    end
+    return after;
+  endfunction
+
   localparam logic [15:0][LNH_CRC16_IN_W-1:0] LNH_CRC16_MASKS = lnh_crc16_masks();
   localparam logic [4:0][LNH_CRC5_IN_W-1:0] LNH_CRC5_MASKS = lnh_crc5_masks();
   localparam logic [3:0][31:0][LNH_CRC32_IN_W-1:0] LNH_CRC32_MASKS = lnh_crc32_masks();
+  localparam logic [7:0][31:0][LNH_CRC32_WIDE_IN_W-1:0] LNH_CRC32_WIDE_MASKS = lnh_crc32_wide_masks();
 
   // crc results
 
@@ -332,6 +412,17 @@ package lnh_pkg;
       for (int b = 0; b < 32; b++) next[bytes][b] = ^({crc, data} & LNH_CRC32_MASKS[bytes-1][b]);
     end
     return (count >= 3'd4) ? next[4] : next[count[1:0]];
+  endfunction
+
+  // bytes 0 to count-1 of data enter, in lane order, and a count past 8 takes all eight
+  function automatic logic [31:0] lnh_crc32_step_wide(logic [31:0] crc, logic [63:0] data,
+                                                      logic [3:0] count);
+    logic [8:0][31:0] next;
+    next[0] = crc;
+    for (int bytes = 1; bytes <= 8; bytes++) begin
+      for (int b = 0; b < 32; b++) next[bytes][b] = ^({crc, data} & LNH_CRC32_WIDE_MASKS[bytes-1][b]);
+    end
+    return (count >= 4'd8) ? next[8] : next[count[2:0]];
   endfunction
 
   // the four crc bytes as they follow the data, byte 0 in bits 7:0
@@ -377,12 +468,12 @@ package lnh_pkg;
 
   // deframer to the pool writer, one stream per dph record, crc-32 stripped
   typedef struct packed {
-    logic [LNH_LANES-1:0][7:0] data;
-    logic [2:0]                count;
-    logic                      first;
-    logic                      last;
-    logic                      bad;
-    logic [LNH_TAG_W-1:0]      tag;
+    logic [LNH_BEAT_BYTES-1:0][7:0] data;
+    logic [3:0]                     count;
+    logic                           first;
+    logic                           last;
+    logic                           bad;
+    logic [LNH_TAG_W-1:0]           tag;
   } lnh_dpp_beat_t;
 
   // rx_ack to the pool writer, one per dph record and one per accepted header
@@ -470,10 +561,10 @@ package lnh_pkg;
   } lnh_rd_req_t;
 
   typedef struct packed {
-    logic [LNH_LANES-1:0][7:0] data;
-    logic [2:0]                count;
-    logic                      last;
-    logic                      bad;
+    logic [LNH_BEAT_BYTES-1:0][7:0] data;
+    logic [3:0]                     count;
+    logic                           last;
+    logic                           bad;
   } lnh_rd_beat_t;
 
   typedef struct packed {
@@ -591,5 +682,7 @@ package lnh_pkg;
   localparam int unsigned LNH_CREDIT_HP_US = 5000;
   localparam int unsigned LNH_PM_LC_US = 4;
   localparam int unsigned LNH_PM_ENTRY_US = 8;
+  localparam int unsigned LNH_PM_LC_X2_US = 8;
+  localparam int unsigned LNH_PM_ENTRY_X2_US = 16;
 
 endpackage
