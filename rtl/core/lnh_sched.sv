@@ -14,6 +14,7 @@ module lnh_sched
     input  lnh_link_state_e                       link_state_i,
     input  lnh_speed_e                            speed_i,
     input  lnh_speed_e      [        NP-1:0]      speeds_i,
+    input  logic                                  x2_i,
     input  logic                                  config_done_i,
     input  logic                                  gate_i,
     input  lnh_slot_stat_t  [  NumSlots-1:0]      slot_stat_i,
@@ -137,7 +138,8 @@ module lnh_sched
           .count_o    (queue_count[c][i])
       );
 
-      // cut-through needs a source port at least as fast, and the replica length on gen 2
+      // cut-through needs a source port at least as fast, and the replica length on gen 2; no
+      // downstream port is as fast as port 0 at x2
       if (PORT != 0) begin : g_from_upstream
         assign src_speed = speeds_i[0];
       end else if (i < NumDs) begin : g_from_port
@@ -146,7 +148,8 @@ module lnh_sched
         assign src_speed = LNH_GEN1;
       end
       if (PORT != 0 || i < NumDs) begin : g_cut
-        assign cut_allowed = src_speed >= speed_i && (speed_i == LNH_GEN1 || head[c][i].len_ok);
+        assign cut_allowed = src_speed >= speed_i && (speed_i == LNH_GEN1 || head[c][i].len_ok) &&
+            !(PORT == 0 && x2_i);
       end else begin : g_no_cut
         logic unused_src_speed;
         assign unused_src_speed = ^src_speed;

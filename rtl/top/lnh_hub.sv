@@ -2,6 +2,9 @@ module lnh_hub
   import lnh_pkg::*;
 #(
     parameter lnh_cfg_t CFG = LNH_CFG_SMALL,
+    parameter type up_rx_sym_t = lnh_up_rx_sym_t,
+    parameter type up_tx_sym_t = lnh_up_tx_sym_t,
+    parameter type up_link_status_t = lnh_up_link_status_t,
     parameter type rx_sym_t = lnh_rx_sym_t,
     parameter type tx_sym_t = lnh_tx_sym_t,
     parameter type link_status_t = lnh_link_status_t,
@@ -9,16 +12,27 @@ module lnh_hub
     parameter type apb_req_t = lnh_apb_req_t,
     parameter type apb_rsp_t = lnh_apb_rsp_t
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  rx_sym_t      [CFG.num_ds:0] rx_sym_i,
-    output tx_sym_t      [CFG.num_ds:0] tx_sym_o,
-    input  logic         [CFG.num_ds:0] tx_ready_i,
-    input  link_status_t [CFG.num_ds:0] link_i,
-    output link_req_t    [CFG.num_ds:0] link_req_o,
-    input  apb_req_t                    apb_req_i,
-    output apb_rsp_t                    apb_rsp_o,
-    output logic                        irq_o
+    input logic clk_i,
+    input logic rst_ni,
+
+    // upstream port
+    input  up_rx_sym_t      up_rx_sym_i,
+    output up_tx_sym_t      up_tx_sym_o,
+    input  logic            up_tx_ready_i,
+    input  up_link_status_t up_link_i,
+    output link_req_t       up_link_req_o,
+
+    // downstream ports
+    input  rx_sym_t      [CFG.num_ds:1] ds_rx_sym_i,
+    output tx_sym_t      [CFG.num_ds:1] ds_tx_sym_o,
+    input  logic         [CFG.num_ds:1] ds_tx_ready_i,
+    input  link_status_t [CFG.num_ds:1] ds_link_i,
+    output link_req_t    [CFG.num_ds:1] ds_link_req_o,
+
+    // controller
+    input  apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    output logic     irq_o
 );
 
   localparam int unsigned NP = lnh_num_ports(CFG);
@@ -27,7 +41,22 @@ module lnh_hub
   localparam int unsigned NUM_SLOTS = lnh_num_slots(CFG);
   localparam int unsigned NREL = 2 * NP + 2;
 
-  logic rst_n;
+  logic                      rst_n;
+
+  // link status as reported, and as the core acts on it: port 0 in Gen 1x2 counts as down
+  lnh_link_status_t [NP-1:0] link_reported;
+  lnh_link_status_t [NP-1:0] link_i;
+  logic                      up_x2;
+
+  always_comb begin
+    link_reported[0].state = up_link_i.state;
+    link_reported[0].speed = up_link_i.speed;
+    for (int p = 1; p < NP; p++) link_reported[p] = ds_link_i[p];
+    link_i = link_reported;
+    if (!lnh_up_mode_ok(up_link_i)) link_i[0].state = LNH_LS_DOWN;
+  end
+
+  assign up_x2 = up_link_i.lanes == LNH_X2;
 
   lnh_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -166,7 +195,8 @@ module lnh_hub
       .irq_o          (irq_o),
       .cfg_o          (cfg),
       .tick_o         (tick),
-      .link_i         (link_i),
+      .link_i         (link_reported),
+      .up_lanes_i     (up_link_i.lanes),
       .retrain_o      (retrain),
       .port_evt_i     (port_evt),
       .ecc_second_i   (ecc_second),
@@ -189,7 +219,7 @@ module lnh_hub
       .bind_valid_o   (wr_bind_valid[CTL]),
       .dpp_o          (dpp[CTL]),
       .dpp_valid_o    (dpp_valid[CTL]),
-      .slot_free_i    (slot_free[NUM_SLOTS-1]),
+      .slot_free_i    (slot_free[lnh_ctl_slot(CFG)]),
       .slot_stat_i    (slot_stat),
       .enq_i          (ctl_enq),
       .enq_valid_i    (ctl_enq_valid),
@@ -281,18 +311,58 @@ module lnh_hub
 
   // ports
 
+  // every port is built on port 0's word, and a downstream port uses its lanes 0 to 3
+  up_rx_sym_t [NP-1:0] port_rx_sym;
+  up_tx_sym_t [NP-1:0] port_tx_sym;
+  logic       [NP-1:0] port_tx_ready;
+  link_req_t  [NP-1:0] port_link_req;
+
+  always_comb begin
+    port_rx_sym = '0;
+    port_rx_sym[0] = up_rx_sym_i;
+    port_tx_ready = {ds_tx_ready_i, up_tx_ready_i};
+    for (int p = 1; p < NP; p++) begin
+      port_rx_sym[p].valid = ds_rx_sym_i[p].valid;
+      for (int lane = 0; lane < LNH_LANES; lane++) begin
+        port_rx_sym[p].word.data[lane] = ds_rx_sym_i[p].word.data[lane];
+        port_rx_sym[p].word.kind[lane] = ds_rx_sym_i[p].word.kind[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    up_tx_sym_o   = port_tx_sym[0];
+    up_link_req_o = port_link_req[0];
+    for (int p = 1; p < NP; p++) begin
+      ds_tx_sym_o[p].valid = port_tx_sym[p].valid;
+      ds_tx_sym_o[p].count = port_tx_sym[p].count[2:0];
+      for (int lane = 0; lane < LNH_LANES; lane++) begin
+        ds_tx_sym_o[p].word.data[lane] = port_tx_sym[p].word.data[lane];
+        ds_tx_sym_o[p].word.kind[lane] = port_tx_sym[p].word.kind[lane];
+      end
+      ds_link_req_o[p] = port_link_req[p];
+    end
+  end
+
   for (genvar p = 0; p < NP; p++) begin : g_port
+    localparam int unsigned SlotBase = lnh_slot_base(CFG, p);
+    localparam int unsigned OwnSlots = lnh_port_slots(CFG, p);
+
     lnh_port #(
-        .CFG (CFG),
-        .PORT(p)
+        .CFG     (CFG),
+        .PORT    (p),
+        .LANES   ((p == 0) ? LNH_UP_LANES : LNH_LANES),
+        .rx_sym_t(up_rx_sym_t),
+        .tx_sym_t(up_tx_sym_t)
     ) u_port (
+        .rx_sym_i         (port_rx_sym[p]),
+        .tx_sym_o         (port_tx_sym[p]),
+        .tx_ready_i       (port_tx_ready[p]),
+        .x2_i             ((p == 0) && up_x2),
+        .link_req_o       (port_link_req[p]),
         .clk_i            (clk_i),
         .rst_ni           (rst_n),
-        .rx_sym_i         (rx_sym_i[p]),
-        .tx_sym_o         (tx_sym_o[p]),
-        .tx_ready_i       (tx_ready_i[p]),
         .link_i           (link_i[p]),
-        .link_req_o       (link_req_o[p]),
         .tick_i           (tick),
         .cfg_i            (cfg),
         .retrain_i        (retrain[p]),
@@ -311,7 +381,7 @@ module lnh_hub
         .bind_valid_o     (wr_bind_valid[p]),
         .dpp_o            (dpp[p]),
         .dpp_valid_o      (dpp_valid[p]),
-        .slot_free_i      (slot_free[LNH_SLOTS_PER_PORT*p+:LNH_SLOTS_PER_PORT]),
+        .slot_free_i      (slot_free[SlotBase+:OwnSlots]),
         .slot_stat_i      (slot_stat),
         .hs_req_o         (hs_req[p]),
         .hs_req_valid_o   (hs_req_valid[p]),
@@ -361,7 +431,9 @@ module lnh_hub
       port_evt[p].uncfg_drop = uncfg_drop[p];
     end
 
-    assign ecc_second[p] = {ecc_uncorr[p] && unit_evt[p].ecc_uncorr, ecc_corr[p] && unit_evt[p].ecc_corr};
+    assign ecc_second[p] = {
+      ecc_uncorr[p] && unit_evt[p].ecc_uncorr, ecc_corr[p] && unit_evt[p].ecc_corr
+    };
   end
 
 `ifndef LNH_NO_SVA

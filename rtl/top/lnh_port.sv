@@ -3,17 +3,22 @@ module lnh_port
 #(
     parameter lnh_cfg_t CFG = LNH_CFG_SMALL,
     parameter int unsigned PORT = 0,
+    parameter int unsigned LANES = LNH_LANES,
+    parameter type rx_sym_t = lnh_rx_sym_t,
+    parameter type tx_sym_t = lnh_tx_sym_t,
     localparam int unsigned NP = lnh_num_ports(CFG),
-    localparam int unsigned NUM_SLOTS = lnh_num_slots(CFG)
+    localparam int unsigned NUM_SLOTS = lnh_num_slots(CFG),
+    localparam int unsigned OWN_SLOTS = lnh_port_slots(CFG, PORT)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // pcs and ltssm
-    input  lnh_rx_sym_t      rx_sym_i,
-    output lnh_tx_sym_t      tx_sym_o,
+    input  rx_sym_t          rx_sym_i,
+    output tx_sym_t          tx_sym_o,
     input  logic             tx_ready_i,
     input  lnh_link_status_t link_i,
+    input  logic             x2_i,
     output lnh_link_req_e    link_req_o,
 
     // register block
@@ -40,28 +45,28 @@ module lnh_port
     input logic                flush_i,
 
     // pool
-    output lnh_bind_t                               bind_o,
-    output logic                                    bind_valid_o,
-    output lnh_dpp_beat_t                           dpp_o,
-    output logic                                    dpp_valid_o,
-    input  logic           [LNH_SLOTS_PER_PORT-1:0] slot_free_i,
-    input  lnh_slot_stat_t [         NUM_SLOTS-1:0] slot_stat_i,
-    output logic           [        LNH_DESC_W-1:0] hs_req_o,
-    output logic                                    hs_req_valid_o,
-    input  logic                                    hs_req_ready_i,
-    input  lnh_hs_rsp_t                             hs_rsp_i,
-    input  logic                                    hs_rsp_valid_i,
-    output lnh_rd_req_t                             rd_req_o,
-    output logic                                    rd_req_valid_o,
-    input  logic                                    rd_req_ready_i,
-    input  lnh_rd_beat_t                            rd_i,
-    input  logic                                    rd_valid_i,
-    output logic                                    rd_ready_o,
-    output logic                                    rd_abort_o,
-    output logic           [        LNH_DESC_W-1:0] ack_rel_o,
-    output logic                                    ack_rel_valid_o,
-    output logic           [        LNH_DESC_W-1:0] flush_rel_o,
-    output logic                                    flush_rel_valid_o,
+    output lnh_bind_t                       bind_o,
+    output logic                            bind_valid_o,
+    output lnh_dpp_beat_t                   dpp_o,
+    output logic                            dpp_valid_o,
+    input  logic           [ OWN_SLOTS-1:0] slot_free_i,
+    input  lnh_slot_stat_t [ NUM_SLOTS-1:0] slot_stat_i,
+    output logic           [LNH_DESC_W-1:0] hs_req_o,
+    output logic                            hs_req_valid_o,
+    input  logic                            hs_req_ready_i,
+    input  lnh_hs_rsp_t                     hs_rsp_i,
+    input  logic                            hs_rsp_valid_i,
+    output lnh_rd_req_t                     rd_req_o,
+    output logic                            rd_req_valid_o,
+    input  logic                            rd_req_ready_i,
+    input  lnh_rd_beat_t                    rd_i,
+    input  logic                            rd_valid_i,
+    output logic                            rd_ready_o,
+    output logic                            rd_abort_o,
+    output logic           [LNH_DESC_W-1:0] ack_rel_o,
+    output logic                            ack_rel_valid_o,
+    output logic           [LNH_DESC_W-1:0] flush_rel_o,
+    output logic                            flush_rel_valid_o,
 
     // itp
     input  logic           [LNH_ITP_TIME_W-1:0] itp_time_i,
@@ -102,11 +107,19 @@ module lnh_port
   assign in_u0 = link_i.state == LNH_LS_U0;
   assign u0_entry = in_u0 && (state_q != LNH_LS_U0);
 
+  // the lane count is taken at each entry to U0 and held while the link is up
+  logic x2_q;
+  logic x2;
+
+  assign x2 = u0_entry ? x2_i : x2_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= LNH_LS_DOWN;
+      x2_q    <= 1'b0;
     end else begin
       state_q <= link_i.state;
+      x2_q    <= x2;
     end
   end
 
@@ -129,7 +142,10 @@ module lnh_port
   logic         dpp_bad;
   logic         hdr_arriving;
 
-  lnh_rx_deframer u_deframer (
+  lnh_rx_deframer #(
+      .LANES(LANES),
+      .sym_t(rx_sym_t)
+  ) u_deframer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .link_reset_i(link_reset),
@@ -160,6 +176,7 @@ module lnh_port
   logic         hdr_checking;
 
   lnh_rx_ack #(
+      .CFG (CFG),
       .PORT(PORT)
   ) u_rx_ack (
       .clk_i        (clk_i),
@@ -168,6 +185,7 @@ module lnh_port
       .u0_entry_i   (u0_entry),
       .tick_i       (tick_i),
       .speed_i      (link_i.speed),
+      .x2_i         (x2),
       .periodic_tt_i(cfg_i.periodic_tt),
       .hdr_i        (rx_hdr),
       .hdr_valid_i  (rx_hdr_valid),
@@ -207,9 +225,11 @@ module lnh_port
   if (PORT == 0) begin : g_stamp
     // the deframer asserts that it issues a header record this many cycles after its last symbol
     localparam int unsigned RecordLag = LNH_RX_RECORD_LAG;
+    // port 0's slots start at slot 0
+    localparam int unsigned SlotW = $clog2(OWN_SLOTS);
     logic [RecordLag-1:0][LNH_ITP_TIME_W-1:0] time_hist_q;
     logic [2**LNH_TAG_W-1:0][LNH_ITP_TIME_W-1:0] tag_stamp_q;
-    logic [LNH_SLOTS_PER_PORT-1:0][LNH_ITP_TIME_W-1:0] slot_stamp_q;
+    logic [OWN_SLOTS-1:0][LNH_ITP_TIME_W-1:0] slot_stamp_q;
     logic [LNH_ITP_TIME_W-1:0] bind_stamp;
 
     assign bind_stamp = tag_stamp_q[bind_o.tag];
@@ -217,12 +237,12 @@ module lnh_port
     always_ff @(posedge clk_i) begin
       time_hist_q <= {time_hist_q[RecordLag-2:0], itp_time_q};
       if (rx_hdr_valid) tag_stamp_q[rx_hdr.tag] <= time_hist_q[RecordLag-1];
-      if (bind_valid_o && bind_o.accept) slot_stamp_q[bind_o.slot[1:0]] <= bind_stamp;
+      if (bind_valid_o && bind_o.accept) slot_stamp_q[bind_o.slot[SlotW-1:0]] <= bind_stamp;
     end
 
     // the header buffer can present a header in the cycle its bind is issued
     always_comb begin
-      pkt_stamp_o = slot_stamp_q[pkt_o.slot[1:0]];
+      pkt_stamp_o = slot_stamp_q[pkt_o.slot[SlotW-1:0]];
       if (bind_valid_o && bind_o.accept && bind_o.slot == pkt_o.slot) pkt_stamp_o = bind_stamp;
     end
   end else begin : g_no_stamp
@@ -232,7 +252,7 @@ module lnh_port
   // transmit path
 
   lnh_tx_hdr_t             framer_hdr;
-  lnh_tx_sym_t             framer_sym;
+  tx_sym_t                 framer_sym;
   lnh_corr_wr_t            corr_wr;
   logic                    corr_wr_valid;
   logic                    local_ack;
@@ -267,6 +287,7 @@ module lnh_port
       .link_state_i   (link_i.state),
       .speed_i        (link_i.speed),
       .speeds_i       (speeds_i),
+      .x2_i           (x2),
       .config_done_i  (lmp_config_done),
       .gate_i         (lpm_gate),
       .type2_wait_i   (cfg_i.type2_wait),
@@ -303,7 +324,8 @@ module lnh_port
   logic tx_ecc_uncorr;
 
   lnh_tx_replay #(
-      .PORT(PORT)
+      .PORT(PORT),
+      .HDRS((PORT == 0) ? LNH_UP_TX_HDRS : LNH_TX_HDRS)
   ) u_tx_replay (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -311,6 +333,7 @@ module lnh_port
       .u0_entry_i     (u0_entry),
       .link_state_i   (link_i.state),
       .speed_i        (link_i.speed),
+      .x2_i           (x2),
       .tick_i         (tick_i),
       .pkt_i          (sched_pkt),
       .pkt_valid_i    (sched_pkt_valid),
@@ -433,6 +456,7 @@ module lnh_port
       .rst_ni       (rst_ni),
       .link_reset_i (link_reset),
       .link_state_i (link_i.state),
+      .x2_i         (x2),
       .tick_i       (tick_i),
       .cfg_i        (lpm_cfg_i),
       .rx_lc_i      (peer_lc),
@@ -454,7 +478,9 @@ module lnh_port
   );
 
   lnh_tx_framer #(
-      .UPSTREAM_FACING(PORT == 0)
+      .UPSTREAM_FACING(PORT == 0),
+      .LANES          (LANES),
+      .sym_t          (tx_sym_t)
   ) u_framer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -497,7 +523,10 @@ module lnh_port
       .tx_edb_o      (evt_o.tx_edb)
   );
 
-  lnh_tx_itp_patch u_itp_patch (
+  lnh_tx_itp_patch #(
+      .LANES(LANES),
+      .sym_t(tx_sym_t)
+  ) u_itp_patch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (link_reset || !in_u0),
