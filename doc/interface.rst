@@ -2,8 +2,8 @@
 Lanin-HUB interface
 =====================
 
-Lanin-HUB is the SuperSpeed routing core of a USB 3.2 Gen 2x1 hub. Port 0 faces the host (the upstream port) and
-ports 1 to N face devices (the downstream ports), with N = 4 in the small build (``lnh_hub_small``) and N = 7 in
+Lanin-HUB is the SuperSpeed routing core of a USB 3.2 hub. Port 0 faces the host (the upstream port) and runs
+Gen 1x1, Gen 2x1 or Gen 2x2. Ports 1 to N face devices (the downstream ports) and run Gen 1x1 or Gen 2x1, with N = 4 in the small build (``lnh_hub_small``) and N = 7 in
 the large build (``lnh_hub_large``). Each port connects to a PCS and LTSSM outside the core. The core terminates
 the link layer of every port, stores packets in one shared SECDED-protected pool and forwards them. Everything
 runs on one clock, ``clk_i``, with one active-low asynchronous reset, ``rst_ni``.
@@ -15,7 +15,8 @@ that digest does not lay a field out, this document assigns it and says so.
 Ports
 =====
 
-``NP`` is the number of ports (N + 1). Port arrays are indexed by port number.
+``NP`` is the number of ports (N + 1). Port 0 has ports of its own, and the downstream port arrays are indexed by
+port number, 1 to N.
 
 .. list-table::
    :header-rows: 1
@@ -33,26 +34,46 @@ Ports
      - in
      - logic
      - Core reset, active low, asynchronous assertion. Deassertion is synchronized inside the core.
-   * - ``rx_sym_i[NP]``
+   * - ``up_rx_sym_i``
      - in
-     - ``lnh_rx_sym_t``
-     - Received symbols from each PCS, at most one word of four per cycle. No backpressure (see Rates).
-   * - ``tx_sym_o[NP]``
+     - ``lnh_up_rx_sym_t``
+     - Received symbols from port 0's PCS, at most one word of eight per cycle. No backpressure (see Rates).
+   * - ``up_tx_sym_o``
      - out
-     - ``lnh_tx_sym_t``
-     - Symbols to each PCS, one to four per transfer.
-   * - ``tx_ready_i[NP]``
+     - ``lnh_up_tx_sym_t``
+     - Symbols to port 0's PCS, one to eight per transfer.
+   * - ``up_tx_ready_i``
      - in
      - logic
-     - The PCS takes ``tx_sym_o`` in this cycle if it is valid.
-   * - ``link_i[NP]``
+     - Port 0's PCS takes ``up_tx_sym_o`` in this cycle if it is valid.
+   * - ``up_link_i``
      - in
-     - ``lnh_link_status_t``
-     - Link state and speed reported by each LTSSM.
-   * - ``link_req_o[NP]``
+     - ``lnh_up_link_status_t``
+     - Link state, speed and lane count reported by port 0's LTSSM.
+   * - ``up_link_req_o``
      - out
      - ``lnh_link_req_e``
-     - Link request to each LTSSM, held until the LTSSM reports the requested state.
+     - Link request to port 0's LTSSM, held until the LTSSM reports the requested state.
+   * - ``ds_rx_sym_i[1:N]``
+     - in
+     - ``lnh_rx_sym_t``
+     - Received symbols from each downstream PCS, at most one word of four per cycle.
+   * - ``ds_tx_sym_o[1:N]``
+     - out
+     - ``lnh_tx_sym_t``
+     - Symbols to each downstream PCS, one to four per transfer.
+   * - ``ds_tx_ready_i[1:N]``
+     - in
+     - logic
+     - The PCS takes ``ds_tx_sym_o`` in this cycle if it is valid.
+   * - ``ds_link_i[1:N]``
+     - in
+     - ``lnh_link_status_t``
+     - Link state and speed reported by each downstream LTSSM.
+   * - ``ds_link_req_o[1:N]``
+     - out
+     - ``lnh_link_req_e``
+     - Link request to each downstream LTSSM.
    * - ``apb_req_i``
      - in
      - ``lnh_apb_req_t``
@@ -66,19 +87,23 @@ Ports
      - logic
      - Level interrupt to the hub's embedded controller.
 
-The groups are structs passed to ``lnh_hub`` as type parameters. The build is chosen by the configuration struct
-``lnh_cfg_t`` (``LNH_CFG_SMALL`` or ``LNH_CFG_LARGE``), and the two thin tops fix it.
+The groups are structs passed to ``lnh_hub`` as type parameters, port 0's of their own (``up_rx_sym_t``,
+``up_tx_sym_t``, ``up_link_status_t``). The build is chosen by the configuration struct ``lnh_cfg_t``
+(``LNH_CFG_SMALL`` or ``LNH_CFG_LARGE``), and the two thin tops fix it. Where this document names ``rx_sym_i``,
+``tx_sym_o``, ``tx_ready_i``, ``link_i`` or ``link_req_o`` of a port, port 0's ``up_`` signal or the downstream
+port's ``ds_`` signal is meant.
 
 Symbol interface
 ================
 
-A received word carries four symbols, lane 0 first in time. Each lane has a byte and a kind: ``DATA``, ``SHP``,
+A received word carries four symbols on a downstream port and eight on port 0, lane 0 first in time, in every mode
+of the port. Port 0's PCS de-stripes its two lanes in Gen 2x2, so the core sees one symbol stream. Each lane has a byte and a kind: ``DATA``, ``SHP``,
 ``DPHP``, ``SDP``, ``END``, ``EDB``, ``SLC``, ``EPF`` or ``SKP``. When ``valid`` is set, every lane carries a
 symbol. The PCS fills lanes that have nothing to carry with ``SKP``, and it may place ``SKP`` anywhere, including
 inside a packet. The core removes every ``SKP`` and realigns. Logical idle is never delivered. A cycle with
 ``valid`` low carries nothing.
 
-A transmitted word carries ``count`` symbols (1 to 4) in lanes 0 to ``count``-1. The remaining lanes are logical
+A transmitted word carries ``count`` symbols (1 to 4, or 1 to 8 on port 0) in lanes 0 to ``count``-1. The remaining lanes are logical
 idle. The word is taken in a cycle with ``valid`` and ``tx_ready_i`` both set. The PCS takes words only while the
 link is in U0, so ``tx_ready_i`` must be low in every cycle in which ``link_i`` does not report U0. A word the core
 offers as the link leaves U0 is then never taken and is discarded by the core. The core never sends ``SKP``, so the
@@ -89,13 +114,14 @@ Symbol kinds are delivered decoded. The byte of a control symbol is ignored on r
 Rates
 -----
 
-The link rate R is 1,210 words in 1,800 cycles of ``clk_i`` on Gen 2 and 500 words in 1,800 cycles on Gen 1
-(1.21 GB/s and 0.5 GB/s at 450 MHz). A PCS may deliver a word on ``rx_sym_i`` in every cycle for any length of
+The link rate R of a downstream port is 1,210 words in 1,800 cycles of ``clk_i`` on Gen 2 and 500 words in 1,800
+cycles on Gen 1 (1.21 GB/s and 0.5 GB/s at 450 MHz). On port 0, whose words carry eight symbols, R is 1,210 words
+in 1,800 cycles in Gen 2x2 (2.42 GB/s), 605 in Gen 2x1 and 250 in Gen 1x1. A PCS may deliver a word on ``rx_sym_i`` in every cycle for any length of
 time, and the core takes a word per cycle on every port at once without loss. Cut-through forwarding rests on two
 further rules.
 
-* Inside a DPP, from SDPSTART to DPPEND, the PCS delivers in any n consecutive cycles at least ⌊4·n·R⌋ - 16
-  symbols other than SKP. The 16 symbols are the margin for SKP inside a DPP.
+* Inside a DPP, from SDPSTART to DPPEND, the PCS delivers in any n consecutive cycles at least ⌊W·n·R⌋ - 16
+  symbols other than SKP, where W is the number of symbols in the port's word. The 16 symbols are the margin for SKP inside a DPP.
 * ``tx_ready_i`` is set in at most ⌈n·R⌉ of any n consecutive cycles while the link is in U0.
 
 A PCS that breaks either rule can cause a cut-through DPP to be ended with DPPABORT, as described under
@@ -264,6 +290,12 @@ Link status and requests
 ``link_i.state`` is one of ``DOWN``, ``POLLING``, ``U0``, ``U1``, ``U2``, ``U3`` and ``RECOVERY``. A link is up in
 U0, U1, U2, U3 and Recovery. ``link_i.speed`` is valid while the link is up and must not change then.
 
+Port 0 also reports ``lanes`` (x1 or x2), under the same rule. Its modes are Gen 1x1, Gen 2x1 and Gen 2x2. The
+core takes the mode at each entry to U0, and the credit maximum, the sequence window and the lengths of PM_LC_TIMER
+and PM_ENTRY_TIMER follow that mode until the next entry. Gen 1x2 is not supported. While port 0 reports it in any
+state, the core treats port 0 as down (see Resets) and sends nothing on it, and ``PORT_STATE`` shows the state, speed
+and lane count as reported.
+
 ``link_req_o`` is one of ``NONE``, ``U1``, ``U2``, ``U3``, ``U0``, ``RECOVERY`` and ``RETRAIN``. A request is held
 until the LTSSM reports the matching state (``DOWN`` for ``RETRAIN``), then drops to ``NONE``. The core raises
 requests in this order of priority:
@@ -293,14 +325,39 @@ partner is expected to follow the same rules.
 Credits and buffers
 -------------------
 
-Each port has three receive buffers. On a Gen 2 link the first holds Type 1 packets (TPs, ITPs, LMPs and DPHs
-whose TT is in ``TT_PERIODIC``) and the other two hold Type 2 packets (every other DPH). On a Gen 1 link the three
-form the one credit class. A buffer holds one packet of up to 1,024 data bytes, and its credit is returned when
-the packet has left the hub (see Packet release). The hub therefore advertises at most one Type 1 and two Type 2
-credits on a Gen 2 link and three on a Gen 1 link.
+Each downstream port has three receive buffers. On a Gen 2 link the first holds Type 1 packets (TPs, ITPs, LMPs
+and DPHs whose TT is in ``TT_PERIODIC``) and the other two hold Type 2 packets (every other DPH). On a Gen 1 link
+the three form the one credit class. A buffer holds one packet of up to 1,024 data bytes, and its credit is
+returned when the packet has left the hub (see Packet release). The hub therefore advertises at most one Type 1 and
+two Type 2 credits on a Gen 2 link and three on a Gen 1 link.
 
-The hub's transmitter holds up to four remote credits per class, as advertised by the partner with LCRD_x in
-letter order A, B, C, D, A, and consumes one for each new header. A resend consumes none.
+Port 0 has one Type 1 buffer and ``up_type2`` Type 2 buffers of the configuration struct, two in the small build and
+four in the large build. It advertises all of them in Gen 2x1 and Gen 2x2, and on Gen 1 its first three buffers
+form the one class of three credits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Letters per class
+     - Remote credits per class
+     - Sequence window
+   * - Gen 1x1
+     - A to D
+     - 4 (one class)
+     - 7
+   * - Gen 2x1
+     - A to D
+     - 4
+     - 15
+   * - Gen 2x2 (port 0)
+     - A to G
+     - 7
+     - 15
+
+The hub's transmitter holds up to the mode's remote credits per class, as advertised by the partner with LCRD_x
+in letter order (A, B, C, D, A in x1 and A to G, then A in x2, letter x in SubType bits 2:0), and consumes one for
+each new header. A resend consumes none. The hub's own LCRD_x follow the same letter order.
 
 Receiving headers
 -----------------
@@ -327,7 +384,12 @@ Transmitting headers
 New headers carry sequence numbers 0, 1, 2, and so on, modulo 8 on Gen 1 and 16 on Gen 2. The transmitter keeps
 every unacknowledged header. LGOOD_n must name the oldest unacknowledged header, and that header is then
 released. Any other LGOOD_n requests Recovery. LCRD_x out of letter order, or one that would raise the count above
-four, requests Recovery.
+the mode's maximum, requests Recovery.
+
+No new header starts while the number of unacknowledged headers equals the mode's sequence window, whatever the
+credits. Resends are not limited. Credits alone do not bound that number, because the LCRD_x of a buffer can
+arrive after its LGOOD_n was lost, and with the limit an LGOOD_n received after Recovery always names one header of
+the window.
 
 On LBAD the transmitter finishes the packet in progress, sends LRTY and resends every unacknowledged header in
 order with DL set, each DPH followed by its whole DPP. An LBAD that arrives during a replay restarts it from the
@@ -382,7 +444,7 @@ Recovery.
 The first LGOOD_n received after entry to U0 is the partner's advertisement. LCRD_x received before it is
 accepted. A buffer that is freed while the link is out of U0 is covered by the next advertisement and sends no
 LCRD_x of its own. After the advertisement the next letter of a class is the number of buffers advertised in it,
-modulo four. An advertised number outside the unacknowledged window acknowledges nothing, and every buffered
+modulo the number of letters of the mode. An advertised number outside the unacknowledged window acknowledges nothing, and every buffered
 header is resent.
 
 Timers
@@ -419,11 +481,11 @@ and requests.
      - while a header waits for a credit of its class
      - Recovery
    * - PM_LC_TIMER
-     - 4 µs
+     - 4 µs, 8 µs on port 0 in Gen 2x2
      - from the cycle LGO_Ux leaves until LAU or LXU is received
      - Recovery
    * - PM_ENTRY_TIMER
-     - 8 µs
+     - 8 µs, 16 µs on port 0 in Gen 2x2
      - from the cycle LAU leaves until LPMA is received
      - the state is requested
 
@@ -730,7 +792,8 @@ Forwarding
 A DPH and its DPP leave together. A DPH may start before its DPP is complete (cut-through) when its source port
 runs at the speed of the egress port or faster, the egress is Gen 1 or the DPH had a valid replica, and the
 ingress has received the start threshold of the speed pair in bytes of the DPP, or ``CUT_LINES`` x 32 bytes if
-that is more. Otherwise the DPH waits until its whole DPP is stored. A DPP that arrived bad, or that the egress
+that is more. Port 0 in Gen 2x2 is faster than every downstream port. Otherwise the DPH waits until its whole
+DPP is stored. A DPP that arrived bad, or that the egress
 overtakes because a PCS broke the rate rules of the symbol interface, is ended with DPPABORT. While both PCSs keep
 those rules, a cut-through DPP on a clean link is never ended with DPPABORT.
 
@@ -747,6 +810,9 @@ those rules, a cut-through DPP on a clean link is never ended with DPPABORT.
      - 8 bytes
      - 8 bytes
    * - Gen 1 to Gen 1
+     - 8 bytes
+     - 8 bytes
+   * - Gen 2x2 to Gen 2 or Gen 1
      - 8 bytes
      - 8 bytes
 
@@ -840,9 +906,9 @@ Errors
 ======
 
 SECDED protects the pool banks, the header store and the Tx header buffer of every port. The pool and the header
-store carry a (72,64) code on every 64-bit word. Each of the eight words of a port's Tx header buffer holds the
-``lnh_hentry_t``, the sequence number, the ITP flag and the stamp (148 bits) with 9 check bits of one code above
-them (157 bits), and the ITP Correction that the port keeps per entry for resends carries 6 check bits of its own.
+store carry a (72,64) code on every 64-bit word. Each of the eight words of a downstream port's Tx header buffer,
+and of the sixteen of port 0's, holds the ``lnh_hentry_t``, the sequence number, the ITP flag and the stamp (148
+bits) with 9 check bits of one code above them (157 bits), and the ITP Correction that the port keeps per entry for resends carries 6 check bits of its own.
 The Rx header buffers, pipeline registers and control state (pointers, descriptors, classes and flags) carry no
 check bits, so an upset there is not detected.
 
