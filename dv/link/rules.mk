@@ -1,6 +1,7 @@
 LINK_TB_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_skid.sv \
 	$(RTL_DIR)/common/lnh_tick_timer.sv \
+	$(RTL_DIR)/link/lnh_rx_align.sv \
 	$(RTL_DIR)/link/lnh_rx_dpp_strip.sv \
 	$(RTL_DIR)/link/lnh_rx_deframer.sv \
 	$(RTL_DIR)/link/lnh_tx_framer.sv \

@@ -1,13 +1,16 @@
 module lnh_rx_deframer
   import lnh_pkg::*;
-(
+#(
+    parameter int unsigned LANES = LNH_LANES,
+    parameter type sym_t = lnh_rx_sym_t
+) (
     input  logic          clk_i,
     input  logic          rst_ni,
     input  logic          link_reset_i,
     input  logic          u0_entry_i,
     input  lnh_speed_e    speed_i,
     input  logic          tick_i,
-    input  lnh_rx_sym_t   sym_i,
+    input  sym_t          sym_i,
     output lnh_rx_hdr_t   hdr_o,
     output logic          hdr_valid_o,
     output lnh_lc_info_t  lc_o,
@@ -27,20 +30,21 @@ module lnh_rx_deframer
   localparam int unsigned SetEdb = 4;
   localparam int unsigned SetSlc = 5;
 
-  // seven slots hold the worst case of three leftover symbols plus a full word
-  localparam int unsigned BufSlots = 7;
-  localparam int unsigned CountW = 3;
+  // the buffer keeps at most three symbols that could still start a set, plus a full word
+  localparam int unsigned Slots = LANES + 3;
+  localparam int unsigned CountW = $clog2(Slots + 1);
+  localparam int unsigned PosW = CountW + 2;
+  localparam int unsigned SetLen = 4;
+  localparam int unsigned HdrBytes = 16;
+  localparam int unsigned WordBytes = 4;
+  localparam int unsigned BeatCountW = 4;
   localparam int unsigned ByteCountW = 11;
   localparam int unsigned SkipW = 12;
   localparam int unsigned LcwDfBit = 26;
   localparam logic [ByteCountW-1:0] MaxDppBytes = ByteCountW'(LNH_MAX_DPP + 4);
 
-  typedef struct packed {
-    logic [7:0]         data;
-    logic               is_data;
-    logic               is_epf;
-    logic [NumSets-1:0] lead;
-  } sym_t;
+  // a byte as parsed, with its K flag on top
+  typedef logic [8:0] byte_t;
 
   typedef enum logic [2:0] {
     StHunt,
@@ -52,22 +56,12 @@ module lnh_rx_deframer
     StSkip
   } state_e;
 
-  function automatic sym_t classify(logic [7:0] data, lnh_kind_e kind);
-    sym_t sym;
-    sym.data = data;
-    sym.is_data = (kind == LNH_K_DATA);
-    sym.is_epf = (kind == LNH_K_EPF);
-    sym.lead[SetShp] = (kind == LNH_K_SHP);
-    sym.lead[SetDphp] = (kind == LNH_K_DPHP);
-    sym.lead[SetSdp] = (kind == LNH_K_SDP);
-    sym.lead[SetEnd] = (kind == LNH_K_END);
-    sym.lead[SetEdb] = (kind == LNH_K_EDB);
-    sym.lead[SetSlc] = (kind == LNH_K_SLC);
-    return sym;
-  endfunction
-
   function automatic logic three_of_four(logic a, logic b, logic c, logic d);
     return (a && b && c) || (a && b && d) || (a && c && d) || (b && c && d);
+  endfunction
+
+  function automatic logic [PosW-1:0] min_pos(logic [PosW-1:0] a, logic [PosW-1:0] b);
+    return (a < b) ? a : b;
   endfunction
 
   // common port signals this unit has no use for
@@ -78,420 +72,466 @@ module lnh_rx_deframer
   logic restart;
   assign restart = link_reset_i || u0_entry_i;
 
-  // skp removal
+  // skp removal and realignment
 
-  sym_t [LNH_LANES-1:0] in_sym;
-  logic [LNH_LANES-1:0] in_keep;
-  sym_t [LNH_LANES-1:0] packed_sym;
-  logic [CountW-1:0] packed_count;
-
-  always_comb begin
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
-      in_sym[lane]  = classify(sym_i.word.data[lane], sym_i.word.kind[lane]);
-      in_keep[lane] = sym_i.valid && (sym_i.word.kind[lane] != LNH_K_SKP);
-    end
-  end
-
-  always_comb begin
-    packed_sym   = '0;
-    packed_count = '0;
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
-      if (in_keep[lane]) begin
-        packed_sym[packed_count[1:0]] = in_sym[lane];
-        packed_count = packed_count + 1'b1;
-      end
-    end
-  end
-
-  sym_t [LNH_LANES-1:0] pack_q;
-  logic [CountW-1:0] pack_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pack_count_q <= '0;
-    end else if (link_reset_i) begin
-      pack_count_q <= '0;
-    end else begin
-      pack_count_q <= packed_count;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pack_q <= packed_sym;
-  end
-
-  // realignment buffer, slot 0 always holds the next unparsed symbol
-
-  sym_t [BufSlots-1:0] buf_q;
-  logic [CountW-1:0] count_q;
+  logic [Slots-1:0][7:0] buf_data;
+  lnh_kind_e [Slots-1:0] buf_kind;
+  logic [CountW-1:0] count;
   logic [CountW-1:0] consume;
-  sym_t [BufSlots-1:0] buf_next;
-  logic [CountW-1:0] count_next;
-  logic [CountW:0] kept;
+  logic lead_in;
+  logic lead_held;
+
+  lnh_rx_align #(
+      .LANES(LANES),
+      .sym_t(sym_t)
+  ) u_align (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_reset_i(link_reset_i),
+      .restart_i   (restart),
+      .sym_i       (sym_i),
+      .consume_i   (consume),
+      .data_o      (buf_data),
+      .kind_o      (buf_kind),
+      .count_o     (count),
+      .lead_in_o   (lead_in),
+      .lead_o      (lead_held)
+  );
+
+  // framing sets at the first LANES offsets
+
+  byte_t [Slots-1:0] slot;
+  logic [Slots-1:0][NumSets-1:0] lead;
+  logic [Slots-1:0] is_epf;
+  logic [LANES-1:0][NumSets-1:0] set_hit;
+  logic [LANES-1:0] offset_hit;
+  logic [PosW-1:0] count_pos;
+  logic [PosW-1:0] safe_pos;
 
   always_comb begin
-    kept = {1'b0, count_q} - {1'b0, consume};
-    count_next = CountW'(kept + {1'b0, pack_count_q});
-    for (int slot = 0; slot < BufSlots; slot++) begin
-      buf_next[slot] = '0;
-      if (slot + int'(consume) < int'(count_q)) begin
-        buf_next[slot] = buf_q[slot+int'(consume)];
-      end else begin
-        for (int lane = 0; lane < LNH_LANES; lane++) begin
-          if (slot == int'(kept) + lane && lane < int'(pack_count_q)) begin
-            buf_next[slot] = pack_q[lane];
-          end
-        end
-      end
+    for (int s = 0; s < Slots; s++) begin
+      slot[s] = {buf_kind[s] != LNH_K_DATA, buf_data[s]};
+      is_epf[s] = (buf_kind[s] == LNH_K_EPF);
+      lead[s][SetShp] = (buf_kind[s] == LNH_K_SHP);
+      lead[s][SetDphp] = (buf_kind[s] == LNH_K_DPHP);
+      lead[s][SetSdp] = (buf_kind[s] == LNH_K_SDP);
+      lead[s][SetEnd] = (buf_kind[s] == LNH_K_END);
+      lead[s][SetEdb] = (buf_kind[s] == LNH_K_EDB);
+      lead[s][SetSlc] = (buf_kind[s] == LNH_K_SLC);
     end
-  end
-
-  // framing sets at the four offsets
-
-  logic [LNH_LANES-1:0][NumSets-1:0] set_hit;
-  logic [LNH_LANES-1:0] offset_hit;
-  logic set_found;
-  logic [1:0] set_offset;
-  logic [NumSets-1:0] set_found_kind;
-  logic [2:0] safe_bytes;
-  logic [SkipW-1:0] skip_left_q;
-  logic [LNH_LANES-1:0] skip_mask;
-  logic skip_found;
-  logic [1:0] skip_offset;
-
-  always_comb begin
-    for (int offset = 0; offset < LNH_LANES; offset++) begin
+    for (int offset = 0; offset < LANES; offset++) begin
       for (int kind = 0; kind < NumSets; kind++) begin
-        set_hit[offset][kind] = (offset + 4 <= int'(count_q)) && three_of_four(
-          buf_q[offset].lead[kind],
-          buf_q[offset+1].lead[kind],
-          buf_q[offset+2].lead[kind],
-          buf_q[offset+3].is_epf
-        );
+        set_hit[offset][kind] = (offset + SetLen <= int'(count)) && three_of_four(
+            lead[offset][kind], lead[offset+1][kind], lead[offset+2][kind], is_epf[offset+3]);
       end
       offset_hit[offset] = |set_hit[offset];
     end
-    set_found  = |offset_hit;
-    set_offset = 2'd0;
-    for (int offset = LNH_LANES - 1; offset >= 0; offset--) begin
-      if (offset_hit[offset]) set_offset = 2'(offset);
-    end
-    set_found_kind = set_hit[set_offset];
 
-    skip_mask = '1;
-    for (int offset = 0; offset < LNH_LANES; offset++) begin
-      if (offset < int'(skip_left_q[1:0])) skip_mask[offset] = 1'b0;
-    end
-    skip_found  = |(offset_hit & skip_mask);
-    skip_offset = 2'd0;
-    for (int offset = LNH_LANES - 1; offset >= 0; offset--) begin
-      if (offset_hit[offset] && skip_mask[offset]) skip_offset = 2'(offset);
-    end
-    if (count_q >= 3'd7) begin
-      safe_bytes = 3'd4;
-    end else if (count_q > 3'd3) begin
-      safe_bytes = count_q - 3'd3;
-    end else begin
-      safe_bytes = 3'd0;
-    end
+    // with no set found, a set could still start in the last three symbols
+    count_pos = PosW'(count);
+    if (count_pos > PosW'(LANES + 3)) safe_pos = PosW'(LANES);
+    else if (count_pos > PosW'(3)) safe_pos = count_pos - PosW'(3);
+    else safe_pos = '0;
   end
 
-  // word at the front of the buffer
+  // bytes taken into a header, replica or link command register, first byte at buffer position at
 
-  logic [31:0] front_word;
-  logic [LNH_LANES-1:0] front_kerr;
-  logic front_full;
-  logic front_df;
-
-  always_comb begin
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
-      front_word[8*lane+:8] = buf_q[lane].data;
-      front_kerr[lane] = !buf_q[lane].is_data;
+  function automatic byte_t [HdrBytes-1:0] take(byte_t [HdrBytes-1:0] current, byte_t [Slots-1:0] slots,
+                                                 logic [PosW-1:0] at, logic [PosW-1:0] from,
+                                                 logic [PosW-1:0] bytes);
+    byte_t [HdrBytes-1:0] result;
+    result = current;
+    for (int j = 0; j < HdrBytes; j++) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (j >= int'(from) && j < int'(from) + int'(bytes) && s == int'(at) + j - int'(from)) begin
+          result[j] = slots[s];
+        end
+      end
     end
-    front_full = (count_q >= 3'd4);
-    front_df   = front_word[LcwDfBit];
-  end
+    return result;
+  endfunction
 
-  // header checks
+  function automatic byte_t [WordBytes-1:0] take_word(byte_t [WordBytes-1:0] current,
+                                                      byte_t [Slots-1:0] slots, logic [PosW-1:0] at,
+                                                      logic [PosW-1:0] from, logic [PosW-1:0] bytes);
+    byte_t [WordBytes-1:0] result;
+    result = current;
+    for (int j = 0; j < WordBytes; j++) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (j >= int'(from) && j < int'(from) + int'(bytes) && s == int'(at) + j - int'(from)) begin
+          result[j] = slots[s];
+        end
+      end
+    end
+    return result;
+  endfunction
 
-  logic [2:0][31:0] hdr_words_q;
-  logic hdr_kerr_q;
-  logic dph_start_q;
-  logic [1:0] hdr_index_q;
-  logic [LNH_TAG_W-1:0] tag_q;
-  lnh_rx_hdr_t held_q;
-  lnh_rx_hdr_t word3_record;
-  logic [15:0] replica_a;
-  logic [15:0] replica_b;
-  logic replica_good;
-
-  always_comb begin
-    word3_record.hdr = {front_word, hdr_words_q[2], hdr_words_q[1], hdr_words_q[0]};
-    word3_record.k_err = hdr_kerr_q || (|front_kerr);
-    word3_record.crc16_ok = (front_word[15:0] ==
-                             lnh_crc16({hdr_words_q[2], hdr_words_q[1], hdr_words_q[0]}));
-    word3_record.crc5_ok = (front_word[31:27] == lnh_crc5(front_word[26:16]));
-    word3_record.dph_start = dph_start_q;
-    word3_record.dph = dph_start_q ||
-        (hdr_words_q[0][LNH_TYPE_LSB+:LNH_TYPE_W] == LNH_TYPE_DPH && !front_df);
-    word3_record.replica_ok = 1'b0;
-    word3_record.replica_len = '0;
-    word3_record.tag = tag_q;
-
-    replica_a = front_word[15:0];
-    replica_b = front_word[31:16];
-    replica_good = (speed_i == LNH_GEN2) && !(|front_kerr) && (replica_a == replica_b) &&
-        lnh_lc_word_ok(replica_a);
-  end
+  function automatic logic any_k(byte_t [HdrBytes-1:0] bytes);
+    logic k;
+    k = 1'b0;
+    for (int j = 0; j < HdrBytes; j++) k = k || bytes[j][8];
+    return k;
+  endfunction
 
   // parser
 
   state_e state_q;
-  state_e state_d;
+  logic [PosW-1:0] index_q;
+  logic [SkipW-1:0] skip_left_q;
   logic owed_q;
-  logic owed_d;
   logic owed_skip_q;
-  logic owed_skip_d;
   logic [LNH_LEN_W-1:0] owed_len_q;
-  logic [LNH_LEN_W-1:0] owed_len_d;
   logic [LNH_TAG_W-1:0] owed_tag_q;
-  logic [LNH_TAG_W-1:0] owed_tag_d;
   logic [ByteCountW-1:0] byte_count_q;
-  logic [ByteCountW-1:0] byte_count_d;
-  logic [SkipW-1:0] skip_left_d;
-  logic [1:0] hdr_index_d;
-  logic hdr_kerr_d;
-  logic dph_start_d;
-  logic [LNH_TAG_W-1:0] tag_d;
-  logic store_word;
+  logic dph_start_q;
+  logic [LNH_TAG_W-1:0] tag_q;
+  byte_t [HdrBytes-1:0] hdr_q;
+  byte_t [WordBytes-1:0] replica_q;
+  byte_t [WordBytes-1:0] lcmd_q;
 
-  logic take_set;
+  state_e state;
+  logic [PosW-1:0] index;
+  logic [SkipW-1:0] skip_left;
+  logic owed;
+  logic owed_skip;
+  logic [LNH_LEN_W-1:0] owed_len;
+  logic [LNH_TAG_W-1:0] owed_tag;
+  logic [ByteCountW-1:0] byte_count;
+  logic dph_start;
+  logic [LNH_TAG_W-1:0] tag;
+
+  logic [PosW-1:0] pos;
+  logic [PosW-1:0] take_bytes;
+  logic [PosW-1:0] limit;
+  logic hunt_on;
+  logic set_found;
+  logic [PosW-1:0] set_pos;
   logic [NumSets-1:0] set_kind;
-  logic [2:0] data_bytes;
-  logic feed_dpp;
-  logic stream_open;
   logic [ByteCountW:0] byte_sum;
-  logic [SkipW-1:0] skip_take;
+
+  byte_t [HdrBytes-1:0] hdr_done;
+  byte_t [HdrBytes-1:0] hdr_d;
+  byte_t [WordBytes-1:0] replica_d;
+  byte_t [WordBytes-1:0] lcmd_done;
+  byte_t [WordBytes-1:0] lcmd_d;
+  logic [PosW-1:0] hdr_last_pos;
+  logic hdr_done_plain;
 
   logic rec_issue;
+  logic lc_early;
+  logic lc_late;
   lnh_rx_hdr_t rec_next;
-  logic hold_record;
+  logic [31:0] hdr_word3;
+  logic [15:0] replica_a;
+  logic [15:0] replica_b;
+  logic [31:0] lcmd_word;
+  logic [3:0] lcmd_kerr;
   logic lc_issue;
   logic lc_drop;
   lnh_lc_info_t lc_next;
 
+  logic [PosW-1:0] data_at;
+  logic [PosW-1:0] data_bytes;
   logic ev_valid_d;
-  logic [2:0] ev_count_d;
-  logic ev_kerr_d;
   logic ev_start_d;
   logic ev_stop_d;
   logic ev_check_d;
   logic ev_quiet_d;
   logic ev_drop_d;
+  logic ev_extra_d;
+  logic ev_kerr_d;
+  logic [LNH_TAG_W-1:0] ev_tag_d;
+  logic [LANES-1:0][7:0] ev_data_d;
+  logic [1:0] drop_set;
+  logic pulse_first;
 
   always_comb begin
-    state_d = state_q;
-    owed_d = owed_q;
-    owed_skip_d = owed_skip_q;
-    owed_len_d = owed_len_q;
-    owed_tag_d = owed_tag_q;
-    byte_count_d = byte_count_q;
-    skip_left_d = skip_left_q;
-    hdr_index_d = hdr_index_q;
-    hdr_kerr_d = hdr_kerr_q;
-    dph_start_d = dph_start_q;
-    tag_d = tag_q;
-    store_word = 1'b0;
-    consume = '0;
-    take_set = 1'b0;
+    state = state_q;
+    index = index_q;
+    skip_left = skip_left_q;
+    owed = owed_q;
+    owed_skip = owed_skip_q;
+    owed_len = owed_len_q;
+    owed_tag = owed_tag_q;
+    byte_count = byte_count_q;
+    dph_start = dph_start_q;
+    tag = tag_q;
+    pos = '0;
+    take_bytes = '0;
+    limit = '0;
+    set_found = 1'b0;
+    set_pos = '0;
     set_kind = '0;
-    data_bytes = '0;
-    feed_dpp = 1'b0;
     byte_sum = '0;
-    skip_take = '0;
+    hdr_done = hdr_q;
+    hdr_d = hdr_q;
+    replica_d = replica_q;
+    lcmd_done = lcmd_q;
+    lcmd_d = lcmd_q;
+    hdr_last_pos = '0;
+    hdr_done_plain = 1'b0;
     rec_issue = 1'b0;
-    rec_next = word3_record;
-    hold_record = 1'b0;
-    lc_issue = 1'b0;
-    lc_drop = 1'b0;
-    lc_next = '0;
-    ev_count_d = '0;
-    ev_kerr_d = 1'b0;
+    rec_next = '0;
+    lc_early = 1'b0;
+    lc_late = 1'b0;
+    data_at = '0;
+    data_bytes = '0;
     ev_start_d = 1'b0;
     ev_stop_d = 1'b0;
     ev_check_d = 1'b0;
     ev_quiet_d = 1'b0;
-    ev_drop_d = 1'b0;
+    ev_tag_d = owed_tag_q;
+    drop_set = '0;
+    pulse_first = 1'b0;
 
-    unique case (state_q)
-      StHunt, StDpp, StDrop: begin
-        if (set_found) begin
-          take_set   = 1'b1;
-          set_kind   = set_found_kind;
-          data_bytes = {1'b0, set_offset};
+    // the item in progress takes the front of the buffer
+
+    if (state == StHdr) begin
+      take_bytes = min_pos(PosW'(HdrBytes) - index, count_pos);
+      hdr_done = take(hdr_q, slot, '0, index, take_bytes);
+      hdr_d = hdr_done;
+      pos = take_bytes;
+      index = index + take_bytes;
+      if (index == PosW'(HdrBytes)) begin
+        index = '0;
+        hdr_last_pos = take_bytes - 1'b1;
+        if (dph_start) begin
+          state = StReplica;
         end else begin
-          data_bytes = safe_bytes;
-        end
-        feed_dpp = (state_q == StDpp);
-        consume  = data_bytes + (take_set ? 3'd4 : 3'd0);
-      end
-
-      StSkip: begin
-        // the last skipped bytes are followed by a normal hunt, which keeps the buffer from growing
-        if (skip_left_q < SkipW'(4) && SkipW'(count_q) >= skip_left_q) begin
-          state_d = StHunt;
-          if (skip_found) begin
-            take_set = 1'b1;
-            set_kind = set_hit[skip_offset];
-            consume  = {1'b0, skip_offset} + 3'd4;
-          end else if (safe_bytes > CountW'(skip_left_q)) begin
-            consume = safe_bytes;
-          end else begin
-            consume = CountW'(skip_left_q);
-          end
-        end else begin
-          skip_take = SkipW'(count_q);
-          if (skip_take > skip_left_q) skip_take = skip_left_q;
-          if (skip_take > SkipW'(4)) skip_take = SkipW'(4);
-          consume = CountW'(skip_take);
-          skip_left_d = skip_left_q - skip_take;
-          if (skip_left_d == '0) state_d = StHunt;
-        end
-      end
-
-      StHdr: begin
-        if (front_full) begin
-          consume = 3'd4;
-          store_word = 1'b1;
-          hdr_kerr_d = hdr_kerr_q || (|front_kerr);
-          hdr_index_d = hdr_index_q + 1'b1;
-          if (hdr_index_q == 2'd3) begin
-            if (dph_start_q) begin
-              hold_record = 1'b1;
-              state_d = StReplica;
-            end else begin
-              rec_issue = 1'b1;
-              state_d   = StHunt;
-            end
-          end
-        end
-      end
-
-      StReplica: begin
-        if (front_full) begin
-          consume = 3'd4;
-          rec_next = held_q;
-          rec_next.replica_ok = replica_good;
-          rec_next.replica_len = replica_a[LNH_LEN_W-1:0];
           rec_issue = 1'b1;
-          state_d = StHunt;
+          hdr_done_plain = 1'b1;
+          state = StHunt;
         end
       end
+    end
 
-      StLcmd: begin
-        if (front_full) begin
-          consume = 3'd4;
-          state_d = StHunt;
-          if (!(|front_kerr[1:0]) && lnh_lc_word_ok(replica_a)) begin
-            lc_issue = 1'b1;
-            lc_next  = replica_a[10:0];
-            if (!(|front_kerr[3:2]) && lnh_lc_word_ok(replica_b) && replica_b != replica_a) begin
-              lc_issue = 1'b0;
-              lc_drop  = 1'b1;
-            end
-          end else if (!(|front_kerr[3:2]) && lnh_lc_word_ok(replica_b)) begin
-            lc_issue = 1'b1;
-            lc_next  = replica_b[10:0];
-          end else begin
-            lc_drop = 1'b1;
-          end
-        end
+    if (state == StReplica) begin
+      take_bytes = min_pos(PosW'(WordBytes) - index, count_pos - pos);
+      replica_d = take_word(replica_q, slot, pos, index, take_bytes);
+      pos = pos + take_bytes;
+      index = index + take_bytes;
+      if (index == PosW'(WordBytes)) begin
+        index = '0;
+        rec_issue = 1'b1;
+        state = StHunt;
       end
+    end
 
-      default: state_d = StHunt;
-    endcase
+    if (state == StLcmd) begin
+      take_bytes = min_pos(PosW'(WordBytes) - index, count_pos);
+      lcmd_done = take_word(lcmd_q, slot, '0, index, take_bytes);
+      lcmd_d = lcmd_done;
+      pos = take_bytes;
+      index = index + take_bytes;
+      if (index == PosW'(WordBytes)) begin
+        index = '0;
+        lc_early = 1'b1;
+        state = StHunt;
+      end
+    end
+
+    if (state == StSkip) begin
+      take_bytes = (skip_left < SkipW'(count_pos)) ? PosW'(skip_left) : count_pos;
+      pos = take_bytes;
+      skip_left = skip_left - SkipW'(take_bytes);
+      if (skip_left == '0) state = StHunt;
+    end
 
     // header record, the stream it owes follows the next sdp
+
+    hdr_word3 = {hdr_done[15][7:0], hdr_done[14][7:0], hdr_done[13][7:0], hdr_done[12][7:0]};
+    for (int j = 0; j < 16; j++) rec_next.hdr[j/4][8*(j%4)+:8] = hdr_done[j][7:0];
+    rec_next.k_err = any_k(hdr_done);
+    rec_next.crc16_ok = (hdr_word3[15:0] == lnh_crc16(rec_next.hdr[2:0]));
+    rec_next.crc5_ok = (hdr_word3[31:27] == lnh_crc5(hdr_word3[26:16]));
+    rec_next.dph_start = dph_start_q;
+    rec_next.dph = dph_start_q ||
+        (rec_next.hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W] == LNH_TYPE_DPH && !hdr_word3[LcwDfBit]);
+    replica_a = {replica_d[1][7:0], replica_d[0][7:0]};
+    replica_b = {replica_d[3][7:0], replica_d[2][7:0]};
+    rec_next.replica_ok = dph_start_q && !(|{replica_d[3][8], replica_d[2][8], replica_d[1][8], replica_d[0][8]}) &&
+        (speed_i == LNH_GEN2) && (replica_a == replica_b) && lnh_lc_word_ok(replica_a);
+    rec_next.replica_len = dph_start_q ? replica_a[LNH_LEN_W-1:0] : '0;
+    rec_next.tag = tag_q;
+
     if (rec_issue) begin
-      tag_d = tag_q + 1'b1;
-      owed_d = rec_next.dph;
-      owed_tag_d = tag_q;
-      owed_skip_d = rec_next.replica_ok &&
+      tag = tag_q + 1'b1;
+      owed = rec_next.dph;
+      owed_tag = tag_q;
+      ev_tag_d = tag_q;
+      owed_skip = rec_next.replica_ok &&
           (!rec_next.crc16_ok || !rec_next.crc5_ok || rec_next.k_err);
-      owed_len_d = rec_next.replica_len;
+      owed_len = rec_next.replica_len;
     end
 
-    // dpp data ahead of any framing set
-    stream_open = (state_q == StDpp);
-    if (feed_dpp && data_bytes != '0) begin
-      byte_sum = {1'b0, byte_count_q} + (ByteCountW + 1)'(data_bytes);
-      if (byte_sum > {1'b0, MaxDppBytes}) begin
-        stream_open = 1'b0;
-        ev_stop_d = 1'b1;
-        state_d = StDrop;
-      end else begin
-        byte_count_d = byte_sum[ByteCountW-1:0];
-        ev_count_d   = data_bytes;
-        for (int lane = 0; lane < LNH_LANES; lane++) begin
-          if (lane < int'(data_bytes) && front_kerr[lane]) ev_kerr_d = 1'b1;
-        end
-      end
-    end
+    // hunt for up to two framing sets, the second only after a set that nothing follows
 
-    // framing set
-    if (take_set) begin
-      if (stream_open) begin
-        ev_stop_d  = 1'b1;
-        ev_check_d = set_kind[SetEnd];
-      end
-      if (owed_q && !set_kind[SetSdp]) begin
-        ev_start_d = 1'b1;
-        ev_stop_d  = 1'b1;
-        owed_d     = 1'b0;
-      end
-      if (set_kind[SetShp] || set_kind[SetDphp]) begin
-        state_d = StHdr;
-        hdr_index_d = '0;
-        hdr_kerr_d = 1'b0;
-        dph_start_d = set_kind[SetDphp] && speed_i == LNH_GEN2;
-      end else if (set_kind[SetSlc]) begin
-        state_d = StLcmd;
-      end else if (set_kind[SetSdp]) begin
-        if (owed_q) begin
-          owed_d = 1'b0;
-          ev_start_d = 1'b1;
-          if (owed_skip_q) begin
-            ev_stop_d = 1'b1;
-            skip_left_d = SkipW'(owed_len_q) + SkipW'(4);
-            state_d = StSkip;
-          end else begin
-            byte_count_d = '0;
-            state_d = StDpp;
+    hunt_on = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      if (hunt_on && state inside {StHunt, StDpp, StDrop}) begin
+        set_found = 1'b0;
+        set_pos = '0;
+        for (int offset = LANES - 1; offset >= 0; offset--) begin
+          if (offset_hit[offset] && PosW'(offset) >= pos) begin
+            set_found = 1'b1;
+            set_pos = PosW'(offset);
           end
-        end else begin
-          ev_drop_d = 1'b1;
-          state_d   = StDrop;
         end
-      end else begin
-        state_d = StHunt;
+        set_kind = '0;
+        for (int offset = 0; offset < LANES; offset++) begin
+          if (set_pos == PosW'(offset)) set_kind = set_hit[offset];
+        end
+        if (set_found) limit = set_pos;
+        else limit = (safe_pos > pos) ? safe_pos : pos;
+
+        // data ahead of the set
+        if (state == StDpp && limit != pos) begin
+          byte_sum = {1'b0, byte_count} + (ByteCountW + 1)'(limit - pos);
+          if (byte_sum > {1'b0, MaxDppBytes}) begin
+            ev_stop_d = 1'b1;
+            state = StDrop;
+          end else begin
+            byte_count = byte_sum[ByteCountW-1:0];
+            data_at = pos;
+            data_bytes = limit - pos;
+          end
+        end
+        pos = limit;
+        hunt_on = 1'b0;
+
+        if (set_found) begin
+          pos = set_pos + PosW'(SetLen);
+          if (state == StDpp) begin
+            ev_stop_d  = 1'b1;
+            ev_check_d = set_kind[SetEnd];
+          end
+          if (owed && !set_kind[SetSdp]) begin
+            ev_start_d = 1'b1;
+            ev_stop_d = 1'b1;
+            owed = 1'b0;
+          end
+          if (set_kind[SetShp] || set_kind[SetDphp]) begin
+            state = StHdr;
+            index = '0;
+            dph_start = set_kind[SetDphp] && speed_i == LNH_GEN2;
+          end else if (set_kind[SetSlc]) begin
+            state = StLcmd;
+            index = '0;
+          end else if (set_kind[SetSdp]) begin
+            if (owed) begin
+              owed = 1'b0;
+              ev_start_d = 1'b1;
+              if (owed_skip) begin
+                ev_stop_d = 1'b1;
+                skip_left = SkipW'(owed_len) + SkipW'(4);
+                state = StSkip;
+              end else begin
+                byte_count = '0;
+                state = StDpp;
+              end
+            end else begin
+              drop_set[round] = 1'b1;
+              state = StDrop;
+            end
+          end else begin
+            state = StHunt;
+          end
+          if (round == 0) pulse_first = ev_stop_d || drop_set[0];
+          hunt_on = state inside {StHunt, StDpp, StDrop};
+
+          // the item that the set starts
+          if (state == StHdr) begin
+            take_bytes = min_pos(PosW'(HdrBytes), count_pos - pos);
+            hdr_d = take(hdr_done, slot, pos, '0, take_bytes);
+            index = take_bytes;
+            pos = pos + take_bytes;
+          end
+          if (state == StLcmd) begin
+            // one record or link command a cycle, so the last byte waits when one is issued already
+            take_bytes = min_pos(PosW'((rec_issue || lc_early) ? WordBytes - 1 : WordBytes),
+                                 count_pos - pos);
+            lcmd_d = take_word(lcmd_done, slot, pos, '0, take_bytes);
+            index = take_bytes;
+            pos = pos + take_bytes;
+            if (index == PosW'(WordBytes)) begin
+              index = '0;
+              lc_late = 1'b1;
+              state = StHunt;
+            end
+          end
+          if (state == StSkip) begin
+            take_bytes = (skip_left < SkipW'(count_pos - pos)) ? PosW'(skip_left) : count_pos - pos;
+            pos = pos + take_bytes;
+            skip_left = skip_left - SkipW'(take_bytes);
+            if (skip_left == '0) state = StHunt;
+          end
+        end
       end
     end
+
+    consume = CountW'(pos);
+
+    // link command copies
+    lcmd_word = '0;
+    lcmd_kerr = '0;
+    for (int j = 0; j < WordBytes; j++) begin
+      lcmd_word[8*j+:8] = lc_late ? lcmd_d[j][7:0] : lcmd_done[j][7:0];
+      lcmd_kerr[j] = lc_late ? lcmd_d[j][8] : lcmd_done[j][8];
+    end
+    lc_issue = 1'b0;
+    lc_drop = 1'b0;
+    lc_next = '0;
+    if (lc_early || lc_late) begin
+      if (!(|lcmd_kerr[1:0]) && lnh_lc_word_ok(lcmd_word[15:0])) begin
+        lc_issue = 1'b1;
+        lc_next  = lcmd_word[10:0];
+        if (!(|lcmd_kerr[3:2]) && lnh_lc_word_ok(lcmd_word[31:16]) &&
+            lcmd_word[31:16] != lcmd_word[15:0]) begin
+          lc_issue = 1'b0;
+          lc_drop  = 1'b1;
+        end
+      end else if (!(|lcmd_kerr[3:2]) && lnh_lc_word_ok(lcmd_word[31:16])) begin
+        lc_issue = 1'b1;
+        lc_next  = lcmd_word[26:16];
+      end else begin
+        lc_drop = 1'b1;
+      end
+    end
+
+    // stream data
+    ev_data_d = '0;
+    ev_kerr_d = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (s == int'(data_at) + lane && PosW'(lane) < data_bytes) begin
+          ev_data_d[lane] = slot[s][7:0];
+          if (slot[s][8]) ev_kerr_d = 1'b1;
+        end
+      end
+    end
+
+    // a drop in the set that also ends a stream gives one pulse with it, a drop in another set its own
+    ev_drop_d  = |drop_set;
+    ev_extra_d = pulse_first && drop_set[1];
+    if (ev_extra_d) ev_drop_d = drop_set[0];
 
     // a restart closes whatever stream is owed or open
     if (restart) begin
       rec_issue = 1'b0;
       lc_issue = 1'b0;
       lc_drop = 1'b0;
-      ev_count_d = '0;
+      data_bytes = '0;
       ev_kerr_d = 1'b0;
       ev_start_d = owed_q;
       ev_stop_d = owed_q || (state_q == StDpp);
       ev_check_d = 1'b0;
       ev_quiet_d = link_reset_i;
       ev_drop_d = 1'b0;
+      ev_extra_d = 1'b0;
+      ev_tag_d = owed_tag_q;
     end
 
-    ev_valid_d = (ev_count_d != '0) || ev_start_d || ev_stop_d || ev_drop_d;
+    ev_valid_d = (data_bytes != '0) || ev_start_d || ev_stop_d || ev_drop_d || ev_extra_d;
   end
 
   // parser state
@@ -499,60 +539,50 @@ module lnh_rx_deframer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= StHunt;
-      count_q      <= '0;
+      index_q      <= '0;
+      skip_left_q  <= '0;
       owed_q       <= 1'b0;
       owed_skip_q  <= 1'b0;
       owed_len_q   <= '0;
       owed_tag_q   <= '0;
       byte_count_q <= '0;
-      skip_left_q  <= '0;
-      hdr_index_q  <= '0;
-      hdr_kerr_q   <= 1'b0;
       dph_start_q  <= 1'b0;
       tag_q        <= '0;
     end else if (restart) begin
       state_q      <= StHunt;
-      count_q      <= '0;
+      index_q      <= '0;
+      skip_left_q  <= '0;
       owed_q       <= 1'b0;
       owed_skip_q  <= 1'b0;
       owed_len_q   <= '0;
       owed_tag_q   <= '0;
       byte_count_q <= '0;
-      skip_left_q  <= '0;
-      hdr_index_q  <= '0;
-      hdr_kerr_q   <= 1'b0;
       dph_start_q  <= 1'b0;
       if (link_reset_i) tag_q <= '0;
     end else begin
-      state_q      <= state_d;
-      count_q      <= count_next;
-      owed_q       <= owed_d;
-      owed_skip_q  <= owed_skip_d;
-      owed_len_q   <= owed_len_d;
-      owed_tag_q   <= owed_tag_d;
-      byte_count_q <= byte_count_d;
-      skip_left_q  <= skip_left_d;
-      hdr_index_q  <= hdr_index_d;
-      hdr_kerr_q   <= hdr_kerr_d;
-      dph_start_q  <= dph_start_d;
-      tag_q        <= tag_d;
+      state_q      <= state;
+      index_q      <= index;
+      skip_left_q  <= skip_left;
+      owed_q       <= owed;
+      owed_skip_q  <= owed_skip;
+      owed_len_q   <= owed_len;
+      owed_tag_q   <= owed_tag;
+      byte_count_q <= byte_count;
+      dph_start_q  <= dph_start;
+      tag_q        <= tag;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    buf_q <= buf_next;
-    if (store_word && hdr_index_q != 2'd3) begin
-      hdr_words_q[hdr_index_q] <= front_word;
-    end
-    if (hold_record) begin
-      held_q <= word3_record;
-    end
+    hdr_q     <= hdr_d;
+    replica_q <= replica_d;
+    lcmd_q    <= lcmd_d;
   end
 
   // records and link commands
 
   logic hdr_valid_q;
-  lnh_rx_hdr_t hdr_q;
+  lnh_rx_hdr_t rec_q;
   logic lc_valid_q;
   lnh_lc_info_t lc_q;
   logic lcmd_drop_q;
@@ -570,11 +600,11 @@ module lnh_rx_deframer
   end
 
   always_ff @(posedge clk_i) begin
-    if (rec_issue) hdr_q <= rec_next;
+    if (rec_issue) rec_q <= rec_next;
     if (lc_issue) lc_q <= lc_next;
   end
 
-  assign hdr_o       = hdr_q;
+  assign hdr_o       = rec_q;
   assign hdr_valid_o = hdr_valid_q;
   assign lc_o        = lc_q;
   assign lc_valid_o  = lc_valid_q;
@@ -584,37 +614,15 @@ module lnh_rx_deframer
 
   // A start symbol raises the flag two cycles before the parser can see its set, so the framer learns of a
   // header early enough to hold a start that would otherwise leave ahead of its acknowledgment.
-  logic lead_in;
-  logic lead_pack_q;
-  logic lead_buf;
   logic hdr_busy_q;
-
-  always_comb begin
-    lead_in  = 1'b0;
-    lead_buf = 1'b0;
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
-      if (in_keep[lane] && (in_sym[lane].lead[SetShp] || in_sym[lane].lead[SetDphp])) begin
-        lead_in = 1'b1;
-      end
-    end
-    for (int slot = 0; slot < BufSlots; slot++) begin
-      if (slot < int'(count_q) && (buf_q[slot].lead[SetShp] || buf_q[slot].lead[SetDphp])) begin
-        lead_buf = 1'b1;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lead_pack_q <= 1'b0;
-      hdr_busy_q  <= 1'b0;
+      hdr_busy_q <= 1'b0;
     end else if (restart) begin
-      lead_pack_q <= 1'b0;
-      hdr_busy_q  <= 1'b0;
+      hdr_busy_q <= 1'b0;
     end else begin
-      lead_pack_q <= lead_in;
-      hdr_busy_q <= lead_in || lead_pack_q || lead_buf || rec_issue ||
-          (state_d inside {StHdr, StReplica});
+      hdr_busy_q <= lead_in || lead_held || rec_issue || (state inside {StHdr, StReplica});
     end
   end
 
@@ -623,14 +631,15 @@ module lnh_rx_deframer
   // stream events
 
   logic ev_valid_q;
-  logic [LNH_LANES-1:0][7:0] ev_data_q;
-  logic [2:0] ev_count_q;
+  logic [LANES-1:0][7:0] ev_data_q;
+  logic [BeatCountW-1:0] ev_count_q;
   logic ev_kerr_q;
   logic ev_start_q;
   logic ev_stop_q;
   logic ev_check_q;
   logic ev_quiet_q;
   logic ev_drop_q;
+  logic ev_extra_q;
   logic [LNH_TAG_W-1:0] ev_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -643,19 +652,22 @@ module lnh_rx_deframer
 
   always_ff @(posedge clk_i) begin
     if (ev_valid_d) begin
-      for (int lane = 0; lane < LNH_LANES; lane++) ev_data_q[lane] <= buf_q[lane].data;
-      ev_count_q <= ev_count_d;
+      ev_data_q  <= ev_data_d;
+      ev_count_q <= BeatCountW'(data_bytes);
       ev_kerr_q  <= ev_kerr_d;
       ev_start_q <= ev_start_d;
       ev_stop_q  <= ev_stop_d;
       ev_check_q <= ev_check_d;
       ev_quiet_q <= ev_quiet_d;
       ev_drop_q  <= ev_drop_d;
-      ev_tag_q   <= owed_tag_q;
+      ev_extra_q <= ev_extra_d;
+      ev_tag_q   <= ev_tag_d;
     end
   end
 
-  lnh_rx_dpp_strip u_strip (
+  lnh_rx_dpp_strip #(
+      .LANES(LANES)
+  ) u_strip (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .ev_valid_i (ev_valid_q),
@@ -667,6 +679,7 @@ module lnh_rx_deframer
       .ev_check_i (ev_check_q),
       .ev_quiet_i (ev_quiet_q),
       .ev_drop_i  (ev_drop_q),
+      .ev_extra_i (ev_extra_q),
       .ev_tag_i   (ev_tag_q),
       .dpp_o      (dpp_o),
       .dpp_valid_o(dpp_valid_o),
@@ -674,29 +687,26 @@ module lnh_rx_deframer
   );
 
 `ifndef LNH_NO_SVA
-  // buffer bounds
-  a_consume_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) consume <= count_q);
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      {1'b0, kept} + {1'b0, pack_count_q} <= (CountW + 2)'(BufSlots));
-  a_pack_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pack_count_q <= 3'd4);
-
   // one output kind per cycle
   a_one_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(hdr_valid_o && lc_valid_o));
-  a_no_lcmd_in_packet :
+  a_one_item :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rec_issue && (lc_early || lc_late)));
+  a_no_lcmd_while_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lc_late |-> !owed);
+
+  // a set never waits in the buffer, so a header cannot complete in the cycle its set is found
+  a_hdr_after_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lc_issue |-> !owed_q && state_q == StLcmd);
+      set_found && state == StHdr |-> index < PosW'(HdrBytes));
+  a_two_sets_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hunt_on && set_found && int'(pos) < LANES));
 
   // a stream is owed only to a dph record
   a_owed_from_dph :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_issue && !restart |=> owed_q == $past(
       rec_next.dph
   ));
-  a_stream_after_record :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_start_d |-> owed_q);
   a_no_record_while_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_issue |-> !owed_q);
   a_dpp_bytes_bound :
@@ -705,40 +715,20 @@ module lnh_rx_deframer
   // entry to U0 starts from an empty buffer
   a_restart_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u0_entry_i |=> state_q == StHunt && count_q == '0 && !owed_q);
+      u0_entry_i |=> state_q == StHunt && count == '0 && !owed_q);
 
   a_skip_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       skip_left_q <= SkipW'(2 ** LNH_LEN_W + 3));
+  a_index_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) index_q < PosW'(HdrBytes));
 
-  // record lag: every buffered symbol carries the cycle it was on sym_i, moved exactly as the symbol is, so
-  // that a header record without a replica can be checked against the fixed lag that port 0's itp stamps use
-  localparam int unsigned CycleW = 4;
-
-  logic [CycleW-1:0] cycle_q;
-  logic [CycleW-1:0] pack_cycle_q;
-  logic [BufSlots-1:0][CycleW-1:0] buf_cycle_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cycle_q <= '0;
-    else cycle_q <= cycle_q + 1'b1;
-  end
-
-  always_ff @(posedge clk_i) begin
-    pack_cycle_q <= cycle_q;
-    for (int slot = 0; slot < BufSlots; slot++) begin
-      buf_cycle_q[slot] <= '0;
-      if (slot + int'(consume) < int'(count_q)) begin
-        buf_cycle_q[slot] <= buf_cycle_q[slot+int'(consume)];
-      end else if (slot >= int'(kept) && slot < int'(kept) + int'(pack_count_q)) begin
-        buf_cycle_q[slot] <= pack_cycle_q;
-      end
-    end
-  end
-
+  // a header record without a replica follows its last symbol on sym_i by the lag that port 0's itp
+  // stamps rely on
   a_record_lag :
   assert property (@(posedge clk_i) disable iff (!rst_ni || restart)
-      rec_issue && state_q == StHdr |-> cycle_q - buf_cycle_q[3] == CycleW'(LNH_RX_RECORD_LAG - 1));
+      hdr_done_plain |-> u_align.cycle_q - u_align.cycle_of_q[hdr_last_pos] ==
+      4'(LNH_RX_RECORD_LAG - 1));
 `endif
 
 endmodule

@@ -1,27 +1,33 @@
 module lnh_rx_dpp_strip
   import lnh_pkg::*;
-(
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               ev_valid_i,
-    input  logic          [LNH_LANES-1:0][7:0] ev_data_i,
-    input  logic          [          2:0]      ev_count_i,
-    input  logic                               ev_kerr_i,
-    input  logic                               ev_start_i,
-    input  logic                               ev_stop_i,
-    input  logic                               ev_check_i,
-    input  logic                               ev_quiet_i,
-    input  logic                               ev_drop_i,
-    input  logic          [LNH_TAG_W-1:0]      ev_tag_i,
-    output lnh_dpp_beat_t                      dpp_o,
-    output logic                               dpp_valid_o,
-    output logic                               dpp_bad_o
+#(
+    parameter int unsigned LANES = LNH_LANES
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           ev_valid_i,
+    input  logic          [    LANES-1:0][7:0] ev_data_i,
+    input  logic          [          3:0]  ev_count_i,
+    input  logic                           ev_kerr_i,
+    input  logic                           ev_start_i,
+    input  logic                           ev_stop_i,
+    input  logic                           ev_check_i,
+    input  logic                           ev_quiet_i,
+    input  logic                           ev_drop_i,
+    input  logic                           ev_extra_i,
+    input  logic          [LNH_TAG_W-1:0]  ev_tag_i,
+    output lnh_dpp_beat_t                  dpp_o,
+    output logic                           dpp_valid_o,
+    output logic                           dpp_bad_o
 );
 
   localparam logic [31:0] Crc32Residual = 32'hc704dd7b;
-  localparam int unsigned HoldBytes = 7;
-  localparam int unsigned JoinBytes = HoldBytes + LNH_LANES;
-  localparam int unsigned HoldW = 4;
+  localparam int unsigned CrcBytes = 4;
+  localparam int unsigned HoldBytes = LANES + CrcBytes - 1;
+  localparam int unsigned JoinBytes = HoldBytes + LANES;
+  localparam int unsigned HoldW = $clog2(JoinBytes + 1);
+  localparam int unsigned BeatCountW = 4;
+  localparam int unsigned PendW = 2;
 
   // four bytes stay behind until the end shows whether they are the crc
 
@@ -57,10 +63,14 @@ module lnh_rx_dpp_strip
   logic [HoldBytes-1:0][7:0] hold_d;
   logic [HoldW-1:0] hold_count_d;
   logic bad_event;
+  logic [PendW:0] pulses;
+  logic [PendW-1:0] pending_q;
+  logic [PendW-1:0] pending_d;
 
   always_comb begin
     crc_base = ev_start_i ? LNH_CRC32_SEED : crc_q;
-    crc_next = lnh_crc32_step(crc_base, ev_data_i, ev_count_i);
+    if (LANES > 4) crc_next = lnh_crc32_step_wide(crc_base, 64'(ev_data_i), ev_count_i);
+    else crc_next = lnh_crc32_step(crc_base, 32'(ev_data_i), 3'(ev_count_i));
     hold_base = ev_start_i ? '0 : hold_count_q;
     total = hold_base + HoldW'(ev_count_i);
     first_base = ev_start_i || first_q;
@@ -72,23 +82,23 @@ module lnh_rx_dpp_strip
       if (i < int'(hold_base)) begin
         join_bytes[i] = hold_q[i];
       end else begin
-        for (int lane = 0; lane < LNH_LANES; lane++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
           if (i == int'(hold_base) + lane) join_bytes[i] = ev_data_i[lane];
         end
       end
     end
 
-    release_count = (total >= HoldW'(4)) ? total - HoldW'(4) : '0;
-    stream_good = ev_check_i && (total >= HoldW'(4)) && (crc_next == Crc32Residual) && !kerr_any;
+    release_count = (total >= HoldW'(CrcBytes)) ? total - HoldW'(CrcBytes) : '0;
+    stream_good = ev_check_i && (total >= HoldW'(CrcBytes)) && (crc_next == Crc32Residual) && !kerr_any;
 
     beat_valid = 1'b0;
     beat = '0;
-    beat.data = join_bytes[3:0];
+    beat.data[LANES-1:0] = join_bytes[LANES-1:0];
     beat.first = first_base;
     beat.tag = tag_base;
     tail_valid_d = 1'b0;
     tail_d = '0;
-    tail_d.data = join_bytes[7:4];
+    tail_d.data[LANES-1:0] = join_bytes[2*LANES-1:LANES];
     tail_d.tag = tag_base;
     open_d = open_q;
     first_d = first_q;
@@ -100,11 +110,11 @@ module lnh_rx_dpp_strip
 
     if (ev_valid_i && ev_stop_i) begin
       beat_valid = 1'b1;
-      beat.last = (release_count <= HoldW'(4));
+      beat.last = (release_count <= HoldW'(LANES));
       beat.bad = !stream_good;
-      beat.count = beat.last ? release_count[2:0] : 3'd4;
+      beat.count = beat.last ? BeatCountW'(release_count) : BeatCountW'(LANES);
       tail_valid_d = !beat.last;
-      tail_d.count = 3'(release_count - HoldW'(4));
+      tail_d.count = BeatCountW'(release_count - HoldW'(LANES));
       tail_d.last = 1'b1;
       tail_d.bad = !stream_good;
       open_d = 1'b0;
@@ -114,12 +124,12 @@ module lnh_rx_dpp_strip
       open_d = 1'b1;
       kerr_d = kerr_any;
       crc_d  = crc_next;
-      if (total >= HoldW'(8)) begin
+      if (total >= HoldW'(LANES + CrcBytes)) begin
         beat_valid = 1'b1;
-        beat.count = 3'd4;
+        beat.count = BeatCountW'(LANES);
         first_d = 1'b0;
-        hold_count_d = total - HoldW'(4);
-        for (int i = 0; i < HoldBytes; i++) hold_d[i] = join_bytes[i+4];
+        hold_count_d = total - HoldW'(LANES);
+        for (int i = 0; i < HoldBytes; i++) hold_d[i] = join_bytes[i+LANES];
       end else begin
         first_d = first_base;
         hold_count_d = total;
@@ -127,10 +137,18 @@ module lnh_rx_dpp_strip
       end
     end
 
+
+    // a second bad stream or drop in the same event is reported in a later cycle
+    pulses = (PendW + 1)'(bad_event || (ev_valid_i && ev_drop_i)) +
+        (PendW + 1)'(ev_valid_i && ev_extra_i) + (PendW + 1)'(pending_q);
+    if (pulses == '0) pending_d = '0;
+    else if (pulses > (PendW + 1)'(2 ** PendW)) pending_d = '1;
+    else pending_d = PendW'(pulses - 1'b1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pending_q    <= '0;
       open_q       <= 1'b0;
       first_q      <= 1'b0;
       kerr_q       <= 1'b0;
@@ -139,13 +157,14 @@ module lnh_rx_dpp_strip
       dpp_valid_o  <= 1'b0;
       dpp_bad_o    <= 1'b0;
     end else begin
+      pending_q    <= pending_d;
       open_q       <= open_d;
       first_q      <= first_d;
       kerr_q       <= kerr_d;
       hold_count_q <= hold_count_d;
       tail_valid_q <= tail_valid_d;
       dpp_valid_o  <= beat_valid || tail_valid_q;
-      dpp_bad_o    <= bad_event || (ev_valid_i && ev_drop_i);
+      dpp_bad_o    <= (pulses != '0);
     end
   end
 
@@ -179,7 +198,7 @@ module lnh_rx_dpp_strip
       ev_valid_i && ev_stop_i |-> ev_start_i || open_q);
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dpp_valid_o |-> dpp_o.count <= 3'd4 && (dpp_o.last || dpp_o.count == 3'd4));
+      dpp_valid_o |-> int'(dpp_o.count) <= LANES && (dpp_o.last || int'(dpp_o.count) == LANES));
   a_stream_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_valid && !first_base |-> beat.tag == tag_q);
