@@ -703,10 +703,9 @@ module lnh_rx_deframer
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(hunt_on && set_found && int'(pos) < LANES));
 
   // a stream is owed only to a dph record
-  a_owed_from_dph :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_issue && !restart |=> owed_q == $past(
-      rec_next.dph
-  ));
+  a_stream_after_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ev_start_d && !restart |-> owed_q || (rec_issue && rec_next.dph));
   a_no_record_while_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_issue |-> !owed_q);
   a_dpp_bytes_bound :

@@ -1,0 +1,424 @@
+function automatic int random_len();
+  int pick;
+  pick = int'($urandom_range(9));
+  if (pick < 3) return int'($urandom_range(16));
+  if (pick < 7) return int'($urandom_range(256));
+  if (pick < 9) return int'($urandom_range(LNH_MAX_DPP));
+  return LNH_MAX_DPP - int'($urandom_range(3));
+endfunction
+
+function automatic logic [10:0] random_info();
+  return 11'(($urandom));
+endfunction
+
+// data symbols that look like a header start, only a length-based skip gets past them
+function automatic void send_decoy_dpp(int len);
+  byte unsigned data[$];
+  logic [31:0] crc;
+  for (int i = 0; i < len; i++) data.push_back(8'(($urandom)));
+  crc = tb_crc32(data);
+  put_set(LNH_K_SDP, -1);
+  for (int i = 0; i < len; i++) begin
+    if (i >= 8 && i < 12) put_byte(data[i], (i == 11) ? LNH_K_EPF : LNH_K_SHP);
+    else put_byte(data[i]);
+  end
+  for (int i = 0; i < 4; i++) put_byte(crc[8*i+:8]);
+  put_set(LNH_K_END, -1);
+endfunction
+
+// start set with only the lanes in keep of the expected kinds, then 16 data bytes
+function automatic void send_weak_start(lnh_kind_e lead, logic [3:0] keep);
+  for (int i = 0; i < 4; i++) begin
+    if (keep[i]) put_byte(8'h00, (i == 3) ? LNH_K_EPF : lead);
+    else put_byte(8'(($urandom)));
+  end
+  for (int i = 0; i < 16; i++) put_byte(8'(($urandom)));
+endfunction
+
+task automatic random_traffic(int count);
+  for (int n = 0; n < count; n++) begin
+    int pick;
+    tb_hdr_opts_t o;
+    pick = int'($urandom_range(99));
+    if (pick < 25) begin
+      int mode;
+      logic [10:0] info;
+      mode = int'($urandom_range(9));
+      info = random_info();
+      unique case (mode)
+        0: send_lcmd(info, info, int'($urandom_range(15)), -1);
+        1: send_lcmd(info, info, -1, int'($urandom_range(15)));
+        2: send_lcmd(info, info, int'($urandom_range(15)), int'($urandom_range(15)));
+        3: send_lcmd(info, info, -1, -1, int'($urandom_range(3)));
+        default: send_lcmd(info, info, -1, -1);
+      endcase
+    end else if (pick < 27) begin
+      send_dpp(random_len(), DppClean, -1, 1'b0, 1'b0);
+    end else begin
+      bit dph;
+      int len;
+      int draw;
+      dph = (pick >= 45);
+      len = random_len();
+      draw = int'($urandom_range(1));
+      o = clean_opts(dph, dph && speed == LNH_GEN2 && draw == 1, len);
+      if ($urandom_range(4) == 0) o.corrupt_set = int'($urandom_range(3));
+      if ($urandom_range(9) == 0) o.flip_bit = int'($urandom_range(127));
+      if ($urandom_range(19) == 0) o.k_byte = int'($urandom_range(15));
+      if (o.dph_start && $urandom_range(9) == 0) o.replica_flip = int'($urandom_range(15));
+      if (!o.dph_start && $urandom_range(9) == 0) o.deferred = 1'b1;
+      if (dph && $urandom_range(29) == 0) begin
+        lnh_rx_hdr_t r;
+        r = send_hdr(o);
+        if (r.dph) expect_empty_bad();
+        void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+        continue;
+      end
+      begin
+        tb_dpp_fault_e fault;
+        int pick_fault;
+        int set_fault;
+        pick_fault = int'($urandom_range(19));
+        fault = DppClean;
+        if (pick_fault == 0 && len > 0) fault = DppFlip;
+        if (pick_fault == 1 && len > 0) fault = DppKind;
+        if (pick_fault == 2) fault = DppAbort;
+        draw = int'($urandom_range(4));
+        set_fault = (draw == 0) ? int'($urandom_range(3)) : -1;
+        packet(o, len, fault, set_fault);
+      end
+    end
+    if (line_q.size() > 4000) while (line_q.size() > 500) @(posedge clk);
+  end
+endtask
+
+task automatic pulse_u0_entry();
+  wait_line_empty();
+  u0_entry <= 1'b1;
+  @(posedge clk);
+  u0_entry <= 1'b0;
+endtask
+
+task automatic pulse_link_reset();
+  link_reset <= 1'b1;
+  repeat (4) @(posedge clk);
+  link_reset <= 1'b0;
+  exp_tag = 0;
+  @(posedge clk);
+endtask
+
+// the records of headers sent back to back must leave two and three cycles apart in turn
+task automatic check_alternation(string section, int unsigned first, int unsigned count);
+  for (int i = int'(first) + 1; i < int'(first + count) && i < got_hdr_at.size(); i++) begin
+    int unsigned gap;
+    int unsigned gap_before;
+    gap = got_hdr_at[i] - got_hdr_at[i-1];
+    if (gap != 2 && gap != 3) fail($sformatf("%s: records %0d cycles apart", section, gap));
+    if (i > int'(first) + 1) begin
+      gap_before = got_hdr_at[i-1] - got_hdr_at[i-2];
+      if (gap + gap_before != 5)
+        fail($sformatf("%s: records %0d and %0d cycles apart", section, gap_before, gap));
+    end
+  end
+  if (got_hdr_at.size() < first + count) fail($sformatf("%s: back-to-back records missing", section));
+endtask
+
+task automatic run_directed();
+  int skp_runs[] = '{1, 2, 3, 5, 7, 8, 9, 15, 16, 17, 24};
+  tb_hdr_opts_t o;
+  logic [10:0] a;
+  logic [10:0] b;
+
+  full_rate = 1'b1;
+  speed <= LNH_GEN2;
+  a = LNH_LC_LGOOD | 11'd5;
+  b = LNH_LC_LCRD | 11'd2;
+
+  // every start lane for headers, link commands and dpp start sets, with the dpp end in every lane too
+  for (int lane = 0; lane < LANES; lane++) begin
+    for (int gap = 0; gap < LANES; gap++) begin
+      lnh_rx_hdr_t r;
+      int len;
+      wait_line_empty();
+      put_skp(lane);
+      len = 8 + (lane + gap) % LANES;
+      r = send_hdr(clean_opts(1'b1, (gap % 2) == 1, len));
+      put_skp(gap);
+      send_dpp(len, DppClean, -1, 1'b1, 1'b0);
+    end
+    wait_line_empty();
+    put_skp(lane);
+    void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+    wait_line_empty();
+    put_skp(lane);
+    send_lcmd(a, a, -1, -1);
+    send_lcmd(b, b, -1, -1);
+    wait_line_empty();
+    put_skp(lane);
+    send_lcmd(a, b, 3, -1);
+    for (int corrupt = 0; corrupt < 4; corrupt++) begin
+      wait_line_empty();
+      put_skp(lane);
+      o = clean_opts(1'b0, 1'b0, 0);
+      o.corrupt_set = corrupt;
+      void'(send_hdr(o));
+      wait_line_empty();
+      put_skp(lane);
+      send_lcmd(b, b, -1, -1, -1, corrupt);
+    end
+  end
+  check_section("start lanes");
+
+  // skp runs inside headers, replicas, link commands and dpps, and whole words of skp
+  foreach (skp_runs[i]) begin
+    int run;
+    run = skp_runs[i];
+    for (int at = 0; at < 24; at += 3) begin
+      arm_skp(at, run);
+      packet(clean_opts(1'b1, 1'b1, 20 + at), 20 + at, DppClean);
+      arm_skp(at % 8, run);
+      send_lcmd(a, a, -1, -1);
+      arm_skp(at, run);
+      packet(clean_opts(1'b1, 1'b0, 5 + at), 5 + at, DppClean);
+      arm_skp(4 + at % 16, run);
+      void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+    end
+  end
+  put_skp(LANES * 3);
+  send_lcmd(a, a, -1, -1);
+  put_skp(LANES * 2 + 3);
+  void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+  check_section("skp runs");
+
+  // back to back at the full word rate
+  begin
+    int unsigned first;
+    first = 0;
+    for (int n = 0; n < 16; n++) void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+    wait_line_empty();
+    check_alternation("back-to-back headers", first, 16);
+    first = got_hdr.size();
+    put_skp(3);
+    for (int n = 0; n < 16; n++) begin
+      o = clean_opts(1'b0, 1'b0, 0);
+      if (n % 5 == 2) o.flip_bit = n * 7;
+      void'(send_hdr(o));
+    end
+    wait_line_empty();
+    check_alternation("back-to-back headers from lane 3", first, 16);
+    first = got_lc.size();
+    for (int n = 0; n < 16; n++) send_lcmd(random_info(), 11'h0, -1, 0);
+    wait_line_empty();
+    for (int i = int'(first) + 1; i < got_lc_at.size(); i++) begin
+      if (got_lc_at[i] != got_lc_at[i-1] + 1) fail("back-to-back link commands not one a cycle");
+    end
+    for (int n = 0; n < 12; n++) begin
+      packet(clean_opts(1'b1, (n % 2) == 0, n % 3), n % 3, DppClean);
+      send_lcmd(random_info(), 11'h0, -1, 0);
+    end
+  end
+  check_section("back to back");
+
+  // link command copies
+  send_lcmd(a, a, -1, -1);
+  send_lcmd(a, b, -1, -1);
+  send_lcmd(a, b, -1, 4);
+  send_lcmd(a, b, 12, -1);
+  send_lcmd(a, a, 3, 9);
+  send_lcmd(b, a, -1, -1, 1);
+  send_lcmd(a, b, -1, -1, 3);
+  send_lcmd(11'h7ff, 11'h7ff, -1, -1);
+
+  // gen 2 dph, length field hit, replica intact
+  for (int lane = 0; lane < LANES; lane++) begin
+    put_skp(lane);
+    o = clean_opts(1'b1, 1'b1, 300);
+    o.flip_bit = 6 * 8 + 2;
+    void'(send_hdr(o));
+    send_decoy_dpp(300);
+    expect_empty_bad();
+    void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+    send_lcmd(a, a, -1, -1);
+  end
+
+  // replica fails too
+  o = clean_opts(1'b1, 1'b1, 40);
+  o.flip_bit = 7 * 8;
+  o.replica_differ = 1'b1;
+  packet(o, 40, DppClean);
+  o = clean_opts(1'b1, 1'b1, 41);
+  o.flip_bit = 3;
+  o.replica_flip = 14;
+  packet(o, 41, DppClean);
+
+  // good header, hit replica
+  for (int bit_index = 0; bit_index < 32; bit_index += 5) begin
+    o = clean_opts(1'b1, 1'b1, 17 + bit_index);
+    o.replica_flip = bit_index % 16;
+    o.replica_differ = bit_index >= 16;
+    packet(o, 17 + bit_index, DppClean);
+  end
+
+  // replica of zero and of the largest length, bad header, skip right up to the next set
+  o = clean_opts(1'b1, 1'b1, 0);
+  o.flip_bit = 100;
+  packet(o, 0, DppClean);
+  o = clean_opts(1'b1, 1'b1, 1024);
+  o.k_byte = 3;
+  packet(o, 1024, DppClean);
+  send_lcmd(a, a, -1, -1);
+  check_section("replica");
+
+  // dpp endings, the crc checked by the testbench's own bit-serial model
+  for (int len = 0; len < 2 * LANES; len++) begin
+    packet(clean_opts(1'b1, len % 2 == 0, len), len, DppClean);
+    if (len > 0) packet(clean_opts(1'b1, 1'b1, len), len, DppFlip);
+    if (len > 0) packet(clean_opts(1'b1, 1'b0, len), len, DppKind);
+    packet(clean_opts(1'b1, 1'b1, len), len, DppAbort);
+  end
+  packet(clean_opts(1'b1, 1'b1, 1030), 1030, DppClean);
+  packet(clean_opts(1'b1, 1'b1, 1025), 1025, DppClean);
+  packet(clean_opts(1'b1, 1'b1, 1024), 1024, DppClean);
+  packet(clean_opts(1'b1, 1'b0, 1023), 1023, DppClean);
+
+  // framing sets with one symbol hit
+  for (int lane = 0; lane < 4; lane++) begin
+    o = clean_opts(1'b1, 1'b1, 21 + lane);
+    o.corrupt_set = lane;
+    packet(o, 21 + lane, DppClean, lane);
+  end
+
+  // start sets with two of four symbols are not framing
+  for (int first = 0; first < 4; first++) begin
+    for (int second = first + 1; second < 4; second++) begin
+      logic [3:0] keep;
+      keep = '0;
+      keep[first] = 1'b1;
+      keep[second] = 1'b1;
+      send_weak_start(LNH_K_SHP, keep);
+      send_weak_start(LNH_K_DPHP, keep);
+      void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+    end
+  end
+
+  // k symbol inside a header
+  o = clean_opts(1'b0, 1'b0, 0);
+  o.k_byte = 5;
+  void'(send_hdr(o));
+  o = clean_opts(1'b1, 1'b1, 12);
+  o.k_byte = 15;
+  packet(o, 12, DppClean);
+
+  // sdp without a dph, dph without an sdp, and two such sets in one word
+  for (int lane = 0; lane < LANES; lane++) begin
+    put_skp(lane);
+    send_dpp(lane, DppClean, -1, 1'b0, 1'b0);
+    put_set(LNH_K_SDP, -1);
+    exp_dpp_bad++;
+    put_set(LNH_K_SDP, -1);
+    exp_dpp_bad++;
+    put_set(LNH_K_END, -1);
+    void'(send_hdr(clean_opts(1'b1, 1'b0, 9)));
+    put_set(LNH_K_END, -1);
+    expect_empty_bad();
+    put_set(LNH_K_SDP, -1);
+    exp_dpp_bad++;
+    put_set(LNH_K_END, -1);
+    packet(clean_opts(1'b1, 1'b1, 3 + lane), 3 + lane, DppFlip);
+    put_set(LNH_K_SDP, -1);
+    exp_dpp_bad++;
+    put_set(LNH_K_EDB, -1);
+  end
+  send_lcmd(b, b, -1, -1);
+  void'(send_hdr(clean_opts(1'b1, 1'b1, 9)));
+  expect_empty_bad();
+  void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+  check_section("dpp endings");
+
+  // link reset in mid-dpp
+  void'(send_hdr(clean_opts(1'b1, 1'b1, 800)));
+  put_set(LNH_K_SDP, -1);
+  for (int i = 0; i < 200; i++) put_byte(8'(i));
+  wait_line_empty();
+  begin
+    tb_stream_t e;
+    e.data.delete();
+    e.bad = 1'b1;
+    e.check_data = 1'b0;
+    exp_stream.push_back(e);
+  end
+  pulse_link_reset();
+  packet(clean_opts(1'b1, 1'b1, 100), 100, DppClean);
+  send_lcmd(a, a, -1, -1);
+  check_section("link reset");
+
+  // packets cut off by the exit from U0
+  put_set(LNH_K_SLC, -1);
+  put_word16(tb_word5(b));
+  pulse_u0_entry();
+  send_lcmd(a, a, -1, -1);
+  put_set(LNH_K_SHP, -1);
+  for (int i = 0; i < 9; i++) put_byte(8'(i));
+  pulse_u0_entry();
+  void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+  void'(send_hdr(clean_opts(1'b1, 1'b1, 200)));
+  put_set(LNH_K_SDP, -1);
+  for (int i = 0; i < 50; i++) put_byte(8'(i));
+  pulse_u0_entry();
+  begin
+    tb_stream_t e;
+    e.data.delete();
+    e.bad = 1'b1;
+    e.check_data = 1'b0;
+    exp_stream.push_back(e);
+    exp_dpp_bad++;
+  end
+  void'(send_hdr(clean_opts(1'b1, 1'b0, 30)));
+  pulse_u0_entry();
+  expect_empty_bad();
+  packet(clean_opts(1'b1, 1'b1, 70), 70, DppClean);
+  send_lcmd(b, b, -1, -1);
+  check_section("u0 entry");
+
+  // gen 1
+  pulse_link_reset();
+  speed <= LNH_GEN1;
+  @(posedge clk);
+  o = clean_opts(1'b1, 1'b1, 50);
+  o.flip_bit = 9;
+  packet(o, 50, DppClean);
+  for (int lane = 0; lane < LANES; lane++) begin
+    put_skp(lane);
+    o = clean_opts(1'b1, 1'b1, 37 + lane);
+    o.replica = 1'b0;
+    packet(o, 37 + lane, DppClean);
+  end
+  o = clean_opts(1'b0, 1'b1, 0);
+  o.replica = 1'b0;
+  void'(send_hdr(o));
+  send_lcmd(a, a, -1, -1);
+  void'(send_hdr(o));
+  void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+  o = clean_opts(1'b1, 1'b1, 0);
+  o.replica = 1'b0;
+  o.deferred = 1'b1;
+  void'(send_hdr(o));
+  check_section("gen 1");
+endtask
+
+// random traffic in three line modes on both speeds
+task automatic run_random();
+  for (int phase = 0; phase < 6; phase++) begin
+    string section;
+    speed <= (phase == 5) ? LNH_GEN1 : LNH_GEN2;
+    @(posedge clk);
+    full_rate = (phase % 3) != 2;
+    skp_insert_percent = (phase % 3 == 1) ? 5 : 0;
+    skp_percent = 20;
+    gap_percent = 10;
+    random_traffic(150);
+    section = $sformatf("random phase %0d", phase);
+    check_section(section);
+    pulse_link_reset();
+  end
+endtask
