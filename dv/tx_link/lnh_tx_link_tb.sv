@@ -213,7 +213,7 @@ module lnh_tx_link_tb;
         n = read_data.size() - read_pos;
         if (n > 4) n = 4;
         for (int i = 0; i < n; i++) b.data[i] = read_data[read_pos+i];
-        b.count = 3'(n);
+        b.count = 4'(n);
         b.last  = (read_pos + n == read_data.size());
         read_pos += (n == 0) ? 1 : n;
         rd_beat <= b;
@@ -498,15 +498,13 @@ module lnh_tx_link_tb;
   int cover_count[4][4];
   int max_held = 0;
 
-  // generator states of the framer, in its order
-  localparam int GenHdr = 2;
-
+  // generator states of the framer
   function automatic phase_e framer_phase();
-    int gen;
-    gen = int'(u_framer.gen_q);
-    if (gen == GenHdr || gen == 3) return PhaseHeader;
-    if (gen == 4 || gen == 5) return PhaseData;
-    if (gen >= 6) return PhaseEnd;
+    string gen;
+    gen = u_framer.gen_q.name();
+    if (gen == "GenHdr" || gen == "GenPreData") return PhaseHeader;
+    if (gen == "GenData") return PhaseData;
+    if (gen == "GenCrc" || gen == "GenTail") return PhaseEnd;
     return PhaseIdle;
   endfunction
 
@@ -522,7 +520,7 @@ module lnh_tx_link_tb;
   always @(posedge clk) begin
     if (rst_n && rx_lc_valid && rx_lc == LNH_LC_LBAD) lbad_log.push_back(cycle);
     if (rst_n && u_replay.lbad_act) begin
-      held_at_lbad = int'(u_framer.hdr_full_q && int'(u_framer.gen_q) != GenHdr) +
+      held_at_lbad = int'(u_framer.hdr_full_q && u_framer.gen_q.name() != "GenHdr") +
           int'(u_replay.hdr_valid_q) + int'(u_replay.rd_pending_q) + int'(u_replay.read_issue);
       phase_at_lbad = framer_phase();
     end

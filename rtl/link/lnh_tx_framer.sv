@@ -1,7 +1,9 @@
 module lnh_tx_framer
   import lnh_pkg::*;
 #(
-    parameter bit UPSTREAM_FACING = 1'b0
+    parameter bit          UPSTREAM_FACING = 1'b0,
+    parameter int unsigned LANES           = LNH_LANES,
+    parameter type         sym_t           = lnh_tx_sym_t
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -35,7 +37,7 @@ module lnh_tx_framer
     input  logic                   sym_ready_i,
     input  logic            [15:0] idle_us_i,
     input  logic                   rx_busy_i,
-    output lnh_tx_sym_t            sym_o,
+    output sym_t                   sym_o,
     output logic                   hdr_start_o,
     output logic                   hdr_sent_o,
     output lnh_lc_info_t           pm_sent_lc_o,
@@ -52,40 +54,52 @@ module lnh_tx_framer
   localparam int unsigned HoldW = 6;
   localparam lnh_lc_info_t IdleCommand = UPSTREAM_FACING ? LNH_LC_LUP : LNH_LC_LDN;
 
+  // a unit is one framing set or doubleword, and an item carries LANES / 4 of them
+  localparam int unsigned UnitSyms = 4;
+  localparam int unsigned Units = LANES / UnitSyms;
+  localparam int unsigned CountW = $clog2(LANES + 1);
+  localparam int unsigned LaneW = $clog2(LANES);
+  localparam int unsigned UnitW = 4;
+  localparam int unsigned TailSyms = 8;
+  localparam int unsigned CrcUnit = 4;
+  localparam int unsigned HdrUnits = 5;
+  localparam int unsigned HalfBytes = LANES / 2;
+
   typedef enum logic [2:0] {
     ItNone,
     ItPlain,
     ItSdp,
     ItData,
     ItLast,
-    ItTail1,
-    ItTail2
+    ItTail
   } item_e;
 
-  // the ends of headers and pm commands are marked so that their timers start as they leave
   typedef struct packed {
-    logic hdr;
-    logic pm;
-  } end_mark_t;
-
-  typedef struct packed {
-    item_e                     kind;
-    logic [LNH_LANES-1:0][7:0] data;
-    lnh_kind_e [LNH_LANES-1:0] sym_kind;
-    logic [2:0]                count;
-    end_mark_t                 mark;
+    item_e                 kind;
+    logic [LANES-1:0][7:0] data;
+    lnh_kind_e [LANES-1:0] sym_kind;
+    logic [CountW-1:0]     count;
+    logic [3:0]            crc_count;
+    logic                  crc_shift;
+    logic [3:0]            tail_pos;
+    logic                  mark_hdr;
+    logic                  mark_pm;
+    logic [LaneW-1:0]      mark_pos;
   } item_t;
 
-  typedef enum logic [3:0] {
+  typedef struct packed {
+    logic [UnitSyms-1:0][7:0] data;
+    lnh_kind_e [UnitSyms-1:0] kind;
+  } unit_t;
+
+  typedef enum logic [2:0] {
     GenIdle,
     GenLcmd,
     GenHdr,
-    GenReplica,
-    GenSdp,
+    GenPreData,
     GenData,
     GenCrc,
-    GenTail1,
-    GenTail2
+    GenTail
   } gen_e;
 
   typedef enum logic [2:0] {
@@ -96,25 +110,37 @@ module lnh_tx_framer
     RdDrain
   } rd_phase_e;
 
-  function automatic item_t set_item(lnh_kind_e lead);
+  function automatic unit_t set_unit(lnh_kind_e lead);
+    unit_t unit;
+    unit.data = '0;
+    for (int lane = 0; lane < UnitSyms - 1; lane++) unit.kind[lane] = lead;
+    unit.kind[UnitSyms-1] = LNH_K_EPF;
+    return unit;
+  endfunction
+
+  function automatic unit_t word_unit(logic [31:0] word);
+    unit_t unit;
+    unit.data = word;
+    for (int lane = 0; lane < UnitSyms; lane++) unit.kind[lane] = LNH_K_DATA;
+    return unit;
+  endfunction
+
+  function automatic item_t empty_item();
     item_t item;
-    item.kind  = ItPlain;
-    item.data  = '0;
-    item.count = 3'd4;
-    item.mark  = '0;
-    for (int lane = 0; lane < LNH_LANES - 1; lane++) item.sym_kind[lane] = lead;
-    item.sym_kind[LNH_LANES-1] = LNH_K_EPF;
+    item = '0;
+    item.kind = ItNone;
+    for (int lane = 0; lane < LANES; lane++) item.sym_kind[lane] = LNH_K_DATA;
     return item;
   endfunction
 
-  function automatic item_t word_item(logic [31:0] word);
-    item_t item;
-    item.kind  = ItPlain;
-    item.data  = word;
-    item.count = 3'd4;
-    item.mark  = '0;
-    for (int lane = 0; lane < LNH_LANES; lane++) item.sym_kind[lane] = LNH_K_DATA;
-    return item;
+  function automatic item_t put_unit(item_t item, int slot, unit_t unit);
+    item_t next;
+    next = item;
+    for (int lane = 0; lane < UnitSyms; lane++) begin
+      next.data[slot*UnitSyms+lane] = unit.data[lane];
+      next.sym_kind[slot*UnitSyms+lane] = unit.kind[lane];
+    end
+    return next;
   endfunction
 
   logic in_u0;
@@ -123,8 +149,10 @@ module lnh_tx_framer
   assign flush = !in_u0;
 
   logic advance;
-  logic out_valid_q;
-  assign advance = !out_valid_q || sym_ready_i;
+  logic out_valid;
+  logic sent;
+  assign advance = !out_valid || sym_ready_i;
+  assign sent = out_valid && sym_ready_i;
 
   // link command holding registers, index order is the priority order
 
@@ -242,9 +270,6 @@ module lnh_tx_framer
   logic idle_running;
   logic idle_pending_q;
   logic idle_taken;
-  logic sent;
-
-  assign sent = out_valid_q && sym_ready_i;
 
   // the interval also restarts when an item is taken, although the drop of a due LUP or LDN on the next word
   // taken already keeps them from leaving right behind the item
@@ -282,12 +307,12 @@ module lnh_tx_framer
     end
   end
 
-  // packet generator
+  // packet hdr_units
 
   gen_e gen_q;
   gen_e gen_d;
-  logic [1:0] word_index_q;
-  logic [1:0] word_index_d;
+  logic [UnitW-1:0] unit_q;
+  logic [UnitW-1:0] unit_d;
   lnh_lc_info_t lcmd_q;
   lnh_lc_info_t lcmd_d;
   logic lcmd_pm_q;
@@ -300,58 +325,104 @@ module lnh_tx_framer
   logic [LNH_LEN_W-1:0] pkt_len_d;
   logic [LNH_LEN_W-1:0] left_q;
   logic [LNH_LEN_W-1:0] left_d;
-  logic [2:0] tail_bytes_q;
-  logic [2:0] tail_bytes_d;
+  logic [3:0] tail_pos_q;
+  logic [3:0] tail_pos_d;
+  logic half_q;
+  logic half_d;
+  logic [HalfBytes-1:0][7:0] carry_q;
+  logic [HalfBytes-1:0][7:0] carry_d;
+  logic [3:0] carry_count_q;
+  logic [3:0] carry_count_d;
   item_t item_q;
   item_t item_d;
+  unit_t [6:0] hdr_units;
+  logic [UnitW-1:0] unit_last;
+  logic hdr_open;
+
+  always_comb begin
+    hdr_units[0] = set_unit(hdr_q.dph_start ? LNH_K_DPHP : LNH_K_SHP);
+    hdr_units[1] = word_unit(hdr_q.hdr[0]);
+    hdr_units[2] = word_unit(hdr_q.hdr[1]);
+    hdr_units[3] = word_unit(hdr_q.hdr[2]);
+    hdr_units[4] = word_unit(crc_word_q);
+    hdr_units[5] = pkt_replica_q ? word_unit({2{lnh_replica_word(pkt_len_q)}}) : set_unit(LNH_K_SDP);
+    hdr_units[6] = set_unit(LNH_K_SDP);
+    unit_last = UnitW'(HdrUnits - 1) + UnitW'(pkt_replica_q) + UnitW'(pkt_dpp_q);
+  end
+
+  // the header proper is still going out, so LRTY must not withdraw it
+  assign hdr_open = gen_q == GenHdr;
+
+  // packet generator
+
   logic req_issue;
   logic read_abort;
   logic edb;
   rd_phase_e rd_phase_q;
   logic [15:0] lcmd_word;
-  logic [15:0] replica_word;
+  logic [15:0] next_word;
   logic beat_usable;
   logic beat_error;
-  logic first_beat_ready;
   logic [NumChannels-1:0] lc_ready_to_send;
   logic rd_held_q;
+  lnh_lc_info_t next_lcmd;
+  logic next_pm;
+  logic beat_short;
+  logic beat_over;
+  logic hdr_go;
+  logic [LNH_LEN_W-1:0] left_now;
 
   // LRTY withdraws a held header that has not begun, and no header begins in that cycle, so the replay
   // buffer's count of started headers is exact when it rewinds
   assign rty_take  = rty_valid_i && lc_ready_q[RtyChannel];
-  assign withdraw  = rty_take && hdr_full_q && (gen_q != GenHdr);
+  assign withdraw  = rty_take && hdr_full_q && !hdr_open;
   assign hdr_begin = (gen_q == GenIdle) && (gen_d == GenHdr);
 
   always_comb begin
+    next_lcmd = IdleCommand;
+    next_pm   = 1'b0;
+    for (int ch = NumChannels - 1; ch >= 0; ch--) begin
+      if (lc_full_q[ch]) begin
+        next_lcmd = lc_hold_q[ch];
+        next_pm   = ch == NumChannels - 1;
+      end
+    end
     lcmd_word = lnh_lc_word(lcmd_q);
-    replica_word = lnh_replica_word(pkt_len_q);
+    next_word = lnh_lc_word(next_lcmd);
     beat_usable = beat_valid && (rd_phase_q == RdActive);
-    first_beat_ready = beat_usable;
 
     lc_ready_to_send = lc_full_q;
-    hdr_startable = hdr_full_q && !rty_take && (!hdr_q.has_dpp || first_beat_ready);
+    hdr_startable = hdr_full_q && !rty_take && (!hdr_q.has_dpp || beat_usable);
+    hdr_go = hdr_startable && !start_hold;
     start_held = advance && !flush && (gen_q == GenIdle) && (lc_ready_to_send == '0) && hdr_startable &&
         start_hold;
 
     // only a dpp announced by a replica has a length to keep, otherwise the reader's last beat ends it
+    // the first beat of a split dpp is taken with the sdp set, before left_q is loaded
+    left_now = (gen_q == GenData) ? left_q : pkt_len_q;
+    beat_over = beat.count > 4'(LANES);
+    beat_short = beat.count != 4'(LANES);
     if (beat.last) begin
-      beat_error = beat.bad || (pkt_replica_q && (LNH_LEN_W'(beat.count) != left_q));
+      beat_error = beat.bad || beat_over || (pkt_replica_q && (LNH_LEN_W'(beat.count) != left_now));
     end else begin
-      beat_error = beat.bad || (beat.count != 3'd4) || (pkt_replica_q && (left_q <= LNH_LEN_W'(4)));
+      beat_error = beat.bad || beat_short || (pkt_replica_q && (left_now <= LNH_LEN_W'(LANES)));
     end
   end
 
   always_comb begin
     gen_d = gen_q;
-    word_index_d = word_index_q;
+    unit_d = unit_q;
     lcmd_d = lcmd_q;
     lcmd_pm_d = lcmd_pm_q;
     pkt_dpp_d = pkt_dpp_q;
     pkt_replica_d = pkt_replica_q;
     pkt_len_d = pkt_len_q;
     left_d = left_q;
-    tail_bytes_d = tail_bytes_q;
-    item_d = '0;
+    tail_pos_d = tail_pos_q;
+    half_d = half_q;
+    carry_d = carry_q;
+    carry_count_d = carry_count_q;
+    item_d = empty_item();
     lc_take = '0;
     hdr_done = 1'b0;
     idle_taken = 1'b0;
@@ -363,114 +434,181 @@ module lnh_tx_framer
     if (advance) begin
       unique case (gen_q)
         GenIdle: begin
-          if (lc_ready_to_send != '0) begin
+          if (lc_ready_to_send != '0 || (!hdr_go && idle_pending_q && !sent)) begin
             for (int ch = NumChannels - 1; ch >= 0; ch--) begin
               if (lc_ready_to_send[ch]) begin
                 lc_take = '0;
                 lc_take[ch] = 1'b1;
-                lcmd_d = lc_hold_q[ch];
-                lcmd_pm_d = ch == NumChannels - 1;
               end
             end
-            item_d = set_item(LNH_K_SLC);
+            lcmd_d = next_lcmd;
+            lcmd_pm_d = next_pm;
+            item_d.kind = ItPlain;
+            item_d.count = CountW'(LANES);
+            item_d = put_unit(item_d, 0, set_unit(LNH_K_SLC));
+            if (Units > 1) begin
+              item_d = put_unit(item_d, 1, word_unit({next_word, next_word}));
+              item_d.mark_pm = next_pm;
+              item_d.mark_pos = LaneW'(LANES - 1);
+            end else begin
+              gen_d = GenLcmd;
+            end
             idle_taken = 1'b1;
-            gen_d = GenLcmd;
-          end else if (hdr_startable && !start_hold) begin
-            item_d = set_item(hdr_q.dph_start ? LNH_K_DPHP : LNH_K_SHP);
-            word_index_d = '0;
+          end else if (hdr_go) begin
+            item_d.kind  = ItPlain;
+            item_d.count = CountW'(LANES);
+            for (int slot = 0; slot < Units; slot++) item_d = put_unit(item_d, slot, hdr_units[slot]);
+            unit_d = UnitW'(Units);
             pkt_dpp_d = hdr_q.has_dpp;
             pkt_replica_d = hdr_q.dph_start;
             pkt_len_d = hdr_q.len;
+            half_d = 1'b0;
             idle_taken = 1'b1;
             gen_d = GenHdr;
-          end else if (idle_pending_q && !sent) begin
-            item_d = set_item(LNH_K_SLC);
-            lcmd_d = IdleCommand;
-            lcmd_pm_d = 1'b0;
-            idle_taken = 1'b1;
-            gen_d = GenLcmd;
           end
         end
 
         GenLcmd: begin
-          item_d = word_item({lcmd_word, lcmd_word});
-          item_d.mark.pm = lcmd_pm_q;
+          item_d.kind = ItPlain;
+          item_d.count = CountW'(LANES);
+          item_d = put_unit(item_d, 0, word_unit({lcmd_word, lcmd_word}));
+          item_d.mark_pm = lcmd_pm_q;
+          item_d.mark_pos = LaneW'(LANES - 1);
           gen_d = GenIdle;
         end
 
-        GenHdr: begin
-          item_d = word_item((word_index_q == 2'd3) ? crc_word_q : hdr_q.hdr[word_index_q]);
-          word_index_d = word_index_q + 1'b1;
-          if (word_index_q == 2'd3) begin
-            hdr_done = 1'b1;
-            item_d.mark.hdr = 1'b1;
-            if (pkt_replica_q) begin
-              gen_d = GenReplica;
-            end else if (pkt_dpp_q) begin
-              gen_d = GenSdp;
-            end else begin
-              gen_d = GenIdle;
+        GenHdr, GenPreData: begin
+          item_d.kind = ItPlain;
+          for (int slot = 0; slot < Units; slot++) begin
+            if (unit_q + UnitW'(slot) <= unit_last) begin
+              item_d = put_unit(item_d, slot, hdr_units[unit_q+UnitW'(slot)]);
+              item_d.count = CountW'((slot + 1) * UnitSyms);
+              if (unit_q + UnitW'(slot) == UnitW'(CrcUnit)) begin
+                hdr_done = 1'b1;
+                item_d.mark_hdr = 1'b1;
+                item_d.mark_pos = LaneW'(slot * UnitSyms + UnitSyms - 1);
+              end
             end
           end
-        end
+          unit_d = unit_q + UnitW'(Units);
+          if (unit_d > UnitW'(CrcUnit)) gen_d = GenPreData;
+          if (unit_q + UnitW'(Units) > unit_last) begin
+            gen_d = pkt_dpp_q ? GenData : GenIdle;
+            if (pkt_dpp_q) begin
+              item_d.kind = ItSdp;
+              item_d.crc_shift = 1'b1;
+              left_d = pkt_len_q;
+              carry_count_d = '0;
+              half_d = 1'b0;
+            end
+          end
 
-        GenReplica: begin
-          item_d = word_item({replica_word, replica_word});
-          gen_d  = pkt_dpp_q ? GenSdp : GenIdle;
-        end
-
-        GenSdp: begin
-          item_d = set_item(LNH_K_SDP);
-          item_d.kind = ItSdp;
-          left_d = pkt_len_q;
-          gen_d = GenData;
+          // At eight lanes the seven hdr_units of a dph with replica leave the sdp set in the first half of an
+          // item, so the first four data bytes fill the second half and every later beat is split in two.
+          if (pkt_dpp_q && Units > 1 && unit_q == unit_last) begin
+            beat_pop = beat_usable;
+            if (!beat_usable || beat_error) begin
+              item_d = put_unit(item_d, 1, set_unit(LNH_K_EDB));
+              item_d.kind = ItPlain;
+              item_d.count = CountW'(LANES);
+              edb = 1'b1;
+              read_abort = !beat_usable || !beat.last;
+              gen_d = GenIdle;
+            end else begin
+              for (int lane = 0; lane < HalfBytes; lane++) begin
+                item_d.data[HalfBytes+lane] = beat.data[lane];
+                carry_d[lane] = beat.data[HalfBytes+lane];
+              end
+              if (!beat.last || beat.count >= 4'(HalfBytes)) begin
+                item_d.count = CountW'(LANES);
+                item_d.crc_count = 4'(HalfBytes);
+              end else begin
+                item_d.count = CountW'(HalfBytes) + CountW'(beat.count);
+                item_d.crc_count = beat.count;
+              end
+              for (int lane = 0; lane < HalfBytes; lane++) begin
+                item_d.sym_kind[HalfBytes+lane] = LNH_K_DATA;
+              end
+              left_d = pkt_len_q - LNH_LEN_W'(beat.count);
+              half_d = 1'b1;
+              if (beat.last) begin
+                carry_count_d = (beat.count > 4'(HalfBytes)) ? beat.count - 4'(HalfBytes) : '0;
+                gen_d = GenCrc;
+              end
+            end
+          end
         end
 
         GenData: begin
           beat_pop = beat_usable;
           if (!beat_usable || beat_error) begin
-            item_d = set_item(LNH_K_EDB);
+            item_d.kind = ItPlain;
+            item_d.count = CountW'(UnitSyms);
+            item_d = put_unit(item_d, 0, set_unit(LNH_K_EDB));
             edb = 1'b1;
             read_abort = !beat_usable || !beat.last;
             gen_d = GenIdle;
           end else begin
-            item_d = word_item(beat.data);
             item_d.kind = ItData;
-            item_d.count = beat.count;
+            item_d.count = CountW'(LANES);
+            item_d.crc_count = 4'(LANES);
             left_d = left_q - LNH_LEN_W'(beat.count);
-            if (beat.last && beat.count == 3'd4) begin
-              gen_d = GenCrc;
-            end else if (beat.last) begin
-              item_d.kind = ItLast;
-              tail_bytes_d = beat.count;
-              gen_d = GenTail1;
+            if (half_q) begin
+              for (int lane = 0; lane < HalfBytes; lane++) begin
+                item_d.data[lane] = carry_q[lane];
+                item_d.data[HalfBytes+lane] = beat.data[lane];
+                carry_d[lane] = beat.data[HalfBytes+lane];
+              end
+              if (beat.last && beat.count >= 4'(HalfBytes)) begin
+                carry_count_d = beat.count - 4'(HalfBytes);
+                gen_d = GenCrc;
+              end else if (beat.last) begin
+                item_d.kind = ItLast;
+                item_d.crc_count = 4'(HalfBytes) + beat.count;
+                tail_pos_d = 4'(LANES) - item_d.crc_count;
+                gen_d = GenTail;
+              end
+            end else begin
+              item_d.data = beat.data[LANES-1:0];
+              if (beat.last && beat.count == 4'(LANES)) begin
+                carry_count_d = '0;
+                gen_d = GenCrc;
+              end else if (beat.last) begin
+                item_d.kind = ItLast;
+                item_d.crc_count = beat.count;
+                tail_pos_d = 4'(LANES) - beat.count;
+                gen_d = GenTail;
+              end
             end
           end
         end
 
         GenCrc: begin
-          item_d = word_item('0);
           item_d.kind = ItLast;
-          item_d.count = '0;
-          tail_bytes_d = '0;
-          gen_d = GenTail1;
+          for (int lane = 0; lane < HalfBytes; lane++) item_d.data[lane] = carry_q[lane];
+          item_d.crc_count = carry_count_q;
+          tail_pos_d = 4'(LANES) - carry_count_q;
+          gen_d = GenTail;
         end
 
-        GenTail1: begin
-          item_d.kind = ItTail1;
-          item_d.count = 3'd4;
-          gen_d = (tail_bytes_q != '0) ? GenTail2 : GenIdle;
-        end
-
-        GenTail2: begin
-          item_d.kind = ItTail2;
-          item_d.count = tail_bytes_q;
-          gen_d = GenIdle;
+        GenTail: begin
+          item_d.kind = ItTail;
+          item_d.tail_pos = tail_pos_q;
+          if (tail_pos_q + 4'(LANES) >= 4'(TailSyms)) begin
+            item_d.count = CountW'(4'(TailSyms) - tail_pos_q);
+          end else begin
+            item_d.count = CountW'(LANES);
+          end
+          tail_pos_d = tail_pos_q + 4'(LANES);
+          if (tail_pos_q + 4'(LANES) >= 4'(TailSyms)) gen_d = GenIdle;
         end
 
         default: gen_d = GenIdle;
       endcase
     end
+
+    // an ItLast that already holds the whole tail ends the packet
+    if (advance && gen_d == GenTail && tail_pos_d >= 4'(TailSyms)) gen_d = GenIdle;
 
     // the read of a withdrawn header is given back to the pool reader
     if (withdraw) begin
@@ -480,7 +618,7 @@ module lnh_tx_framer
 
     if (flush) begin
       gen_d = GenIdle;
-      item_d = '0;
+      item_d = empty_item();
       lc_take = '0;
       idle_taken = 1'b0;
       req_issue = 1'b0;
@@ -492,34 +630,36 @@ module lnh_tx_framer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q          <= GenIdle;
-      word_index_q   <= '0;
+      unit_q         <= '0;
       pkt_dpp_q      <= 1'b0;
       pkt_replica_q  <= 1'b0;
       pkt_len_q      <= '0;
       left_q         <= '0;
-      tail_bytes_q   <= '0;
-      item_q         <= '0;
+      tail_pos_q     <= '0;
+      half_q         <= 1'b0;
+      carry_count_q  <= '0;
+      item_q         <= empty_item();
       idle_pending_q <= 1'b0;
+      lcmd_pm_q      <= 1'b0;
     end else begin
       gen_q         <= gen_d;
-      word_index_q  <= word_index_d;
+      unit_q        <= unit_d;
       pkt_dpp_q     <= pkt_dpp_d;
       pkt_replica_q <= pkt_replica_d;
       pkt_len_q     <= pkt_len_d;
       left_q        <= left_d;
-      tail_bytes_q  <= tail_bytes_d;
+      tail_pos_q    <= tail_pos_d;
+      half_q        <= half_d;
+      carry_count_q <= carry_count_d;
+      lcmd_pm_q     <= lcmd_pm_d;
       if (advance || flush) item_q <= item_d;
       idle_pending_q <= !flush && !idle_taken && !sent && (idle_pending_q || idle_expired);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    lcmd_q <= lcmd_d;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) lcmd_pm_q <= 1'b0;
-    else lcmd_pm_q <= lcmd_pm_d;
+    lcmd_q  <= lcmd_d;
+    carry_q <= carry_d;
   end
 
   // read request and abort
@@ -613,224 +753,74 @@ module lnh_tx_framer
   assign rd_abort_o     = rd_abort_q;
   assign tx_edb_o       = tx_edb_q;
 
-  // crc-32 and tail assembly
+  // crc-32, tail and lane packer
 
-  logic [31:0] crc_q;
-  logic [31:0] field_q;
-  logic [2:0] tail_q;
-  logic [31:0] crc_after;
-  logic [31:0] field_now;
-  logic [LNH_LANES-1:0][7:0] chunk_data;
-  lnh_kind_e [LNH_LANES-1:0] chunk_kind;
-  logic [2:0] chunk_count;
-  logic [3:0] tail_base;
+  logic [LANES-1:0][7:0] chunk_data;
+  lnh_kind_e [LANES-1:0] chunk_kind;
+  logic [CountW-1:0] chunk_count;
 
-  // position of lane 0 within the crc and dppend symbols that are still to go
-  assign tail_base = ((item_q.kind == ItTail2) ? 4'd8 : 4'd4) - 4'(tail_q);
+  lnh_tx_fr_tail #(
+      .LANES (LANES),
+      .COUNTW(CountW)
+  ) u_tail (
+      .clk_i        (clk_i),
+      .advance_i    (advance),
+      .item_valid_i (item_q.kind != ItNone),
+      .seed_i       (item_q.kind == ItSdp),
+      .data_i       (item_q.kind == ItData),
+      .last_i       (item_q.kind == ItLast),
+      .tail_i       (item_q.kind == ItTail),
+      .item_data_i  (item_q.data),
+      .item_kind_i  (item_q.sym_kind),
+      .item_count_i (item_q.count),
+      .crc_count_i  (item_q.crc_count),
+      .crc_shift_i  (item_q.crc_shift),
+      .tail_pos_i   (item_q.tail_pos),
+      .chunk_data_o (chunk_data),
+      .chunk_kind_o (chunk_kind),
+      .chunk_count_o(chunk_count)
+  );
 
-  always_comb begin
-    crc_after   = lnh_crc32_step(crc_q, item_q.data, item_q.count);
-    field_now   = lnh_crc32_field(crc_after);
-    chunk_data  = item_q.data;
-    chunk_kind  = item_q.sym_kind;
-    chunk_count = (item_q.kind == ItNone) ? 3'd0 : item_q.count;
-
-    unique case (item_q.kind)
-      ItLast: begin
-        chunk_count = 3'd4;
-        for (int lane = 0; lane < LNH_LANES; lane++) begin
-          chunk_kind[lane] = LNH_K_DATA;
-          if (lane >= int'(item_q.count)) begin
-            chunk_data[lane] = field_now[8*(lane-int'(item_q.count))+:8];
-          end
-        end
-      end
-      ItTail1, ItTail2: begin
-        for (int lane = 0; lane < LNH_LANES; lane++) begin
-          if (lane + int'(tail_base) < 4) begin
-            chunk_data[lane] = field_q[8*(lane+int'(tail_base))+:8];
-            chunk_kind[lane] = LNH_K_DATA;
-          end else begin
-            chunk_data[lane] = '0;
-            chunk_kind[lane] = (lane + int'(tail_base) == 7) ? LNH_K_EPF : LNH_K_END;
-          end
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      if (item_q.kind == ItSdp) crc_q <= LNH_CRC32_SEED;
-      if (item_q.kind == ItData) crc_q <= crc_after;
-      if (item_q.kind == ItLast) begin
-        field_q <= field_now;
-        tail_q  <= item_q.count;
-      end
-    end
-  end
-
-  // lane packer and output word
-
-  localparam int unsigned JoinSyms = 7;
-
-  logic [2:0][7:0] left_data_q;
-  lnh_kind_e [2:0] left_kind_q;
-  logic [1:0] left_count_q;
-  logic [JoinSyms-1:0][7:0] join_data;
-  lnh_kind_e [JoinSyms-1:0] join_kind;
-  logic [2:0] join_count;
-  lnh_tx_sym_t out_q;
-  lnh_tx_sym_t out_d;
-  logic [1:0] left_count_d;
-  logic [2:0][7:0] left_data_d;
-  lnh_kind_e [2:0] left_kind_d;
-  end_mark_t left_mark_q;
-  end_mark_t left_mark_d;
-  end_mark_t out_mark_q;
-  end_mark_t out_mark_d;
-  logic chunk_end_out;
-  lnh_lc_info_t left_lc_q;
-  lnh_lc_info_t left_lc_d;
-  lnh_lc_info_t out_lc_q;
-  lnh_lc_info_t out_lc_d;
-
-  always_comb begin
-    join_count = 3'(left_count_q) + chunk_count;
-    for (int i = 0; i < JoinSyms; i++) begin
-      join_data[i] = '0;
-      join_kind[i] = LNH_K_DATA;
-      if (i < int'(left_count_q)) begin
-        join_data[i] = left_data_q[i];
-        join_kind[i] = left_kind_q[i];
-      end else begin
-        for (int lane = 0; lane < LNH_LANES; lane++) begin
-          if (i == int'(left_count_q) + lane) begin
-            join_data[i] = chunk_data[lane];
-            join_kind[i] = chunk_kind[lane];
-          end
-        end
-      end
-    end
-
-    out_d = out_q;
-    left_count_d = left_count_q;
-    left_data_d = left_data_q;
-    left_kind_d = left_kind_q;
-    out_mark_d = out_mark_q;
-    left_mark_d = left_mark_q;
-    out_lc_d = out_lc_q;
-    left_lc_d = left_lc_q;
-    chunk_end_out = 1'b0;
-    if (advance) begin
-      out_d.valid = 1'b0;
-      for (int lane = 0; lane < LNH_LANES; lane++) begin
-        out_d.word.data[lane] = join_data[lane];
-        out_d.word.kind[lane] = join_kind[lane];
-      end
-      for (int i = 0; i < 3; i++) begin
-        left_data_d[i] = join_data[i+4];
-        left_kind_d[i] = join_kind[i+4];
-      end
-      if (join_count >= 3'd4) begin
-        out_d.valid  = 1'b1;
-        out_d.count  = 3'd4;
-        left_count_d = 2'(join_count - 3'd4);
-      end else if (chunk_count == '0 && left_count_q != '0) begin
-        // nothing follows, so the end of the last packet goes out short
-        out_d.valid  = 1'b1;
-        out_d.count  = join_count;
-        left_count_d = '0;
-      end else begin
-        for (int i = 0; i < 3; i++) begin
-          left_data_d[i] = join_data[i];
-          left_kind_d[i] = join_kind[i];
-        end
-        left_count_d = 2'(join_count);
-      end
-
-      // a mark follows the last symbol of its item, into the output word or into the symbols left over
-      chunk_end_out = out_d.valid && (join_count <= 3'd4);
-      out_mark_d = '0;
-      if (out_d.valid) out_mark_d = left_mark_q;
-      left_mark_d = out_d.valid ? '0 : left_mark_q;
-      if (chunk_end_out) begin
-        out_mark_d = out_mark_d | item_q.mark;
-      end else begin
-        left_mark_d = left_mark_d | item_q.mark;
-      end
-      if (out_d.valid && left_mark_q.pm) out_lc_d = left_lc_q;
-      if (item_q.mark.pm && chunk_end_out) out_lc_d = lcmd_q;
-      if (item_q.mark.pm && !chunk_end_out) left_lc_d = lcmd_q;
-    end
-    if (flush) begin
-      out_d.valid  = 1'b0;
-      left_count_d = '0;
-      out_mark_d   = '0;
-      left_mark_d  = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      left_count_q <= '0;
-    end else begin
-      out_valid_q  <= out_d.valid;
-      left_count_q <= left_count_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_mark_q  <= '0;
-      left_mark_q <= '0;
-    end else begin
-      out_mark_q  <= out_mark_d;
-      left_mark_q <= left_mark_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    out_lc_q  <= out_lc_d;
-    left_lc_q <= left_lc_d;
-  end
-
-  assign hdr_sent_o   = sent && out_mark_q.hdr;
-  assign pm_sent_o    = sent && out_mark_q.pm;
-  assign pm_sent_lc_o = out_lc_q;
-
-  always_ff @(posedge clk_i) begin
-    out_q       <= out_d;
-    left_data_q <= left_data_d;
-    left_kind_q <= left_kind_d;
-  end
-
-  always_comb begin
-    sym_o = out_q;
-    sym_o.valid = out_valid_q;
-  end
+  lnh_tx_pack #(
+      .LANES (LANES),
+      .COUNTW(CountW),
+      .LANEW (LaneW),
+      .sym_t (sym_t)
+  ) u_pack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .advance_i    (advance),
+      .flush_i      (flush),
+      .chunk_data_i (chunk_data),
+      .chunk_kind_i (chunk_kind),
+      .chunk_count_i(chunk_count),
+      .mark_hdr_i   (item_q.mark_hdr),
+      .mark_pm_i    (item_q.mark_pm),
+      .mark_pos_i   (item_q.mark_pos),
+      .mark_lc_i    (lcmd_q),
+      .sym_ready_i  (sym_ready_i),
+      .sym_o        (sym_o),
+      .out_valid_o  (out_valid),
+      .hdr_sent_o   (hdr_sent_o),
+      .pm_sent_o    (pm_sent_o),
+      .pm_sent_lc_o (pm_sent_lc_o)
+  );
 
 `ifndef LNH_NO_SVA
+  initial begin
+    if (LANES != 4 && LANES != 8) $error("lnh_tx_framer: LANES must be 4 or 8");
+  end
+
   // handshakes
   a_rd_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || link_reset_i)
       rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && rd_req_o == $past(
       rd_req_o
   ));
-  a_out_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sym_o.valid && !sym_ready_i && in_u0 |=> sym_o.valid && sym_o.word == $past(
-      sym_o.word
-  ));
-  a_out_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sym_o.valid |-> sym_o.count >= 3'd1 && sym_o.count <= 3'd4);
   logic out_has_skp;
   always_comb begin
     out_has_skp = 1'b0;
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (lane < int'(sym_o.count) && sym_o.word.kind[lane] == LNH_K_SKP) out_has_skp = 1'b1;
     end
   end
@@ -845,10 +835,10 @@ module lnh_tx_framer
   a_one_lcmd_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lc_take));
 
-  // a short word is the end of a packet
-  a_short_only_when_idle :
+  // every item but the last of a packet fills the word, so a packet leaves without gaps
+  a_full_data_items :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance && out_d.valid && out_d.count != 3'd4 |-> gen_q == GenIdle);
+      advance && !flush && gen_q == GenData && gen_d != GenIdle |-> item_d.count == CountW'(LANES));
   a_no_gap_in_packet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance && !flush && !(gen_q inside {GenIdle}) |-> item_d.kind != ItNone);

@@ -1,6 +1,9 @@
 module lnh_tx_itp_patch
   import lnh_pkg::*;
-(
+#(
+    parameter int unsigned LANES = LNH_LANES,
+    parameter type         sym_t = lnh_tx_sym_t
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              flush_i,
@@ -9,9 +12,9 @@ module lnh_tx_itp_patch
     /* verilator lint_off UNUSEDSIGNAL */
     input  lnh_tx_hdr_t                       hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lnh_tx_sym_t                       sym_i,
+    input  sym_t                              sym_i,
     input  logic                              sym_ready_i,
-    output lnh_tx_sym_t                       sym_o,
+    output sym_t                              sym_o,
     output lnh_corr_wr_t                      corr_wr_o,
     output logic                              corr_wr_valid_o
 );
@@ -25,6 +28,7 @@ module lnh_tx_itp_patch
   localparam int unsigned CrcHighPos = SetSyms + 13;
   localparam int unsigned CorrBit = 32 + LNH_CORR_LSB;
   localparam int unsigned SeqW = 4;
+  localparam int unsigned LaneW = $clog2(LANES);
 
   typedef logic [PosW-1:0] pos_t;
 
@@ -40,10 +44,10 @@ module lnh_tx_itp_patch
   logic take;
   logic track_q;
   pos_t pos_q;
-  logic [LNH_LANES-1:0] lane_free;
-  logic [LNH_LANES-1:0] lane_shp;
+  logic [LANES-1:0] lane_free;
+  logic [LANES-1:0] lane_shp;
   logic start_found;
-  logic [1:0] start_lane;
+  logic [LaneW-1:0] start_lane;
   pos_t end_pos;
   logic track_d;
   pos_t pos_d;
@@ -53,17 +57,16 @@ module lnh_tx_itp_patch
 
   // a lane is free when the header in progress, if any, has ended before it
   always_comb begin
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       lane_free[lane] = !track_q || (pos_q + pos_t'(lane) >= pos_t'(HdrSyms));
-      lane_shp[lane] = lane_free[lane] && (lane < int'(sym_i.count)) &&
-          (sym_i.word.kind[lane] == LNH_K_SHP);
+      lane_shp[lane]  = lane_free[lane] && (lane < int'(sym_i.count)) && (sym_i.word.kind[lane] == LNH_K_SHP);
     end
     start_found = 1'b0;
     start_lane  = '0;
-    for (int lane = LNH_LANES - 1; lane >= 0; lane--) begin
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
       if (lane_shp[lane]) begin
         start_found = 1'b1;
-        start_lane  = 2'(lane);
+        start_lane  = LaneW'(lane);
       end
     end
   end
@@ -96,23 +99,28 @@ module lnh_tx_itp_patch
     end
   end
 
-  // correction pipeline: residence, saturating sum, crc change and write-back
+  // correction pipeline: saturating sum at the start, crc change, write-back
 
+  // At eight lanes the Correction bytes can leave in the word after the start and the CRC-16 bytes in the one
+  // after that, so the sum is made in the cycle of the start and the crc change in the next.
   logic start_take;
   logic s1_q;
   logic s2_q;
   logic apply_q;
-  logic [LNH_ITP_TIME_W-1:0] diff_q;
   logic [LNH_CORR_W-1:0] corr_in_q;
   logic [SeqW-1:0] seq_q;
   logic [LNH_CORR_W-1:0] corr_new_q;
   logic [15:0] crc_fix_q;
+  logic [LNH_ITP_TIME_W-1:0] residence;
+  logic [LNH_CORR_W-1:0] corr_in;
   logic [LNH_CORR_W:0] corr_sum;
   logic corr_sat;
 
   assign start_take = take && start_found && !flush_i;
-  assign corr_sum   = {1'b0, corr_in_q} + {1'b0, diff_q[LNH_CORR_W-1:0]};
-  assign corr_sat   = (diff_q[LNH_ITP_TIME_W-1:LNH_CORR_W] != '0) || corr_sum[LNH_CORR_W];
+  assign residence  = time_i - hdr_i.stamp;
+  assign corr_in    = hdr_i.hdr[1][LNH_CORR_LSB+:LNH_CORR_W];
+  assign corr_sum   = {1'b0, corr_in} + {1'b0, residence[LNH_CORR_W-1:0]};
+  assign corr_sat   = (residence[LNH_ITP_TIME_W-1:LNH_CORR_W] != '0) || corr_sum[LNH_CORR_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,14 +138,11 @@ module lnh_tx_itp_patch
 
   always_ff @(posedge clk_i) begin
     if (start_take) begin
-      diff_q    <= time_i - hdr_i.stamp;
-      corr_in_q <= hdr_i.hdr[1][LNH_CORR_LSB+:LNH_CORR_W];
-      seq_q     <= hdr_i.hdr[3][16+:SeqW];
+      corr_new_q <= corr_sat ? LNH_CORR_MAX : corr_sum[LNH_CORR_W-1:0];
+      corr_in_q  <= corr_in;
+      seq_q      <= hdr_i.hdr[3][16+:SeqW];
     end
     if (s1_q) begin
-      corr_new_q <= corr_sat ? LNH_CORR_MAX : corr_sum[LNH_CORR_W-1:0];
-    end
-    if (s2_q) begin
       crc_fix_q <= crc_fix(corr_new_q ^ corr_in_q);
     end
   end
@@ -149,11 +154,11 @@ module lnh_tx_itp_patch
 
   // patched lanes
 
-  pos_t [LNH_LANES-1:0] lane_pos;
+  pos_t [LANES-1:0] lane_pos;
 
   always_comb begin
     sym_o = sym_i;
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       lane_pos[lane] = pos_q + pos_t'(lane);
       if (track_q && apply_q) begin
         unique case (lane_pos[lane])
@@ -181,27 +186,19 @@ module lnh_tx_itp_patch
     end
   end
 
-  logic corr_lane;
   logic crc_lane;
   always_comb begin
-    corr_lane = 1'b0;
-    crc_lane  = 1'b0;
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
-      if (lane < int'(sym_i.count) && (lane_pos[lane] == pos_t'(CorrLowPos) ||
-          lane_pos[lane] == pos_t'(CorrHighPos)))
-        corr_lane = 1'b1;
+    crc_lane = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
       if (lane < int'(sym_i.count) && (lane_pos[lane] == pos_t'(CrcLowPos) ||
           lane_pos[lane] == pos_t'(CrcHighPos)))
         crc_lane = 1'b1;
     end
   end
 
-  a_corr_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sym_i.valid && track_q && apply_q && corr_lane |-> age_q >= 2'd1);
   a_crc_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sym_i.valid && track_q && apply_q && crc_lane |-> age_q >= 2'd2);
+      sym_i.valid && track_q && apply_q && crc_lane |-> age_q >= 2'd1);
   a_start_is_itp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_take && hdr_i.itp |-> hdr_i.hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W] == LNH_TYPE_ITP);
