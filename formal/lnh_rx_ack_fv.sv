@@ -199,6 +199,7 @@ module lnh_rx_ack_fv
   end
 
   lnh_rx_ack #(
+      .CFG (LNH_CFG_SMALL),
       .PORT(PORT)
   ) u_dut (
       .clk_i        (clk_i),
@@ -206,6 +207,7 @@ module lnh_rx_ack_fv
       .link_reset_i (link_reset),
       .u0_entry_i   (u0_entry),
       .speed_i      (speed),
+      .x2_i         (1'b0),
       .tick_i       (tick_choice_i),
       .hdr_i        (hdr),
       .hdr_valid_i  (hdr_valid),

@@ -1,8 +1,15 @@
-module lnh_rx_ack_tb;
+module lnh_rx_ack_tb
   import lnh_pkg::*;
+#(
+    // 0 small build, 1 large build
+    parameter int unsigned BUILD = 0,
+    parameter int unsigned PORT  = 2
+);
 
-  localparam int unsigned PORT = 2;
-  localparam int unsigned SLOT_BASE = 3 * PORT;
+  localparam lnh_cfg_t CFG = BUILD == 1 ? LNH_CFG_LARGE : LNH_CFG_SMALL;
+  localparam int unsigned SLOTS = lnh_port_slots(CFG, PORT);
+  localparam int unsigned SLOT_BASE = lnh_slot_base(CFG, PORT);
+  localparam int unsigned ACK_DEPTH = SLOTS + 1;
   localparam int unsigned WATCHDOG = 300000;
   localparam int unsigned ACK_LIMIT_GEN2 = 675;
   localparam int unsigned ACK_LIMIT_GEN1 = 1350;
@@ -24,11 +31,12 @@ module lnh_rx_ack_tb;
   logic link_reset_i = 1'b1;
   logic u0_entry_i = 1'b0;
   lnh_speed_e speed_i = LNH_GEN2;
+  logic x2_i = 1'b0;
   lnh_rx_hdr_t hdr_i = '0;
   logic hdr_valid_i = 1'b0;
   lnh_lc_info_t lc_i = '0;
   logic lc_valid_i = 1'b0;
-  logic [2:0] slot_free_i = '0;
+  logic [SLOTS-1:0] slot_free_i = '0;
   logic [7:0] periodic_tt_i = '0;
   logic pkt_ready_i = 1'b0;
   logic ack_ready_i = 1'b0;
@@ -54,6 +62,7 @@ module lnh_rx_ack_tb;
   always #1 clk_i = ~clk_i;
 
   lnh_rx_ack #(
+      .CFG (CFG),
       .PORT(PORT)
   ) dut (
       .clk_i        (clk_i),
@@ -61,6 +70,7 @@ module lnh_rx_ack_tb;
       .link_reset_i (link_reset_i),
       .u0_entry_i   (u0_entry_i),
       .speed_i      (speed_i),
+      .x2_i         (x2_i),
       .tick_i       (1'b0),
       .hdr_i        (hdr_i),
       .hdr_valid_i  (hdr_valid_i),
@@ -125,7 +135,7 @@ module lnh_rx_ack_tb;
   endfunction
 
   function automatic lnh_lc_info_t lc_lcrd(bit type2, int letter);
-    return {2'b00, 2'b01, 3'b000, type2, 1'b0, 2'(letter)};
+    return {2'b00, 2'b01, 3'b000, type2, 3'(letter)};
   endfunction
 
   localparam lnh_lc_info_t LC_LRTY = 11'b00_10_0000000;
@@ -135,7 +145,7 @@ module lnh_rx_ack_tb;
   function automatic lnh_lc_info_t lc_other(int pick);
     case (pick % 12)
       0: return lc_lgood(rnd(16));
-      1: return lc_lcrd(rnd(2), rnd(4));
+      1: return lc_lcrd(rnd(2), rnd(8));
       2: return LC_LBAD;
       3: return 11'b01_00_0000001;
       4: return 11'b01_00_0000010;
@@ -151,7 +161,7 @@ module lnh_rx_ack_tb;
 
   function automatic bit lc_known(lnh_lc_info_t lc);
     if (lc[10:4] == 7'b00_00_000) return 1'b1;
-    if (lc[10:7] == 4'b00_01 && lc[6:4] == 3'b000 && !lc[2]) return 1'b1;
+    if (lc[10:7] == 4'b00_01 && lc[6:4] == 3'b000) return 1'b1;
     return lc inside {LC_LRTY, LC_LBAD, 11'b01_00_0000001, 11'b01_00_0000010, 11'b01_00_0000011,
                       11'b01_01_0000000, 11'b01_10_0000000, 11'b01_11_0000000, 11'b10_00_0000000,
                       11'b10_11_0000000};
@@ -239,13 +249,16 @@ module lnh_rx_ack_tb;
   } exp_ack_t;
 
   bit m_gen2;
+  bit m_x2;
+  int m_letters;
   int m_mod;
   bit m_up;
   bit m_active;
   int m_expected;
   bit m_ignore;
   int m_fail;
-  bit m_held[3];
+  bit m_held[SLOTS];
+  bit m_wrapped[2];
   int m_adv[2];
   int m_pend[2];
   int m_letter[2];
@@ -268,9 +281,14 @@ module lnh_rx_ack_tb;
   lnh_lc_info_t o_crds[$];
 
 
+  // on gen 1 the first three slots form the one class, and the large build's further slots stay unused
+  function automatic bit slot_in_mode(int k);
+    return m_gen2 || k < 3;
+  endfunction
+
   function automatic int credit_slots(int credit_class);
     if (!m_gen2) return credit_class == 0 ? 3 : 0;
-    return credit_class == 0 ? 1 : 2;
+    return credit_class == 0 ? 1 : SLOTS - 1;
   endfunction
 
   function automatic int slot_credit_class(int k);
@@ -279,7 +297,14 @@ module lnh_rx_ack_tb;
 
   function automatic int held_count(int credit_class);
     int count = 0;
-    for (int k = 0; k < 3; k++) if (m_held[k] && slot_credit_class(k) == credit_class) count++;
+    for (int k = 0; k < SLOTS; k++)
+      if (m_held[k] && slot_in_mode(k) && slot_credit_class(k) == credit_class) count++;
+    return count;
+  endfunction
+
+  function automatic int free_in_mode();
+    int count = 0;
+    for (int k = 0; k < SLOTS; k++) if (!m_held[k] && slot_in_mode(k)) count++;
     return count;
   endfunction
 
@@ -311,7 +336,7 @@ module lnh_rx_ack_tb;
 
   function automatic void model_reset();
     model_clear_link();
-    m_held = '{0, 0, 0};
+    m_held = '{default: 0};
     m_pend = '{0, 0};
     q_bind.delete();
     q_pkt.delete();
@@ -322,7 +347,8 @@ module lnh_rx_ack_tb;
   // the lowest advertised slot, known only when no slot of the class is owed or waiting for its bind
   function automatic int lowest_slot(int credit_class);
     if (owed(credit_class) != 0 || m_pend[credit_class] != 0) return -1;
-    for (int k = 0; k < 3; k++) if (!m_held[k] && slot_credit_class(k) == credit_class) return k;
+    for (int k = 0; k < SLOTS; k++)
+      if (!m_held[k] && slot_in_mode(k) && slot_credit_class(k) == credit_class) return k;
     return -1;
   endfunction
 
@@ -338,12 +364,15 @@ module lnh_rx_ack_tb;
     m_up = 1'b1;
     m_active = 1'b1;
     m_gen2 = (speed_i == LNH_GEN2);
+    m_x2 = x2_i;
+    m_letters = m_x2 ? 7 : 4;
     m_mod = m_gen2 ? 16 : 8;
     m_tt = periodic_tt_i;
     m_ignore = 1'b0;
     m_fail = 0;
     m_adv = '{0, 0};
     m_letter = '{0, 0};
+    m_wrapped = '{0, 0};
     q_ack.delete();
     q_ack.push_back('{lc_lgood((m_expected + m_mod - 1) % m_mod), cycle, blocked_cycles});
   endfunction
@@ -374,7 +403,7 @@ module lnh_rx_ack_tb;
       if (m_adv[credit_class] == 0) begin
         e_no_credit++;
         model_recovery();
-      end else if (q_ack.size() >= 4) begin
+      end else if (q_ack.size() >= ACK_DEPTH) begin
         model_recovery();
       end else begin
         accept = 1'b1;
@@ -463,7 +492,7 @@ module lnh_rx_ack_tb;
       return;
     end
     k = int'(bind_o.slot) - SLOT_BASE;
-    if (k < 0 || k > 2) begin
+    if (k < 0 || k >= SLOTS || !slot_in_mode(k)) begin
       fail($sformatf("bind slot %0d outside the port", bind_o.slot));
       return;
     end
@@ -522,22 +551,23 @@ module lnh_rx_ack_tb;
     int credit_class;
     o_crds.push_back(crd_lc_o);
     note($sformatf("crd taken %h", crd_lc_o));
-    if (crd_lc_o[10:7] != 4'b0001 || crd_lc_o[6:4] != 0 || crd_lc_o[2]) begin
+    if (crd_lc_o[10:7] != 4'b0001 || crd_lc_o[6:4] != 0) begin
       fail($sformatf("crd_lc_o %h is not an LCRD", crd_lc_o));
       return;
     end
     if (!m_gen2 && crd_lc_o[3]) fail("Gen 1 LCRD with the Type 2 encoding");
     credit_class = m_gen2 ? int'(crd_lc_o[3]) : 0;
-    if (int'(crd_lc_o[1:0]) != m_letter[credit_class])
+    if (int'(crd_lc_o[2:0]) != m_letter[credit_class])
       fail($sformatf(
            "LCRD letter %0d in class %0d, expected %0d",
-           crd_lc_o[1:0],
+           crd_lc_o[2:0],
            credit_class,
            m_letter[credit_class]
            ));
     if (owed(credit_class) <= 0)
       fail($sformatf("LCRD in class %0d with no free slot owed", credit_class));
-    m_letter[credit_class] = (m_letter[credit_class] + 1) % 4;
+    if (m_letter[credit_class] == m_letters - 1) m_wrapped[credit_class] = 1'b1;
+    m_letter[credit_class] = (m_letter[credit_class] + 1) % m_letters;
     m_adv[credit_class]++;
   endfunction
 
@@ -666,6 +696,7 @@ module lnh_rx_ack_tb;
   bit req_reset = 1'b0;
   int reset_cycles = 0;
   lnh_speed_e req_speed = LNH_GEN2;
+  bit req_x2 = 1'b0;
   logic [7:0] req_tt = '0;
 
   function automatic sent_t partner_new();
@@ -768,7 +799,7 @@ module lnh_rx_ack_tb;
   always @(posedge clk_i) begin
     stim_t item;
     bit have_item;
-    logic [2:0] frees;
+    logic [SLOTS-1:0] frees;
     cycle++;
 
     if (!rst_ni) begin
@@ -815,7 +846,7 @@ module lnh_rx_ack_tb;
       // inputs seen at this edge
       if (link_reset_i) model_clear_link();
       else if (!m_up && !u0_entry_i) fail("testbench: link up without u0 entry");
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < SLOTS; k++) begin
         if (slot_free_i[k]) begin
           note($sformatf("free %0d", k));
           if (!m_held[k]) fail("testbench: slot freed while not held");
@@ -916,6 +947,7 @@ module lnh_rx_ack_tb;
     if (ls != LS_REC) req_entry = 1'b0;
     if (ls == LS_DOWN) begin
       speed_i <= req_speed;
+      x2_i <= req_x2;
       periodic_tt_i <= req_tt;
     end
 
@@ -1008,14 +1040,12 @@ module lnh_rx_ack_tb;
       if (++waited > 5000) begin
         for (int i = 0; i < o_crds.size(); i++) note($sformatf("crd %0d %h", i, o_crds[i]));
         fail($sformatf(
-             "directed: no credit arrived in class %0d (owed %0d, held %0d%0d%0d)",
+             "directed: no credit arrived in class %0d (owed %0d, held %p)",
              credit_class,
              owed(
                  credit_class
              ),
-             m_held[0],
-             m_held[1],
-             m_held[2]
+             m_held
              ));
         return;
       end
@@ -1068,8 +1098,9 @@ module lnh_rx_ack_tb;
       fail($sformatf("%s: free slots not advertised (owed %0d %0d)", where, owed(0), owed(1)));
   endtask
 
-  task automatic link_up(lnh_speed_e speed, logic [7:0] tt = 8'h00);
+  task automatic link_up(lnh_speed_e speed, logic [7:0] tt = 8'h00, bit x2 = 1'b0);
     req_speed = speed;
+    req_x2 = x2;
     req_tt = tt;
     step(3);
     req_up = 1'b1;
@@ -1114,11 +1145,13 @@ module lnh_rx_ack_tb;
     settle("advertisement");
     expect_true(o_acks.size() == acks_before + 1 && o_acks[acks_before] == lc_lgood(
                 speed == LNH_GEN2 ? 15 : 7), "LGOOD of the modulus minus one after Polling");
-    if (speed == LNH_GEN2)
-      expect_true(o_crds.size() == crds_before + 3 && o_crds[crds_before] == lc_lcrd(0, 0
-                  ) && o_crds[crds_before+1] == lc_lcrd(1, 0) && o_crds[crds_before+2] == lc_lcrd(
-                  1, 1), "Gen 2 advertisement LCRD1_A, LCRD2_A, LCRD2_B");
-    else
+    if (speed == LNH_GEN2) begin
+      bit order_ok = o_crds.size() == crds_before + SLOTS && o_crds[crds_before] == lc_lcrd(0, 0);
+      for (int i = 1; i < SLOTS && order_ok; i++)
+        order_ok = o_crds[crds_before+i] == lc_lcrd(1, i - 1);
+      expect_true(order_ok, $sformatf(
+                  "Gen 2 advertisement LCRD1_A, then LCRD2_A to LCRD2_%c", "A" + SLOTS - 2));
+    end else
       expect_true(o_crds.size() == crds_before + 3 && o_crds[crds_before] == lc_lcrd(0, 0
                   ) && o_crds[crds_before+1] == lc_lcrd(0, 1) && o_crds[crds_before+2] == lc_lcrd(
                   0, 2), "Gen 1 advertisement LCRD_A, LCRD_B, LCRD_C");
@@ -1371,7 +1404,7 @@ module lnh_rx_ack_tb;
 
   task automatic case_link_reset_mid_traffic();
     int crds_before;
-    int held;
+    int free_slots;
     pkt_ready_pct = 0;
     buf_hold = 1'b1;
     framer_hold = 1'b1;
@@ -1387,14 +1420,13 @@ module lnh_rx_ack_tb;
     step(1);
     buf_hold = 1'b1;
     step(2);
-    held = 0;
-    for (int k = 0; k < 3; k++) held += m_held[k];
+    free_slots = free_in_mode();
     framer_hold = 1'b0;
     crds_before = o_crds.size();
-    link_up(speed_i);
+    link_up(speed_i, 8'h00, x2_i);
     step(200);
-    expect_true(o_crds.size() - crds_before == 3 - held, $sformatf(
-                "link reset: %0d LCRDs for %0d free slots", o_crds.size() - crds_before, 3 - held));
+    expect_true(o_crds.size() - crds_before == free_slots, $sformatf(
+                "link reset: %0d LCRDs for %0d free slots", o_crds.size() - crds_before, free_slots));
     buf_hold = 1'b0;
     settle("link reset mid-traffic");
     case_traffic(6);
@@ -1434,7 +1466,7 @@ module lnh_rx_ack_tb;
     crds_before = o_crds.size();
     enter_u0();
     step(100);
-    expect_true(o_crds.size() - crds_before == 2, "entry advertises the two free slots only");
+    expect_true(o_crds.size() - crds_before == free_in_mode(), "entry advertises the free slots only");
     expect_true(o_crds[crds_before] == lc_lcrd(m_gen2 ? 1 : 0, 0),
                 "letters restart at A after entry");
     buf_hold = 1'b0;

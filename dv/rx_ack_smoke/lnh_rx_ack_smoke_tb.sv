@@ -2,6 +2,7 @@ module lnh_rx_ack_smoke_tb;
   import lnh_pkg::*;
 
   localparam int unsigned Port = 1;
+  localparam int SlotBase = lnh_slot_base(LNH_CFG_SMALL, Port);
   localparam int unsigned Watchdog = 20000;
   localparam int unsigned Settle = 24;
 
@@ -39,6 +40,7 @@ module lnh_rx_ack_smoke_tb;
   always #1 clk = !clk;
 
   lnh_rx_ack #(
+      .CFG (LNH_CFG_SMALL),
       .PORT(Port)
   ) dut (
       .clk_i        (clk),
@@ -46,6 +48,7 @@ module lnh_rx_ack_smoke_tb;
       .link_reset_i (link_reset),
       .u0_entry_i   (u0_entry),
       .speed_i      (speed),
+      .x2_i         (1'b0),
       .tick_i       (1'b0),
       .hdr_i        (hdr),
       .hdr_valid_i  (hdr_valid),
@@ -280,7 +283,7 @@ module lnh_rx_ack_smoke_tb;
            ));
     end
     if (accept) begin
-      slot = int'(binds[0].slot) - 3 * Port;
+      slot = int'(binds[0].slot) - SlotBase;
       if (slot < 0 || slot > 2 || !allowed[slot]) begin
         fail($sformatf("%s: bound slot %0d outside the class", step, binds[0].slot));
       end
@@ -297,7 +300,7 @@ module lnh_rx_ack_smoke_tb;
     if (pkts[0].entry.hdr[2] != (32'h1234_5600 | 32'(seq)) || pkts[0].entry.has_dpp != is_dph
         || pkts[0].entry.cls != cls || pkts[0].entry.src != LNH_EP_W'(Port)
         || pkts[0].entry.depth != 3'd2 || pkts[0].entry.len_ok != len_ok
-        || (len_ok && pkts[0].entry.len != len) || int'(pkts[0].slot) != 3 * Port + slot) begin
+        || (len_ok && pkts[0].entry.len != len) || int'(pkts[0].slot) != SlotBase + slot) begin
       fail($sformatf("%s: buffered header %p differs", step, pkts[0]));
     end
     void'(pkts.pop_front());
@@ -358,12 +361,12 @@ module lnh_rx_ack_smoke_tb;
     send_lc(LNH_LC_LRTY);
     send_lc(lnh_lc_lgood(4'd7));
     send_lc(11'b11_11_1111111);
-    send_lc(lnh_lc_lcrd(1'b1, 2'd2));
+    send_lc(lnh_lc_lcrd(1'b1, 3'd2));
     wait_cycles(Settle);
     if (rx_lcs.size() != 2 || rx_lcs[0] != lnh_lc_lgood(
             4'd7
         ) || rx_lcs[1] != lnh_lc_lcrd(
-            1'b1, 2'd2
+            1'b1, 3'd2
         )) begin
       fail("received link commands not passed on as sent");
     end

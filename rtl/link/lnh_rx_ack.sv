@@ -1,55 +1,61 @@
 module lnh_rx_ack
   import lnh_pkg::*;
 #(
-    parameter int unsigned PORT = 0
+    parameter lnh_cfg_t    CFG  = LNH_CFG_SMALL,
+    parameter int unsigned PORT = 0,
+    localparam int unsigned Slots = lnh_port_slots(CFG, PORT)
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  link_reset_i,
-    input  logic                                  u0_entry_i,
-    input  lnh_speed_e                            speed_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     link_reset_i,
+    input  logic                     u0_entry_i,
+    input  lnh_speed_e               speed_i,
+    input  logic                     x2_i,
     // acknowledgments leave at once, so no timer is kept here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                  tick_i,
+    input  logic                     tick_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lnh_rx_hdr_t                           hdr_i,
-    input  logic                                  hdr_valid_i,
-    input  lnh_lc_info_t                          lc_i,
-    input  logic                                  lc_valid_i,
-    input  logic         [LNH_SLOTS_PER_PORT-1:0] slot_free_i,
-    input  logic         [                   7:0] periodic_tt_i,
-    output lnh_bind_t                             bind_o,
-    output logic                                  bind_valid_o,
-    output lnh_rx_pkt_t                           pkt_o,
-    output logic                                  pkt_valid_o,
-    input  logic                                  pkt_ready_i,
-    output lnh_lc_info_t                          ack_lc_o,
-    output logic                                  ack_valid_o,
-    input  logic                                  ack_ready_i,
-    output lnh_lc_info_t                          crd_lc_o,
-    output logic                                  crd_valid_o,
-    input  logic                                  crd_ready_i,
-    output lnh_lc_info_t                          rx_lc_o,
-    output logic                                  rx_lc_valid_o,
-    output logic                                  recovery_o,
-    output logic                                  hdr_err_o,
-    output logic                                  seq_err_o,
-    output logic                                  lbad_sent_o,
-    output logic                                  no_credit_o,
-    output logic                                  check_busy_o
+    input  lnh_rx_hdr_t              hdr_i,
+    input  logic                     hdr_valid_i,
+    input  lnh_lc_info_t             lc_i,
+    input  logic                     lc_valid_i,
+    input  logic         [Slots-1:0] slot_free_i,
+    input  logic         [      7:0] periodic_tt_i,
+    output lnh_bind_t                bind_o,
+    output logic                     bind_valid_o,
+    output lnh_rx_pkt_t              pkt_o,
+    output logic                     pkt_valid_o,
+    input  logic                     pkt_ready_i,
+    output lnh_lc_info_t             ack_lc_o,
+    output logic                     ack_valid_o,
+    input  logic                     ack_ready_i,
+    output lnh_lc_info_t             crd_lc_o,
+    output logic                     crd_valid_o,
+    input  logic                     crd_ready_i,
+    output lnh_lc_info_t             rx_lc_o,
+    output logic                     rx_lc_valid_o,
+    output logic                     recovery_o,
+    output logic                     hdr_err_o,
+    output logic                     seq_err_o,
+    output logic                     lbad_sent_o,
+    output logic                     no_credit_o,
+    output logic                     check_busy_o
 );
 
-  localparam int unsigned Slots = LNH_SLOTS_PER_PORT;
   localparam int unsigned SlotIndexW = $clog2(Slots);
-  localparam logic [LNH_SLOT_W-1:0] BaseSlot = LNH_SLOT_W'(Slots * PORT);
+  localparam logic [LNH_SLOT_W-1:0] BaseSlot = LNH_SLOT_W'(lnh_slot_base(CFG, PORT));
   localparam logic [Slots-1:0] Type1Slots = Slots'(1);
   localparam logic [Slots-1:0] Type2Slots = ~Type1Slots;
-  localparam logic [Slots-1:0] AllSlots = '1;
-  localparam int unsigned RxDepth = 3;
-  localparam int unsigned AckDepth = 4;
+  localparam logic [Slots-1:0] Gen1Slots = Slots'((1 << LNH_SLOTS_PER_PORT) - 1);
+  localparam int unsigned RxDepth = Slots;
+  localparam int unsigned AckDepth = Slots + 1;
   localparam int unsigned AckPtrW = $clog2(AckDepth);
   localparam int unsigned AckCountW = $clog2(AckDepth + 1);
   localparam logic [AckCountW-1:0] AckFull = AckCountW'(AckDepth);
+  localparam logic [AckPtrW-1:0] AckLast = AckPtrW'(AckDepth - 1);
+  localparam int unsigned LetterW = 3;
+  localparam logic [LetterW-1:0] X1LastLetter = LetterW'(LNH_MAX_CREDITS - 1);
+  localparam logic [LetterW-1:0] X2LastLetter = LetterW'(LNH_MAX_CREDITS_X2 - 1);
   localparam logic [1:0] FailLimit = 2'd2;
   localparam logic [3:0] Gen1SeqMask = 4'h7;
   localparam logic [3:0] Gen2SeqMask = 4'hf;
@@ -68,11 +74,21 @@ module lnh_rx_ack
     return (on_gen2 && Type2Slots[index]) ? LNH_CLS_T2 : LNH_CLS_T1;
   endfunction
 
+  // a gen 1 link uses the first three slots only, and the letters wrap after D, or after G at x2
   logic gen2;
   logic [3:0] seq_mask;
+  logic [Slots-1:0] mode_slots;
+  logic [LetterW-1:0] last_letter;
 
   assign gen2 = (speed_i == LNH_GEN2);
   assign seq_mask = gen2 ? Gen2SeqMask : Gen1SeqMask;
+  assign mode_slots = gen2 ? '1 : Gen1Slots;
+  assign last_letter = x2_i ? X2LastLetter : X1LastLetter;
+
+  function automatic logic [LetterW-1:0] next_letter(logic [LetterW-1:0] letter,
+                                                     logic [LetterW-1:0] last);
+    return (letter == last) ? '0 : letter + 1'b1;
+  endfunction
 
   // input capture
 
@@ -126,7 +142,7 @@ module lnh_rx_ack
   end
 
   always_comb begin
-    credit_mask_s1 = AllSlots;
+    credit_mask_s1 = Gen1Slots;
     if (gen2) begin
       credit_mask_s1 = (class_s1 == LNH_CLS_T2) ? Type2Slots : Type1Slots;
     end
@@ -366,7 +382,7 @@ module lnh_rx_ack
       .out_valid_o(pkt_valid_o),
       .out_ready_i(pkt_ready_i),
       .out_data_o (pkt_o),
-      // occupancy is bounded by the three slots, so the count is not needed
+      // occupancy is bounded by the port's slots, so the count is not needed
       /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -405,10 +421,10 @@ module lnh_rx_ack
       ack_count_q <= AckCountW'(1);
     end else begin
       if (ack_push) begin
-        ack_wr_q <= ack_wr_q + 1'b1;
+        ack_wr_q <= (ack_wr_q == AckLast) ? '0 : ack_wr_q + 1'b1;
       end
       if (ack_pop) begin
-        ack_rd_q <= ack_rd_q + 1'b1;
+        ack_rd_q <= (ack_rd_q == AckLast) ? '0 : ack_rd_q + 1'b1;
       end
       ack_count_q <= ack_count_q + AckCountW'(ack_push) - AckCountW'(ack_pop);
     end
@@ -425,7 +441,7 @@ module lnh_rx_ack
   // slot state and credit return
 
   logic active_q;
-  logic [1:0][1:0] letter_q;
+  logic [1:0][LetterW-1:0] letter_q;
   logic crd_valid_q;
   logic [SlotIndexW-1:0] crd_slot_q;
   lnh_lc_info_t crd_lc_q;
@@ -435,8 +451,9 @@ module lnh_rx_ack
   logic active_next;
   logic [Slots-1:0] held_next;
   logic [Slots-1:0] advertised_next;
+  logic [Slots-1:0] claimed_next;
   logic [Slots-1:0] owed_next;
-  logic [1:0][1:0] letter_next;
+  logic [1:0][LetterW-1:0] letter_next;
   logic crd_keep;
   logic [SlotIndexW-1:0] crd_slot_next;
   lnh_class_e crd_class_next;
@@ -459,7 +476,7 @@ module lnh_rx_ack
 
     if (crd_take) begin
       advertised_next[crd_slot_q] = 1'b1;
-      letter_next[take_class]     = letter_q[take_class] + 2'd1;
+      letter_next[take_class]     = next_letter(letter_q[take_class], last_letter);
     end
 
     // credits restart from A on every entry to U0
@@ -470,7 +487,19 @@ module lnh_rx_ack
     end
   end
 
-  assign owed_next = {Slots{active_next}} & ~held_next & ~advertised_next;
+  // an accepted header moves its slot from advertised to held, so the owed slots are found without
+  // waiting for the header decision
+  always_comb begin
+    claimed_next = (held_q & ~slot_free_i) | advertised_q;
+    if (crd_take) begin
+      claimed_next[crd_slot_q] = 1'b1;
+    end
+    if (link_reset_i || u0_entry_i) begin
+      claimed_next = held_q & ~slot_free_i;
+    end
+  end
+
+  assign owed_next = {Slots{active_next}} & mode_slots & ~claimed_next;
   assign crd_keep = crd_valid_q && !crd_take && !u0_entry_i && !link_reset_i;
   assign crd_slot_next = crd_keep ? crd_slot_q : lowest_slot(owed_next);
   assign crd_class_next = slot_class(gen2, crd_slot_next);
@@ -518,8 +547,9 @@ module lnh_rx_ack
 
 `ifndef LNH_NO_SVA
   // credits outstanding, counted from the handshakes
-  logic [1:0][2:0] outstanding_q;
-  logic [1:0][1:0] shadow_letter_q;
+  localparam int unsigned CountW = $clog2(Slots + 1);
+  logic [1:0][CountW-1:0] outstanding_q;
+  logic [1:0][LetterW-1:0] shadow_letter_q;
   logic [2:0] dph_record_q;
   logic [2:0][LNH_TAG_W-1:0] record_tag_q;
   lnh_class_e accept_class;
@@ -539,7 +569,7 @@ module lnh_rx_ack
   logic crd_held_ok;
 
   assign accept_class = slot_class(gen2, pick);
-  assign type1_mask   = gen2 ? Type1Slots : AllSlots;
+  assign type1_mask   = gen2 ? Type1Slots : Gen1Slots;
   assign type2_mask   = gen2 ? Type2Slots : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -552,11 +582,12 @@ module lnh_rx_ack
     end else begin
       for (int c = 0; c < 2; c++) begin
         outstanding_q[c] <= outstanding_q[c]
-            + 3'((crd_take && take_class == lnh_class_e'(c)) ? 1 : 0)
-            - 3'((accept && accept_class == lnh_class_e'(c)) ? 1 : 0);
+            + CountW'((crd_take && take_class == lnh_class_e'(c)) ? 1 : 0)
+            - CountW'((accept && accept_class == lnh_class_e'(c)) ? 1 : 0);
       end
       if (crd_take) begin
-        shadow_letter_q[take_class] <= shadow_letter_q[take_class] + 2'd1;
+        shadow_letter_q[take_class] <= (32'(shadow_letter_q[take_class]) + 1 == (x2_i ?
+            LNH_MAX_CREDITS_X2 : LNH_MAX_CREDITS)) ? '0 : shadow_letter_q[take_class] + 1'b1;
       end
     end
   end
@@ -605,6 +636,8 @@ module lnh_rx_ack
   assert property (@(posedge clk_i) !rst_ni || ack_count_q <= AckFull);
   a_held_not_advertised :
   assert property (@(posedge clk_i) !rst_ni || (held_q & advertised_q) == '0);
+  a_advertised_in_mode :
+  assert property (@(posedge clk_i) !rst_ni || (advertised_q & ~mode_slots) == '0);
   a_free_only_held :
   assert property (@(posedge clk_i) !rst_ni || (slot_free_i & ~held_q) == '0);
   a_lgood_only_good :
