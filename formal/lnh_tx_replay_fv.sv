@@ -6,7 +6,9 @@ module lnh_tx_replay_fv
     // 0 Gen 1, 1 Gen 2, 2 either, chosen while the link is down
     parameter int unsigned SPEED = 2,
     // read errors: 0 none, 1 at most one flipped bit per code word, 2 at most two
-    parameter int unsigned ERRORS = 0
+    parameter int unsigned ERRORS = 0,
+    // seven credits per class while the link runs Gen 2
+    parameter bit X2 = 1'b0
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -23,7 +25,7 @@ module lnh_tx_replay_fv
     input logic [ 1:0] lc_kind_choice_i,
     input logic [ 3:0] lgood_offset_i,
     input logic        lcrd_type2_i,
-    input logic [ 1:0] lcrd_letter_i,
+    input logic [ 2:0] lcrd_letter_i,
     input logic [10:0] lc_other_i,
     input logic [ 1:0] wait_credit_i,
     input logic        tick_choice_i,
@@ -46,6 +48,7 @@ module lnh_tx_replay_fv
   logic link_reset;
   logic u0_entry;
   lnh_speed_e speed;
+  logic x2;
   lnh_link_state_e link_state;
   lnh_tx_pkt_t pkt;
   logic pkt_valid;
@@ -78,6 +81,7 @@ module lnh_tx_replay_fv
   assign link_reset = !lnh_link_up(state_q);
   assign u0_entry = state_q == LNH_LS_U0 && state_prev_q != LNH_LS_U0;
   assign speed = SPEED == 2 ? speed_q : lnh_speed_e'(SPEED == 1);
+  assign x2 = X2 && speed == LNH_GEN2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,6 +310,7 @@ module lnh_tx_replay_fv
       .link_reset_i   (link_reset),
       .u0_entry_i     (u0_entry),
       .speed_i        (speed),
+      .x2_i           (x2),
       .link_state_i   (link_state),
       .tick_i         (tick_choice_i),
       .pkt_i          (pkt),
@@ -592,22 +597,25 @@ module lnh_tx_replay_fv
   assign session = `LNH_TX_CHECKER.session_ahead_q;
   for (genvar c = 0; c < 2; c++) begin : g_credit_sum
     assign credit_sum_ok[c] = `LNH_TX_CHECKER.advance_q[c] == $signed(
-        {3'b000, u_dut.credit_q[c]}
+        {3'b000, u_dut.u_credit.credit_q[c]}
     ) + $signed(
         {2'b00, owed(u_dut.class_q, session, paid_offset, oldest_ptr[2:0], 1'(c))}
     );
   end
-  assign inv_credit = `LNH_TX_CHECKER.letter_q == u_dut.letter_q && session <= used && session <= sent &&
+  assign inv_credit = `LNH_TX_CHECKER.letter_q[0] == u_dut.u_credit.letter_q[0] &&
+      `LNH_TX_CHECKER.letter_q[1] == u_dut.u_credit.letter_q[1] &&
+      u_dut.u_credit.x2_q == `LNH_TX_CHECKER.x2_q &&
+      session <= used && session <= sent &&
       started_offset <= session && (!reading || cursor_offset - 4'(held) <= session) &&
       (!taken_valid_q || 4'(taken_id_q - acked) < session) &&
       (unit_state == StDrain ||
        (session <= paid_offset && credit_sum_ok == 2'b11)) &&
       (unit_state != StDrain ||
-       (`LNH_TX_CHECKER.advance_q == '0 && u_dut.credit_q == '0)) &&
-      (gen2 || (u_dut.credit_q[1] == '0 && `LNH_TX_CHECKER.advance_q[1] == '0 && u_dut.letter_q[1] == '0 &&
+       (`LNH_TX_CHECKER.advance_q == '0 && u_dut.u_credit.credit_q == '0)) &&
+      (gen2 || (u_dut.u_credit.credit_q[1] == '0 && `LNH_TX_CHECKER.advance_q[1] == '0 && u_dut.u_credit.letter_q[1] == '0 &&
                 u_dut.ready_q[1] == u_dut.ready_q[0])) &&
-      (!u_dut.ready_q[0] || (u_dut.credit_q[0] != '0 && unit_state == StNormal && used < (gen2 ? 4'd8 : 4'd7))) &&
-      (!u_dut.ready_q[1] || (u_dut.credit_q[gen2] != '0 && unit_state == StNormal && used < (gen2 ? 4'd8 : 4'd7)));
+      (!u_dut.ready_q[0] || (u_dut.u_credit.credit_q[0] != '0 && unit_state == StNormal && used < (gen2 ? 4'd8 : 4'd7))) &&
+      (!u_dut.ready_q[1] || (u_dut.u_credit.credit_q[gen2] != '0 && unit_state == StNormal && used < (gen2 ? 4'd8 : 4'd7)));
 
   // the framer holds the header after the in-flight one, read out and not yet started
   assign inv_framer = (!taken_valid_q || (state_prev_q == LNH_LS_U0 && sending && taken_id_q - acked < accepted - acked &&
@@ -863,6 +871,7 @@ module lnh_tx_replay_fv
       .link_reset_i   (link_reset),
       .u0_entry_i     (u0_entry),
       .speed_i        (speed),
+      .x2_i           (x2),
       .link_state_i   (link_state),
       .pkt_i          (pkt),
       .pkt_valid_i    (pkt_valid),

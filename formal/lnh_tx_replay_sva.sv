@@ -10,6 +10,7 @@ module lnh_tx_replay_sva
     input logic                                  link_reset_i,
     input logic                                  u0_entry_i,
     input lnh_speed_e                            speed_i,
+    input logic                                  x2_i,
     input lnh_link_state_e                       link_state_i,
     input lnh_tx_pkt_t                           pkt_i,
     input logic                                  pkt_valid_i,
@@ -43,7 +44,19 @@ module lnh_tx_replay_sva
   logic gen2;
   logic [3:0] seq_mask;
   logic in_u0;
+  logic [2:0] max_credit;
+  logic x2_q;
   assign gen2 = speed_i == LNH_GEN2;
+  assign max_credit = x2_q ? 3'(LNH_MAX_CREDITS_X2) : 3'(LNH_MAX_CREDITS);
+
+  // the credit maximum is taken at each entry to U0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x2_q <= 1'b0;
+    end else if (u0_entry_i) begin
+      x2_q <= x2_i;
+    end
+  end
   assign seq_mask = gen2 ? 4'hf : 4'h7;
   assign in_u0 = link_state_i == LNH_LS_U0;
 
@@ -149,14 +162,15 @@ module lnh_tx_replay_sva
   assign act_lcrd   = act_enable && lnh_lc_kind(act_lc_q) == LNH_LC_K_LCRD;
   assign act_class  = gen2 && act_lc_q[3];
 
-  logic [1:0][1:0] letter_q;
+  logic [1:0][2:0] letter_q;
   credit_t [1:0] advance_q;
   logic [1:0] lcrd_good;
   logic lbad_pending_q;
 
   always_comb begin
     for (int unsigned c = 0; c < 2; c++) begin
-      lcrd_good[c] = act_lcrd && act_class == c[0] && act_lc_q[1:0] == letter_q[c] && credit_o[c] < 3'd4;
+      lcrd_good[c] = act_lcrd && act_class == c[0] && act_lc_q[2:0] == letter_q[c] &&
+          credit_o[c] < max_credit;
     end
   end
 
@@ -225,7 +239,7 @@ module lnh_tx_replay_sva
 
       for (int unsigned c = 0; c < 2; c++) begin
         advance_q[c] <= advance_q[c] + credit_t'(lcrd_good[c]) - credit_t'(session_new && hdr_class == c[0]);
-        if (lcrd_good[c]) letter_q[c] <= letter_q[c] + 2'd1;
+        if (lcrd_good[c]) letter_q[c] <= (letter_q[c] == max_credit - 3'd1) ? 3'd0 : letter_q[c] + 3'd1;
       end
       if (u0_entry_i || link_reset_i) begin
         advance_q <= '0;
@@ -362,7 +376,7 @@ module lnh_tx_replay_sva
     end
   end
 
-  assign credit_ok = credit_o[0] <= 3'd4 && credit_o[1] <= 3'd4 && advance_ok == 2'b11 &&
+  assign credit_ok = credit_o[0] <= max_credit && credit_o[1] <= max_credit && advance_ok == 2'b11 &&
       (gen2 || credit_o[1] == credit_o[0]);
   assign offer_held = hdr_valid_o && offer == offer_q;
 

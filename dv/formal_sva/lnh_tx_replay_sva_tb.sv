@@ -1,6 +1,8 @@
 module lnh_tx_replay_sva_tb #(
     // read errors injected, as in the harness
-    parameter int unsigned ERRORS = 0
+    parameter int unsigned ERRORS = 0,
+    // seven credits per class on a Gen 2 link
+    parameter bit X2 = 1'b0
 );
   import lnh_pkg::*;
 
@@ -8,7 +10,7 @@ module lnh_tx_replay_sva_tb #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  string name = ERRORS == 0 ? "tx_replay_sva" : "tx_replay_ecc_sva";
+  string name = ERRORS != 0 ? "tx_replay_ecc_sva" : (X2 ? "tx_replay_x2_sva" : "tx_replay_sva");
 
   logic [1:0] link_choice;
   logic speed_choice;
@@ -25,7 +27,7 @@ module lnh_tx_replay_sva_tb #(
   logic [1:0] lc_kind_choice;
   logic [3:0] lgood_offset;
   logic lcrd_type2;
-  logic [1:0] lcrd_letter;
+  logic [2:0] lcrd_letter;
   logic [10:0] lc_other;
   logic [1:0] wait_credit;
   logic tick_choice;
@@ -49,7 +51,8 @@ module lnh_tx_replay_sva_tb #(
   lnh_tx_replay_fv #(
       .PORT  (1),
       .SPEED (2),
-      .ERRORS(ERRORS)
+      .ERRORS(ERRORS),
+      .X2    (X2)
   ) u_fv (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -85,7 +88,9 @@ module lnh_tx_replay_sva_tb #(
     return ($urandom % 100) < percent;
   endfunction
 
-  logic [1:0][1:0] partner_letter;
+  logic [1:0][2:0] partner_letter;
+  logic [2:0] last_letter;
+  assign last_letter = u_fv.x2 ? 3'd6 : 3'd3;
   logic retrain = 1'b0;
 
   function automatic logic [156:0] flips(int unsigned width, int unsigned count);
@@ -123,7 +128,7 @@ module lnh_tx_replay_sva_tb #(
     lc_kind_choice <= chance(50) ? 2'd0 : (chance(15) ? 2'd1 : (chance(85) ? 2'd2 : 2'd3));
     lgood_offset <= chance(85) ? 4'd1 : 4'($urandom % 4);
     lcrd_type2 <= type2;
-    lcrd_letter <= chance(90) ? partner_letter[type2&&u_fv.speed==LNH_GEN2] : 2'($urandom);
+    lcrd_letter <= chance(90) ? partner_letter[type2&&u_fv.speed==LNH_GEN2] : 3'($urandom);
     lc_other <= 11'($urandom);
     wait_credit <= 2'($urandom);
     tick_choice <= chance(2);
@@ -149,7 +154,8 @@ module lnh_tx_replay_sva_tb #(
     if (!rst_n || u_fv.u0_entry) begin
       partner_letter <= '0;
     end else if (u_fv.rx_lc_valid && lnh_lc_kind(u_fv.rx_lc) == LNH_LC_K_LCRD) begin
-      partner_letter[u_fv.rx_lc[3]] <= partner_letter[u_fv.rx_lc[3]] + 2'd1;
+      partner_letter[u_fv.rx_lc[3]] <= (partner_letter[u_fv.rx_lc[3]] == last_letter) ? 3'd0 :
+          partner_letter[u_fv.rx_lc[3]] + 3'd1;
     end
     if (u_fv.release_valid) release_count <= release_count + 1;
     if (u_fv.replay) replay_count <= replay_count + 1;

@@ -1,11 +1,11 @@
-TESTS += rx_ack_sva tx_replay_sva tx_replay_ecc_sva buf_arb_sva buf_slots_sva
+TESTS += rx_ack_sva tx_replay_sva tx_replay_x2_sva tx_replay_ecc_sva buf_arb_sva buf_slots_sva
 
 FORMAL_SVA_DIR := $(BUILD_DIR)/formal_sva
 RX_ACK_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv formal/lnh_rx_ack_sva.sv \
 	formal/lnh_rx_ack_fv.sv dv/formal_sva/lnh_rx_ack_sva_tb.sv
 TX_REPLAY_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv \
 	$(RTL_DIR)/common/lnh_secded_pkg.sv $(RTL_DIR)/common/lnh_secded_enc.sv $(RTL_DIR)/common/lnh_secded_dec.sv \
-	$(RTL_DIR)/link/lnh_tx_replay.sv formal/lnh_tx_replay_fv_pkg.sv formal/lnh_tx_replay_ref.sv \
+	$(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_replay.sv formal/lnh_tx_replay_fv_pkg.sv formal/lnh_tx_replay_ref.sv \
 	formal/lnh_tx_replay_sva.sv formal/lnh_tx_replay_fv.sv dv/formal_sva/lnh_tx_replay_sva_tb.sv
 # the read-error run flips bits ahead of the project's decoder, renamed so that a stand-in can take its place
 TX_REPLAY_ECC_SVA_SRC := $(filter-out %/lnh_secded_dec.sv,$(TX_REPLAY_SVA_SRC)) \
@@ -38,6 +38,7 @@ endef
 
 $(eval $(call lnh_formal_sva_test,rx_ack_sva,lnh_rx_ack_sva_tb,$(RX_ACK_SVA_SRC)))
 $(eval $(call lnh_formal_sva_test,tx_replay_sva,lnh_tx_replay_sva_tb,$(TX_REPLAY_SVA_SRC)))
+$(eval $(call lnh_formal_sva_test,tx_replay_x2_sva,lnh_tx_replay_sva_tb,$(TX_REPLAY_SVA_SRC),-GX2=1))
 $(eval $(call lnh_formal_sva_test,tx_replay_ecc_sva,lnh_tx_replay_sva_tb,$(TX_REPLAY_ECC_SVA_SRC),-GERRORS=2))
 $(eval $(call lnh_formal_sva_test,buf_arb_sva,lnh_buf_arb_sva_tb,$(BUF_ARB_SVA_SRC)))
 $(eval $(call lnh_formal_sva_test,buf_slots_sva,lnh_buf_slots_sva_tb,$(BUF_SLOTS_SVA_SRC)))

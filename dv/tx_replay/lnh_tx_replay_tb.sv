@@ -72,6 +72,7 @@ module lnh_tx_replay_tb;
   logic link_reset_i = 1'b1;
   logic u0_entry_i = 1'b0;
   lnh_speed_e speed_i = LNH_GEN2;
+  logic x2_i = 1'b0;
   lnh_link_state_e link_state_i = LNH_LS_DOWN;
   logic tick_i = 1'b0;
   lnh_tx_pkt_t pkt_i = '0;
@@ -110,6 +111,7 @@ module lnh_tx_replay_tb;
       .link_reset_i   (link_reset_i),
       .u0_entry_i     (u0_entry_i),
       .speed_i        (speed_i),
+      .x2_i           (x2_i),
       .link_state_i   (link_state_i),
       .tick_i         (tick_i),
       .pkt_i          (pkt_i),

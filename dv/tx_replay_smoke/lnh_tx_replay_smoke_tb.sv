@@ -41,6 +41,7 @@ module lnh_tx_replay_smoke_tb;
       .link_reset_i   (link_reset),
       .u0_entry_i     (u0_entry),
       .speed_i        (speed),
+      .x2_i           (1'b0),
       .link_state_i   (link_state),
       .tick_i         (tick),
       .pkt_i          (pkt),
@@ -128,7 +129,7 @@ module lnh_tx_replay_smoke_tb;
   endtask
 
   task automatic lcrd(int type2, int letter);
-    send_lc(lnh_lc_lcrd(type2[0], letter[1:0]));
+    send_lc(lnh_lc_lcrd(type2[0], letter[2:0]));
   endtask
 
   function automatic lnh_tx_pkt_t make_pkt(int desc, lnh_class_e cls);
@@ -298,7 +299,7 @@ module lnh_tx_replay_smoke_tb;
     for (int c = 0; c < partner_classes(); c++) begin
       rx_letter[c] = 0;
       for (int i = rx_occupied[c]; i < 4; i++) begin
-        partner_send(lnh_lc_lcrd(c[0], 2'(rx_letter[c])));
+        partner_send(lnh_lc_lcrd(c[0], 3'(rx_letter[c])));
         rx_letter[c] = (rx_letter[c] + 1) % 4;
       end
     end
@@ -398,7 +399,7 @@ module lnh_tx_replay_smoke_tb;
         if (free_at[i] <= cycle) begin
           rx_occupied[free_class[i]]--;
           if (!recovering && !link_down && link_state == LNH_LS_U0) begin
-            partner_send(lnh_lc_lcrd(free_class[i][0], 2'(rx_letter[free_class[i]])));
+            partner_send(lnh_lc_lcrd(free_class[i][0], 3'(rx_letter[free_class[i]])));
             rx_letter[free_class[i]] = (rx_letter[free_class[i]] + 1) % 4;
           end
           free_at.delete(i);

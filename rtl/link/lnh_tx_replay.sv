@@ -3,14 +3,16 @@ module lnh_tx_replay
 #(
     // only assertion messages name the port, so it is unused with LNH_NO_SVA
     /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0,
     /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned HDRS = LNH_TX_HDRS
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  link_reset_i,
     input  logic                                  u0_entry_i,
     input  lnh_speed_e                            speed_i,
+    input  logic                                  x2_i,
     input  lnh_link_state_e                       link_state_i,
     input  logic                                  tick_i,
     input  lnh_tx_pkt_t                           pkt_i,
@@ -40,20 +42,19 @@ module lnh_tx_replay
     output logic                                  ecc_uncorr_o
 );
 
-  localparam int unsigned Depth = 8;
+  localparam int unsigned Depth = HDRS;
   localparam int unsigned IndexW = $clog2(Depth);
   localparam int unsigned PtrW = IndexW + 1;
   localparam int unsigned SeqW = 4;
-  localparam int unsigned CreditW = 3;
-  localparam int unsigned LetterW = 2;
   localparam int unsigned Classes = 2;
   localparam int unsigned PendingW = $clog2(LNH_PENDING_HP_US + 2);
-  localparam int unsigned CreditTimerW = $clog2(LNH_CREDIT_HP_US + 2);
-  localparam logic [CreditW-1:0] MaxCredit = CreditW'(LNH_MAX_CREDITS);
+  localparam int unsigned WindowGen2 = 15;
+  localparam int unsigned WindowGen1 = 7;
+  localparam int unsigned CapacityGen2 = (Depth < WindowGen2) ? Depth : WindowGen2;
+  localparam int unsigned CapacityGen1 = (Depth < WindowGen1) ? Depth : WindowGen1;
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [SeqW-1:0] seq_t;
-  typedef logic [CreditW-1:0] credit_t;
 
   typedef struct packed {
     lnh_hentry_t               entry;
@@ -91,8 +92,10 @@ module lnh_tx_replay
   assign gen2 = (speed_i == LNH_GEN2);
   assign in_u0 = (link_state_i == LNH_LS_U0);
   assign seq_mask = gen2 ? seq_t'(4'hf) : seq_t'(4'h7);
-  // one entry short of the gen 1 sequence space, so the number before the oldest stays outside the window
-  assign capacity = gen2 ? ptr_t'(Depth) : ptr_t'(Depth - 1);
+  // One entry short of the sequence space, so that the number before the oldest stays outside the
+  // window and the advertisement after Recovery is never ambiguous. Credits alone do not bound it,
+  // because a lost LGOOD_n can be followed by the LCRD_x of the same buffer.
+  assign capacity = gen2 ? ptr_t'(CapacityGen2) : ptr_t'(CapacityGen1);
 
   state_e state_q;
   state_e state_d;
@@ -146,14 +149,11 @@ module lnh_tx_replay
 
   // credits
 
-  credit_t [Classes-1:0] credit_q;
-  credit_t [Classes-1:0] credit_d;
-  logic [Classes-1:0][LetterW-1:0] letter_q;
-  logic [Classes-1:0][LetterW-1:0] letter_d;
+  logic [Classes-1:0][2:0] credit_q;
+  logic [Classes-1:0] credit_available;
   logic [Classes-1:0] ready_q;
   logic [Classes-1:0] ready_d;
   logic [Classes-1:0] consume;
-  logic [Classes-1:0] credit_gain;
 
   // new header
 
@@ -198,8 +198,7 @@ module lnh_tx_replay
   logic lgood_ok;
   logic lgood_bad;
   logic lbad_act;
-  logic lcrd_class;
-  logic lcrd_ok;
+  logic lcrd_act;
   logic lcrd_bad;
   seq_t advert_distance;
   logic advert_drops;
@@ -212,10 +211,7 @@ module lnh_tx_replay
   assign lbad_act = lc_lbad_q && table_enable &&
       ((state_q == StateNormal) || (state_q == StateReplay));
 
-  assign lcrd_class = gen2 ? lc_low_q[3] : 1'b0;
-  assign lcrd_ok = lc_lcrd_q && act_enable && (lc_low_q[LetterW-1:0] == letter_q[lcrd_class]) &&
-      (credit_q[lcrd_class] != MaxCredit);
-  assign lcrd_bad = lc_lcrd_q && act_enable && !lcrd_ok;
+  assign lcrd_act = lc_lcrd_q && act_enable;
 
   assign advert_distance = (lc_seq - oldest_seq_q) & seq_mask;
   assign advert_drops = (ptr_t'(advert_distance) < used);
@@ -411,22 +407,38 @@ module lnh_tx_replay
     end
   end
 
-  // credit and letter per class
+  // remote credits
+
+  logic [Classes-1:0] credit_waiting;
+  logic [Classes-1:0] credit_expired;
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
       consume[c] = (accept && (pkt_class == lnh_class_e'(c))) ||
           (read_issue && need_credit && (cursor_class == 1'(c)));
-      credit_gain[c] = lcrd_ok && (lcrd_class == 1'(c));
-      if (drain_mode || u0_entry_i) begin
-        credit_d[c] = '0;
-        letter_d[c] = '0;
-      end else begin
-        credit_d[c] = credit_q[c] + credit_t'(credit_gain[c]) - credit_t'(consume[c]);
-        letter_d[c] = letter_q[c] + LetterW'(credit_gain[c]);
-      end
     end
   end
+
+  lnh_tx_credit #(
+      .PORT(PORT)
+  ) u_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (drain_mode || u0_entry_i),
+      .u0_entry_i (u0_entry_i),
+      .x2_i       (x2_i),
+      .gen2_i     (gen2),
+      .tick_i     (tick_i),
+      .lcrd_i     (lcrd_act),
+      .lcrd_code_i(lc_low_q),
+      .consume_i  (consume),
+      .wait_i     (credit_waiting),
+      .available_o(credit_available),
+      .credit_o   (credit_o),
+      .count_o    (credit_q),
+      .lcrd_bad_o (lcrd_bad),
+      .expired_o  (credit_expired)
+  );
 
   ptr_t used_d;
   logic accept_open;
@@ -434,23 +446,16 @@ module lnh_tx_replay
   assign used_d = write_d - oldest_d;
   assign accept_open = (state_d == StateNormal) && in_u0 && !link_reset_i && !u0_entry_i &&
       !ecc_stop_d && (used_d < capacity);
-  assign ready_d[0] = accept_open && (credit_d[0] != '0);
-  assign ready_d[1] = gen2 ? (accept_open && (credit_d[1] != '0)) : ready_d[0];
+  assign ready_d[0] = accept_open && credit_available[0];
+  assign ready_d[1] = gen2 ? (accept_open && credit_available[1]) : ready_d[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= '0;
-      letter_q <= '0;
-      ready_q  <= '0;
+      ready_q <= '0;
     end else begin
-      credit_q <= credit_d;
-      letter_q <= letter_d;
-      ready_q  <= ready_d;
+      ready_q <= ready_d;
     end
   end
-
-  assign credit_o[0] = credit_q[0];
-  assign credit_o[1] = gen2 ? credit_q[1] : credit_q[0];
 
   // header buffer
 
@@ -760,34 +765,18 @@ module lnh_tx_replay
       .expired_o(pending_expired)
   );
 
-  // credit_hp_timer per class
+  // credit_hp_timer condition per class, the zero count is checked in lnh_tx_credit
 
   logic [Classes-1:0] wait_class;
-  logic [Classes-1:0] credit_wait;
-  logic [Classes-1:0] credit_wait_q;
-  logic [Classes-1:0] credit_expired;
-  logic [Classes-1:0] unused_credit_running;
   logic resend_blocked;
+  logic credit_watch;
 
   assign wait_class = gen2 ? wait_credit_i : {1'b0, |wait_credit_i};
   assign resend_blocked = (state_q == StateReplay) && need_credit;
+  assign credit_watch = in_u0 && !drain_mode && (state_q != StateOff);
 
-  for (genvar c = 0; c < Classes; c++) begin : g_credit_timer
-    assign credit_wait[c] = in_u0 && !drain_mode && (state_q != StateOff) && (credit_q[c] == '0) &&
-        (wait_class[c] || (resend_blocked && (cursor_class == 1'(c))));
-
-    lnh_tick_timer #(
-        .WIDTH(CreditTimerW)
-    ) u_credit_timer (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .tick_i   (tick_i),
-        .start_i  (credit_wait[c] && !credit_wait_q[c]),
-        .stop_i   (!credit_wait[c]),
-        .limit_i  (CreditTimerW'(LNH_CREDIT_HP_US)),
-        .running_o(unused_credit_running[c]),
-        .expired_o(credit_expired[c])
-    );
+  for (genvar c = 0; c < Classes; c++) begin : g_credit_wait
+    assign credit_waiting[c] = credit_watch && (wait_class[c] || (resend_blocked && (cursor_class == 1'(c))));
   end
 
   // events and release
@@ -810,7 +799,6 @@ module lnh_tx_replay
       release_valid_q <= 1'b0;
       release_q       <= '0;
       local_ack_q     <= 1'b0;
-      credit_wait_q   <= '0;
     end else begin
       recovery_q <= lgood_bad || lcrd_bad || pending_expired || (|credit_expired);
       replay_q <= retry_done;
@@ -821,7 +809,6 @@ module lnh_tx_replay
       if (advance) begin
         release_q <= desc_q[oldest_index];
       end
-      credit_wait_q <= credit_wait;
     end
   end
 
@@ -846,21 +833,14 @@ module lnh_tx_replay
       cursor_offset <= paid_offset && paid_offset <= used));
   a_replay_end_order :
   assert property (@(posedge clk_i) !rst_ni || end_offset <= used);
-  a_credit_bound_t1 :
-  assert property (@(posedge clk_i) !rst_ni || credit_q[0] <= MaxCredit);
-  a_credit_bound_t2 :
-  assert property (@(posedge clk_i) !rst_ni || credit_q[1] <= MaxCredit);
   a_no_new_header_in_replay :
   assert property (@(posedge clk_i) !rst_ni || !accept || state_q == StateNormal);
 
   a_capacity :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> used < capacity);
-  a_consume_with_credit_t1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) consume[0] |-> credit_q[0] != '0);
-  a_consume_with_credit_t2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) consume[1] |-> credit_q[1] != '0);
-  a_gen1_one_class :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !gen2 |-> credit_q[1] == '0);
+  a_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !drain_mode |-> used <= ptr_t'(gen2 ? WindowGen2 : WindowGen1));
   a_cursor_after_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lgood_ok |-> oldest_q != cursor_q);
   a_started_has_header :

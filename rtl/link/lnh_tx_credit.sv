@@ -1,0 +1,151 @@
+module lnh_tx_credit
+  import lnh_pkg::*;
+#(
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned PORT = 0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            clear_i,
+    input  logic            u0_entry_i,
+    input  logic            x2_i,
+    input  logic            gen2_i,
+    input  logic            tick_i,
+    input  logic            lcrd_i,
+    input  logic [3:0]      lcrd_code_i,
+    input  logic [1:0]      consume_i,
+    input  logic [1:0]      wait_i,
+    output logic [1:0]      available_o,
+    output logic [1:0][2:0] credit_o,
+    output logic [1:0][2:0] count_o,
+    output logic            lcrd_bad_o,
+    output logic [1:0]      expired_o
+);
+
+  localparam int unsigned Classes = 2;
+  localparam int unsigned CreditW = 3;
+  localparam int unsigned LetterW = 3;
+  localparam int unsigned CreditTimerW = $clog2(LNH_CREDIT_HP_US + 2);
+  localparam logic [CreditW-1:0] MaxCreditX1 = CreditW'(LNH_MAX_CREDITS);
+  localparam logic [CreditW-1:0] MaxCreditX2 = CreditW'(LNH_MAX_CREDITS_X2);
+
+  typedef logic [CreditW-1:0] credit_t;
+  typedef logic [LetterW-1:0] letter_t;
+
+  // mode taken at u0 entry
+
+  logic x2_q;
+  credit_t max_credit;
+  letter_t last_letter;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x2_q <= 1'b0;
+    end else if (u0_entry_i) begin
+      x2_q <= x2_i;
+    end
+  end
+
+  assign max_credit  = x2_q ? MaxCreditX2 : MaxCreditX1;
+  assign last_letter = letter_t'(max_credit - credit_t'(1));
+
+  // lcrd check
+
+  credit_t [Classes-1:0] credit_q;
+  credit_t [Classes-1:0] credit_d;
+  letter_t [Classes-1:0] letter_q;
+  letter_t [Classes-1:0] letter_d;
+  logic lcrd_class;
+  letter_t lcrd_letter;
+  logic lcrd_ok;
+  logic [Classes-1:0] gain;
+
+  assign lcrd_class = gen2_i ? lcrd_code_i[3] : 1'b0;
+  assign lcrd_letter = lcrd_code_i[LetterW-1:0];
+  assign lcrd_ok = lcrd_i && (lcrd_letter == letter_q[lcrd_class]) && (credit_q[lcrd_class] != max_credit);
+  assign lcrd_bad_o = lcrd_i && !lcrd_ok;
+
+  // count and letter per class
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      gain[c] = lcrd_ok && (lcrd_class == 1'(c));
+      if (clear_i) begin
+        credit_d[c] = '0;
+        letter_d[c] = '0;
+      end else begin
+        credit_d[c] = credit_q[c] + credit_t'(gain[c]) - credit_t'(consume_i[c]);
+        letter_d[c] = letter_q[c];
+        if (gain[c]) begin
+          letter_d[c] = (letter_q[c] == last_letter) ? '0 : letter_q[c] + letter_t'(1);
+        end
+      end
+      available_o[c] = (credit_d[c] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+      letter_q <= '0;
+    end else begin
+      credit_q <= credit_d;
+      letter_q <= letter_d;
+    end
+  end
+
+  assign count_o = credit_q;
+  assign credit_o[0] = credit_q[0];
+  assign credit_o[1] = gen2_i ? credit_q[1] : credit_q[0];
+
+  // credit_hp_timer per class
+
+  logic [Classes-1:0] waiting;
+  logic [Classes-1:0] waiting_q;
+  logic [Classes-1:0] unused_running;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= waiting;
+    end
+  end
+
+  for (genvar c = 0; c < Classes; c++) begin : g_timer
+    assign waiting[c] = wait_i[c] && (credit_q[c] == '0);
+
+    lnh_tick_timer #(
+        .WIDTH(CreditTimerW)
+    ) u_timer (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .tick_i   (tick_i),
+        .start_i  (waiting[c] && !waiting_q[c]),
+        .stop_i   (!waiting[c]),
+        .limit_i  (CreditTimerW'(LNH_CREDIT_HP_US)),
+        .running_o(unused_running[c]),
+        .expired_o(expired_o[c])
+    );
+  end
+
+`ifndef LNH_NO_SVA
+  a_credit_bound_t1 :
+  assert property (@(posedge clk_i) !rst_ni || credit_q[0] <= max_credit);
+  a_credit_bound_t2 :
+  assert property (@(posedge clk_i) !rst_ni || credit_q[1] <= max_credit);
+  a_letter_bound :
+  assert property (@(posedge clk_i) !rst_ni || (letter_q[0] <= last_letter && letter_q[1] <= last_letter));
+  a_consume_with_credit_t1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume_i[0] |-> credit_q[0] != '0);
+  a_consume_with_credit_t2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume_i[1] |-> credit_q[1] != '0);
+  a_gen1_one_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !gen2_i |-> credit_q[1] == '0)
+  else $error("port %0d: Type 2 credit on a Gen 1 link", PORT);
+  a_lcrd_bad_only_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lcrd_bad_o |-> lcrd_i);
+`endif
+
+endmodule
