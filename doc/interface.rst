@@ -1021,6 +1021,11 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
      - IRQ_ENABLE
      - RW
      - Same bits. ``irq_o`` is set while any bit is set in both IRQ_STATUS and IRQ_ENABLE, one cycle after the status. Reset 0.
+   * - 058h
+     - UP_LINK
+     - RO
+     - Port 0: 2:0 link state and 3 speed as in PORT_STATE, 4 LANES (1 = x2). Follows ``up_link_i`` within three
+       cycles.
    * - 060h
      - MISROUTE
      - RC
@@ -1129,11 +1134,16 @@ of a write that clears it, the event wins and the bit stays set. This holds for 
 Link state
 ----------
 
-``PORT_STATE`` and ``LMP_STATE`` show ``link_i`` and each port's configuration state one cycle late. Bit p of
+``PORT_STATE`` and ``LMP_STATE`` show each port's link status and configuration state one cycle late. Bit p of
 ``PORT_CHANGE`` is set in the cycle in which ``PORT_STATE`` first shows a new link state of port p, so a read of
-``PORT_STATE`` after the bit is seen returns that state or a later one. A change of ``link_i.speed`` alone is not a
-change. The state that ``link_i`` reports in the first cycle after reset is taken as the starting point and is not
-a change.
+``PORT_STATE`` after the bit is seen returns that state or a later one. A change of speed or lane count alone is not
+a change. The state reported in the first cycle after reset is taken as the starting point and is not a change.
+
+Port 0 is shown in ``PORT_STATE`` like every other port, and ``UP_LINK`` adds its lane count. The four bits of
+port 0 in ``PORT_STATE`` are repeated in ``UP_LINK`` so that one read returns the whole mode. ``PORT_STATE`` has no
+free bit in the large build, whose eight ports fill all 32 bits. Both registers show what ``up_link_i`` reports,
+also in the unsupported Gen 1x2 mode, in which the core treats port 0 as down. The controller can tell that mode
+from ``UP_LINK`` (speed 0 with LANES 1).
 
 Interrupts
 ----------

@@ -10,6 +10,9 @@ module lnh_hubctl_tb
   localparam int unsigned NP = lnh_num_ports(CFG);
   localparam int unsigned NUM_SLOTS = lnh_num_slots(CFG);
   localparam int unsigned CTL = lnh_ctl_ep(CFG);
+  // slot counts of the two builds as the specification lists them, the controller's slot last
+  localparam int unsigned SPEC_SLOTS = LARGE ? 27 : 16;
+  localparam int unsigned CTL_SLOT = SPEC_SLOTS - 1;
   localparam int unsigned PORT_CNTS = 16;
   localparam int unsigned GLOBAL_CNTS = 3;
   localparam int unsigned MAX_COUNT = 65535;
@@ -30,6 +33,7 @@ module lnh_hubctl_tb
   localparam logic [11:0] LMP_STATE = 12'h04C;
   localparam logic [11:0] IRQ_STATUS = 12'h050;
   localparam logic [11:0] IRQ_ENABLE = 12'h054;
+  localparam logic [11:0] UP_LINK = 12'h058;
   localparam logic [11:0] MISROUTE = 12'h060;
   localparam logic [11:0] ITP_DROP = 12'h064;
   localparam logic [11:0] HS_DROP = 12'h06C;
@@ -79,6 +83,7 @@ module lnh_hubctl_tb
   lnh_core_cfg_t                                cfg;
   logic                                         tick;
   lnh_link_status_t [        NP-1:0]            link;
+  lnh_lanes_e                                   up_lanes;
   logic             [        NP-1:0]            retrain;
   lnh_port_evt_t    [        NP-1:0]            port_evt;
   logic             [        NP-1:0]            hs_drop;
@@ -131,6 +136,7 @@ module lnh_hubctl_tb
       .cfg_o          (cfg),
       .tick_o         (tick),
       .link_i         (link),
+      .up_lanes_i     (up_lanes),
       .retrain_o      (retrain),
       .port_evt_i     (port_evt),
       .ecc_second_i   ('0),
@@ -424,10 +430,11 @@ module lnh_hubctl_tb
         reader_waited = 1'b0;
         count = (reader_len - reader_sent > 4) ? 4 : reader_len - reader_sent;
         beat = '0;
-        for (int lane = 0; lane < 4; lane++) begin
+        // bytes past the count, and the four bytes only an eight-byte endpoint fills, carry noise
+        for (int lane = 0; lane < LNH_BEAT_BYTES; lane++) begin
           beat.data[lane] = (lane < count) ? pool_mem[reader_slot][reader_sent+lane] : 8'($urandom);
         end
-        beat.count = 3'(count);
+        beat.count = 4'(count);
         beat.last  = reader_sent + count >= reader_len;
         beat.bad   = beat.last && pool_bad[reader_slot];
         reader_sent += (count == 0) ? 1 : count;
@@ -542,7 +549,7 @@ module lnh_hubctl_tb
 
   task automatic test_reset_values();
     expect_read(ID, 32'h4C4E4801, "ID");
-    expect_read(BUILD, {16'd0, 8'(NUM_SLOTS), CFG.pool_banks, CFG.num_ds}, "BUILD");
+    expect_read(BUILD, {16'd0, 8'(SPEC_SLOTS), CFG.pool_banks, CFG.num_ds}, "BUILD");
     expect_read(HUB_CFG, 0, "HUB_CFG reset");
     expect_read(US_CYCLES, 450, "US_CYCLES reset");
     expect_read(TT_PERIODIC, 0, "TT_PERIODIC reset");
@@ -551,6 +558,7 @@ module lnh_hubctl_tb
     expect_read(IDLE_US, 10, "IDLE_US reset");
     expect_read(ITP_UNIT, 32'h0001_0000, "ITP_UNIT reset");
     expect_read(PORT_CHANGE, 0, "PORT_CHANGE reset");
+    expect_read(UP_LINK, {27'd0, LNH_X1, LNH_GEN2, LNH_LS_U0}, "UP_LINK after reset");
     expect_read(LMP_STATE, 0, "LMP_STATE reset");
     for (int p = 0; p < int'(NP); p++) expect_read(LPM_CFG + 12'(4 * p), 0, "LPM_CFG reset");
     for (int i = 0; i < 3; i++) begin
@@ -637,6 +645,7 @@ module lnh_hubctl_tb
     apb_write(ID, 0);
     apb_write(BUILD, 0);
     apb_write(PORT_STATE, 32'hFFFF_FFFF);
+    apb_write(UP_LINK, 32'hFFFF_FFFF);
     apb_write(MBX_TX_STATUS, 1);
     apb_write(MBX_RX_INFO, 32'hFFFF_FFFF);
     expect_read(ID, 32'h4C4E4801, "ID after write");
@@ -666,7 +675,6 @@ module lnh_hubctl_tb
         12'h00C,
         12'h02C,
         12'h03C,
-        12'h058,
         12'h05C,
         12'h068,
         12'h070,
@@ -724,20 +732,27 @@ module lnh_hubctl_tb
     logic [NP-1:0] changed;
     lnh_link_state_e state;
     logic [31:0] status;
-    for (int round = 0; round < 10; round++) begin
+    for (int round = 0; round < 12; round++) begin
       expected = '0;
       changed  = '0;
       @(negedge clk);
       for (int p = 0; p < int'(NP); p++) begin
-        // the first round changes only the speed, which is not a change of state
+        // the first round changes only the speed and the lanes, which are not a change of state
         state = (round == 0) ? link[p].state : lnh_link_state_e'($urandom_range(0, 6));
+        if (round == 1 && p == 0) state = LNH_LS_U0;
         changed[p] = state != link[p].state;
         link[p].state = state;
         link[p].speed = (round == 0) ? lnh_speed_e'(!link[p].speed) :
             lnh_speed_e'($urandom_range(0, 1));
+        if (round == 1 && p == 0) link[p].speed = LNH_GEN1;
         expected[4*p+:4] = {link[p].speed, link[p].state};
       end
+
+      // port 0 in the unsupported Gen 1x2 mode in U0 in round 1, shown as reported
+      up_lanes = (round == 0) ? lnh_lanes_e'(!up_lanes) : lnh_lanes_e'($urandom_range(0, 1));
+      if (round == 1) up_lanes = LNH_X2;
       expect_read(PORT_STATE, expected, "PORT_STATE");
+      expect_read(UP_LINK, {27'd0, up_lanes, expected[3:0]}, $sformatf("UP_LINK round %0d", round));
       expect_read(PORT_CHANGE, 32'(changed), $sformatf("PORT_CHANGE round %0d", round));
       apb_read(IRQ_STATUS, status);
       check(status[IRQ_LINK_CHANGE] == (changed != '0), $sformatf(
@@ -748,6 +763,7 @@ module lnh_hubctl_tb
     end
     @(negedge clk);
     for (int p = 0; p < int'(NP); p++) link[p] = '{state: LNH_LS_U0, speed: LNH_GEN2};
+    up_lanes = LNH_X1;
     clear_link_change();
   endtask
 
@@ -1341,11 +1357,11 @@ module lnh_hubctl_tb
     check(pkt.entry.has_dpp == has_dpp && int'(pkt.entry.len) == len && pkt.entry.len_ok, {
           what, ": has_dpp, len or len_ok"});
     check(pkt.entry.cls == cls, {what, ": class"});
-    check(int'(pkt.entry.src) == CTL && int'(pkt.slot) == NUM_SLOTS - 1, {what, ": src or slot"});
+    check(int'(pkt.entry.src) == CTL && int'(pkt.slot) == CTL_SLOT, {what, ": src or slot"});
     check(!pkt.entry.df && !pkt.entry.dl, {what, ": df or dl set"});
     check(
         tx_binds[0].accept && tx_binds[0].has_dpp == has_dpp &&
-              int'(tx_binds[0].slot) == NUM_SLOTS - 1,
+              int'(tx_binds[0].slot) == CTL_SLOT,
         {what, ": bind fields"});
     if (!has_dpp) begin
       check(tx_beats.size() == 0, {what, ": beats without DPP"});
@@ -1597,6 +1613,7 @@ module lnh_hubctl_tb
     void'($urandom(SEED));
     apb_req      = '0;
     link         = '0;
+    up_lanes     = LNH_X1;
     port_evt     = '0;
     hs_drop      = '0;
     misroute     = 1'b0;

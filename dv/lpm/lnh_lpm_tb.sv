@@ -10,11 +10,14 @@ module lnh_lpm_tb
   localparam int unsigned QuietCycles = 8;
   localparam int unsigned PmLcUs = 4;
   localparam int unsigned PmEntryUs = 8;
+  localparam int unsigned PmLcX2Us = 8;
+  localparam int unsigned PmEntryX2Us = 16;
 
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
   logic            link_reset;
   lnh_link_state_e link_state;
+  logic            x2;
   logic            tick;
   lnh_lpm_cfg_t    cfg;
   lnh_lc_info_t    rx_lc;
@@ -43,6 +46,7 @@ module lnh_lpm_tb
       .rst_ni       (rst_n),
       .link_reset_i (link_reset),
       .link_state_i (link_state),
+      .x2_i         (x2),
       .tick_i       (tick),
       .cfg_i        (cfg),
       .rx_lc_i      (rx_lc),
@@ -109,6 +113,7 @@ module lnh_lpm_tb
 
   lnh_tb_wire_t on_wire[$];
   int left_at[int];
+  int left_cycle[int];
   int take_index = 0;
 
   lnh_tb_take_t taken[$];
@@ -128,6 +133,7 @@ module lnh_lpm_tb
   int reject_seen = 0;
   int recovery_seen = 0;
   int recovery_tick = 0;
+  int recovery_cycle = 0;
   lnh_lc_info_t offer_lc;
   bit offer_open = 1'b0;
 
@@ -147,13 +153,17 @@ module lnh_lpm_tb
     end else begin
       if (pm_sent) begin
         if (on_wire.size() == 0) fail($sformatf("cycle %0d: wire model out of step", cycle));
-        else left_at[on_wire.pop_front().index] = tick_count + int'(tick);
+        else begin
+          left_at[on_wire[0].index] = tick_count + int'(tick);
+          left_cycle[on_wire.pop_front().index] = cycle;
+        end
       end
       if (lpm_entry) entry_seen++;
       if (lpm_reject) reject_seen++;
       if (recovery) begin
         recovery_seen++;
         recovery_tick = tick_count + int'(tick);
+        recovery_cycle = cycle;
       end
 
       // an offer stays until it is taken, unless the link has left U0
@@ -320,6 +330,26 @@ module lnh_lpm_tb
       pm_sent_lc <= on_wire[0].lc;
     end
   end
+
+  // timer lengths of the mode the link entered U0 in
+  function automatic int pm_lc_us();
+    return x2 ? PmLcX2Us : PmLcUs;
+  endfunction
+
+  function automatic int pm_entry_us();
+    return x2 ? PmEntryX2Us : PmEntryUs;
+  endfunction
+
+  // a timer of length us, started when its command left, acts within the window of the specification
+  function automatic void check_window(input string what, input int length_us, input int start, input int stop);
+    int lowest;
+    int highest;
+    lowest = length_us * TickCycles + 1;
+    highest = (length_us + 1) * TickCycles + 4;
+    if (stop - start < lowest || stop - start > highest)
+      fail($sformatf("%s: expiry %0d cycles after the command left, expected %0d to %0d", what, stop - start,
+                     lowest, highest));
+  endfunction
 
   // the tick count at which a taken command left
   task automatic left_ticks(input lnh_tb_take_t item, output int ticks, input string what);
@@ -533,12 +563,16 @@ module lnh_lpm_tb
       send_lc(LNH_LC_LPMA);
       wait_req(want, 6, what);
     end else begin
-      // PM_ENTRY_TIMER of 8 us expires on the ninth tick after LAU has left
+      // PM_ENTRY_TIMER of T us expires on the T+1-th tick after LAU has left
       left_ticks(item, lau_ticks, what);
-      while (req != want && tick_count - lau_ticks <= int'(PmEntryUs) + 2) step();
-      if (req != want) fail($sformatf("%s: no request after PM_ENTRY_TIMER", what));
-      else if (tick_count - lau_ticks != int'(PmEntryUs) + 1)
-        fail($sformatf("%s: PM_ENTRY_TIMER expired after %0d ticks", what, tick_count - lau_ticks));
+      while (req != want && tick_count - lau_ticks <= pm_entry_us() + 2) step();
+      if (req != want) begin
+        fail($sformatf("%s: no request after PM_ENTRY_TIMER", what));
+      end else begin
+        if (tick_count - lau_ticks != pm_entry_us() + 1)
+          fail($sformatf("%s: PM_ENTRY_TIMER expired after %0d ticks", what, tick_count - lau_ticks));
+        check_window(what, pm_entry_us(), left_cycle[item.index], cycle);
+      end
     end
     wait_state(reached, 10, what);
     step(5);
@@ -652,10 +686,41 @@ module lnh_lpm_tb
     check_counts("responder");
   endtask
 
-  task automatic test_initiator();
+  // PM_LC_TIMER expiry requests Recovery and nothing more is sent in U0
+  task automatic lc_expiry_case(input string what);
     lnh_tb_take_t item;
     int idle_start;
     int lgo_ticks;
+    ltssm_auto = 1'b0;
+    ds_u1 = 1'b1;
+    idle_restart(8'd1, 8'h00, idle_start);
+    expect_take(LNH_LC_LGO_U1, 6 * TickCycles + 40, item, what);
+    left_ticks(item, lgo_ticks, what);
+    while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= pm_lc_us() + 2) step();
+    exp_recovery++;
+    if (recovery_seen != exp_recovery) begin
+      fail($sformatf("%s: no recovery", what));
+    end else begin
+      if (recovery_tick - lgo_ticks != pm_lc_us() + 1)
+        fail($sformatf("%s: expired after %0d ticks", what, recovery_tick - lgo_ticks));
+      check_window(what, pm_lc_us(), left_cycle[item.index], recovery_cycle);
+    end
+    step(3);
+    if (!gate) fail($sformatf("%s: gate clear before the link left U0", what));
+    expect_silence(8 * TickCycles, $sformatf("%s, still in U0", what));
+    if (!gate) fail($sformatf("%s: gate clear before the link left U0", what));
+    link_state = LNH_LS_RECOVERY;
+    step(10);
+    if (gate) fail($sformatf("%s: gate set in Recovery", what));
+    set_cfg(8'h00, 8'h00, 1'b0);
+    link_state = LNH_LS_U0;
+    ltssm_auto = 1'b1;
+    step(10);
+  endtask
+
+  task automatic test_initiator();
+    lnh_tb_take_t item;
+    int idle_start;
     ds_u1 = 1'b1;
     ds_u2 = 1'b1;
     idle_restart(8'd3, 8'h00, idle_start);
@@ -695,27 +760,7 @@ module lnh_lpm_tb
     step(40);
     taken.delete();
 
-    // PM_LC_TIMER expiry requests Recovery and nothing more is sent in U0
-    ltssm_auto = 1'b0;
-    idle_restart(8'd1, 8'h00, idle_start);
-    expect_take(LNH_LC_LGO_U1, 6 * TickCycles + 40, item, "initiator, PM_LC_TIMER");
-    left_ticks(item, lgo_ticks, "initiator, PM_LC_TIMER");
-    while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= int'(PmLcUs) + 2) step();
-    exp_recovery++;
-    if (recovery_seen != exp_recovery) fail("initiator, PM_LC_TIMER: no recovery");
-    else if (recovery_tick - lgo_ticks != int'(PmLcUs) + 1)
-      fail($sformatf("initiator, PM_LC_TIMER expired after %0d ticks", recovery_tick - lgo_ticks));
-    step(3);
-    if (!gate) fail("initiator, PM_LC_TIMER: gate clear before the link left U0");
-    expect_silence(8 * TickCycles, "initiator, PM_LC_TIMER, still in U0");
-    if (!gate) fail("initiator, PM_LC_TIMER: gate clear before the link left U0");
-    link_state = LNH_LS_RECOVERY;
-    step(10);
-    if (gate) fail("initiator, PM_LC_TIMER: gate set in Recovery");
-    set_cfg(8'h00, 8'h00, 1'b0);
-    link_state = LNH_LS_U0;
-    ltssm_auto = 1'b1;
-    step(10);
+    lc_expiry_case("initiator, PM_LC_TIMER");
 
     // U2 inactivity in U1 moves a downstream link to U2
     idle_restart(8'd1, 8'd1, idle_start);
@@ -995,10 +1040,10 @@ module lnh_lpm_tb
     u2_restart(idle_start, u2_us);
     expect_take(LNH_LC_LGO_U2, 300 * TickCycles, item, "outcomes, unanswered U2");
     left_ticks(item, lgo_ticks, "outcomes, unanswered U2");
-    while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= int'(PmLcUs) + 2) step();
+    while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= pm_lc_us() + 2) step();
     exp_recovery++;
     if (recovery_seen != exp_recovery) fail("outcomes, unanswered U2: no recovery");
-    else if (recovery_tick - lgo_ticks != int'(PmLcUs) + 1)
+    else if (recovery_tick - lgo_ticks != pm_lc_us() + 1)
       fail($sformatf("outcomes, unanswered U2: PM_LC_TIMER expired after %0d ticks", recovery_tick - lgo_ticks));
     link_state = LNH_LS_RECOVERY;
     step(10);
@@ -1146,7 +1191,7 @@ module lnh_lpm_tb
     send_lc(LNH_LC_LGO_U1);
     ready_at_exit(LNH_LC_LAU, "LAU offered as the link leaves U0");
     ready_percent = 60;
-    step(2 * int'(PmEntryUs) * TickCycles);
+    step(2 * pm_entry_us() * TickCycles);
     if (req != LNH_REQ_NONE || gate) fail("LAU offered as the link leaves U0: request or gate afterwards");
     check_counts("LAU offered as the link leaves U0");
     if (UPSTREAM) return;
@@ -1159,10 +1204,10 @@ module lnh_lpm_tb
 
     // no answer: PM_LC_TIMER, Recovery, and LGO_U3 again
     left_ticks(item, lgo_ticks, "U3_REQ, lost answer");
-    while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= int'(PmLcUs) + 2) step();
+    while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= pm_lc_us() + 2) step();
     exp_recovery++;
     if (recovery_seen != exp_recovery) fail("U3_REQ, lost answer: no recovery");
-    else if (recovery_tick - lgo_ticks != int'(PmLcUs) + 1)
+    else if (recovery_tick - lgo_ticks != pm_lc_us() + 1)
       fail($sformatf("U3_REQ, lost answer: PM_LC_TIMER expired after %0d ticks", recovery_tick - lgo_ticks));
     expect_take(LNH_LC_LGO_U3, 20 * TickCycles, item, "U3_REQ after PM_LC_TIMER expiry");
     clear_visits();
@@ -1181,7 +1226,7 @@ module lnh_lpm_tb
       what = $sformatf("U3_REQ unanswered, LGO_U3 %0d", round + 1);
       expect_take(LNH_LC_LGO_U3, 20 * TickCycles, item, what);
       left_ticks(item, lgo_ticks, what);
-      while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= int'(PmLcUs) + 2) step();
+      while (recovery_seen == exp_recovery && tick_count - lgo_ticks <= pm_lc_us() + 2) step();
       exp_recovery++;
       if (recovery_seen != exp_recovery) fail("U3_REQ unanswered: no recovery");
     end
@@ -1192,6 +1237,40 @@ module lnh_lpm_tb
   endtask
 
   // link down in the middle of a handshake clears it
+  // a new training through link down and Polling, with the lane count of the next U0
+  task automatic retrain(input bit lanes_x2, input string what);
+    ltssm_auto = 1'b0;
+    link_reset = 1'b1;
+    link_state = LNH_LS_DOWN;
+    step(10);
+    x2 = lanes_x2;
+    link_state = LNH_LS_POLLING;
+    step(5);
+    link_reset = 1'b0;
+    link_state = LNH_LS_U0;
+    ltssm_auto = 1'b1;
+    step(10);
+    if (gate || req != LNH_REQ_NONE) fail($sformatf("%s: gate or request after training", what));
+  endtask
+
+  // port 0 at x2: both pm timers take the x2 lengths, and the x1 lengths again after a new training at x1
+  task automatic test_x2_timers();
+    ds_u1 = 1'b1;
+    ds_u2 = 1'b1;
+    retrain(1'b1, "x2");
+    set_cfg(8'hff, 8'hff, 1'b0);
+    respond_case(LNH_LC_LGO_U1, 1'b0, "x2, PM_ENTRY_TIMER after LAU to LGO_U1");
+    respond_case(LNH_LC_LGO_U2, 1'b0, "x2, PM_ENTRY_TIMER after LAU to LGO_U2");
+    lc_expiry_case("x2, PM_LC_TIMER");
+    check_counts("x2 timers");
+
+    retrain(1'b0, "back to x1");
+    set_cfg(8'hff, 8'hff, 1'b0);
+    respond_case(LNH_LC_LGO_U1, 1'b0, "x1 after x2, PM_ENTRY_TIMER");
+    lc_expiry_case("x1 after x2, PM_LC_TIMER");
+    check_counts("x1 after x2");
+  endtask
+
   task automatic test_link_down();
     lnh_tb_take_t item;
     set_cfg(8'hff, 8'h00, 1'b0);
@@ -1220,6 +1299,7 @@ module lnh_lpm_tb
     trace = $test$plusargs("trace");
     link_reset = 1'b0;
     link_state = LNH_LS_U0;
+    x2 = 1'b0;
     cfg = '0;
     rx_lc = '0;
     rx_lc_valid = 1'b0;
@@ -1249,6 +1329,7 @@ module lnh_lpm_tb
     test_decision();
     test_take_at_exit();
     test_link_down();
+    test_x2_timers();
 
     if (errors == 0) $display("PASS %s", name);
     else begin

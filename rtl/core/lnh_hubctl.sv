@@ -13,6 +13,7 @@ module lnh_hubctl
     output lnh_core_cfg_t                                cfg_o,
     output logic                                         tick_o,
     input  lnh_link_status_t [        NP-1:0]            link_i,
+    input  lnh_lanes_e                                   up_lanes_i,
     output logic             [        NP-1:0]            retrain_o,
     input  lnh_port_evt_t    [        NP-1:0]            port_evt_i,
     input  logic             [        NP-1:0][1:0]       ecc_second_i,
@@ -80,6 +81,7 @@ module lnh_hubctl
   localparam logic [AddrW-1:0] RegLmpState = 12'h04C;
   localparam logic [AddrW-1:0] RegIrqStatus = 12'h050;
   localparam logic [AddrW-1:0] RegIrqEnable = 12'h054;
+  localparam logic [AddrW-1:0] RegUpLink = 12'h058;
   localparam logic [AddrW-1:0] RegMisroute = 12'h060;
   localparam logic [AddrW-1:0] RegItpDrop = 12'h064;
   localparam logic [AddrW-1:0] RegHsDrop = 12'h06C;
@@ -200,8 +202,10 @@ module lnh_hubctl
   assign cfg_o     = cfg_q;
   assign retrain_o = retrain_q;
 
-  // link and configuration state as the registers show them
+  // link and configuration state as the registers show them, port 0 as its ltssm reports it even in the
+  // unsupported Gen 1x2 mode
   lnh_link_status_t [NP-1:0] link_q;
+  lnh_lanes_e                up_lanes_q;
   lnh_lmp_state_e   [NP-1:0] lmp_state_q;
   logic                      link_seen_q;
   logic             [NP-1:0] link_change;
@@ -216,10 +220,12 @@ module lnh_hubctl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_q      <= '0;
+      up_lanes_q  <= LNH_X1;
       lmp_state_q <= '0;
       link_seen_q <= 1'b0;
     end else begin
       link_q      <= link_i;
+      up_lanes_q  <= up_lanes_i;
       lmp_state_q <= lmp_state_i;
       link_seen_q <= 1'b1;
     end
@@ -545,6 +551,7 @@ module lnh_hubctl
         end
         RegIrqStatus: rdata[IrqW-1:0] = irq_status_q;
         RegIrqEnable: rdata[IrqW-1:0] = irq_enable_q;
+        RegUpLink: rdata[4:0] = {up_lanes_q, link_q[0].speed, link_q[0].state};
         RegMisroute: rdata[CntW-1:0] = global_value[0];
         RegItpDrop: rdata[CntW-1:0] = global_value[1];
         RegHsDrop: rdata[CntW-1:0] = global_value[2];

@@ -45,7 +45,7 @@ module lnh_hubctl_mbx
 );
 
   localparam int unsigned CtlEndpoint = lnh_ctl_ep(CFG);
-  localparam logic [LNH_SLOT_W-1:0] CtlSlot = LNH_SLOT_W'(NUM_SLOTS - 1);
+  localparam logic [LNH_SLOT_W-1:0] CtlSlot = LNH_SLOT_W'(lnh_ctl_slot(CFG));
   localparam logic [LNH_LEN_W-1:0] MaxLen = LNH_LEN_W'(LNH_MAX_DPP);
   localparam logic [LNH_LEN_W-1:0] BeatBytes = LNH_LEN_W'(LNH_LANES);
   localparam int unsigned RxDepth = 4;
@@ -203,8 +203,8 @@ module lnh_hubctl_mbx
 
       if (tx_data_write) begin
         dpp_valid_o <= 1'b1;
-        dpp_o.data  <= wdata_i;
-        dpp_o.count <= tx_beat_last ? tx_remaining[2:0] : 3'(LNH_LANES);
+        dpp_o.data  <= (8 * LNH_BEAT_BYTES)'(wdata_i);
+        dpp_o.count <= tx_beat_last ? tx_remaining[3:0] : 4'(LNH_LANES);
         dpp_o.first <= tx_bytes_q == '0;
         dpp_o.last  <= tx_beat_last;
         dpp_o.bad   <= 1'b0;
@@ -414,8 +414,13 @@ module lnh_hubctl_mbx
   // a data read waits with pready low until the reader has the next beat
   assign rx_data_busy_o = rx_valid && rx_has_dpp_q && !rx_done_q && !rd_valid_i;
 
-  // receive data, lanes past the beat count read as zero
+  // receive data, lanes past the beat count read as zero. The controller's reader fills bytes 0 to 3 only.
   logic [31:0] rx_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rx_data_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rx_data_unused = ^rd_i.data[LNH_BEAT_BYTES-1:LNH_LANES];
 
   always_comb begin
     rx_data = '0;
@@ -484,6 +489,9 @@ module lnh_hubctl_mbx
   a_beat_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dpp_valid_o |-> int'(dpp_o.count) <= LNH_LANES);
+  a_rd_beat_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_i && rx_valid |-> int'(rd_i.count) <= LNH_LANES);
   a_tx_within_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tx_bytes_q <= MaxLen);
   a_free_when_busy :

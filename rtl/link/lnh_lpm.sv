@@ -9,6 +9,7 @@ module lnh_lpm
     input logic            rst_ni,
     input logic            link_reset_i,
     input lnh_link_state_e link_state_i,
+    input logic            x2_i,
     input logic            tick_i,
     input lnh_lpm_cfg_t    cfg_i,
 
@@ -38,8 +39,7 @@ module lnh_lpm
 
   localparam int unsigned IdleWidth = 17;
   localparam int unsigned CountWidth = $clog2(QUIET_CYCLES + SETTLE_CYCLES + 1);
-  localparam logic [3:0] PmLcLimit = 4'd4;
-  localparam logic [3:0] PmEntryLimit = 4'd8;
+  localparam int unsigned PmTimerWidth = $clog2(LNH_PM_ENTRY_X2_US + 1);
 
   typedef enum logic [3:0] {
     StIdle,
@@ -375,6 +375,12 @@ module lnh_lpm
 
   // pm timers, started when the command's last symbol has left
 
+  logic [PmTimerWidth-1:0] pm_lc_limit;
+  logic [PmTimerWidth-1:0] pm_entry_limit;
+
+  assign pm_lc_limit = x2_i ? PmTimerWidth'(LNH_PM_LC_X2_US) : PmTimerWidth'(LNH_PM_LC_US);
+  assign pm_entry_limit = x2_i ? PmTimerWidth'(LNH_PM_ENTRY_X2_US) : PmTimerWidth'(LNH_PM_ENTRY_US);
+
   logic         pm_lc_running;
   logic         pm_entry_running;
   lnh_lc_kind_e sent_kind;
@@ -386,27 +392,27 @@ module lnh_lpm
   assign lau_left = pm_sent_i && sent_kind == LNH_LC_K_LAU;
 
   lnh_tick_timer #(
-      .WIDTH(4)
+      .WIDTH(PmTimerWidth)
   ) u_pm_lc_timer (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .tick_i   (tick_i),
       .start_i  (lgo_left && state_q == StInitWait && !pm_lc_running),
       .stop_i   (state_q == StInitWait && state_d != StInitWait),
-      .limit_i  (PmLcLimit),
+      .limit_i  (pm_lc_limit),
       .running_o(pm_lc_running),
       .expired_o(pm_lc_expired)
   );
 
   lnh_tick_timer #(
-      .WIDTH(4)
+      .WIDTH(PmTimerWidth)
   ) u_pm_entry_timer (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .tick_i   (tick_i),
       .start_i  (lau_left && state_q == StEntryWait && !pm_entry_running),
       .stop_i   (state_q == StEntryWait && state_d != StEntryWait),
-      .limit_i  (PmEntryLimit),
+      .limit_i  (pm_entry_limit),
       .running_o(pm_entry_running),
       .expired_o(pm_entry_expired)
   );
@@ -527,6 +533,8 @@ module lnh_lpm
   a_entry_timer_from_wire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pm_entry_running && !entry_running_q |-> lau_left_q);
+  a_mode_stable_in_u0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_u0 && last_u0_q |-> $stable(x2_i));
   a_request_in_u0_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_o inside {LNH_REQ_U1, LNH_REQ_U3} |-> last_u0_q);

@@ -17,6 +17,7 @@
 #define LNH_LMP_STATE          0x04Cu
 #define LNH_IRQ_STATUS         0x050u
 #define LNH_IRQ_ENABLE         0x054u
+#define LNH_UP_LINK            0x058u
 #define LNH_MISROUTE           0x060u
 #define LNH_ITP_DROP           0x064u
 #define LNH_HS_DROP            0x06Cu
@@ -100,6 +101,11 @@
 #define LNH_LINK_U2            4u
 #define LNH_LINK_U3            5u
 #define LNH_LINK_RECOVERY      6u
+
+/* UP_LINK, port 0 with its lane count */
+#define LNH_UP_LINK_STATE_MASK      0x07u
+#define LNH_UP_LINK_GEN2_MASK       0x08u
+#define LNH_UP_LINK_X2_MASK         0x10u
 
 /* PORT_CHANGE, bit p per port */
 #define LNH_PORT_CHANGE_BIT(p)      (1u << (p))
