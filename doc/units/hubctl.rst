@@ -32,7 +32,11 @@ Ports
      - one-cycle pulse every ``US_CYCLES`` cycles
    * - ``link_i[NP]``
      - in
-     - link state and speed, read through ``PORT_STATE`` and watched for ``PORT_CHANGE``
+     - link state and speed, read through ``PORT_STATE`` and watched for ``PORT_CHANGE``. Port 0's entry is what
+       its LTSSM reports, also in the unsupported Gen 1x2 mode.
+   * - ``up_lanes_i``
+     - in
+     - lane count of port 0 (``lnh_lanes_e``) as its LTSSM reports it, read through ``UP_LINK``
    * - ``lmp_state_i[NP]``
      - in
      - configuration state of each port, read through ``LMP_STATE``
@@ -180,9 +184,11 @@ releasing the packet, emptying the queue or clearing ``PORT_CHANGE``.
 Link state
 ----------
 
-``link_i`` and ``lmp_state_i`` are registered once, and ``PORT_STATE`` and ``LMP_STATE`` read the registered copies.
-A port's ``PORT_CHANGE`` bit is set on the clock edge that loads a state different from the registered one, so the
-bit and the new ``PORT_STATE`` appear together. A flag that is cleared by reset masks the comparison in the first
+``link_i``, ``up_lanes_i`` and ``lmp_state_i`` are registered once, and ``PORT_STATE``, ``UP_LINK`` and
+``LMP_STATE`` read the registered copies. ``UP_LINK`` repeats port 0's four bits of ``PORT_STATE`` and adds the
+lane count in bit 4, because the eight ports of the large build leave no free bit in ``PORT_STATE``. A port's
+``PORT_CHANGE`` bit is set on the clock edge that loads a state different from the registered one, so the
+bit and the new ``PORT_STATE`` appear together. Speed and lane count are not compared. A flag that is cleared by reset masks the comparison in the first
 cycle after reset, because the registered copy then holds its reset value rather than a state the link reported.
 
 Power and link management registers
@@ -209,9 +215,11 @@ Transmit
 ~~~~~~~~
 
 The controller writes the three header words and ``MBX_TX_INFO``, then the DPP as data words, then bit 0 of
-``MBX_TX_CTRL``. The first data word binds the controller's slot (slot ``NUM_SLOTS`` - 1) at the pool writer of
-endpoint NP, and the bind leaves in the same cycle as the first beat. Every later data word is one beat of four
-bytes, and the word that reaches the length in ``MBX_TX_INFO`` is the last beat and carries only the bytes still
+``MBX_TX_CTRL``. The first data word binds the controller's slot (``lnh_ctl_slot(CFG)``, the last of the
+``lnh_num_slots(CFG)`` slots, 15 in the small build and 26 in the large) at the pool writer of endpoint NP, and
+the bind leaves in the same cycle as the first beat. Beats are ``lnh_dpp_beat_t`` of eight byte lanes, of which
+the controller fills lanes 0 to 3 and clears the rest, with a count of at most four. Every later data word is one
+beat of four bytes, and the word that reaches the length in ``MBX_TX_INFO`` is the last beat and carries only the bytes still
 due. Data words past the length are ignored. A packet without DPP, or with an empty DPP, is bound by the send
 itself, and an empty DPP is one beat with no bytes.
 
@@ -228,14 +236,17 @@ Receive
 ~~~~~~~
 
 Hub-addressed headers from the router enter a queue of four descriptors in arrival order. Only the upstream
-port's three slots can route to the controller, so the queue cannot overflow. The head of the queue is read from
+port's slots (three in the small build, five in the large) can route to the controller. The packet at the head
+leaves the queue when it is taken for reading, so the four entries and the packet being read or shown cover all
+five slots of the large build and the queue cannot overflow. ``a_rx_queue_room`` checks this. The head of the queue is read from
 the header store. A header without DPP is shown at once. For a DPH the mailbox waits until the slot reports
 closed, takes the slot's length and bad status, requests a read of the slot from the pool reader, and shows the
 packet when the first beat has arrived.
 
 While a packet is shown, ``MBX_RX_INFO.VALID`` is 1 and the header words, length, has-DPP bit and bad bit can be
 read. The bad bit also picks up a bad flag on a beat that is read. Each read of ``MBX_RX_DATA`` returns the next
-beat, with the bytes past the beat's count as zero, and pops it. While the next beat is not yet there, the read
+beat, with the bytes past the beat's count as zero, and pops it. The controller's reader delivers at most four
+bytes a beat, which an assertion checks, and lanes 4 to 7 of ``rd_i`` are not read. While the next beat is not yet there, the read
 waits as described under Register access. When no packet is shown, the packet has no DPP or the DPP has been read to
 the end, the read returns zero at once. A write of bit 0 of ``MBX_RX_CTRL`` releases the packet's descriptor, aborts
 the pool read if the last beat has not been read, and moves to the next header. The header and info registers read
@@ -256,7 +267,9 @@ specification and from the rules above.
 The testbench covers reset values, an access held through reset and an access in the first cycle after reset,
 read and write of every RW register with the range limits, read-only and write-only behavior, ``pslverr`` and zero
 data on unmapped addresses (including the counter blocks and ``LPM_CFG`` of missing ports and the old 068h),
-``PORT_STATE``, the tick period for several ``US_CYCLES`` values, and retrain clearing. It covers all sixteen
+``PORT_STATE`` and ``UP_LINK`` (port 0 in every state, both speeds and both lane counts, Gen 1x2 in U0 shown as
+reported, and a change of speed and lane count alone setting no ``PORT_CHANGE`` bit), the slot count in ``BUILD``
+and the controller's slot against the figures of the specification (16 and 27 slots), the tick period for several ``US_CYCLES`` values, and retrain clearing. It covers all sixteen
 counters of every port and the three global counters, saturation, a read with an event in the cycle before, in the
 setup and in the access cycle, the interrupt sources, enables and W1C, and both mailbox sides.
 
@@ -271,4 +284,5 @@ round-robin rule in every cycle, with single LMPs, every port offering three at 
 while the queue drains. A reset with an LMP pending on each side ends with both sides empty.
 
 The pool writer, router, header store, pool reader and the ports' LMP streams are behavioral stand-ins written
-from the unit contracts. One directed case holds the stand-in reader back to check a held ``MBX_RX_DATA`` read.
+from the unit contracts. The stand-in reader fills the byte lanes past the count, lanes 4 to 7 included, with
+random values. One directed case holds the stand-in reader back to check a held ``MBX_RX_DATA`` read.

@@ -20,6 +20,10 @@ Ports
    * - ``link_reset_i``, ``link_state_i``, ``tick_i``
      - in
      - link down, link state and the microsecond tick
+   * - ``x2_i``
+     - in
+     - port 0 runs Gen 2x2. ``lnh_port`` samples the mode at each entry to U0 and holds the bit while the link is
+       up. Tied low on downstream ports.
    * - ``cfg_i``
      - in
      - ``lnh_lpm_cfg_t`` of the port. ``u3_req`` and ``resume_req`` are one-cycle pulses.
@@ -125,7 +129,10 @@ U1. Two registered compares against U1_TIMEOUT and U2_TIMEOUT × 256 mark each t
 starts LGO_U1 and LGO_U2 on these compares. The upstream port starts either only with its enable (``u1_enable``,
 ``u2_enable``) and its downstream condition, on the U1_TIMEOUT compare, and uses the U2_TIMEOUT compare only for
 the move from U1 to U2. PM_LC_TIMER and
-PM_ENTRY_TIMER are ``lnh_tick_timer`` instances with limits 4 and 8, so they expire on the fifth and ninth tick.
+PM_ENTRY_TIMER are 5-bit ``lnh_tick_timer`` instances with limits 4 and 8, or 8 and 16 while ``x2_i`` is set, so
+they expire on the fifth and ninth tick at x1 and on the ninth and seventeenth at x2. The x2 lengths are those of
+the *USB 3.2 packet formats and timers digest*, section 8. A limit changes only while the link is out of U0, so it
+never changes under a running timer.
 
 ``req_o`` is U0 while the link is in U1 or U2 and ``busy_i`` or a held U3_REQ is set, and while RESUME is held in
 U3. A wake is kept through Recovery until U0. Otherwise it is U2 for a link in U1 whose U2 timeout is due, on both
@@ -141,8 +148,8 @@ Assertions
 
 ``lnh_lpm`` asserts that LGO_Ux and LAU are offered only with the gate set, that LGO_U3 is taken only with
 ``inflight_i`` low and never on the upstream port, that an offer is held until taken, that each PM timer runs
-only in its own state, and that PM_LC_TIMER and PM_ENTRY_TIMER start only in the cycle LGO_Ux or LAU is reported
-on the wire. ``lnh_port`` asserts that no header store request is issued after a cycle with the gate set
+only in its own state, that PM_LC_TIMER and PM_ENTRY_TIMER start only in the cycle LGO_Ux or LAU is reported
+on the wire, and that ``x2_i`` does not change while the link stays in U0. ``lnh_port`` asserts that no header store request is issued after a cycle with the gate set
 (the scheduler starts no header), that no header starts from the LGO_U1 or LGO_U2 it sent until the gate falls, and
 that LGO_U3 leaves with ``lnh_tx_replay`` idle.
 
@@ -197,6 +204,14 @@ expected answers and times come from the rules of the interface specification, n
        link is in U3, and dropped after two expiries in a row
    * - link down
      - gate and request cleared in the middle of a handshake
+   * - x2
+     - after a new training with ``x2_i`` set, PM_ENTRY_TIMER expiry on the seventeenth tick after LAU to LGO_U1 and
+       to LGO_U2 left, and PM_LC_TIMER expiry on the ninth tick after LGO_U1 left. After a further training with
+       ``x2_i`` clear, the x1 lengths again for both timers.
 
 Every command taken is checked against the gate and the settle time, every request against the link state it
-may come from, and the LPM_ENTRY, LPM_REJECT and recovery pulses against the counts the cases expect.
+may come from, and the LPM_ENTRY, LPM_REJECT and recovery pulses against the counts the cases expect. Every
+expiry of a timer of T µs is checked in ticks and in cycles, from the cycle of ``pm_sent_i`` to the cycle in which
+``recovery_o`` or ``req_o`` shows it. The cycle count must lie in the window of the Timers section of the
+interface specification, T × 10 + 1 to (T + 1) × 10 + 4 cycles at a tick every 10 cycles. The unit's share is
+checked there, and the path from ``recovery_o`` to ``link_req_o`` in ``lnh_port`` is not part of this test.
