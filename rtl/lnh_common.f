@@ -10,10 +10,14 @@ common/lnh_secded_enc.sv
 common/lnh_secded_dec.sv
 common/lnh_rst_sync.sv
 common/lnh_tick_timer.sv
+link/lnh_rx_align.sv
 link/lnh_rx_deframer.sv
 link/lnh_rx_dpp_strip.sv
 link/lnh_rx_ack.sv
+link/lnh_tx_credit.sv
 link/lnh_tx_replay.sv
+link/lnh_tx_pack.sv
+link/lnh_tx_fr_tail.sv
 link/lnh_tx_framer.sv
 link/lnh_lpm.sv
 link/lnh_tx_itp_patch.sv
