@@ -447,9 +447,7 @@ module lnh_rx_deframer
             pos = pos + take_bytes;
           end
           if (state == StLcmd) begin
-            // one record or link command a cycle, so the last byte waits when one is issued already
-            take_bytes = min_pos(PosW'((rec_issue || lc_early) ? WordBytes - 1 : WordBytes),
-                                 count_pos - pos);
+            take_bytes = min_pos(PosW'(WordBytes), count_pos - pos);
             lcmd_d = take_word(lcmd_done, slot, pos, '0, take_bytes);
             index = take_bytes;
             pos = pos + take_bytes;
