@@ -233,7 +233,7 @@ module lnh_tx_link_tb;
       req_stall_left = $urandom_range(40, 8);
       rd_req_ready <= 1'b1;
     end
-    abort_waiting = rst_n && u_framer.rd_phase_q.name() == "RdAbortWait";
+    abort_waiting = rst_n && u_framer.u_read.kill_waiting;
     if (abort_waiting && !abort_waiting_q) aborts_before_accept++;
     abort_waiting_q = abort_waiting;
   end

@@ -49,7 +49,6 @@ module lnh_tx_framer
   localparam int unsigned NumChannels = 4;
   localparam int unsigned RtyChannel = 1;
   localparam int unsigned IdleTimerW = 16;
-  localparam int unsigned DrainCycles = 3;
   localparam int unsigned HoldLimit = 48;
   localparam int unsigned HoldW = 6;
   localparam lnh_lc_info_t IdleCommand = UPSTREAM_FACING ? LNH_LC_LUP : LNH_LC_LDN;
@@ -101,14 +100,6 @@ module lnh_tx_framer
     GenCrc,
     GenTail
   } gen_e;
-
-  typedef enum logic [2:0] {
-    RdIdle,
-    RdReq,
-    RdActive,
-    RdAbortWait,
-    RdDrain
-  } rd_phase_e;
 
   function automatic unit_t set_unit(lnh_kind_e lead);
     unit_t unit;
@@ -247,22 +238,9 @@ module lnh_tx_framer
   // pool reader input
 
   lnh_rd_beat_t beat;
-  logic beat_valid;
+  logic beat_usable;
+  logic first_beat_ready;
   logic beat_pop;
-  logic beat_ready;
-
-  lnh_skid #(
-      .T(lnh_rd_beat_t)
-  ) u_rd_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rd_valid_i),
-      .in_ready_o (rd_ready_o),
-      .in_data_i  (rd_i),
-      .out_valid_o(beat_valid),
-      .out_ready_i(beat_ready),
-      .out_data_o (beat)
-  );
 
   // idle timer for lup and ldn
 
@@ -355,16 +333,11 @@ module lnh_tx_framer
 
   // packet generator
 
-  logic req_issue;
-  logic read_abort;
   logic edb;
-  rd_phase_e rd_phase_q;
   logic [15:0] lcmd_word;
   logic [15:0] next_word;
-  logic beat_usable;
   logic beat_error;
   logic [NumChannels-1:0] lc_ready_to_send;
-  logic rd_held_q;
   lnh_lc_info_t next_lcmd;
   logic next_pm;
   logic beat_short;
@@ -389,10 +362,9 @@ module lnh_tx_framer
     end
     lcmd_word = lnh_lc_word(lcmd_q);
     next_word = lnh_lc_word(next_lcmd);
-    beat_usable = beat_valid && (rd_phase_q == RdActive);
 
     lc_ready_to_send = lc_full_q;
-    hdr_startable = hdr_full_q && !rty_take && (!hdr_q.has_dpp || beat_usable);
+    hdr_startable = hdr_full_q && !rty_take && (!hdr_q.has_dpp || first_beat_ready);
     hdr_go = hdr_startable && !start_hold;
     start_held = advance && !flush && (gen_q == GenIdle) && (lc_ready_to_send == '0) && hdr_startable &&
         start_hold;
@@ -426,8 +398,6 @@ module lnh_tx_framer
     lc_take = '0;
     hdr_done = 1'b0;
     idle_taken = 1'b0;
-    req_issue = hdr_full_q && hdr_q.has_dpp && (rd_phase_q == RdIdle);
-    read_abort = 1'b0;
     edb = 1'b0;
     beat_pop = 1'b0;
 
@@ -512,7 +482,6 @@ module lnh_tx_framer
               item_d.kind = ItPlain;
               item_d.count = CountW'(LANES);
               edb = 1'b1;
-              read_abort = !beat_usable || !beat.last;
               gen_d = GenIdle;
             end else begin
               for (int lane = 0; lane < HalfBytes; lane++) begin
@@ -546,7 +515,6 @@ module lnh_tx_framer
             item_d.count = CountW'(UnitSyms);
             item_d = put_unit(item_d, 0, set_unit(LNH_K_EDB));
             edb = 1'b1;
-            read_abort = !beat_usable || !beat.last;
             gen_d = GenIdle;
           end else begin
             item_d.kind = ItData;
@@ -610,20 +578,12 @@ module lnh_tx_framer
     // an ItLast that already holds the whole tail ends the packet
     if (advance && gen_d == GenTail && tail_pos_d >= 4'(TailSyms)) gen_d = GenIdle;
 
-    // the read of a withdrawn header is given back to the pool reader
-    if (withdraw) begin
-      req_issue = 1'b0;
-      if (rd_held_q) read_abort = 1'b1;
-    end
-
     if (flush) begin
       gen_d = GenIdle;
       item_d = empty_item();
       lc_take = '0;
       idle_taken = 1'b0;
-      req_issue = 1'b0;
       edb = 1'b0;
-      read_abort = (rd_phase_q == RdReq) || (rd_phase_q == RdActive);
     end
   end
 
@@ -662,96 +622,41 @@ module lnh_tx_framer
     carry_q <= carry_d;
   end
 
-  // read request and abort
+  // pool reads, two at a time at eight lanes so that the next dpp is on its way before this one ends
 
-  lnh_rd_req_t rd_req_q;
-  logic [1:0] drain_q;
-  logic rd_abort_q;
   logic tx_edb_q;
-  rd_phase_e rd_phase_d;
-  logic rd_abort_d;
 
-  always_comb begin
-    rd_phase_d = rd_phase_q;
-    rd_abort_d = 1'b0;
-    unique case (rd_phase_q)
-      RdIdle:  if (req_issue) rd_phase_d = RdReq;
-      RdReq: begin
-        if (read_abort) begin
-          rd_phase_d = RdAbortWait;
-          if (rd_req_ready_i) begin
-            rd_phase_d = RdDrain;
-            rd_abort_d = 1'b1;
-          end
-        end else if (rd_req_ready_i) begin
-          rd_phase_d = RdActive;
-        end
-      end
-      RdActive: begin
-        if (read_abort) begin
-          rd_phase_d = RdDrain;
-          rd_abort_d = 1'b1;
-        end else if (beat_pop && beat.last) begin
-          rd_phase_d = RdIdle;
-        end
-      end
-      RdAbortWait: begin
-        if (rd_req_ready_i) begin
-          rd_phase_d = RdDrain;
-          rd_abort_d = 1'b1;
-        end
-      end
-      RdDrain: begin
-        if (drain_q == '0 && !beat_valid) rd_phase_d = RdIdle;
-      end
-      default: rd_phase_d = RdIdle;
-    endcase
-    if (link_reset_i) begin
-      rd_phase_d = RdIdle;
-      rd_abort_d = 1'b0;
-    end
-  end
-
-  // a read issued for the held header that has not begun
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_held_q <= 1'b0;
-    end else if (flush || link_reset_i || withdraw || hdr_begin) begin
-      rd_held_q <= 1'b0;
-    end else if (req_issue) begin
-      rd_held_q <= 1'b1;
-    end
-  end
-
-  // beats left from an aborted read are thrown away
-  assign beat_ready = beat_pop || (rd_phase_q == RdDrain) || link_reset_i;
+  lnh_tx_fr_read #(
+      .READS((LANES > LNH_LANES) ? 2 : 1)
+  ) u_read (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_reset_i  (link_reset_i),
+      .flush_i       (flush),
+      .req_i         ('{slot: hdr_q.slot, len: hdr_q.len}),
+      .want_i        (hdr_full_q && hdr_q.has_dpp && !hdr_open && !hdr_begin),
+      .begin_i       (hdr_begin && hdr_q.has_dpp),
+      .withdraw_i    (withdraw),
+      .pop_i         (beat_pop),
+      .end_i         (edb),
+      .beat_o        (beat),
+      .beat_valid_o  (beat_usable),
+      .first_valid_o (first_beat_ready),
+      .rd_i          (rd_i),
+      .rd_valid_i    (rd_valid_i),
+      .rd_ready_o    (rd_ready_o),
+      .rd_req_o      (rd_req_o),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_abort_o    (rd_abort_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_phase_q <= RdIdle;
-      drain_q    <= '0;
-      rd_abort_q <= 1'b0;
-      tx_edb_q   <= 1'b0;
-    end else begin
-      rd_phase_q <= rd_phase_d;
-      rd_abort_q <= rd_abort_d;
-      tx_edb_q   <= edb;
-      if (rd_abort_d) begin
-        drain_q <= 2'(DrainCycles);
-      end else if (drain_q != '0) begin
-        drain_q <= drain_q - 1'b1;
-      end
-    end
+    if (!rst_ni) tx_edb_q <= 1'b0;
+    else tx_edb_q <= edb;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (req_issue) rd_req_q <= '{slot: hdr_q.slot, len: hdr_q.len};
-  end
-
-  assign rd_req_o       = rd_req_q;
-  assign rd_req_valid_o = (rd_phase_q == RdReq) || (rd_phase_q == RdAbortWait);
-  assign rd_abort_o     = rd_abort_q;
-  assign tx_edb_o       = tx_edb_q;
+  assign tx_edb_o = tx_edb_q;
 
   // crc-32, tail and lane packer
 
@@ -842,15 +747,12 @@ module lnh_tx_framer
   a_no_gap_in_packet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance && !flush && !(gen_q inside {GenIdle}) |-> item_d.kind != ItNone);
-  a_data_from_active_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_pop |-> rd_phase_q == RdActive);
+  a_data_from_packet_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_pop |-> beat_usable);
 
   // withdrawal on LRTY
   a_no_begin_with_lrty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rty_take |-> !hdr_begin);
-  a_held_read_aborted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || link_reset_i)
-      withdraw && rd_held_q |=> rd_phase_q inside {RdAbortWait, RdDrain});
 `endif
 
 endmodule
