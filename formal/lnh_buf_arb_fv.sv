@@ -50,7 +50,8 @@ module lnh_buf_arb_fv #(
   end
 
   lnh_buf_arb_sva #(
-      .NUM_REQ(NUM_REQ)
+      .NUM_REQ(NUM_REQ),
+      .BANKS  (BANKS)
   ) u_sva (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

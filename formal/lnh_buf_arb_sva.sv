@@ -1,5 +1,6 @@
 module lnh_buf_arb_sva #(
     parameter int unsigned NUM_REQ = 4,
+    parameter int unsigned BANKS = 2,
     localparam int unsigned IndexWidth = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1
 ) (
     input logic                  clk_i,
@@ -10,7 +11,16 @@ module lnh_buf_arb_sva #(
     input logic                  valid_o
 );
 
-  localparam int unsigned WaitWidth = $clog2(NUM_REQ + 1);
+  // Port 0's writer (requester 0) and reader (NUM_REQ/2) own the bank once in every 4·BANKS cycles.
+  // The others own it once in every Others narrow cycles, and at most one cycle in four is wide.
+  localparam int unsigned Others = NUM_REQ - 2;
+  localparam int unsigned UpBound = 4 * BANKS - 1;
+  localparam int unsigned OtherBound = Others + (Others + 2) / 3 - 1;
+  localparam int unsigned WaitWidth = $clog2(OtherBound + 2);
+
+  function automatic int unsigned bound_of(int unsigned r);
+    return (r == 0 || r == NUM_REQ / 2) ? UpBound : OtherBound;
+  endfunction
 
   // cycles each request has waited without a grant
   logic [NUM_REQ-1:0][WaitWidth-1:0] wait_q;
@@ -40,7 +50,7 @@ module lnh_buf_arb_sva #(
 `ifdef LNH_FORMAL
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
     p_wait_bound :
-    assert property (@(posedge clk_i) !rst_ni || int'(wait_q[r]) <= NUM_REQ - 1);
+    assert property (@(posedge clk_i) !rst_ni || int'(wait_q[r]) <= bound_of(r));
   end
   p_grant_onehot :
   assert property (@(posedge clk_i) !rst_ni || grant_single);
@@ -55,7 +65,7 @@ module lnh_buf_arb_sva #(
 `else
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
     a_wait_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(wait_q[r]) <= NUM_REQ - 1)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(wait_q[r]) <= bound_of(r))
     else $error("request %0d waited %0d cycles", r, wait_q[r]);
   end
   a_grant_onehot :

@@ -12,11 +12,13 @@ module lnh_buf_tb;
   localparam int ND = 2 * NS;
   localparam int NR = 2 * NP + 2;
   localparam int Banks = int'(Cfg.pool_banks);
-  localparam int WaitBound = 2 * NE - 1;
+  localparam int Others = 2 * NE - 2;
+  localparam int WaitBound = Others + (Others + 2) / 3 - 1;
   localparam int CloseBound = 8 + 4 * (WaitBound + 1);
   localparam int FreeBound = 8;
   localparam int LineBytes = 32;
-  localparam int OwnedStep = (2 * NE + Banks - 1) / Banks;
+  localparam int OtherStride = (Others + Banks - 1) / Banks;
+  localparam int OwnedStep = OtherStride + (OtherStride + 2) / 3;
   localparam int IdleLatency = 10;
   localparam int EarlyGiveUp = 127;
   localparam int EarlyLead = 7 + WaitBound + OwnedStep;
@@ -363,7 +365,12 @@ module lnh_buf_tb;
   endfunction
 
   function automatic int owner(int slot);
-    return (slot == 3 * NP) ? NP : slot / 3;
+    return lnh_slot_owner(Cfg, slot);
+  endfunction
+
+  // endpoint 0 moves eight bytes a beat, every other endpoint four
+  function automatic int beat_bytes(int e);
+    return (e == 0) ? LNH_BEAT_BYTES : LNH_LANES;
   endfunction
 
   function automatic int stored_len(int slot);
@@ -450,7 +457,7 @@ module lnh_buf_tb;
     if (p.len < 0) p.len = 0;
     if (p.len > LNH_MAX_DPP) p.len = LNH_MAX_DPP;
     p.bad_end = p.has_dpp && chance(100);
-    p.empty_tail = p.len > 0 && p.len % 4 == 0 && chance(250);
+    p.empty_tail = p.len > 0 && p.len % beat_bytes(owner(slot)) == 0 && chance(250);
     pick = rnd(0, 4);
     p.pace = pick == 0 ? 1000 : pick == 1 ? Gen2Pace : pick == 2 ? Gen1Pace : pick == 3 ? SlowPace :
         rnd(100, 1000);
@@ -484,9 +491,12 @@ module lnh_buf_tb;
   // packed 72 bits each, split into data and check fields, or interleaved by four.
   function automatic void pool_flip(int slot, int line, int bit_index, int kind);
     int pool_line;
+    int bank;
+    // line 0 of a stream lies in the bank its writer chose at the stream's start
     pool_line = LineBytes * slot + line;
-    flip_queue[pool_line%Banks].push_back(flip_t'{pool_line / Banks, bit_index});
-    if (kind == 2) flip_queue[pool_line%Banks].push_back(flip_t'{pool_line / Banks, bit_index + 8});
+    bank = (int'(dut.slot_bank_q[slot]) + line) % Banks;
+    flip_queue[bank].push_back(flip_t'{pool_line / Banks, bit_index});
+    if (kind == 2) flip_queue[bank].push_back(flip_t'{pool_line / Banks, bit_index + 8});
   endfunction
 
   for (genvar b = 0; b < Banks; b++) begin : g_flip
@@ -498,9 +508,24 @@ module lnh_buf_tb;
     end
   end
 
-  // bank owner rotation
-  // Requester j owns bank b in the cycles t with (t - b * OwnedStep) mod 2 * NE == j, where t counts from the
-  // first cycle out of reset. Sampled on the falling edge, when requests and grants have settled.
+  // bank owner schedule
+  // Cycle t counts from the first cycle out of reset. In the cycles with t mod 4 = 0 the writer of
+  // port 0 owns bank (t / 4) mod Banks and its reader bank (t / 4 + Banks / 2) mod Banks. The other
+  // cycles are counted apart as v, and requester j of the others owns bank b when
+  // (v - b * OtherStride) mod Others = j. Sampled on the falling edge, when requests and grants have settled.
+  function automatic int scheduled_owner(int t, int b);
+    int v;
+    int j;
+    if (t % 4 == 0) begin
+      if ((t / 4) % Banks == b) return 0;
+      if ((t / 4 + Banks / 2) % Banks == b) return NE;
+      return -1;
+    end
+    v = 3 * (t / 4) + t % 4 - 1;
+    j = ((v - b * OtherStride) % Others + Others) % Others;
+    return (j < NE - 1) ? j + 1 : j + 2;
+  endfunction
+
   for (genvar b = 0; b < Banks; b++) begin : g_owner
     int step = 0;
     always @(negedge clk_i) begin
@@ -508,11 +533,11 @@ module lnh_buf_tb;
       if (!rst_ni) begin
         step = 0;
       end else begin
-        owned = ((step - b * OwnedStep) % (2 * NE) + 2 * NE) % (2 * NE);
-        if (dut.g_bank[b].u_bank.arb_req[owned] && !dut.g_bank[b].u_bank.arb_grant[owned]) begin
+        owned = scheduled_owner(step, b);
+        if (owned >= 0 && dut.g_bank[b].u_bank.arb_req[owned] && !dut.g_bank[b].u_bank.arb_grant[owned]) begin
           error($sformatf("bank %0d: requester %0d asked in its owned cycle and was not granted", b, owned));
         end
-        step = (step + 1) % (2 * NE);
+        step = (step + 1) % (4 * Banks * Others);
       end
     end
   end
@@ -585,7 +610,7 @@ module lnh_buf_tb;
     rec.pace = chance(500) ? 1000 : rnd(150, 1000);
     rec.bind_delay = rnd(0, 6);
     rec.start_gap = rnd(1, 3);
-    rec.bind_slot = (e == NP) ? 3 * NP : 3 * e + rnd(0, 2);
+    rec.bind_slot = (e == NP) ? lnh_ctl_slot(Cfg) : lnh_slot_base(Cfg, e) + rnd(0, lnh_port_slots(Cfg, e) - 1);
     record_queue[e].push_back(rec);
   endfunction
 
@@ -677,14 +702,19 @@ module lnh_buf_tb;
     end
   endfunction
 
-  // A reader that has handed out every byte of its slot delivered so far gives the next beat from the writer's
-  // window, WindowPath cycles after the beat is on dpp_i. A final beat without last waits for the end, so
-  // it is left out.
+  // A reader that has handed out every whole beat of its own width delivered so far gives the next beat
+  // from the writer's window, WindowPath cycles after the writer's beat that completes it is on dpp_i. A
+  // final beat without last waits for the end, so it is left out.
   function automatic void beat_done(int slot, int first_byte, lnh_dpp_beat_t b);
-    if (!b.last && first_byte + 4 >= stored_len(slot)) return;
+    int total;
+    int width;
+    total = first_byte + int'(b.count);
     for (int e = 0; e < NE; e++) begin
+      width = beat_bytes(e);
+      if (!b.last && read_pos[e] + width >= stored_len(slot)) continue;
       if (reader_state[e] == ReaderStream && job[e].slot == slot && !detached[e] && first_seen[e] &&
-          line_wait_from[e] < 0 && read_pos[e] == first_byte && !rd_valid_o[e]) begin
+          line_wait_from[e] < 0 && read_pos[e] == (first_byte / width) * width &&
+          read_pos[e] + width <= total && !rd_valid_o[e]) begin
         line_wait_from[e] = cycle;
       end
     end
@@ -789,8 +819,8 @@ module lnh_buf_tb;
   function automatic void on_detached_beat(int e, lnh_rd_beat_t b);
     int index;
     bit expect_bad;
-    if (!b.last && b.count != 4) error($sformatf("egress %0d middle beat with %0d bytes", e, b.count));
-    for (int i = 0; i < int'(b.count) && i < 4; i++) begin
+    if (!b.last && b.count != beat_bytes(e)) error($sformatf("egress %0d middle beat with %0d bytes", e, b.count));
+    for (int i = 0; i < int'(b.count) && i < beat_bytes(e); i++) begin
       index = read_pos[e] + i;
       if (index >= detached_len[e]) begin
         error($sformatf("egress %0d returned byte %0d past the length %0d of a freed slot", e, index,
@@ -843,9 +873,9 @@ module lnh_buf_tb;
       return;
     end
     avail = available(slot);
-    if (b.count > 4) error($sformatf("egress %0d beat count %0d", e, b.count));
-    if (!b.last && b.count != 4) error($sformatf("egress %0d middle beat with %0d bytes", e, b.count));
-    for (int i = 0; i < int'(b.count) && i < 4; i++) begin
+    if (b.count > beat_bytes(e)) error($sformatf("egress %0d beat count %0d", e, b.count));
+    if (!b.last && b.count != beat_bytes(e)) error($sformatf("egress %0d middle beat with %0d bytes", e, b.count));
+    for (int i = 0; i < int'(b.count) && i < beat_bytes(e); i++) begin
       index = read_pos[e] + i;
       if (index >= avail) begin
         error($sformatf("egress %0d returned byte %0d of slot %0d with %0d bytes written", e, index,
@@ -934,7 +964,7 @@ module lnh_buf_tb;
     end else begin
       if (closed_edge[slot] >= 0) error($sformatf("slot %0d reopened while held", slot));
       // an open slot counts the bytes its writer has taken in, in whole beats
-      if (st.len % LNH_LANES != 0) error($sformatf("slot %0d open with length %0d", slot, st.len));
+      if (st.len % beat_bytes(owner(slot)) != 0) error($sformatf("slot %0d open with length %0d", slot, st.len));
       if (int'(st.len) > delivered[slot]) begin
         error($sformatf("slot %0d open length %0d ahead of %0d bytes delivered", slot, st.len,
                         delivered[slot]));
@@ -1420,8 +1450,8 @@ module lnh_buf_tb;
     rd_abort_i[p] <= 1'b0;
     down_start[p] = 1;
     if (down_trailing[p] && ingress_state[p] == IngressStream) begin
-      beat.data = 32'($urandom);
-      beat.count = 3'(rnd(0, 4));
+      beat.data = {$urandom, $urandom};
+      beat.count = 4'(rnd(0, beat_bytes(p)));
       beat.first = 1'b0;
       beat.last = 1'b1;
       beat.bad = 1'b1;
@@ -1467,8 +1497,8 @@ module lnh_buf_tb;
           ingress_wait[e]--;
         end else if (junk_beats[e] > 0) begin
           junk_beats[e]--;
-          beat.data = 32'($urandom);
-          beat.count = 3'd4;
+          beat.data = {$urandom, $urandom};
+          beat.count = 4'(beat_bytes(e));
           beat.first = 1'b0;
           beat.last = junk_beats[e] == 0 && chance(500);
           beat.bad = 1'b0;
@@ -1509,13 +1539,14 @@ module lnh_buf_tb;
     if (ingress_state[e] == IngressStream && chance(current[e].pace)) begin
       rec = current[e];
       remaining = rec.len - stream_pos[e];
-      count = remaining > 4 ? 4 : remaining;
+      count = remaining > beat_bytes(e) ? beat_bytes(e) : remaining;
       beat.first = !stream_sent[e];
-      beat.last = remaining <= 4 && !(rec.empty_tail && remaining == 4);
-      beat.count = 3'(count);
+      beat.last = remaining <= beat_bytes(e) && !(rec.empty_tail && remaining == beat_bytes(e));
+      beat.count = 4'(count);
       beat.bad = beat.last && rec.bad_end;
       beat.tag = stream_tag[e];
-      for (int i = 0; i < 4; i++) begin
+      beat.data = '0;
+      for (int i = 0; i < beat_bytes(e); i++) begin
         if (i < count && rec.slot >= 0 && stream_pos[e] + i < LNH_MAX_DPP) begin
           beat.data[i] = wdata[rec.slot][stream_pos[e]+i];
         end else begin
@@ -1764,7 +1795,7 @@ module lnh_buf_tb;
   endtask
 
   function automatic int slot_of(int e, int k);
-    return e == NP ? 3 * NP : 3 * e + k % 3;
+    return e == NP ? lnh_ctl_slot(Cfg) : lnh_slot_base(Cfg, e) + k % lnh_port_slots(Cfg, e);
   endfunction
 
   task automatic expect_ecc(string what, int e, int corr, int uncorr);
@@ -1790,7 +1821,7 @@ module lnh_buf_tb;
       for (int e = 0; e < NE; e++) begin
         p = base_plan();
         p.len = lengths[i];
-        p.empty_tail = (i % 2 == 1) && p.len % 4 == 0 && p.len > 0;
+        p.empty_tail = (i % 2 == 1) && p.len % beat_bytes(e) == 0 && p.len > 0;
         p.bad_end = (i % 5 == 4);
         p.rd_egress[0] = (e + i) % NE;
         p.rd_ready[0] = (i % 3 == 0) ? 1000 : 400;
@@ -1860,7 +1891,7 @@ module lnh_buf_tb;
     p.reads = 2;
     p.rd_cut[1] = 1;
     p.rd_egress[1] = 0;
-    plan_queue[3 * NP].push_back(p);
+    plan_queue[lnh_ctl_slot(Cfg)].push_back(p);
     wait_idle($sformatf("cut-through, cut_lines %0d", lines), 20000);
   endtask
 
@@ -2352,7 +2383,7 @@ module lnh_buf_tb;
     plan_queue[0].push_back(over);
     wait_idle("overrun into the next slot", 20000);
     plan_queue[0].push_back(held);
-    plan_queue[3 * NP].push_back(over);
+    plan_queue[lnh_ctl_slot(Cfg)].push_back(over);
     wait_idle("overrun of the last slot", 20000);
 
     // an overrun whose last beat carries no bytes must still close bad

@@ -142,7 +142,7 @@ module lnh_buf_smoke_tb;
       int count = (b == beats - 1) ? len - 4 * b : 4;
       beat = '0;
       for (int i = 0; i < count; i++) beat.data[i] = data[4*b+i];
-      beat.count = 3'(count);
+      beat.count = 4'(count);
       beat.first = (b == 0);
       beat.last  = (b == beats - 1);
       beat.bad   = bad && beat.last;
@@ -156,6 +156,11 @@ module lnh_buf_smoke_tb;
       repeat (gap) @(negedge clk);
     end
   endtask
+
+  // endpoint 0 moves eight bytes a beat, every other endpoint four
+  function automatic int beat_bytes(int e);
+    return (e == 0) ? LNH_BEAT_BYTES : LNH_LANES;
+  endfunction
 
   // reads a slot, checks every beat against the writer progress when asked
   task automatic read_slot(int e, int slot, int len, int ingress, bit follow,
@@ -173,7 +178,7 @@ module lnh_buf_smoke_tb;
       @(posedge clk);
       if (rd_valid[e] && rd_ready[e]) begin
         if (first_cycle < 0) first_cycle = cycle;
-        if (!rd[e].last) check(rd[e].count == 3'd4, "short beat before the last");
+        if (!rd[e].last) check(int'(rd[e].count) == beat_bytes(e), "short beat before the last");
         for (int i = 0; i < int'(rd[e].count); i++) data.push_back(rd[e].data[i]);
         if (follow) check(data.size() <= pushed[ingress], "reader ahead of the writer");
         bad  = rd[e].bad;
@@ -331,10 +336,10 @@ module lnh_buf_smoke_tb;
     send_dpp(4, 0, data, 0, 1'b0);
     wait_closed(12);
 
-    // line 0 of slot 12 is pool line 384, bank 0, address 192
+    // line 0 of slot 12 is pool line 384 at address 192, in the first stream of writer 4, so in bank 0
     line = 32 * 12;
+    check(dut.slot_bank_q[12] == '0, "first line of writer 4 is not in bank 0");
     dut.g_bank[0].u_bank.u_ram.flip_bit(8'(line / Banks), 9'd17);
-    check(line % Banks == 0, "ecc line is not in bank 0");
 
     corr_before   = corr_count[1];
     uncorr_before = uncorr_count[1];

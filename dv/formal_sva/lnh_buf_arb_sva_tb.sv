@@ -38,7 +38,8 @@ module lnh_buf_arb_sva_tb;
   );
 
   bind lnh_buf_arb_fv lnh_buf_arb_sva #(
-      .NUM_REQ(NUM_REQ)
+      .NUM_REQ(NUM_REQ),
+      .BANKS  (BANKS)
   ) u_sva (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -50,10 +51,15 @@ module lnh_buf_arb_sva_tb;
 
   always #1 clk = !clk;
 
-  // a request that has waited the bound of NUM_REQ - 1 cycles
+  // a request that has waited its bound, port 0's or the others'
   covergroup lnh_buf_arb_sva_tb_wait_cg with function sample (int arbiter);
-    cp_wait_at_bound: coverpoint arbiter {bins small_bank1 = {0}; bins large_bank3 = {1};}
+    cp_wait_at_bound: coverpoint arbiter {
+      bins small_bank1 = {0}; bins large_bank3 = {1}; bins small_up = {2}; bins large_up = {3};
+    }
   endgroup
+
+  int unsigned small_up_worst = 0;
+  int unsigned large_up_worst = 0;
 
   lnh_buf_arb_sva_tb_wait_cg wait_cg = new();
 
@@ -69,12 +75,22 @@ module lnh_buf_arb_sva_tb;
       small_grants += $countones(u_small.grant);
       large_grants += $countones(u_large.grant);
       for (int r = 0; r < SmallReq; r++) begin
-        if (u_small.u_sva.wait_q[r] > small_worst) small_worst = u_small.u_sva.wait_q[r];
-        if (int'(u_small.u_sva.wait_q[r]) == SmallReq - 1) wait_cg.sample(0);
+        if (r == 0 || r == SmallReq / 2) begin
+          if (u_small.u_sva.wait_q[r] > small_up_worst) small_up_worst = u_small.u_sva.wait_q[r];
+          if (int'(u_small.u_sva.wait_q[r]) == u_small.u_sva.UpBound) wait_cg.sample(2);
+        end else begin
+          if (u_small.u_sva.wait_q[r] > small_worst) small_worst = u_small.u_sva.wait_q[r];
+          if (int'(u_small.u_sva.wait_q[r]) == u_small.u_sva.OtherBound) wait_cg.sample(0);
+        end
       end
       for (int r = 0; r < LargeReq; r++) begin
-        if (u_large.u_sva.wait_q[r] > large_worst) large_worst = u_large.u_sva.wait_q[r];
-        if (int'(u_large.u_sva.wait_q[r]) == LargeReq - 1) wait_cg.sample(1);
+        if (r == 0 || r == LargeReq / 2) begin
+          if (u_large.u_sva.wait_q[r] > large_up_worst) large_up_worst = u_large.u_sva.wait_q[r];
+          if (int'(u_large.u_sva.wait_q[r]) == u_large.u_sva.UpBound) wait_cg.sample(3);
+        end else begin
+          if (u_large.u_sva.wait_q[r] > large_worst) large_worst = u_large.u_sva.wait_q[r];
+          if (int'(u_large.u_sva.wait_q[r]) == u_large.u_sva.OtherBound) wait_cg.sample(1);
+        end
       end
     end
   end
@@ -86,11 +102,14 @@ module lnh_buf_arb_sva_tb;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (Cycles) @(posedge clk);
-    $display("grants %0d and %0d, longest wait %0d of %0d and %0d of %0d cycles", small_grants,
-             large_grants, small_worst, SmallReq - 1, large_worst, LargeReq - 1);
+    $display("grants %0d and %0d, longest wait %0d of %0d and %0d of %0d cycles, port 0 %0d of %0d and %0d of %0d",
+             small_grants, large_grants, small_worst, u_small.u_sva.OtherBound, large_worst,
+             u_large.u_sva.OtherBound, small_up_worst, u_small.u_sva.UpBound, large_up_worst,
+             u_large.u_sva.UpBound);
     if (small_grants < Cycles / 4 || large_grants < Cycles / 4)
       $display("FAIL %s: too few grants", name);
-    else if (small_worst < SmallReq / 2 || large_worst < LargeReq / 2)
+    else if (small_worst < u_small.u_sva.OtherBound / 2 || large_worst < u_large.u_sva.OtherBound / 2 ||
+             small_up_worst < u_small.u_sva.UpBound / 2 || large_up_worst < u_large.u_sva.UpBound / 2)
       $display("FAIL %s: the load never built a long wait", name);
     else $display("PASS %s", name);
     $finish;

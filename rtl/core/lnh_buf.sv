@@ -40,8 +40,6 @@ module lnh_buf
 
   localparam int unsigned Banks = int'(CFG.pool_banks);
   localparam int unsigned BankWidth = $clog2(Banks);
-  localparam int unsigned WriterLines = lnh_writer_lines(CFG);
-  localparam int unsigned ReaderLines = lnh_reader_lines(CFG);
 
   logic [NE-1:0] down;
 
@@ -59,13 +57,19 @@ module lnh_buf
   logic [NE-1:0][LNH_SLOT_W-1:0] fill_slot;
   logic [NE-1:0][LNH_LEN_W-1:0] fill_bytes;
   lnh_buf_win_t [NE-1:0] win;
+  logic [NE-1:0] first_valid;
+  logic [NE-1:0][LNH_SLOT_W-1:0] first_slot;
+  logic [NE-1:0][BankWidth-1:0] first_bank;
 
   for (genvar e = 0; e < NE; e++) begin : g_writer
     lnh_buf_writer #(
-        .ENDPOINT (e),
-        .NUM_PORTS(NP),
-        .BANKS    (Banks),
-        .LINES    (WriterLines)
+        .ENDPOINT  (e),
+        .NUM_PORTS (NP),
+        .BANKS     (Banks),
+        .LINES     (lnh_writer_lines(CFG, e)),
+        .BEAT_BYTES((e == 0) ? LNH_BEAT_BYTES : LNH_LANES),
+        .FIRST_SLOT(lnh_slot_base(CFG, e)),
+        .OWN_SLOTS ((e < NP) ? lnh_port_slots(CFG, e) : 1)
     ) u_writer (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -84,8 +88,26 @@ module lnh_buf
         .fill_valid_o  (fill_valid[e]),
         .fill_slot_o   (fill_slot[e]),
         .fill_bytes_o  (fill_bytes[e]),
+        .first_valid_o (first_valid[e]),
+        .first_slot_o  (first_slot[e]),
+        .first_bank_o  (first_bank[e]),
         .win_o         (win[e])
     );
+  end
+
+  // bank of line 0 of each slot, from the writer that starts its stream
+  logic [NS-1:0][BankWidth-1:0] slot_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_bank_q <= '0;
+    end else begin
+      for (int e = 0; e < NE; e++) begin
+        if (first_valid[e]) begin
+          slot_bank_q[first_slot[e]] <= first_bank[e];
+        end
+      end
+    end
   end
 
   // readers
@@ -124,8 +146,8 @@ module lnh_buf
       for (int e = 0; e < NE; e++) begin
         win_sel_q[e] <= LNH_EP_W'(NP);
         for (int w = 0; w < NP; w++) begin
-          if (int'(read_slot[e]) >= LNH_SLOTS_PER_PORT * w &&
-              int'(read_slot[e]) < LNH_SLOTS_PER_PORT * (w + 1)) begin
+          if (int'(read_slot[e]) >= lnh_slot_base(CFG, w) &&
+              int'(read_slot[e]) < lnh_slot_base(CFG, w) + lnh_port_slots(CFG, w)) begin
             win_sel_q[e] <= LNH_EP_W'(w);
           end
         end
@@ -157,10 +179,11 @@ module lnh_buf
 
   for (genvar e = 0; e < NE; e++) begin : g_reader
     lnh_buf_reader #(
-        .ENDPOINT (e),
-        .NUM_SLOTS(NS),
-        .BANKS    (Banks),
-        .LINES    (ReaderLines)
+        .ENDPOINT  (e),
+        .NUM_SLOTS (NS),
+        .BANKS     (Banks),
+        .LINES     (lnh_reader_lines(CFG, e)),
+        .BEAT_BYTES((e == 0) ? LNH_BEAT_BYTES : LNH_LANES)
     ) u_reader (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -176,6 +199,7 @@ module lnh_buf
         .hint_slot_i   (hs_req_i[e][LNH_DESC_W-1:1]),
         .stat_i        (slot_stat_o),
         .lines_i       (lines),
+        .first_bank_i  (slot_bank_q),
         .live_i        (slot_live),
         .win_i         (win_seen[e]),
         .req_valid_o   (rd_bank_req[e]),
@@ -247,9 +271,10 @@ module lnh_buf
 
   // slot state
   lnh_buf_slots #(
-      .NUM_PORTS(NP),
-      .NUM_SLOTS(NS),
-      .NUM_REL  (NR)
+      .NUM_PORTS  (NP),
+      .NUM_SLOTS  (NS),
+      .NUM_REL    (NR),
+      .PORT0_SLOTS(lnh_port_slots(CFG, 0))
   ) u_slots (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -354,22 +379,28 @@ module lnh_buf
   // a full line a reader took from the window equals the line its writer stores in the pool
   for (genvar e = 0; e < NE; e++) begin : g_window_check
     for (genvar w = 0; w < NE; w++) begin : g_writer
-      for (genvar i = 0; i < ReaderLines; i++) begin : g_line
-        logic [LNH_SLOT_W+LNH_LINE_IDX_W-1:0] written_line;
+      for (genvar i = 0; i < lnh_reader_lines(CFG, e); i++) begin : g_line
+        logic [LNH_SLOT_W-1:0] slot;
+        logic [LNH_LINE_IDX_W-1:0] line;
+        logic [LNH_POOL_ADDR_W-1:0] line_addr;
+        logic [BankWidth-1:0] line_bank;
+        logic same_line;
 
-        assign written_line = (LNH_SLOT_W + LNH_LINE_IDX_W)'({wr_addr[w], wr_bank[w]});
+        assign slot = g_reader[e].u_reader.slot_q;
+        assign line = g_reader[e].u_reader.entry_line_q[i];
+        assign line_addr = LNH_POOL_ADDR_W'({slot, line} >> BankWidth);
+        assign line_bank = slot_bank_q[slot] + BankWidth'(line);
+        assign same_line = wr_addr[w] == line_addr && wr_bank[w] == line_bank;
 
         a_window_as_pool :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             wr_grant[w] && g_reader[e].u_reader.active_q && g_reader[e].u_reader.from_win_q[i] &&
-            g_reader[e].u_reader.fill_q[i] == 6'd32 &&
-            written_line == {g_reader[e].u_reader.slot_q, g_reader[e].u_reader.entry_line_q[i]}
+            g_reader[e].u_reader.fill_q[i] == 6'd32 && same_line
             |-> g_reader[e].u_reader.line_q[i] == wr_data[w]);
         c_window_as_pool :
         cover property (@(posedge clk_i) disable iff (!rst_ni)
             wr_grant[w] && g_reader[e].u_reader.active_q && g_reader[e].u_reader.from_win_q[i] &&
-            g_reader[e].u_reader.fill_q[i] == 6'd32 &&
-            written_line == {g_reader[e].u_reader.slot_q, g_reader[e].u_reader.entry_line_q[i]});
+            g_reader[e].u_reader.fill_q[i] == 6'd32 && same_line);
       end
     end
   end

@@ -21,8 +21,10 @@ package lnh_buf_pkg;
     logic [LNH_LEN_W-1:0]      len;
   } lnh_buf_commit_t;
 
+  // a queued line with the bank it goes to
   typedef struct packed {
     lnh_buf_commit_t commit;
+    logic [1:0]      bank;
     lnh_line_t       data;
   } lnh_buf_wline_t;
 
@@ -34,25 +36,43 @@ package lnh_buf_pkg;
     lnh_line_t                     data;
   } lnh_buf_ret_t;
 
-  // bank arbitration: the NE writers and NE readers each own a bank once in every 2·NE cycles
+  // bank arbitration: port 0's writer and reader own a bank in every fourth cycle, in bank order, and the
+  // other requesters share the remaining cycles, each owning every bank once per round
   function automatic int unsigned lnh_bank_requesters(lnh_cfg_t cfg);
     return 2 * (lnh_num_ports(cfg) + 1);
   endfunction
 
-  function automatic int unsigned lnh_bank_wait(lnh_cfg_t cfg);
-    return lnh_bank_requesters(cfg) - 1;
+  function automatic int unsigned lnh_bank_others(lnh_cfg_t cfg);
+    return lnh_bank_requesters(cfg) - 2;
   endfunction
 
-  // lines a writer queues: one full line per eight cycles at a word per cycle, for the bank wait
-  // and the grant cycle, plus a short final line and an empty closing entry
-  function automatic int unsigned lnh_writer_lines(lnh_cfg_t cfg);
-    return (lnh_bank_wait(cfg) + 2 + 7) / 8 + 2;
+  // longest wait of a held request, for port 0 and for the other requesters
+  function automatic int unsigned lnh_bank_wait_up(lnh_cfg_t cfg);
+    return 4 * int'(cfg.pool_banks) - 1;
+  endfunction
+
+  function automatic int unsigned lnh_bank_wait(lnh_cfg_t cfg);
+    return lnh_bank_others(cfg) + (lnh_bank_others(cfg) + 2) / 3 - 1;
+  endfunction
+
+  // cycles between a requester's owned cycles on consecutive banks
+  function automatic int unsigned lnh_bank_step(lnh_cfg_t cfg);
+    int unsigned stride;
+    stride = (lnh_bank_others(cfg) + int'(cfg.pool_banks) - 1) / int'(cfg.pool_banks);
+    return stride + (stride + 2) / 3;
+  endfunction
+
+  // Lines a writer queues. Its lines go to the banks in order across streams, so each line waits for
+  // one owned cycle at most, and the queue is sized by the formal proof of doc/formal.rst.
+  function automatic int unsigned lnh_writer_lines(lnh_cfg_t cfg, int unsigned endpoint);
+    return (endpoint == 0 || cfg.pool_banks > 2) ? 5 : 4;
   endfunction
 
   // lines a reader holds: the bank wait and eight cycles of return pipeline, against a line per
-  // eleven cycles at the Gen 2 egress
-  function automatic int unsigned lnh_reader_lines(lnh_cfg_t cfg);
-    return (lnh_bank_wait(cfg) + 8 + 10) / 11 + 1;
+  // eleven cycles at a Gen 2 egress and per five at port 0 in Gen 2x2
+  function automatic int unsigned lnh_reader_lines(lnh_cfg_t cfg, int unsigned endpoint);
+    return (endpoint == 0) ? (lnh_bank_wait_up(cfg) + 8 + 4) / 5 + 1 :
+        (lnh_bank_wait(cfg) + 8 + 10) / 11 + 1;
   endfunction
 
   // The open line of a writer, as the reader bound to its slot sees it. It is the writer's assembler state

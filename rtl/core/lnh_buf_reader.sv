@@ -5,7 +5,8 @@ module lnh_buf_reader
     parameter int unsigned ENDPOINT = 0,
     parameter int unsigned NUM_SLOTS = 16,
     parameter int unsigned BANKS = 2,
-    parameter int unsigned LINES = 3
+    parameter int unsigned LINES = 3,
+    parameter int unsigned BEAT_BYTES = LNH_LANES
 ) (
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
@@ -21,6 +22,7 @@ module lnh_buf_reader
     input  logic           [     LNH_SLOT_W-1:0]                     hint_slot_i,
     input  lnh_slot_stat_t [      NUM_SLOTS-1:0]                     stat_i,
     input  logic           [      NUM_SLOTS-1:0][LNH_LINE_CNT_W-1:0] lines_i,
+    input  logic           [      NUM_SLOTS-1:0][  $clog2(BANKS)-1:0] first_bank_i,
     input  logic           [      NUM_SLOTS-1:0]                     live_i,
     input  lnh_buf_win_t                                             win_i,
     output logic                                                     req_valid_o,
@@ -44,7 +46,10 @@ module lnh_buf_reader
   localparam int unsigned OwnWidth = $clog2(LINES + 1);
   localparam int unsigned FillWidth = 6;
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(LINES - 1);
-  localparam logic [LNH_LEN_W-1:0] BeatBytes = LNH_LEN_W'(LNH_LANES);
+  localparam logic [LNH_LEN_W-1:0] BeatBytes = LNH_LEN_W'(BEAT_BYTES);
+  localparam int unsigned BeatShift = $clog2(BEAT_BYTES);
+  localparam int unsigned BeatIdxWidth = $clog2(LNH_LINE_BYTES / BEAT_BYTES);
+  localparam logic [BeatIdxWidth-1:0] LastBeat = BeatIdxWidth'(LNH_LINE_BYTES / BEAT_BYTES - 1);
   localparam logic [LNH_LEN_W-1:0] GateBytes = LNH_LEN_W'(LNH_CUT_GATE_BYTES);
   localparam logic [FillWidth-1:0] FullFill = FillWidth'(LNH_LINE_BYTES);
   localparam int unsigned SpecTimerW = 7;
@@ -78,6 +83,8 @@ module lnh_buf_reader
   logic snap_bad_q;
   logic [LNH_LEN_W-1:0] snap_len_q;
   logic snap_live_q;
+  logic snap_begun_q;
+  logic [BankWidth-1:0] snap_bank_q;
   logic [2**LNH_SLOT_W-1:0] live_all;
 
   assign live_all = (2 ** LNH_SLOT_W)'(live_i);
@@ -89,6 +96,8 @@ module lnh_buf_reader
     snap_bad_q    <= stat_i[slot_q].bad;
     snap_len_q    <= stat_i[slot_q].len;
     snap_live_q   <= live_all[slot_q];
+    snap_begun_q  <= stat_i[slot_q].begun;
+    snap_bank_q   <= first_bank_i[slot_q];
   end
 
   // An idle reader starts on the slot whose header its scheduler has just picked, so that the
@@ -105,14 +114,14 @@ module lnh_buf_reader
   assign halt = stop || spec_drop;
 
   // window of the writer that owns the slot
-  // The window is trusted once the slot state shows bytes of this stream, because the writer steps its
-  // window before it reports them, and a slot is never bound again while it is read. Until then the window
-  // may still show an earlier stream of the slot.
+  // The window is trusted once the slot state shows this stream begun, because begun comes from the same
+  // writer registers as the window, and a slot is never bound again while it is read. Until then the
+  // window may still show an earlier stream of the slot.
   logic trust;
   logic win_match;
   logic [FillWidth-1:0] win_fill;
 
-  assign trust = snap_ok_q && (snap_len_q != '0);
+  assign trust = snap_ok_q && (snap_begun_q || (snap_len_q != '0));
   assign win_match = active_q && trust && win_i.valid && (win_i.slot == slot_q);
   assign win_fill = (win_i.bytes[LNH_LEN_W-1:5] != {1'b0, win_i.line}) ? FullFill :
       {1'b0, win_i.bytes[4:0]};
@@ -254,10 +263,11 @@ module lnh_buf_reader
 
   // beat assembly
   logic [LNH_LEN_W-1:0] sent_q;
-  logic [LNH_LEN_W-1:0] sent_next8_q;
+  logic [LNH_LEN_W-1:0] later_q;
   logic [LNH_LEN_W-1:0] remaining;
   logic [4:0] offset;
-  logic [2:0] word;
+  logic [BeatIdxWidth-1:0] word;
+  logic [1:0] codeword;
   logic [FillWidth-1:0] head_fill;
   logic is_last;
   logic drained;
@@ -282,19 +292,20 @@ module lnh_buf_reader
 
   assign second_ptr = (read_ptr_q == LastPtr) ? '0 : read_ptr_q + 1'b1;
   assign offset = sent_q[4:0];
-  assign word = sent_q[4:2];
+  assign word = sent_q[4:BeatShift];
+  assign codeword = sent_q[4:3];
   assign head_fill = fill_q[read_ptr_q];
   assign remaining = end_len - sent_q;
   assign is_last = end_known && (remaining <= BeatBytes);
   assign drained = end_known && (remaining == '0);
-  assign have_word = (owned_q != '0) && (head_fill >= {1'b0, offset} + FillWidth'(LNH_LANES));
+  assign have_word = (owned_q != '0) && (head_fill >= {1'b0, offset} + FillWidth'(BEAT_BYTES));
   assign have_tail = drained || ((owned_q != '0) && (head_fill >= {1'b0, offset} + FillWidth'(remaining)));
 
   // A beat without last must not be the final one, because the framer checks it against the Length
   // replica. It goes once the writer has taken in a later byte, or the length of the request, which the
   // framer gives from the replica, shows more to come. A request without a length leaves the end to last.
-  assign more_known = (win_match && (win_i.bytes >= sent_next8_q)) ||
-      (!snap_closed_q && (snap_len_q >= sent_next8_q));
+  assign more_known = (win_match && (win_i.bytes >= later_q)) ||
+      (!snap_closed_q && (snap_len_q >= later_q));
   assign not_last_ok = end_known || more_known || (req_len_q == '0) || (sent_q + BeatBytes < req_len_q);
   assign beat_ok = is_last ? have_tail : (have_word && not_last_ok);
 
@@ -305,12 +316,13 @@ module lnh_buf_reader
   assign start_ok = win_seen_q ? (pool_in_q >= win_first_q) : (all_in || two_in);
   assign first_ok = (sent_q != '0) || (gate_ok && start_ok);
   assign emit = active_q && snap_ok_q && !spec_q && !stop && out_ready && first_ok && beat_ok;
-  assign consume = emit && !drained && ((word == 3'd7) || is_last);
+  assign consume = emit && !drained && ((word == LastBeat) || is_last);
 
   always_comb begin
-    beat.data  = line_q[read_ptr_q][32*word+:32];
+    beat.data  = '0;
+    beat.data[BEAT_BYTES-1:0] = line_q[read_ptr_q][8*BEAT_BYTES*word+:8*BEAT_BYTES];
     beat.last  = is_last;
-    beat.count = is_last ? remaining[2:0] : 3'(LNH_LANES);
+    beat.count = is_last ? remaining[3:0] : 4'(BEAT_BYTES);
     beat.bad   = is_last && (end_bad || uncorr_seen_q);
     if (drained) begin
       beat.data = '0;
@@ -348,7 +360,7 @@ module lnh_buf_reader
       end_bad_q      <= 1'b0;
       uncorr_seen_q  <= 1'b0;
       sent_q         <= '0;
-      sent_next8_q   <= '0;
+      later_q   <= '0;
       spec_q         <= 1'b0;
       spec_timer_q   <= '0;
     end else begin
@@ -409,7 +421,7 @@ module lnh_buf_reader
 
       if (emit) begin
         sent_q <= sent_q + LNH_LEN_W'(beat.count);
-        sent_next8_q <= sent_q + LNH_LEN_W'(beat.count) + 2 * BeatBytes;
+        later_q <= sent_q + LNH_LEN_W'(beat.count) + BeatBytes + 1'b1;
         if (beat.last) begin
           active_q <= 1'b0;
         end
@@ -439,7 +451,7 @@ module lnh_buf_reader
         req_len_q     <= req_start ? request.len : '0;
         next_line_q   <= '0;
         sent_q        <= '0;
-        sent_next8_q  <= 2 * BeatBytes;
+        later_q  <= BeatBytes + 1'b1;
         uncorr_seen_q <= 1'b0;
         owned_q       <= '0;
         fill_q        <= '0;
@@ -496,7 +508,7 @@ module lnh_buf_reader
   assign pool_line   = {slot_q, pending_line_q};
   assign req_valid_o = pending_q;
   assign req_ahead_o = ahead;
-  assign req_bank_o  = pool_line[BankWidth-1:0];
+  assign req_bank_o  = snap_bank_q + BankWidth'(pending_line_q);
   assign req_addr_o  = LNH_POOL_ADDR_W'(pool_line >> BankWidth);
 
   // status and events
@@ -656,7 +668,7 @@ module lnh_buf_reader
 
   a_sent_checked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      emit && !drained |-> held_q[read_ptr_q][word[2:1]]);
+      emit && !drained |-> held_q[read_ptr_q][codeword]);
   a_held_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take_win || take_pool |-> next_held[0] && (next_held & (next_held + 1'b1)) == '0);

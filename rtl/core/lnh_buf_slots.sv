@@ -4,7 +4,8 @@ module lnh_buf_slots
 #(
     parameter int unsigned NUM_PORTS = 5,
     parameter int unsigned NUM_SLOTS = 16,
-    parameter int unsigned NUM_REL   = 12
+    parameter int unsigned NUM_REL   = 12,
+    parameter int unsigned PORT0_SLOTS = LNH_SLOTS_PER_PORT
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -104,8 +105,9 @@ module lnh_buf_slots
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     // every slot is bound and written by exactly one ingress
-    localparam int unsigned Owner = (s < LNH_SLOTS_PER_PORT * NUM_PORTS) ?
-        s / LNH_SLOTS_PER_PORT : NUM_PORTS;
+    localparam int unsigned Owner = (s < PORT0_SLOTS) ? 0 :
+        (s < PORT0_SLOTS + LNH_SLOTS_PER_PORT * (NUM_PORTS - 1)) ?
+        (s - PORT0_SLOTS) / LNH_SLOTS_PER_PORT + 1 : NUM_PORTS;
 
     logic bind_hit;
     logic commit_hit;

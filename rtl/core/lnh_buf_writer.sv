@@ -5,7 +5,10 @@ module lnh_buf_writer
     parameter int unsigned ENDPOINT = 0,
     parameter int unsigned NUM_PORTS = 5,
     parameter int unsigned BANKS = 2,
-    parameter int unsigned LINES = 4
+    parameter int unsigned LINES = 4,
+    parameter int unsigned BEAT_BYTES = LNH_LANES,
+    parameter int unsigned FIRST_SLOT = LNH_SLOTS_PER_PORT * ENDPOINT,
+    parameter int unsigned OWN_SLOTS = (ENDPOINT < NUM_PORTS) ? LNH_SLOTS_PER_PORT : 1
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -24,6 +27,9 @@ module lnh_buf_writer
     output logic                                  fill_valid_o,
     output logic            [     LNH_SLOT_W-1:0] fill_slot_o,
     output logic            [      LNH_LEN_W-1:0] fill_bytes_o,
+    output logic                                  first_valid_o,
+    output logic            [     LNH_SLOT_W-1:0] first_slot_o,
+    output logic            [  $clog2(BANKS)-1:0] first_bank_o,
     output lnh_buf_win_t                          win_o
 );
 
@@ -32,7 +38,11 @@ module lnh_buf_writer
   localparam int unsigned BindDepth = 4;
   localparam int unsigned LineDepth = LINES;
   localparam logic [LNH_LEN_W-1:0] MaxBytes = LNH_LEN_W'(LNH_MAX_DPP);
-  localparam logic [2:0] FullBeat = 3'(LNH_LANES);
+  localparam logic [3:0] FullBeat = 4'(BEAT_BYTES);
+  localparam int unsigned BeatShift = $clog2(BEAT_BYTES);
+  localparam int unsigned BeatsPerLine = LNH_LINE_BYTES / BEAT_BYTES;
+  localparam int unsigned BeatIdxWidth = $clog2(BeatsPerLine);
+  localparam logic [BeatIdxWidth-1:0] LastBeat = BeatIdxWidth'(BeatsPerLine - 1);
 
   typedef struct packed {
     logic [LNH_SLOT_W-1:0] slot;
@@ -136,7 +146,7 @@ module lnh_buf_writer
   logic [LNH_LEN_W-1:0] bytes;
   logic overflow;
   logic over;
-  logic [2:0] word;
+  logic [BeatIdxWidth-1:0] word;
   lnh_line_t merged;
   logic [LNH_LEN_W-1:0] bytes_next;
   logic full_line;
@@ -144,6 +154,10 @@ module lnh_buf_writer
   logic line_push;
   logic line_ready;
   lnh_buf_wline_t line_entry;
+  logic [BankWidth-1:0] next_bank_q;
+  logic first_valid_q;
+  logic [LNH_SLOT_W-1:0] first_slot_q;
+  logic [BankWidth-1:0] first_bank_q;
 
   // port down drain
   // Beats and binds queued before port down belong to records the link layer
@@ -207,13 +221,13 @@ module lnh_buf_writer
   assign cur_slot = in_stream_q ? slot_q : bind_head.slot;
   assign bytes = in_stream_q ? count_q : '0;
   assign overflow = in_stream_q && overflow_q;
-  assign word = bytes[4:2];
+  assign word = bytes[4:BeatShift];
 
   // bytes past the largest DPP are dropped so that a runaway stream can never
   // spill into the next slot. The stream is closed bad instead.
   assign over = (bytes == MaxBytes) && (cur_beat.count != '0);
   assign bytes_next = over ? bytes : bytes + LNH_LEN_W'(cur_beat.count);
-  assign full_line = !over && (cur_beat.count == FullBeat) && (word == 3'd7);
+  assign full_line = !over && (cur_beat.count == FullBeat) && (word == LastBeat);
   assign final_line = cur_beat.last && !full_line && !over &&
       ((bytes[4:0] != '0) || (cur_beat.count != '0));
 
@@ -221,7 +235,7 @@ module lnh_buf_writer
   // matching check bits
   always_comb begin
     merged = (word == '0) ? '0 : line_q;
-    merged[32*word+:32] = cur_beat.data;
+    merged[8*BEAT_BYTES*word+:8*BEAT_BYTES] = cur_beat.data[BEAT_BYTES-1:0];
   end
 
   // a stream queued before port down without a bind of its own is dropped. A stream that is not accepted
@@ -239,7 +253,34 @@ module lnh_buf_writer
           bad: cur_beat.bad || overflow || over,
           len: bytes_next
       };
+  assign line_entry.bank = 2'(next_bank_q);
   assign line_entry.data = merged;
+
+  // The lines of a writer go to the banks in turn, across streams as within one, so that each line
+  // meets the writer's next owned cycle. Line 0 of a stream takes the bank after the previous stream's
+  // last line, and the slot records it for the readers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_bank_q   <= '0;
+      first_valid_q <= 1'b0;
+    end else begin
+      if (line_push && line_entry.commit.write) begin
+        next_bank_q <= next_bank_q + 1'b1;
+      end
+      first_valid_q <= step && start && cur_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step && start) begin
+      first_slot_q <= cur_slot;
+      first_bank_q <= next_bank_q;
+    end
+  end
+
+  assign first_valid_o = first_valid_q;
+  assign first_slot_o  = first_slot_q;
+  assign first_bank_o  = first_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -324,7 +365,7 @@ module lnh_buf_writer
 
   assign pool_line   = {head.commit.slot, head.commit.line};
   assign req_valid_o = head_valid && head.commit.write;
-  assign req_bank_o  = pool_line[BankWidth-1:0];
+  assign req_bank_o  = BankWidth'(head.bank);
   assign req_addr_o  = LNH_POOL_ADDR_W'(pool_line >> BankWidth);
   assign wdata_o     = head.data;
 
@@ -358,8 +399,8 @@ module lnh_buf_writer
   assign fill_bytes_o = count_q;
 
 `ifndef LNH_NO_SVA
-  localparam int unsigned OwnFirstSlot = LNH_SLOTS_PER_PORT * ENDPOINT;
-  localparam int unsigned OwnLastSlot = OwnFirstSlot + ((ENDPOINT < NUM_PORTS) ? LNH_SLOTS_PER_PORT - 1 : 0);
+  localparam int unsigned OwnFirstSlot = FIRST_SLOT;
+  localparam int unsigned OwnLastSlot = FIRST_SLOT + OWN_SLOTS - 1;
 
   a_stage_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_in_valid_q |-> stage_ready);
