@@ -34,6 +34,7 @@ module lnh_rx_deframer
   localparam int unsigned Slots = LANES + 3;
   localparam int unsigned CountW = $clog2(Slots + 1);
   localparam int unsigned PosW = CountW + 2;
+  localparam int unsigned LaneW = $clog2(LANES);
   localparam int unsigned SetLen = 4;
   localparam int unsigned HdrBytes = 16;
   localparam int unsigned WordBytes = 4;
@@ -189,6 +190,118 @@ module lnh_rx_deframer
   byte_t [WordBytes-1:0] replica_q;
   byte_t [WordBytes-1:0] lcmd_q;
 
+  // The buffer shift closes the loop through this cycle's consumption, so the positions below are found from
+  // registers and set flags in parallel, and the effects on state, records and streams are worked out after.
+
+  logic item_busy;
+  logic item_done;
+  logic item_record;
+  logic [PosW-1:0] item_left;
+  logic [PosW-1:0] front_end;
+  logic [LANES-1:0] from_found;
+  logic [LANES-1:0][PosW-1:0] from_pos;
+  logic hunt_front;
+  logic [1:0] round_found;
+  logic [1:0][PosW-1:0] round_set;
+  logic [1:0][PosW-1:0] round_from;
+  logic [1:0][NumSets-1:0] round_kind;
+  logic [1:0][PosW-1:0] round_after;
+  logic [1:0][PosW-1:0] round_limit;
+  logic first_skip;
+  logic first_cut;
+  logic first_bare;
+  logic [SkipW-1:0] first_skip_bytes;
+  logic [PosW-1:0] end_pos;
+
+  function automatic logic [PosW-1:0] max_pos(logic [PosW-1:0] a, logic [PosW-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic logic [PosW-1:0] item_end(logic [NumSets-1:0] kind, logic [PosW-1:0] after,
+                                              logic [PosW-1:0] avail);
+    if (kind[SetShp] || kind[SetDphp]) return avail;
+    if (kind[SetSlc]) return min_pos(after + PosW'(WordBytes), avail);
+    return after;
+  endfunction
+
+  always_comb begin
+    item_busy = state_q inside {StHdr, StReplica, StLcmd, StSkip};
+    unique case (state_q)
+      StHdr: item_left = PosW'(HdrBytes) - index_q + (dph_start_q ? PosW'(WordBytes) : '0);
+      StReplica, StLcmd: item_left = PosW'(WordBytes) - index_q;
+      default: item_left = '0;
+    endcase
+    if (state_q == StSkip) item_done = (skip_left_q <= SkipW'(count));
+    else item_done = item_busy && (item_left <= count_pos);
+    item_record = item_done && (state_q inside {StHdr, StReplica});
+    if (!item_busy) front_end = '0;
+    else if (!item_done) front_end = count_pos;
+    else if (state_q == StSkip) front_end = PosW'(skip_left_q);
+    else front_end = item_left;
+
+    // first set at or after each offset
+    for (int from = 0; from < LANES; from++) begin
+      from_found[from] = 1'b0;
+      from_pos[from] = '0;
+      for (int offset = LANES - 1; offset >= from; offset--) begin
+        if (offset_hit[offset]) begin
+          from_found[from] = 1'b1;
+          from_pos[from] = PosW'(offset);
+        end
+      end
+    end
+
+    // the first round hunts after the item in progress, the second after a set that nothing follows
+    hunt_front = !item_busy || item_done;
+    round_from[0] = front_end;
+    round_found[0] = hunt_front && (front_end < PosW'(LANES)) && from_found[front_end[LaneW-1:0]];
+    round_set[0] = from_pos[front_end[LaneW-1:0]];
+    round_kind[0] = set_hit[round_set[0][LaneW-1:0]];
+    round_after[0] = round_set[0] + PosW'(SetLen);
+
+    // after a record in this cycle the owed stream is decided late, so its sdp ends the cycle
+    first_cut = round_kind[0][SetSdp] && item_record;
+    first_skip = round_kind[0][SetSdp] && owed_q && owed_skip_q && !item_record;
+    first_bare = (round_kind[0][SetSdp] && !first_skip && !first_cut) || round_kind[0][SetEnd] ||
+        round_kind[0][SetEdb];
+    first_skip_bytes = SkipW'(owed_len_q) + SkipW'(4);
+
+    round_from[1] = round_after[0];
+    round_found[1] = round_found[0] && first_bare && (round_after[0] < PosW'(LANES)) &&
+        from_found[round_after[0][LaneW-1:0]];
+    round_set[1] = from_pos[round_after[0][LaneW-1:0]];
+    round_kind[1] = set_hit[round_set[1][LaneW-1:0]];
+    round_after[1] = round_set[1] + PosW'(SetLen);
+
+    // data ahead of a set, or up to where a set could still start
+    for (int round = 0; round < 2; round++) begin
+      round_limit[round] = round_found[round] ? round_set[round] : max_pos(round_from[round], safe_pos);
+    end
+
+    if (!hunt_front) begin
+      end_pos = front_end;
+    end else if (!round_found[0]) begin
+      end_pos = round_limit[0];
+    end else if (first_cut) begin
+      end_pos = round_after[0];
+    end else if (first_skip) begin
+      if (first_skip_bytes < SkipW'(count_pos - round_after[0])) begin
+        end_pos = round_after[0] + PosW'(first_skip_bytes);
+      end else begin
+        end_pos = count_pos;
+      end
+    end else if (!first_bare) begin
+      end_pos = item_end(round_kind[0], round_after[0], count_pos);
+    end else if (round_found[1]) begin
+      end_pos = item_end(round_kind[1], round_after[1], count_pos);
+    end else begin
+      end_pos = round_limit[1];
+    end
+    consume = CountW'(end_pos);
+  end
+
+  // effects of the parse
+
   state_e state;
   logic [PosW-1:0] index;
   logic [SkipW-1:0] skip_left;
@@ -200,12 +313,10 @@ module lnh_rx_deframer
   logic dph_start;
   logic [LNH_TAG_W-1:0] tag;
 
-  logic [PosW-1:0] pos;
+  logic [PosW-1:0] hdr_left;
   logic [PosW-1:0] take_bytes;
-  logic [PosW-1:0] limit;
+  logic [PosW-1:0] pos;
   logic hunt_on;
-  logic set_found;
-  logic [PosW-1:0] set_pos;
   logic [NumSets-1:0] set_kind;
   logic [ByteCountW:0] byte_sum;
 
@@ -256,11 +367,10 @@ module lnh_rx_deframer
     byte_count = byte_count_q;
     dph_start = dph_start_q;
     tag = tag_q;
-    pos = '0;
+    hdr_left = PosW'(HdrBytes) - index_q;
     take_bytes = '0;
-    limit = '0;
-    set_found = 1'b0;
-    set_pos = '0;
+    pos = '0;
+    hunt_on = 1'b0;
     set_kind = '0;
     byte_sum = '0;
     hdr_done = hdr_q;
@@ -286,61 +396,64 @@ module lnh_rx_deframer
 
     // the item in progress takes the front of the buffer
 
-    if (state == StHdr) begin
-      take_bytes = min_pos(PosW'(HdrBytes) - index, count_pos);
-      hdr_done = take(hdr_q, slot, '0, index, take_bytes);
-      hdr_d = hdr_done;
-      pos = take_bytes;
-      index = index + take_bytes;
-      if (index == PosW'(HdrBytes)) begin
-        index = '0;
-        hdr_last_pos = take_bytes - 1'b1;
-        if (dph_start) begin
-          state = StReplica;
+    unique case (state_q)
+      StHdr: begin
+        hdr_done = take(hdr_q, slot, '0, index_q, min_pos(hdr_left, count_pos));
+        hdr_d = hdr_done;
+        if (count_pos < hdr_left) begin
+          index = index_q + count_pos;
         end else begin
-          rec_issue = 1'b1;
-          hdr_done_plain = 1'b1;
-          state = StHunt;
+          index = '0;
+          hdr_last_pos = hdr_left - 1'b1;
+          if (dph_start_q) begin
+            take_bytes = min_pos(PosW'(WordBytes), count_pos - hdr_left);
+            replica_d = take_word(replica_q, slot, hdr_left, '0, take_bytes);
+            if (take_bytes == PosW'(WordBytes)) begin
+              rec_issue = 1'b1;
+              state = StHunt;
+            end else begin
+              index = take_bytes;
+              state = StReplica;
+            end
+          end else begin
+            rec_issue = 1'b1;
+            hdr_done_plain = 1'b1;
+            state = StHunt;
+          end
         end
       end
-    end
-
-    if (state == StReplica) begin
-      take_bytes = min_pos(PosW'(WordBytes) - index, count_pos - pos);
-      replica_d = take_word(replica_q, slot, pos, index, take_bytes);
-      pos = pos + take_bytes;
-      index = index + take_bytes;
-      if (index == PosW'(WordBytes)) begin
-        index = '0;
-        rec_issue = 1'b1;
-        state = StHunt;
+      StReplica: begin
+        replica_d = take_word(replica_q, slot, '0, index_q, min_pos(item_left, count_pos));
+        if (item_done) begin
+          index = '0;
+          rec_issue = 1'b1;
+          state = StHunt;
+        end else begin
+          index = index_q + count_pos;
+        end
       end
-    end
-
-    if (state == StLcmd) begin
-      take_bytes = min_pos(PosW'(WordBytes) - index, count_pos);
-      lcmd_done = take_word(lcmd_q, slot, '0, index, take_bytes);
-      lcmd_d = lcmd_done;
-      pos = take_bytes;
-      index = index + take_bytes;
-      if (index == PosW'(WordBytes)) begin
-        index = '0;
-        lc_early = 1'b1;
-        state = StHunt;
+      StLcmd: begin
+        lcmd_done = take_word(lcmd_q, slot, '0, index_q, min_pos(item_left, count_pos));
+        lcmd_d = lcmd_done;
+        if (item_done) begin
+          index = '0;
+          lc_early = 1'b1;
+          state = StHunt;
+        end else begin
+          index = index_q + count_pos;
+        end
       end
-    end
-
-    if (state == StSkip) begin
-      take_bytes = (skip_left < SkipW'(count_pos)) ? PosW'(skip_left) : count_pos;
-      pos = take_bytes;
-      skip_left = skip_left - SkipW'(take_bytes);
-      if (skip_left == '0) state = StHunt;
-    end
+      StSkip: begin
+        skip_left = skip_left_q - SkipW'(front_end);
+        if (item_done) state = StHunt;
+      end
+      default: ;
+    endcase
 
     // header record, the stream it owes follows the next sdp
 
     hdr_word3 = {hdr_done[15][7:0], hdr_done[14][7:0], hdr_done[13][7:0], hdr_done[12][7:0]};
-    for (int j = 0; j < 16; j++) rec_next.hdr[j/4][8*(j%4)+:8] = hdr_done[j][7:0];
+    for (int j = 0; j < HdrBytes; j++) rec_next.hdr[j/4][8*(j%4)+:8] = hdr_done[j][7:0];
     rec_next.k_err = any_k(hdr_done);
     rec_next.crc16_ok = (hdr_word3[15:0] == lnh_crc16(rec_next.hdr[2:0]));
     rec_next.crc5_ok = (hdr_word3[31:27] == lnh_crc5(hdr_word3[26:16]));
@@ -364,43 +477,30 @@ module lnh_rx_deframer
       owed_len = rec_next.replica_len;
     end
 
-    // hunt for up to two framing sets, the second only after a set that nothing follows
+    // up to two framing sets
 
-    hunt_on = 1'b1;
+    hunt_on = hunt_front;
     for (int round = 0; round < 2; round++) begin
-      if (hunt_on && state inside {StHunt, StDpp, StDrop}) begin
-        set_found = 1'b0;
-        set_pos = '0;
-        for (int offset = LANES - 1; offset >= 0; offset--) begin
-          if (offset_hit[offset] && PosW'(offset) >= pos) begin
-            set_found = 1'b1;
-            set_pos = PosW'(offset);
-          end
-        end
-        set_kind = '0;
-        for (int offset = 0; offset < LANES; offset++) begin
-          if (set_pos == PosW'(offset)) set_kind = set_hit[offset];
-        end
-        if (set_found) limit = set_pos;
-        else limit = (safe_pos > pos) ? safe_pos : pos;
+      if (hunt_on) begin
+        pos = round_from[round];
 
         // data ahead of the set
-        if (state == StDpp && limit != pos) begin
-          byte_sum = {1'b0, byte_count} + (ByteCountW + 1)'(limit - pos);
+        if (state == StDpp && round_limit[round] != pos) begin
+          byte_sum = {1'b0, byte_count} + (ByteCountW + 1)'(round_limit[round] - pos);
           if (byte_sum > {1'b0, MaxDppBytes}) begin
             ev_stop_d = 1'b1;
             state = StDrop;
           end else begin
             byte_count = byte_sum[ByteCountW-1:0];
             data_at = pos;
-            data_bytes = limit - pos;
+            data_bytes = round_limit[round] - pos;
           end
         end
-        pos = limit;
         hunt_on = 1'b0;
 
-        if (set_found) begin
-          pos = set_pos + PosW'(SetLen);
+        if (round_found[round]) begin
+          set_kind = round_kind[round];
+          pos = round_after[round];
           if (state == StDpp) begin
             ev_stop_d  = 1'b1;
             ev_check_d = set_kind[SetEnd];
@@ -412,11 +512,9 @@ module lnh_rx_deframer
           end
           if (set_kind[SetShp] || set_kind[SetDphp]) begin
             state = StHdr;
-            index = '0;
             dph_start = set_kind[SetDphp] && speed_i == LNH_GEN2;
           end else if (set_kind[SetSlc]) begin
             state = StLcmd;
-            index = '0;
           end else if (set_kind[SetSdp]) begin
             if (owed) begin
               owed = 1'b0;
@@ -437,37 +535,34 @@ module lnh_rx_deframer
             state = StHunt;
           end
           if (round == 0) pulse_first = ev_stop_d || drop_set[0];
-          hunt_on = state inside {StHunt, StDpp, StDrop};
+          hunt_on = (round == 0) && first_bare;
 
-          // the item that the set starts
-          if (state == StHdr) begin
-            take_bytes = min_pos(PosW'(HdrBytes), count_pos - pos);
-            hdr_d = take(hdr_done, slot, pos, '0, take_bytes);
-            index = take_bytes;
-            pos = pos + take_bytes;
-          end
-          if (state == StLcmd) begin
-            take_bytes = min_pos(PosW'(WordBytes), count_pos - pos);
-            lcmd_d = take_word(lcmd_done, slot, pos, '0, take_bytes);
-            index = take_bytes;
-            pos = pos + take_bytes;
-            if (index == PosW'(WordBytes)) begin
-              index = '0;
-              lc_late = 1'b1;
-              state = StHunt;
+          // the item that the set starts, unless the set ends the cycle
+          index = '0;
+          if (!(round == 0 && first_cut)) begin
+            if (state == StHdr) begin
+              take_bytes = count_pos - pos;
+              hdr_d = take(hdr_done, slot, pos, '0, take_bytes);
+              index = take_bytes;
             end
-          end
-          if (state == StSkip) begin
-            take_bytes = (skip_left < SkipW'(count_pos - pos)) ? PosW'(skip_left) : count_pos - pos;
-            pos = pos + take_bytes;
-            skip_left = skip_left - SkipW'(take_bytes);
-            if (skip_left == '0) state = StHunt;
+            if (state == StLcmd) begin
+              take_bytes = min_pos(PosW'(WordBytes), count_pos - pos);
+              lcmd_d = take_word(lcmd_done, slot, pos, '0, take_bytes);
+              index = take_bytes;
+              if (take_bytes == PosW'(WordBytes)) begin
+                index = '0;
+                lc_late = 1'b1;
+                state = StHunt;
+              end
+            end
+            if (state == StSkip) begin
+              skip_left = skip_left - SkipW'(end_pos - pos);
+              if (skip_left == '0) state = StHunt;
+            end
           end
         end
       end
     end
-
-    consume = CountW'(pos);
 
     // link command copies
     lcmd_word = '0;
@@ -693,14 +788,22 @@ module lnh_rx_deframer
   a_no_lcmd_while_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lc_late |-> !owed);
 
-  // a set never waits in the buffer, so a header cannot complete in the cycle its set is found
+  // a header or link command in progress has taken everything before, so at most one word is buffered
+  a_item_front :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {StHdr, StReplica, StLcmd} |-> int'(count) <= LANES);
+
+  // a header cannot complete in the cycle its set is found, and nothing can start after a second set
   a_hdr_after_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      set_found && state == StHdr |-> index < PosW'(HdrBytes));
+      round_found[0] && (round_kind[0][SetShp] || round_kind[0][SetDphp]) |->
+      count_pos < round_after[0] + PosW'(HdrBytes));
   a_two_sets_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hunt_on && set_found && int'(pos) < LANES));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      round_found[1] |-> round_after[1] >= PosW'(LANES) && state != StSkip);
+  a_consume_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !restart |-> end_pos <= count_pos);
 
-  // a stream is owed only to a dph record
   a_stream_after_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ev_start_d && !restart |-> owed_q || (rec_issue && rec_next.dph));
