@@ -12,22 +12,48 @@ Receive deframer
 Datapath
 ~~~~~~~~
 
-SKP symbols are removed from any lane and the remaining symbols are packed towards lane 0. A realignment buffer of
-seven symbol slots holds everything not yet parsed, and its slot 0 always holds the next symbol of the stream.
-The parser looks for a framing set at the four offsets 0 to 3 at once and recognizes a set when at least three of
-its four symbols are the expected kinds. Header doublewords, the Length replica and the link command word are
-consumed four symbols at a time once slot 0 starts them, so they need no lane multiplexer. CRC-16 and the LCW
-CRC-5 are checked as the fourth header doubleword is consumed.
+The deframer is one design for both widths. ``LANES`` gives the symbols per word (4 on the downstream ports, 8 on
+port 0) and the type parameter ``sym_t`` the received word (``lnh_rx_sym_t`` or ``lnh_up_rx_sym_t``).
 
-DPP bytes pass to ``lnh_rx_dpp_strip``, which runs them through CRC-32 and holds the last four bytes back until
-the framing shows whether they are the CRC. The remaining bytes leave as four-byte beats, and only the last beat
-of a stream may carry fewer.
+.. list-table:: Submodules
+   :header-rows: 1
 
-Between packets, inside a DPP and while a dropped DPP is discarded, the parser hunts for framing. When a set is
-found at offset ``q``, the ``q`` symbols in front of it are data (or discarded) and ``q + 4`` symbols are consumed.
-When no set is found, at most ``count - 3`` symbols (and never more than four) are consumed, because a set could
-still start in the last three symbols. This rule keeps the buffer at or below seven symbols for any input, and the
-bound is asserted.
+   * - Module
+     - Function
+   * - ``lnh_rx_align``
+     - SKP removal from any lane, an input register, and a realignment buffer of ``LANES + 3`` slots whose slot 0
+       always holds the next unparsed symbol
+   * - ``lnh_rx_deframer``
+     - framing, header and link command checks, records and stream events
+   * - ``lnh_rx_dpp_strip``
+     - CRC-32 of the DPP, removal of the CRC field, and beats to the pool writer
+
+The parser looks for a framing set at the first ``LANES`` offsets of the buffer at once and recognizes a set when at
+least three of its four symbols are the expected kinds. In each cycle it first finishes the item in progress (a
+header, its Length replica, a link command or the bytes skipped after a bad header) with every byte of the item
+that is in the buffer. It then hunts from where the item ended. Up to two framing sets are handled in a cycle, the
+second only when the first is one that nothing follows (SDPSTART, DPPEND or DPPABORT). A set that starts a header
+or link command is followed in the same cycle by as many of its bytes as the buffer holds. Header, replica and
+link command bytes are written into their registers from any buffer position, so an item may straddle words and
+start in any lane. CRC-16 and the LCW CRC-5 are checked in the cycle in which the last header byte is taken.
+
+When no set is found, at most ``count - 3`` symbols (and never more than ``LANES``) are consumed in the hunt,
+because a set could still start in the last three symbols. Every other step takes all it can, and a second set
+cannot end before offset ``LANES`` because the first one starts at offset 0 or later. The buffer therefore never
+holds more than three symbols over a word, and every word is taken in the cycle after it arrives, for any input
+(the bound is asserted). Since a header that completes has taken every byte in front of it, at most one word is
+buffered then, and at most one header record or link command completes in a cycle. Back-to-back headers (20
+symbols each) complete two and three cycles apart in turn at eight lanes.
+
+The buffer shift closes a loop through the consumption of each cycle, so the positions of the two sets and the
+end of the parse are found in parallel from the parser registers and the set flags. For the same reason, an
+SDPSTART found in the cycle of a record ends that cycle's parse, because whether the stream is owed or skipped is
+known only after the record checks. Its data, or its skip, starts in the next cycle.
+
+DPP bytes pass to ``lnh_rx_dpp_strip``, which runs them through CRC-32 (``lnh_crc32_step_wide`` at eight lanes,
+``lnh_crc32_step`` at four) and holds the last four bytes back until the framing shows whether they are the CRC.
+The remaining bytes leave as beats of ``LANES`` bytes in bytes 0 to ``LANES - 1`` of ``lnh_dpp_beat_t``, and only the
+last beat of a stream may carry fewer.
 
 Records and streams
 ~~~~~~~~~~~~~~~~~~~
@@ -76,8 +102,11 @@ their kinds, then resumes the hunt. The DPPEND that follows is consumed as a str
 a framing set that cuts a DPP short are delivered with the bad last beat.
 
 ``dpp_bad_o`` pulses once for each bad stream ending, except for a stream closed by ``link_reset_i``, and once for
-each dropped DPP. When a bad ending and a drop fall in the same cycle, one pulse is given. A DPPEND or DPPABORT
-with no DPP open is consumed and not counted.
+each dropped DPP. When a bad ending and a drop come from the same framing set, one pulse is given. At eight lanes
+the two sets of one cycle can each owe a pulse (a bad DPPEND followed by a stray SDPSTART, or two stray
+SDPSTARTs), and the second pulse is given in a later cycle. Up to three such pulses wait, and a longer run of
+stray sets, two in every cycle, loses the pulses beyond that. A DPPEND or DPPABORT with no DPP open is consumed and
+not counted.
 
 Link commands
 ~~~~~~~~~~~~~
@@ -96,8 +125,10 @@ owed or open is closed with one bad last beat, so the pool writer still sees one
 record tag keeps counting across an entry to U0 and restarts at zero on a link reset.
 
 A record that needs no replica is issued ``LNH_RX_RECORD_LAG`` (3) cycles after the last symbol of its header was
-on ``sym_i``, whatever the SKP and gaps before it, and port 0 takes its ITP stamps from that lag. The assertion
-``a_record_lag`` checks it in every simulation by carrying, for each buffered symbol, the cycle in which it arrived.
+on ``sym_i``, at both widths and whatever the SKP and gaps before it, and port 0 takes its ITP stamps from that
+lag. The lag holds because a set is found in the cycle its last symbol reaches the buffer and header bytes are
+taken as they arrive. The assertion ``a_record_lag`` checks it in every simulation by carrying, for each buffered
+symbol, the cycle in which it arrived.
 
 ``hdr_busy_o`` tells the framer of the same port that a header is on its way in. It is a register set in the cycle
 after an SHP or DPHP symbol is on ``sym_i`` and held while such a symbol is in the input register or the
