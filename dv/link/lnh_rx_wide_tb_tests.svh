@@ -12,14 +12,14 @@ function automatic logic [10:0] random_info();
 endfunction
 
 // data symbols that look like a header start, only a length-based skip gets past them
-function automatic void send_decoy_dpp(int len);
+function automatic void send_decoy_dpp(int len, int at = 8);
   byte unsigned data[$];
   logic [31:0] crc;
   for (int i = 0; i < len; i++) data.push_back(8'(($urandom)));
   crc = tb_crc32(data);
   put_set(LNH_K_SDP, -1);
   for (int i = 0; i < len; i++) begin
-    if (i >= 8 && i < 12) put_byte(data[i], (i == 11) ? LNH_K_EPF : LNH_K_SHP);
+    if (i >= at && i < at + 4) put_byte(data[i], (i == at + 3) ? LNH_K_EPF : LNH_K_SHP);
     else put_byte(data[i]);
   end
   for (int i = 0; i < 4; i++) put_byte(crc[8*i+:8]);
@@ -257,6 +257,29 @@ task automatic run_directed();
     o.replica_flip = bit_index % 16;
     o.replica_differ = bit_index >= 16;
     packet(o, 17 + bit_index, DppClean);
+  end
+
+  // a record and the sdp right behind its replica in every lane, with the header good and bad
+  for (int lane = 0; lane < LANES; lane++) begin
+    for (int hit = 0; hit < 3; hit++) begin
+      wait_line_empty();
+      put_skp(lane);
+      o = clean_opts(1'b1, 1'b1, 6 + lane);
+      if (hit == 1) o.flip_bit = 20;
+      if (hit == 2) o.k_byte = 9;
+      packet(o, 6 + lane, DppClean);
+      o = clean_opts(1'b1, 1'b1, 2);
+      if (hit != 0) o.flip_bit = 120;
+      packet(o, 2, DppClean);
+      if (hit != 0) begin
+        o = clean_opts(1'b1, 1'b1, 12);
+        o.flip_bit = 100;
+        void'(send_hdr(o));
+        send_decoy_dpp(12, hit - 1);
+        expect_empty_bad();
+      end
+      send_lcmd(a, a, -1, -1);
+    end
   end
 
   // replica of zero and of the largest length, bad header, skip right up to the next set
