@@ -121,7 +121,8 @@ module lnh_rx_wide_tb;
           if (s.kind != LNH_K_SKP) word.word.data[lane] = s.data;
           any = 1'b1;
           // the deframer samples this word at the next edge, its record is due LNH_RX_RECORD_LAG edges later
-          if (s.mark == MarkLag) expect_at.push_back(int'(edge_count) + 1 + int'(LNH_RX_RECORD_LAG));
+          if (s.mark == MarkLag)
+            expect_at.push_back(int'(edge_count) + 1 + int'(LNH_RX_RECORD_LAG));
           if (s.mark == MarkRecord) expect_at.push_back(-1);
         end
       end
@@ -179,7 +180,8 @@ module lnh_rx_wide_tb;
     end
     if (rst_n && !link_reset && !u0_entry && ((lead_seen_q && !hdr_busy) || (hdr_valid && !hdr_busy))) begin
       busy_misses++;
-      if (busy_misses == 1) fail($sformatf("cycle %0d: header flag low with a header on its way in", cycle));
+      if (busy_misses == 1)
+        fail($sformatf("cycle %0d: header flag low with a header on its way in", cycle));
     end
     lead_seen_q <= lead && !link_reset && !u0_entry;
   end
@@ -211,8 +213,17 @@ module lnh_rx_wide_tb;
     if (rst_n) begin
       if (hdr_valid) begin
         if ($test$plusargs("trace"))
-          $display("%0d hdr tag %0d dph %0d crc %0d%0d k %0d rep %0d/%0d", edge_count, hdr.tag, hdr.dph,
-                   hdr.crc16_ok, hdr.crc5_ok, hdr.k_err, hdr.replica_ok, hdr.replica_len);
+          $display(
+              "%0d hdr tag %0d dph %0d crc %0d%0d k %0d rep %0d/%0d",
+              edge_count,
+              hdr.tag,
+              hdr.dph,
+              hdr.crc16_ok,
+              hdr.crc5_ok,
+              hdr.k_err,
+              hdr.replica_ok,
+              hdr.replica_len
+          );
         got_hdr.push_back(hdr);
         got_hdr_at.push_back(edge_count);
         if (expect_at.size() == 0) begin
@@ -239,20 +250,30 @@ module lnh_rx_wide_tb;
       if (dpp_bad) got_dpp_bad++;
       if (dpp_valid) begin
         if ($test$plusargs("trace"))
-          $display("%0d beat f%0d l%0d b%0d n%0d tag %0d", edge_count, dpp.first, dpp.last, dpp.bad,
-                   dpp.count, dpp.tag);
+          $display(
+              "%0d beat f%0d l%0d b%0d n%0d tag %0d",
+              edge_count,
+              dpp.first,
+              dpp.last,
+              dpp.bad,
+              dpp.count,
+              dpp.tag
+          );
         if (dpp.first) begin
           if (stream_open) fail("stream began before the previous one ended");
           if (streams_started >= dph_records) fail("stream without a dph record before it");
-          else if (int'(dpp.tag) != dph_tags[streams_started]) fail("stream tag differs from record");
+          else if (int'(dpp.tag) != dph_tags[streams_started])
+            fail("stream tag differs from record");
           streams_started++;
           open_stream.data.delete();
           stream_open = 1'b1;
         end else if (!stream_open) begin
           fail("beat outside a stream");
         end
-        if (dpp.count > 4'(LANES) || (!dpp.last && dpp.count != 4'(LANES))) fail("beat count out of range");
-        for (int i = 0; i < int'(dpp.count) && i < int'(LANES); i++) open_stream.data.push_back(dpp.data[i]);
+        if (dpp.count > 4'(LANES) || (!dpp.last && dpp.count != 4'(LANES)))
+          fail("beat count out of range");
+        for (int i = 0; i < int'(dpp.count) && i < int'(LANES); i++)
+        open_stream.data.push_back(dpp.data[i]);
         if (dpp.last) begin
           open_stream.bad = dpp.bad;
           got_stream.push_back(open_stream);
@@ -326,8 +347,8 @@ module lnh_rx_wide_tb;
   endfunction
 
   // link command, flip = bit to invert in copy a and in copy b, -1 for none
-  function automatic void send_lcmd(logic [10:0] info_a, logic [10:0] info_b, int flip_a, int flip_b,
-                                    int k_lane = -1, int corrupt_set = -1);
+  function automatic void send_lcmd(logic [10:0] info_a, logic [10:0] info_b, int flip_a,
+                                    int flip_b, int k_lane = -1, int corrupt_set = -1);
     logic [15:0] a;
     logic [15:0] b;
     bit ok_a;
@@ -446,8 +467,8 @@ module lnh_rx_wide_tb;
   } tb_dpp_fault_e;
 
   // data packet payload after a dph
-  function automatic void send_dpp(int len, tb_dpp_fault_e fault, int corrupt_set, bit expect_stream,
-                                   bit skip_expected);
+  function automatic void send_dpp(int len, tb_dpp_fault_e fault, int corrupt_set,
+                                   bit expect_stream, bit skip_expected);
     byte unsigned data[$];
     logic [31:0] crc;
     tb_stream_t e;
@@ -505,7 +526,8 @@ module lnh_rx_wide_tb;
   endfunction
 
   // a header plus whatever follows it, with the expectation the deframer owes
-  function automatic void packet(tb_hdr_opts_t o, int len, tb_dpp_fault_e fault, int set_fault = -1);
+  function automatic void packet(tb_hdr_opts_t o, int len, tb_dpp_fault_e fault,
+                                 int set_fault = -1);
     lnh_rx_hdr_t r;
     bit bad_hdr;
     r = send_hdr(o);
@@ -530,12 +552,14 @@ module lnh_rx_wide_tb;
 
   task automatic compare_all(string section);
     if ($test$plusargs("stats")) begin
-      $display("stats %s: %0d records, %0d link commands, %0d streams, %0d drops, %0d bad events, %0d lags",
-               section, got_hdr.size(), got_lc.size(), got_stream.size(), got_lcmd_drop, got_dpp_bad,
-               lag_checked);
+      $display(
+          "stats %s: %0d records, %0d link commands, %0d streams, %0d drops, %0d bad events, %0d lags",
+          section, got_hdr.size(), got_lc.size(), got_stream.size(), got_lcmd_drop, got_dpp_bad,
+          lag_checked);
     end
     if (got_hdr.size() != exp_hdr.size())
-      fail($sformatf("%s: %0d header records, expected %0d", section, got_hdr.size(), exp_hdr.size()));
+      fail($sformatf("%s: %0d header records, expected %0d", section, got_hdr.size(), exp_hdr.size()
+           ));
     for (int i = 0; i < got_hdr.size() && i < exp_hdr.size(); i++) begin
       lnh_rx_hdr_t g;
       lnh_rx_hdr_t e;
@@ -551,21 +575,31 @@ module lnh_rx_wide_tb;
         fail($sformatf("%s: link command %0d: %h expected %h", section, i, got_lc[i], exp_lc[i]));
     end
     if (got_stream.size() != exp_stream.size())
-      fail($sformatf("%s: %0d streams, expected %0d", section, got_stream.size(), exp_stream.size()));
+      fail($sformatf("%s: %0d streams, expected %0d", section, got_stream.size(), exp_stream.size()
+           ));
     for (int i = 0; i < got_stream.size() && i < exp_stream.size(); i++) begin
       if (got_stream[i].bad != exp_stream[i].bad)
-        fail($sformatf("%s: stream %0d: bad %0d expected %0d", section, i, got_stream[i].bad,
-                       exp_stream[i].bad));
-      if (got_stream[i].data.size() > LNH_MAX_DPP) fail($sformatf("%s: stream %0d too long", section, i));
+        fail(
+            $sformatf(
+            "%s: stream %0d: bad %0d expected %0d", section, i, got_stream[i].bad, exp_stream[i].bad
+            ));
+      if (got_stream[i].data.size() > LNH_MAX_DPP)
+        fail($sformatf("%s: stream %0d too long", section, i));
       if (exp_stream[i].check_data && got_stream[i].data != exp_stream[i].data)
-        fail($sformatf("%s: stream %0d: data differs (%0d bytes, expected %0d)", section, i,
-                       got_stream[i].data.size(), exp_stream[i].data.size()));
+        fail($sformatf(
+             "%s: stream %0d: data differs (%0d bytes, expected %0d)",
+             section,
+             i,
+             got_stream[i].data.size(),
+             exp_stream[i].data.size()
+             ));
     end
     if (got_lcmd_drop != exp_lcmd_drop)
       fail($sformatf("%s: lcmd_drop %0d expected %0d", section, got_lcmd_drop, exp_lcmd_drop));
     if (got_dpp_bad != exp_dpp_bad)
       fail($sformatf("%s: dpp_bad %0d expected %0d", section, got_dpp_bad, exp_dpp_bad));
-    if (expect_at.size() != 0) fail($sformatf("%s: %0d header ends without a record", section, expect_at.size()));
+    if (expect_at.size() != 0)
+      fail($sformatf("%s: %0d header ends without a record", section, expect_at.size()));
   endtask
 
   task automatic clear_all();

@@ -120,7 +120,8 @@ task automatic check_alternation(string section, int unsigned first, int unsigne
         fail($sformatf("%s: records %0d and %0d cycles apart", section, gap_before, gap));
     end
   end
-  if (got_hdr_at.size() < first + count) fail($sformatf("%s: back-to-back records missing", section));
+  if (got_hdr_at.size() < first + count)
+    fail($sformatf("%s: back-to-back records missing", section));
 endtask
 
 task automatic run_directed();
@@ -142,7 +143,7 @@ task automatic run_directed();
       wait_line_empty();
       put_skp(lane);
       len = 8 + (lane + gap) % LANES;
-      r = send_hdr(clean_opts(1'b1, (gap % 2) == 1, len));
+      r   = send_hdr(clean_opts(1'b1, (gap % 2) == 1, len));
       put_skp(gap);
       send_dpp(len, DppClean, -1, 1'b1, 1'b0);
     end

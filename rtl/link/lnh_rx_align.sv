@@ -6,17 +6,17 @@ module lnh_rx_align
     localparam int unsigned Slots = LANES + 3,
     localparam int unsigned CountW = $clog2(Slots + 1)
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         link_reset_i,
-    input  logic                         restart_i,
-    input  sym_t                         sym_i,
-    input  logic      [    CountW-1:0]   consume_i,
-    output logic      [     Slots-1:0][7:0] data_o,
-    output lnh_kind_e [     Slots-1:0]   kind_o,
-    output logic      [    CountW-1:0]   count_o,
-    output logic                         lead_in_o,
-    output logic                         lead_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        link_reset_i,
+    input  logic                        restart_i,
+    input  sym_t                        sym_i,
+    input  logic      [CountW-1:0]      consume_i,
+    output logic      [ Slots-1:0][7:0] data_o,
+    output lnh_kind_e [ Slots-1:0]      kind_o,
+    output logic      [CountW-1:0]      count_o,
+    output logic                        lead_in_o,
+    output logic                        lead_o
 );
 
   localparam int unsigned LaneW = $clog2(LANES);
@@ -134,8 +134,7 @@ module lnh_rx_align
   a_consume_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) consume_i <= count_q);
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(kept) + int'(pack_count_q) <= Slots);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(kept) + int'(pack_count_q) <= Slots);
   a_pack_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(pack_count_q) <= LANES);
 

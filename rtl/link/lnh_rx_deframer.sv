@@ -137,9 +137,9 @@ module lnh_rx_deframer
 
   // bytes taken into a header, replica or link command register, first byte at buffer position at
 
-  function automatic byte_t [HdrBytes-1:0] take(byte_t [HdrBytes-1:0] current, byte_t [Slots-1:0] slots,
-                                                 logic [PosW-1:0] at, logic [PosW-1:0] from,
-                                                 logic [PosW-1:0] bytes);
+  function automatic byte_t [HdrBytes-1:0] take(byte_t [HdrBytes-1:0] current,
+                                                byte_t [Slots-1:0] slots, logic [PosW-1:0] at,
+                                                logic [PosW-1:0] from, logic [PosW-1:0] bytes);
     byte_t [HdrBytes-1:0] result;
     result = current;
     for (int j = 0; j < HdrBytes; j++) begin
@@ -152,9 +152,9 @@ module lnh_rx_deframer
     return result;
   endfunction
 
-  function automatic byte_t [WordBytes-1:0] take_word(byte_t [WordBytes-1:0] current,
-                                                      byte_t [Slots-1:0] slots, logic [PosW-1:0] at,
-                                                      logic [PosW-1:0] from, logic [PosW-1:0] bytes);
+  function automatic byte_t [WordBytes-1:0] take_word(
+      byte_t [WordBytes-1:0] current, byte_t [Slots-1:0] slots, logic [PosW-1:0] at,
+      logic [PosW-1:0] from, logic [PosW-1:0] bytes);
     byte_t [WordBytes-1:0] result;
     result = current;
     for (int j = 0; j < WordBytes; j++) begin
@@ -218,7 +218,7 @@ module lnh_rx_deframer
   endfunction
 
   function automatic logic [PosW-1:0] item_end(logic [NumSets-1:0] kind, logic [PosW-1:0] after,
-                                              logic [PosW-1:0] avail);
+                                               logic [PosW-1:0] avail);
     if (kind[SetShp] || kind[SetDphp]) return avail;
     if (kind[SetSlc]) return min_pos(after + PosW'(WordBytes), avail);
     return after;
@@ -240,13 +240,13 @@ module lnh_rx_deframer
     else front_end = item_left;
 
     // first set at or after each offset
-    for (int from = 0; from < LANES; from++) begin
+    for (int from = 0; from < LANES; from ++) begin
       from_found[from] = 1'b0;
-      from_pos[from] = '0;
+      from_pos[from]   = '0;
       for (int offset = LANES - 1; offset >= from; offset--) begin
         if (offset_hit[offset]) begin
           from_found[from] = 1'b1;
-          from_pos[from] = PosW'(offset);
+          from_pos[from]   = PosW'(offset);
         end
       end
     end
@@ -275,7 +275,8 @@ module lnh_rx_deframer
 
     // data ahead of a set, or up to where a set could still start
     for (int round = 0; round < 2; round++) begin
-      round_limit[round] = round_found[round] ? round_set[round] : max_pos(round_from[round], safe_pos);
+      round_limit[round] = round_found[round] ? round_set[round] :
+          max_pos(round_from[round], safe_pos);
     end
 
     if (!hunt_front) begin
@@ -407,7 +408,7 @@ module lnh_rx_deframer
           hdr_last_pos = hdr_left - 1'b1;
           if (dph_start_q) begin
             take_bytes = min_pos(PosW'(WordBytes), count_pos - hdr_left);
-            replica_d = take_word(replica_q, slot, hdr_left, '0, take_bytes);
+            replica_d  = take_word(replica_q, slot, hdr_left, '0, take_bytes);
             if (take_bytes == PosW'(WordBytes)) begin
               rec_issue = 1'b1;
               state = StHunt;
@@ -538,7 +539,7 @@ module lnh_rx_deframer
           hunt_on = (round == 0) && first_bare;
 
           // the item that the set starts, unless the set ends the cycle
-          index = '0;
+          index   = '0;
           if (!(round == 0 && first_cut)) begin
             if (state == StHdr) begin
               take_bytes = count_pos - pos;
@@ -550,9 +551,9 @@ module lnh_rx_deframer
               lcmd_d = take_word(lcmd_done, slot, pos, '0, take_bytes);
               index = take_bytes;
               if (take_bytes == PosW'(WordBytes)) begin
-                index = '0;
+                index   = '0;
                 lc_late = 1'b1;
-                state = StHunt;
+                state   = StHunt;
               end
             end
             if (state == StSkip) begin
@@ -572,14 +573,15 @@ module lnh_rx_deframer
       lcmd_kerr[j] = lc_late ? lcmd_d[j][8] : lcmd_done[j][8];
     end
     lc_issue = 1'b0;
-    lc_drop = 1'b0;
-    lc_next = '0;
+    lc_drop  = 1'b0;
+    lc_next  = '0;
     if (lc_early || lc_late) begin
       if (!(|lcmd_kerr[1:0]) && lnh_lc_word_ok(lcmd_word[15:0])) begin
         lc_issue = 1'b1;
         lc_next  = lcmd_word[10:0];
-        if (!(|lcmd_kerr[3:2]) && lnh_lc_word_ok(lcmd_word[31:16]) &&
-            lcmd_word[31:16] != lcmd_word[15:0]) begin
+        if (!(|lcmd_kerr[3:2]) && lnh_lc_word_ok(
+                lcmd_word[31:16]
+            ) && lcmd_word[31:16] != lcmd_word[15:0]) begin
           lc_issue = 1'b0;
           lc_drop  = 1'b1;
         end

@@ -3,22 +3,22 @@ module lnh_rx_dpp_strip
 #(
     parameter int unsigned LANES = LNH_LANES
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           ev_valid_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               ev_valid_i,
     input  logic          [    LANES-1:0][7:0] ev_data_i,
-    input  logic          [          3:0]  ev_count_i,
-    input  logic                           ev_kerr_i,
-    input  logic                           ev_start_i,
-    input  logic                           ev_stop_i,
-    input  logic                           ev_check_i,
-    input  logic                           ev_quiet_i,
-    input  logic                           ev_drop_i,
-    input  logic                           ev_extra_i,
-    input  logic          [LNH_TAG_W-1:0]  ev_tag_i,
-    output lnh_dpp_beat_t                  dpp_o,
-    output logic                           dpp_valid_o,
-    output logic                           dpp_bad_o
+    input  logic          [          3:0]      ev_count_i,
+    input  logic                               ev_kerr_i,
+    input  logic                               ev_start_i,
+    input  logic                               ev_stop_i,
+    input  logic                               ev_check_i,
+    input  logic                               ev_quiet_i,
+    input  logic                               ev_drop_i,
+    input  logic                               ev_extra_i,
+    input  logic          [LNH_TAG_W-1:0]      ev_tag_i,
+    output lnh_dpp_beat_t                      dpp_o,
+    output logic                               dpp_valid_o,
+    output logic                               dpp_bad_o
 );
 
   localparam logic [31:0] Crc32Residual = 32'hc704dd7b;
