@@ -245,7 +245,8 @@ Verification
 
 The first two tests use one testbench (``dv/link/lnh_link_tb.sv``) built with Verilator ``--timing --assert``, with fixed
 seeds and a cycle watchdog. In both, ``hdr_busy_o`` must be set in the cycle after every SHP or DPHP symbol on
-``sym_i`` and in every cycle of a record.
+``sym_i`` and in every cycle of a record. They run the deframer and the framer at four lanes. The deframer at
+eight lanes has a testbench of its own (``dv/link/lnh_rx_wide_tb.sv``), described in ``doc/units/link_unit_tests.rst``.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -261,6 +262,13 @@ seeds and a cycle watchdog. In both, ``hdr_busy_o`` must be set in the cycle aft
        symbols, a K symbol inside a header, SDPSTART without a DPH,
        a DPH without SDPSTART, ``link_reset_i`` in mid-DPP, and a Gen 1 section. Then 400 (Gen 2) and 200
        (Gen 1) random packets with corruptions whose outcome the encoder predicts.
+   * - ``make test-deframer_wide_directed``
+     - The deframer at eight lanes: every start lane for headers, link commands and DPP sets, SKP runs inside
+       every kind of item, back-to-back headers and link commands at the full word rate, replica and DPP ending
+       cases, and two framing sets in one word.
+   * - ``make test-deframer_wide_random``
+     - The deframer at eight lanes: six phases of 150 random packets with corruptions, at the full word rate
+       and with random SKP and gaps, on Gen 2 and Gen 1.
    * - ``make test-link_loopback``
      - The framer feeds a lane packer with random ``sym_ready_i``, which feeds the deframer. 600 random headers,
        DPPs of 0 to 1,024 bytes and link commands on all four channels, stalled pool reads that must end in

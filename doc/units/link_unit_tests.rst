@@ -321,3 +321,114 @@ class is owed or waiting for its bind. ``lbad_sent_o`` is checked within a range
 whether it counts the LBAD decided or the LBAD taken. A ``replay_o`` pulse for an LRTY taken at most two cycles
 before a link reset or core reset may be missing. The following are not exercised: a header decided in the cycle
 of ``u0_entry_i``, a deferred DPH on receive, and an LCRD_x arriving at four in the cycle a credit is consumed.
+
+Deframer at eight lanes
+-----------------------
+
+``dv/link/lnh_rx_wide_tb.sv`` runs ``lnh_rx_deframer`` with ``LANES`` = 8 and ``lnh_up_rx_sym_t``, as on port 0. The
+deframer at four lanes keeps the tests of ``dv/link/lnh_link_tb.sv`` (``doc/units/link_framing.rst``). An encoder in
+the testbench builds the symbol stream and the expected records, link commands and streams. CRC-16, CRC-5 and
+CRC-32 are computed by bit-serial models in the testbench, not by the package functions. One binary serves both
+tests, and each run takes under a second.
+
+.. list-table:: Line model
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Mode
+     - Behaviour
+   * - full rate
+     - A word with every lane in use in every cycle. Each symbol takes the lane given by its place in the queue
+       after the line was empty, and SKP symbols queued by a case go out as they are, so a case places a set in a
+       chosen lane and sends whole words of SKP.
+   * - random
+     - 10 % of cycles without ``valid`` and SKP in any lane with a chance of 20 %
+   * - inserted runs
+     - in the random test, a run of 1 to 20 SKP after 5 % of the symbols
+
+.. list-table:: Checks
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Output
+     - Check
+   * - ``hdr_o``
+     - every field of every record in order. A header without a replica must be recorded exactly
+       ``LNH_RX_RECORD_LAG`` cycles after the cycle in which the deframer samples its last symbol, which the line
+       model notes as the symbol leaves.
+   * - ``lc_o``, ``lcmd_drop_o``
+     - the command that the copy rule picks, in order, and the count of dropped commands
+   * - ``dpp_o``
+     - one stream per ``dph`` record with the record's tag, its data and its ``bad`` flag. Every beat but the last
+       carries eight bytes, and none carries more.
+   * - ``dpp_bad_o``
+     - the count of pulses, one per bad ending or dropped DPP
+   * - ``hdr_busy_o``
+     - set in the cycle after every SHP or DPHP symbol on ``sym_i`` and in every cycle of a record
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Content
+   * - ``make test-deframer_wide_directed``
+     - In full rate: a DPH with DPHSTART or HPSTART starting in each of the eight lanes, followed after 0 to 7 SKP
+       by its DPP, so that SDPSTART and DPPEND fall in every lane. A TP, two link commands back to back, a link
+       command with one copy hit, and headers and link commands with each one of their set symbols hit, all in
+       every start lane. SKP runs of 1, 2, 3, 5, 7, 8, 9, 15, 16, 17 and 24 symbols at every third position of a
+       header, its replica, its DPP and a link command, and runs of 24 and 19 SKP between packets. Sixteen headers
+       back to back from lane 0 and from lane 3, whose records must leave two and three cycles apart in turn,
+       sixteen link commands back to back, which must leave one a cycle, and DPHs with short DPPs and link
+       commands back to back. The link command copy cases, a hit Length field with an intact replica ahead of a
+       DPP with a false HPSTART in every start lane, bad and hit replicas, a DPH and its SDPSTART in the same word
+       in every lane with a good header, a CRC-16 error and a K symbol, replicas of 0 and 1,024, DPPs of 0 to 15
+       bytes clean and with a CRC-32 error, a K symbol and DPPABORT, DPPs of 1,023, 1,024, 1,025 and 1,030 bytes, a
+       DPH and DPP whose sets each have one symbol hit, start sets with two good symbols, a K symbol in a header, and
+       stray SDPSTART, DPPEND and DPPABORT sets directly behind other sets, so that two sets share a word. Then ``link_reset_i`` in
+       mid-DPP, packets cut off by ``u0_entry_i``, and a Gen 1 section.
+   * - ``make test-deframer_wide_random``
+     - Six phases of 150 random packets (link commands with hit copies, TPs, DPHs with or without DPHSTART, DPPs
+       of 0 to 1,024 bytes, stray DPPs and the corruptions of the directed test), two in full rate, two in full
+       rate with inserted SKP runs and two in the random mode. The last phase runs at Gen 1. Each phase ends with
+       a comparison and a link reset.
+
+The deframer's own assertions are compiled in, among them the buffer bound and ``a_record_lag``.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Make target
+     - Result on the present RTL
+   * - ``make test-deframer_wide_directed``
+     - pass, seed 11. 619 records, 350 of them with the lag checked, 217 link commands and 437 streams.
+   * - ``make test-deframer_wide_random``
+     - pass, seed 37. 662 records, 468 with the lag checked.
+   * - ``make test-deframer_directed`` (four lanes)
+     - pass, seed 11
+
+Seeds 1 to 8 of both eight-lane tests and seeds 1 to 7 of ``deframer_directed`` were also run once and passed.
+Each of the following deliberate faults, applied to a copy of the RTL, made the eight-lane tests fail. These are
+test bugs, not switches in the design.
+
+.. list-table:: Faults on a copy
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Outcome
+   * - the second bad event of a cycle not reported
+     - ``deframer_wide_directed`` fails on the ``dpp_bad_o`` count
+   * - one framing set a cycle
+     - both tests stop on the buffer bound assertion
+   * - the second round of the hunt after a set that a header follows instead of one that nothing follows
+     - both tests fail on the record lag
+   * - CRC-32 over four bytes a cycle at eight lanes
+     - both tests fail on the ``bad`` flag of the streams
+
+One further fault was not caught: taking the data or skip of an SDPSTART in the cycle of its record instead of the
+next. It is equivalent, because a record cycle holds at most one word and nothing can follow that SDPSTART in it,
+and the rule exists for timing only.
+
+The testbench does not check the timing of ``dpp_bad_o`` pulses, only their count, and does not send more than two
+stray framing sets a cycle for long enough to fill the three pulses that can wait.
