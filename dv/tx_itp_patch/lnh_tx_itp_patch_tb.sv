@@ -2,8 +2,22 @@ module lnh_tx_itp_patch_tb
   import lnh_pkg::*;
 #(
     parameter int unsigned SEED = 1,
-    parameter int unsigned PACKETS = 6000
+    parameter int unsigned PACKETS = 6000,
+    parameter int unsigned LANES = LNH_LANES
 );
+
+  localparam int unsigned CountW = $clog2(LANES + 1);
+
+  typedef struct packed {
+    logic [LANES-1:0][7:0] data;
+    lnh_kind_e [LANES-1:0] kind;
+  } word_t;
+
+  typedef struct packed {
+    word_t             word;
+    logic [CountW-1:0] count;
+    logic              valid;
+  } lane_sym_t;
 
   localparam logic [15:0] Crc16Poly = 16'h100b;
   localparam logic [15:0] Crc16Seed = 16'hffff;
@@ -18,13 +32,16 @@ module lnh_tx_itp_patch_tb
   logic flush = 1'b0;
   logic [LNH_ITP_TIME_W-1:0] time_now = '0;
   lnh_tx_hdr_t hdr = '0;
-  lnh_tx_sym_t sym_in = '0;
+  lane_sym_t sym_in = '0;
   logic sym_ready = 1'b0;
-  lnh_tx_sym_t sym_out;
+  lane_sym_t sym_out;
   lnh_corr_wr_t corr_wr;
   logic corr_wr_valid;
 
-  lnh_tx_itp_patch dut (
+  lnh_tx_itp_patch #(
+      .LANES(LANES),
+      .sym_t(lane_sym_t)
+  ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .flush_i        (flush),
@@ -86,7 +103,7 @@ module lnh_tx_itp_patch_tb
   int flushes = 0;
   int early_flushes = 0;
   int saturated = 0;
-  int lane_starts[LNH_LANES];
+  int lane_starts[LANES];
   typedef struct {
     lnh_corr_wr_t wr;
     longint due;
@@ -177,12 +194,12 @@ module lnh_tx_itp_patch_tb
 
   // word presented to the patch stage
 
-  sym_t word_syms[LNH_LANES];
+  sym_t word_syms[LANES];
   int word_count = 0;
   bit word_valid = 1'b0;
 
   function automatic void form_word();
-    int count = $urandom_range(1, 4);
+    int count = $urandom_range(1, LANES);
     word_count = 0;
     for (int lane = 0; lane < count && stream.size() != 0; lane++) begin
       word_syms[lane] = stream.pop_front();
@@ -190,8 +207,8 @@ module lnh_tx_itp_patch_tb
     end
     sym_in = '0;
     sym_in.valid = word_count != 0;
-    sym_in.count = 3'(word_count);
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
+    sym_in.count = CountW'(word_count);
+    for (int lane = 0; lane < LANES; lane++) begin
       sym_in.word.kind[lane] = LNH_K_DATA;
       if (lane < word_count) begin
         sym_in.word.data[lane] = word_syms[lane].data;
@@ -297,7 +314,16 @@ module lnh_tx_itp_patch_tb
     if (running && sym_in.valid) check_word();
   end
 
+  string test_name = "tx_itp_patch";
+
+  function automatic string lane_line();
+    string line = "";
+    for (int lane = 0; lane < LANES; lane++) line = $sformatf("%s %0d", line, lane_starts[lane]);
+    return line;
+  endfunction
+
   initial begin
+    void'($value$plusargs("name=%s", test_name));
     void'($urandom(SEED));
     // start close to the wrap of the time counter
     time_now = LNH_ITP_TIME_W'(24'hffff00);
@@ -309,20 +335,18 @@ module lnh_tx_itp_patch_tb
     repeat (6) @(posedge clk);
     if (cycle >= Watchdog) fail("watchdog");
     if (wr_expect.size() != 0) fail("write-backs missing at the end");
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (lane_starts[lane] == 0) fail($sformatf("no header started in lane %0d", lane));
     end
     if (early_flushes == 0) fail("no flush came right after a start");
-    $display("tx_itp_patch: flushes %0d, %0d within two cycles of a start", flushes, early_flushes);
+    $display("%s: flushes %0d, %0d within two cycles of a start", test_name, flushes, early_flushes);
     if (saturated == 0 || patched == saturated)
       fail("the mix missed saturated or unsaturated Corrections");
-    $display(
-        "tx_itp_patch: headers %0d, patched %0d, saturated %0d, starts per lane %0d %0d %0d %0d",
-        headers_made, patched, saturated, lane_starts[0], lane_starts[1], lane_starts[2],
-        lane_starts[3]);
-    if (errors == 0) $display("PASS tx_itp_patch");
+    $display("%s: headers %0d, patched %0d, saturated %0d, starts per lane%s", test_name, headers_made,
+             patched, saturated, lane_line());
+    if (errors == 0) $display("PASS %s", test_name);
     else begin
-      $display("FAIL tx_itp_patch: %0d errors, first: %s", errors, first_error);
+      $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
       $fatal(1);
     end
     $finish;

@@ -7,3 +7,26 @@ TX_LINK_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL
 	dv/tx_link/lnh_tx_link_tb.sv
 
 $(eval $(call lnh_verilator_test,tx_link_lbad,lnh_tx_link_tb,$(TX_LINK_SRC),,+seed=3))
+
+# the framer at eight lanes, one binary for both tests
+TX_WIDE_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_tick_timer.sv $(RTL_DIR)/common/lnh_skid.sv \
+	$(RTL_DIR)/link/lnh_tx_fr_read.sv $(RTL_DIR)/link/lnh_tx_fr_tail.sv $(RTL_DIR)/link/lnh_tx_pack.sv \
+	$(RTL_DIR)/link/lnh_tx_framer.sv dv/tx_link/lnh_tx_wide_tb.sv
+
+TESTS += tx_wide tx_wide_gap
+
+TX_WIDE_DIR := $(TEST_BUILD)/tx_wide
+
+$(RESULTS)/tx_wide.rc $(RESULTS)/tx_wide_gap.rc: $(TX_WIDE_DIR)/sim
+$(TX_WIDE_DIR)/sim: $(TX_WIDE_SRC) lint/verilator.vlt
+	@mkdir -p $(TX_WIDE_DIR)
+	@$(VERILATOR_TEST) $(VERILATOR_UNIT) $(COV_FLAGS) --top-module lnh_tx_wide_tb --Mdir $(TX_WIDE_DIR) -o sim $(TX_WIDE_SRC) \
+		> $(TX_WIDE_DIR)/build.log 2>&1 \
+		|| { echo "FAIL tx_wide tests: build error, see $(TX_WIDE_DIR)/build.log"; exit 1; }
+
+.PHONY: test-tx_wide test-tx_wide_gap
+test-tx_wide: $(TX_WIDE_DIR)/sim
+	@$< +name=tx_wide +verilator+quiet +seed=5 $(MUTANT_ARGS) $(call cov_file,tx_wide)
+
+test-tx_wide_gap: $(TX_WIDE_DIR)/sim
+	@$< +name=tx_wide_gap +verilator+quiet +seed=7 $(MUTANT_ARGS) $(call cov_file,tx_wide_gap)

@@ -72,7 +72,7 @@ module lnh_tx_fr_read
   logic in_flight_room;
 
   assign pending_seq = issue_seq_q - 1'b1;
-  assign accept = rd_req_valid_o && rd_req_ready_i;
+  assign accept = req_pending_q && rd_req_ready_i;
   assign arrive = rd_valid_i && skid_ready && (drain_q == '0);
   assign arrive_last = arrive && rd_i.last;
 
@@ -188,8 +188,7 @@ module lnh_tx_fr_read
   end
 
   assign rd_req_o       = req_q;
-  // no request is taken in the cycle of an abort, so that the abort never covers it by chance
-  assign rd_req_valid_o = req_pending_q && !abort_q;
+  assign rd_req_valid_o = req_pending_q;
   assign rd_abort_o     = abort_q;
 
   // beat buffer
