@@ -196,6 +196,9 @@ module lnh_tx_wide_tb
   int lane_end[LANES];
   int count_seen[LANES+1];
   int held_words = 0;
+  int exits = 0;
+  bit exit_soon = 1'b0;
+  int exits_two_reads = 0;
   int dpp_gaps = 0;
 
   // mode switches of the two tests
@@ -370,6 +373,11 @@ module lnh_tx_wide_tb
       for (int ch = 0; ch < 4; ch++) begin
         if (lc_valid[ch] && lc_ready[ch]) lc_expect[ch].push_back(lc_offer[ch].pop_front());
       end
+      // everything the framer has taken is lost when the link leaves U0
+      if (link_state != LNH_LS_U0) begin
+        expect_q.delete();
+        for (int ch = 0; ch < 4; ch++) lc_expect[ch].delete();
+      end
       if (traffic && random_ready && $urandom_range(0, 99) < 2) begin
         int ch = $urandom_range(0, 3);
         if (ch != 1) lc_offer[ch].push_back(random_command(ch));
@@ -390,7 +398,8 @@ module lnh_tx_wide_tb
         lc_valid[ch] <= lc_offer[ch].size() != 0;
         if (lc_offer[ch].size() != 0) lc_in[ch] <= lc_offer[ch][0];
       end
-      if (paced_ready)
+      if (link_state != LNH_LS_U0 || exit_soon) sym_ready <= 1'b0;
+      else if (paced_ready)
         sym_ready <= ((cycle + 1) * RateWords / RateCycles) != (cycle * RateWords / RateCycles);
       else if (random_ready) sym_ready <= $urandom_range(0, 99) < ready_percent;
       else sym_ready <= 1'b1;
@@ -525,6 +534,13 @@ module lnh_tx_wide_tb
       else count_seen[tx_sym.count]++;
     end
     used = word_taken ? int'(tx_sym.count) : 0;
+    if (link_state != LNH_LS_U0) begin
+      if (word_taken) fail("word taken outside U0");
+      wire_state = WireHunt;
+      in_dpp = 1'b0;
+      cur_id = -1;
+      body.delete();
+    end
 
     for (int lane = 0; lane < used; lane++) begin
       logic [7:0] d;
@@ -671,10 +687,34 @@ module lnh_tx_wide_tb
     end
   endtask
 
+  // Recovery for a few cycles in mid-traffic, often with two reads open
+  task automatic leave_u0();
+    // the PCS takes nothing from the cycle the link leaves U0
+    exit_soon <= 1'b1;
+    @(posedge clk);
+    exit_soon  <= 1'b0;
+    link_state <= LNH_LS_RECOVERY;
+    exits++;
+    if (reads.size() > 1) exits_two_reads++;
+    repeat ($urandom_range(2, 20)) @(posedge clk);
+    link_state <= LNH_LS_U0;
+    u0_entry   <= 1'b1;
+    @(posedge clk);
+    u0_entry <= 1'b0;
+  endtask
+
   task automatic run_random();
     traffic = 1'b1;
     for (int n = 0; n < RandomPackets && cycle < Watchdog; n++) begin
       if (n % 300 == 0) ready_percent = (n / 300 % 2 == 0) ? 100 : 25 + $urandom_range(0, 50);
+      if (n % 50 == 25) begin
+        int wait_cycles = 0;
+        while (reads.size() < 2 && wait_cycles < 400) begin
+          @(posedge clk);
+          wait_cycles++;
+        end
+        leave_u0();
+      end
       make_random_packet();
       while (offer_q.size() > 2 && cycle < Watchdog) @(posedge clk);
       if ($urandom_range(0, 15) == 0) repeat ($urandom_range(1, 40)) @(posedge clk);
@@ -738,8 +778,10 @@ module lnh_tx_wide_tb
     for (int ch = 0; ch < 4; ch++) begin
       if (lc_expect[ch].size() != 0) fail($sformatf("link commands of channel %0d never sent", ch));
     end
-    if (edb_pulses != edb_wire) fail($sformatf("tx_edb_o %0d times for %0d DPPABORT", edb_pulses, edb_wire));
-    if (hdr_starts != headers_seen)
+    // a DPPABORT or a header that the exit from U0 cut off was begun but never seen whole
+    if (edb_pulses < edb_wire || edb_pulses > edb_wire + exits)
+      fail($sformatf("tx_edb_o %0d times for %0d DPPABORT", edb_pulses, edb_wire));
+    if (hdr_starts < headers_seen || hdr_starts > headers_seen + exits)
       fail($sformatf("hdr_start_o %0d times for %0d headers", hdr_starts, headers_seen));
 
     if (test_name == "tx_wide_gap") begin
@@ -763,6 +805,8 @@ module lnh_tx_wide_tb
                test_name, headers_seen, lcmds_seen, idle_cmds, ends_good, edb_wire, withdrawn);
       $display("%s: %0d words held by tx_ready_i, %0d read aborts, %0d cycles with two reads open",
                test_name, held_words, read_aborts, two_reads_open);
+      $display("%s: %0d exits from U0, %0d of them with two reads open", test_name, exits, exits_two_reads);
+      if (exits_two_reads == 0) fail("no exit from U0 with two reads open");
       for (int lane = 0; lane < LANES; lane++) begin
         lanes_line = $sformatf("%s %0d/%0d/%0d/%0d", lanes_line, lane_hdr[lane], lane_lcmd[lane],
                                lane_sdp[lane], lane_end[lane]);
