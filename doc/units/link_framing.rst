@@ -118,21 +118,50 @@ Transmit framer
 Datapath
 ~~~~~~~~
 
+The framer moves ``LANES`` symbols per cycle, four on a downstream port and eight on port 0. ``LANES`` and the
+word type (``sym_t``) are parameters of ``lnh_tx_framer``, and one design serves both widths. It is split into
+four modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``lnh_tx_framer``
+     - holding registers, start hold, idle timer for LUP and LDN, packet generator
+   * - ``lnh_tx_fr_read``
+     - read requests, the beat buffer, read numbers and aborts
+   * - ``lnh_tx_fr_tail``
+     - CRC-32 over up to eight bytes a cycle, and the merge of the last data bytes with the CRC-32 field and DPPEND
+   * - ``lnh_tx_pack``
+     - lane packer, output register and the end marks of headers and power management commands
+
 Each of the four link command channels (acknowledgment, LRTY, credit and power management) and the header have
-one holding register, and their ``ready`` signals are driven from flops. The pool reader enters through a
-``lnh_skid``. A generator picks the next item at each packet boundary in the order acknowledgment, LRTY, credit,
-power management, header, then LUP or LDN. Inside a packet it issues one item per cycle: a framing set, a header
-doubleword, the replica, a data beat or the CRC-32 tail. CRC-16 and CRC-5 are computed from the header
-holding register. The last data beat is merged with the CRC-32 field and DPPEND so that every word inside a packet
-carries four symbols.
+one holding register, and their ``ready`` signals are driven from flops. A generator picks the next item at each
+packet boundary in the order acknowledgment, LRTY, credit, power management, header, then LUP or LDN. Inside a
+packet it issues one item of up to ``LANES`` symbols per cycle. An item is built from units of four symbols: a
+framing set, a header doubleword, the Length replica or a link command word with its copy. At four lanes an item
+is one unit, so a header takes five items. At eight lanes an item is two units, and the items of a header are the
+start set with DW0, DW1 with DW2, and DW3 with the replica or SDPSTART when either follows. A link command is one
+item. CRC-16 and CRC-5 are computed from the header holding register.
+
+Data beats become items of ``LANES`` bytes. The CRC-32 field and DPPEND fill the item of the last data bytes, and
+what does not fit follows in one or two more items. At eight lanes a DPH with a Length replica puts seven
+units ahead of its data, so SDPSTART fills the first half of an item and the first four data bytes the second
+half. Every later item of that DPP then carries the last four bytes of one beat and the first four of the next,
+and the framer keeps four bytes over between cycles. Every item inside a packet carries ``LANES`` symbols except
+the last one. Two items at eight lanes are exceptions: DW3 alone ends a header without replica or DPP, and
+SDPSTART with the whole data of a split DPP of one to three bytes is a short item ahead of the tail. In the second
+case the word that follows can be one cycle late.
 
 The header is not started while ``rx_busy_i`` is set (``hdr_busy_o`` of the deframer or ``check_busy_o`` of
 ``lnh_rx_ack``), so the LGOOD_n or LBAD of a header that is arriving leaves ahead of it. A header that arrives with
 no packet in progress would otherwise wait behind a DPH started a few cycles earlier, and behind its whole DPP,
 because link commands never go inside a packet. The hold takes effect in the cycle after the first start symbol
 is on ``rx_sym_i``, and a start taken in that cycle or later is offered no earlier than two cycles on, which is
-still ahead of the header's last symbol at the highest symbol rate (20 symbols, four a cycle). The cycles in
-which a header that could start is held are counted, and the hold is dropped for that header after
+still ahead of the header's last symbol at the highest symbol rate (20 symbols, eight a cycle on port 0). The
+cycles in which a header that could start is held are counted, and the hold is dropped for that header after
 ``HoldLimit`` (48) of them. The count clears only when the header leaves the holding register, so the hold
 delays every header by at most 48 cycles, whatever the partner sends. One header keeps the hold from the cycle
 after its first start symbol to 6 cycles after its last symbol, when its acknowledgment is taken into the
@@ -140,8 +169,8 @@ holding register. At the link rates of the Rates section that is about 13 cycles
 so the limit covers one header on either speed with room for a second one close behind.
 
 ``hdr_start_o`` pulses in the cycle after the generator takes the start set of the header in the holding
-register, which is when the header begins. The header stays in the register until its last header doubleword is
-issued, so the register takes the next header while the DPP of the one before is still leaving.
+register, which is when the header begins. The header stays in the register until its DW3 is issued, so the
+register takes the next header while the DPP of the one before is still leaving.
 
 The cycle in which the framer takes an LRTY is the boundary between the packet in progress and the replay. A
 header in the holding register that has not begun is withdrawn in that cycle, and no header begins in it, so
@@ -153,25 +182,44 @@ framer, because the reader gives it up at the next request for another slot or a
 (``doc/units/buf.rst``). Because a withdrawn header never waits ahead of it, LRTY goes out at the first packet
 boundary, behind the acknowledgment channel only.
 
-A lane packer joins up to three symbols left from the previous word with the next item. A short word is sent only
-when the generator has nothing to follow, so a packet that follows at once starts in the middle of a word. The
-whole datapath advances when the output register is empty or ``sym_ready_i`` is high, so the generator never
-stalls inside a packet for any other reason.
+The lane packer joins up to ``LANES`` - 1 symbols left from the previous word with the next item. A short word is
+sent only when the generator has nothing to follow, so a packet that follows at once starts in the middle of a
+word. The whole datapath advances when the output register is empty or ``sym_ready_i`` is high, so the generator
+never stalls inside a packet for any other reason.
 
-The last item of a header and of a power management command carries a mark through the packer, into the output
-word or into the symbols left over. ``hdr_sent_o`` and ``pm_sent_o`` pulse in the cycle in which the PCS takes the
-word with the marked symbol, and ``pm_sent_lc_o`` names the command. PENDING_HP_TIMER, PM_LC_TIMER and
-PM_ENTRY_TIMER start on these reports, so a header or command held behind a DP starts its timer only when it has
-left.
+The item that holds the last symbol of a header or of a power management command carries a mark with the lane of
+that symbol through the packer, into the output word or into the symbols left over. ``hdr_sent_o`` and
+``pm_sent_o`` pulse in the cycle in which the PCS takes the word with the marked symbol, and ``pm_sent_lc_o``
+names the command. PENDING_HP_TIMER, PM_LC_TIMER and PM_ENTRY_TIMER start on these reports, so a header or
+command held behind a DP starts its timer only when it has left.
 
 Pool reader interface
 ~~~~~~~~~~~~~~~~~~~~~
 
-The read request is issued as soon as a header with a DPP is in the holding register, and the header itself
-starts only once the first beat has reached the framer. The DPP therefore follows its header without a pause
-whatever the reader's start-up latency. Each beat must carry four bytes except the one with ``last``, which
-carries the rest (zero for a zero-length DPP). The byte count is compared with ``len`` only when the header was
-sent with a Length replica. Otherwise the reader's last beat ends the DPP.
+The read request is issued as soon as a header with a DPP is in the holding register and the reads already
+open leave room, and the header itself starts only once the first beat of its read has reached the framer. The
+DPP therefore follows its header without a pause whatever the reader's start-up latency. Each beat must carry
+``LANES`` bytes (bytes 0 to ``LANES`` - 1 of ``rd_i``) except the one with ``last``, which carries the rest (zero
+for a zero-length DPP). The byte count is compared with ``len`` only when the header was sent with a Length
+replica. Otherwise the reader's last beat ends the DPP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``LANES``
+     - Reads open at the reader
+   * - 4
+     - one. The next request is issued once the last beat of the read before has entered the beat buffer.
+   * - 8
+     - two. The request for the held header is issued while the DPP in progress still arrives. The reader must
+       take it, deliver the first beat of the second read right after the last beat of the first, and end both
+       reads on ``rd_abort_o``.
+
+A read is open from the cycle its request is taken until its last beat enters the beat buffer, which holds two
+beats. The framer numbers its reads in request order and tags every beat with its read as it enters. A beat
+whose read is neither that of the packet in progress nor that of the held header is left over from an ended read
+and is discarded when it reaches the head of the buffer.
 
 .. list-table:: DPP aborts
    :header-rows: 1
@@ -184,30 +232,63 @@ sent with a Length replica. Otherwise the reader's last beat ends the DPP.
      - yes
    * - beat with ``bad = 1``
      - DPPABORT
-     - when the beat is not the last
+     - while the read is open
    * - byte count differs from ``len`` (replica sent), or a short beat before the last
      - DPPABORT
-     - when the beat is not the last
+     - while the read is open
 
-A read ended because its header was withdrawn also pulses ``rd_abort_o``, and sends nothing. ``tx_edb_o`` pulses for
-each DPPABORT. After ``rd_abort_o`` the framer discards every beat that reaches it for
-three cycles and until its skid buffer is empty, and it requests no new read before then.
+``rd_abort_o`` ends every read that the reader has taken, so the read of a held header that is open is ended
+with the read of the packet in progress, and the held header asks for it again. A request that is still waiting
+for the reader is ended with a second pulse once it is taken. A read ended because its header was withdrawn
+also pulses ``rd_abort_o``, and sends nothing. It waits until its request is taken and every read ahead of it
+has delivered its last beat, so that the read of the packet in progress keeps running. A withdrawn read that has
+already delivered its last beat is given its pulse as well, which then ends no read at the reader. ``tx_edb_o``
+pulses for each DPPABORT. After ``rd_abort_o`` the framer drops every beat that reaches it for three cycles, and
+it requests no new read before then.
+
+Back-to-back DPs
+~~~~~~~~~~~~~~~~
+
+At eight lanes the holding register takes the next DPH once DW3 of the one before has left, and its read is
+requested at once, while the DPP in progress still arrives. When the reader has the first beat of that read in
+the beat buffer as the last beat of the DPP in progress is taken, the start set of the next DPH is the item right
+after the last item of DPPEND. The link commands that fall due at that boundary go ahead of it, and no symbol slot
+is left unused between the packets. This needs the following of the neighbouring units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Needed for a DPH to follow the DPP before it
+   * - ``lnh_tx_replay``
+     - offers the next header within the DPP in progress, no later than its last data beat, because the holding
+       register is free from a few cycles after DW3 of the header before
+   * - ``lnh_sched``
+     - has picked the next DPH for port 0 early enough for ``lnh_tx_replay`` to offer it so
+   * - pool reader
+     - takes a second request while the first read still delivers, prefetches the second read, gives its first
+       beat in the cycle after the last beat of the first read is taken, delivers eight bytes a cycle, and ends
+       every taken read on ``rd_abort_o``
+
+``make test-tx_wide_gap`` measures the unused symbol slots between back-to-back 1,024-byte DPs with a reader that
+meets these conditions (``doc/units/link_unit_tests.rst``).
 
 Link state
 ~~~~~~~~~~
 
-Outside U0 the framer drops the holding registers, the packet in progress and the packer contents. An open read
-is ended with ``rd_abort_o`` when the link leaves U0 and stays up. When the link goes down, the pool reader is
-stopped by the port's own link-down signal instead. An accepted header or link command lost this way is treated
-like one lost on the wire, which the replay buffer and the advertisement on entry to U0 recover. ``hdr_ready_o``
-and the link command ready signals are low outside U0. LUP (upstream-facing port) or LDN (downstream-facing port)
-is sent on the ``idle_us_i`` + 1-th tick with nothing sent. The interval restarts with every word taken by the
-PCS and with every item the generator takes. An expiry is held as due until the generator takes LUP or LDN, and
-it is dropped when the generator takes any other item first or when the PCS takes a word. The restart on an item
-taken cannot be seen at the ports, because the item's first word restarts the interval and drops a due expiry
-before LUP or LDN could follow it. The
-generator takes LUP or LDN only in a cycle in which no word leaves. Without that rule, a word held by
-``tx_ready_i`` across the expiry would leave and LUP or LDN would follow it in the next word.
+Outside U0 the framer drops the holding registers, the packet in progress and the packer contents. Every open
+read is ended with ``rd_abort_o`` when the link leaves U0 and stays up. When the link goes down, the pool reader
+is stopped by the port's own link-down signal instead. An accepted header or link command lost this way is
+treated like one lost on the wire, which the replay buffer and the advertisement on entry to U0 recover.
+``hdr_ready_o`` and the link command ready signals are low outside U0. LUP (upstream-facing port) or LDN
+(downstream-facing port) is sent on the ``idle_us_i`` + 1-th tick with nothing sent. The interval restarts with
+every word taken by the PCS and with every item the generator takes. An expiry is held as due until the generator
+takes LUP or LDN, and it is dropped when the generator takes any other item first or when the PCS takes a word.
+The restart on an item taken cannot be seen at the ports, because the item's first word restarts the interval and
+drops a due expiry before LUP or LDN could follow it. The generator takes LUP or LDN only in a cycle in which no
+word leaves. Without that rule, a word held by ``tx_ready_i`` across the expiry would leave and LUP or LDN would
+follow it in the next word.
 
 Verification
 ------------

@@ -321,3 +321,90 @@ class is owed or waiting for its bind. ``lbad_sent_o`` is checked within a range
 whether it counts the LBAD decided or the LBAD taken. A ``replay_o`` pulse for an LRTY taken at most two cycles
 before a link reset or core reset may be missing. The following are not exercised: a header decided in the cycle
 of ``u0_entry_i``, a deferred DPH on receive, and an LCRD_x arriving at four in the cycle a credit is consumed.
+
+Transmit framer at eight lanes
+------------------------------
+
+The framer's eight-lane testbench (``dv/tx_link/lnh_tx_wide_tb.sv``) instantiates ``lnh_tx_framer`` with
+``LANES`` 8 and a word type of its own, as the upstream-facing port. One binary serves two tests. The testbench
+parses every word the PCS takes and computes CRC-16, CRC-5 and CRC-32 with bit-serial models of its own, one data
+bit per step. No package function is used for an expected value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Model
+     - Behaviour
+   * - header source
+     - TPs (30 %) and DPHs with and without a Length replica, DPP lengths of 0 to 24 bytes (half of them), up to
+       200, up to 1,024 and of 1,016 to 1,024 bytes. A header is held until taken.
+   * - pool reader
+     - keeps two reads open, counts a first delay of 0 to 8 cycles from the request for each read (the second
+       while the first still delivers) and then delivers beats of eight bytes back to back. A faulty read stalls
+       after some beats, marks one beat ``bad`` or ends short of the replica length. ``rd_abort_o`` ends every
+       read taken.
+   * - link command sources
+     - commands of every kind on the acknowledgment, credit and power management channels, and LRTY aimed at a
+       header that waits in the holding register
+   * - PCS
+     - ``tx_ready_i`` high in 100 % or 25 to 75 % of cycles, changed every 300 packets, and low outside U0. Thirty
+       times the link enters Recovery for 2 to 20 cycles, most often with two reads open.
+
+The parser checks framing sets, header words, LCW, CRC-16 and CRC-5, DPHSTART exactly for a header with
+``dph_start``, both copies, the length and the CRC-5 of the replica, both copies and the CRC-5 of each link
+command and their order per channel, and the data and CRC-32 of every DPP. Every faulty read must end its DPP with
+DPPABORT and every other DPP with DPPEND. ``hdr_sent_o`` and ``pm_sent_o`` must pulse exactly in the cycles in
+which the word with the last symbol of a header or power management command is taken, with that command on
+``pm_sent_lc_o``. A header withdrawn by LRTY is removed from the expected order, and what the framer held when the
+link left U0 is dropped. ``tx_edb_o`` and ``hdr_start_o`` are counted against the wire, with one allowance per
+exit from U0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Content
+   * - ``make test-tx_wide``
+     - 1,500 packets with the models above, then 400 idle cycles with ``idle_us_i`` of 3 and a tick every 10
+       cycles, in which LUP must be sent. The test fails unless every word count from 1 to 8 was taken, a header,
+       a link command, SDPSTART and a DPPEND or DPPABORT each started in every one of the eight lanes, a header
+       was withdrawn, a word was held by ``tx_ready_i``, an exit from U0 came with two reads open, and stalled
+       and bad reads were drawn.
+   * - ``make test-tx_wide_gap``
+     - 24 DPHs with replica and 1,024-byte DPPs offered back to back, the reader's first delay fixed at 12
+       cycles, and an LGOOD_n and an LCRD_x offered at the start of each DP. First with ``tx_ready_i`` always
+       high, then high in 1,210 of every 1,800 cycles. The unused symbol slots of every cycle with ``tx_ready_i``
+       high between the word with the last DPPEND symbol and the word with the next DPHSTART must not exceed 16
+       (two cycles). The DPP data rate at the Gen 2x2 rate must be at least 2.20 GB/s at 450 MHz.
+   * - ``make test-tx_itp_patch_wide``
+     - the ITP patch testbench (``dv/tx_itp_patch``) with ``LANES`` 8, words of 1 to 8 symbols and seed 93
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Make target
+     - Result
+   * - ``make test-tx_wide``
+     - pass, seed 5. 1,370 headers, 958 link commands, 785 DPPEND, 169 DPPABORT, 114 headers withdrawn, 30 exits
+       from U0 (16 with two reads open)
+   * - ``make test-tx_wide_gap``
+     - pass. No unused symbol slot between DPs at either ready pattern, and 2.301 GB/s of DPP data at the
+       Gen 2x2 rate
+   * - ``make test-tx_itp_patch_wide``
+     - pass, headers started in all eight lanes
+   * - ``make test-tx_link_lbad``, ``make test-tx_itp_patch``
+     - pass at four lanes
+
+Seeds 1 to 4, 6, 8 and 11 of ``tx_wide`` were also run once and passed. Built with the framer limited to one open
+read at eight lanes, ``tx_wide_gap`` failed with gaps of up to 68 slots. Deliberate test bugs in copies of the RTL
+(the four bytes carried over in a split DPP, the CRC-32 field of the last item, the lane of the header end mark,
+the read number of a held header's first beat, the abort of a withdrawn read while the read ahead of it still
+arrives) each made ``tx_wide`` fail. A copy that ignored the read number of the packet's own beats passed, because
+beats of ended reads never reach the head of the buffer while that packet's beats are still due. A copy of the ITP
+patch that formed the Correction one cycle later failed ``tx_itp_patch_wide`` and passed ``tx_itp_patch``.
+
+The eight-lane testbench holds ``rx_busy_i`` low, so the start hold is exercised only at four lanes
+(``make test-link_loopback``). It does not drive ``link_reset_i``.
