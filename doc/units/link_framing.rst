@@ -120,7 +120,7 @@ Datapath
 
 The framer moves ``LANES`` symbols per cycle, four on a downstream port and eight on port 0. ``LANES`` and the
 word type (``sym_t``) are parameters of ``lnh_tx_framer``, and one design serves both widths. It is split into
-four modules.
+five modules.
 
 .. list-table::
    :header-rows: 1
@@ -129,7 +129,9 @@ four modules.
    * - Module
      - Contents
    * - ``lnh_tx_framer``
-     - holding registers, start hold, idle timer for LUP and LDN, packet generator
+     - header holding register, start hold, idle timer for LUP and LDN, packet generator
+   * - ``lnh_tx_fr_lcmd``
+     - the four link command holding registers and their priority
    * - ``lnh_tx_fr_read``
      - read requests, the beat buffer, read numbers and aborts
    * - ``lnh_tx_fr_tail``

@@ -46,8 +46,6 @@ module lnh_tx_framer
     output logic                   tx_edb_o
 );
 
-  localparam int unsigned NumChannels = 4;
-  localparam int unsigned RtyChannel = 1;
   localparam int unsigned IdleTimerW = 16;
   localparam int unsigned HoldLimit = 48;
   localparam int unsigned HoldW = 6;
@@ -145,45 +143,36 @@ module lnh_tx_framer
   assign advance = !out_valid || sym_ready_i;
   assign sent = out_valid && sym_ready_i;
 
-  // link command holding registers, index order is the priority order
+  // link command holding registers
 
-  lnh_lc_info_t [NumChannels-1:0] lc_in;
-  logic [NumChannels-1:0] lc_valid_in;
-  lnh_lc_info_t [NumChannels-1:0] lc_hold_q;
-  logic [NumChannels-1:0] lc_full_q;
-  logic [NumChannels-1:0] lc_ready_q;
-  logic [NumChannels-1:0] lc_take;
-  logic [NumChannels-1:0] lc_full_d;
+  logic lc_take;
+  logic lc_full;
+  lnh_lc_info_t lc_next;
+  logic lc_next_pm;
+  logic rty_take;
 
-  assign lc_in = {pm_lc_i, crd_lc_i, rty_lc_i, ack_lc_i};
-  assign lc_valid_in = {pm_valid_i, crd_valid_i, rty_valid_i, ack_valid_i};
-  assign ack_ready_o = lc_ready_q[0];
-  assign rty_ready_o = lc_ready_q[1];
-  assign crd_ready_o = lc_ready_q[2];
-  assign pm_ready_o = lc_ready_q[3];
-
-  always_comb begin
-    for (int ch = 0; ch < NumChannels; ch++) begin
-      lc_full_d[ch] = (lc_full_q[ch] && !lc_take[ch]) || (lc_valid_in[ch] && lc_ready_q[ch]);
-      if (flush) lc_full_d[ch] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lc_full_q  <= '0;
-      lc_ready_q <= '0;
-    end else begin
-      lc_full_q  <= lc_full_d;
-      lc_ready_q <= ~lc_full_d & {NumChannels{in_u0}};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int ch = 0; ch < NumChannels; ch++) begin
-      if (lc_valid_in[ch] && lc_ready_q[ch]) lc_hold_q[ch] <= lc_in[ch];
-    end
-  end
+  lnh_tx_fr_lcmd u_lcmd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_u0_i    (in_u0),
+      .ack_lc_i   (ack_lc_i),
+      .ack_valid_i(ack_valid_i),
+      .ack_ready_o(ack_ready_o),
+      .rty_lc_i   (rty_lc_i),
+      .rty_valid_i(rty_valid_i),
+      .rty_ready_o(rty_ready_o),
+      .crd_lc_i   (crd_lc_i),
+      .crd_valid_i(crd_valid_i),
+      .crd_ready_o(crd_ready_o),
+      .pm_lc_i    (pm_lc_i),
+      .pm_valid_i (pm_valid_i),
+      .pm_ready_o (pm_ready_o),
+      .take_i     (lc_take),
+      .full_o     (lc_full),
+      .next_o     (lc_next),
+      .next_pm_o  (lc_next_pm),
+      .rty_take_o (rty_take)
+  );
 
   // header holding register and its crcs
 
@@ -195,7 +184,6 @@ module lnh_tx_framer
   logic hdr_accept;
   logic hdr_begin;
   logic hdr_start_q;
-  logic rty_take;
   logic withdraw;
   logic [31:0] crc_word_q;
 
@@ -337,7 +325,6 @@ module lnh_tx_framer
   logic [15:0] lcmd_word;
   logic [15:0] next_word;
   logic beat_error;
-  logic [NumChannels-1:0] lc_ready_to_send;
   lnh_lc_info_t next_lcmd;
   logic next_pm;
   logic beat_short;
@@ -347,27 +334,18 @@ module lnh_tx_framer
 
   // LRTY withdraws a held header that has not begun, and no header begins in that cycle, so the replay
   // buffer's count of started headers is exact when it rewinds
-  assign rty_take  = rty_valid_i && lc_ready_q[RtyChannel];
   assign withdraw  = rty_take && hdr_full_q && !hdr_open;
   assign hdr_begin = (gen_q == GenIdle) && (gen_d == GenHdr);
 
   always_comb begin
-    next_lcmd = IdleCommand;
-    next_pm   = 1'b0;
-    for (int ch = NumChannels - 1; ch >= 0; ch--) begin
-      if (lc_full_q[ch]) begin
-        next_lcmd = lc_hold_q[ch];
-        next_pm   = ch == NumChannels - 1;
-      end
-    end
+    next_lcmd = lc_full ? lc_next : IdleCommand;
+    next_pm = lc_full && lc_next_pm;
     lcmd_word = lnh_lc_word(lcmd_q);
     next_word = lnh_lc_word(next_lcmd);
 
-    lc_ready_to_send = lc_full_q;
     hdr_startable = hdr_full_q && !rty_take && (!hdr_q.has_dpp || first_beat_ready);
     hdr_go = hdr_startable && !start_hold;
-    start_held = advance && !flush && (gen_q == GenIdle) && (lc_ready_to_send == '0) && hdr_startable &&
-        start_hold;
+    start_held = advance && !flush && (gen_q == GenIdle) && !lc_full && hdr_startable && start_hold;
 
     // only a dpp announced by a replica has a length to keep, otherwise the reader's last beat ends it
     // the first beat of a split dpp is taken with the sdp set, before left_q is loaded
@@ -395,7 +373,7 @@ module lnh_tx_framer
     carry_d = carry_q;
     carry_count_d = carry_count_q;
     item_d = empty_item();
-    lc_take = '0;
+    lc_take = 1'b0;
     hdr_done = 1'b0;
     idle_taken = 1'b0;
     edb = 1'b0;
@@ -404,13 +382,8 @@ module lnh_tx_framer
     if (advance) begin
       unique case (gen_q)
         GenIdle: begin
-          if (lc_ready_to_send != '0 || (!hdr_go && idle_pending_q && !sent)) begin
-            for (int ch = NumChannels - 1; ch >= 0; ch--) begin
-              if (lc_ready_to_send[ch]) begin
-                lc_take = '0;
-                lc_take[ch] = 1'b1;
-              end
-            end
+          if (lc_full || (!hdr_go && idle_pending_q && !sent)) begin
+            lc_take = lc_full;
             lcmd_d = next_lcmd;
             lcmd_pm_d = next_pm;
             item_d.kind = ItPlain;
@@ -581,7 +554,7 @@ module lnh_tx_framer
     if (flush) begin
       gen_d = GenIdle;
       item_d = empty_item();
-      lc_take = '0;
+      lc_take = 1'b0;
       idle_taken = 1'b0;
       edb = 1'b0;
     end
@@ -736,9 +709,7 @@ module lnh_tx_framer
 
   // link commands only between packets
   a_lcmd_between_packets :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lc_take != '0 |-> gen_q == GenIdle);
-  a_one_lcmd_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lc_take));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lc_take |-> gen_q == GenIdle);
 
   // every item but the last of a packet fills the word, so a packet leaves without gaps
   a_full_data_items :
