@@ -380,6 +380,9 @@ exit from U0.
        (two cycles). The DPP data rate at the Gen 2x2 rate must be at least 2.20 GB/s at 450 MHz.
    * - ``make test-tx_itp_patch_wide``
      - the ITP patch testbench (``dv/tx_itp_patch``) with ``LANES`` 8, words of 1 to 8 symbols and seed 93
+   * - ``make test-tx_wide4``
+     - ``tx_wide`` built with ``LANES`` 4, where the reader never has two reads open and that coverage point is
+       not required
 
 .. list-table::
    :header-rows: 1
@@ -395,6 +398,8 @@ exit from U0.
        Gen 2x2 rate
    * - ``make test-tx_itp_patch_wide``
      - pass, headers started in all eight lanes
+   * - ``make test-tx_wide4``
+     - pass, seed 5. 1,309 headers, 774 DPPEND, 119 DPPABORT, 189 headers withdrawn
    * - ``make test-tx_link_lbad``, ``make test-tx_itp_patch``
      - pass at four lanes
 

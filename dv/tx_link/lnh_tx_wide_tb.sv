@@ -806,7 +806,7 @@ module lnh_tx_wide_tb
       $display("%s: %0d words held by tx_ready_i, %0d read aborts, %0d cycles with two reads open",
                test_name, held_words, read_aborts, two_reads_open);
       $display("%s: %0d exits from U0, %0d of them with two reads open", test_name, exits, exits_two_reads);
-      if (exits_two_reads == 0) fail("no exit from U0 with two reads open");
+      if (LANES > LNH_LANES && exits_two_reads == 0) fail("no exit from U0 with two reads open");
       for (int lane = 0; lane < LANES; lane++) begin
         lanes_line = $sformatf("%s %0d/%0d/%0d/%0d", lanes_line, lane_hdr[lane], lane_lcmd[lane],
                                lane_sdp[lane], lane_end[lane]);

@@ -30,3 +30,19 @@ test-tx_wide: $(TX_WIDE_DIR)/sim
 
 test-tx_wide_gap: $(TX_WIDE_DIR)/sim
 	@$< +name=tx_wide_gap +verilator+quiet +seed=7 $(MUTANT_ARGS) $(call cov_file,tx_wide_gap)
+
+# the same random test at four lanes, where one read is open at a time
+TESTS += tx_wide4
+
+TX_WIDE4_DIR := $(TEST_BUILD)/tx_wide4
+
+$(RESULTS)/tx_wide4.rc: $(TX_WIDE4_DIR)/sim
+$(TX_WIDE4_DIR)/sim: $(TX_WIDE_SRC) lint/verilator.vlt
+	@mkdir -p $(TX_WIDE4_DIR)
+	@$(VERILATOR_TEST) $(VERILATOR_UNIT) $(COV_FLAGS) -GLANES=4 --top-module lnh_tx_wide_tb --Mdir $(TX_WIDE4_DIR) -o sim $(TX_WIDE_SRC) \
+		> $(TX_WIDE4_DIR)/build.log 2>&1 \
+		|| { echo "FAIL tx_wide4: build error, see $(TX_WIDE4_DIR)/build.log"; exit 1; }
+
+.PHONY: test-tx_wide4
+test-tx_wide4: $(TX_WIDE4_DIR)/sim
+	@$< +name=tx_wide4 +verilator+quiet +seed=5 $(MUTANT_ARGS) $(call cov_file,tx_wide4)
