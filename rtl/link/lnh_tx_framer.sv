@@ -273,7 +273,7 @@ module lnh_tx_framer
     end
   end
 
-  // packet hdr_units
+  // header units
 
   gen_e gen_q;
   gen_e gen_d;
@@ -347,11 +347,12 @@ module lnh_tx_framer
     hdr_go = hdr_startable && !start_hold;
     start_held = advance && !flush && (gen_q == GenIdle) && !lc_full && hdr_startable && start_hold;
 
-    // only a dpp announced by a replica has a length to keep, otherwise the reader's last beat ends it
     // the first beat of a split dpp is taken with the sdp set, before left_q is loaded
     left_now = (gen_q == GenData) ? left_q : pkt_len_q;
     beat_over = beat.count > 4'(LANES);
     beat_short = beat.count != 4'(LANES);
+
+    // only a dpp announced by a replica has a length to keep, otherwise the reader's last beat ends it
     if (beat.last) begin
       beat_error = beat.bad || beat_over || (pkt_replica_q && (LNH_LEN_W'(beat.count) != left_now));
     end else begin
@@ -446,7 +447,7 @@ module lnh_tx_framer
             end
           end
 
-          // At eight lanes the seven hdr_units of a dph with replica leave the sdp set in the first half of an
+          // At eight lanes the seven units of a dph with replica leave the sdp set in the first half of an
           // item, so the first four data bytes fill the second half and every later beat is split in two.
           if (pkt_dpp_q && Units > 1 && unit_q == unit_last) begin
             beat_pop = beat_usable;
