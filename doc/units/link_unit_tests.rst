@@ -328,7 +328,8 @@ Transmit framer at eight lanes
 The framer's eight-lane testbench (``dv/tx_link/lnh_tx_wide_tb.sv``) instantiates ``lnh_tx_framer`` with
 ``LANES`` 8 and a word type of its own, as the upstream-facing port. One binary serves two tests. The testbench
 parses every word the PCS takes and computes CRC-16, CRC-5 and CRC-32 with bit-serial models of its own, one data
-bit per step. No package function is used for an expected value.
+bit per step. No package function is used for an expected value. Each random draw is a statement of its own, so
+builds with and without coverage run the same stimulus.
 
 .. list-table::
    :header-rows: 1
@@ -391,15 +392,15 @@ exit from U0.
    * - Make target
      - Result
    * - ``make test-tx_wide``
-     - pass, seed 5. 1,370 headers, 958 link commands, 785 DPPEND, 169 DPPABORT, 114 headers withdrawn, 30 exits
-       from U0 (16 with two reads open)
+     - pass, seed 5. 1,349 headers, 1,024 link commands, 779 DPPEND, 154 DPPABORT, 135 headers withdrawn, 30
+       exits from U0 (14 with two reads open)
    * - ``make test-tx_wide_gap``
      - pass. No unused symbol slot between DPs at either ready pattern, and 2.301 GB/s of DPP data at the
        Gen 2x2 rate
    * - ``make test-tx_itp_patch_wide``
      - pass, headers started in all eight lanes
    * - ``make test-tx_wide4``
-     - pass, seed 5. 1,309 headers, 774 DPPEND, 119 DPPABORT, 189 headers withdrawn
+     - pass, seed 5. 1,306 headers, 766 DPPEND, 141 DPPABORT, 192 headers withdrawn
    * - ``make test-tx_link_lbad``, ``make test-tx_itp_patch``
      - pass at four lanes
 

@@ -259,12 +259,17 @@ module lnh_tx_wide_tb
     if (pick < 6 && len > LANES) plan = PlanStall;
     else if (pick < 12 && len > 0) plan = PlanBad;
     else if (pick < 16 && len > 1) plan = PlanShort;
-    void'(make_packet(1'b1, plan == PlanShort || $urandom_range(0, 1) == 1, len, plan));
+    pick = $urandom_range(0, 1);
+    void'(make_packet(1'b1, plan == PlanShort || pick == 1, len, plan));
   endfunction
 
   function automatic lnh_lc_info_t random_command(int channel);
     case (channel)
-      0: return ($urandom_range(0, 7) == 0) ? LNH_LC_LBAD : lnh_lc_lgood(4'($urandom));
+      0: begin
+        int pick = $urandom_range(0, 7);
+        logic [3:0] seq = 4'($urandom);
+        return (pick == 0) ? LNH_LC_LBAD : lnh_lc_lgood(seq);
+      end
       1: return LNH_LC_LRTY;
       2: return lnh_lc_lcrd(1'($urandom), 3'($urandom_range(0, 6)));
       default: begin
@@ -321,8 +326,9 @@ module lnh_tx_wide_tb
           r.data = packets[id].data;
           r.plan = packets[id].plan;
           r.fault_beat = packets[id].fault_beat;
-          r.delay = gap_delay > 0 ? gap_delay : $urandom_range(0, max_delay);
-          r.pos = 0;
+          r.delay = $urandom_range(0, max_delay);
+          if (gap_delay > 0) r.delay = gap_delay;
+          r.pos   = 0;
           r.beats = 0;
           if (int'(rd_req.len) != r.data.size()) fail("read length differs from the DPP");
           reads.push_back(r);
@@ -358,6 +364,13 @@ module lnh_tx_wide_tb
 
   // header and link command sources
 
+  int draw_command;
+  int draw_channel;
+  int draw_lrty;
+  int draw_offer;
+  int draw_ready;
+  int draw_request;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_framer.withdraw) begin
@@ -378,17 +391,22 @@ module lnh_tx_wide_tb
         expect_q.delete();
         for (int ch = 0; ch < 4; ch++) lc_expect[ch].delete();
       end
-      if (traffic && random_ready && $urandom_range(0, 99) < 2) begin
-        int ch = $urandom_range(0, 3);
-        if (ch != 1) lc_offer[ch].push_back(random_command(ch));
-      end
+      // every draw is a statement of its own, so that builds with and without coverage draw alike
+      draw_command = $urandom_range(0, 99);
+      draw_channel = $urandom_range(0, 3);
+      draw_lrty = $urandom_range(0, 299);
+      draw_offer = $urandom_range(0, 3);
+      draw_ready = $urandom_range(0, 99);
+      draw_request = $urandom_range(0, 3);
+      if (traffic && random_ready && draw_command < 2 && draw_channel != 1)
+        lc_offer[draw_channel].push_back(random_command(draw_channel));
+
       // LRTY is aimed at headers that wait behind a packet, some with their read under way
       if (traffic && random_ready && u_framer.hdr_full_q && !u_framer.hdr_open && lc_offer[1].size() == 0 &&
-          $urandom_range(
-              0, 299
-          ) == 0)
+          draw_lrty == 0)
         lc_offer[1].push_back(LNH_LC_LRTY);
-      if (offer_q.size() != 0 && (!random_ready || $urandom_range(0, 3) != 0)) begin
+
+      if (offer_q.size() != 0 && (!random_ready || draw_offer != 0)) begin
         hdr <= packets[offer_q[0]].hdr;
         hdr_valid <= 1'b1;
       end else begin
@@ -401,9 +419,9 @@ module lnh_tx_wide_tb
       if (link_state != LNH_LS_U0 || exit_soon) sym_ready <= 1'b0;
       else if (paced_ready)
         sym_ready <= ((cycle + 1) * RateWords / RateCycles) != (cycle * RateWords / RateCycles);
-      else if (random_ready) sym_ready <= $urandom_range(0, 99) < ready_percent;
+      else if (random_ready) sym_ready <= draw_ready < ready_percent;
       else sym_ready <= 1'b1;
-      rd_req_ready <= !random_ready || ($urandom_range(0, 3) != 0);
+      rd_req_ready <= !random_ready || draw_request != 0;
       if (hdr_start) hdr_starts++;
       if (tx_edb) edb_pulses++;
     end
@@ -706,7 +724,10 @@ module lnh_tx_wide_tb
   task automatic run_random();
     traffic = 1'b1;
     for (int n = 0; n < RandomPackets && cycle < Watchdog; n++) begin
-      if (n % 300 == 0) ready_percent = (n / 300 % 2 == 0) ? 100 : 25 + $urandom_range(0, 50);
+      if (n % 300 == 0) begin
+        ready_percent = 25 + $urandom_range(0, 50);
+        if (n / 300 % 2 == 0) ready_percent = 100;
+      end
       if (n % 50 == 25) begin
         int wait_cycles = 0;
         while (reads.size() < 2 && wait_cycles < 400) begin
