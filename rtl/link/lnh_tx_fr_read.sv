@@ -57,7 +57,7 @@ module lnh_tx_fr_read
   logic accept;
   logic arrive;
   logic arrive_last;
-  logic skid_ready;
+  logic skid_in_ready;
   tagged_beat_t head;
   logic head_valid;
   logic head_stale;
@@ -73,7 +73,7 @@ module lnh_tx_fr_read
 
   assign pending_seq = issue_seq_q - 1'b1;
   assign accept = req_pending_q && rd_req_ready_i;
-  assign arrive = rd_valid_i && skid_ready && (drain_q == '0);
+  assign arrive = rd_valid_i && skid_in_ready && (drain_q == '0);
   assign arrive_last = arrive && rd_i.last;
 
   // a read is still arriving when it was accepted and its last beat has not come in
@@ -193,8 +193,6 @@ module lnh_tx_fr_read
 
   // beat buffer
 
-  logic skid_in_ready;
-
   lnh_skid #(
       .T(tagged_beat_t)
   ) u_skid (
@@ -207,8 +205,6 @@ module lnh_tx_fr_read
       .out_ready_i(head_ready),
       .out_data_o (head)
   );
-
-  assign skid_ready = skid_in_ready;
 
   // beats of an ended read that still come in are dropped at the input
   assign rd_ready_o = skid_in_ready || (drain_q != '0);
