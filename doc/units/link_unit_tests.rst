@@ -404,13 +404,34 @@ exit from U0.
    * - ``make test-tx_link_lbad``, ``make test-tx_itp_patch``
      - pass at four lanes
 
-Seeds 1 to 4, 6, 8 and 11 of ``tx_wide`` were also run once and passed. Built with the framer limited to one open
-read at eight lanes, ``tx_wide_gap`` failed with gaps of up to 68 slots. Deliberate test bugs in copies of the RTL
-(the four bytes carried over in a split DPP, the CRC-32 field of the last item, the lane of the header end mark,
-the read number of a held header's first beat, the abort of a withdrawn read while the read ahead of it still
-arrives) each made ``tx_wide`` fail. A copy that ignored the read number of the packet's own beats passed, because
-beats of ended reads never reach the head of the buffer while that packet's beats are still due. A copy of the ITP
-patch that formed the Correction one cycle later failed ``tx_itp_patch_wide`` and passed ``tx_itp_patch``.
+Seeds 1 to 4, 6, 8 and 11 of ``tx_wide`` were also run once and passed. Deliberate test bugs were placed in
+copies of the RTL and run with both tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test bug
+     - Outcome
+   * - the four bytes carried over in a split DPP taken from the wrong beat
+     - both tests fail
+   * - CRC-32 field of the last item taken from the register of the DPP before
+     - both tests fail
+   * - end mark of a header placed at the last lane of its item
+     - both tests fail
+   * - withdrawn read ended while the read ahead of it still arrives
+     - ``tx_wide`` fails
+   * - one open read at eight lanes
+     - both fail, with gaps of up to 68 slots between DPs
+   * - read number of a held header's first beat ignored
+     - both pass
+   * - read number of the packet's own beats ignored
+     - both pass
+
+The last two copies pass because a beat of an ended read rarely or never reaches the head of the buffer while a
+packet's beats are due. The first of them needs a withdrawal while the DPP ahead still arrives and its read has
+already delivered beats, and an earlier version of the stimulus failed it once. A copy of the ITP patch that
+formed the Correction one cycle later failed ``tx_itp_patch_wide`` and passed ``tx_itp_patch``.
 
 The eight-lane testbench holds ``rx_busy_i`` low, so the start hold is exercised only at four lanes
 (``make test-link_loopback``). It does not drive ``link_reset_i``.
