@@ -432,3 +432,117 @@ and the rule exists for timing only.
 
 The testbench does not check the timing of ``dpp_bad_o`` pulses, only their count, and does not send more than two
 stray framing sets a cycle for long enough to fill the three pulses that can wait.
+
+Transmit framer at eight lanes
+------------------------------
+
+The framer's eight-lane testbench (``dv/tx_link/lnh_tx_wide_tb.sv``) instantiates ``lnh_tx_framer`` with
+``LANES`` 8 and a word type of its own, as the upstream-facing port. One binary serves two tests. The testbench
+parses every word the PCS takes and computes CRC-16, CRC-5 and CRC-32 with bit-serial models of its own, one data
+bit per step. No package function is used for an expected value. Each random draw is a statement of its own, so
+builds with and without coverage run the same stimulus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Model
+     - Behaviour
+   * - header source
+     - TPs (30 %) and DPHs with and without a Length replica, DPP lengths of 0 to 24 bytes (half of them), up to
+       200, up to 1,024 and of 1,016 to 1,024 bytes. A header is held until taken.
+   * - pool reader
+     - keeps two reads open, counts a first delay of 0 to 8 cycles from the request for each read (the second
+       while the first still delivers) and then delivers beats of eight bytes back to back. A faulty read stalls
+       after some beats, marks one beat ``bad`` or ends short of the replica length. ``rd_abort_o`` ends every
+       read taken.
+   * - link command sources
+     - commands of every kind on the acknowledgment, credit and power management channels, and LRTY aimed at a
+       header that waits in the holding register
+   * - PCS
+     - ``tx_ready_i`` high in 100 % or 25 to 75 % of cycles, changed every 300 packets, and low outside U0. Thirty
+       times the link enters Recovery for 2 to 20 cycles, most often with two reads open.
+
+The parser checks framing sets, header words, LCW, CRC-16 and CRC-5, DPHSTART exactly for a header with
+``dph_start``, both copies, the length and the CRC-5 of the replica, both copies and the CRC-5 of each link
+command and their order per channel, and the data and CRC-32 of every DPP. Every faulty read must end its DPP with
+DPPABORT and every other DPP with DPPEND. ``hdr_sent_o`` and ``pm_sent_o`` must pulse exactly in the cycles in
+which the word with the last symbol of a header or power management command is taken, with that command on
+``pm_sent_lc_o``. A header withdrawn by LRTY is removed from the expected order, and what the framer held when the
+link left U0 is dropped. ``tx_edb_o`` and ``hdr_start_o`` are counted against the wire, with one allowance per
+exit from U0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Content
+   * - ``make test-tx_wide``
+     - 1,500 packets with the models above, then 400 idle cycles with ``idle_us_i`` of 3 and a tick every 10
+       cycles, in which LUP must be sent. The test fails unless every word count from 1 to 8 was taken, a header,
+       a link command, SDPSTART and a DPPEND or DPPABORT each started in every one of the eight lanes, a header
+       was withdrawn, a word was held by ``tx_ready_i``, an exit from U0 came with two reads open, and stalled
+       and bad reads were drawn.
+   * - ``make test-tx_wide_gap``
+     - 24 DPHs with replica and 1,024-byte DPPs offered back to back, the reader's first delay fixed at 12
+       cycles, and an LGOOD_n and an LCRD_x offered at the start of each DP. First with ``tx_ready_i`` always
+       high, then high in 1,210 of every 1,800 cycles. The unused symbol slots of every cycle with ``tx_ready_i``
+       high between the word with the last DPPEND symbol and the word with the next DPHSTART must not exceed 16
+       (two cycles). The DPP data rate at the Gen 2x2 rate must be at least 2.20 GB/s at 450 MHz.
+   * - ``make test-tx_itp_patch_wide``
+     - the ITP patch testbench (``dv/tx_itp_patch``) with ``LANES`` 8, words of 1 to 8 symbols and seed 93
+   * - ``make test-tx_wide4``
+     - ``tx_wide`` built with ``LANES`` 4, where the reader never has two reads open and that coverage point is
+       not required
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Make target
+     - Result
+   * - ``make test-tx_wide``
+     - pass, seed 5. 1,349 headers, 1,024 link commands, 779 DPPEND, 154 DPPABORT, 135 headers withdrawn, 30
+       exits from U0 (14 with two reads open)
+   * - ``make test-tx_wide_gap``
+     - pass. No unused symbol slot between DPs at either ready pattern, and 2.301 GB/s of DPP data at the
+       Gen 2x2 rate
+   * - ``make test-tx_itp_patch_wide``
+     - pass, headers started in all eight lanes
+   * - ``make test-tx_wide4``
+     - pass, seed 5. 1,306 headers, 766 DPPEND, 141 DPPABORT, 192 headers withdrawn
+   * - ``make test-tx_link_lbad``, ``make test-tx_itp_patch``
+     - pass at four lanes
+
+Seeds 1 to 4, 6, 8 and 11 of ``tx_wide`` were also run once and passed. Deliberate test bugs were placed in
+copies of the RTL and run with both tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test bug
+     - Outcome
+   * - the four bytes carried over in a split DPP taken from the wrong beat
+     - both tests fail
+   * - CRC-32 field of the last item taken from the register of the DPP before
+     - both tests fail
+   * - end mark of a header placed at the last lane of its item
+     - both tests fail
+   * - withdrawn read ended while the read ahead of it still arrives
+     - ``tx_wide`` fails
+   * - one open read at eight lanes
+     - both fail, with gaps of up to 68 slots between DPs
+   * - read number of a held header's first beat ignored
+     - both pass
+   * - read number of the packet's own beats ignored
+     - both pass
+
+The last two copies pass because a beat of an ended read rarely or never reaches the head of the buffer while a
+packet's beats are due. The first of them needs a withdrawal while the DPP ahead still arrives and its read has
+already delivered beats, and an earlier version of the stimulus failed it once. A copy of the ITP patch that
+formed the Correction one cycle later failed ``tx_itp_patch_wide`` and passed ``tx_itp_patch``.
+
+The eight-lane testbench holds ``rx_busy_i`` low, so the start hold is exercised only at four lanes
+(``make test-link_loopback``). It does not drive ``link_reset_i``.
