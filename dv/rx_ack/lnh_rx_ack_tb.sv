@@ -21,6 +21,7 @@ module lnh_rx_ack_tb
 
   localparam int STIM_HDR = 0;
   localparam int STIM_LC = 1;
+  localparam int STIM_IDLE = 2;
 
   localparam int LS_DOWN = 0;
   localparam int LS_U0 = 1;
@@ -103,6 +104,7 @@ module lnh_rx_ack_tb
 
   string test_name = "rx_ack";
   bit random_mode = 1'b0;
+  bit x2_run = 1'b0;
   int unsigned seed = 1;
   longint cycle = 0;
   int errors = 0;
@@ -258,6 +260,7 @@ module lnh_rx_ack_tb
   bit m_ignore;
   int m_fail;
   bit m_held[SLOTS];
+  int m_taken[2];
   bit m_wrapped[2];
   int m_adv[2];
   int m_pend[2];
@@ -372,6 +375,7 @@ module lnh_rx_ack_tb
     m_fail = 0;
     m_adv = '{0, 0};
     m_letter = '{0, 0};
+    m_taken = '{0, 0};
     m_wrapped = '{0, 0};
     q_ack.delete();
     q_ack.push_back('{lc_lgood((m_expected + m_mod - 1) % m_mod), cycle, blocked_cycles});
@@ -566,7 +570,8 @@ module lnh_rx_ack_tb
            ));
     if (owed(credit_class) <= 0)
       fail($sformatf("LCRD in class %0d with no free slot owed", credit_class));
-    if (m_letter[credit_class] == m_letters - 1) m_wrapped[credit_class] = 1'b1;
+    if (m_letter[credit_class] == 0 && m_taken[credit_class] >= m_letters) m_wrapped[credit_class] = 1'b1;
+    m_taken[credit_class]++;
     m_letter[credit_class] = (m_letter[credit_class] + 1) % m_letters;
     m_adv[credit_class]++;
   endfunction
@@ -742,8 +747,27 @@ module lnh_rx_ack_tb
     return record;
   endfunction
 
-  // pick the partner's next item, one per cycle at most
+  // at x2 headers end two and three cycles apart in turn when sent back to back
+  bit p_pace = 1'b0;
+  int p_gap = 2;
+  longint p_last_hdr = 0;
+  int p_close_pairs = 0;
+  bit p_rogue = 1'b1;
+
   function automatic bit partner_next(output stim_t item);
+    item = '{default: '0};
+    if (p_pace && !p_lrty && cycle - p_last_hdr < p_gap) return 1'b0;
+    if (!partner_pick(item)) return 1'b0;
+    if (item.kind == STIM_HDR) begin
+      if (cycle - p_last_hdr == 2) p_close_pairs++;
+      p_last_hdr = cycle;
+      p_gap = 5 - p_gap;
+    end
+    return 1'b1;
+  endfunction
+
+  // pick the partner's next item, one per cycle at most
+  function automatic bit partner_pick(output stim_t item);
     sent_t sent;
     item = '{default: '0};
     if (p_lrty) begin
@@ -776,7 +800,7 @@ module lnh_rx_ack_tb
     sent = partner_new();
     if (p_credit[sent.credit_class] == 0) begin
       // a header sent without a credit, held off the credit return so that the outcome is fixed
-      if (rnd(1000) >= 3 || m_adv[sent.credit_class] != 0 || owed(sent.credit_class) != 0)
+      if (!p_rogue || rnd(1000) >= 3 || m_adv[sent.credit_class] != 0 || owed(sent.credit_class) != 0)
         return 1'b0;
       crd_hold = 1'b1;
     end else begin
@@ -938,7 +962,7 @@ module lnh_rx_ack_tb
         hdr_i <= item.record;
         hdr_valid_i <= 1'b1;
         last_inject = cycle;
-      end else if (have_item) begin
+      end else if (have_item && item.kind == STIM_LC) begin
         lc_i <= item.lc;
         lc_valid_i <= 1'b1;
         last_inject = cycle;
@@ -1093,14 +1117,20 @@ module lnh_rx_ack_tb
       end
     end
     step(120);
+    waited = 0;
+    while (credits_done && ls == LS_U0 && (owed(0) != 0 || owed(1) != 0) && waited < 2000) begin
+      step();
+      waited++;
+    end
     check_counters(where);
     if (credits_done && ls == LS_U0 && (owed(0) != 0 || owed(1) != 0))
       fail($sformatf("%s: free slots not advertised (owed %0d %0d)", where, owed(0), owed(1)));
   endtask
 
-  task automatic link_up(lnh_speed_e speed, logic [7:0] tt = 8'h00, bit x2 = 1'b0);
+  // x2 follows the run unless given, and only on Gen 2
+  task automatic link_up(lnh_speed_e speed, logic [7:0] tt = 8'h00, int x2 = -1);
     req_speed = speed;
-    req_x2 = x2;
+    req_x2 = speed == LNH_GEN2 && (x2 < 0 ? x2_run : x2 != 0);
     req_tt = tt;
     step(3);
     req_up = 1'b1;
@@ -1356,30 +1386,32 @@ module lnh_rx_ack_tb
   endtask
 
   // an unprompted lrty lets the partner fill the acknowledgment queue while the framer is inside a packet
+  // gen 1 has the three credits that fill a queue of four, a larger queue needs the type 2 class of gen 2
   task automatic case_ack_full();
     int rec_before;
     int acks_before;
+    bit on_gen2 = ACK_DEPTH > 4;
     link_down();
-    link_up(LNH_GEN1);
+    link_up(on_gen2 ? LNH_GEN2 : LNH_GEN1);
     settle("ack full setup");
     rec_before  = o_recovery;
     acks_before = o_acks.size();
     framer_hold = 1'b1;
-    for (int round = 0; round < 2; round++) begin
-      send_record(make_record(spec_tp(d_seq)));
+    for (int round = 0; round < ACK_DEPTH / 2; round++) begin
+      send_record(make_record(on_gen2 ? spec_dph(d_seq, 0, 64) : spec_tp(d_seq)));
       d_seq++;
       step();
       send_bad(0, d_seq);
       send_lc(LC_LRTY);
       step();
     end
-    send_record(make_record(spec_tp(d_seq)));
+    send_record(make_record(on_gen2 ? spec_dph(d_seq, 0, 64) : spec_tp(d_seq)));
     step(12);
     expect_true(o_recovery == rec_before + 1, "acknowledgment queue full: Recovery");
     framer_hold = 1'b0;
     settle("ack full", 1'b0);
-    expect_true(o_acks.size() == acks_before + 4,
-                "acknowledgment queue full: four acknowledgments delivered");
+    expect_true(o_acks.size() == acks_before + ACK_DEPTH,
+                "acknowledgment queue full: a full queue of acknowledgments delivered");
     recovery_and_entry();
     settle("ack full entry");
   endtask
@@ -1473,6 +1505,153 @@ module lnh_rx_ack_tb
     settle("held slot freed");
   endtask
 
+  // x2 cases
+
+  // headers whose last symbols are two and three cycles apart in turn
+  task automatic send_burst(hdr_spec_t specs[$]);
+    for (int i = 0; i < specs.size(); i++) begin
+      stim_q.push_back('{STIM_HDR, make_record(specs[i]), '0});
+      if (i + 1 < specs.size()) repeat (i % 2 == 0 ? 1 : 2) stim_q.push_back('{STIM_IDLE, '0, '0});
+    end
+    while (stim_q.size() != 0) step();
+    step();
+  endtask
+
+  // one TP and one DPH for every type 2 buffer, all credited, back to back, while the router takes none
+  task automatic case_x2_back_to_back();
+    hdr_spec_t specs[$];
+    int acks_before;
+    int first_seq;
+    bit in_order;
+    bit all_held;
+    link_down();
+    link_up(LNH_GEN2, 8'h00, 1);
+    settle("x2 burst setup");
+    buf_hold = 1'b1;
+    pkt_ready_pct = 0;
+    acks_before = o_acks.size();
+    first_seq = d_seq;
+    for (int i = 0; i < SLOTS; i++) begin
+      specs.push_back(i == 0 ? spec_tp(d_seq) : spec_dph(d_seq, 0, 64 * i));
+      d_seq = (d_seq + 1) % m_mod;
+    end
+    send_burst(specs);
+    step(20);
+    expect_true(q_pkt.size() == SLOTS && pkt_valid_o, "x2: the Rx header buffer holds every header");
+    pkt_ready_pct = 70;
+    settle("x2 burst", 1'b0);
+    in_order = o_acks.size() == acks_before + SLOTS;
+    for (int i = 0; i < SLOTS && in_order; i++)
+      in_order = o_acks[acks_before+i] == lc_lgood((first_seq + i) % m_mod);
+    expect_true(in_order, $sformatf("x2: %0d headers back to back draw LGOOD in order", SLOTS));
+    all_held = 1'b1;
+    for (int k = 0; k < SLOTS; k++) all_held &= m_held[k];
+    expect_true(all_held, "x2: every buffer of the port holds one of the headers");
+    buf_hold = 1'b0;
+    settle("x2 burst frees");
+  endtask
+
+  // port 0 has one type 1 buffer, so the second of three TPs finds no credit and the third is ignored
+  task automatic case_x2_three_tps();
+    hdr_spec_t specs[$];
+    int acks_before = o_acks.size();
+    int rec_before = o_recovery;
+    int nc_before = o_no_credit;
+    int first_seq = d_seq;
+    buf_hold = 1'b1;
+    for (int i = 0; i < 3; i++) specs.push_back(spec_tp((first_seq + i) % m_mod));
+    send_burst(specs);
+    settle("x2 three TPs", 1'b0);
+    expect_true(o_acks.size() == acks_before + 1 && o_acks[acks_before] == lc_lgood(first_seq),
+                "x2 three TPs: LGOOD for the first only");
+    expect_true(o_no_credit == nc_before + 1 && o_recovery == rec_before + 1,
+                "x2 three TPs: the second has no credit and requests Recovery");
+    buf_hold = 1'b0;
+    settle("x2 three TPs frees", 1'b0);
+    recovery_and_entry();
+    settle("x2 three TPs entry");
+    d_seq = (first_seq + 1) % m_mod;
+    send_good();
+    settle("x2 after three TPs");
+  endtask
+
+  // enough headers of each class for the letters to pass their last and start again at A
+  task automatic case_letter_wrap(string where);
+    for (int i = 0; i < m_letters + 2; i++) begin
+      send_good(1'b0);
+      send_good(1'b1, 0);
+    end
+    settle(where);
+    expect_true(m_wrapped[0] && (!m_gen2 || m_wrapped[1]), $sformatf(
+                "%s: letters wrap after %c in every class", where, "A" + m_letters - 1));
+  endtask
+
+  task automatic case_mode_change();
+    link_down();
+    link_up(LNH_GEN2, 8'h00, 0);
+    settle("Gen 2x1");
+    case_letter_wrap("Gen 2x1 letters");
+    link_down();
+    link_up(LNH_GEN2, 8'h00, 1);
+    settle("Gen 2x2 after Gen 2x1");
+    case_letter_wrap("Gen 2x2 letters");
+    link_down();
+    link_up(LNH_GEN1);
+    settle("Gen 1 after Gen 2x2");
+    case_letter_wrap("Gen 1 letters");
+    link_down();
+    link_up(LNH_GEN2, 8'h00, 1);
+    settle("Gen 2x2 after Gen 1");
+    case_letter_wrap("Gen 2x2 letters again");
+  endtask
+
+  // bursts at the two-cycle rate, checked against the model
+  task automatic case_x2_rate(int cycles, int error_pct);
+    int rec_before = o_recovery;
+    int accepts_before = o_accepts_total;
+    link_down();
+    link_up(LNH_GEN2, 8'($urandom), 1);
+    settle("x2 rate setup");
+    p_pace = 1'b1;
+    p_send_pct = 100;
+    p_error_pct = error_pct;
+    pkt_ready_pct = 100;
+    framer_busy_pct = 0;
+    buf_delay_max = 4;
+    p_auto = 1'b1;
+    p_stop = 1'b0;
+    p_close_pairs = 0;
+    p_rogue = 1'b0;
+    step(cycles);
+    p_stop = 1'b1;
+    step(8);
+    settle("x2 rate", 1'b0);
+    p_auto = 1'b0;
+    p_pace = 1'b0;
+    note($sformatf("x2 rate: %0d headers accepted, %0d two cycles apart", o_accepts_total - accepts_before,
+                   p_close_pairs));
+    expect_true(p_close_pairs >= 100, "x2 rate: at least 100 headers two cycles after the one before");
+    expect_true(m_wrapped[0] && m_wrapped[1], "x2 rate: letters wrap after G in both classes");
+    if (error_pct == 0)
+      expect_true(o_recovery == rec_before, "x2 rate: no Recovery without line errors");
+    p_send_pct = 60;
+    p_rogue = 1'b1;
+    framer_busy_pct = 3;
+    pkt_ready_pct = 70;
+    buf_delay_max = 40;
+  endtask
+
+  task automatic run_x2_directed();
+    case_advertise(LNH_GEN1);
+    case_advertise(LNH_GEN2);
+    case_x2_back_to_back();
+    case_x2_three_tps();
+    case_mode_change();
+    case_x2_rate(6000, 0);
+    case_x2_rate(6000, 2);
+    run_directed();
+  endtask
+
   task automatic run_directed();
     case_advertise(LNH_GEN1);
     case_advertise(LNH_GEN2);
@@ -1510,9 +1689,12 @@ module lnh_rx_ack_tb
     int phases = 12;
     for (int phase = 0; phase < phases; phase++) begin
       lnh_speed_e speed = chance(60) ? LNH_GEN2 : LNH_GEN1;
+      bit x2 = x2_run && chance(70);
       link_down();
       step(5 + rnd(20));
-      link_up(speed, 8'($urandom));
+      link_up(speed, 8'($urandom), x2);
+      p_pace = x2 && speed == LNH_GEN2 && chance(50);
+      p_send_pct = p_pace ? 100 : 60;
       p_auto = 1'b1;
       p_stop = 1'b0;
       p_error_pct = 1 + rnd(6);
@@ -1551,6 +1733,8 @@ module lnh_rx_ack_tb
         end
       endcase
     end
+    p_pace = 1'b0;
+    p_send_pct = 60;
     link_down();
     link_up(LNH_GEN2);
     settle("random end");
@@ -1561,7 +1745,8 @@ module lnh_rx_ack_tb
     if (!$value$plusargs("name=%s", test_name)) test_name = "rx_ack";
     if (!$value$plusargs("mode=%s", mode)) mode = "directed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    random_mode = (mode == "random");
+    random_mode = mode inside {"random", "x2_random"};
+    x2_run = mode inside {"x2_directed", "x2_random"};
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     model_reset();
@@ -1571,6 +1756,7 @@ module lnh_rx_ack_tb
     req_reset = 1'b1;
     step(5);
     if (random_mode) run_random();
+    else if (x2_run) run_x2_directed();
     else run_directed();
     note($sformatf("lowest slot checked %0d", lowest_checked));
     note($sformatf(
