@@ -13,7 +13,8 @@ its harness do (see Invariants and Read errors).
 Every property exists in two forms. With ``LNH_FORMAL`` defined it is a clocked ``assert property`` of one
 boolean expression, which Yosys reads through ``read_slang``, and any history it needs is held in registers of
 the checker. Without the define the checker holds the same property as concurrent SVA, and it is bound to the
-unit in the Verilator tests ``rx_ack_sva``, ``tx_replay_sva`` and ``tx_replay_ecc_sva`` (``dv/formal_sva``). These tests run the same
+unit in the Verilator tests ``rx_ack_sva``, ``tx_replay_sva``, ``tx_replay_x2_sva`` and ``tx_replay_ecc_sva``
+(``dv/formal_sva``). These tests run the same
 harness with random choices for 200,000 cycles from seed 1. A run fails if the random partner leads to fewer
 than 1,000 accepted headers (receive), or to fewer than 2,000 releases, 20 replays, 200 LMP acknowledgments, 20
 resends with a written-back Correction, 20 write-backs that reach a resend already in the read stage or the
@@ -53,8 +54,9 @@ the window for LGOOD_n and its patch stage the sequence numbers.
 The checker further keeps how many of the oldest buffered entries have ever been started or taken by the framer,
 how many have been taken since the last entry to U0, how many were buffered at the last entry to U0, and how many
 have been offered since the last LRTY or entry to U0, counting offers that an LBAD withdrew. It counts the valid
-LCRD_x per class (expected letter and a count below four) less the headers sent for the first time in the current
-U0 period, which is the credit the partner has actually granted.
+LCRD_x per class (expected letter and a count below the maximum) less the headers sent for the first time in the
+current U0 period, which is the credit the partner has actually granted. It takes the maximum from ``x2_i`` at each
+entry to U0, four letters (A to D) and four credits at x1 and seven of each (A to G) at x2.
 
 Environment
 ===========
@@ -197,7 +199,8 @@ Properties
    * - ``p_idle``
      - ``idle_o`` only when every accepted header has been acknowledged
    * - ``p_capacity``
-     - at most eight headers are buffered, and a header is accepted only below eight (seven on Gen 1)
+     - at most eight headers are buffered, and a header is accepted only below eight (seven on Gen 1). The
+       harness has eight entries (see Sequence window of port 0 for sixteen).
    * - ``p_hdr_order``
      - every header taken by the framer is buffered and follows the previous one, and after each LRTY or entry
        to U0 the first header is the oldest entry
@@ -217,7 +220,8 @@ Properties
    * - ``p_corr_resend``
      - a header offered with ``corr_fixed`` set carries the resend flag
    * - ``p_credit``
-     - each credit count stays at or below four and at or below the credit granted since the last entry to U0,
+     - each credit count stays at or below the maximum (four, seven at x2) and at or below the credit granted
+       since the last entry to U0,
        the granted credit never goes below zero (no header is sent without a credit), and on Gen 1 both counts
        are equal
    * - ``p_accept_credit``
@@ -270,6 +274,47 @@ because they need its flips.
 All properties of the error-free jobs stay in both read-error jobs, so the release, acknowledgment, credit and
 LRTY rules also hold while the unit is stopped.
 
+Sequence window of port 0
+=========================
+
+The job ``tx_replay_x2`` runs the harness above with ``X2`` at 1 on Gen 2, so ``x2_i`` is high and the partner's
+LCRD_x carry any of the eight letters, with the letters A to G in order. ``tx_replay_x2_sva`` is its simulation
+twin. The harness keeps eight buffer entries, where the acceptance limit is the buffer and not the sequence
+window.
+
+The job ``tx_replay_x2_window`` checks the window with sixteen entries (``HDRS`` 16), the buffer of port 0.
+Its harness ``formal/lnh_tx_replay_window_fv.sv`` leaves every input of the unit free in every cycle: headers of
+either class, every link command code at any time, starts, ends, write-backs and ready inputs. Only the link is
+modelled. It moves freely between DOWN, Recovery and U0 and chooses Gen 1 or Gen 2, x1 or x2 (x2 only on Gen 2),
+while it is down. ``formal/lnh_tx_replay_window_dec.sv`` takes the place of the decoder, passes the data bits and
+reports a corrected or an uncorrectable error on any read as two free inputs choose, so the proof does not depend
+on what the buffer holds. The job states these properties on signals inside the unit.
+
+.. list-table:: ``lnh_tx_replay`` with sixteen entries
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Checks
+   * - ``p_window``
+     - outside the drain of a link reset, W − O never exceeds the window of the speed (15 on Gen 2, 7 on
+       Gen 1)
+   * - ``p_accept_in_window``
+     - a header is accepted only while W − O is below that window
+   * - ``p_credit_t1``, ``p_credit_t2``
+     - each credit count stays at or below the maximum taken at the last entry to U0 (four, seven at x2)
+   * - ``p_letter``
+     - each expected letter stays within the letters of that mode
+   * - ``i_pointers``, ``i_state``, ``i_drop``
+     - invariants: S ≤ C ≤ W from O and W − O ≤ 16, the state code is one in use, and in ADV_DROP the drop
+       end lies after O and within the buffered entries
+   * - ``i_ready``, ``i_ready_class``
+     - invariants: a ready flag implies NORMAL, W − O below the limit and a credit of its class
+
+Because nothing but the link is constrained, these properties hold for any partner, including one that loses
+LGOOD_n and still returns LCRD_x. A copy of the harness with the Gen 2 window lowered to 14 fails in the base
+case after 21 cycles, so the unit reaches fifteen unacknowledged headers in this environment.
+
 Invariants
 ==========
 
@@ -318,7 +363,7 @@ signals inside the unit (pointers, state, side arrays, the buffer words and the 
        of the two counts, and a header in flight has the resend flag exactly as ``p_resend_dl`` requires when it
        is offered
    * - ``i_credit``
-     - the letters equal the checker's, and per class the credit granted less the headers taken in this U0
+     - the letters and the sampled mode in ``lnh_tx_credit`` equal the checker's, and per class the credit granted less the headers taken in this U0
        period equals the count plus the entries that consumed a credit and have not yet been taken. A header held
        by the framer was taken in this U0 period. A ready flag implies a credit, NORMAL and room.
    * - ``i_framer``

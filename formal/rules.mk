@@ -2,6 +2,7 @@ SBY ?= sby
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch tx_replay_gen1 tx_replay_gen2 tx_replay_switch \
+	tx_replay_x2 tx_replay_x2_window \
 	tx_replay_ecc_decode tx_replay_ecc_double \
 	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small
 FORMAL_KNOWN := formal/known_failing.txt
@@ -10,7 +11,8 @@ FORMAL_RX_SRC := formal/lnh_rx_ack.sby formal/lnh_rx_ack_fv.sv formal/lnh_rx_ack
 	$(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv
 FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_secded_dec_flip.sv formal/lnh_secded_dec_fv.sv \
 	formal/lnh_tx_replay_fv_pkg.sv formal/lnh_tx_replay_ref.sv \
-	formal/lnh_tx_replay_fv.sv formal/lnh_tx_replay_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
+	formal/lnh_tx_replay_fv.sv formal/lnh_tx_replay_sva.sv formal/lnh_tx_replay_window_fv.sv \
+	formal/lnh_tx_replay_window_dec.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv $(RTL_DIR)/common/lnh_secded_pkg.sv $(RTL_DIR)/common/lnh_secded_enc.sv $(RTL_DIR)/common/lnh_secded_dec.sv \
 	$(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_replay.sv
 FORMAL_ARB_SRC := formal/lnh_buf_arb.sby formal/lnh_buf_arb_fv.sv formal/lnh_buf_arb_sva.sv \

@@ -5,7 +5,22 @@ Transmit replay
 a sequence number, keeps it in the Tx header buffer until the partner acknowledges it, and hands headers to
 ``lnh_tx_framer``. It counts the partner's credits per class, resends unacknowledged headers after LBAD and after
 Recovery, runs PENDING_HP_TIMER and CREDIT_HP_TIMER, and releases each descriptor to ``lnh_buf`` once its header
-is acknowledged. Parameter ``PORT`` only names the port in assertion messages.
+is acknowledged. The remote credit counts, their letter checks and the CREDIT_HP_TIMER instances are placed in
+the submodule ``lnh_tx_credit`` (see Remote credits).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``PORT``
+     - 0
+     - port number, used only in assertion messages
+   * - ``HDRS``
+     - ``LNH_TX_HDRS`` (8)
+     - Tx header buffer entries. ``lnh_port`` sets ``LNH_UP_TX_HDRS`` (16) on port 0.
 
 Ports
 -----
@@ -26,6 +41,10 @@ Ports
    * - ``speed_i``, ``link_state_i``, ``tick_i``
      - in
      - link speed, link state and the microsecond tick
+   * - ``x2_i``
+     - in
+     - the link runs x2. ``lnh_port`` samples it at U0 entry and holds it while the link is up. The unit
+       takes it again at each ``u0_entry_i``.
    * - ``pkt_i``, ``pkt_valid_i``, ``pkt_ready_o``
      - in, in, out
      - new header and its descriptor from ``lnh_sched`` (``lnh_tx_pkt_t``)
@@ -43,7 +62,7 @@ Ports
      - pulse, the PCS has taken the last symbol of a header, in the order of ``hdr_start_i``
    * - ``credit_o[1:0]``
      - out
-     - remote credits per class, 0 to 4. On Gen 1 both report the one class.
+     - remote credits per class, 0 to 4 (0 to 7 at x2). On Gen 1 both report the one class.
    * - ``hdr_o``, ``hdr_valid_o``, ``hdr_ready_i``
      - out, out, in
      - header to the framer (``lnh_tx_hdr_t``)
@@ -79,12 +98,13 @@ of ``pkt_i``, and ``credit_o[1]``, which ``speed_i`` switches to the one count o
 Buffer and pointers
 -------------------
 
-The Tx header buffer holds up to eight headers in transmission order in an ``lnh_ram_1r1w`` of eight words
+The Tx header buffer holds up to ``HDRS`` headers in transmission order in an ``lnh_ram_1r1w`` of ``HDRS`` words
 (``u_buffer``). A word holds the ``lnh_hentry_t``, the sequence number and the ITP flag and stamp (148 bits) in
-bits 147:0 and 9 check bits in bits 156:148 (see Check bits). The array is small enough to be built from flops.
+bits 147:0 and 9 check bits in bits 156:148 (see Check bits). Both sizes (1,256 and 2,512 bits) are small enough
+to be built from flops.
 The descriptor and the class of each entry are kept in flops,
 because the release reads the oldest entry and the credit check reads the cursor entry in the same cycle as the
-buffer read. Six pointers of four bits (three index bits and a wrap bit) divide the buffer. A seventh pointer
+buffer read. Six pointers of log2(``HDRS``) index bits and a wrap bit divide the buffer. A seventh pointer
 marks the end of the entries that an advertisement acknowledges (see Entry to U0).
 
 .. list-table::
@@ -106,12 +126,31 @@ marks the end of the entries that an advertisement acknowledges (see Entry to U0
    * - write (W)
      - next free entry
 
-Measured from O, the pointers always satisfy S ≤ C ≤ P ≤ W and C ≤ E ≤ W. The buffer accepts at most eight
-headers on Gen 2 and seven on Gen 1. Seven keeps the sequence number before the oldest entry outside the buffered
-window when the modulus is eight, which the advertisement after Recovery relies on.
+Measured from O, the pointers always satisfy S ≤ C ≤ P ≤ W and C ≤ E ≤ W.
 
-The state codes are fixed (3'd5 is unused), because the formal harness names them. Further state is the sequence number of the oldest entry, the next sequence number, a credit count (0 to 4) and
-an expected letter per class, and the state below. Gen 1 uses class 0 for every header and every LCRD_x.
+Every buffered entry is unacknowledged, so W − O is the unacknowledged count. No header is accepted while it
+equals the sequence window of the mode (15 on Gen 2, 7 on Gen 1) or ``HDRS``, whichever is smaller, whatever the
+credits. Resends are not limited. The limit keeps the sequence number before the oldest entry outside the
+buffered window, so the advertisement after Recovery is never ambiguous. Credits alone do not bound the count,
+because a lost LGOOD_n can be followed by the LCRD_x of the same partner buffer. The limits are therefore:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - ``HDRS``
+     - Gen 2 (x1 or x2)
+     - Gen 1
+   * - 8 (downstream ports)
+     - 8
+     - 7
+   * - 16 (port 0)
+     - 15
+     - 7
+
+The state codes are fixed (3'd5 is unused), because the formal harnesses name them. Further state is the sequence
+number of the oldest entry, the next sequence number, the state below, and in ``lnh_tx_credit`` a credit count and
+an expected letter per class. Gen 1 uses class 0 for every header and every LCRD_x.
 
 .. list-table::
    :header-rows: 1
@@ -138,7 +177,8 @@ Transmission
 ------------
 
 A new header is accepted when ``pkt_valid_i`` and ``pkt_ready_o`` are high. ``pkt_ready_o`` is high only in NORMAL,
-in U0, with room in the buffer and a credit of the header's class, and never after an uncorrectable error. The header is written at W with the next
+in U0, below the limit of the previous section and with a credit of the header's class, and never after an
+uncorrectable error. The header is written at W with the next
 sequence number, and one credit of its class is consumed in the same cycle.
 
 The read-out issues one buffer read at C when the state is NORMAL or REPLAY, C is not W, no read is in flight, the
@@ -204,13 +244,79 @@ An LGOOD_n is valid when a started header is unacknowledged (S is not O) and n i
 descriptor of O is released and O advances. Any other LGOOD_n pulses ``recovery_o`` and changes nothing. Because
 an LGOOD can only acknowledge a started entry and C is never behind S, the entry at the cursor is never released.
 
-An LCRD_x is valid when x is the expected letter of its class and the count is below four. The count and the
-letter then advance. Otherwise ``recovery_o`` pulses and nothing changes. The check uses the count at the start of
-the cycle, so an LCRD_x that arrives at four is an error even when a credit is consumed in the same cycle. A credit
-received and one consumed in the same cycle leave the count unchanged.
+LCRD_x is checked in ``lnh_tx_credit`` (see Remote credits).
 
 LGOOD_n and LCRD_x are also processed while the link is out of U0, so a command received just before Recovery is
 not lost.
+
+Remote credits
+--------------
+
+``lnh_tx_credit`` keeps a count and an expected letter per class. It takes ``x2_i`` at each U0 entry, and that
+sample sets the maximum count and the number of letters until the next entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Mode at U0 entry
+     - Maximum
+     - Letters
+   * - x1 (Gen 1, Gen 2x1)
+     - 4
+     - A to D
+   * - x2 (Gen 2x2)
+     - 7
+     - A to G
+
+An LCRD_x is valid when x is the expected letter of its class and the count is below the maximum. The count and
+the letter then advance, and the letter returns to A after the last one. Every other LCRD_x, including a letter
+past the last of the mode (E to H at x1, H at x2), pulses ``recovery_o`` and changes nothing. The check uses the
+count at the start of the cycle, so an LCRD_x that arrives at the maximum is an error even when a credit is
+consumed in the same cycle. A credit received and one consumed in the same cycle leave the count unchanged. At U0
+entry and during the drain the counts return to zero and the letters to A. The partner's advertisement of k
+buffers therefore leaves the next letter of the class at k modulo the number of letters.
+
+The module also holds the two CREDIT_HP_TIMER instances (see Timers). It receives the waiting condition of each
+class from ``lnh_tx_replay`` and adds the zero count itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Use
+   * - ``clear_i``
+     - in
+     - drain or U0 entry, counts and letters return to zero
+   * - ``u0_entry_i``, ``x2_i``
+     - in
+     - the mode is taken from ``x2_i`` when ``u0_entry_i`` is high
+   * - ``gen2_i``
+     - in
+     - Gen 2 link. On Gen 1 every LCRD_x is of class 0.
+   * - ``lcrd_i``, ``lcrd_code_i[3:0]``
+     - in
+     - an LCRD_x acts, with its class bit (3) and letter (2:0)
+   * - ``consume_i[1:0]``
+     - in
+     - a credit of the class is consumed by a new header or a resend after U0 entry
+   * - ``wait_i[1:0]``, ``tick_i``
+     - in
+     - CREDIT_HP_TIMER condition per class without the zero count, and the microsecond tick
+   * - ``available_o[1:0]``
+     - out
+     - the count after this cycle is not zero, for the acceptance flags
+   * - ``credit_o[1:0]``, ``count_o[1:0]``
+     - out
+     - ``credit_o`` as on the unit's port, ``count_o`` the counts of both classes as held
+   * - ``lcrd_bad_o``
+     - out
+     - the LCRD_x that acts is not valid
+   * - ``expired_o[1:0]``
+     - out
+     - CREDIT_HP_TIMER of the class expired
 
 Replay
 ------
@@ -286,7 +392,7 @@ Cycle interactions
    * - LBAD and ``hdr_start_i``
      - PENDING_HP_TIMER stops
    * - LCRD_x and a consumed credit
-     - count unchanged, over-four check on the old count
+     - count unchanged, the check against the maximum on the old count
    * - U0 entry and a received link command
      - the command acting in that cycle and the one arriving are discarded
    * - link reset and a new header
@@ -305,15 +411,21 @@ Assertions
    * - Property
      - Checks
    * - ``a_buffer_bound``, ``a_capacity``
-     - at most eight entries, and none accepted when full
+     - at most ``HDRS`` entries, and none accepted at the limit of the mode
+   * - ``a_window``
+     - outside the drain, the unacknowledged count never exceeds the sequence window of the speed
    * - ``a_pointer_order``, ``a_replay_end_order``
      - pointer order from O
-   * - ``a_credit_bound_t1``, ``a_credit_bound_t2``
-     - credit counts stay at or below four
-   * - ``a_consume_with_credit_t1``, ``a_consume_with_credit_t2``
+   * - ``a_credit_bound_t1``, ``a_credit_bound_t2`` (``lnh_tx_credit``)
+     - credit counts stay at or below the maximum of the mode
+   * - ``a_letter_bound`` (``lnh_tx_credit``)
+     - the expected letters stay within the letters of the mode
+   * - ``a_consume_with_credit_t1``, ``a_consume_with_credit_t2`` (``lnh_tx_credit``)
      - a credit is only consumed when the count is above zero
-   * - ``a_gen1_one_class``
+   * - ``a_gen1_one_class`` (``lnh_tx_credit``)
      - class 1 stays at zero on Gen 1
+   * - ``a_lcrd_bad_only_checked`` (``lnh_tx_credit``)
+     - an invalid LCRD_x is reported only for an LCRD_x that acts
    * - ``a_no_new_header_in_replay``
      - a header is accepted only in NORMAL
    * - ``a_sequence_order``
@@ -351,6 +463,33 @@ this test exercises neither. The unit testbench (``make test-tx_replay_directed`
 ``make test-tx_replay_random``), the Rumur model of this pipeline (``make model``) and the formal jobs
 (``make formal``) are described in their own documents. The framer model of these testbenches begins every header
 it takes before it takes LRTY, so it never withdraws one.
+
+The unit testbench also runs in a build with ``HDRS`` at 16 (``-GHDRS=16``), the buffer of port 0. Its model takes
+the credit maximum and the letters from the mode at each link-up and the acceptance limit from the table in
+Buffer and pointers. ``make test-tx_replay_x2`` runs these directed cases at x2 on Gen 2:
+
+* seven credits per class after the advertisement, and 40 headers in both classes in turn, which fails unless a
+  valid LCRD_G is followed by a valid LCRD_A in each class
+* an LCRD2_x out of letter order with five credits held, an eighth LCRD1_x in letter order, and LCRD2_H, each
+  expected to pulse ``recovery_o`` once
+* fourteen headers outstanding from sequence number 10 across the wrap from 15 to 0, the partner's LGOOD_n sent by
+  hand without LGOOD_15, so that LGOOD_0 requests Recovery and the advertisement releases the fourteen once each
+  with nothing resent
+* the partner keeps every LGOOD_n and still frees its buffers, so LCRD_x keep arriving. The case fails unless
+  exactly fifteen headers are outstanding at most and a header with a credit of its class is held back for more
+  than 100 cycles at fifteen. PENDING_HP_TIMER then requests Recovery. In one run the partner has received all
+  fifteen, and its LGOOD_14 releases them with nothing resent. In the other it has received none, and its
+  LGOOD_15 from an oldest entry of 0 must acknowledge nothing, so all fifteen are resent and delivered once.
+* fourteen headers outstanding and refused from the first, an LBAD sent by hand, and a second LBAD from the partner
+  on the sixth resend, so the replay of fourteen is cut short and restarted
+* a mode change from x2 to x1 and back through link down, with headers in the buffer at the change. At x1 the
+  counts start at four, the letters wrap after D, the LCRD_x checks of the directed test pass at x1 and Gen 1
+  accepts seven. Back at x2 the counts start at seven again.
+* the acceptance limit (15 at x2), a link reset in mid-traffic and the local header cases.
+
+``make test-tx_replay_x2_random`` runs the random test of the eight-entry build in this build for seeds 11, 23 and
+37, where 70 % of the Gen 2 phases come up at x2 and the partner then advertises seven buffers per class.
+``make test-tx_replay_x2_sva`` runs the formal harness at seven credits (see the formal document).
 
 ``make test-tx_link_lbad`` (``dv/tx_link``) connects this unit to ``lnh_tx_framer``, a pool reader model that
 delays a first beat by up to eight cycles, and a parser of ``sym_o``. Each case acknowledges one TP, then queues a

@@ -48,7 +48,10 @@ bind lnh_ram_1r1w lnh_tx_replay_tb_ram_door #(
     .clk_i(clk_i)
 );
 
-module lnh_tx_replay_tb;
+module lnh_tx_replay_tb #(
+    // Tx header buffer entries, 16 for port 0
+    parameter int unsigned HDRS = lnh_pkg::LNH_TX_HDRS
+);
   import lnh_pkg::*;
 
   localparam int unsigned PORT = 1;
@@ -56,7 +59,6 @@ module lnh_tx_replay_tb;
   localparam int unsigned WATCHDOG = 3000000;
   localparam int unsigned PENDING_US = 10;
   localparam int unsigned CREDIT_US = 5000;
-  localparam int unsigned PARTNER_BUFFERS = 4;
 
   localparam logic [4:0] TYPE_TP = 5'b00100;
   localparam logic [4:0] TYPE_DPH = 5'b01000;
@@ -104,7 +106,8 @@ module lnh_tx_replay_tb;
   always #1 clk_i = ~clk_i;
 
   lnh_tx_replay #(
-      .PORT(PORT)
+      .PORT(PORT),
+      .HDRS(HDRS)
   ) dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -181,7 +184,7 @@ module lnh_tx_replay_tb;
   endfunction
 
   function automatic lnh_lc_info_t lc_lcrd(int type2, int letter);
-    return {2'b00, 2'b01, 3'b000, 1'(type2), 1'b0, 2'(letter)};
+    return {2'b00, 2'b01, 3'b000, 1'(type2), 3'(letter)};
   endfunction
 
   function automatic bit is_lgood(lnh_lc_info_t lc);
@@ -189,7 +192,7 @@ module lnh_tx_replay_tb;
   endfunction
 
   function automatic bit is_lcrd(lnh_lc_info_t lc);
-    return lc[10:7] == 4'b0001 && lc[6:4] == 3'd0 && !lc[2];
+    return lc[10:7] == 4'b0001 && lc[6:4] == 3'd0;
   endfunction
 
   // reference model of the unit
@@ -211,7 +214,12 @@ module lnh_tx_replay_tb;
   } buffered_t;
 
   bit m_gen2 = 1'b1;
+  bit m_x2 = 1'b0;
   int m_mod = 16;
+  // valid LCRD_A right after the last letter of the mode, per class
+  int m_letter_wraps[2] = '{0, 0};
+  bit m_last_letter[2] = '{0, 0};
+  int m_most_outstanding = 0;
   buffered_t m_buf[$];
   int m_next_seq;
   int m_next_index;
@@ -252,6 +260,17 @@ module lnh_tx_replay_tb;
   bit ecc_flipped = 1'b0;
   int ecc_after_flip = 0;
 
+  // credits per class and letters, four at x1 and seven at x2
+  function automatic int credit_max();
+    return m_x2 ? 7 : 4;
+  endfunction
+
+  // the buffer or the sequence window of the mode, whichever is smaller
+  function automatic int capacity();
+    int window = m_gen2 ? 15 : 7;
+    return int'(HDRS) < window ? int'(HDRS) : window;
+  endfunction
+
   function automatic int credit_class(lnh_hentry_t entry);
     return m_gen2 ? int'(entry.cls) : 0;
   endfunction
@@ -291,12 +310,16 @@ module lnh_tx_replay_tb;
 
   function automatic void model_u0_entry();
     m_gen2 = (speed_i == LNH_GEN2);
+    m_x2 = x2_i;
     m_mod = m_gen2 ? 16 : 8;
+    m_last_letter = '{0, 0};
     m_credit = '{0, 0};
     m_letter = '{0, 0};
     m_adv_wait = 1'b1;
     m_lrty_due = 1'b0;
     m_after_lbad = 0;
+    // an LBAD cut off by the entry leaves no withdrawn entry, every buffered one is resent anyway
+    m_withdrawn.delete();
     m_next_index = 0;
     foreach (m_buf[i]) begin
       m_buf[i].marked = 1'b1;
@@ -314,7 +337,8 @@ module lnh_tx_replay_tb;
     if (m_credit[c] <= 0) fail($sformatf("header accepted in class %0d without a credit", c));
     if (m_adv_wait || (m_lrty_due && cycle - m_lbad_cycle > 2))
       fail("header accepted while the replay or advertisement is pending");
-    if (m_buf.size() >= (m_gen2 ? 8 : 7)) fail("header accepted with the buffer full");
+    if (m_buf.size() >= capacity())
+      fail($sformatf("header accepted with %0d unacknowledged", m_buf.size()));
     if (!pkt.local_hdr) begin
       if (int'(pkt.desc) >= NUM_DESC || m_desc_live[pkt.desc]) fail("testbench: descriptor reused");
       m_desc_live[pkt.desc] = 1'b1;
@@ -337,6 +361,7 @@ module lnh_tx_replay_tb;
     };
     m_next_seq = (m_next_seq + 1) % m_mod;
     m_buf.push_back(item);
+    if (m_buf.size() > m_most_outstanding) m_most_outstanding = m_buf.size();
     m_next_taken++;
     m_last_change = cycle;
   endfunction
@@ -464,11 +489,13 @@ module lnh_tx_replay_tb;
       end
     end else if (is_lcrd(lc)) begin
       c = m_gen2 ? int'(lc[3]) : 0;
-      if (int'(lc[1:0]) == m_letter[c] && m_credit[c] < 4) begin
+      if (int'(lc[2:0]) == m_letter[c] && m_credit[c] < credit_max()) begin
         m_credit[c]++;
-        m_letter[c] = (m_letter[c] + 1) % 4;
+        m_letter[c] = (m_letter[c] + 1) % credit_max();
+        if (int'(lc[2:0]) == 0 && m_last_letter[c]) m_letter_wraps[c]++;
+        m_last_letter[c] = int'(lc[2:0]) == credit_max() - 1;
       end else begin
-        note($sformatf("LCRD %h out of order or over four: recovery expected", lc));
+        note($sformatf("LCRD %h out of order or over the maximum: recovery expected", lc));
         m_expect_recovery++;
         m_lc_error_cycle = cycle;
       end
@@ -566,6 +593,9 @@ module lnh_tx_replay_tb;
   int sched_t2_pct = 60;
   int sched_local_pct = 0;
   int sched_itp_pct = 50;
+  // Type 1 and Type 2 in turn, to spend both classes evenly
+  bit sched_alternate = 1'b0;
+  bit sched_next_t2 = 1'b0;
 
   function automatic void sched_free(int desc);
     desc_free.push_back(desc);
@@ -604,6 +634,10 @@ module lnh_tx_replay_tb;
       pkt.entry.len_ok = 1'b1;
       pkt.entry.cls = LNH_CLS_T1;
       pkt.entry.src = LNH_EP_W'(PORT);
+    end
+    if (sched_alternate && !pkt.local_hdr) begin
+      pkt.entry.cls = sched_next_t2 ? LNH_CLS_T2 : LNH_CLS_T1;
+      sched_next_t2 = !sched_next_t2;
     end
     return pkt;
   endfunction
@@ -659,6 +693,11 @@ module lnh_tx_replay_tb;
   bit p_auto_recovery = 1'b1;
   bit p_loss_seen = 1'b0;
   int p_lose_budget = 0;
+  bit p_fresh = 1'b1;
+
+  function automatic int partner_buffers();
+    return m_x2 ? 7 : 4;
+  endfunction
 
   function automatic void partner_send(lnh_lc_info_t lc);
     longint due = cycle + 3 + rnd(6);
@@ -673,7 +712,7 @@ module lnh_tx_replay_tb;
     p_fail = 0;
     p_outstanding = '{0, 0};
     p_letter = '{0, 0};
-    p_free = '{PARTNER_BUFFERS, PARTNER_BUFFERS};
+    p_fresh = 1'b1;
     p_frees.delete();
     p_frees_class.delete();
     p_skip_free = '{0, 0};
@@ -685,6 +724,8 @@ module lnh_tx_replay_tb;
   function automatic void partner_entry();
     p_ignore = 1'b0;
     p_fail   = 0;
+    if (p_fresh) p_free = '{partner_buffers(), partner_buffers()};
+    p_fresh = 1'b0;
     p_free[0] += p_outstanding[0];
     p_free[1] += p_outstanding[1];
     p_outstanding = '{0, 0};
@@ -701,7 +742,7 @@ module lnh_tx_replay_tb;
 
   function automatic void partner_advertise(int c);
     partner_send(lc_lcrd(m_gen2 ? c : 0, p_letter[c]));
-    p_letter[c] = (p_letter[c] + 1) % 4;
+    p_letter[c] = (p_letter[c] + 1) % credit_max();
     p_outstanding[c]++;
     p_free[c]--;
   endfunction
@@ -797,6 +838,7 @@ module lnh_tx_replay_tb;
   bit req_entry = 1'b0;
   int reset_cycles = 0;
   lnh_speed_e req_speed = LNH_GEN2;
+  bit req_x2 = 1'b0;
   bit auto_recovery = 1'b1;
   int recovery_min = 30;
 
@@ -873,7 +915,7 @@ module lnh_tx_replay_tb;
         fail("hdr_o changed before it was taken");
       if (rty_held && ls == LS_U0 && !u0_entry_i && !rty_valid_o)
         fail("LRTY withdrawn before it was taken");
-      if (credit_o[0] > 4 || credit_o[1] > 4) fail("credit count above four");
+      if (credit_o[0] > credit_max() || credit_o[1] > credit_max()) fail("credit count above the maximum");
       if (link_state_i != LNH_LS_U0 || link_reset_i) out_of_u0++;
       else out_of_u0 = 0;
       if (out_of_u0 > 2 && (hdr_valid_o || rty_valid_o)) fail("header or LRTY offered outside U0");
@@ -1063,10 +1105,12 @@ module lnh_tx_replay_tb;
       req_up = 1'b0;
       ls = LS_U0;
       speed_i <= req_speed;
+      x2_i <= req_x2;
       link_reset_i <= 1'b0;
       link_state_i <= LNH_LS_U0;
       u0_entry_i <= 1'b1;
       m_gen2 = (req_speed == LNH_GEN2);
+      m_x2 = req_x2;
       m_mod = m_gen2 ? 16 : 8;
       p_loss_seen = 1'b0;
       partner_entry();
@@ -1159,6 +1203,7 @@ module lnh_tx_replay_tb;
     req_reset = 1'b1;
     step(6);
     if ($test$plusargs("random")) run_random();
+    else if ($test$plusargs("x2")) run_x2();
     else if ($test$plusargs("ecc")) run_ecc();
     else run_directed();
     if (errors == 0) begin
@@ -1228,8 +1273,9 @@ module lnh_tx_replay_tb;
       fail($sformatf("%s: %0d headers never delivered", where, p_deliver.size()));
   endtask
 
-  task automatic link_up(lnh_speed_e speed);
+  task automatic link_up(lnh_speed_e speed, bit x2 = 1'b0);
     req_speed = speed;
+    req_x2 = x2;
     req_up = 1'b1;
     step(3);
     settle("link up");
@@ -1350,6 +1396,7 @@ module lnh_tx_replay_tb;
     link_up(speed);
     expect_true(credit_o[0] == 4 && credit_o[1] == 4,
                 "four credits per class after the advertisement");
+    expect_true(m_x2 == 1'b0, "x1 after the advertisement");
   endtask
 
   task automatic case_traffic(int count);
@@ -1440,17 +1487,22 @@ module lnh_tx_replay_tb;
   task automatic case_lcrd_errors();
     int rec_before = m_recovery_seen;
     // letter out of order
-    partner_send(lc_lcrd(m_gen2 ? 1 : 0, (p_letter[m_gen2?1 : 0] + 1) % 4));
+    partner_send(lc_lcrd(m_gen2 ? 1 : 0, (p_letter[m_gen2?1 : 0] + 1) % credit_max()));
     step(30);
     settle("LCRD out of order");
     expect_true(m_recovery_seen == rec_before + 1, "LCRD out of letter order requests Recovery");
     // a fifth credit
-    expect_true(m_credit[0] == 4, "four credits held before the fifth");
+    expect_true(m_credit[0] == credit_max(), "every credit held before one more");
     partner_send(lc_lcrd(0, p_letter[0]));
-    p_letter[0] = (p_letter[0] + 1) % 4;
+    p_letter[0] = (p_letter[0] + 1) % credit_max();
     step(30);
-    settle("LCRD over four");
-    expect_true(m_recovery_seen == rec_before + 2, "a fifth LCRD requests Recovery");
+    settle("LCRD over the maximum");
+    expect_true(m_recovery_seen == rec_before + 2, "one LCRD over the maximum requests Recovery");
+    // a letter past the last of the mode (E at x1, H at x2)
+    partner_send(lc_lcrd(0, credit_max()));
+    step(30);
+    settle("LCRD past the last letter");
+    expect_true(m_recovery_seen == rec_before + 3, "a letter past the last requests Recovery");
   endtask
 
   // lost LGOOD at the wrap to 0 (15 at Gen 2, 7 at Gen 1), the partner holds both headers
@@ -1536,7 +1588,7 @@ module lnh_tx_replay_tb;
       hdr_hold   = 1'b1;
       offer_headers(3);
       auto_recovery = 1'b1;
-      p_keep[0] = PARTNER_BUFFERS - credits;
+      p_keep[0] = partner_buffers() - credits;
       start_recovery("replay after entry");
       wait_for("u0", 400);
       step(attempt);
@@ -1772,10 +1824,10 @@ module lnh_tx_replay_tb;
     expect_true(m_rty_taken == rty_before, "an LBAD before the advertisement draws no LRTY");
   endtask
 
-  task automatic case_capacity(lnh_speed_e speed);
+  task automatic case_capacity(lnh_speed_e speed, bit x2 = 1'b0);
     int most = 0;
     link_down();
-    link_up(speed);
+    link_up(speed, x2);
     p_manual   = 1'b1;
     sched_stop = 1'b0;
     sched_pct  = 100;
@@ -1785,7 +1837,7 @@ module lnh_tx_replay_tb;
     end
     sched_stop = 1'b1;
     sched_pct  = 50;
-    expect_true(most == (speed == LNH_GEN2 ? 8 : 7), $sformatf("buffer filled to %0d", most));
+    expect_true(most == capacity(), $sformatf("buffer filled to %0d", most));
     while (m_buf.size() != 0 && m_buf[0].started) begin
       partner_send(lc_lgood(m_buf[0].seq));
       step(12);
@@ -1808,7 +1860,7 @@ module lnh_tx_replay_tb;
     step(30);
     expect_true(m_released >= released_before + buffered,
                 "link reset releases every buffered descriptor");
-    link_up(speed_i);
+    link_up(speed_i, m_x2);
     case_traffic(10);
   endtask
 
@@ -1863,6 +1915,197 @@ module lnh_tx_replay_tb;
     p_corrupt_pct = 0;
     settle("mixed local headers with errors");
     sched_local_pct = 0;
+  endtask
+
+  // x2 cases, run with HDRS at 16
+
+  task automatic case_x2_letters();
+    int wraps[2];
+    link_down();
+    link_up(LNH_GEN2, 1'b1);
+    expect_true(credit_o[0] == 7 && credit_o[1] == 7, "seven credits per class at x2");
+    wraps = m_letter_wraps;
+    sched_alternate = 1'b1;
+    send_headers(40);
+    sched_alternate = 1'b0;
+    settle("x2 letters");
+    expect_true(m_letter_wraps[0] > wraps[0] && m_letter_wraps[1] > wraps[1],
+                "LCRD1_G and LCRD2_G followed by LCRD_A");
+  endtask
+
+  // out of order below the maximum, then in order above it
+  task automatic case_x2_lcrd_errors();
+    int rec_before;
+    link_down();
+    p_keep[1] = 2;
+    link_up(LNH_GEN2, 1'b1);
+    expect_true(credit_o[1] == 5, "five Type 2 credits advertised");
+    rec_before = m_recovery_seen;
+    partner_send(lc_lcrd(1, (p_letter[1] + 1) % 7));
+    step(20);
+    p_keep[1] = 0;
+    settle("x2 LCRD out of order");
+    expect_true(m_recovery_seen == rec_before + 1,
+                "LCRD2 out of letter order below the maximum requests Recovery");
+    expect_true(credit_o[0] == 7 && credit_o[1] == 7, "seven credits per class again");
+    rec_before = m_recovery_seen;
+    partner_send(lc_lcrd(0, p_letter[0]));
+    p_letter[0] = (p_letter[0] + 1) % 7;
+    step(30);
+    settle("x2 LCRD over seven");
+    expect_true(m_recovery_seen == rec_before + 1, "an eighth LCRD1 requests Recovery");
+    rec_before = m_recovery_seen;
+    partner_send(lc_lcrd(1, 7));
+    step(30);
+    settle("x2 LCRD letter H");
+    expect_true(m_recovery_seen == rec_before + 1, "LCRD2 with letter H requests Recovery");
+  endtask
+
+  // fourteen headers out from seq 10 across the wrap, LGOOD_15 lost
+  task automatic case_x2_fourteen_wrap();
+    int rec_before;
+    int rel_before;
+    int sent_before;
+    int seqs[$];
+    link_down();
+    link_up(LNH_GEN2, 1'b1);
+    sched_alternate = 1'b1;
+    send_headers(10);
+    settle("x2 wrap setup");
+    flush_sched();
+    p_manual = 1'b1;
+    sent_before = p_delivered;
+    offer_headers(14);
+    while (p_delivered < sent_before + 14 && cycle < 2_000_000) step();
+    expect_true(m_buf.size() == 14 && m_buf[0].seq == 10 && m_buf[13].seq == 7,
+                "fourteen outstanding from 10 to 7");
+    foreach (m_buf[i]) seqs.push_back(m_buf[i].seq);
+    rec_before = m_recovery_seen;
+    rel_before = m_released;
+    sent_before = m_handouts;
+    p_manual = 1'b0;
+    sched_alternate = 1'b0;
+    for (int i = 0; i < 7; i++) if (seqs[i] != 15) partner_send(lc_lgood(seqs[i]));
+    settle("x2 LGOOD_15 lost");
+    expect_true(m_recovery_seen == rec_before + 1, "LGOOD_0 while 15 is oldest requests Recovery");
+    expect_true(m_released == rel_before + 14, "fourteen released once each");
+    expect_true(m_handouts == sent_before, "nothing resent after the advertisement");
+  endtask
+
+  // The partner keeps every LGOOD_n and still frees its buffers, so credits keep coming. No header may
+  // start past fifteen unacknowledged. With resend set the partner then forgets all fifteen, and the
+  // advertisement (LGOOD_15 from an oldest of 0) must acknowledge none of them.
+  task automatic case_x2_window(bit resend);
+    int rec_before;
+    int rel_before;
+    int sent_before;
+    int blocked = 0;
+    link_down();
+    link_up(LNH_GEN2, 1'b1);
+    m_most_outstanding = 0;
+    tick_period = 256;
+    p_manual = 1'b1;
+    m_recovery_free = 1;
+    sched_alternate = 1'b1;
+    sched_stop = 1'b0;
+    sched_pct = 100;
+    repeat (1500) begin
+      step();
+      if (m_buf.size() == 15 && pkt_valid_i && !pkt_ready_o && credit_o[credit_class(pkt_i.entry)] != 0)
+        blocked++;
+    end
+    sched_stop = 1'b1;
+    sched_pct = 50;
+    sched_alternate = 1'b0;
+    expect_true(m_most_outstanding == 15, $sformatf("%0d unacknowledged at most", m_most_outstanding));
+    expect_true(blocked > 100, "a header with a credit held back at fifteen unacknowledged");
+    rec_before = m_recovery_seen;
+    rel_before = m_released;
+    sent_before = m_handouts;
+    wait_for("recovery", (PENDING_US + 3) * tick_period);
+    p_manual = 1'b0;
+    if (resend) rewind_partner(15, 1'b0);
+    m_recovery_free = 0;
+    tick_period = 64;
+    settle(resend ? "x2 window, none received" : "x2 window, all received");
+    expect_true(m_recovery_seen == rec_before + 1, "PENDING_HP_TIMER requests Recovery");
+    expect_true(m_released >= rel_before + 15, "the fifteen released once each");
+    if (resend) expect_true(m_handouts >= sent_before + 15, "all fifteen resent");
+    else expect_true(m_handouts == sent_before, "nothing resent");
+  endtask
+
+  // fourteen out and refused from the first, then an LBAD on the sixth resend
+  task automatic case_x2_lbad_in_replay();
+    int rty_before = m_rty_taken;
+    int sent_before = m_handouts;
+    int lbad_before;
+    int resent_from;
+    int waited = 0;
+    link_down();
+    link_up(LNH_GEN2, 1'b1);
+    flush_sched();
+    p_manual = 1'b1;
+    p_corrupt_next = 1'b1;
+    p_corrupt_after = -1;
+    hdr_hold = 1'b1;
+    sched_alternate = 1'b1;
+    offer_headers(14);
+    sched_alternate = 1'b0;
+    hdr_hold = 1'b0;
+    wait_handouts(sent_before + 14, 4000);
+    while (wire_q.size() != 0) step();
+    p_manual = 1'b0;
+    partner_send(LC_LBAD);
+    wait_for("rty_valid", 2000);
+    resent_from = m_handouts;
+    p_corrupt_after = 5;
+    lbad_before = m_lbad_in_replay;
+    while (m_lbad_in_replay == lbad_before && waited < 4000) begin
+      step();
+      waited++;
+    end
+    expect_true(m_lbad_in_replay == lbad_before + 1, "an LBAD arrived during the replay of fourteen");
+    expect_true(m_handouts - resent_from < 14, "the LBAD cut the replay short");
+    settle("x2 LBAD during a replay of fourteen");
+    expect_true(m_rty_taken == rty_before + 2, "two LRTYs for two LBADs");
+  endtask
+
+  // x2 to x1 and back through link down, each mode with its own credit maximum and letter wrap
+  task automatic case_x2_mode_change();
+    int wraps[2];
+    link_down();
+    link_up(LNH_GEN2, 1'b1);
+    send_headers(20);
+    sched_stop = 1'b0;
+    step(rnd(30));
+    link_down();
+    link_up(LNH_GEN2, 1'b0);
+    expect_true(credit_o[0] == 4 && credit_o[1] == 4, "four credits per class at x1 after x2");
+    wraps = m_letter_wraps;
+    sched_alternate = 1'b1;
+    send_headers(30);
+    sched_alternate = 1'b0;
+    settle("x1 after x2");
+    expect_true(m_letter_wraps[0] > wraps[0] && m_letter_wraps[1] > wraps[1], "letters wrap after D at x1");
+    case_lcrd_errors();
+    case_capacity(LNH_GEN1);
+    link_down();
+    link_up(LNH_GEN2, 1'b1);
+    expect_true(credit_o[0] == 7 && credit_o[1] == 7, "seven credits per class at x2 again");
+    case_traffic(30);
+  endtask
+
+  task automatic run_x2();
+    case_x2_letters();
+    case_x2_lcrd_errors();
+    case_x2_fourteen_wrap();
+    case_x2_window(1'b0);
+    case_x2_window(1'b1);
+    case_x2_lbad_in_replay();
+    case_x2_mode_change();
+    case_capacity(LNH_GEN2, 1'b1);
+    case_link_reset_mid_traffic();
+    case_local_headers();
   endtask
 
   task automatic run_directed();
@@ -2033,8 +2276,11 @@ module lnh_tx_replay_tb;
   task automatic run_random();
     for (int phase = 0; phase < 30; phase++) begin
       lnh_speed_e speed = chance(60) ? LNH_GEN2 : LNH_GEN1;
+      bit x2 = 1'b0;
+      // the draw is made only in the port 0 build, so the stream of the eight-entry build is unchanged
+      if (HDRS > LNH_TX_HDRS && speed == LNH_GEN2) x2 = chance(70);
       link_down();
-      link_up(speed);
+      link_up(speed, x2);
       p_corrupt_pct = 1 + rnd(5);
       p_lose_pct = 2;
       p_lose_budget = 3;
@@ -2063,7 +2309,7 @@ module lnh_tx_replay_tb;
       p_lose_budget = 0;
     end
     link_down();
-    link_up(LNH_GEN2);
+    link_up(LNH_GEN2, HDRS > LNH_TX_HDRS);
     case_traffic(20);
     note($sformatf(
          "delivered %0d, released %0d, LRTY %0d, recovery %0d, local acks %0d, fixed resends %0d",

@@ -14,9 +14,15 @@ module lnh_tx_credit
     input  logic            tick_i,
     input  logic            lcrd_i,
     input  logic [3:0]      lcrd_code_i,
-    input  logic [1:0]      consume_i,
-    input  logic [1:0]      wait_i,
-    output logic [1:0]      available_o,
+    input  logic            take_i,
+    input  logic            take_class_i,
+    input  logic            pay_i,
+    input  logic            pay_class_i,
+    input  logic            open_i,
+    input  logic            watch_i,
+    input  logic            pay_wait_i,
+    input  logic [1:0]      wait_credit_i,
+    output logic [1:0]      ready_o,
     output logic [1:0][2:0] credit_o,
     output logic [1:0][2:0] count_o,
     output logic            lcrd_bad_o,
@@ -60,6 +66,8 @@ module lnh_tx_credit
   letter_t lcrd_letter;
   logic lcrd_ok;
   logic [Classes-1:0] gain;
+  logic [Classes-1:0] consume;
+  logic [Classes-1:0] available;
 
   assign lcrd_class = gen2_i ? lcrd_code_i[3] : 1'b0;
   assign lcrd_letter = lcrd_code_i[LetterW-1:0];
@@ -71,29 +79,42 @@ module lnh_tx_credit
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
       gain[c] = lcrd_ok && (lcrd_class == 1'(c));
+      consume[c] = (take_i && (take_class_i == 1'(c))) || (pay_i && (pay_class_i == 1'(c)));
       if (clear_i) begin
         credit_d[c] = '0;
         letter_d[c] = '0;
       end else begin
-        credit_d[c] = credit_q[c] + credit_t'(gain[c]) - credit_t'(consume_i[c]);
+        credit_d[c] = credit_q[c] + credit_t'(gain[c]) - credit_t'(consume[c]);
         letter_d[c] = letter_q[c];
         if (gain[c]) begin
           letter_d[c] = (letter_q[c] == last_letter) ? '0 : letter_q[c] + letter_t'(1);
         end
       end
-      available_o[c] = (credit_d[c] != '0);
+      available[c] = (credit_d[c] != '0);
     end
   end
+
+  // acceptance flags per class, one count on Gen 1
+
+  logic [Classes-1:0] ready_d;
+  logic [Classes-1:0] ready_q;
+
+  assign ready_d[0] = open_i && available[0];
+  assign ready_d[1] = open_i && available[gen2_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= '0;
       letter_q <= '0;
+      ready_q  <= '0;
     end else begin
       credit_q <= credit_d;
       letter_q <= letter_d;
+      ready_q  <= ready_d;
     end
   end
+
+  assign ready_o = ready_q;
 
   assign count_o = credit_q;
   assign credit_o[0] = credit_q[0];
@@ -101,9 +122,12 @@ module lnh_tx_credit
 
   // credit_hp_timer per class
 
+  logic [Classes-1:0] wait_class;
   logic [Classes-1:0] waiting;
   logic [Classes-1:0] waiting_q;
   logic [Classes-1:0] unused_running;
+
+  assign wait_class = gen2_i ? wait_credit_i : {1'b0, |wait_credit_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,7 +138,8 @@ module lnh_tx_credit
   end
 
   for (genvar c = 0; c < Classes; c++) begin : g_timer
-    assign waiting[c] = wait_i[c] && (credit_q[c] == '0);
+    assign waiting[c] = watch_i && (credit_q[c] == '0) &&
+        (wait_class[c] || (pay_wait_i && (pay_class_i == 1'(c))));
 
     lnh_tick_timer #(
         .WIDTH(CreditTimerW)
@@ -138,9 +163,15 @@ module lnh_tx_credit
   a_letter_bound :
   assert property (@(posedge clk_i) !rst_ni || (letter_q[0] <= last_letter && letter_q[1] <= last_letter));
   a_consume_with_credit_t1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) consume_i[0] |-> credit_q[0] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume[0] |-> credit_q[0] != '0);
   a_consume_with_credit_t2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) consume_i[1] |-> credit_q[1] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume[1] |-> credit_q[1] != '0);
+  a_one_consume :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_i && pay_i && take_class_i == pay_class_i));
+  a_ready_with_credit_t1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q[0] |-> credit_q[0] != '0);
+  a_ready_with_credit_t2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q[1] |-> credit_q[gen2_i] != '0);
   a_gen1_one_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !gen2_i |-> credit_q[1] == '0)
   else $error("port %0d: Type 2 credit on a Gen 1 link", PORT);

@@ -150,10 +150,7 @@ module lnh_tx_replay
   // credits
 
   logic [Classes-1:0][2:0] credit_q;
-  logic [Classes-1:0] credit_available;
   logic [Classes-1:0] ready_q;
-  logic [Classes-1:0] ready_d;
-  logic [Classes-1:0] consume;
 
   // new header
 
@@ -407,55 +404,40 @@ module lnh_tx_replay
     end
   end
 
-  // remote credits
+  // remote credits and acceptance
 
-  logic [Classes-1:0] credit_waiting;
   logic [Classes-1:0] credit_expired;
+  logic accept_open;
 
-  always_comb begin
-    for (int c = 0; c < Classes; c++) begin
-      consume[c] = (accept && (pkt_class == lnh_class_e'(c))) ||
-          (read_issue && need_credit && (cursor_class == 1'(c)));
-    end
-  end
+  assign accept_open = (state_d == StateNormal) && in_u0 && !link_reset_i && !u0_entry_i && !ecc_stop_d &&
+      ((write_d - oldest_d) < capacity);
 
   lnh_tx_credit #(
       .PORT(PORT)
   ) u_credit (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (drain_mode || u0_entry_i),
-      .u0_entry_i (u0_entry_i),
-      .x2_i       (x2_i),
-      .gen2_i     (gen2),
-      .tick_i     (tick_i),
-      .lcrd_i     (lcrd_act),
-      .lcrd_code_i(lc_low_q),
-      .consume_i  (consume),
-      .wait_i     (credit_waiting),
-      .available_o(credit_available),
-      .credit_o   (credit_o),
-      .count_o    (credit_q),
-      .lcrd_bad_o (lcrd_bad),
-      .expired_o  (credit_expired)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (drain_mode || u0_entry_i),
+      .u0_entry_i   (u0_entry_i),
+      .x2_i         (x2_i),
+      .gen2_i       (gen2),
+      .tick_i       (tick_i),
+      .lcrd_i       (lcrd_act),
+      .lcrd_code_i  (lc_low_q),
+      .take_i       (accept),
+      .take_class_i (pkt_class == LNH_CLS_T2),
+      .pay_i        (read_issue && need_credit),
+      .pay_class_i  (cursor_class),
+      .open_i       (accept_open),
+      .watch_i      (in_u0 && !drain_mode && (state_q != StateOff)),
+      .pay_wait_i   ((state_q == StateReplay) && need_credit),
+      .wait_credit_i(wait_credit_i),
+      .ready_o      (ready_q),
+      .credit_o     (credit_o),
+      .count_o      (credit_q),
+      .lcrd_bad_o   (lcrd_bad),
+      .expired_o    (credit_expired)
   );
-
-  ptr_t used_d;
-  logic accept_open;
-
-  assign used_d = write_d - oldest_d;
-  assign accept_open = (state_d == StateNormal) && in_u0 && !link_reset_i && !u0_entry_i &&
-      !ecc_stop_d && (used_d < capacity);
-  assign ready_d[0] = accept_open && credit_available[0];
-  assign ready_d[1] = gen2 ? (accept_open && credit_available[1]) : ready_d[0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= '0;
-    end else begin
-      ready_q <= ready_d;
-    end
-  end
 
   // header buffer
 
@@ -764,20 +746,6 @@ module lnh_tx_replay
       .running_o(pending_running),
       .expired_o(pending_expired)
   );
-
-  // credit_hp_timer condition per class, the zero count is checked in lnh_tx_credit
-
-  logic [Classes-1:0] wait_class;
-  logic resend_blocked;
-  logic credit_watch;
-
-  assign wait_class = gen2 ? wait_credit_i : {1'b0, |wait_credit_i};
-  assign resend_blocked = (state_q == StateReplay) && need_credit;
-  assign credit_watch = in_u0 && !drain_mode && (state_q != StateOff);
-
-  for (genvar c = 0; c < Classes; c++) begin : g_credit_wait
-    assign credit_waiting[c] = credit_watch && (wait_class[c] || (resend_blocked && (cursor_class == 1'(c))));
-  end
 
   // events and release
 
