@@ -312,8 +312,9 @@ on what the buffer holds. The job states these properties on signals inside the 
      - invariants: a ready flag implies NORMAL, W − O below the limit and a credit of its class
 
 Because nothing but the link is constrained, these properties hold for any partner, including one that loses
-LGOOD_n and still returns LCRD_x. A copy of the harness with the Gen 2 window lowered to 14 fails in the base
-case after 21 cycles, so the unit reaches fifteen unacknowledged headers in this environment.
+LGOOD_n and still returns LCRD_x. A copy of the harness with the Gen 2 window lowered to 14, run once outside
+the project, fails ``i_ready`` in the base case at step 21, where the unit is ready to accept a fifteenth header,
+so the limit of fifteen is reached in this environment and the properties are not vacuous.
 
 Invariants
 ==========
@@ -435,6 +436,15 @@ with them, proved unbounded in 157 s (``tx_replay_switch``), 80 s (``tx_replay_g
 (``tx_replay_gen2``). The other jobs were not
 run again, and no full ``make formal`` run was made.
 
+With ``x2_i``, ``HDRS`` and ``lnh_tx_credit``, the transmit jobs were run one at a time (``make -j1
+build/formal/tx_replay_x2_window.line build/formal/tx_replay_x2.line`` and so on), beside a simulation on a second
+core, at a load average between 9 and 15 on eight cores. All seven jobs of ``FORMAL_JOBS`` proved unbounded in
+86 s (``tx_replay_gen1``), 173 s (``tx_replay_gen2``), 189 s (``tx_replay_switch``), 130 s (``tx_replay_x2``),
+1 s (``tx_replay_x2_window``), 15 s (``tx_replay_ecc_decode``) and 143 s (``tx_replay_ecc_double``) of wall time,
+with 55, 95, 121, 81, 0, 13 and 96 s of process time. An earlier run of ``tx_replay_x2`` alone, beside
+``tx_replay_gen2``, took 74 s. ``make formal-tx_replay_ecc_single`` then proved unbounded in 211 s of wall time
+(105 s of process time). The receive, arbiter and slot jobs were not run again.
+
 The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which prints one line per job as
 ``make formal`` does and fails on the same results.
 
@@ -477,6 +487,16 @@ The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which print
      - smtbmc, k-induction of depth 3
      - proved
      - 176
+   * - ``tx_replay_x2``
+     - Gen 2 at x2, seven credits
+     - smtbmc, k-induction of depth 3
+     - proved
+     - 130
+   * - ``tx_replay_x2_window``
+     - either, x1 or x2, chosen while down (sixteen entries)
+     - smtbmc, k-induction of depth 3
+     - proved
+     - 1
    * - ``tx_replay_ecc_decode``
      - none (decoder alone)
      - smtbmc, k-induction of depth 3

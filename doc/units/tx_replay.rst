@@ -5,8 +5,8 @@ Transmit replay
 a sequence number, keeps it in the Tx header buffer until the partner acknowledges it, and hands headers to
 ``lnh_tx_framer``. It counts the partner's credits per class, resends unacknowledged headers after LBAD and after
 Recovery, runs PENDING_HP_TIMER and CREDIT_HP_TIMER, and releases each descriptor to ``lnh_buf`` once its header
-is acknowledged. The remote credit counts, their letter checks and the CREDIT_HP_TIMER instances are placed in
-the submodule ``lnh_tx_credit`` (see Remote credits).
+is acknowledged. The remote credit counts, their letter checks, the per-class acceptance flags and the
+CREDIT_HP_TIMER instances are placed in the submodule ``lnh_tx_credit`` (see Remote credits).
 
 .. list-table::
    :header-rows: 1
@@ -277,8 +277,8 @@ consumed in the same cycle. A credit received and one consumed in the same cycle
 entry and during the drain the counts return to zero and the letters to A. The partner's advertisement of k
 buffers therefore leaves the next letter of the class at k modulo the number of letters.
 
-The module also holds the two CREDIT_HP_TIMER instances (see Timers). It receives the waiting condition of each
-class from ``lnh_tx_replay`` and adds the zero count itself.
+The module also registers the acceptance flag of each class, set when ``lnh_tx_replay`` opens acceptance for the
+next cycle and the count after this cycle is not zero, and holds the two CREDIT_HP_TIMER instances (see Timers).
 
 .. list-table::
    :header-rows: 1
@@ -299,15 +299,23 @@ class from ``lnh_tx_replay`` and adds the zero count itself.
    * - ``lcrd_i``, ``lcrd_code_i[3:0]``
      - in
      - an LCRD_x acts, with its class bit (3) and letter (2:0)
-   * - ``consume_i[1:0]``
+   * - ``take_i``, ``take_class_i``
      - in
-     - a credit of the class is consumed by a new header or a resend after U0 entry
-   * - ``wait_i[1:0]``, ``tick_i``
+     - a new header is accepted, and its class, which consumes a credit
+   * - ``pay_i``, ``pay_class_i``
      - in
-     - CREDIT_HP_TIMER condition per class without the zero count, and the microsecond tick
-   * - ``available_o[1:0]``
+     - an entry buffered at the last U0 entry is read for the first time since, and the class of the cursor
+       entry, which consumes a credit
+   * - ``open_i``
+     - in
+     - acceptance is open in the next cycle (NORMAL, in U0, below the limit, no uncorrectable error)
+   * - ``watch_i``, ``pay_wait_i``, ``wait_credit_i[1:0]``, ``tick_i``
+     - in
+     - CREDIT_HP_TIMER conditions: in U0 and not OFF or DRAIN, a resend waits for a credit of the cursor class,
+       ``wait_credit_i`` of the unit, and the microsecond tick
+   * - ``ready_o[1:0]``
      - out
-     - the count after this cycle is not zero, for the acceptance flags
+     - registered acceptance flag per class. On Gen 1 both follow the one count.
    * - ``credit_o[1:0]``, ``count_o[1:0]``
      - out
      - ``credit_o`` as on the unit's port, ``count_o`` the counts of both classes as held
@@ -426,6 +434,9 @@ Assertions
      - class 1 stays at zero on Gen 1
    * - ``a_lcrd_bad_only_checked`` (``lnh_tx_credit``)
      - an invalid LCRD_x is reported only for an LCRD_x that acts
+   * - ``a_one_consume``, ``a_ready_with_credit_t1``, ``a_ready_with_credit_t2`` (``lnh_tx_credit``)
+     - a new header and a paid resend never consume from the same class in one cycle, and a set acceptance flag
+       has a credit behind it
    * - ``a_no_new_header_in_replay``
      - a header is accepted only in NORMAL
    * - ``a_sequence_order``

@@ -71,7 +71,8 @@ module lnh_tx_credit
 
   assign lcrd_class = gen2_i ? lcrd_code_i[3] : 1'b0;
   assign lcrd_letter = lcrd_code_i[LetterW-1:0];
-  assign lcrd_ok = lcrd_i && (lcrd_letter == letter_q[lcrd_class]) && (credit_q[lcrd_class] != max_credit);
+  assign lcrd_ok = lcrd_i && (lcrd_letter == letter_q[lcrd_class]) &&
+      (credit_q[lcrd_class] != max_credit);
   assign lcrd_bad_o = lcrd_i && !lcrd_ok;
 
   // count and letter per class

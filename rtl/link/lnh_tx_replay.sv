@@ -409,8 +409,8 @@ module lnh_tx_replay
   logic [Classes-1:0] credit_expired;
   logic accept_open;
 
-  assign accept_open = (state_d == StateNormal) && in_u0 && !link_reset_i && !u0_entry_i && !ecc_stop_d &&
-      ((write_d - oldest_d) < capacity);
+  assign accept_open = (state_d == StateNormal) && in_u0 && !link_reset_i && !u0_entry_i &&
+      !ecc_stop_d && ((write_d - oldest_d) < capacity);
 
   lnh_tx_credit #(
       .PORT(PORT)
