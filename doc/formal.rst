@@ -19,8 +19,9 @@ harness with random choices for 200,000 cycles from seed 1. A run fails if the r
 than 1,000 accepted headers (receive), or to fewer than 2,000 releases, 20 replays, 200 LMP acknowledgments, 20
 resends with a written-back Correction, 20 write-backs that reach a resend already in the read stage or the
 output register of ``lnh_tx_replay``, 20 held headers withdrawn by LRTY and 20 headers withdrawn from the output
-register or the read stage by LBAD (transmit). The transmit tests also check every invariant of the transmit
-proof in every cycle. ``tx_replay_ecc_sva`` runs the harness of the read-error jobs (see Read errors) with
+register or the read stage by LBAD (transmit). ``tx_replay_x2_sva`` runs the harness with ``X2`` at 1 and further
+fails with fewer than 1,000 cycles in which a class holds seven credits. The transmit tests also check every
+invariant of the transmit proof in every cycle. ``tx_replay_ecc_sva`` runs the harness of the read-error jobs (see Read errors) with
 the same thresholds. In about one read in five it flips one bit of the word read, in about one in five one bit
 of the Correction, and about one flip in 33 is of two bits. After every ``ecc_uncorr_o`` the link goes down, as the port's
 RETRAIN request would take it. The run fails with fewer than 200 reads with a corrected word, 20 with a

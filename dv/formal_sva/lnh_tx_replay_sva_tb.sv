@@ -47,6 +47,7 @@ module lnh_tx_replay_sva_tb #(
   int unsigned word_corr_count = 0;
   int unsigned code_corr_count = 0;
   int unsigned uncorr_count = 0;
+  int unsigned seven_count = 0;
 
   lnh_tx_replay_fv #(
       .PORT  (1),
@@ -158,6 +159,7 @@ module lnh_tx_replay_sva_tb #(
           partner_letter[u_fv.rx_lc[3]] + 3'd1;
     end
     if (u_fv.release_valid) release_count <= release_count + 1;
+    if (u_fv.credit[0] == 3'd7 || u_fv.credit[1] == 3'd7) seven_count <= seven_count + 1;
     if (u_fv.replay) replay_count <= replay_count + 1;
     if (u_fv.local_ack) local_ack_count <= local_ack_count + 1;
     if (u_fv.hdr_valid && u_fv.hdr_ready && u_fv.hdr.corr_fixed) corr_count <= corr_count + 1;
@@ -179,7 +181,8 @@ module lnh_tx_replay_sva_tb #(
     repeat (Cycles) @(posedge clk);
     if (release_count < 2000 || replay_count < 20 || local_ack_count < 200 || corr_count < 20 ||
         late_corr_count < 20 || held_withdraw_count < 20 || offer_withdraw_count < 20 ||
-        (ERRORS != 0 && (word_corr_count < 200 || code_corr_count < 20 || uncorr_count < 20))) begin
+        (ERRORS != 0 && (word_corr_count < 200 || code_corr_count < 20 || uncorr_count < 20)) ||
+        (X2 && seven_count < 1000)) begin
       $display("FAIL %s: stimulus too weak", name);
     end else begin
       $display("PASS %s", name);
@@ -190,6 +193,7 @@ module lnh_tx_replay_sva_tb #(
     $display("%0d write-backs into the read stage or the output register", late_corr_count);
     $display("%0d held headers withdrawn by LRTY, %0d offered or read headers withdrawn by LBAD",
              held_withdraw_count, offer_withdraw_count);
+    if (X2) $display("%0d cycles with seven credits in a class", seven_count);
     if (ERRORS != 0)
       $display("%0d reads with a corrected word, %0d with a corrected Correction, %0d uncorrectable",
                word_corr_count, code_corr_count, uncorr_count);
