@@ -490,7 +490,8 @@ Buffer and pointers. ``make test-tx_replay_x2`` runs these directed cases at x2 
   exactly fifteen headers are outstanding at most and a header with a credit of its class is held back for more
   than 100 cycles at fifteen. PENDING_HP_TIMER then requests Recovery. In one run the partner has received all
   fifteen, and its LGOOD_14 releases them with nothing resent. In the other it has received none, and its
-  LGOOD_15 from an oldest entry of 0 must acknowledge nothing, so all fifteen are resent and delivered once.
+  LGOOD_15 from an oldest entry of 0 must acknowledge nothing, so all fifteen are resent and released once. Both
+  runs are repeated on Gen 1 with sixteen entries, where the limit is seven and the advertisement LGOOD_7.
 * fourteen headers outstanding and refused from the first, an LBAD sent by hand, and a second LBAD from the partner
   on the sixth resend, so the replay of fourteen is cut short and restarted
 * a mode change from x2 to x1 and back through link down, with headers in the buffer at the change. At x1 the

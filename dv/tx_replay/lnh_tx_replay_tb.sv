@@ -1993,15 +1993,19 @@ module lnh_tx_replay_tb #(
   endtask
 
   // The partner keeps every LGOOD_n and still frees its buffers, so credits keep coming. No header may
-  // start past fifteen unacknowledged. With resend set the partner then forgets all fifteen, and the
-  // advertisement (LGOOD_15 from an oldest of 0) must acknowledge none of them.
-  task automatic case_x2_window(bit resend);
+  // start past the window (15 at Gen 2, 7 at Gen 1). With resend set the partner then forgets every one, and
+  // the advertisement (the number before an oldest of 0) must acknowledge none of them.
+  task automatic case_window(lnh_speed_e speed, bit resend);
     int rec_before;
     int rel_before;
     int sent_before;
     int blocked = 0;
+    int window;
+    string what;
     link_down();
-    link_up(LNH_GEN2, 1'b1);
+    link_up(speed, speed == LNH_GEN2);
+    window = capacity();
+    what = $sformatf("window of %0d%s", window, resend ? ", none received" : ", all received");
     m_most_outstanding = 0;
     tick_period = 256;
     p_manual = 1'b1;
@@ -2011,27 +2015,28 @@ module lnh_tx_replay_tb #(
     sched_pct = 100;
     repeat (1500) begin
       step();
-      if (m_buf.size() == 15 && pkt_valid_i && !pkt_ready_o && credit_o[credit_class(pkt_i.entry)] != 0)
+      if (m_buf.size() == window && pkt_valid_i && !pkt_ready_o && credit_o[credit_class(pkt_i.entry)] != 0)
         blocked++;
     end
     sched_stop = 1'b1;
     sched_pct = 50;
     sched_alternate = 1'b0;
-    expect_true(m_most_outstanding == 15, $sformatf("%0d unacknowledged at most", m_most_outstanding));
-    expect_true(blocked > 100, "a header with a credit held back at fifteen unacknowledged");
+    expect_true(m_most_outstanding == window,
+                $sformatf("%s: %0d unacknowledged at most", what, m_most_outstanding));
+    expect_true(blocked > 100, {what, ": a header with a credit held back at the window"});
     rec_before = m_recovery_seen;
     rel_before = m_released;
     sent_before = m_handouts;
     wait_for("recovery", (PENDING_US + 3) * tick_period);
     p_manual = 1'b0;
-    if (resend) rewind_partner(15, 1'b0);
+    if (resend) rewind_partner(window, 1'b0);
     m_recovery_free = 0;
     tick_period = 64;
-    settle(resend ? "x2 window, none received" : "x2 window, all received");
-    expect_true(m_recovery_seen == rec_before + 1, "PENDING_HP_TIMER requests Recovery");
-    expect_true(m_released >= rel_before + 15, "the fifteen released once each");
-    if (resend) expect_true(m_handouts >= sent_before + 15, "all fifteen resent");
-    else expect_true(m_handouts == sent_before, "nothing resent");
+    settle(what);
+    expect_true(m_recovery_seen == rec_before + 1, {what, ": PENDING_HP_TIMER requests Recovery"});
+    expect_true(m_released == rel_before + window, {what, ": every header released once"});
+    if (resend) expect_true(m_handouts == sent_before + window, {what, ": every header resent once"});
+    else expect_true(m_handouts == sent_before, {what, ": nothing resent"});
   endtask
 
   // fourteen out and refused from the first, then an LBAD on the sixth resend
@@ -2099,8 +2104,10 @@ module lnh_tx_replay_tb #(
     case_x2_letters();
     case_x2_lcrd_errors();
     case_x2_fourteen_wrap();
-    case_x2_window(1'b0);
-    case_x2_window(1'b1);
+    case_window(LNH_GEN2, 1'b0);
+    case_window(LNH_GEN2, 1'b1);
+    case_window(LNH_GEN1, 1'b0);
+    case_window(LNH_GEN1, 1'b1);
     case_x2_lbad_in_replay();
     case_x2_mode_change();
     case_capacity(LNH_GEN2, 1'b1);
