@@ -1,22 +1,34 @@
--- dv/rumur/rules.mk rewrites these constants for each Gen 1 and Gen 2 run
+-- dv/rumur/rules.mk rewrites these constants for each run
 const
   SEQ_MOD : 16;
   CLASSES : 2;
   HEADERS : 3;
+  FAR_HEADERS : HEADERS;
   FAULTS : 2;
   SLOTS : 12;
   MAX_CREDIT : 4;
+  NEAR_TYPE1 : 1;
+  NEAR_TYPE2 : 2;
+  FAR_TYPE1 : 1;
+  FAR_TYPE2 : 2;
+  GEN1_BUFFERS : 3;
+  MAX_BUFFERS : 7;
+  -- size limits of the window runs
+  HELD_LIMIT : 2 * MAX_BUFFERS;
+  COPY_HITS : true;
+  FLIGHT : SLOTS;
+  WINDOW : SEQ_MOD - 1;
   START_SEQ : SEQ_MOD + 1 - HEADERS;
 
 type
   side_t : 0..1;
   seq_t : 0..SEQ_MOD - 1;
   class_t : 0..CLASSES - 1;
-  letter_t : 0..3;
+  letter_t : 0..MAX_CREDIT - 1;
   header_t : 0..HEADERS - 1;
   count_t : 0..HEADERS;
   credit_t : 0..MAX_CREDIT;
-  buffer_count_t : 0..3;
+  buffer_count_t : 0..MAX_BUFFERS;
   fault_count_t : 0..FAULTS;
   strike_t : 0..2;
 
@@ -75,16 +87,26 @@ var
   one_copy_accepted : boolean;
   replay_restarted : boolean;
 
--- sizes
-function buffers(c : class_t) : buffer_count_t;
+-- sizes: end 0 sends HEADERS headers and end 1 FAR_HEADERS, end 1 receives into the far buffers
+function buffers(s : side_t; c : class_t) : buffer_count_t;
 begin
   if CLASSES = 1 then
-    return 3;
-  elsif c = 0 then
-    return 1;
+    return GEN1_BUFFERS;
+  elsif s = 0 then
+    return (c = 0) ? NEAR_TYPE1 : NEAR_TYPE2;
   else
-    return 2;
+    return (c = 0) ? FAR_TYPE1 : FAR_TYPE2;
   endif;
+end;
+
+function headers_of(s : side_t) : count_t;
+begin
+  return (s = 0) ? HEADERS : FAR_HEADERS;
+end;
+
+function held(s : side_t) : 0..2 * MAX_BUFFERS;
+begin
+  return (CLASSES = 1) ? rx[s].occupied[0] : rx[s].occupied[0] + rx[s].occupied[CLASSES - 1];
 end;
 
 function class_of(k : header_t) : class_t;
@@ -172,6 +194,13 @@ begin
 end;
 
 -- receive side
+procedure free_buffer(s : side_t; c : class_t);
+begin
+  rx[s].occupied[c] := rx[s].occupied[c] - 1;
+  send_command(chan[1 - s], LCRD, 0, c, rx[s].letter[c]);
+  rx[s].letter[c] := (rx[s].letter[c] + 1) % MAX_CREDIT;
+end;
+
 procedure rx_header(s : side_t; m : message_t);
 var c : class_t;
 begin
@@ -184,7 +213,7 @@ begin
       enter_recovery();
       return;
     endif;
-    if m.good & rx[s].received < HEADERS & seq_of(rx[s].received) = 0 & m.seq = SEQ_MOD - 1 then
+    if m.good & rx[s].received < headers_of(1 - s) & seq_of(rx[s].received) = 0 & m.seq = SEQ_MOD - 1 then
       wrap_mismatch_lbad := true;
     endif;
     rx[s].strikes := rx[s].strikes + 1;
@@ -195,7 +224,7 @@ begin
   endif;
 
   c := m.cls;
-  if rx[s].occupied[c] = buffers(c) then
+  if rx[s].occupied[c] = buffers(s, c) then
     error "header arrived without a credit";
   endif;
 
@@ -204,6 +233,11 @@ begin
   rx[s].occupied[c] := rx[s].occupied[c] + 1;
   rx[s].strikes := 0;
   send_command(chan[1 - s], LGOOD, m.seq, 0, 0);
+
+  -- past HELD_LIMIT held buffers the new one is freed at once, its LCRD_x right behind the LGOOD_n
+  if held(s) > HELD_LIMIT then
+    free_buffer(s, c);
+  endif;
 end;
 
 procedure rx_retry(s : side_t);
@@ -217,11 +251,12 @@ end;
 -- transmit side
 procedure tx_good(s : side_t; n : seq_t);
 var distance : 0..SEQ_MOD - 1;
-var window : count_t;
+var window : 0..SEQ_MOD - 1;
 begin
   if tx[s].state = TX_ADV_WAIT then
+    -- the window is measured in sequence numbers, so a full modulus of headers reads as none
     distance := (n + SEQ_MOD - seq_of(tx[s].oldest)) % SEQ_MOD;
-    window := tx[s].sent - tx[s].oldest;
+    window := (seq_of(tx[s].sent) + SEQ_MOD - seq_of(tx[s].oldest)) % SEQ_MOD;
     if distance < window then
       for i : 0..HEADERS - 1 do
         if i <= distance then
@@ -277,7 +312,7 @@ begin
     return;
   endif;
   tx[s].credit[c] := tx[s].credit[c] + 1;
-  tx[s].letter[c] := (tx[s].letter[c] + 1) % 4;
+  tx[s].letter[c] := (tx[s].letter[c] + 1) % MAX_CREDIT;
 end;
 
 -- entry to U0
@@ -289,13 +324,13 @@ begin
   rx[s].lbad_in_session := false;
   send_command(chan[1 - s], LGOOD, last_good(rx[s]), 0, 0);
   for c : class_t do
-    free := buffers(c) - rx[s].occupied[c];
+    free := buffers(s, c) - rx[s].occupied[c];
     for letter : letter_t do
       if letter < free then
         send_command(chan[1 - s], LCRD, 0, c, letter);
       endif;
     endfor;
-    rx[s].letter[c] := free % 4;
+    rx[s].letter[c] := free % MAX_CREDIT;
   endfor;
 
   tx[s].state := TX_ADV_WAIT;
@@ -318,13 +353,26 @@ begin
   if link != LINK_U0 then
     return false;
   elsif tx[s].state = TX_NORMAL then
-    return tx[s].sent < HEADERS & tx[s].credit[class_of(tx[s].sent)] = 0;
+    return tx[s].sent < headers_of(s) & tx[s].credit[class_of(tx[s].sent)] = 0;
   elsif tx[s].state = TX_REPLAY then
     return tx[s].cursor < tx[s].sent & tx[s].cursor >= tx[s].paid
            & tx[s].credit[class_of(tx[s].cursor)] = 0;
   else
     return false;
   endif;
+end;
+
+-- headers on their way toward end s
+function in_flight(s : side_t) : 0..SLOTS;
+var count : 0..SLOTS;
+begin
+  count := 0;
+  for i : 0..SLOTS - 1 do
+    if i < chan[s].count & chan[s].slot[i].kind = HDR then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
 end;
 
 function channels_empty() : boolean;
@@ -335,7 +383,7 @@ end;
 function finished() : boolean;
 begin
   return forall s : side_t do
-           rx[s].received = HEADERS & tx[s].oldest = HEADERS
+           rx[1 - s].received = headers_of(s) & tx[s].oldest = headers_of(s)
          endforall;
 end;
 
@@ -381,8 +429,10 @@ end;
 ruleset s : side_t do
 
   rule "send new header"
-    link = LINK_U0 & tx[s].state = TX_NORMAL & tx[s].sent < HEADERS
+    link = LINK_U0 & tx[s].state = TX_NORMAL & tx[s].sent < headers_of(s)
     & tx[s].credit[class_of(tx[s].sent)] > 0
+    & tx[s].sent - tx[s].oldest < WINDOW
+    & in_flight(1 - s) < FLIGHT
   ==>
   var c : class_t;
   begin
@@ -396,6 +446,7 @@ ruleset s : side_t do
   rule "resend header"
     link = LINK_U0 & tx[s].state = TX_REPLAY & tx[s].cursor < tx[s].sent
     & (tx[s].cursor < tx[s].paid | tx[s].credit[class_of(tx[s].cursor)] > 0)
+    & in_flight(1 - s) < FLIGHT
   ==>
   var c : class_t;
   begin
@@ -445,9 +496,7 @@ ruleset s : side_t do
       link = LINK_U0 & rx[s].occupied[c] > 0
     ==>
     begin
-      rx[s].occupied[c] := rx[s].occupied[c] - 1;
-      send_command(chan[1 - s], LCRD, 0, c, rx[s].letter[c]);
-      rx[s].letter[c] := (rx[s].letter[c] + 1) % 4;
+      free_buffer(s, c);
     end;
   endruleset;
 
@@ -497,7 +546,7 @@ ruleset s : side_t do
 
   ruleset copy : 0..1 do
     rule "hit link command copy"
-      link = LINK_U0 & chan[s].count > 0 & faults < FAULTS
+      COPY_HITS & link = LINK_U0 & chan[s].count > 0 & faults < FAULTS
       & chan[s].slot[0].kind != HDR & chan[s].slot[0].copy_valid[copy]
     ==>
     begin
@@ -517,7 +566,7 @@ end;
 invariant "remote credits within the advertised buffers"
   forall s : side_t do
     forall c : class_t do
-      tx[s].credit[c] + rx[1 - s].occupied[c] <= buffers(c)
+      tx[s].credit[c] + rx[1 - s].occupied[c] <= buffers(1 - s, c)
     endforall
   endforall;
 
@@ -541,7 +590,15 @@ cover "sequence mismatch at the wrap draws LBAD"
   wrap_mismatch_lbad;
 
 cover "command with one hit copy accepted"
-  one_copy_accepted & finished();
+  (!COPY_HITS | one_copy_accepted) & finished();
 
 cover "LBAD during a replay"
   replay_restarted & finished();
+
+-- only a run with more headers than the window can reach this, the others state it as reached
+cover "a new header with a credit waits for the window alone"
+  HEADERS <= WINDOW
+  | exists s : side_t do
+      link = LINK_U0 & tx[s].state = TX_NORMAL & tx[s].sent < headers_of(s)
+      & tx[s].credit[class_of(tx[s].sent)] > 0 & tx[s].sent - tx[s].oldest = WINDOW
+    endexists;

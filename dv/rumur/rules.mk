@@ -6,6 +6,12 @@ MODEL_LIMIT := 300
 MODEL_GEN1 := SEQ_MOD=8 CLASSES=1
 MODEL_GEN2 := SEQ_MOD=16 CLASSES=2
 
+# one direction of port 0 filling its sequence window, see doc/protocol_model.rst (Window runs)
+MODEL_WINDOW := FAR_HEADERS=0 HELD_LIMIT=0 COPY_HITS=false FLIGHT=2
+MODEL_X2_WINDOW := $(MODEL_GEN2) $(MODEL_WINDOW) HEADERS=16 MAX_CREDIT=7 FAR_TYPE1=7 FAR_TYPE2=7 \
+	NEAR_TYPE1=0 NEAR_TYPE2=0 SLOTS=40
+MODEL_GEN1_WINDOW := $(MODEL_GEN1) $(MODEL_WINDOW) HEADERS=8 MAX_CREDIT=4 GEN1_BUFFERS=4 FAULTS=4 SLOTS=24
+
 # $(call lnh_model,name,source,constant settings)
 define lnh_model
 .PHONY: model-$(1)
@@ -36,11 +42,14 @@ model-$(1):
 	fi
 endef
 
-MODELS := lnh_link_gen1 lnh_link_gen2 lnh_replay_pipe_gen1 lnh_replay_pipe_gen2 lnh_lpm
+MODELS := lnh_link_gen1 lnh_link_gen2 lnh_link_x2_window lnh_link_gen1_window lnh_replay_pipe_gen1 \
+	lnh_replay_pipe_gen2 lnh_lpm
 
 # the message model carries two headers per direction, see doc/protocol_model.rst
 $(eval $(call lnh_model,lnh_link_gen1,dv/rumur/lnh_link.m,$(MODEL_GEN1) HEADERS=2))
 $(eval $(call lnh_model,lnh_link_gen2,dv/rumur/lnh_link.m,$(MODEL_GEN2) HEADERS=2))
+$(eval $(call lnh_model,lnh_link_x2_window,dv/rumur/lnh_link.m,$(MODEL_X2_WINDOW)))
+$(eval $(call lnh_model,lnh_link_gen1_window,dv/rumur/lnh_link.m,$(MODEL_GEN1_WINDOW)))
 $(eval $(call lnh_model,lnh_replay_pipe_gen1,dv/rumur/lnh_replay_pipe.m,$(MODEL_GEN1) CAPACITY=7))
 $(eval $(call lnh_model,lnh_replay_pipe_gen2,dv/rumur/lnh_replay_pipe.m,$(MODEL_GEN2) CAPACITY=8))
 $(eval $(call lnh_model,lnh_lpm,dv/rumur/lnh_lpm.m,FAULTS=1))
