@@ -17,6 +17,7 @@ link/lnh_rx_ack.sv
 link/lnh_tx_credit.sv
 link/lnh_tx_replay.sv
 link/lnh_tx_pack.sv
+link/lnh_tx_fr_lcmd.sv
 link/lnh_tx_fr_read.sv
 link/lnh_tx_fr_tail.sv
 link/lnh_tx_framer.sv
