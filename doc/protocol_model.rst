@@ -6,9 +6,10 @@ The header replay and credit protocol of one link is checked in Rumur by two mod
 model (``lnh_link.m``) runs the link-layer rules on both ends of one link at the level of whole messages. The
 pipeline model (``lnh_replay_pipe.m``) follows ``lnh_tx_replay`` cycle by cycle, with its pointers, tables and
 registers, against a partner that receives headers and returns link commands. Both are run by ``make model``,
-which is outside CI. Each model is run twice, once with Gen 1 constants and once with Gen 2 constants. A third
-model (``lnh_lpm.m``), also run by ``make model``, checks the power management handshake of one link and is
-described under Power management model.
+which is outside CI. Each model is run twice, once with Gen 1 constants and once with Gen 2 constants. The message
+model is also run twice with one direction of port 0 filling its sequence window, at Gen 2x2 and at Gen 1 (see
+Window runs). A third model (``lnh_lpm.m``), also run by ``make model``, checks the power management handshake of
+one link and is described under Power management model.
 
 Message model
 =============
@@ -25,22 +26,44 @@ LGOOD_n. A bad or out-of-sequence header draws LBAD and sets the ignore state, a
 requests Recovery instead. Buffers are freed at any time and each free returns LCRD_x with the next letter of
 its class.
 
-The transmitter sends a new header when it has a credit of the header's class. On LBAD it sends LRTY at once and
-resends every unacknowledged header from the oldest, with DL set. A resend consumes a credit only if the header
-has not yet consumed one since the last entry to U0. An LGOOD_n that is not for the oldest unacknowledged
-header, an LCRD_x out of letter order and an LCRD_x that would raise the count above four request Recovery. A
-header goes from the transmitter onto the link in one step, so nothing waits between the buffer and the link and
+The transmitter sends a new header when it has a credit of the header's class and fewer unacknowledged headers
+than the sequence window of the mode (15 at Gen 2, 7 at Gen 1). Resends are not limited by the window. On LBAD it
+sends LRTY at once and resends every unacknowledged header from the oldest, with DL set. A resend consumes a
+credit only if the header has not yet consumed one since the last entry to U0. An LGOOD_n that is not for the
+oldest unacknowledged header, an LCRD_x out of letter order and an LCRD_x that would raise the count above the
+mode's maximum request Recovery. The maximum and the letter count are four (A to D) at x1 and seven (A to G) at
+x2. A header goes from the transmitter onto the link in one step, so nothing waits between the buffer and the link and
 no header can come between an LBAD and its LRTY. The framer's queue and the withdraw on LBAD are modeled in the
 pipeline model only.
 
 Recovery empties both queues and is followed by entry to U0 on both ends in one step. Each receiver clears its
 ignore state and failure count and sends LGOOD_n for the last header it received, then LCRD_x for each free
 buffer from A. Each transmitter restarts its credits at zero and its letter at A, waits for the partner's
-LGOOD_n, drops the headers it acknowledges within the unacknowledged window and resends the rest with DL set.
+LGOOD_n, drops the headers it acknowledges within the unacknowledged window and resends the rest with DL set. The
+transmitter measures that window in sequence numbers, from the oldest unacknowledged header to the next new one,
+because the advertisement names a sequence number and nothing else. A window of the full modulus therefore reads
+as empty, which the window rule prevents.
 
 The channel may lose any message, corrupt a header (its CRC fails at the receiver) and hit one copy of a link
 command. A command with one hit copy is accepted from the other copy, and a command with both copies hit is
 ignored. PENDING_HP_TIMER and CREDIT_HP_TIMER can expire whenever they run, which requests Recovery.
+
+Window runs
+-----------
+
+Review case G2 needs a transmitter with more unacknowledged headers than credits. The partner acknowledges a header
+with LGOOD_n and frees its buffer with LCRD_x, and the two travel apart. When two LGOOD_n are lost and their
+LCRD_x still arrive, a transmitter at x2 with seven credits in each class can have sixteen headers outstanding,
+and the LGOOD_n the partner advertises after Recovery names the same sequence number whether it received none or
+all of them. At Gen 1 four credits and four lost LGOOD_n do the same with eight headers. The window rule stops a
+new header at 15 (Gen 2) or 7 (Gen 1) unacknowledged headers, whatever the credits.
+
+The two window runs give end 0 the role of port 0 and end 1 that of the host. End 0 sends all the headers and end 1
+none. End 1 receives into seven Type 1 and seven Type 2 buffers at x2, and into four buffers of the one class at
+Gen 1, so that end 0 can hold the mode's maximum credits. End 0 advertises no buffers at x2, since no header comes
+its way. At x2 end 0 sends sixteen headers with two faults, and at Gen 1 eight headers with four faults, which is
+the least that reaches the window. The runs are cut down further to finish within the limit of ``make model``, as
+listed under Limits.
 
 Pipeline model
 ==============
@@ -99,14 +122,28 @@ Sizes
      - 3
      - 2 each way
      - 2
-     - not limited
+     - 7, never reached
    * - ``lnh_link_gen2``
      - 16
      - 2
      - 1 (Type 1), 2 (Type 2)
      - 2 each way
      - 2
-     - not limited
+     - 15, never reached
+   * - ``lnh_link_x2_window``
+     - 16
+     - 2
+     - 7 (Type 1), 7 (Type 2) at end 1, none at end 0
+     - 16 from end 0
+     - 2
+     - 15
+   * - ``lnh_link_gen1_window``
+     - 8
+     - 1
+     - 4 at end 1
+     - 8 from end 0
+     - 4
+     - 7
    * - ``lnh_replay_pipe_gen1``
      - 8
      - 1
@@ -122,11 +159,12 @@ Sizes
      - 2
      - 8
 
-Headers alternate between Type 1 and Type 2 on Gen 2, so in the pipeline model the third header waits for a
+The remote credit maximum is seven per class in ``lnh_link_x2_window`` and four in every other run. Headers
+alternate between Type 1 and Type 2 on Gen 2, so in the pipeline model the third header waits for a
 returned Type 1 credit whenever the partner still holds the first. The message model starts its sequence numbers
 so that the last header carries sequence number 0, which puts the wrap from the modulus minus one to 0 inside
 every run. Each direction of
-the message model holds up to 12 messages, and the link-command queue of the pipeline model holds up to 6. An
+the message model holds up to 12 messages (40 in ``lnh_link_x2_window`` and 24 in ``lnh_link_gen1_window``), and the link-command queue of the pipeline model holds up to 6. An
 overflow is reported as an error, so the bound never hides a behavior.
 
 Checks
@@ -189,6 +227,10 @@ Checks
      - both
      - Error on LBAD before the advertisement or in LRTY and ADV_DROP, LRTY while the receiver is not
        ignoring, an advertisement outside the window and a header without a credit
+   * - Advertisement placed in the window (design review G2)
+     - message
+     - The error on an advertisement outside the window, which a full window of the modulus triggers, and the
+       delivery assertion, which a resend taken as a new header triggers
 
 A copy of the pipeline model with the rule before the withdraw, in which the framer sends its held header ahead
 of the LRTY, fails the check that nothing but the packet in progress comes between LBAD and LRTY (see Results).
@@ -209,6 +251,8 @@ Each run must also reach these scenarios (Rumur ``cover``, which fails the run w
      - message
    * - LBAD during a replay, followed by full delivery
      - both
+   * - A new header with a credit waits for the window alone (design review G2)
+     - message, window runs
    * - LBAD acts in the cycle a new header is accepted
      - pipeline
    * - LGOOD acts in the cycle a new header is accepted
@@ -222,15 +266,17 @@ Each run must also reach these scenarios (Rumur ``cover``, which fails the run w
    * - LRTY withdraws a held DPH whose pool read has started, followed by full release
      - pipeline
 
+The window scenario can be reached only with more headers than the window, so the two-header runs state it as
+reached and cannot fail it. The window runs have no copy hits and state the one-copy scenario as reached in the
+same way. Full delivery after the window scenario follows from the progress property.
+
 Results
 =======
 
 Every run below passed with no error, every liveness property proved and every scenario reached. The figures
-are those printed by one ``taskset -c 2-7 make model`` run on two threads, which took 531 s in all. The machine
-was shared with other jobs and with a ``make formal`` run on the same cores, at a one-minute load average between
-33 and 38 on eight cores throughout, so the times are wall times under load. A later ``make -j2 model`` run on
-the present RTL, at a load average near 7, gave the same state counts in 250 s in all (15, 32, 83 and 80 s in
-the order of the table, and 13 s for ``lnh_lpm``).
+are those printed by one ``make model`` run on two threads, which took 365 s in all with the Rumur and C builds.
+The machine was shared with other jobs at a one-minute load average between 12 and 16 on eight cores, so the times
+are wall times under load. The time of each run is its own and covers the search and the liveness proof.
 
 .. list-table::
    :header-rows: 1
@@ -241,25 +287,34 @@ the order of the table, and 13 s for ``lnh_lpm``).
      - Time (s)
    * - ``lnh_link_gen1``
      - 561,029
-     - 40
+     - 25
    * - ``lnh_link_gen2``
      - 915,391
-     - 72
+     - 39
+   * - ``lnh_link_x2_window``
+     - 876,878
+     - 57
+   * - ``lnh_link_gen1_window``
+     - 694,897
+     - 27
    * - ``lnh_replay_pipe_gen1``
      - 171,287
-     - 177
+     - 88
    * - ``lnh_replay_pipe_gen2``
      - 71,579
-     - 163
+     - 78
 
-The pipeline runs grew from 46,034 and 25,816 states with the framer's held header, packet in progress, pool
-read and LRTY slot. ``lnh_replay_pipe_gen1`` is the closest to the limit of 300 s. A previous revision of it, with 178,471 states,
-took 247 s under the same conditions.
+The two-header runs of the message model keep the state counts they had before the window rule and the x2 credit
+maximum were added, because neither can act with two headers. The pipeline runs grew from 46,034 and 25,816
+states with the framer's held header, packet in progress, pool read and LRTY slot. ``lnh_replay_pipe_gen1`` is
+the closest to the limit of 300 s. It took 177 s, and a previous revision of it with 178,471 states took 247 s,
+in a run at a load average between 33 and 38.
 
 No counterexample to the protocol rules was found at these sizes. The faults below, each applied to a copy of a
 model, show that the checks can fail. These are deliberate test faults, they are not part of any run, and no make
-target applies them. The first two were run on the message model as it is now, the others on the Gen 1 pipeline
-model with the withdraw.
+target applies them. The first two were run on the message model of release 1.0, the next four on the Gen 1
+pipeline model with the withdraw, and the last two on the message model as it is now, with the constants of the
+named run.
 
 .. list-table::
    :header-rows: 1
@@ -293,6 +348,15 @@ model with the withdraw.
      - ``lnh_replay_pipe_gen1``
      - The invariant that the entries from ``started`` to ``cursor`` are in the read stage, the output register
        and the framer fails after 13,087 states in 4 s.
+   * - The window rule removed (the line ``& tx[s].sent - tx[s].oldest < WINDOW`` of the rule that sends a new
+       header)
+     - ``lnh_link_x2_window``
+     - The advertisement check fails after 243,328 states in 7 s. Two LGOOD_n toward end 0 are lost while their
+       LCRD_x arrive, end 0 sends all sixteen headers, the next LGOOD_n requests Recovery, and the advertisement
+       of the fourteenth header cannot be placed in a window that reads as empty.
+   * - The window rule removed, as above
+     - ``lnh_link_gen1_window``
+     - The advertisement check fails after 327,485 states in 6 s, after four lost LGOOD_n and eight headers sent.
 
 Rules decided for the models
 ============================
@@ -320,6 +384,9 @@ interface specification now gives. They also needed the following rules, which t
   learns of the LBAD only when it takes the LRTY one cycle later, so a held header can still begin in the cycle
   of the act. In the next cycle the LRTY is always taken, because the framer's LRTY slot is empty whenever an
   LBAD acts (the partner sends no LBAD before it has received the previous LRTY).
+* The transmitter places the advertisement in its unacknowledged window measured in sequence numbers, so it
+  cannot tell a window of the full modulus from an empty one. The window rule keeps the count below the modulus,
+  and the window runs show that the advertisement is then always placed.
 * A withdrawn header counts as a resend and carries DL, as the Transmitting headers section of the interface
   specification states. ``replay_end`` therefore follows ``cursor`` in NORMAL, as before the withdraw.
 * No read starts in the cycle in which an LBAD arrives or in the cycle in which it acts, so the read stage is
@@ -337,9 +404,22 @@ The models leave out the following. They are not cut down for run time except wh
   within the five-minute limit of ``make model`` on the loaded machine (with three, Gen 2 took 166 s while the
   load average rose to 24, and did not finish in 300 s at a load average near 30). It therefore never has a header
   wait for a credit of its class while the other class has one. The pipeline model keeps three headers.
-* Both models allow at most two faults per run, to keep every run well within that limit.
-* The sequence window never holds more than three headers, so a window near the modulus (the Gen 1 window of
-  seven) is not exercised.
+* The two-header runs and the pipeline model allow at most two faults per run, to keep every run well within that
+  limit.
+* In the two-header runs the sequence window never holds more than two headers. Only the window runs fill it, in
+  one direction and with the cuts below.
+* The window runs are cut down so that each finishes well within the limit. Without the cuts
+  ``lnh_link_x2_window`` had not finished its search after 300 s and 25 million states, and with all but the
+  limit of two headers in flight it took 143 s for 2.3 million states, most of it in the liveness proof, on the
+  same shared machine. The receiver frees every buffer as it takes the header, so its LCRD_x follows the LGOOD_n
+  at once and never waits for a later header. At most two headers are on the link toward the receiver, and the
+  transmitter waits while two are, so the others wait as LGOOD_n on the way back. Link command copies are not
+  hit, and only whole commands are lost. The far end sends no headers and, at x2, the near end advertises no
+  buffers. Two faults at x2 and four at Gen 1 are the fewest that reach the window.
+* The Tx header buffer of sixteen entries is not modeled. The transmitter keeps every unacknowledged header.
+* The pipeline model follows ``lnh_tx_replay`` with eight entries and four credits per class. Port 0's
+  transmitter at x2, with sixteen entries, seven credits and the window rule, is checked only at the level of the
+  message model.
 * DPPs, the Length replica, framing, SKP, the deframer and the framer's ordering of link commands at packet
   boundaries are not modeled. In the message model a receiver's LGOOD_n or LBAD may follow or precede its own
   transmitter's next header in any order. In the pipeline model a DPP is reduced to the reader being busy, a
@@ -480,7 +560,7 @@ those printed by the ``make model`` run of the Results section above.
      - Time (s)
    * - ``lnh_lpm``
      - 704,496
-     - 27
+     - 12
 
 Removing PM_LC_TIMER from a copy of the model gives a deadlock after one lost command, so the deadlock check can
 fail.
@@ -490,8 +570,8 @@ Limits
 
 * One lost command per run, one header in flight in each direction and four messages per queue. The run is not
   cut down for time.
-* Timers are events. The model does not show that 4 µs and 8 µs are long enough, and a timer never expires
-  while its answer is on the way.
+* Timers are events. The model does not show that 4 µs and 8 µs (8 µs and 16 µs at x2) are long enough, and a
+  timer never expires while its answer is on the way.
 * Settle and quiet times are single steps. A header picked in the cycle before the gate, the registered
   ``busy_i`` and the 6-cycle quiet wait of ``lnh_lpm`` are not modeled.
 * An owed LGOOD_n always leaves ahead of LPMA. A header still being checked when LAU arrives, whose LGOOD_n is
