@@ -353,7 +353,11 @@ named run.
      - ``lnh_link_x2_window``
      - The advertisement check fails after 243,328 states in 7 s. Two LGOOD_n toward end 0 are lost while their
        LCRD_x arrive, end 0 sends all sixteen headers, the next LGOOD_n requests Recovery, and the advertisement
-       of the fourteenth header cannot be placed in a window that reads as empty.
+       of the fourteenth header cannot be placed in a window that reads as empty. A further copy whose
+       transmitter also counts its unacknowledged headers in full, and so reads a full window of sixteen as all
+       acknowledged, passes (876,890 states in 50 s). The fault therefore needs a transmitter that places the
+       advertisement by sequence numbers, as the Entry to U0 rules do, and the window rule makes that reading
+       safe.
    * - The window rule removed, as above
      - ``lnh_link_gen1_window``
      - The advertisement check fails after 327,485 states in 6 s, after four lost LGOOD_n and eight headers sent.
