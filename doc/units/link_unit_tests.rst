@@ -368,8 +368,12 @@ exit from U0.
    * - Test
      - Content
    * - ``make test-tx_wide``
-     - 1,500 packets with the models above, then 400 idle cycles with ``idle_us_i`` of 3 and a tick every 10
-       cycles, in which LUP must be sent. The test fails unless every word count from 1 to 8 was taken, a header,
+     - 1,500 packets with the models above. Then six directed rounds, in each of which a DPH is withdrawn
+       while the 1,024-byte DPP ahead of it still leaves and its own read has delivered a beat into the framer.
+       The link is stopped until the next DPH has its read requested, that read is given a first delay of 40
+       cycles, and the link then runs at full rate, so a header that started on a beat of the ended read would
+       end in DPPABORT. Last, 400 idle cycles with ``idle_us_i`` of 3 and a tick every 10 cycles, in which LUP
+       must be sent. The test fails unless every word count from 1 to 8 was taken, a header,
        a link command, SDPSTART and a DPPEND or DPPABORT each started in every one of the eight lanes, a header
        was withdrawn, a word was held by ``tx_ready_i``, an exit from U0 came with two reads open, and stalled
        and bad reads were drawn.
@@ -392,7 +396,7 @@ exit from U0.
    * - Make target
      - Result
    * - ``make test-tx_wide``
-     - pass, seed 5. 1,349 headers, 1,024 link commands, 779 DPPEND, 154 DPPABORT, 135 headers withdrawn, 30
+     - pass, seed 5. 1,361 headers, 1,029 link commands, 791 DPPEND, 154 DPPABORT, 141 headers withdrawn, 30
        exits from U0 (14 with two reads open)
    * - ``make test-tx_wide_gap``
      - pass. No unused symbol slot between DPs at either ready pattern, and 2.301 GB/s of DPP data at the
@@ -400,7 +404,7 @@ exit from U0.
    * - ``make test-tx_itp_patch_wide``
      - pass, headers started in all eight lanes
    * - ``make test-tx_wide4``
-     - pass, seed 5. 1,306 headers, 766 DPPEND, 141 DPPABORT, 192 headers withdrawn
+     - pass, seed 5. 1,318 headers, 778 DPPEND, 141 DPPABORT, 198 headers withdrawn
    * - ``make test-tx_link_lbad``, ``make test-tx_itp_patch``
      - pass at four lanes
 
@@ -424,14 +428,13 @@ copies of the RTL and run with both tests.
    * - one open read at eight lanes
      - both fail, with gaps of up to 68 slots between DPs
    * - read number of a held header's first beat ignored
-     - both pass
+     - ``tx_wide`` fails in the directed rounds
    * - read number of the packet's own beats ignored
      - both pass
 
-The last two copies pass because a beat of an ended read rarely or never reaches the head of the buffer while a
-packet's beats are due. The first of them needs a withdrawal while the DPP ahead still arrives and its read has
-already delivered beats, and an earlier version of the stimulus failed it once. A copy of the ITP patch that
-formed the Correction one cycle later failed ``tx_itp_patch_wide`` and passed ``tx_itp_patch``.
+The last copy passes because a beat of an ended read never reaches the head of the buffer while the beats of a
+packet in progress are still due, so that check is a guard only. A copy of the ITP patch that formed the
+Correction one cycle later failed ``tx_itp_patch_wide`` and passed ``tx_itp_patch``.
 
 The eight-lane testbench holds ``rx_busy_i`` low, so the start hold is exercised only at four lanes
 (``make test-link_loopback``). It does not drive ``link_reset_i``.

@@ -169,6 +169,7 @@ module lnh_tx_wide_tb
     int           delay;
     int           pos;
     int           beats;
+    int           taken;
   } read_t;
 
   packet_t packets[$];
@@ -197,6 +198,9 @@ module lnh_tx_wide_tb
   int count_seen[LANES+1];
   int held_words = 0;
   int exits = 0;
+  int withdraw_rounds = 0;
+  int withdrawn_before;
+  bit hold_ready = 1'b0;
   bit exit_soon = 1'b0;
   int exits_two_reads = 0;
   int dpp_gaps = 0;
@@ -309,6 +313,7 @@ module lnh_tx_wide_tb
       if (rd_valid && rd_ready) begin
         if (reads.size() == 0) fail("beat taken with no read");
         else if (rd_beat.last) void'(reads.pop_front());
+        else reads[0].taken++;
       end
       if (rd_abort) begin
         read_aborts++;
@@ -330,6 +335,7 @@ module lnh_tx_wide_tb
           if (gap_delay > 0) r.delay = gap_delay;
           r.pos   = 0;
           r.beats = 0;
+          r.taken = 0;
           if (int'(rd_req.len) != r.data.size()) fail("read length differs from the DPP");
           reads.push_back(r);
           if (reads.size() > 1) two_reads_open++;
@@ -416,7 +422,7 @@ module lnh_tx_wide_tb
         lc_valid[ch] <= lc_offer[ch].size() != 0;
         if (lc_offer[ch].size() != 0) lc_in[ch] <= lc_offer[ch][0];
       end
-      if (link_state != LNH_LS_U0 || exit_soon) sym_ready <= 1'b0;
+      if (link_state != LNH_LS_U0 || exit_soon || hold_ready) sym_ready <= 1'b0;
       else if (paced_ready)
         sym_ready <= ((cycle + 1) * RateWords / RateCycles) != (cycle * RateWords / RateCycles);
       else if (random_ready) sym_ready <= draw_ready < ready_percent;
@@ -721,6 +727,43 @@ module lnh_tx_wide_tb
     u0_entry <= 1'b0;
   endtask
 
+  // A DPH is withdrawn while the DPP ahead of it still leaves and its own read has begun to deliver, so that
+  // beats of the ended read wait in the buffer behind the DPP. The next DPH must not start on them.
+  task automatic withdraw_behind(int round);
+    int ahead;
+    int behind;
+    int wait_cycles = 0;
+    ready_percent = 10;
+    gap_delay = 12;
+    ahead = make_packet(1'b1, 1'b1, LNH_MAX_DPP, PlanGood);
+    behind = make_packet(1'b1, round % 2 == 0, 64, PlanGood);
+    while (!(reads.size() != 0 && reads[0].id == behind && reads[0].taken >= 1) && wait_cycles < 4000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (wait_cycles >= 4000) fail("the read behind the DPP never began");
+    // The link stops until the next DPH has its read requested, so that the DPP ahead cannot drain the
+    // buffer first. That read is slow and the link then runs at full rate, so a header that started on a
+    // left-over beat would run dry.
+    hold_ready <= 1'b1;
+    withdrawn_before = withdrawn;
+    lc_offer[1].push_back(LNH_LC_LRTY);
+    void'(make_packet(1'b1, round % 2 == 1, 64, PlanGood));
+    gap_delay   = 40;
+    wait_cycles = 0;
+    while (!(withdrawn > withdrawn_before && u_framer.u_read.held_q) && wait_cycles < 200) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (wait_cycles >= 200) fail("no read for the DPH after the withdrawn one");
+    ready_percent = 100;
+    hold_ready <= 1'b0;
+    settle();
+    if (packets[behind].hdr.slot == packets[ahead].hdr.slot) fail("slots reused in the withdrawal round");
+    gap_delay = 0;
+    withdraw_rounds++;
+  endtask
+
   task automatic run_random();
     traffic = 1'b1;
     for (int n = 0; n < RandomPackets && cycle < Watchdog; n++) begin
@@ -742,6 +785,7 @@ module lnh_tx_wide_tb
     end
     traffic = 1'b0;
     settle();
+    for (int round = 0; round < 6; round++) withdraw_behind(round);
 
     // LUP after the idle interval, with the ticks fast
     idle_us = 16'd3;
