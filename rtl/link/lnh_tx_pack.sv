@@ -181,9 +181,11 @@ module lnh_tx_pack
 
   always_comb begin
     sym_o = '0;
-    sym_o.word.data = out_data_q;
-    sym_o.word.kind = out_kind_q;
-    sym_o.count = out_count_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sym_o.word.data[lane] = out_data_q[lane];
+      sym_o.word.kind[lane] = out_kind_q[lane];
+    end
+    sym_o.count = $bits(sym_o.count)'(out_count_q);
     sym_o.valid = out_valid_q;
   end
 
