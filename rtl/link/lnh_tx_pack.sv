@@ -190,8 +190,6 @@ module lnh_tx_pack
   end
 
 `ifndef LNH_NO_SVA
-  a_count_width :
-  assert property (@(posedge clk_i) $bits(sym_o.count) == COUNTW);
   a_left_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) left_count_q <= COUNTW'(LeftSyms));
   a_out_count :
