@@ -2,6 +2,7 @@ LINK_TB_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_skid.sv \
 	$(RTL_DIR)/common/lnh_tick_timer.sv \
 	$(RTL_DIR)/link/lnh_rx_align.sv \
+	$(RTL_DIR)/link/lnh_rx_scan.sv \
 	$(RTL_DIR)/link/lnh_rx_dpp_strip.sv \
 	$(RTL_DIR)/link/lnh_rx_deframer.sv \
 	$(RTL_DIR)/link/lnh_tx_framer.sv \
@@ -29,6 +30,7 @@ test-link_loopback: $(LINK_TB_DIR)/sim
 # the deframer at eight lanes, as on port 0
 WIDE_TB_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/link/lnh_rx_align.sv \
+	$(RTL_DIR)/link/lnh_rx_scan.sv \
 	$(RTL_DIR)/link/lnh_rx_dpp_strip.sv \
 	$(RTL_DIR)/link/lnh_rx_deframer.sv \
 	dv/link/lnh_rx_wide_tb.sv

@@ -22,20 +22,10 @@ module lnh_rx_deframer
     output logic          hdr_busy_o
 );
 
-  localparam int unsigned NumSets = 6;
-  localparam int unsigned SetShp = 0;
-  localparam int unsigned SetDphp = 1;
-  localparam int unsigned SetSdp = 2;
-  localparam int unsigned SetEnd = 3;
-  localparam int unsigned SetEdb = 4;
-  localparam int unsigned SetSlc = 5;
-
   // the buffer keeps at most three symbols that could still start a set, plus a full word
   localparam int unsigned Slots = LANES + 3;
   localparam int unsigned CountW = $clog2(Slots + 1);
   localparam int unsigned PosW = CountW + 2;
-  localparam int unsigned LaneW = $clog2(LANES);
-  localparam int unsigned SetLen = 4;
   localparam int unsigned HdrBytes = 16;
   localparam int unsigned WordBytes = 4;
   localparam int unsigned BeatCountW = 4;
@@ -56,10 +46,6 @@ module lnh_rx_deframer
     StDrop,
     StSkip
   } state_e;
-
-  function automatic logic three_of_four(logic a, logic b, logic c, logic d);
-    return (a && b && c) || (a && b && d) || (a && c && d) || (b && c && d);
-  endfunction
 
   function automatic logic [PosW-1:0] min_pos(logic [PosW-1:0] a, logic [PosW-1:0] b);
     return (a < b) ? a : b;
@@ -99,40 +85,14 @@ module lnh_rx_deframer
       .lead_o      (lead_held)
   );
 
-  // framing sets at the first LANES offsets
+  // bytes with their K flag
 
   byte_t [Slots-1:0] slot;
-  logic [Slots-1:0][NumSets-1:0] lead;
-  logic [Slots-1:0] is_epf;
-  logic [LANES-1:0][NumSets-1:0] set_hit;
-  logic [LANES-1:0] offset_hit;
-  logic [PosW-1:0] count_pos;
-  logic [PosW-1:0] safe_pos;
+  logic  [ PosW-1:0] count_pos;
 
   always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      slot[s] = {buf_kind[s] != LNH_K_DATA, buf_data[s]};
-      is_epf[s] = (buf_kind[s] == LNH_K_EPF);
-      lead[s][SetShp] = (buf_kind[s] == LNH_K_SHP);
-      lead[s][SetDphp] = (buf_kind[s] == LNH_K_DPHP);
-      lead[s][SetSdp] = (buf_kind[s] == LNH_K_SDP);
-      lead[s][SetEnd] = (buf_kind[s] == LNH_K_END);
-      lead[s][SetEdb] = (buf_kind[s] == LNH_K_EDB);
-      lead[s][SetSlc] = (buf_kind[s] == LNH_K_SLC);
-    end
-    for (int offset = 0; offset < LANES; offset++) begin
-      for (int kind = 0; kind < NumSets; kind++) begin
-        set_hit[offset][kind] = (offset + SetLen <= int'(count)) && three_of_four(
-            lead[offset][kind], lead[offset+1][kind], lead[offset+2][kind], is_epf[offset+3]);
-      end
-      offset_hit[offset] = |set_hit[offset];
-    end
-
-    // with no set found, a set could still start in the last three symbols
+    for (int s = 0; s < Slots; s++) slot[s] = {buf_kind[s] != LNH_K_DATA, buf_data[s]};
     count_pos = PosW'(count);
-    if (count_pos > PosW'(LANES + 3)) safe_pos = PosW'(LANES);
-    else if (count_pos > PosW'(3)) safe_pos = count_pos - PosW'(3);
-    else safe_pos = '0;
   end
 
   // bytes taken into a header, replica or link command register, first byte at buffer position at
@@ -190,116 +150,51 @@ module lnh_rx_deframer
   byte_t [WordBytes-1:0] replica_q;
   byte_t [WordBytes-1:0] lcmd_q;
 
-  // The buffer shift closes the loop through this cycle's consumption, so the positions below are found from
-  // registers and set flags in parallel, and the effects on state, records and streams are worked out after.
+  // positions of this cycle's parse
 
-  logic item_busy;
   logic item_done;
-  logic item_record;
   logic [PosW-1:0] item_left;
   logic [PosW-1:0] front_end;
-  logic [LANES-1:0] from_found;
-  logic [LANES-1:0][PosW-1:0] from_pos;
   logic hunt_front;
   logic [1:0] round_found;
-  logic [1:0][PosW-1:0] round_set;
+  lnh_kind_e [1:0] round_kind;
   logic [1:0][PosW-1:0] round_from;
-  logic [1:0][NumSets-1:0] round_kind;
   logic [1:0][PosW-1:0] round_after;
   logic [1:0][PosW-1:0] round_limit;
-  logic first_skip;
   logic first_cut;
   logic first_bare;
-  logic [SkipW-1:0] first_skip_bytes;
   logic [PosW-1:0] end_pos;
 
-  function automatic logic [PosW-1:0] max_pos(logic [PosW-1:0] a, logic [PosW-1:0] b);
-    return (a > b) ? a : b;
-  endfunction
+  lnh_rx_scan #(
+      .LANES(LANES)
+  ) u_scan (
+      .kind_i      (buf_kind),
+      .count_i     (count),
+      .hdr_i       (state_q == StHdr),
+      .replica_i   (state_q == StReplica),
+      .lcmd_i      (state_q == StLcmd),
+      .skip_i      (state_q == StSkip),
+      .index_i     (index_q),
+      .dph_start_i (dph_start_q),
+      .skip_left_i (skip_left_q),
+      .owed_i      (owed_q),
+      .owed_skip_i (owed_skip_q),
+      .owed_len_i  (owed_len_q),
+      .item_done_o (item_done),
+      .item_left_o (item_left),
+      .front_end_o (front_end),
+      .hunt_front_o(hunt_front),
+      .found_o     (round_found),
+      .kind_o      (round_kind),
+      .from_o      (round_from),
+      .after_o     (round_after),
+      .limit_o     (round_limit),
+      .first_cut_o (first_cut),
+      .first_bare_o(first_bare),
+      .end_o       (end_pos)
+  );
 
-  function automatic logic [PosW-1:0] item_end(logic [NumSets-1:0] kind, logic [PosW-1:0] after,
-                                               logic [PosW-1:0] avail);
-    if (kind[SetShp] || kind[SetDphp]) return avail;
-    if (kind[SetSlc]) return min_pos(after + PosW'(WordBytes), avail);
-    return after;
-  endfunction
-
-  always_comb begin
-    item_busy = state_q inside {StHdr, StReplica, StLcmd, StSkip};
-    unique case (state_q)
-      StHdr: item_left = PosW'(HdrBytes) - index_q + (dph_start_q ? PosW'(WordBytes) : '0);
-      StReplica, StLcmd: item_left = PosW'(WordBytes) - index_q;
-      default: item_left = '0;
-    endcase
-    if (state_q == StSkip) item_done = (skip_left_q <= SkipW'(count));
-    else item_done = item_busy && (item_left <= count_pos);
-    item_record = item_done && (state_q inside {StHdr, StReplica});
-    if (!item_busy) front_end = '0;
-    else if (!item_done) front_end = count_pos;
-    else if (state_q == StSkip) front_end = PosW'(skip_left_q);
-    else front_end = item_left;
-
-    // first set at or after each offset
-    for (int from = 0; from < LANES; from ++) begin
-      from_found[from] = 1'b0;
-      from_pos[from]   = '0;
-      for (int offset = LANES - 1; offset >= from; offset--) begin
-        if (offset_hit[offset]) begin
-          from_found[from] = 1'b1;
-          from_pos[from]   = PosW'(offset);
-        end
-      end
-    end
-
-    // the first round hunts after the item in progress, the second after a set that nothing follows
-    hunt_front = !item_busy || item_done;
-    round_from[0] = front_end;
-    round_found[0] = hunt_front && (front_end < PosW'(LANES)) && from_found[front_end[LaneW-1:0]];
-    round_set[0] = from_pos[front_end[LaneW-1:0]];
-    round_kind[0] = set_hit[round_set[0][LaneW-1:0]];
-    round_after[0] = round_set[0] + PosW'(SetLen);
-
-    // after a record in this cycle the owed stream is decided late, so its sdp ends the cycle
-    first_cut = round_kind[0][SetSdp] && item_record;
-    first_skip = round_kind[0][SetSdp] && owed_q && owed_skip_q && !item_record;
-    first_bare = (round_kind[0][SetSdp] && !first_skip && !first_cut) || round_kind[0][SetEnd] ||
-        round_kind[0][SetEdb];
-    first_skip_bytes = SkipW'(owed_len_q) + SkipW'(4);
-
-    round_from[1] = round_after[0];
-    round_found[1] = round_found[0] && first_bare && (round_after[0] < PosW'(LANES)) &&
-        from_found[round_after[0][LaneW-1:0]];
-    round_set[1] = from_pos[round_after[0][LaneW-1:0]];
-    round_kind[1] = set_hit[round_set[1][LaneW-1:0]];
-    round_after[1] = round_set[1] + PosW'(SetLen);
-
-    // data ahead of a set, or up to where a set could still start
-    for (int round = 0; round < 2; round++) begin
-      round_limit[round] = round_found[round] ? round_set[round] :
-          max_pos(round_from[round], safe_pos);
-    end
-
-    if (!hunt_front) begin
-      end_pos = front_end;
-    end else if (!round_found[0]) begin
-      end_pos = round_limit[0];
-    end else if (first_cut) begin
-      end_pos = round_after[0];
-    end else if (first_skip) begin
-      if (first_skip_bytes < SkipW'(count_pos - round_after[0])) begin
-        end_pos = round_after[0] + PosW'(first_skip_bytes);
-      end else begin
-        end_pos = count_pos;
-      end
-    end else if (!first_bare) begin
-      end_pos = item_end(round_kind[0], round_after[0], count_pos);
-    end else if (round_found[1]) begin
-      end_pos = item_end(round_kind[1], round_after[1], count_pos);
-    end else begin
-      end_pos = round_limit[1];
-    end
-    consume = CountW'(end_pos);
-  end
+  assign consume = CountW'(end_pos);
 
   // effects of the parse
 
@@ -318,7 +213,7 @@ module lnh_rx_deframer
   logic [PosW-1:0] take_bytes;
   logic [PosW-1:0] pos;
   logic hunt_on;
-  logic [NumSets-1:0] set_kind;
+  lnh_kind_e set_kind;
   logic [ByteCountW:0] byte_sum;
 
   byte_t [HdrBytes-1:0] hdr_done;
@@ -372,7 +267,7 @@ module lnh_rx_deframer
     take_bytes = '0;
     pos = '0;
     hunt_on = 1'b0;
-    set_kind = '0;
+    set_kind = LNH_K_DATA;
     byte_sum = '0;
     hdr_done = hdr_q;
     hdr_d = hdr_q;
@@ -504,19 +399,19 @@ module lnh_rx_deframer
           pos = round_after[round];
           if (state == StDpp) begin
             ev_stop_d  = 1'b1;
-            ev_check_d = set_kind[SetEnd];
+            ev_check_d = (set_kind == LNH_K_END);
           end
-          if (owed && !set_kind[SetSdp]) begin
+          if (owed && set_kind != LNH_K_SDP) begin
             ev_start_d = 1'b1;
             ev_stop_d = 1'b1;
             owed = 1'b0;
           end
-          if (set_kind[SetShp] || set_kind[SetDphp]) begin
+          if (set_kind inside {LNH_K_SHP, LNH_K_DPHP}) begin
             state = StHdr;
-            dph_start = set_kind[SetDphp] && speed_i == LNH_GEN2;
-          end else if (set_kind[SetSlc]) begin
+            dph_start = (set_kind == LNH_K_DPHP) && speed_i == LNH_GEN2;
+          end else if (set_kind == LNH_K_SLC) begin
             state = StLcmd;
-          end else if (set_kind[SetSdp]) begin
+          end else if (set_kind == LNH_K_SDP) begin
             if (owed) begin
               owed = 1'b0;
               ev_start_d = 1'b1;
@@ -798,7 +693,7 @@ module lnh_rx_deframer
   // a header cannot complete in the cycle its set is found, and nothing can start after a second set
   a_hdr_after_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      round_found[0] && (round_kind[0][SetShp] || round_kind[0][SetDphp]) |->
+      round_found[0] && (round_kind[0] inside {LNH_K_SHP, LNH_K_DPHP}) |->
       count_pos < round_after[0] + PosW'(HdrBytes));
   a_two_sets_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
