@@ -23,8 +23,10 @@ port 0) and the type parameter ``sym_t`` the received word (``lnh_rx_sym_t`` or 
    * - ``lnh_rx_align``
      - SKP removal from any lane, an input register, and a realignment buffer of ``LANES + 3`` slots whose slot 0
        always holds the next unparsed symbol
+   * - ``lnh_rx_scan``
+     - framing sets at the first ``LANES`` offsets and the positions of the cycle's parse
    * - ``lnh_rx_deframer``
-     - framing, header and link command checks, records and stream events
+     - parser state, header and link command checks, records and stream events
    * - ``lnh_rx_dpp_strip``
      - CRC-32 of the DPP, removal of the CRC field, and beats to the pool writer
 
@@ -45,8 +47,8 @@ holds more than three symbols over a word, and every word is taken in the cycle 
 buffered then, and at most one header record or link command completes in a cycle. Back-to-back headers (20
 symbols each) complete two and three cycles apart in turn at eight lanes.
 
-The buffer shift closes a loop through the consumption of each cycle, so the positions of the two sets and the
-end of the parse are found in parallel from the parser registers and the set flags. For the same reason, an
+The buffer shift closes a loop through the consumption of each cycle, so ``lnh_rx_scan`` finds the positions of
+the two sets and the end of the parse in parallel from the parser registers and the set flags. For the same reason, an
 SDPSTART found in the cycle of a record ends that cycle's parse, because whether the stream is owed or skipped is
 known only after the record checks. Its data, or its skip, starts in the next cycle.
 
