@@ -641,18 +641,17 @@ module lnh_rx_deframer
   end
 
   always_ff @(posedge clk_i) begin
-    if (ev_valid_d) begin
-      ev_data_q  <= ev_data_d;
-      ev_count_q <= BeatCountW'(data_bytes);
-      ev_kerr_q  <= ev_kerr_d;
-      ev_start_q <= ev_start_d;
-      ev_stop_q  <= ev_stop_d;
-      ev_check_q <= ev_check_d;
-      ev_quiet_q <= ev_quiet_d;
-      ev_drop_q  <= ev_drop_d;
-      ev_extra_q <= ev_extra_d;
-      ev_tag_q   <= ev_tag_d;
-    end
+    // no enable, because whether an event is due waits for the record checks
+    ev_data_q  <= ev_data_d;
+    ev_count_q <= BeatCountW'(data_bytes);
+    ev_kerr_q  <= ev_kerr_d;
+    ev_start_q <= ev_start_d;
+    ev_stop_q  <= ev_stop_d;
+    ev_check_q <= ev_check_d;
+    ev_quiet_q <= ev_quiet_d;
+    ev_drop_q  <= ev_drop_d;
+    ev_extra_q <= ev_extra_d;
+    ev_tag_q   <= ev_tag_d;
   end
 
   lnh_rx_dpp_strip #(
