@@ -438,13 +438,13 @@ with them, proved unbounded in 157 s (``tx_replay_switch``), 80 s (``tx_replay_g
 run again, and no full ``make formal`` run was made.
 
 With ``x2_i``, ``HDRS`` and ``lnh_tx_credit``, the transmit jobs were run one at a time (``make -j1
-build/formal/tx_replay_x2_window.line build/formal/tx_replay_x2.line`` and so on), beside a simulation on a second
-core, at a load average between 9 and 15 on eight cores. All seven jobs of ``FORMAL_JOBS`` proved unbounded in
-86 s (``tx_replay_gen1``), 173 s (``tx_replay_gen2``), 189 s (``tx_replay_switch``), 130 s (``tx_replay_x2``),
-1 s (``tx_replay_x2_window``), 15 s (``tx_replay_ecc_decode``) and 143 s (``tx_replay_ecc_double``) of wall time,
-with 55, 95, 121, 81, 0, 13 and 96 s of process time. An earlier run of ``tx_replay_x2`` alone, beside
-``tx_replay_gen2``, took 74 s. ``make formal-tx_replay_ecc_single`` then proved unbounded in 211 s of wall time
-(105 s of process time). The receive, arbiter and slot jobs were not run again.
+build/formal/tx_replay_x2_window.line build/formal/tx_replay_x2.line`` and so on), beside simulations on a second
+core, at a load average between 10 and 12 on eight cores. The seven transmit jobs of ``FORMAL_JOBS`` proved unbounded in
+63 s (``tx_replay_gen1``), 103 s (``tx_replay_gen2``), 104 s (``tx_replay_switch``), 198 s (``tx_replay_x2``),
+2 s (``tx_replay_x2_window``), 13 s (``tx_replay_ecc_decode``) and 94 s (``tx_replay_ecc_double``) of wall time,
+with 57, 98, 99, 103, 1, 13 and 94 s of process time, 9 minutes 44 seconds in all. An earlier run of
+``tx_replay_x2`` alone, beside ``tx_replay_gen2``, took 74 s. ``make formal-tx_replay_ecc_single`` proved
+unbounded in 211 s of wall time (105 s of process time). The receive, arbiter and slot jobs were not run again.
 
 The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which prints one line per job as
 ``make formal`` does and fails on the same results.
@@ -491,13 +491,13 @@ The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which print
    * - ``tx_replay_x2``
      - Gen 2 at x2, seven credits
      - smtbmc, k-induction of depth 3
-     - proved
-     - 130
+     - proved (run above)
+     - 198
    * - ``tx_replay_x2_window``
      - either, x1 or x2, chosen while down (sixteen entries)
      - smtbmc, k-induction of depth 3
-     - proved
-     - 1
+     - proved (run above)
+     - 2
    * - ``tx_replay_ecc_decode``
      - none (decoder alone)
      - smtbmc, k-induction of depth 3

@@ -92,8 +92,8 @@ module lnh_tx_replay
   assign gen2 = (speed_i == LNH_GEN2);
   assign in_u0 = (link_state_i == LNH_LS_U0);
   assign seq_mask = gen2 ? seq_t'(4'hf) : seq_t'(4'h7);
-  // One entry short of the sequence space, so that the number before the oldest stays outside the
-  // window and the advertisement after Recovery is never ambiguous. Credits alone do not bound it,
+  // The window is one short of the sequence space, so that the number before the oldest stays outside
+  // it and the advertisement after Recovery is never ambiguous. Credits alone do not bound the count,
   // because a lost LGOOD_n can be followed by the LCRD_x of the same buffer.
   assign capacity = gen2 ? ptr_t'(CapacityGen2) : ptr_t'(CapacityGen1);
 
