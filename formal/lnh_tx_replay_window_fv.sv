@@ -5,25 +5,25 @@ module lnh_tx_replay_window_fv
 #(
     parameter int unsigned HDRS = LNH_UP_TX_HDRS
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic         [    1:0] link_choice_i,
-    input logic                   speed_choice_i,
-    input logic                   x2_choice_i,
-    input logic                   tick_i,
-    input lnh_tx_pkt_t            pkt_i,
-    input logic                   pkt_valid_i,
-    input lnh_lc_info_t           rx_lc_i,
-    input logic                   rx_lc_valid_i,
-    input logic         [    1:0] wait_credit_i,
-    input logic                   hdr_start_i,
-    input logic                   hdr_sent_i,
-    input logic                   hdr_ready_i,
-    input logic                   rty_ready_i,
-    input lnh_corr_wr_t           corr_wr_i,
-    input logic                   corr_wr_valid_i,
-    input logic         [    1:0] word_error_i,
-    input logic         [    1:0] corr_error_i
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic         [1:0] link_choice_i,
+    input logic               speed_choice_i,
+    input logic               x2_choice_i,
+    input logic               tick_i,
+    input lnh_tx_pkt_t        pkt_i,
+    input logic               pkt_valid_i,
+    input lnh_lc_info_t       rx_lc_i,
+    input logic               rx_lc_valid_i,
+    input logic         [1:0] wait_credit_i,
+    input logic               hdr_start_i,
+    input logic               hdr_sent_i,
+    input logic               hdr_ready_i,
+    input logic               rty_ready_i,
+    input lnh_corr_wr_t       corr_wr_i,
+    input logic               corr_wr_valid_i,
+    input logic         [1:0] word_error_i,
+    input logic         [1:0] corr_error_i
 );
 
   localparam logic [1:0] LinkDown = 2'd1;
@@ -142,8 +142,9 @@ module lnh_tx_replay_window_fv
   logic started_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
   always_comb begin
-    if (!started_q) assume (!rst_ni);
-    else assume (rst_ni);
+    if (!started_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
   end
 
   p_window :

@@ -915,7 +915,8 @@ module lnh_tx_replay_tb #(
         fail("hdr_o changed before it was taken");
       if (rty_held && ls == LS_U0 && !u0_entry_i && !rty_valid_o)
         fail("LRTY withdrawn before it was taken");
-      if (credit_o[0] > credit_max() || credit_o[1] > credit_max()) fail("credit count above the maximum");
+      if (credit_o[0] > credit_max() || credit_o[1] > credit_max())
+        fail("credit count above the maximum");
       if (link_state_i != LNH_LS_U0 || link_reset_i) out_of_u0++;
       else out_of_u0 = 0;
       if (out_of_u0 > 2 && (hdr_valid_o || rty_valid_o)) fail("header or LRTY offered outside U0");
@@ -2001,6 +2002,7 @@ module lnh_tx_replay_tb #(
     int sent_before;
     int blocked = 0;
     int window;
+    bit held;
     string what;
     link_down();
     link_up(speed, speed == LNH_GEN2);
@@ -2015,8 +2017,8 @@ module lnh_tx_replay_tb #(
     sched_pct = 100;
     repeat (1500) begin
       step();
-      if (m_buf.size() == window && pkt_valid_i && !pkt_ready_o && credit_o[credit_class(pkt_i.entry)] != 0)
-        blocked++;
+      held = m_buf.size() == window && pkt_valid_i && !pkt_ready_o;
+      if (held && credit_o[credit_class(pkt_i.entry)] != 0) blocked++;
     end
     sched_stop = 1'b1;
     sched_pct = 50;
@@ -2024,8 +2026,8 @@ module lnh_tx_replay_tb #(
     expect_true(m_most_outstanding == window,
                 $sformatf("%s: %0d unacknowledged at most", what, m_most_outstanding));
     expect_true(blocked > 100, {what, ": a header with a credit held back at the window"});
-    rec_before = m_recovery_seen;
-    rel_before = m_released;
+    rec_before  = m_recovery_seen;
+    rel_before  = m_released;
     sent_before = m_handouts;
     wait_for("recovery", (PENDING_US + 3) * tick_period);
     p_manual = 1'b0;
@@ -2035,7 +2037,8 @@ module lnh_tx_replay_tb #(
     settle(what);
     expect_true(m_recovery_seen == rec_before + 1, {what, ": PENDING_HP_TIMER requests Recovery"});
     expect_true(m_released == rel_before + window, {what, ": every header released once"});
-    if (resend) expect_true(m_handouts == sent_before + window, {what, ": every header resent once"});
+    if (resend)
+      expect_true(m_handouts == sent_before + window, {what, ": every header resent once"});
     else expect_true(m_handouts == sent_before, {what, ": nothing resent"});
   endtask
 
@@ -2069,7 +2072,8 @@ module lnh_tx_replay_tb #(
       step();
       waited++;
     end
-    expect_true(m_lbad_in_replay == lbad_before + 1, "an LBAD arrived during the replay of fourteen");
+    expect_true(m_lbad_in_replay == lbad_before + 1,
+                "an LBAD arrived during the replay of fourteen");
     expect_true(m_handouts - resent_from < 14, "the LBAD cut the replay short");
     settle("x2 LBAD during a replay of fourteen");
     expect_true(m_rty_taken == rty_before + 2, "two LRTYs for two LBADs");
@@ -2091,7 +2095,8 @@ module lnh_tx_replay_tb #(
     send_headers(30);
     sched_alternate = 1'b0;
     settle("x1 after x2");
-    expect_true(m_letter_wraps[0] > wraps[0] && m_letter_wraps[1] > wraps[1], "letters wrap after D at x1");
+    expect_true(m_letter_wraps[0] > wraps[0] && m_letter_wraps[1] > wraps[1],
+                "letters wrap after D at x1");
     case_lcrd_errors();
     case_capacity(LNH_GEN1);
     link_down();
