@@ -501,6 +501,7 @@ Buffer and pointers. ``make test-tx_replay_x2`` runs these directed cases at x2 
 
 ``make test-tx_replay_x2_random`` runs the random test of the eight-entry build in this build for seeds 11, 23 and
 37, where 70 % of the Gen 2 phases come up at x2 and the partner then advertises seven buffers per class.
+``make test-tx_replay_x2_ecc`` runs the read-error rounds of ``make test-tx_replay_ecc`` on the sixteen-word buffer.
 ``make test-tx_replay_x2_sva`` runs the formal harness at seven credits (see the formal document).
 
 ``make test-tx_link_lbad`` (``dv/tx_link``) connects this unit to ``lnh_tx_framer``, a pool reader model that

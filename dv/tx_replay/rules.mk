@@ -1,5 +1,5 @@
 TX_REPLAY_EIGHT_TESTS := tx_replay_directed tx_replay_random tx_replay_ecc
-TX_REPLAY_TESTS := $(TX_REPLAY_EIGHT_TESTS) tx_replay_x2 tx_replay_x2_random
+TX_REPLAY_TESTS := $(TX_REPLAY_EIGHT_TESTS) tx_replay_x2 tx_replay_x2_random tx_replay_x2_ecc
 TESTS += $(TX_REPLAY_TESTS)
 
 TX_REPLAY_DIR := $(TEST_BUILD)/tx_replay
@@ -45,7 +45,7 @@ test-tx_replay_ecc: $(TX_REPLAY_DIR)/sim
 
 # port 0 build: sixteen entries, x2 cases and random traffic with x2 links
 TX_REPLAY_X2_DIR := $(TEST_BUILD)/tx_replay_x2
-$(RESULTS)/tx_replay_x2.rc $(RESULTS)/tx_replay_x2_random.rc: $(TX_REPLAY_X2_DIR)/sim
+$(RESULTS)/tx_replay_x2.rc $(RESULTS)/tx_replay_x2_random.rc $(RESULTS)/tx_replay_x2_ecc.rc: $(TX_REPLAY_X2_DIR)/sim
 
 $(TX_REPLAY_X2_DIR)/sim: $(TX_REPLAY_SRC)
 	@mkdir -p $(TX_REPLAY_X2_DIR)
@@ -55,7 +55,7 @@ $(TX_REPLAY_X2_DIR)/sim: $(TX_REPLAY_SRC)
 		|| { echo "FAIL tx_replay_x2: build failed, see $(TX_REPLAY_X2_DIR)/build.log"; exit 1; }
 
 cov_runs_tx_replay_x2_random := tx_replay_x2_random_11 tx_replay_x2_random_23 tx_replay_x2_random_37
-.PHONY: test-tx_replay_x2 test-tx_replay_x2_random
+.PHONY: test-tx_replay_x2 test-tx_replay_x2_random test-tx_replay_x2_ecc
 test-tx_replay_x2: $(TX_REPLAY_X2_DIR)/sim
 	@$(TX_REPLAY_X2_DIR)/sim +name=tx_replay_x2 +x2 +seed=1 $(TX_REPLAY_RUN_ARGS) $(call cov_file,tx_replay_x2) > $(TX_REPLAY_X2_DIR)/x2.log 2>&1; \
 	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_X2_DIR)/x2.log \
@@ -72,3 +72,9 @@ test-tx_replay_x2_random: $(TX_REPLAY_X2_DIR)/sim
 	done; \
 	if [ $$status -eq 0 ]; then echo "PASS tx_replay_x2_random"; else echo "FAIL tx_replay_x2_random: a seed failed, see $(TX_REPLAY_X2_DIR)"; fi; \
 	exit $$status
+
+test-tx_replay_x2_ecc: $(TX_REPLAY_X2_DIR)/sim
+	@$(TX_REPLAY_X2_DIR)/sim +name=tx_replay_x2_ecc +ecc +seed=1 $(TX_REPLAY_RUN_ARGS) $(call cov_file,tx_replay_x2_ecc) > $(TX_REPLAY_X2_DIR)/ecc.log 2>&1; \
+	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_X2_DIR)/ecc.log \
+		|| echo "FAIL tx_replay_x2_ecc: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_X2_DIR)/ecc.log)"; \
+	grep -q '^PASS ' $(TX_REPLAY_X2_DIR)/ecc.log && [ $$status -eq 0 ]
