@@ -94,12 +94,23 @@ deferral makes.
      - 2 x 256 lines
    * - large
      - 8
-     - 25
-     - 25 KiB of 32 KiB
+     - 27
+     - 27 KiB of 32 KiB
      - 4 x 256 lines
 
-Buffer s holds pool lines 32s to 32s+31. With B banks, line L sits in bank L mod B at address L / B, so
-consecutive lines of a packet fall in different banks. Each line is stored as four (72,64) SECDED words (288 bits).
+Port 0 owns one buffer more than the other ports in each Gen 2 credit class of the large build (five in all),
+which uses 2 KiB of the pool that the other buffers leave free. Buffer s holds pool lines 32s to 32s+31. With B
+banks, line L of buffer s sits at address (32s + L) / B of bank (f + L) mod B, where f is the bank that the
+buffer's writer chose for line 0, the bank after the last line that writer wrote before. Consecutive lines of a
+packet, and the lines a writer writes one after another, therefore fall in consecutive banks. Each line is stored
+as four (72,64) SECDED words (288 bits).
+
+The banks are shared by time. Every fourth cycle belongs to port 0, whose writer and reader each own one bank in
+it, the next bank in turn, so port 0 can write and read a line every four cycles (eight bytes a cycle) in both
+builds. The other writers and readers own the other cycles in a fixed rotation that reaches the next bank within
+seven cycles, faster than the line every eight cycles of four bytes a cycle. A cycle whose owner does not ask goes
+to any requester in round-robin order. The rotation, its wait bounds and the sizing of the writers' line queues
+are given in ``doc/units/buf.rst`` (Bank arbitration) and proved as listed in ``doc/formal.rst``.
 Because every buffer belongs to one (port, class) pair, no free list is needed and an idle link holds only its own
 buffers. The fixed split removes any search or reservation logic, at the price of one buffer per idle pair.
 
@@ -189,14 +200,14 @@ Terms
      - the first beat can leave 26 to 27 (Gen 2 port) or 31 to 32 (Gen 1 port) cycles after the last header
        symbol
    * - W
-     - bank wait bound, 2·NE-1
-     - 11 (small), 17 (large)
+     - bank wait bound of a reader other than port 0's, M + ⌈M/3⌉ - 1 with M = 2·NE-2
+     - 13 (small), 21 (large)
    * - P_p
      - pool path after a grant: bank select register, RAM, capture, correction, reader line buffer, reader
        output queue, framer skid buffer
      - 7
    * - L
-     - lines a reader holds, 1 + ⌈(W+8)/11⌉
+     - lines a reader other than port 0's holds, 1 + ⌈(W+8)/11⌉
      - 3 (small), 4 (large)
 
 Latency with the hub idle
@@ -331,13 +342,15 @@ one cycle before it opens the next. A line goes to the pool only in these cases,
      - The line is asked for when a buffer frees, with L-1 full lines still buffered. The egress needs the
        line no earlier than ⌊8(L-1)/R_e⌋ cycles later, 23 (small) and 35 (large) at Gen 2 and 57 and 86 at
        Gen 1. The request reaches the bank 2 cycles after the buffer frees (the owned count, then the pending
-       request register), so the line arrives within 2 + W + P_p = 20 (small) and 26 (large), which leaves 3
-       cycles at Gen 2 in the small build. A line already written is a read, one
+       request register), so the line arrives within 2 + W + P_p = 22 (small) and 30 (large), which leaves 1
+       cycle at Gen 2 in the small build. Port 0's reader holds 4 lines (small) or 6 (large) and waits at most
+       7 or 15 cycles, so at Gen 2x2 (a line in 5.9 cycles) the line arrives within 16 or 24 cycles against 17
+       or 29. A line already written is a read, one
        still in the writer's line queue is handed to the reader at its write, both within W.
    * - behind: the reader had room but was still waiting for the grant of its previous pool line
      - Only in the two cases above, after which each pool line is placed in the cycle after the previous grant
        and granted within K cycles of it (``doc/units/buf.rst``, Reader and writer timing), faster than the
-       egress takes a line (12 cycles at Gen 2).
+       egress takes a line (K is 7 or 6 against 12 cycles at Gen 2, and 4 against 5.9 at port 0 in Gen 2x2).
 
 Waiting for the DPP
 -------------------

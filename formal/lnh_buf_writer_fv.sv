@@ -5,9 +5,11 @@ module lnh_buf_writer_fv
     parameter int unsigned NUM_PORTS = 5,
     parameter int unsigned BANKS = 2,
     parameter int unsigned LINES = 4,
-    // 0: any grant within the wait bound, 1: any grant and one in every owned cycle,
-    // 2: the bank arbiters of lnh_buf with free other requesters
-    parameter int unsigned GRANTS = 0
+    // the writer of port 0 (eight-byte beats) or of port 1 (four-byte beats)
+    parameter int unsigned ENDPOINT = 0,
+    parameter int unsigned SLOTS = 3,
+    // 1: any grant and one in every owned cycle, 2: the bank arbiters of lnh_buf with free other requesters
+    parameter int unsigned GRANTS = 1
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -15,14 +17,14 @@ module lnh_buf_writer_fv
     input logic                       bind_accept_i,
     input logic                       beat_go_i,
     input logic                       beat_last_i,
-    input logic [                2:0] beat_count_i,
+    input logic [                3:0] beat_count_i,
     input logic                       grant_go_i,
     input logic [2*(NUM_PORTS+1)-1:0] others_want_i
 );
 
-  // a bank request waits at most this many cycles, as make formal proves on lnh_buf_arb
-  localparam int unsigned BankWait = 2 * (NUM_PORTS + 1) - 1;
-  localparam int unsigned WaitWidth = $clog2(BankWait + 1);
+  localparam int unsigned BeatBytes = (ENDPOINT == 0) ? LNH_BEAT_BYTES : LNH_LANES;
+  localparam int unsigned NumReq = 2 * (NUM_PORTS + 1);
+  localparam int unsigned Others = NumReq - 2;
 
   lnh_bind_t bind_rec;
   logic bind_valid;
@@ -39,23 +41,27 @@ module lnh_buf_writer_fv
   logic [LNH_SLOT_W-1:0] fill_slot;
   logic [LNH_LEN_W-1:0] fill_bytes;
   lnh_buf_win_t window;
+  logic first_valid;
+  logic [LNH_SLOT_W-1:0] first_slot;
+  logic [$clog2(BANKS)-1:0] first_bank;
 
-  // The link delivers each DPH's bind ahead of its DPP and a beat per cycle at most. A stream with data
-  // follows the last beat of the one before after at least eight cycles (CRC-32, DPPEND, a header and
-  // SDPSTART), and the empty bad beat of a DPP that never started after at least four (a header).
-  localparam int unsigned DataGap = 8;
-  localparam int unsigned EmptyGap = 4;
+  // The link delivers each DPH's bind ahead of its DPP and a beat per cycle at most. The 32 symbols of
+  // CRC-32, DPPEND, a header and DPPSTART put a stream with data at least eight cycles after the last beat
+  // of the one before at four symbols a word and four at eight, and the empty bad beat of a DPP that
+  // never started comes after a header at least, four or two cycles.
+  localparam int unsigned DataGap = (ENDPOINT == 0) ? 4 : 8;
+  localparam int unsigned EmptyGap = (ENDPOINT == 0) ? 2 : 4;
 
-  // The port has three receive buffers, and a buffer's credit returns only after its writer has closed the
-  // slot with the commit of the stream's last entry. An accepted bind therefore waits while three accepted
+  // The port has SLOTS receive buffers, and a buffer's credit returns only after its writer has closed the
+  // slot with the commit of the stream's last entry. An accepted bind therefore waits while SLOTS accepted
   // streams are still open, and taking it one cycle after the closing commit is earlier than the hub can.
-  localparam int unsigned Slots = LNH_SLOTS_PER_PORT;
+  // Nothing else limits how soon the partner sends the next DPH.
+  localparam int unsigned Slots = SLOTS;
 
   logic [1:0] pending_q;
   logic in_stream_q;
   logic [3:0] gap_q;
-  logic [WaitWidth-1:0] wait_q;
-  logic [1:0] open_q;
+  logic [2:0] open_q;
   logic closed;
   logic empty_stream;
   logic stream_start;
@@ -75,7 +81,7 @@ module lnh_buf_writer_fv
     beat = '0;
     beat.first = !in_stream_q;
     beat.last = beat_last_i;
-    beat.count = beat_last_i ? ((beat_count_i > 3'd4) ? 3'd4 : beat_count_i) : 3'd4;
+    beat.count = (beat_last_i && int'(beat_count_i) < BeatBytes) ? beat_count_i : 4'(BeatBytes);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,37 +89,45 @@ module lnh_buf_writer_fv
       pending_q   <= '0;
       in_stream_q <= 1'b0;
       gap_q       <= 4'hf;
-      wait_q      <= '0;
       open_q      <= '0;
     end else begin
       pending_q <= pending_q + 2'(bind_valid) - 2'(stream_start);
-      open_q <= open_q + 2'(bind_valid && bind_accept_i) - 2'(closed);
+      open_q <= open_q + 3'(bind_valid && bind_accept_i) - 3'(closed);
       if (beat_valid) in_stream_q <= !beat_last_i;
       if (beat_valid) gap_q <= '0;
       else if (gap_q != 4'hf) gap_q <= gap_q + 1'b1;
-      wait_q <= (req_valid && !grant) ? wait_q + 1'b1 : '0;
     end
   end
 
-  localparam int unsigned NumReq = 2 * (NUM_PORTS + 1);
+  if (GRANTS == 1) begin : g_owner
+    // The schedule of lnh_buf_arb from reset: in every fourth cycle the writer of port 0 owns bank
+    // (n mod BANKS), n counting those cycles, and in the other cycles the writer of port 1 owns bank b
+    // when their count v has (v - b * Stride) mod Others equal to 0. The owner is granted in an owned
+    // cycle whenever it asks, and any other cycle may grant too.
+    localparam int unsigned Stride = (Others + BANKS - 1) / BANKS;
 
-  if (GRANTS == 0) begin : g_wait
-    // the bank grants at will, and at the latest when the wait bound runs out
-    assign grant = req_valid && (grant_go_i || int'(wait_q) == BankWait);
-  end else if (GRANTS == 1) begin : g_owner
-    // Writer 0 owns bank b in the cycles t after reset with t mod NumReq equal to b times the stride,
-    // and the owner is granted in an owned cycle whenever it asks.
-    localparam int unsigned Stride = (NumReq + BANKS - 1) / BANKS;
-
-    logic [$clog2(NumReq)-1:0] cycle_q;
+    logic [1:0] phase_q;
+    logic [$clog2(BANKS)-1:0] turn_q;
+    logic [$clog2(Others)-1:0] other_q;
     logic owned;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) cycle_q <= '0;
-      else cycle_q <= (int'(cycle_q) == NumReq - 1) ? '0 : cycle_q + 1'b1;
+      if (!rst_ni) begin
+        phase_q <= '0;
+        turn_q  <= '0;
+        other_q <= '0;
+      end else begin
+        phase_q <= phase_q + 1'b1;
+        if (phase_q == '0) turn_q <= turn_q + 1'b1;
+        else other_q <= (int'(other_q) == Others - 1) ? '0 : other_q + 1'b1;
+      end
     end
 
-    assign owned = int'(cycle_q) == (int'(req_bank) * Stride) % NumReq;
+    if (ENDPOINT == 0) begin : g_up
+      assign owned = phase_q == '0 && turn_q == req_bank;
+    end else begin : g_down
+      assign owned = phase_q != '0 && int'(other_q) == (int'(req_bank) * Stride) % Others;
+    end
     assign grant = req_valid && (grant_go_i || owned);
   end else begin : g_arbiters
     // every other requester raises a request on any bank at will and holds it until granted
@@ -128,7 +142,7 @@ module lnh_buf_writer_fv
 
       always_comb begin
         req[b] = held_q[b] | others_want_i;
-        req[b][0] = req_valid && int'(req_bank) == b;
+        req[b][ENDPOINT] = req_valid && int'(req_bank) == b;
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,17 +163,20 @@ module lnh_buf_writer_fv
           .valid_o    (grant_valid)
       );
 
-      assign writer_grant[b] = bank_grant[b][0];
+      assign writer_grant[b] = bank_grant[b][ENDPOINT];
     end
 
     assign grant = writer_grant != '0;
   end
 
   lnh_buf_writer #(
-      .ENDPOINT (0),
-      .NUM_PORTS(NUM_PORTS),
-      .BANKS    (BANKS),
-      .LINES    (LINES)
+      .ENDPOINT  (ENDPOINT),
+      .NUM_PORTS (NUM_PORTS),
+      .BANKS     (BANKS),
+      .LINES     (LINES),
+      .BEAT_BYTES(BeatBytes),
+      .FIRST_SLOT(0),
+      .OWN_SLOTS (Slots)
   ) u_writer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -178,6 +195,9 @@ module lnh_buf_writer_fv
       .fill_valid_o  (fill_valid),
       .fill_slot_o   (fill_slot),
       .fill_bytes_o  (fill_bytes),
+      .first_valid_o (first_valid),
+      .first_slot_o  (first_slot),
+      .first_bank_o  (first_bank),
       .win_o         (window)
   );
 
@@ -193,23 +213,23 @@ module lnh_buf_writer_fv
 
   // Lemmas. An accepted stream stays counted in open_q from its bind to the commit of its last entry, and the
   // assembler takes every staged beat in the cycle after it is staged.
-  logic [2:0] open_count;
+  logic [3:0] open_count;
   logic [1:0] bind_index;
   logic [$clog2(LINES)-1:0] line_index;
 
   always_comb begin
-    open_count = 3'(u_writer.bind_in_valid_q && u_writer.bind_in_q.accept) +
-        3'(u_writer.in_stream_q && u_writer.accept_q) + 3'(commit_valid && commit.last);
+    open_count = 4'(u_writer.bind_in_valid_q && u_writer.bind_in_q.accept) +
+        4'(u_writer.in_stream_q && u_writer.accept_q) + 4'(commit_valid && commit.last);
     for (int i = 0; i < 4; i++) begin
       bind_index = 2'(int'(u_writer.u_binds.read_ptr_q) + i);
       if (i < int'(u_writer.bind_count) && u_writer.u_binds.storage[bind_index].accept) begin
-        open_count = open_count + 3'd1;
+        open_count = open_count + 4'd1;
       end
     end
     for (int i = 0; i < LINES; i++) begin
       line_index = ($clog2(LINES))'((int'(u_writer.u_lines.read_ptr_q) + i) % LINES);
       if (i < int'(u_writer.line_count) && u_writer.u_lines.storage[line_index].commit.last) begin
-        open_count = open_count + 3'd1;
+        open_count = open_count + 4'd1;
       end
     end
   end
@@ -227,7 +247,7 @@ module lnh_buf_writer_fv
       (int'(u_writer.u_lines.write_ptr_q) == (int'(u_writer.u_lines.read_ptr_q) + int'(u_writer.line_count)) % LINES &&
        int'(u_writer.line_count) <= LINES && u_writer.u_lines.out_valid_q == (u_writer.line_count != '0)));
   l_open_streams :
-  assert property (@(posedge clk_i) !rst_ni || open_count == 3'(open_q));
+  assert property (@(posedge clk_i) !rst_ni || open_count == 4'(open_q));
   l_stage_count :
   assert property (@(posedge clk_i) !rst_ni || u_writer.stage_count <= 1);
   l_bind_count :

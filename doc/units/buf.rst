@@ -6,6 +6,9 @@ header store, one writer per ingress endpoint, one reader per egress endpoint an
 a slot returns to its port as a credit. Endpoints 0 to NP-1 are the ports (NP = num_ds + 1) and endpoint NP is the
 controller. The only parameter is ``CFG`` (``lnh_cfg_t``), and the small build is the default.
 
+Beats (``lnh_dpp_beat_t``, ``lnh_rd_beat_t``) hold up to eight bytes. Endpoint 0 (port 0) writes and reads up to
+eight bytes a beat, and every other endpoint up to four, in bytes 0 to 3 with a count of at most 4.
+
 Ports
 -----
 
@@ -102,9 +105,13 @@ Organization
 ------------
 
 Slot s owns pool lines 32·s to 32·s+31, which is room for one 1,024-byte DPP, and descriptors 2·s and 2·s+1.
-Port p owns slots 3·p to 3·p+2 and the controller owns slot 3·NP, so every slot is bound and written by exactly
-one ingress. A pool line holds 32 bytes as four (72,64) SECDED words (288 bits). Lines are interleaved over
-one-port banks of 256 lines, line L in bank L mod banks at address L / banks.
+The slot layout comes from the package functions ``lnh_slot_base``, ``lnh_port_slots``, ``lnh_ctl_slot`` and
+``lnh_slot_owner``. Port 0 owns slots 0 to ``up_type2`` (slot 0 for Type 1), port p > 0 owns the three slots from
+``lnh_slot_base(CFG, p)`` and the controller owns the last slot, so every slot is bound and written by exactly one
+ingress. A pool line holds 32 bytes as four (72,64) SECDED words (288 bits). Lines are kept in one-port banks of
+256 lines. Line L of slot s is at address (32·s + L) / banks of bank (f + L) mod banks, where f is the bank
+that the slot's writer chose for line 0 when the stream started (see Writers). The 32 lines of a slot therefore
+fill the same addresses in every bank whatever f is, and consecutive lines lie in consecutive banks.
 
 .. list-table::
    :header-rows: 1
@@ -116,15 +123,21 @@ one-port banks of 256 lines, line L in bank L mod banks at address L / banks.
    * - ports (NP), endpoints (NE)
      - 5, 6
      - 8, 9
-   * - slots, descriptors
-     - 16, 32
-     - 25, 50
-   * - banks, pool data
-     - 2, 16 KiB
-     - 4, 32 KiB
-   * - bank requesters, wait bound
-     - 12, 11 cycles
-     - 18, 17 cycles
+   * - slots (port 0, each other port, controller), descriptors
+     - 16 (3, 3, 1), 32
+     - 27 (5, 3, 1), 54
+   * - banks, pool data used
+     - 2, 16 KiB of 16 KiB
+     - 4, 27 KiB of 32 KiB
+   * - bank requesters, wait bound of port 0 and of the others
+     - 12, 7 and 13 cycles
+     - 18, 15 and 21 cycles
+   * - line queue of port 0 and of the others
+     - 5 and 4 lines
+     - 5 and 5 lines
+   * - reader lines of port 0 and of the others
+     - 4 and 3
+     - 6 and 4
 
 The header store has one entry per slot in a 1R1W array. The 119-bit ``lnh_hentry_t`` is padded to 128 bits and
 kept as two SECDED words.
@@ -132,14 +145,19 @@ kept as two SECDED words.
 Writers
 -------
 
-Each ingress has a staging FIFO of eight beats, a queue of four pending binds and a queue of assembled lines (four
-in the small build, five in the large build). Binds and beats pass through one input register before their queues,
+Each ingress has a staging FIFO of eight beats, a queue of four pending binds and a queue of assembled lines (see
+the table above). Binds and beats pass through one input register before their queues,
 because the queues only report room from the first clock edge after reset and a bind may arrive in the first cycle
 after reset. A bind with ``has_dpp`` set enters the bind queue, and the first beat of the next stream takes the
 bind at the head. The pairing is one-to-one in order, and the tags of beat and bind are compared by an assertion.
-The assembler packs beats of four bytes into a 32-byte line and queues the line when it is full or when the stream
-ends. Every write is a whole line, so no write mask is needed. A stream whose bind was rejected is read from the
+The assembler packs beats of four bytes (eight at endpoint 0) into a 32-byte line and queues the line when it is
+full or when the stream ends. Every write is a whole line, so no write mask is needed. A stream whose bind was rejected is read from the
 staging FIFO and dropped. It queues no line, so it never waits for room in the line queue.
+
+A writer sends its lines to the banks in turn, across streams as within a stream. Each line written takes the
+bank after the previous one, so line 0 of a stream takes the bank after the last line of the writer's previous
+stream. The writer reports that bank for the slot when the stream starts, and ``lnh_buf`` keeps it per slot
+(``slot_bank_q``) for the readers. A stream that is rejected or ends without data moves nothing.
 
 The writer reports the bytes it has taken into the open stream in every cycle, and the slot state shows them as the
 slot's length. A line is counted in the slot state as it is written to its bank. The final line of a stream closes
@@ -159,8 +177,9 @@ the window's valid flag.
 
 ``lnh_buf`` gives each reader the window of the writer that owns the reader's slot, through a select
 registered from the reader's slot and a window register, so every reader compares one window with its own
-slot and no logic spans all writers. A reader trusts the window once the slot state shows bytes of the stream,
-because before that it can still show an earlier stream of the same slot. A stream that ends in its first beat
+slot and no logic spans all writers. A reader trusts the window once the slot state shows the stream begun,
+because before that it can still show an earlier stream of the same slot. ``begun`` comes from the same writer
+registers as the window, one cycle ahead of the length. A stream that ends in its first beat
 is never shown open and is read from the pool after the close.
 
 While ``port_down_i`` of the port is set, binds and beats at the inputs are dropped. Beats and binds that were
@@ -199,7 +218,7 @@ The first beat is the start rule of a cut-through DPH, because the framer sends 
 leaves once the writer has taken in the start threshold of 8 bytes (``LNH_CUT_GATE_BYTES``) or the stream has
 ended, and the lines ahead of it cannot fall behind: every pool line before the first window line is buffered,
 or, when the read took no line from the window, the first two lines are, as a read of a stored slot always did.
-Beats carry four bytes. The beat with the final byte has ``last`` set once the end is known, from the window or
+Beats carry four bytes, eight at endpoint 0. The beat with the final byte has ``last`` set once the end is known, from the window or
 from the closed slot, and its count holds the remaining bytes. ``bad`` is set on it when the stream ended bad or
 an uncorrectable error was read in a codeword of the stream (see ECC events). A beat without ``last`` never
 completes the DPP, because the framer checks it against the Length replica. It leaves only when the writer has
@@ -214,28 +233,40 @@ still return and are dropped, and ``rd_req_ready_o`` stays low until they have.
 Bank arbitration
 ----------------
 
-Every bank grants one access per cycle among the NE writers and the NE readers (``lnh_buf_arb``). Each of the
-2·NE requesters owns the bank in one cycle out of every 2·NE, and requester j owns bank b in the cycles t with
-(t - b·K) mod 2·NE = j, where K = ⌈2·NE / banks⌉ (6 in the small build, 5 in the large). In an owned cycle the
-owner is granted if it asks. Otherwise the bank goes to the other requesters in round-robin order. A requester
-holds its request until it is granted, so it waits at most 2·NE-1 cycles, whatever the others do. The bound is
-proved in ``make formal`` and checked by an assertion in every simulation.
+Every bank grants one access per cycle among the NE writers and the NE readers (``lnh_buf_arb``). The cycles
+from reset are split into wide cycles (one in four, t mod 4 = 0) and narrow cycles. In the n-th wide cycle the
+writer of port 0 owns bank n mod banks and the reader of port 0 owns bank (n + banks/2) mod banks, so in the
+small build port 0 owns both banks in every wide cycle. The other 2·NE-2 requesters (M) own the narrow cycles.
+With v counting the narrow cycles, requester j of them owns bank b when (v - b·K) mod M = j, where
+K = ⌈M / banks⌉ (5 in the small build, 4 in the large). In an owned cycle the owner is granted if it asks.
+Otherwise the bank goes to the requesters in round-robin order, so a cycle that its owner leaves is never lost.
 
-A requester's owned cycles on consecutive banks are K cycles apart, and consecutive lines of a slot lie in
-consecutive banks. A writer that receives a word in every cycle completes a line every eight cycles, and K is at
-most eight, so each line is granted within 2·NE-1 cycles of its completion and no wait adds to the next one. The
-line queue therefore holds at most ⌈(2·NE+1)/8⌉ full lines, plus a short final line and an empty closing entry,
-which gives the four and five entries above. Line 0 of every slot lies in bank 0, however, so short DPPs in a row
-all write bank 0, which this argument does not cover. Only the three receive buffers of a port, and with them at
-most three open streams per writer, bound that case. An assertion checks that the assembler never waits for the
-queue with an accepted stream, and the eight beats of the staging FIFO take the beats that arrive while it would.
-Neither bound is proved, and the wait bound alone does not give them (``doc/formal.rst``, Pool writer line
-queue).
+A requester holds its request until it is granted. Port 0's writer and reader own each bank once in every
+4·banks cycles and wait at most 4·banks-1 cycles (7 small, 15 large). The others own each bank once in every M
+narrow cycles, which span at most M + ⌈M/3⌉ cycles, and wait at most M + ⌈M/3⌉ - 1 cycles (13 small, 21 large),
+whatever the other requesters do. Both bounds are proved in ``make formal`` and checked by an assertion in every
+simulation.
 
-The reader's buffer covers one bank wait and eight cycles of return pipeline against the Gen 2 egress, which
-takes a line in about twelve cycles, which gives 1 + ⌈(2·NE-1+8)/11⌉ lines. A line the reader had no room for
-is asked for when a buffer frees, with the other buffers full, so the same sizing covers the fallback to the
-pool (``doc/architecture.rst``, Cut-through forwarding).
+A requester's owned cycles on consecutive banks are 4 cycles apart for port 0 and at most K + ⌈K/3⌉ cycles apart
+for the others (7 small, 6 large). Because a writer writes its lines in bank order, and a reader asks for the
+lines of a slot in bank order, a requester that is behind is served at that pace: port 0 a line every four cycles,
+which is eight bytes a cycle, and the others a line in at most seven, against one in eight at four bytes a cycle.
+
+The line queue needs slack on top of that pace, because a short DPP queues a whole line for a few bytes and a
+stream may end with a short line right after a full one. The framing between DPPs gives the slack: a stream with
+data starts at least 32 symbols (CRC-32, DPPEND, a DPH and DPPSTART) after the last beat of the stream before,
+which is four cycles at eight symbols a word and eight at four. The writer at its full rate, a beat in every cycle
+of a stream, then never waits for room in its line queue with the depths of the table above, whatever the length
+of its DPPs and however soon the partner sends a DPH after a credit. This is proved in ``make formal`` for the
+writers of port 0 and of a downstream port in both builds (``doc/formal.rst``, Pool writer line queue), and the
+assertion ``a_line_queue_room`` checks it in every simulation. The staging FIFO then never holds more than one
+beat.
+
+A reader's buffer covers one bank wait and eight cycles of return pipeline against its egress at the link rate,
+a line in about twelve cycles at Gen 2 and in about six at port 0 in Gen 2x2, which gives 1 + ⌈(W+8)/11⌉ lines,
+and 1 + ⌈(W+8)/5⌉ for port 0. A line the reader had no room for is asked for when a buffer frees, with the
+other buffers full, so the same sizing covers the fallback to the pool (``doc/architecture.rst``, Cut-through
+forwarding).
 
 Reader and writer timing
 ------------------------
@@ -253,7 +284,7 @@ for every request of a reader:
 
 - A request placed in or before the cycle in which the write of its line is granted takes the line from that
   write and waits for no bank grant of its own.
-- A request placed after that cycle is a read, and it is granted within 2·NE-1 cycles.
+- A request placed after that cycle is a read, and it is granted within the reader's wait bound.
 
 When several readers wait for the same line, the lowest endpoint takes it from the write and the others are reads
 from the next cycle, so the first case and the timing below hold for that reader only. The hub never has two
@@ -264,15 +295,17 @@ threshold covers each such case. At the start of a read the first beat waits for
 Readers), which only moves the DPH start. When the line buffer was full, the request is placed as a line leaves,
 and the lines still buffered cover a bank wait and the return pipeline, as the buffer is sized. After a read of
 the previous line, the request is placed in the cycle after that read's grant, and it is granted no later than
-the reader's owned cycle of the next bank, K cycles after its owned cycle of the previous one. Consecutive reads
-therefore take at most K cycles per line, against about twelve at the Gen 2 egress.
+the reader's owned cycle of the next bank, one owned step after its owned cycle of the previous one. Consecutive
+reads therefore take at most 4 cycles per line at port 0, against about six at Gen 2x2, and at most 7 at the
+other readers, against about twelve at a Gen 2 egress.
 
 A beat the writer takes in reaches the reader through the window in a fixed path: the writer's input register,
 staging FIFO and assembler, the window register and the reader's buffer, so it is at ``rd_valid_o`` 6 cycles
 after it is on ``dpp_i`` when the reader has sent every earlier byte and its output is empty.
 
-The table gives the resulting timing at the ports in cycles of ``clk_i``, with W = 2·NE-1 and K from Bank
-arbitration. A handshake, a beat at ``dpp_i`` and the first ``rd_valid_o`` are counted at the clock edge that
+The table gives the resulting timing at the ports in cycles of ``clk_i``, with W the reader's wait bound and K
+its owned step from Bank arbitration (port 0: 7 and 4 small, 15 and 4 large; the others: 13 and 7 small, 21 and
+6 large). A handshake, a beat at ``dpp_i`` and the first ``rd_valid_o`` are counted at the clock edge that
 samples them. ``rd_ready_i`` is high and the reader has sent every earlier beat of the slot.
 
 .. list-table::
@@ -287,8 +320,9 @@ samples them. ``rd_ready_i`` is high and the reader has sent every earlier beat 
    * - first beat after the ``rd_req_i`` handshake at edge r that confirms an early start begun at edge h, slot
        closed at h, r ≥ h + 7 + W + K
      - exactly r + 2
-   * - a beat on ``dpp_i`` at edge c, the reader following the window with every earlier byte sent and its
-       output empty
+   * - the writer's beat on ``dpp_i`` at edge c that completes the reader's next beat (at endpoint 0 reading a
+       four-byte writer, the second of two), the reader following the window with every earlier byte sent and
+       its output empty
      - at most c + 6
    * - first beat of a read that started before the start threshold, the threshold's beat on ``dpp_i`` at edge
        c, stream not ended in its first beat
@@ -299,7 +333,9 @@ samples them. ``rd_ready_i`` is high and the reader has sent every earlier beat 
        line 1 stored before the first beat leaves, and not before r + 2 for an early start
 
 When the copy shows line 1 stored, the first beat waits for it. Line 1 is then either taken from its write or
-read from the next bank, no later than K cycles after the owned cycle in which line 0 was read.
+read from the next bank, no later than K cycles after the owned cycle in which line 0 was read. Both cases of the
+last row lie within max(c1, s + K) + 9 + W, since c1 ≥ c0, and the unit testbench checks that bound on the first
+beat of every read whose egress takes every beat (``doc/units/buf_unit_tests.rst``).
 
 Header store
 ------------
@@ -409,7 +445,8 @@ cycles or more.
 Smoke test
 ----------
 
-``make test-buf_smoke`` (``dv/buf_smoke``) runs the small build through four directed cases. A 100-byte DPP is
+``make test-buf_smoke`` (``dv/buf_smoke``) runs the small build through four directed cases, with port 0 at
+eight bytes a beat. A 100-byte DPP is
 stored, read back and freed after its release, together with a header store write and read. A 300-byte
 cut-through read follows a writer that delivers a beat every six cycles. A release arrives before the writer
 closes. A single flipped bit in the pool must be corrected and counted once. It is a designer test and does not
@@ -418,8 +455,17 @@ replace the unit testbench.
 Known limitations
 -----------------
 
-- The reader's buffer is sized against an egress that takes words at the Gen 2 link rate. A PCS that took a word
-  in every cycle for a whole DPP could drain it faster than a bank wait and end the DPP with EDB.
+- The reader's buffer is sized against an egress that takes words at its link rate (Gen 2, and Gen 2x2 at port
+  0). A PCS that took a word in every cycle for a whole DPP could drain it faster than a bank wait and end the
+  DPP with EDB. Port 0's reader keeps up with eight bytes a cycle once it is streaming (a line every four
+  cycles), so only its start is exposed.
+- The writer's line queue needs the 32 symbols of framing between the data of two DPPs (four cycles at port 0,
+  eight elsewhere) as they reach ``dpp_i``. A deframer that delivered the first beat of a DPP sooner after the
+  last beat of the one before could fill the queue with short DPPs (an assertion fires).
+- The line queue proof of ``make formal`` is bounded to a depth of 40 cycles (``doc/formal.rst``, Pool writer
+  line queue). The assertion ``a_line_queue_room`` checks the queue in every simulation.
+- In the small build a downstream reader that falls back to the pool with its buffer full gets the line with one
+  cycle to spare at Gen 2 (``doc/architecture.rst``, Fallback to the pool).
 - Beats that arrive while a port down drain is still writing lines wait in the staging FIFO. It could overflow
   (an assertion fires) only if port down were shorter than the drain, which is bounded by the bank wait of the
   few lines involved, and a new DPP followed at once. A link that went down needs far longer to train again.

@@ -27,15 +27,16 @@ Checks
    * - Item
      - Rule checked
    * - read data
-     - every byte equals the byte written, the read returns the slot length, middle beats carry four bytes
+     - every byte equals the byte written, the read returns the slot length, middle beats carry eight bytes at
+       endpoint 0 and four at every other endpoint
    * - writer ordering
      - a byte is never returned before its beat has been delivered
    * - read end
      - ``last`` on the final byte, ``bad`` set exactly when the stream ended bad, was cut by a port down, overran
        1,024 bytes or read an uncorrectable line
    * - slot status
-     - closed only after the stream ended and within 8 + 4·2·NE cycles of it, exact length and bad flag at close,
-       length a multiple of four and never ahead of the data delivered while open, cut_ready only after
+     - closed only after the stream ended and within 8 + 4·(W+1) cycles of it, exact length and bad flag at
+       close, length a multiple of the writer's beat and never ahead of the data delivered while open, cut_ready only after
        32·``cut_lines_i`` bytes or close and within the same bound
    * - freeing
      - exactly one ``slot_free_o`` per hold, never before both descriptors are released and the stream is closed,
@@ -56,29 +57,38 @@ Checks
      - ``rd_o`` held while stalled, no ``rd_valid_o`` without a read, nothing valid or ready during reset
    * - contention
      - no reader drained at 2.7 bytes per cycle from an eight-byte buffer runs dry, and the first beat of a
-       stored slot is no later than the idle latency plus the bank wait bound of 2·NE-1 cycles
+       stored slot is no later than the idle latency plus the bank wait bound W of the other requesters
    * - read start
      - the first read on an idle pool gives its first beat exactly 10 cycles after the handshake, and no read
        gives it earlier than 2 cycles after
    * - early start
-     - an endpoint whose reader has been idle for 10 + 2·NE-1 cycles reads the primary descriptor of a live
-       slot that is closed with data. A request for that slot from 7 + 2·NE-1 + K to 123 cycles later gives
+     - an endpoint whose reader has been idle for 10 + W cycles reads the primary descriptor of a live
+       slot that is closed with data. A request for that slot from 7 + W + K to 123 cycles later gives
        its first beat exactly 2 cycles after the handshake.
    * - window wait
-     - a reader that has handed out every byte of its slot delivered so far, with its output empty, gives the
-       next beat at most 6 cycles after it is on ``dpp_i`` (a final beat without ``last`` is left out, because
-       it waits for the end)
+     - a reader that has handed out every whole beat of its own width delivered so far, with its output empty,
+       gives the next beat at most 6 cycles after the writer's beat that completes it is on ``dpp_i`` (a final
+       beat without ``last`` is left out, because it waits for the end)
    * - start threshold
      - no first beat before the slot's stream has delivered 8 bytes or ended, and a read that started before
        that gives its first beat at most 6 cycles after the beat that brought the stream to 8 bytes, unless the
        stream ended in its first beat
+   * - line 1 bound
+     - the first beat of a read started at edge s leaves by max(c1, s + K) + 9 + W, with c1 the edge of the last
+       beat of line 1 on ``dpp_i`` (or of the stream's end) and W and K those of the reading endpoint, for every
+       read whose egress takes every beat and whose stream was neither cut nor overrun (``buf_x2`` and
+       ``buf_x2_large``, which fail with fewer than 50 such reads)
+   * - port 0 stream
+     - a closed 1,024-byte DPP of port 0 read by egress 0 while every writer and every other reader runs at its
+       full rate goes from its first beat to its last in at most 1,024/8 + 4·banks + 8 cycles
    * - bank owner
      - a requester that asks a bank in a cycle it owns (Bank arbitration in ``doc/units/buf.rst``, with t
        counted from the first cycle out of reset) is granted in that cycle. This check reads the requests and
        grants of each bank's arbiter by hierarchical reference and is sampled on the falling edge.
 
-The timing figures are those of the table in ``doc/units/buf.rst`` (Reader and writer timing), with K from Bank
-arbitration. The line wait is checked under a condition the ports show. A reader that has handed out every byte
+The timing figures are those of the table in ``doc/units/buf.rst`` (Reader and writer timing), with W and K from
+Bank arbitration (the testbench uses the values of the other requesters, the larger, except for the line 1
+bound). The line wait is checked under a condition the ports show. A reader that has handed out every byte
 ahead of the line has room and asked for the line before its write, as the table requires. An early start is
 checked only in the case above. A stall stops ``rd_ready_i`` for a set number of cycles once a read has reached
 a set byte, as a link whose ``tx_ready_i`` is low. A read of a live primary descriptor on an open slot, within 10 + 2·NE-1 cycles
@@ -91,7 +101,8 @@ test. A failed assertion stops the simulation, and the make target reports it as
 Stimulus
 --------
 
-Streams are 0 to 1,024 bytes, with random gaps or at Gen 1, Gen 2, full and one-beat-in-six pace, some ending bad
+Endpoint 0 writes and reads beats of eight bytes in every test, and every other endpoint beats of four. Streams
+are 0 to 1,024 bytes, with random gaps or at Gen 1, Gen 2, full and one-beat-in-six pace, some ending bad
 and some with an empty final beat. Binds come up to six cycles after the record, so the first beats can precede
 their bind. Rejected binds with and without a DPP are mixed in, some naming a slot that is in use. Reads start at
 cut_ready (cut-through) or at close, with random ``rd_ready_i`` and random ``rd_abort_i``. Ports go down at random
@@ -139,6 +150,17 @@ Tests
    * - ``make test-buf_random_large``
      - large
      - seed 1, 100,000 cycles as above, then 25,000 cycles of contention
+   * - ``make test-buf_x2``
+     - small
+     - seed 3: every length class on every ingress, port 0's receive buffers all in use at once three times
+       over with long and short DPPs, single and double pool errors in port 0's slots read by egress 0 and a
+       downstream egress and in a downstream slot read by egress 0, a closed 1,024-byte DPP of port 0 read by
+       egress 0 under full load, 6,000 cycles with every writer and every reader at its full rate (DPPs of 900
+       to 1,024 bytes, port 0 at eight bytes a beat), then 6,000 cycles of DPPs of 0 to 40 bytes in a row on
+       every writer at its full rate
+   * - ``make test-buf_x2_large``
+     - large
+     - the same with port 0's five receive buffers
 
 Results
 -------

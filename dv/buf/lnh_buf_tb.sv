@@ -197,7 +197,9 @@ module lnh_buf_tb;
   int errors = 0;
   string first_error = "";
   bit traffic_on = 0;
-  bit contention = 0;
+  // 1: long DPPs at the Gen 2 rate, 2: long DPPs at every writer's and reader's full rate, 3: short DPPs
+  // in a row at full rate
+  int contention = 0;
   bit random_hs = 0;
   bit random_faults = 0;
   int reject_rate = 0;
@@ -213,6 +215,8 @@ module lnh_buf_tb;
   int delivered[NS];
   bit stream_ended[NS];
   int end_edge[NS];
+  int line0_edge[NS];
+  int line1_edge[NS];
   bit truncated[NS];
   bit runaway[NS];
   int bound_edge[NS];
@@ -302,6 +306,11 @@ module lnh_buf_tb;
   int window_checked = 0;
   int window_latency_max = 0;
   int gate_from[NE];
+  int up_read_slot = -1;
+  int up_first = -1;
+  int up_last = -1;
+  int line1_checked = 0;
+  int line1_margin_min = 1 << 30;
   int gate_checked = 0;
   int gate_latency_max = 0;
 
@@ -442,7 +451,19 @@ module lnh_buf_tb;
     plan_t p;
     int pick;
     p = base_plan();
-    if (contention) begin
+    if (contention >= 2) begin
+      p.len = (contention == 2) ? rnd(900, LNH_MAX_DPP) : rnd(0, 40);
+      p.empty_tail = contention == 3 && p.len > 0 && p.len % beat_bytes(owner(slot)) == 0 && chance(200);
+      p.pace = 1000;
+      p.bind_delay = 0;
+      p.start_gap = 1;
+      p.router_delay = rnd(2, 8);
+      p.rd_egress[0] = (owner(slot) + 1 + slot % 3) % NE;
+      p.rd_ready[0] = 1000;
+      p.rel_delay[0] = rnd(0, 4);
+      return p;
+    end
+    if (contention == 1) begin
       p.len = rnd(900, LNH_MAX_DPP);
       p.pace = Gen2Pace;
       p.bind_delay = rnd(0, 6);
@@ -558,6 +579,8 @@ module lnh_buf_tb;
     delivered[slot] = 0;
     stream_ended[slot] = 0;
     end_edge[slot] = -1;
+    line0_edge[slot] = -1;
+    line1_edge[slot] = -1;
     truncated[slot] = 0;
     runaway[slot] = 0;
     bound_edge[slot] = -1;
@@ -740,6 +763,8 @@ module lnh_buf_tb;
         gate_edge[slot] = cycle;
         gate_closed[slot] = b.first && b.last;
       end
+      if (line0_edge[slot] < 0 && (total >= LineBytes || b.last)) line0_edge[slot] = cycle;
+      if (line1_edge[slot] < 0 && (total >= 2 * LineBytes || b.last)) line1_edge[slot] = cycle;
       delivered[slot] = total;
       if (delivered[slot] > LNH_MAX_DPP) runaway[slot] = 1;
       if (cut_edge[slot] < 0 && delivered[slot] >= LineBytes * int'(cut_lines_i)) cut_edge[slot] = cycle;
@@ -1016,7 +1041,7 @@ module lnh_buf_tb;
         if (cycle - due > free_latency_max) free_latency_max = cycle - due;
       end
       slot_state[slot] = SlotIdle;
-      idle_wait[slot] = contention ? rnd(1, 4) : rnd(2, 40);
+      idle_wait[slot] = (contention != 0) ? rnd(1, 4) : rnd(2, 40);
       frees++;
       return;
     end
@@ -1164,6 +1189,31 @@ module lnh_buf_tb;
     end
   endfunction
 
+  // The first beat of a read started at edge s leaves by max(c1, s + K) + 9 + W, with c1 the edge of the
+  // last beat of line 1 on dpp_i (or of the stream's end), and W and K the reader's bank wait and owned
+  // step. The bound holds for a reader whose egress takes every beat and whose slot was neither cut short
+  // nor overrun.
+  function automatic void check_line1(int e);
+    int slot;
+    int wait_bound;
+    int step;
+    int from;
+    int bound;
+    slot = job[e].slot;
+    if (plan[slot].rd_ready[job[e].read] != 1000 || plan[slot].rd_stall_at[job[e].read] >= 0) return;
+    if (truncated[slot] || runaway[slot] || !plan[slot].has_dpp || line1_edge[slot] < 0) return;
+    wait_bound = (e == 0) ? 4 * Banks - 1 : WaitBound;
+    step = (e == 0) ? 4 : OwnedStep;
+    from = read_start[e] + step > line1_edge[slot] ? read_start[e] + step : line1_edge[slot];
+    bound = from + 9 + wait_bound;
+    line1_checked++;
+    if (bound - cycle < line1_margin_min) line1_margin_min = bound - cycle;
+    if (cycle > bound) begin
+      error($sformatf("egress %0d first beat of slot %0d at %0d, bound %0d (request %0d, line 1 in at %0d)", e,
+                      slot, cycle, bound, read_start[e], line1_edge[slot]));
+    end
+  endfunction
+
   function automatic void monitor();
     lnh_hs_rsp_t rsp;
     hs_expect_t expect_rsp;
@@ -1226,6 +1276,7 @@ module lnh_buf_tb;
           end
           if (early_read[e]) check_early(e);
           check_gate(e);
+          check_line1(e);
           if (!plan[job[e].slot].rd_cut[job[e].read]) begin
             if (idle_latency < 0) begin
               idle_latency = cycle - read_start[e];
@@ -1239,6 +1290,10 @@ module lnh_buf_tb;
             latency_sum += cycle - read_start[e];
             latency_count++;
           end
+        end
+        if (rd_valid_o[e] && rd_ready_i[e] && e == 0 && job[e].slot == up_read_slot && !detached[e]) begin
+          if (up_first < 0) up_first = cycle;
+          if (rd_o[e].last) up_last = cycle;
         end
         if (rd_valid_o[e] && rd_ready_i[e]) on_read_beat(e, rd_o[e]);
         else if (rd_valid_o[e]) begin
@@ -1641,7 +1696,7 @@ module lnh_buf_tb;
     desc = -1;
     if (hs_direct[e].size() > 0) begin
       desc = hs_direct[e].pop_front();
-    end else if (random_hs && !pick_valid[e] && chance(contention ? 30 : 60)) begin
+    end else if (random_hs && !pick_valid[e] && chance((contention != 0) ? 30 : 60)) begin
       for (int s = 0; s < NS; s++) if (hs_written[s]) slots.push_back(s);
       if (slots.size() > 0) desc = 2 * slots[rnd(0, slots.size() - 1)] + rnd(0, 1);
     end
@@ -2448,6 +2503,125 @@ module lnh_buf_tb;
     if (reads_done - reads_before < NE) error("contention: too few reads completed");
   endtask
 
+  // every writer and reader at its full rate, endpoint 0 at eight bytes a beat
+  task automatic case_full_rate(int kind, int cycles, string what);
+    int reads_before;
+    int frees_before;
+    traffic_on = 0;
+    wait_idle($sformatf("before %s", what), 20000);
+    reads_before = reads_done;
+    frees_before = frees;
+    contention = kind;
+    traffic_on = 1;
+    random_hs = 1;
+    run_cycles(cycles);
+    traffic_on = 0;
+    random_hs = 0;
+    wait_idle(what, 20000);
+    contention = 0;
+    $display("%s: %0d reads, %0d frees in %0d cycles", what, reads_done - reads_before, frees - frees_before,
+             cycles);
+    if (reads_done - reads_before < NE) error($sformatf("%s: too few reads completed", what));
+  endtask
+
+  // A closed 1,024-byte DPP of port 0 read by egress 0 while every other requester asks for every bank:
+  // after the first beat the reader gives eight bytes in every cycle but for one bank wait of port 0
+  // and the return pipeline.
+  task automatic case_up_stream();
+    plan_t p;
+    int slot;
+    int first;
+    int last;
+    traffic_on = 0;
+    wait_idle("before port 0 stream", 20000);
+    slot = lnh_slot_base(Cfg, 0) + 1;
+    up_read_slot = slot;
+    up_first = -1;
+    up_last = -1;
+    p = base_plan();
+    p.len = LNH_MAX_DPP;
+    p.rd_egress[0] = 0;
+    p.rd_cut[0] = 0;
+    plan_queue[slot].push_back(p);
+    contention = 2;
+    traffic_on = 1;
+    random_hs = 1;
+    while (up_last < 0) @(posedge clk_i);
+    up_read_slot = -1;
+    first = up_first;
+    last = up_last;
+    traffic_on = 0;
+    random_hs = 0;
+    wait_idle("port 0 stream", 20000);
+    contention = 0;
+    $display("port 0 stream: 1,024 bytes from the first beat to the last in %0d cycles", last - first + 1);
+    if (last - first + 1 > LNH_MAX_DPP / LNH_BEAT_BYTES + 4 * Banks + 8) begin
+      error($sformatf("port 0 stream took %0d cycles from its first beat, bound %0d", last - first + 1,
+                      LNH_MAX_DPP / LNH_BEAT_BYTES + 4 * Banks + 8));
+    end
+  endtask
+
+  // port 0's slots with single and double errors read by egress 0 and a downstream egress, and a
+  // downstream slot read by egress 0
+  task automatic case_up_ecc();
+    plan_t p;
+    check_ecc_counts("before port 0 ecc case");
+    for (int i = 0; i < NE; i++) begin
+      corr_seen[i] = 0;
+      uncorr_seen[i] = 0;
+      corr_min[i] = 0;
+      corr_max[i] = 0;
+      uncorr_min[i] = 0;
+      uncorr_max[i] = 0;
+    end
+    p = base_plan();
+    p.len = 700;
+    p.reads = 2;
+    p.rd_egress[0] = 0;
+    p.rd_egress[1] = 1;
+    p.flip = 1;
+    p.flip_line = 5;
+    p.flip_bit = 200;
+    plan_queue[lnh_slot_base(Cfg, 0) + lnh_port_slots(Cfg, 0) - 1].push_back(p);
+    wait_idle("port 0 single pool error", 5000);
+    expect_ecc("port 0 single pool error", 0, 1, 0);
+    expect_ecc("port 0 single pool error", 1, 1, 0);
+    p.flip = 2;
+    p.flip_line = 9;
+    p.flip_bit = 40;
+    p.rd_egress[1] = 2;
+    plan_queue[lnh_slot_base(Cfg, 0)].push_back(p);
+    wait_idle("port 0 double pool error", 5000);
+    expect_ecc("port 0 double pool error", 0, 1, 1);
+    expect_ecc("port 0 double pool error", 2, 0, 1);
+    p.flip = 1;
+    p.flip_line = 2;
+    p.flip_bit = 9;
+    p.rd_egress[1] = 0;
+    plan_queue[lnh_slot_base(Cfg, 1)].push_back(p);
+    wait_idle("downstream single pool error", 5000);
+    expect_ecc("downstream single pool error", 0, 3, 1);
+    check_ecc_counts("port 0 ecc case");
+  endtask
+
+  // port 0's receive buffers all in use at once, with long and short DPPs
+  task automatic case_up_slots();
+    plan_t p;
+    traffic_on = 0;
+    wait_idle("before port 0 slots", 20000);
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < lnh_port_slots(Cfg, 0); i++) begin
+        p = base_plan();
+        p.len = (i % 2 == 0) ? LNH_MAX_DPP - 8 * k : 1 + 13 * i + k;
+        p.empty_tail = (k == 1) && p.len % LNH_BEAT_BYTES == 0;
+        p.rd_egress[0] = (i + k) % NE;
+        p.rd_delay[0] = 20 * i;
+        plan_queue[lnh_slot_base(Cfg, 0) + i].push_back(p);
+      end
+    end
+    wait_idle("port 0 slots", 40000);
+  endtask
+
   task automatic run_random(int cycles);
     traffic_on = 1;
     random_hs = 1;
@@ -2528,6 +2702,14 @@ module lnh_buf_tb;
       case_runaway();
       case_contention(6000);
       case_reset();
+    end else if (mode == "x2") begin
+      case_lengths();
+      case_up_slots();
+      case_up_ecc();
+      case_up_stream();
+      case_full_rate(2, cycles / 2, "full rate");
+      case_full_rate(3, cycles / 2, "short DPPs");
+      if (line1_checked < 50) error($sformatf("only %0d first beats met the line 1 check", line1_checked));
     end else begin
       case_lengths();
       run_random(cycles);
@@ -2549,6 +2731,8 @@ module lnh_buf_tb;
              name, early_checked, early_latency_min, early_latency_max, early_skipped);
     $display("%s: %0d window waits checked, worst %0d cycles from the beat", name, window_checked,
              window_latency_max);
+    $display("%s: %0d first beats checked against the line 1 bound, least margin %0d cycles", name,
+             line1_checked, line1_margin_min);
     $display("%s: %0d start thresholds checked, first beat up to %0d cycles after the threshold's beat", name,
              gate_checked, gate_latency_max);
     if (errors == 0 && dry_events == 0 && frees > 0 && reads_done > 0) begin

@@ -1,4 +1,4 @@
-TESTS += buf_directed buf_random buf_random_large
+TESTS += buf_directed buf_random buf_random_large buf_x2 buf_x2_large
 
 BUF_DV_DIR := $(TEST_BUILD)/bufdv
 BUF_DV_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
@@ -11,6 +11,7 @@ BUF_DV_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_secded_dec.sv \
 	$(RTL_DIR)/core/lnh_buf_pkg.sv \
 	$(RTL_DIR)/core/lnh_buf_writer.sv \
+	$(RTL_DIR)/core/lnh_buf_reader_ecc.sv \
 	$(RTL_DIR)/core/lnh_buf_reader.sv \
 	$(RTL_DIR)/core/lnh_buf_arb.sv \
 	$(RTL_DIR)/core/lnh_buf_bank.sv \
@@ -48,3 +49,5 @@ endef
 $(eval $(call lnh_buf_dv_run,buf_directed,small,+mode=directed +seed=11))
 $(eval $(call lnh_buf_dv_run,buf_random,small,+mode=random +seed=1 +cycles=200000))
 $(eval $(call lnh_buf_dv_run,buf_random_large,large,+mode=random +seed=1 +cycles=100000))
+$(eval $(call lnh_buf_dv_run,buf_x2,small,+mode=x2 +seed=3 +cycles=12000))
+$(eval $(call lnh_buf_dv_run,buf_x2_large,large,+mode=x2 +seed=3 +cycles=12000))

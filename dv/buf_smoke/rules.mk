@@ -11,6 +11,7 @@ BUF_SMOKE_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_secded_dec.sv \
 	$(RTL_DIR)/core/lnh_buf_pkg.sv \
 	$(RTL_DIR)/core/lnh_buf_writer.sv \
+	$(RTL_DIR)/core/lnh_buf_reader_ecc.sv \
 	$(RTL_DIR)/core/lnh_buf_reader.sv \
 	$(RTL_DIR)/core/lnh_buf_arb.sv \
 	$(RTL_DIR)/core/lnh_buf_bank.sv \

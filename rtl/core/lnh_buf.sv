@@ -144,13 +144,7 @@ module lnh_buf
       win_sel_q <= '0;
     end else begin
       for (int e = 0; e < NE; e++) begin
-        win_sel_q[e] <= LNH_EP_W'(NP);
-        for (int w = 0; w < NP; w++) begin
-          if (int'(read_slot[e]) >= lnh_slot_base(CFG, w) &&
-              int'(read_slot[e]) < lnh_slot_base(CFG, w) + lnh_port_slots(CFG, w)) begin
-            win_sel_q[e] <= LNH_EP_W'(w);
-          end
-        end
+        win_sel_q[e] <= LNH_EP_W'(lnh_slot_owner(CFG, int'(read_slot[e])));
       end
     end
   end

@@ -71,8 +71,8 @@ package lnh_buf_pkg;
   // lines a reader holds: the bank wait and eight cycles of return pipeline, against a line per
   // eleven cycles at a Gen 2 egress and per five at port 0 in Gen 2x2
   function automatic int unsigned lnh_reader_lines(lnh_cfg_t cfg, int unsigned endpoint);
-    return (endpoint == 0) ? (lnh_bank_wait_up(cfg) + 8 + 4) / 5 + 1 :
-        (lnh_bank_wait(cfg) + 8 + 10) / 11 + 1;
+    return (endpoint == 0) ?
+        (lnh_bank_wait_up(cfg) + 8 + 4) / 5 + 1 : (lnh_bank_wait(cfg) + 8 + 10) / 11 + 1;
   endfunction
 
   // The open line of a writer, as the reader bound to its slot sees it. It is the writer's assembler state

@@ -22,7 +22,7 @@ module lnh_buf_reader
     input  logic           [     LNH_SLOT_W-1:0]                     hint_slot_i,
     input  lnh_slot_stat_t [      NUM_SLOTS-1:0]                     stat_i,
     input  logic           [      NUM_SLOTS-1:0][LNH_LINE_CNT_W-1:0] lines_i,
-    input  logic           [      NUM_SLOTS-1:0][  $clog2(BANKS)-1:0] first_bank_i,
+    input  logic           [      NUM_SLOTS-1:0][ $clog2(BANKS)-1:0] first_bank_i,
     input  logic           [      NUM_SLOTS-1:0]                     live_i,
     input  lnh_buf_win_t                                             win_i,
     output logic                                                     req_valid_o,
@@ -135,8 +135,8 @@ module lnh_buf_reader
   logic end_bad;
 
   assign end_known = snap_ok_q && (end_q || snap_closed_q);
-  assign end_len = end_q ? end_len_q : snap_len_q;
-  assign end_bad = (end_q && end_bad_q) || (snap_closed_q && snap_bad_q);
+  assign end_len   = end_q ? end_len_q : snap_len_q;
+  assign end_bad   = (end_q && end_bad_q) || (snap_closed_q && snap_bad_q);
 
   // line buffers, each filled from one source: the pool or the window
   lnh_line_t [LINES-1:0] line_q;
@@ -319,11 +319,11 @@ module lnh_buf_reader
   assign consume = emit && !drained && ((word == LastBeat) || is_last);
 
   always_comb begin
-    beat.data  = '0;
+    beat.data = '0;
     beat.data[BEAT_BYTES-1:0] = line_q[read_ptr_q][8*BEAT_BYTES*word+:8*BEAT_BYTES];
-    beat.last  = is_last;
+    beat.last = is_last;
     beat.count = is_last ? remaining[3:0] : 4'(BEAT_BYTES);
-    beat.bad   = is_last && (end_bad || uncorr_seen_q);
+    beat.bad = is_last && (end_bad || uncorr_seen_q);
     if (drained) begin
       beat.data = '0;
     end
@@ -360,7 +360,7 @@ module lnh_buf_reader
       end_bad_q      <= 1'b0;
       uncorr_seen_q  <= 1'b0;
       sent_q         <= '0;
-      later_q   <= '0;
+      later_q        <= '0;
       spec_q         <= 1'b0;
       spec_timer_q   <= '0;
     end else begin
@@ -420,7 +420,7 @@ module lnh_buf_reader
       end
 
       if (emit) begin
-        sent_q <= sent_q + LNH_LEN_W'(beat.count);
+        sent_q  <= sent_q + LNH_LEN_W'(beat.count);
         later_q <= sent_q + LNH_LEN_W'(beat.count) + BeatBytes + 1'b1;
         if (beat.last) begin
           active_q <= 1'b0;
@@ -451,7 +451,7 @@ module lnh_buf_reader
         req_len_q     <= req_start ? request.len : '0;
         next_line_q   <= '0;
         sent_q        <= '0;
-        later_q  <= BeatBytes + 1'b1;
+        later_q       <= BeatBytes + 1'b1;
         uncorr_seen_q <= 1'b0;
         owned_q       <= '0;
         fill_q        <= '0;
@@ -511,68 +511,26 @@ module lnh_buf_reader
   assign req_bank_o  = snap_bank_q + BankWidth'(pending_line_q);
   assign req_addr_o  = LNH_POOL_ADDR_W'(pool_line >> BankWidth);
 
-  // status and events
-  // Lines of an early start count their ECC events only once the framer asks for the slot, one
-  // pulse per cycle, and those of an early start given up are not counted.
-  logic uncorr_slot_q;
-  logic ecc_corr_q;
-  logic ecc_uncorr_q;
-  logic spec_gone_q;
-  logic [OwnWidth-1:0] corr_owed_q;
-  logic [OwnWidth-1:0] uncorr_owed_q;
-  logic counted;
-  logic corr_now;
-  logic uncorr_now;
-
-  assign counted = returned && !spec_q && !spec_gone_q;
-  assign corr_now = (counted && ret_corr) || (!spec_q && corr_owed_q != '0);
-  assign uncorr_now = (counted && ret_uncorr) || (!spec_q && uncorr_owed_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      uncorr_slot_q <= 1'b0;
-      ecc_corr_q    <= 1'b0;
-      ecc_uncorr_q  <= 1'b0;
-      spec_gone_q   <= 1'b0;
-      corr_owed_q   <= '0;
-      uncorr_owed_q <= '0;
-    end else begin
-      uncorr_slot_q <= keep && ret_uncorr;
-      ecc_corr_q    <= corr_now;
-      ecc_uncorr_q  <= uncorr_now;
-
-      if (spec_q && halt) begin
-        spec_gone_q <= 1'b1;
-      end else if (start) begin
-        spec_gone_q <= 1'b0;
-      end
-
-      if ((spec_q && halt) || start) begin
-        corr_owed_q   <= '0;
-        uncorr_owed_q <= '0;
-      end else if (spec_q) begin
-        corr_owed_q   <= corr_owed_q + OwnWidth'(returned && ret_corr);
-        uncorr_owed_q <= uncorr_owed_q + OwnWidth'(returned && ret_uncorr);
-      end else begin
-        if (counted && ret_corr) begin
-          corr_owed_q <= corr_owed_q;
-        end else if (corr_owed_q != '0) begin
-          corr_owed_q <= corr_owed_q - 1'b1;
-        end
-        if (counted && ret_uncorr) begin
-          uncorr_owed_q <= uncorr_owed_q;
-        end else if (uncorr_owed_q != '0) begin
-          uncorr_owed_q <= uncorr_owed_q - 1'b1;
-        end
-      end
-    end
-  end
+  // ecc events
+  lnh_buf_reader_ecc #(
+      .OWN_WIDTH(OwnWidth)
+  ) u_ecc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start),
+      .halt_i       (halt),
+      .spec_i       (spec_q),
+      .returned_i   (returned),
+      .keep_i       (keep),
+      .corr_i       (ret_corr),
+      .uncorr_i     (ret_uncorr),
+      .uncorr_slot_o(uncorr_slot_o),
+      .ecc_corr_o   (ecc_corr_o),
+      .ecc_uncorr_o (ecc_uncorr_o)
+  );
 
   assign busy_o = active_q;
   assign slot_o = slot_q;
-  assign uncorr_slot_o = uncorr_slot_q;
-  assign ecc_corr_o = ecc_corr_q;
-  assign ecc_uncorr_o = ecc_uncorr_q;
 
 `ifndef LNH_NO_SVA
   // line of the stream held by each buffer, and the cause of the last time the reader had no room for the

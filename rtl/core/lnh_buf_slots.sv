@@ -4,7 +4,7 @@ module lnh_buf_slots
 #(
     parameter int unsigned NUM_PORTS = 5,
     parameter int unsigned NUM_SLOTS = 16,
-    parameter int unsigned NUM_REL   = 12,
+    parameter int unsigned NUM_REL = 12,
     parameter int unsigned PORT0_SLOTS = LNH_SLOTS_PER_PORT
 ) (
     input  logic                                                 clk_i,
