@@ -11,6 +11,7 @@ common/lnh_secded_dec.sv
 common/lnh_rst_sync.sv
 common/lnh_tick_timer.sv
 link/lnh_rx_align.sv
+link/lnh_rx_scan.sv
 link/lnh_rx_deframer.sv
 link/lnh_rx_dpp_strip.sv
 link/lnh_rx_ack.sv
@@ -27,6 +28,7 @@ link/lnh_lmp.sv
 core/lnh_buf_arb.sv
 core/lnh_buf_bank.sv
 core/lnh_buf_hstore.sv
+core/lnh_buf_reader_ecc.sv
 core/lnh_buf_reader.sv
 core/lnh_buf_slots.sv
 core/lnh_buf_writer.sv
