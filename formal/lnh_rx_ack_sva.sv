@@ -1,46 +1,52 @@
 module lnh_rx_ack_sva
   import lnh_pkg::*;
 #(
+    parameter lnh_cfg_t CFG = LNH_CFG_SMALL,
     parameter int unsigned PORT = 1,
-    parameter int unsigned CREDIT_WAIT = 3
+    parameter int unsigned CREDIT_WAIT = 3,
+    localparam int unsigned Slots = lnh_port_slots(CFG, PORT)
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  link_reset_i,
-    input logic                                  u0_entry_i,
-    input lnh_speed_e                            speed_i,
-    input lnh_rx_hdr_t                           hdr_i,
-    input logic                                  hdr_valid_i,
-    input lnh_lc_info_t                          lc_i,
-    input logic                                  lc_valid_i,
-    input logic         [LNH_SLOTS_PER_PORT-1:0] slot_free_i,
-    input logic         [                   7:0] periodic_tt_i,
-    input lnh_bind_t                             bind_o,
-    input logic                                  bind_valid_o,
-    input lnh_rx_pkt_t                           pkt_o,
-    input logic                                  pkt_valid_o,
-    input logic                                  pkt_ready_i,
-    input lnh_lc_info_t                          ack_lc_o,
-    input logic                                  ack_valid_o,
-    input logic                                  ack_ready_i,
-    input lnh_lc_info_t                          crd_lc_o,
-    input logic                                  crd_valid_o,
-    input logic                                  crd_ready_i,
-    input lnh_lc_info_t                          rx_lc_o,
-    input logic                                  rx_lc_valid_o,
-    input logic                                  recovery_o,
-    input logic                                  hdr_err_o,
-    input logic                                  seq_err_o,
-    input logic                                  lbad_sent_o,
-    input logic                                  no_credit_o
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     link_reset_i,
+    input logic                     u0_entry_i,
+    input lnh_speed_e               speed_i,
+    input logic                     x2_i,
+    input lnh_rx_hdr_t              hdr_i,
+    input logic                     hdr_valid_i,
+    input lnh_lc_info_t             lc_i,
+    input logic                     lc_valid_i,
+    input logic         [Slots-1:0] slot_free_i,
+    input logic         [      7:0] periodic_tt_i,
+    input lnh_bind_t                bind_o,
+    input logic                     bind_valid_o,
+    input lnh_rx_pkt_t              pkt_o,
+    input logic                     pkt_valid_o,
+    input logic                     pkt_ready_i,
+    input lnh_lc_info_t             ack_lc_o,
+    input logic                     ack_valid_o,
+    input logic                     ack_ready_i,
+    input lnh_lc_info_t             crd_lc_o,
+    input logic                     crd_valid_o,
+    input logic                     crd_ready_i,
+    input lnh_lc_info_t             rx_lc_o,
+    input logic                     rx_lc_valid_o,
+    input logic                     recovery_o,
+    input logic                     hdr_err_o,
+    input logic                     seq_err_o,
+    input logic                     lbad_sent_o,
+    input logic                     no_credit_o
 );
 
   // the environment stamps each header record with an identity in DW2 bits 3:0, so the order on
   // pkt_o can be checked without storing headers
   localparam int unsigned IdW = 4;
-  localparam int unsigned AckDepth = 4;
-  localparam int unsigned RxDepth = 3;
-  localparam logic [LNH_SLOT_W-1:0] FirstSlot = LNH_SLOT_W'(3 * PORT);
+  localparam int unsigned AckDepth = Slots + 1;
+  localparam int unsigned RxDepth = Slots;
+  localparam logic [LNH_SLOT_W-1:0] FirstSlot = LNH_SLOT_W'(lnh_slot_base(CFG, PORT));
+  // counts carry a sign bit, so that a class with more credits out than free slots shows up
+  localparam int unsigned CountW = $clog2(Slots + 1) + 1;
+  localparam logic [CountW-1:0] Type2Slots = CountW'(Slots - 1);
 
   typedef struct packed {
     logic           valid;
@@ -71,8 +77,10 @@ module lnh_rx_ack_sva
 
   logic gen2;
   logic [3:0] seq_mask;
+  logic [2:0] last_letter;
   assign gen2 = speed_i == LNH_GEN2;
   assign seq_mask = gen2 ? 4'hf : 4'h7;
+  assign last_letter = x2_i ? 3'd6 : 3'd3;
 
   // record pipeline, decided in cycle 2 as the design does
 
@@ -128,13 +136,13 @@ module lnh_rx_ack_sva
   logic ignore_q;
   logic [1:0] fail_q;
   logic active_q;
-  logic [1:0][1:0] advertised_q;
-  logic [1:0][1:0] letter_q;
-  logic [LNH_SLOTS_PER_PORT-1:0] held_q;
+  logic [1:0][CountW-1:0] advertised_q;
+  logic [1:0][2:0] letter_q;
+  logic [Slots-1:0] held_q;
   lnh_lc_info_t [AckDepth-1:0] ack_mem_q;
-  logic [2:0] ack_count_q;
+  logic [3:0] ack_count_q;
   entry_t [RxDepth:0] rx_mem_q;
-  logic [2:0] rx_count_q;
+  logic [3:0] rx_count_q;
 
   logic accept_q;
   entry_t accept_entry_q;
@@ -192,10 +200,10 @@ module lnh_rx_ack_sva
         decide_seq_err = stage2_q.good;
         decide_recovery = fail_q == 2'd2;
         decide_lbad = fail_q != 2'd2;
-      end else if (advertised_q[decide_credit_class] == 2'd0) begin
+      end else if (advertised_q[decide_credit_class] == '0) begin
         decide_no_credit = 1'b1;
         decide_recovery  = 1'b1;
-      end else if (ack_count_q == 3'(AckDepth)) begin
+      end else if (ack_count_q == 4'(AckDepth)) begin
         decide_full = 1'b1;
         decide_recovery = 1'b1;
       end else begin
@@ -211,9 +219,9 @@ module lnh_rx_ack_sva
   logic crd_take;
   logic crd_class;
   logic pkt_take;
-  logic [LNH_SLOTS_PER_PORT-1:0] bind_slot_onehot;
-  logic [1:0][2:0] held_count;
-  logic [1:0][2:0] owed;
+  logic [Slots-1:0] bind_slot_onehot;
+  logic [1:0][CountW-1:0] held_count;
+  logic [1:0][CountW-1:0] owed;
 
   assign ack_take  = ack_valid_o && ack_ready_i;
   assign crd_take  = crd_valid_o && crd_ready_i;
@@ -222,7 +230,7 @@ module lnh_rx_ack_sva
 
   always_comb begin
     bind_slot_onehot = '0;
-    for (int unsigned k = 0; k < LNH_SLOTS_PER_PORT; k++) begin
+    for (int unsigned k = 0; k < Slots; k++) begin
       if (bind_o.slot == FirstSlot + LNH_SLOT_W'(k)) bind_slot_onehot[k] = 1'b1;
     end
   end
@@ -231,16 +239,18 @@ module lnh_rx_ack_sva
   logic accept_type2;
   assign accept_type2 = accept_q && accept_entry_q.cls == LNH_CLS_T2;
 
+  // on gen 1 the first three slots form the one class
   always_comb begin
     if (gen2) begin
-      held_count[0] = 3'(held_q[0]) + 3'(accept_q && !accept_type2);
-      held_count[1] = 3'(held_q[1]) + 3'(held_q[2]) + 3'(accept_type2);
-      owed[0] = 3'd1 - 3'(advertised_q[0]) - held_count[0];
-      owed[1] = 3'd2 - 3'(advertised_q[1]) - held_count[1];
+      held_count[0] = CountW'(held_q[0]) + CountW'(accept_q && !accept_type2);
+      held_count[1] = CountW'(accept_type2);
+      for (int unsigned k = 1; k < Slots; k++) held_count[1] += CountW'(held_q[k]);
+      owed[0] = CountW'(1) - advertised_q[0] - held_count[0];
+      owed[1] = Type2Slots - advertised_q[1] - held_count[1];
     end else begin
-      held_count[0] = 3'(held_q[0]) + 3'(held_q[1]) + 3'(held_q[2]) + 3'(accept_q);
+      held_count[0] = CountW'(held_q[0]) + CountW'(held_q[1]) + CountW'(held_q[2]) + CountW'(accept_q);
       held_count[1] = '0;
-      owed[0] = 3'd3 - 3'(advertised_q[0]) - held_count[0];
+      owed[0] = CountW'(3) - advertised_q[0] - held_count[0];
       owed[1] = '0;
     end
   end
@@ -254,12 +264,12 @@ module lnh_rx_ack_sva
   logic rx_expect_valid;
   entry_t rx_expect;
 
-  assign ack_expect_valid = ack_count_q != 3'd0 && !u0_entry_i;
+  assign ack_expect_valid = ack_count_q != '0 && !u0_entry_i;
   assign ack_expect = ack_mem_q[0];
-  assign rx_expect_valid = rx_count_q != 3'd0 || accept_q;
+  assign rx_expect_valid = rx_count_q != '0 || accept_q;
   always_comb begin
-    rx_expect = rx_count_q != 3'd0 ? rx_mem_q[0] : accept_entry_q;
-    if (rx_count_q == 3'd0) rx_expect.slot = bind_o.slot;
+    rx_expect = rx_count_q != '0 ? rx_mem_q[0] : accept_entry_q;
+    if (rx_count_q == '0) rx_expect.slot = bind_o.slot;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,16 +332,16 @@ module lnh_rx_ack_sva
       // acknowledgment queue
       begin
         lnh_lc_info_t [AckDepth-1:0] mem;
-        logic [2:0] count;
+        logic [3:0] count;
         mem   = ack_mem_q;
         count = ack_count_q;
-        if (ack_take && count != 3'd0) begin
+        if (ack_take && count != '0) begin
           for (int unsigned i = 0; i + 1 < AckDepth; i++) mem[i] = mem[i+1];
-          count = count - 3'd1;
+          count = count - 4'd1;
         end
-        if ((decide_accept || decide_lbad) && count != 3'(AckDepth)) begin
-          mem[count[1:0]] = decide_accept ? lnh_lc_lgood(stage2_q.seq & seq_mask) : LNH_LC_LBAD;
-          count = count + 3'd1;
+        if ((decide_accept || decide_lbad) && count != 4'(AckDepth)) begin
+          mem[count] = decide_accept ? lnh_lc_lgood(stage2_q.seq & seq_mask) : LNH_LC_LBAD;
+          count = count + 4'd1;
         end
         ack_mem_q   <= mem;
         ack_count_q <= count;
@@ -339,27 +349,27 @@ module lnh_rx_ack_sva
 
       // credits
       if (decide_accept)
-        advertised_q[decide_credit_class] <= advertised_q[decide_credit_class] - 2'd1;
+        advertised_q[decide_credit_class] <= advertised_q[decide_credit_class] - CountW'(1);
       if (crd_take) begin
-        advertised_q[crd_class] <= advertised_q[crd_class] + 2'd1;
-        letter_q[crd_class] <= letter_q[crd_class] + 2'd1;
+        advertised_q[crd_class] <= advertised_q[crd_class] + CountW'(1);
+        letter_q[crd_class] <= letter_q[crd_class] == last_letter ? 3'd0 : letter_q[crd_class] + 3'd1;
       end
       held_q <= (held_q & ~slot_free_i) | (bind_valid_o && bind_o.accept ? bind_slot_onehot : '0);
 
       // Rx header buffer
       begin
         entry_t [RxDepth:0] mem;
-        logic [2:0] count;
+        logic [3:0] count;
         mem   = rx_mem_q;
         count = rx_count_q;
         if (accept_q) begin
           mem[count] = accept_entry_q;
           mem[count].slot = bind_o.slot;
-          count = count + 3'd1;
+          count = count + 4'd1;
         end
-        if (pkt_take && count != 3'd0) begin
+        if (pkt_take && count != '0) begin
           for (int unsigned i = 0; i < RxDepth; i++) mem[i] = mem[i+1];
-          count = count - 3'd1;
+          count = count - 4'd1;
         end
         rx_mem_q   <= mem;
         rx_count_q <= count;
@@ -374,7 +384,7 @@ module lnh_rx_ack_sva
         letter_q <= '0;
         ack_mem_q <= '0;
         ack_mem_q[0] <= entry_lgood;
-        ack_count_q <= 3'd1;
+        ack_count_q <= 4'd1;
       end
       if (link_reset_i) begin
         expected_q <= '0;
@@ -391,7 +401,7 @@ module lnh_rx_ack_sva
   // credit offer wait
   logic [3:0] credit_wait_q;
   logic credit_owed;
-  assign credit_owed = active_q && !link_reset_i && !u0_entry_i && (owed[0] != 3'd0 || owed[1] != 3'd0);
+  assign credit_owed = active_q && !link_reset_i && !u0_entry_i && (owed[0] != '0 || owed[1] != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -416,7 +426,8 @@ module lnh_rx_ack_sva
 
   logic bind_slot_ok;
   assign bind_slot_ok = (bind_slot_onehot & ~held_q) != '0 &&
-      (!gen2 || bind_slot_onehot[0] == (accept_entry_q.cls == LNH_CLS_T1));
+      (!gen2 || bind_slot_onehot[0] == (accept_entry_q.cls == LNH_CLS_T1)) &&
+      (gen2 || (bind_slot_onehot & ~Slots'(3'b111)) == '0);
 
   logic events_match;
   assign events_match = recovery_o == event_recovery_q && hdr_err_o == event_hdr_err_q &&
@@ -431,12 +442,12 @@ module lnh_rx_ack_sva
   logic crd_ok;
   assign crd_ok = lnh_lc_kind(
       crd_lc_o
-  ) == LNH_LC_K_LCRD && (gen2 || !crd_lc_o[3]) && crd_lc_o[1:0] == letter_q[crd_class] &&
-      owed[crd_class] inside {3'd1, 3'd2, 3'd3};
+  ) == LNH_LC_K_LCRD && (gen2 || !crd_lc_o[3]) && crd_lc_o[2:0] == letter_q[crd_class] &&
+      owed[crd_class] != '0 && !owed[crd_class][CountW-1];
 
   // owed is negative when more credits are out than the class has free slots
   logic credit_sum_ok;
-  assign credit_sum_ok = !owed[0][2] && !owed[1][2];
+  assign credit_sum_ok = !owed[0][CountW-1] && !owed[1][CountW-1];
 
 `ifdef LNH_FORMAL
   p_ack_valid :

@@ -1,7 +1,7 @@
 SBY ?= sby
 
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch tx_replay_gen1 tx_replay_gen2 tx_replay_switch \
+FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch rx_ack_x2 rx_ack_x2_switch rx_ack_x2_small rx_ack_x2_seven tx_replay_gen1 tx_replay_gen2 tx_replay_switch \
 	tx_replay_ecc_decode tx_replay_ecc_double \
 	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small
 FORMAL_KNOWN := formal/known_failing.txt

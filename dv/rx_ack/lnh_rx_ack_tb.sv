@@ -301,7 +301,7 @@ module lnh_rx_ack_tb
   function automatic int held_count(int credit_class);
     int count = 0;
     for (int k = 0; k < SLOTS; k++)
-      if (m_held[k] && slot_in_mode(k) && slot_credit_class(k) == credit_class) count++;
+    if (m_held[k] && slot_in_mode(k) && slot_credit_class(k) == credit_class) count++;
     return count;
   endfunction
 
@@ -351,7 +351,7 @@ module lnh_rx_ack_tb
   function automatic int lowest_slot(int credit_class);
     if (owed(credit_class) != 0 || m_pend[credit_class] != 0) return -1;
     for (int k = 0; k < SLOTS; k++)
-      if (!m_held[k] && slot_in_mode(k) && slot_credit_class(k) == credit_class) return k;
+    if (!m_held[k] && slot_in_mode(k) && slot_credit_class(k) == credit_class) return k;
     return -1;
   endfunction
 
@@ -570,7 +570,8 @@ module lnh_rx_ack_tb
            ));
     if (owed(credit_class) <= 0)
       fail($sformatf("LCRD in class %0d with no free slot owed", credit_class));
-    if (m_letter[credit_class] == 0 && m_taken[credit_class] >= m_letters) m_wrapped[credit_class] = 1'b1;
+    if (m_letter[credit_class] == 0 && m_taken[credit_class] >= m_letters)
+      m_wrapped[credit_class] = 1'b1;
     m_taken[credit_class]++;
     m_letter[credit_class] = (m_letter[credit_class] + 1) % m_letters;
     m_adv[credit_class]++;
@@ -800,7 +801,11 @@ module lnh_rx_ack_tb
     sent = partner_new();
     if (p_credit[sent.credit_class] == 0) begin
       // a header sent without a credit, held off the credit return so that the outcome is fixed
-      if (!p_rogue || rnd(1000) >= 3 || m_adv[sent.credit_class] != 0 || owed(sent.credit_class) != 0)
+      if (!p_rogue || rnd(
+              1000
+          ) >= 3 || m_adv[sent.credit_class] != 0 || owed(
+              sent.credit_class
+          ) != 0)
         return 1'b0;
       crd_hold = 1'b1;
     end else begin
@@ -1118,7 +1123,11 @@ module lnh_rx_ack_tb
     end
     step(120);
     waited = 0;
-    while (credits_done && ls == LS_U0 && (owed(0) != 0 || owed(1) != 0) && waited < 2000) begin
+    while (credits_done && ls == LS_U0 && (owed(
+        0
+    ) != 0 || owed(
+        1
+    ) != 0) && waited < 2000) begin
       step();
       waited++;
     end
@@ -1178,7 +1187,7 @@ module lnh_rx_ack_tb
     if (speed == LNH_GEN2) begin
       bit order_ok = o_crds.size() == crds_before + SLOTS && o_crds[crds_before] == lc_lcrd(0, 0);
       for (int i = 1; i < SLOTS && order_ok; i++)
-        order_ok = o_crds[crds_before+i] == lc_lcrd(1, i - 1);
+      order_ok = o_crds[crds_before+i] == lc_lcrd(1, i - 1);
       expect_true(order_ok, $sformatf(
                   "Gen 2 advertisement LCRD1_A, then LCRD2_A to LCRD2_%c", "A" + SLOTS - 2));
     end else
@@ -1452,13 +1461,14 @@ module lnh_rx_ack_tb
     step(1);
     buf_hold = 1'b1;
     step(2);
-    free_slots = free_in_mode();
+    free_slots  = free_in_mode();
     framer_hold = 1'b0;
     crds_before = o_crds.size();
     link_up(speed_i, 8'h00, x2_i);
     step(200);
     expect_true(o_crds.size() - crds_before == free_slots, $sformatf(
-                "link reset: %0d LCRDs for %0d free slots", o_crds.size() - crds_before, free_slots));
+                "link reset: %0d LCRDs for %0d free slots", o_crds.size() - crds_before, free_slots
+                ));
     buf_hold = 1'b0;
     settle("link reset mid-traffic");
     case_traffic(6);
@@ -1498,7 +1508,8 @@ module lnh_rx_ack_tb
     crds_before = o_crds.size();
     enter_u0();
     step(100);
-    expect_true(o_crds.size() - crds_before == free_in_mode(), "entry advertises the free slots only");
+    expect_true(o_crds.size() - crds_before == free_in_mode(),
+                "entry advertises the free slots only");
     expect_true(o_crds[crds_before] == lc_lcrd(m_gen2 ? 1 : 0, 0),
                 "letters restart at A after entry");
     buf_hold = 1'b0;
@@ -1537,7 +1548,8 @@ module lnh_rx_ack_tb
     end
     send_burst(specs);
     step(20);
-    expect_true(q_pkt.size() == SLOTS && pkt_valid_o, "x2: the Rx header buffer holds every header");
+    expect_true(q_pkt.size() == SLOTS && pkt_valid_o,
+                "x2: the Rx header buffer holds every header");
     pkt_ready_pct = 70;
     settle("x2 burst", 1'b0);
     in_order = o_acks.size() == acks_before + SLOTS;
@@ -1628,9 +1640,13 @@ module lnh_rx_ack_tb
     settle("x2 rate", 1'b0);
     p_auto = 1'b0;
     p_pace = 1'b0;
-    note($sformatf("x2 rate: %0d headers accepted, %0d two cycles apart", o_accepts_total - accepts_before,
-                   p_close_pairs));
-    expect_true(p_close_pairs >= 100, "x2 rate: at least 100 headers two cycles after the one before");
+    note($sformatf(
+         "x2 rate: %0d headers accepted, %0d two cycles apart",
+         o_accepts_total - accepts_before,
+         p_close_pairs
+         ));
+    expect_true(p_close_pairs >= 100,
+                "x2 rate: at least 100 headers two cycles after the one before");
     expect_true(m_wrapped[0] && m_wrapped[1], "x2 rate: letters wrap after G in both classes");
     if (error_pct == 0)
       expect_true(o_recovery == rec_before, "x2 rate: no Recovery without line errors");
