@@ -2,24 +2,26 @@
 Formal properties
 =================
 
-``lnh_rx_ack`` and ``lnh_tx_replay`` are checked with SymbiYosys at PORT 1. Each unit is wrapped in a harness
+``lnh_rx_ack`` and ``lnh_tx_replay`` are checked with SymbiYosys at PORT 1, and ``lnh_rx_ack`` also at port 0 of
+both builds. Each unit is wrapped in a harness
 (``formal/lnh_rx_ack_fv.sv``, ``formal/lnh_tx_replay_fv.sv``) that drives every input as the deframer, the framer,
 the pool, the scheduler, the LTSSM and the link partner would. A checker module (``formal/lnh_rx_ack_sva.sv``,
 ``formal/lnh_tx_replay_sva.sv``) rebuilds the expected state from the unit's ports alone, as the unit pages and
 the Link layer section of the interface specification describe it, and states the properties. No checker property reads
-a signal inside the unit. The strengthening invariants of the transmit proof and the read-error properties of
-its harness do (see Invariants and Read errors).
+a signal inside the unit. The strengthening invariants of both proofs and the read-error properties of the
+transmit harness do (see Invariants and Read errors).
 
 Every property exists in two forms. With ``LNH_FORMAL`` defined it is a clocked ``assert property`` of one
 boolean expression, which Yosys reads through ``read_slang``, and any history it needs is held in registers of
 the checker. Without the define the checker holds the same property as concurrent SVA, and it is bound to the
 unit in the Verilator tests ``rx_ack_sva``, ``tx_replay_sva`` and ``tx_replay_ecc_sva`` (``dv/formal_sva``). These tests run the same
-harness with random choices for 200,000 cycles from seed 1. A run fails if the random partner leads to fewer
-than 1,000 accepted headers (receive), or to fewer than 2,000 releases, 20 replays, 200 LMP acknowledgments, 20
+harness with random choices for 200,000 cycles from seed 1. ``rx_ack_sva`` runs two receive harnesses side by
+side, port 1 of the small build at x1 and port 0 of the large build with its speed and lane count chosen at each
+link-up. A run fails if the random partner leads to fewer than 1,000 accepted headers in either receive harness, or to fewer than 2,000 releases, 20 replays, 200 LMP acknowledgments, 20
 resends with a written-back Correction, 20 write-backs that reach a resend already in the read stage or the
 output register of ``lnh_tx_replay``, 20 held headers withdrawn by LRTY and 20 headers withdrawn from the output
-register or the read stage by LBAD (transmit). The transmit tests also check every invariant of the transmit
-proof in every cycle. ``tx_replay_ecc_sva`` runs the harness of the read-error jobs (see Read errors) with
+register or the read stage by LBAD (transmit). The receive and transmit tests also check every invariant of
+their proof in every cycle. ``tx_replay_ecc_sva`` runs the harness of the read-error jobs (see Read errors) with
 the same thresholds. In about one read in five it flips one bit of the word read, in about one in five one bit
 of the Correction, and about one flip in 33 is of two bits. After every ``ecc_uncorr_o`` the link goes down, as the port's
 RETRAIN request would take it. The run fails with fewer than 200 reads with a corrected word, 20 with a
@@ -39,7 +41,9 @@ header from DW2. Neither unit interprets these bits, so the stamp does not chang
 The receive checker contains a model of the header decision of ``lnh_rx_ack``. It delays each record by two
 cycles, so it decides in the same cycle as the unit, and it keeps the expected sequence number, the ignore state,
 the failure count, the credits handed out per class, the held slots, the letters, the acknowledgment queue and
-the Rx header buffer. Its outputs are compared with the unit's outputs in every cycle.
+the Rx header buffer. Its outputs are compared with the unit's outputs in every cycle. It takes the slot count S
+of the port from ``lnh_port_slots``, so its Rx header buffer holds S entries and its acknowledgment queue S + 1,
+and its letters wrap after D, or after G while ``x2_i`` is high.
 
 The transmit checker contains a model of the acknowledgment path (``formal/lnh_tx_replay_ref.sv``), written from
 the Acknowledgment, Entry to U0 and Local headers sections of the unit page. From the unit's ports it keeps the
@@ -63,16 +67,18 @@ The receive harness assumes the following.
 
 * Reset is asserted in the first cycle only.
 * A link that goes down stays down for at least three cycles. It spends at least four cycles out of U0 before
-  each entry to U0, and ``speed_i`` changes only while the link is down.
+  each entry to U0, and ``speed_i`` and ``x2_i`` change only while the link is down. ``x2_i`` is high only on
+  Gen 2.
 * Header records and link commands arrive only while the link is in U0, at most one of them per cycle. Their
   fields are otherwise free: CRC results, K errors, sequence number, type, TT, DL, DF, depth and the replica.
   On Gen 1 the sequence number is below 8 and ``dph_start`` is 0. ``dph_start`` with a good header is only set
-  for a DPH with DF clear.
+  for a DPH with DF clear. Header records can come in consecutive cycles, which covers the headers two and
+  three cycles apart of Gen 2x2.
 * LRTY arrives only after the framer has taken an LBAD since the last LRTY. Every other link command code,
   known or not, can arrive at any time.
-* The framer takes link commands only between packets and takes LGOOD_n and LBAD before LCRD_x. It takes no
-  LCRD_x in the cycle in which a header is decided, because a conforming partner cannot use a credit it has not
-  yet received.
+* The framer takes link commands only between packets and takes LGOOD_n and LBAD before LCRD_x, so it takes no
+  LCRD_x while an acknowledgment is offered. It takes no LCRD_x in the cycle in which a header is decided,
+  because a conforming partner cannot use a credit it has not yet received.
 * ``slot_free_i`` frees only a slot whose header the router has taken. ``pkt_ready_i`` is free.
 * ``periodic_tt_i`` is constant after reset.
 
@@ -154,7 +160,7 @@ Properties
        acknowledgment is offered in the cycle after its header is decided. After each entry to U0 the first
        command is LGOOD_n for the expected number minus one, modulo 8 or 16.
    * - ``p_ack_room``
-     - a header never meets a full acknowledgment queue (the bound of three LGOOD_n and one LBAD per packet)
+     - a header never meets a full acknowledgment queue (the bound of S LGOOD_n and one LBAD per packet)
    * - ``p_events``
      - ``recovery_o``, ``hdr_err_o``, ``seq_err_o``, ``lbad_sent_o`` and ``no_credit_o`` equal the model's
        decision, including the third failure, the missing credit and the Gen 2 DPHSTART without a replica
@@ -166,10 +172,10 @@ Properties
      - ``pkt_o`` presents exactly the accepted headers, each once and in arrival order, with the class, DPP
        flag, DL, DF, depth, source port and the slot of its bind
    * - ``p_crd_bound``
-     - every LCRD_x offered carries the next letter of its class and the Type 1 encoding on Gen 1, and its
-       class has an owed slot
+     - every LCRD_x offered carries the next letter of its class (A to D, or A to G at x2) and the Type 1
+       encoding on Gen 1, and its class has an owed slot
    * - ``p_credit_sum``
-     - credits handed out plus held slots never exceed the slots of a class (one Type 1 and two Type 2 on
+     - credits handed out plus held slots never exceed the slots of a class (one Type 1 and S − 1 Type 2 on
        Gen 2, three on Gen 1)
    * - ``p_crd_link``
      - LCRD_x is offered only after an entry to U0 since the link came up, and never in the cycle of
@@ -273,11 +279,48 @@ LRTY rules also hold while the unit is stopped.
 Invariants
 ==========
 
-The transmit properties are proved by k-induction, which needs every reachable relation between the unit, the
+The receive and the transmit properties are proved by k-induction, which needs every reachable relation between the unit, the
 model and the checker that can persist for more than three cycles stated as an invariant. The invariants are in
-``formal/lnh_tx_replay_fv.sv``. Like the properties they are one-expression assertions in the formal jobs and
-concurrent SVA in ``tx_replay_sva``, so they are checked in simulation too. They are the only assertions that read
-signals inside the unit (pointers, state, side arrays, the buffer words and the read and output stages).
+``formal/lnh_rx_ack_fv.sv`` and ``formal/lnh_tx_replay_fv.sv``. Like the properties they are one-expression
+assertions in the formal jobs and concurrent SVA in ``rx_ack_sva`` and ``tx_replay_sva``, so they are checked in
+simulation too. They are the only assertions that read signals inside the unit (pointers, state, side arrays, the
+buffer words and the read and output stages).
+
+.. list-table:: ``lnh_rx_ack``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Invariant
+     - States
+   * - ``i_ack``
+     - the unit's acknowledgment queue has the checker's count, at most S + 1, its pointers lie within the ring
+       and are the count apart, and the ring read from the read pointer holds the checker's queue
+   * - ``i_rx``
+     - the Rx header buffer holds the checker's entries and then the header accepted in the cycle before, with
+       consistent pointers and flags, each entry in a slot of its own, and the held slots are exactly the slots of
+       the buffer's entries and those the router holds
+   * - ``i_state``
+     - the expected number, the ignore state, the failure count, ``active_q`` and the letters of both classes equal
+       the checker's
+   * - ``i_slots``
+     - the held slots are the checker's plus the one bound in this cycle, no slot is held and advertised, only
+       slots of the mode are advertised, and the advertised slots per class match the checker's credit counts
+   * - ``i_offer``
+     - an offered LCRD_x names an owed slot of the mode, carries the letter of its class and follows an entry
+       to U0
+   * - ``i_pipe``
+     - the two check stages hold the checker's records, with the same sequence number, checks, DPP flag, tag and
+       stamp
+   * - ``i_credit``
+     - outside link reset, the LGOOD_n in the queue plus the credits out never exceed the slots of the mode
+       (S on Gen 2, three on Gen 1), the queue holds only LGOOD_n and at most one LBAD, last, and from an LBAD
+       to its LRTY the ignore state is set with no LRTY in the check stages
+
+``i_credit`` carries the argument behind ``p_ack_room``. The harness's framer takes LCRD_x only with no
+acknowledgment waiting, so every LGOOD_n queued since the queue was last empty used a credit that was out
+then.
+
+The transmit invariants are the following.
 
 .. list-table::
    :header-rows: 1
@@ -356,7 +399,7 @@ Results
 =======
 
 ``make formal`` runs every job, two at a time, and fails on any failure, error, time-out or undecided proof. A
-job that runs past its limit of wall time (1,800 s for the receive jobs, 900 s for the transmit jobs and 600 s
+job that runs past its limit of wall time (600 s for the receive jobs, 900 s for the transmit jobs and 600 s
 for the slot state jobs) is stopped and counts as failed. The bank arbiter jobs have no limit. Jobs listed in ``formal/known_failing.txt`` are
 reported as known failures and do not fail the target. The list holds only jobs of the writer's line queue, which
 are not part of ``make formal`` (see Pool writer line queue). A
@@ -390,6 +433,12 @@ with them, proved unbounded in 157 s (``tx_replay_switch``), 80 s (``tx_replay_g
 (``tx_replay_gen2``). The other jobs were not
 run again, and no full ``make formal`` run was made.
 
+The receive jobs were run again with the invariants of ``lnh_rx_ack`` and the port 0 jobs, by themselves
+(``make -j2 build/formal/rx_ack_gen1.line`` and the other six receive jobs, on two cores of a machine shared
+with other jobs), after ``abc pdr`` on the x2 harness without the invariants had not finished in 23 minutes and was
+stopped. Every receive job proved unbounded, the seven in 62 s of wall time together. The times of the receive
+rows below are from that run. The other jobs were not run again.
+
 The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which prints one line per job as
 ``make formal`` does and fails on the same results.
 
@@ -403,20 +452,41 @@ The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which print
      - Result
      - Time (s)
    * - ``rx_ack_gen1``
-     - Gen 1
-     - abc pdr
+     - Gen 1, port 1 of the small build
+     - smtbmc, k-induction of depth 4
      - proved
-     - 569
+     - 10
    * - ``rx_ack_gen2``
-     - Gen 2
-     - abc pdr
+     - Gen 2, port 1 of the small build
+     - smtbmc, k-induction of depth 4
      - proved
-     - 456
+     - 8
    * - ``rx_ack_switch``
-     - either, chosen at each link-up
-     - abc pdr
+     - either, chosen at each link-up, port 1 of the small build
+     - smtbmc, k-induction of depth 4
      - proved
-     - 425
+     - 8
+   * - ``rx_ack_x2``
+     - Gen 2x2, port 0 of the large build (five slots)
+     - smtbmc, k-induction of depth 4
+     - proved
+     - 21
+   * - ``rx_ack_x2_switch``
+     - Gen 1x1, Gen 2x1 or Gen 2x2, chosen at each link-up, port 0 of the large build
+     - smtbmc, k-induction of depth 4
+     - proved
+     - 19
+   * - ``rx_ack_x2_small``
+     - Gen 2x2, port 0 of the small build
+     - smtbmc, k-induction of depth 4
+     - proved
+     - 9
+   * - ``rx_ack_x2_seven``
+     - Gen 2x2, port 0 with seven Type 2 slots (the small build with ``up_type2`` of 7, in no build), so that
+       seven credits of a class can be out
+     - smtbmc, k-induction of depth 4
+     - proved
+     - 22
    * - ``tx_replay_gen1``
      - Gen 1
      - smtbmc, k-induction of depth 3
@@ -449,7 +519,8 @@ The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which print
      - 98
 
 The transmit jobs use k-induction of depth 3: the properties and invariants hold in the first three cycles from
-reset, and any three consecutive cycles in which they all hold are followed by a cycle in which they hold.
+reset, and any three consecutive cycles in which they all hold are followed by a cycle in which they hold. The
+receive jobs do the same with four cycles.
 
 Every receive job includes deferred DPHs (type DPH, DF set, framed by HPSTART), so the checker also covers their
 credit class, which follows the header type and the TT rule.
@@ -904,8 +975,16 @@ Not proved
   release also for local headers failed ``p_release``, and a write-back stored one entry too far failed
   ``i_entries`` before any property. A ``corr_fixed`` flag not cleared on acceptance and a write-back that skips
   the output register passed the bounded run and left the induction step undecided at ``i_entries`` and
-  ``i_flight``, so ``make formal`` fails on them without a trace from reset. The receive checker has not been run
-  against broken copies.
+  ``i_flight``, so ``make formal`` fails on them without a trace from reset.
+* Two deliberately broken copies of ``lnh_rx_ack`` were run once, outside the project, in ``rx_ack_x2``. Letters
+  that wrap after D at x2 failed ``i_state`` in the induction step and, in a bounded run of 30 cycles from reset,
+  at step 17. An acknowledgment queue of four entries on the five-slot port failed ``i_ack``, ``i_state`` and
+  ``p_events`` in the induction step. In simulation the first failed ``rx_ack_sva`` and ``rx_ack_x2_directed``,
+  and the second ``rx_ack_x2_directed``.
+* The receive jobs show that the properties hold, not that every case is reached. A bounded run of
+  ``rx_ack_x2_seven`` outside the project reached seven Type 2 credits out at once within 40 cycles. The letter
+  wrap from G to A is reached in ``rx_ack_x2_directed`` and ``rx_ack_x2_random`` only, because a bounded run to
+  70 cycles was stopped after ten minutes at cycle 33.
 * The checkers and the model of the acknowledgment path rebuild the expected state from the unit pages, so a
   rule that both the page and the unit get wrong in the same way is not found.
 * The framer's side of the withdraw on LBAD is assumed by the harness and not proved: a held header that has

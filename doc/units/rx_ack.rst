@@ -4,8 +4,29 @@ Receive acknowledgment
 ``lnh_rx_ack`` is the receive half of one port's link layer. It takes the header records and link commands that
 ``lnh_rx_deframer`` delivers, checks every header against the expected sequence number and the credits the port
 has handed out, answers with LGOOD_n or LBAD, and passes accepted headers to the router through the Rx header
-buffer. It also owns the port's three receive slots and returns their credits with LCRD_x. Parameter ``PORT``
-selects the slots 3·PORT to 3·PORT+2.
+buffer. It also owns the port's receive slots and returns their credits with LCRD_x.
+
+The parameters ``CFG`` (the build configuration) and ``PORT`` fix the slots. The unit owns
+``lnh_port_slots(CFG, PORT)`` slots, numbered from ``lnh_slot_base(CFG, PORT)``. Every port of the small build and
+every downstream port of the large build has three. Port 0 of the large build has five, one Type 1 and the
+four Type 2 buffers of ``CFG.up_type2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Port
+     - Slots
+     - Rx header buffer
+     - Acknowledgment queue
+   * - every port of the small build, ports 1 to 7 of the large build
+     - 3
+     - 3
+     - 4
+   * - port 0 of the large build
+     - 5
+     - 5
+     - 6
 
 Ports
 -----
@@ -26,6 +47,9 @@ Ports
    * - ``speed_i``
      - in
      - Gen 1 or Gen 2, sampled only while the link is up
+   * - ``x2_i``
+     - in
+     - the port runs Gen 2x2, constant while the link is up (port 0 only, tied low elsewhere)
    * - ``tick_i``
      - in
      - not used, because nothing here waits on a timer
@@ -35,9 +59,9 @@ Ports
    * - ``lc_i``, ``lc_valid_i``
      - in
      - accepted link command from the deframer
-   * - ``slot_free_i[2:0]``
+   * - ``slot_free_i[S-1:0]``
      - in
-     - pulse from ``lnh_buf``, slot 3·PORT+k is free again
+     - pulse from ``lnh_buf``, slot ``lnh_slot_base(CFG, PORT)`` + k is free again (S slots)
    * - ``periodic_tt_i[7:0]``
      - in
      - TT values that count as periodic
@@ -72,6 +96,13 @@ appear on ``pkt_o``. An LRTY travels through the same stages as the headers and 
 same cycle, so it ends the ignore state between the headers that arrived before it and those that arrived after
 it.
 
+The unit can decide a header in every cycle, and the decision of one header updates the state that the next one
+meets in the following cycle. At Gen 2x2 headers sent back to back complete two and three cycles
+apart in turn, and each of them is checked, stored and acknowledged with nothing lost, so that its LGOOD_n
+leaves in order. The owed slots are found from the held and advertised slots without the decision of the same
+cycle, because an accepted header only moves its slot from advertised to held. This keeps the header checks out
+of the path to the next LCRD_x.
+
 State
 -----
 
@@ -92,13 +123,15 @@ State
    * - ``advertised_q``
      - per slot, the framer has taken its LCRD_x and the partner holds the credit
    * - ``letter_q``
-     - next letter per class
+     - next letter per class, A to D (0 to 3) at x1 and A to G (0 to 6) at x2
    * - ``active_q``
      - the link has entered U0 since it last went down
 
-A slot that is neither held nor advertised is owed to the partner while ``active_q`` is set. On a Gen 2 link slot
-0 is Type 1 and slots 1 and 2 are Type 2. On a Gen 1 link all three form one class, which sends LCRD_x with the
-Type 1 encoding.
+A slot that is neither held nor advertised is owed to the partner while ``active_q`` is set. On a Gen 2 link the
+first slot of the port is Type 1 and every other slot is Type 2, at x1 and at x2. On a Gen 1 link the first three
+slots form one class, which sends LCRD_x with the Type 1 encoding. The fourth and fifth slots of port 0 in the
+large build are then never advertised. If one of them is still held from an earlier Gen 2 link, it is freed as
+usual and stays unused.
 
 Header decision
 ---------------
@@ -129,8 +162,8 @@ Each header record is decided by the first row that applies. A good header is on
      - accepted. LGOOD_n, slot held, entry into the Rx header buffer, expected number and failure count updated.
 
 Every record with ``dph`` set receives one bind, with ``accept`` set only when the header is accepted. An
-accepted header without a DPP receives a bind with ``has_dpp`` clear. A rejected bind carries slot 3·PORT, which
-the pool writer does not use.
+accepted header without a DPP receives a bind with ``has_dpp`` clear. A rejected bind carries the first slot of
+the port, which the pool writer does not use.
 
 Class and buffer entry
 ----------------------
@@ -155,18 +188,19 @@ Buffers
      - Entries
      - Bound
    * - Rx header buffer
-     - 3
+     - S
      - every entry holds a slot
    * - acknowledgment queue
-     - 4
-     - three LGOOD_n and one LBAD per framer packet
+     - S + 1
+     - S LGOOD_n and one LBAD per framer packet
    * - credit output
      - 1
      - the owed slots form the queue
 
-The acknowledgment queue only fills while the framer is inside a packet. During that time the partner can use at
-most the three credits it already holds, and after an LBAD every header is ignored until the LRTY that the LBAD has
-not yet drawn. A partner that sends LRTY unprompted can exceed this, so a header that needs an entry in a full
+The acknowledgment queue only fills while the framer is inside a packet. The framer takes an LCRD_x only when no
+acknowledgment is waiting, so the LGOOD_n in the queue and the credits the partner holds never exceed the S
+slots. During a packet the partner can therefore add at most S LGOOD_n, and after an LBAD every header is ignored
+until the LRTY that the LBAD has not yet drawn. A partner that sends LRTY unprompted can exceed this, so a header that needs an entry in a full
 queue is dropped and the port requests Recovery. The header was not acknowledged, so the partner resends it.
 
 Link commands
@@ -181,7 +215,9 @@ Credit return
 
 While the link is up and has entered U0, the lowest-numbered owed slot is offered on ``crd_lc_o`` with the next
 letter of its class. The slot becomes advertised when the framer takes the command, and the letter advances. The
-offered command stays unchanged until it is taken. A slot freed by ``slot_free_i`` becomes owed and is offered in
+letters run A, B, C, D and then A again, and at x2 A to G and then A again (``lnh_lc_lcrd`` takes the letter in
+three bits). The offered command stays unchanged until it is taken. A new LCRD_x can be offered in the cycle
+after one is taken. A slot freed by ``slot_free_i`` becomes owed and is offered in
 turn, so its LCRD_x follows in letter order.
 
 Entry to U0
@@ -225,6 +261,8 @@ Assertions
      - the acknowledgment queue never overflows
    * - ``a_held_not_advertised``
      - no slot is held and advertised at once
+   * - ``a_advertised_in_mode``
+     - only slots of the mode are advertised (the first three on Gen 1)
    * - ``a_free_only_held``
      - ``slot_free_i`` names only held slots
    * - ``a_credit_type1``, ``a_credit_type2``
@@ -242,10 +280,44 @@ Assertions
 Verification
 ------------
 
-``make test-rx_ack_smoke`` runs a short directed test (``dv/rx_ack_smoke``) on PORT 1 with random ready patterns
-and the assertions on. Its expected values are written out from the rules above. It covers the advertisement after
+``make test-rx_ack_smoke`` runs a short directed test (``dv/rx_ack_smoke``) on port 1 of the small build at x1,
+with random ready patterns and the assertions on. Its expected values are written out from the rules above. It covers the advertisement after
 Polling at both speeds, accepted TPs and DPHs of both classes, LBAD and the ignore state until LRTY, a reject bind
 while ignoring, the link command pass-through, credit return in letter order, a header without credit, the
 advertisement after Recovery with one slot held, three failures in a row and a bad DPHSTART without a replica.
-The unit testbench (``make test-rx_ack_directed`` and ``make test-rx_ack_random``) is described in the
-verification document, and the formal properties of ``make formal`` in the formal document.
+The unit testbench (``make test-rx_ack_directed`` and ``make test-rx_ack_random``, port 2 of the small build) is
+described in the verification document, and the formal properties of ``make formal`` in the formal document.
+
+The same testbench (``dv/rx_ack``) runs on port 0 of the small and of the large build in
+``make test-rx_ack_x2_directed`` and ``make test-rx_ack_x2_random``. Its model of the unit gives the expected
+binds, Rx header buffer entries, LGOOD_n and LBAD in order, and the next LCRD_x letter of each class, modulo 4 at
+x1 and 7 at x2. The directed run covers the following cases, and then runs every directed case of the four-lane
+test with Gen 2 links at x2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Checks
+   * - advertisement
+     - after Polling, LGOOD_7 and LCRD_A to LCRD_C on Gen 1, and LGOOD_15, LCRD1_A and LCRD2_A onwards, one per
+       Type 2 slot (to LCRD2_D in the large build), on Gen 2x2
+   * - back to back
+     - one TP and one DPH per Type 2 slot, two and three cycles apart in turn, with the router and the pool
+       stalled. Every header is accepted, LGOOD_n leave in order, every slot is held and the Rx header buffer
+       holds every header.
+   * - three TPs
+     - three TPs two and three cycles apart. The port has one Type 1 slot, so the first is acknowledged, the
+       second finds no credit and requests Recovery, and the third is ignored.
+   * - letter wrap
+     - enough TPs and DPHs for the letters of both classes to pass D (Gen 2x1 and Gen 1) or G (Gen 2x2) and
+       start again at A, in the mode changes Gen 2x1, Gen 2x2, Gen 1 and Gen 2x2, each across link down
+   * - rate
+     - 6,000 cycles of a partner that sends whenever it holds a credit, headers two and three cycles apart in
+       turn, once without and once with line errors. The run fails with fewer than 100 headers that end two
+       cycles after the one before, without the letter wrap after G in both classes, or with a Recovery in the
+       run without errors.
+
+The random run takes twelve phases per seed (11, 23 and 37) on each build, each phase at Gen 1, Gen 2x1 or
+Gen 2x2, half of the x2 phases at the two-cycle header rate, with line errors, link resets and core resets.
