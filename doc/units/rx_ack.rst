@@ -261,6 +261,8 @@ Assertions
      - the acknowledgment queue never overflows
    * - ``a_held_not_advertised``
      - no slot is held and advertised at once
+   * - ``a_x2_on_gen2``
+     - ``x2_i`` is high only on a Gen 2 link once the link has entered U0
    * - ``a_advertised_in_mode``
      - only slots of the mode are advertised (the first three on Gen 1)
    * - ``a_free_only_held``

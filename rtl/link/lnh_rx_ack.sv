@@ -636,6 +636,8 @@ module lnh_rx_ack
   assert property (@(posedge clk_i) !rst_ni || ack_count_q <= AckFull);
   a_held_not_advertised :
   assert property (@(posedge clk_i) !rst_ni || (held_q & advertised_q) == '0);
+  a_x2_on_gen2 :
+  assert property (@(posedge clk_i) !rst_ni || !active_q || !x2_i || gen2);
   a_advertised_in_mode :
   assert property (@(posedge clk_i) !rst_ni || (advertised_q & ~mode_slots) == '0);
   a_free_only_held :
