@@ -377,7 +377,8 @@ tests, and each run takes under a second.
        by its DPP, so that SDPSTART and DPPEND fall in every lane. A TP, two link commands back to back, a link
        command with one copy hit, and headers and link commands with each one of their set symbols hit, all in
        every start lane. SKP runs of 1, 2, 3, 5, 7, 8, 9, 15, 16, 17 and 24 symbols at every third position of a
-       header, its replica, its DPP and a link command, and runs of 24 and 19 SKP between packets. Sixteen headers
+       header set, header and replica, at every sixth position of a DPP of 40 bytes with its CRC and DPPEND, at
+       every position of a link command, and runs of 24 and 19 SKP between packets. Sixteen headers
        back to back from lane 0 and from lane 3, whose records must leave two and three cycles apart in turn,
        sixteen link commands back to back, which must leave one a cycle, and DPHs with short DPPs and link
        commands back to back. The link command copy cases, a hit Length field with an intact replica ahead of a
@@ -401,7 +402,7 @@ The deframer's own assertions are compiled in, among them the buffer bound and `
    * - Make target
      - Result on the present RTL
    * - ``make test-deframer_wide_directed``
-     - pass, seed 11. 619 records, 350 of them with the lag checked, 217 link commands and 437 streams.
+     - pass, seed 11. 707 records, 350 of them with the lag checked, 217 link commands and 525 streams.
    * - ``make test-deframer_wide_random``
      - pass, seed 37. 662 records, 468 with the lag checked.
    * - ``make test-deframer_directed`` (four lanes)

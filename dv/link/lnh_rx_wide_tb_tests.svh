@@ -183,6 +183,8 @@ task automatic run_directed();
       packet(clean_opts(1'b1, 1'b0, 5 + at), 5 + at, DppClean);
       arm_skp(4 + at % 16, run);
       void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+      arm_skp(28 + 2 * at, run);
+      packet(clean_opts(1'b1, 1'b1, 40), 40, DppClean);
     end
   end
   put_skp(LANES * 3);
