@@ -246,7 +246,7 @@ module lnh_rx_deframer
   logic ev_quiet_d;
   logic ev_drop_d;
   logic ev_extra_d;
-  logic ev_kerr_d;
+  logic [LANES-1:0] ev_kerr_d;
   logic [LNH_TAG_W-1:0] ev_tag_d;
   logic [LANES-1:0][7:0] ev_data_d;
   logic [1:0] drop_set;
@@ -490,13 +490,10 @@ module lnh_rx_deframer
 
     // stream data
     ev_data_d = '0;
-    ev_kerr_d = 1'b0;
+    ev_kerr_d = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int s = 0; s < Slots; s++) begin
-        if (s == int'(data_at) + lane && PosW'(lane) < data_bytes) begin
-          ev_data_d[lane] = slot[s][7:0];
-          if (slot[s][8]) ev_kerr_d = 1'b1;
-        end
+        if (s == int'(data_at) + lane) {ev_kerr_d[lane], ev_data_d[lane]} = slot[s];
       end
     end
 
@@ -511,7 +508,7 @@ module lnh_rx_deframer
       lc_issue = 1'b0;
       lc_drop = 1'b0;
       data_bytes = '0;
-      ev_kerr_d = 1'b0;
+      ev_kerr_d = '0;
       ev_start_d = owed_q;
       ev_stop_d = owed_q || (state_q == StDpp);
       ev_check_d = 1'b0;
@@ -623,7 +620,7 @@ module lnh_rx_deframer
   logic ev_valid_q;
   logic [LANES-1:0][7:0] ev_data_q;
   logic [BeatCountW-1:0] ev_count_q;
-  logic ev_kerr_q;
+  logic [LANES-1:0] ev_kerr_q;
   logic ev_start_q;
   logic ev_stop_q;
   logic ev_check_q;

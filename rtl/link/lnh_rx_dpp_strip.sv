@@ -8,7 +8,7 @@ module lnh_rx_dpp_strip
     input  logic                               ev_valid_i,
     input  logic          [    LANES-1:0][7:0] ev_data_i,
     input  logic          [          3:0]      ev_count_i,
-    input  logic                               ev_kerr_i,
+    input  logic          [    LANES-1:0]      ev_kerr_i,
     input  logic                               ev_start_i,
     input  logic                               ev_stop_i,
     input  logic                               ev_check_i,
@@ -48,6 +48,7 @@ module lnh_rx_dpp_strip
   logic [JoinBytes-1:0][7:0] join_bytes;
   logic first_base;
   logic kerr_any;
+  logic kerr_lanes;
   logic [LNH_TAG_W-1:0] tag_base;
   logic [HoldW-1:0] release_count;
   logic stream_good;
@@ -74,7 +75,12 @@ module lnh_rx_dpp_strip
     hold_base = ev_start_i ? '0 : hold_count_q;
     total = hold_base + HoldW'(ev_count_i);
     first_base = ev_start_i || first_q;
-    kerr_any = ev_kerr_i || (!ev_start_i && kerr_q);
+    // the parser leaves the K flags of lanes past the count, to keep its count compare off their path
+    kerr_lanes = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane < int'(ev_count_i) && ev_kerr_i[lane]) kerr_lanes = 1'b1;
+    end
+    kerr_any = kerr_lanes || (!ev_start_i && kerr_q);
     tag_base = ev_start_i ? ev_tag_i : tag_q;
 
     for (int i = 0; i < JoinBytes; i++) begin
