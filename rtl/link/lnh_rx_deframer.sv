@@ -238,6 +238,7 @@ module lnh_rx_deframer
   lnh_lc_info_t lc_next;
 
   logic [PosW-1:0] data_at;
+  logic [PosW-1:0] data_from;
   logic [PosW-1:0] data_bytes;
   logic ev_valid_d;
   logic ev_start_d;
@@ -280,7 +281,9 @@ module lnh_rx_deframer
     rec_next = '0;
     lc_early = 1'b0;
     lc_late = 1'b0;
-    data_at = '0;
+    // a stream open at the start takes data from the front, one opened by the first set right after it
+    data_at = (state_q == StDpp) ? '0 : round_after[0];
+    data_from = '0;
     data_bytes = '0;
     ev_start_d = 1'b0;
     ev_stop_d = 1'b0;
@@ -388,8 +391,8 @@ module lnh_rx_deframer
             state = StDrop;
           end else begin
             byte_count = byte_sum[ByteCountW-1:0];
-            data_at = pos;
             data_bytes = round_limit[round] - pos;
+            data_from  = pos;
           end
         end
         hunt_on = 1'b0;
@@ -694,8 +697,10 @@ module lnh_rx_deframer
   a_two_sets_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       round_found[1] |-> round_after[1] >= PosW'(LANES) && state != StSkip);
-  a_consume_match :
+  a_end_in_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !restart |-> end_pos <= count_pos);
+  a_data_at :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_bytes != '0 |-> data_at == data_from);
 
   a_stream_after_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
