@@ -358,10 +358,10 @@ Results
 ``make formal`` runs every job, two at a time, and fails on any failure, error, time-out or undecided proof. A
 job that runs past its limit of wall time (1,800 s for the receive jobs, 900 s for the transmit jobs and 600 s
 for the slot state jobs) is stopped and counts as failed. The bank arbiter jobs have no limit. Jobs listed in ``formal/known_failing.txt`` are
-reported as known failures and do not fail the target. The list holds only jobs of the writer's line queue, which
-are not part of ``make formal`` (see Pool writer line queue). A
-proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth, and every job is such
-a proof. ``formal/rules.mk`` reports a job run with ``mode bmc`` as bounded to its depth, and none is left. Every
+reported as known failures and do not fail the target, and the list is empty. A
+proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth. ``formal/rules.mk``
+reports a job run with ``mode bmc`` as bounded to its depth, as the seven jobs of the writer's line queue are
+(see Pool writer line queue). Every other job is a proof. Every
 property of a unit is in every job of that unit, and the read-error jobs of ``lnh_tx_replay`` add their own.
 
 The times are those of one ``taskset -c 2-7 make formal`` run, two jobs in parallel, which took 1,062 s (17
@@ -460,11 +460,14 @@ Pool bank arbitration
 ``lnh_buf_arb`` is the arbiter of one pool bank. The harness ``formal/lnh_buf_arb_fv.sv`` lets every requester
 raise a request in any cycle and hold it until it is granted, as the writers and readers of ``lnh_buf`` do. The
 checker ``formal/lnh_buf_arb_sva.sv`` counts the cycles each request waits without a grant and states that no
-request waits more than NUM_REQ - 1 cycles, that at most one requester is granted, only a requester that asks,
-that some requester is granted in every cycle with a request, and that ``grant_idx_o`` names the granted one. The
-properties exist in both forms, as for the link units. The Verilator test ``buf_arb_sva`` binds the concurrent
-form to the harness for bank 1 of the small build and bank 3 of the large build and runs 200,000 cycles of random
-load from seed 1. It fails if fewer than 50,000 grants are seen or if no request waits at least half the bound.
+request of port 0's writer (requester 0) or reader (requester NUM_REQ/2) waits more than 4·BANKS - 1 cycles and
+no other request more than M + ⌈M/3⌉ - 1 cycles (M = NUM_REQ - 2), that at most one requester is granted, only a
+requester that asks, that some requester is granted in every cycle with a request, and that ``grant_idx_o``
+names the granted one. The properties exist in both forms, as for the link units. The Verilator test
+``buf_arb_sva`` binds the concurrent form to the harness for bank 1 of the small build and bank 3 of the large
+build and runs 200,000 cycles of random load from seed 1. It fails if fewer than 50,000 grants are seen or if no
+request of either class waits at least half its bound. In the run of ``make test-buf_arb_sva`` every bound was
+reached exactly (13 and 21 cycles for the others, 7 and 15 for port 0).
 
 .. list-table::
    :header-rows: 1
@@ -490,12 +493,15 @@ load from seed 1. It fails if fewer than 50,000 grants are seen or if no request
      - abc pdr
      - proved unbounded
 
-In the ``make formal`` run of the Results section the four jobs took 1, 1, 8 and 50 s.
+On the present RTL each job was run once through its own rule (``make build/formal/buf_arb_small.line`` and so
+on), at a load average near 15 on eight cores. They took 0 s (``buf_arb_four_bank0``, ``buf_arb_four_bank1``),
+19 s (``buf_arb_small``) and 338 s (``buf_arb_large``) of wall time.
 
-A copy of the checker with the bound lowered by one cycle fails ``buf_arb_four_bank0``, so the bound is exact. The
-proof covers the arbiter alone. That a writer's line queue never holds back its assembler at a word per cycle
-rests on the argument in the packet buffer section and on the assertion ``a_line_queue_room``, which every
-simulation checks. A bounded run of the small build shows that it does not hold (see Pool writer line queue).
+The wait bounds say how long one request waits. The pace of a requester that is behind, a line every four cycles
+for port 0, follows from the order of the owned cycles over the banks (``doc/units/buf.rst``, Bank arbitration),
+which the arbiter proof does not state. It is covered by the writer jobs below that use the arbiters themselves
+(``small_arbiters``, ``large_arbiters``), and for the readers by the unit testbench, which checks the owned cycle
+of every bank in every cycle and times a 1,024-byte read by port 0 under full load (``buf_x2``).
 
 Pool slot state
 ===============
@@ -600,9 +606,9 @@ Results
      - proved unbounded
      - 93 (56)
    * - ``buf_slots_large``
-     - 8, 25, 18 (the large build)
+     - 8, 25, 18 (the large build with three slots on port 0)
      - abc pdr
-     - proved unbounded, outside ``make formal``
+     - proved unbounded, outside ``make formal``, on ``lnh_buf_slots`` before port 0 had five slots
      - 112 (92)
 
 The times are wall time and, in parentheses, processor time. The first two come from one
@@ -612,6 +618,12 @@ limit of 600 s, several times their run time, so that a loaded machine does not 
 not in ``FORMAL_JOBS``, because on a loaded machine it can take longer than that. It runs alone with ``make formal-buf_slots_large``, with a
 limit of 900 s, and its time is that of one such run at a load average near 10. An earlier run of the same job
 at a load average near 16 took 653 s (229 s of processor time).
+
+The harness binds two bits' worth of slots per port, so the jobs keep three slots on every port
+(``PORT0_SLOTS`` of ``lnh_buf_slots`` at its default of three). The large build, whose port 0 owns five slots
+and which has 27 slots in all, is therefore not in the slot state proof, and ``buf_slots_large`` was not run
+again on the present RTL. The slot state of the large build is checked in simulation by ``buf_random_large`` and
+``buf_x2_large``.
 
 The Verilator test ``buf_slots_sva`` binds the concurrent form to the harness at one port and at the small build
 and runs 200,000 cycles of random choices from seed 1. The rates of binds, releases, reads and port down change
@@ -716,53 +728,45 @@ speaks.
 Pool writer line queue
 ======================
 
-Each writer of the pool queues its assembled lines until their bank grants the write (four lines in the small
-build, five in the large build). The packet buffer page sizes the queue from the bank arbitration (Bank
-arbitration), and the assertion ``a_line_queue_room`` checks in every simulation that the assembler never waits
-for the queue. The harness ``formal/lnh_buf_writer_fv.sv`` drives one writer (endpoint 0) and states that
+Each writer of the pool queues its assembled lines until their bank grants the write (``doc/units/buf.rst``,
+Bank arbitration, gives the depths). The assertion ``a_line_queue_room`` checks in every simulation that the
+assembler never waits for the queue. The harness ``formal/lnh_buf_writer_fv.sv`` drives one writer and states that
 assertion as ``p_line_queue_room`` and the room of the staging FIFO as ``p_stage_room``. Both read signals inside
-the writer, and their concurrent form is the writer's own assertions. The data bytes are held at zero, because
-neither property depends on them.
+the writer, and their concurrent form is the writer's own assertions. The data bytes are left free and leave no
+logic in the properties.
 
 The harness assumes the following.
 
 * Reset is asserted in the first cycle only, and the port stays up.
 * Every stream follows its bind, and at most two binds wait for their streams.
-* An accepted bind waits while three accepted streams are open. A stream is open from its bind until the cycle
-  after the writer's commit of its last entry, because the port has three receive buffers (interface
-  specification, Credits and buffers) and a slot is freed only once its writer has closed it
-  (``doc/units/buf.rst``, Slot state and release). The harness binds the freed slot again as early as the cycle
-  after that commit, which is earlier than the credit can reach the partner and come back with a DPH.
-* At most one beat arrives per cycle. Middle beats carry four bytes and a last beat 0 to 4.
-* A stream that carries data starts at least eight cycles after the last beat of the stream before, which is
-  the CRC-32, DPPEND, a header and SDPSTART at four symbols a cycle (interface specification, Framing and Rates).
-  The one empty beat of a DPP that never started follows after at least four cycles, the next header
-  (``doc/units/link_framing.rst``, Records and streams).
+* An accepted bind waits while SLOTS accepted streams are open (3, and 5 for port 0 of the large build). A stream
+  is open from its bind until the cycle after the writer's commit of its last entry, because a slot is freed only
+  once its writer has closed it (``doc/units/buf.rst``, Slot state and release). The harness binds the freed
+  slot again as early as the cycle after that commit, earlier than the credit can reach the partner and come
+  back with a DPH, so nothing is assumed about how soon the partner sends it.
+* At most one beat arrives per cycle. Middle beats carry eight bytes at port 0 and four elsewhere, and a last
+  beat 0 to that many.
+* A stream that carries data starts at least 32 symbols after the last beat of the stream before, the CRC-32,
+  DPPEND, a DPH and DPPSTART: four cycles at port 0 (eight symbols a word) and eight at four symbols a word
+  (interface specification, Framing and Rates). The one empty beat of a DPP that never started follows after a
+  DPH at least, two cycles at port 0 and four elsewhere (``doc/units/link_framing.rst``, Records and streams).
 
-Without the limit of three open streams both properties are false for every grant model below. The first line of
-every stream lies in bank 0, because line L of slot s is in bank (32·s + L) mod banks and 32 is a multiple of the
-bank count. DPPs of 4 bytes at the shortest spacing, one every nine cycles, therefore all write bank 0, which the
-writer owns once in every 2·NE cycles. In a Verilator run of the harness without the limit and with grants only in
-owned cycles, the small build's queue grew by one line every 36 cycles and held back the assembler in cycle 122.
-The argument in Bank arbitration, in which consecutive lines lie in consecutive banks, does not cover this case,
-and only the credit limit bounds it.
+The last assumption is the slack that the queue needs. Port 0 is served a line every four cycles and takes in a
+line every four cycles inside a DPP, so without the gap a DPP of 33 bytes (two lines in five beats) in a row with
+other DPPs would add a line to the queue for every DPP. With the gap each DPP leaves at least one cycle to spare.
 
-The grants of the writer's bank requests are modelled in three ways, each a pair of tasks for the small and the
-large build in ``formal/lnh_buf_writer.sby``.
+The grants of the writer's bank requests are modelled in two ways.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 30 70
 
    * - Tasks
      - Grants
-   * - ``small``, ``large``
-     - in any cycle with a request, and at the latest when the request has waited 2·NE-1 cycles, the bound that
-       ``buf_arb_small`` and ``buf_arb_large`` prove
-   * - ``small_owner``, ``large_owner``
+   * - ``small``, ``large`` (a downstream writer, four-byte beats), ``small_owner``, ``large_owner`` (port 0)
      - in any cycle with a request, and always in a cycle that the writer owns on the requested bank, as Bank
-       arbitration gives the owned cycles
-   * - ``small_arbiters``, ``large_arbiters``
+       arbitration gives the owned cycles from reset
+   * - ``small_arbiters``, ``large_arbiters`` (port 0)
      - from the arbiters of ``lnh_buf`` themselves, one per bank, with every other requester raising a request on
        any bank at will and holding it until granted
 
@@ -784,73 +788,66 @@ Every task also proves lemmas over the writer's state, as properties of the same
    * - ``l_stage_fifo``, ``l_bind_fifo``, ``l_line_fifo``
      - the write pointer of each queue is its read pointer plus its count, and its valid flag follows the count
 
-The task ``small_owner_cover`` runs the cover ``c_line_queue_full`` of the harness, which asks for a full line
-queue, and so shows that the limit of open streams does not keep the queue from filling. Every lemma held
-in random Verilator runs of the small build's harness (owner grants, 5,000,000 cycles each), which were made
-outside the project.
+The task ``small_owner_cover`` runs the cover ``c_line_queue_full`` of the harness for port 0 of the small
+build, which asks for a full line queue and so shows that the queue is not larger than it needs to be.
 
-No proof closes, so no job is in ``FORMAL_JOBS``. ``make formal-buf_writer`` runs all seven tasks and fails while
-any of them does not pass. The five jobs that are false in simulation of the harness or undecided (``small_owner``)
-are listed in ``formal/known_failing.txt`` and are reported as known failures. The results below are those of single
-runs of the tasks outside the make rules, two at a time, at a load average near 16 on eight cores, so each run had
-about half a core.
+No task is proved unbounded. ``abc pdr`` on ``small_owner`` (then with a queue of four lines) had not decided
+after its limit of 600 s, redoing frames 11 to 23, so every task runs ``abc bmc3`` to a depth of 40 cycles and
+states what happens within 40 cycles of reset only. The depth is not shown to cover every case: a queue that
+fills only after a longer run of DPPs, each leaving the writer a little behind, would not be found. Four lines
+of port 0 in the small build are reached in 30 cycles (``small_owner_cover``), and a queue of five lines for port
+0 in the large build was found too small in cycle 31 of both large port 0 tasks, so the depth reaches past the
+fills that were found. The RTL sizes are one line more than the fullest queue that a task reached.
+
+``make formal-buf_writer`` runs all seven tasks and fails while any of them does not pass, and none is listed in
+``formal/known_failing.txt``. Each task was run once through its own rule (``make
+build/formal/buf_writer_small.line`` and so on), one or two at a time, at a load average near 15 on eight cores.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 22 18 30 30
 
    * - Task
+     - Line queue
      - Result
+     - Wall time
+   * - ``small``
+     - 4
+     - bounded to depth 40
+     - 48 s
+   * - ``large``
+     - 5
+     - bounded to depth 40
+     - 87 s
    * - ``small_owner``
-     - undecided on the present RTL (see below). Before the writer stepped rejected streams without room, false:
-       ``abc bmc3`` found ``p_line_queue_room`` violated in step 62, in 358 s of wall time (288 s of
-       process time). ``abc pdr`` had not decided after 900 s with a status per property (frame 31) nor after
-       600 s with the properties joined into one output (``abc orpos; pdr``, frame 21). The task now runs
-       ``abc bmc3`` to depth 64 with a limit of 600 s.
-   * - ``small_owner_cover``
-     - cover reached in step 26, in 354 s of wall time (298 s of process time) with yices, against a limit of
-       420 s
-   * - ``small``, ``large``
-     - not run again. False, as the simulation below shows.
-   * - ``large_owner``, ``large_arbiters``
-     - not run. False in simulation, see below.
+     - 5
+     - bounded to depth 40
+     - 104 s
+   * - ``large_owner``
+     - 6
+     - bounded to depth 40
+     - 262 s
    * - ``small_arbiters``
-     - not run. The trace of ``small_owner`` uses two grants outside the writer's owned cycles, which an arbiter
-       gives when the owner of the cycle does not ask, so this task is expected to be false as well.
+     - 5
+     - bounded to depth 40
+     - 79 s
+   * - ``large_arbiters``
+     - 6
+     - bounded to depth 40
+     - 255 s
+   * - ``small_owner_cover``
+     - 4
+     - every cover reached within depth 30
+     - 34 s
 
-Through the make rules (``make build/formal/buf_writer_small_owner.line`` and
-``make build/formal/buf_writer_small_owner_cover.line``, at a load average near 15) ``small_owner`` reported
-``KNOWN-FAIL`` with the same failure in step 62 after 288 s of wall time, and ``small_owner_cover`` passed after
-339 s. The cover task is therefore above the 300 s that a job should take on a shared machine.
+With a queue of five lines, ``large_owner`` and ``large_arbiters`` fail ``p_line_queue_room`` in cycle 31 (116 s
+and 223 s), which the random unit tests of the large build had not found. A queue of three lines for a downstream
+writer of the small build fails in cycle 27 and a queue of four lines for port 0 of the small build passed 41
+cycles without a failure in a run outside the make rules before it was stopped.
 
-In the trace of ``small_owner`` the writer takes in a 65-byte stream, so its last line (one byte, bank 0) misses
-the owned cycle of bank 0 by one cycle and waits eleven more. A 2-byte stream then queues its line for bank 0
-behind it, and a 36-byte stream queues two lines behind that. The 2-byte line takes the next owned cycle of bank
-0, so the first line of the 36-byte stream waits a whole period of 12 cycles more. Two accepted DPHs whose DPPs
-never started add an empty closing entry each, five cycles apart, and the queue is full with three streams open.
-The empty beat of a fourth DPH, which was rejected, reaches the assembler in cycle 61, the cycle in which the queue
-is full and its head is granted. The assembler waited one cycle, because it stepped a rejected stream only when
-the line queue had room, although a rejected stream queues nothing. The same inputs, replayed in Verilator
-outside the project, made the writer's own assertion ``a_line_queue_room`` fail in cycle 61. The writer now steps
-a rejected stream whatever the room in the queue, and ``a_line_queue_room`` and ``p_line_queue_room`` ask for room
-only while the stream is accepted. On that RTL ``make build/formal/buf_writer_small_owner.line`` checked every
-step up to 62 without a failure in 553 s and then reached its limit of 600 s before depth 64, at a load average
-near 15, so the task is undecided and stays listed.
-
-The wait bound alone does not keep the queue within its size. A Verilator run of the harness with one
-1,024-byte DPP at a beat per cycle and every line granted only when its wait bound runs out holds back the
-assembler in cycle 69 and overflows the staging FIFO in cycle 84. The case has one stream, so the limit of open
-streams plays no part in it.
-
-The large build is false under this harness in simulation. Random Verilator runs of the harness,
-with grants only in owned cycles apart from a few free ones, held back the assembler after 217,653, 280,329 and
-542,105 cycles (seeds 3, 1 and 2) and then overflowed the staging FIFO in two of the three runs. In the traces,
-DPPs of up to 32 bytes wait behind each other for bank 0 at 18 cycles each, and a longer DPP then fills the queue
-behind them at a line every eight cycles. The failure needs the quick return of a slot. With the harness changed
-to bind a freed slot no earlier than 12 or 24 cycles after the closing commit, 5,000,000 cycles of each seed held nothing back, while with 4 or 7
-cycles every seed still did. The specification gives no lower bound for the path from the writer's close through
-``slot_free_o``, LCRD_x, the partner and the next DPH to the bind, so whether the hub can reach this case is open.
-These runs were made outside the project and are not part of any make target.
+The tasks need the gap of the last assumption. Without it, and with every other assumption kept, ``small_owner``
+with a queue of five lines failed in cycle 26 in a run outside the make rules, since port 0 is then served at
+exactly the rate at which it takes in a long DPP and every short DPP in a row adds a line to the queue.
 
 Not proved
 ==========

@@ -134,7 +134,7 @@ fill the same addresses in every bank whatever f is, and consecutive lines lie i
      - 18, 15 and 21 cycles
    * - line queue of port 0 and of the others
      - 5 and 4 lines
-     - 5 and 5 lines
+     - 6 and 5 lines
    * - reader lines of port 0 and of the others
      - 4 and 3
      - 6 and 4
@@ -417,7 +417,8 @@ Assertions
 Each module ends with its assertions: FIFO bounds in the common FIFOs, staging and bind queue overflow, every bind
 and beat queued (also in the first cycle after reset), tag pairing, port down cutting only a stream that was still
 open at the input, every writer commit finding its slot open, four-byte middle beats, bind slot ownership, bank
-wait bound, one-hot grants, owner first, one forward per write, the writer's assembler never held by its line
+wait bound, one-hot grants, owner first, no ECC event of an early start before it is confirmed
+(``lnh_buf_reader_ecc``), one forward per write, the writer's assembler never held by its line
 queue, reader never ahead of the writer except by an ahead request, no ahead request waiting for a line whose write
 was granted in an earlier cycle and no bank read of a line not yet written (``a_ahead_unwritten`` and
 ``a_read_written`` in ``lnh_buf``, against a record of the lines written since each bind), reader bounds and output

@@ -165,8 +165,9 @@ Tests
 Results
 -------
 
-Measured with the targets above. All three pass in ``make ci`` on the present RTL. The small build's figures are from
-``buf_random`` and the large build's from ``buf_random_large``.
+Measured with the targets above, one run each on the present RTL, every one a pass. The small build's figures are
+from ``buf_random`` and the large build's from ``buf_random_large``, the line 1 and port 0 figures from
+``buf_x2`` and ``buf_x2_large``.
 
 .. list-table::
    :header-rows: 1
@@ -179,30 +180,43 @@ Measured with the targets above. All three pass in ``make ci`` on the present RT
      - 10 cycles
      - 10 cycles
    * - same under Gen 2 contention, worst seen
-     - 16 cycles
      - 15 cycles
-   * - bank wait seen by a reader, worst (bound 2·NE-1)
-     - 6 cycles (11)
-     - 5 cycles (17)
+     - 14 cycles
+   * - bank wait seen by a reader, worst (bound W)
+     - 5 cycles (13)
+     - 4 cycles (21)
    * - last beat to slot closed under contention, worst
      - 9 cycles
-     - 8 cycles
+     - 9 cycles
    * - readers run dry at Gen 2 pace
      - 0
      - 0
    * - early starts checked, first beat after the request
-     - 31, 2 cycles
-     - 29, 2 cycles
+     - 30, 2 cycles
+     - 22, 2 cycles
    * - window waits checked, worst beat on ``dpp_i`` to ``rd_valid_o`` (bound 6)
-     - 3,446, 6 cycles
-     - 2,554, 6 cycles
+     - 2,955, 6 cycles
+     - 2,079, 6 cycles
+   * - first beats checked against the line 1 bound, least margin (``buf_x2``, ``buf_x2_large``)
+     - 2,506, 3 cycles
+     - 3,804, 12 cycles
+   * - closed 1,024-byte DPP of port 0 read by egress 0 under full load, first beat to last
+     - 128 cycles
+     - 128 cycles
+   * - streams in ``buf_x2``, ``buf_x2_large`` (full rate and short DPPs in a row, no assertion fired)
+     - 2,551
+     - 3,873
 
-``buf_directed`` checks 24 early starts, every one at 2 cycles, 913 window waits, worst 6 cycles, and 232 first
-beats against the start threshold, worst 6 cycles after the threshold's beat. On the reader as it was before it
-left out the codewords past the end, which checked all four codewords of the last line, ``buf_directed`` fails in
-the case past the end of a DPP, with the last beat and the slot bad after a double flip there. The bank wait is inferred from the ports as the
-first-beat latency under contention minus the idle latency, because the testbench does not look inside the
-unit. With mutant M031 of ``dv/mutants/mutants.tsv`` applied (a slot counts as live for the early start only
-while both of its descriptors are live), ``buf_directed`` fails, because a slot without a copy then gives its
-first beat 10 cycles after the request. With M052 applied (the owner of every bank cycle stays at
-requester 0), ``buf_directed`` fails on the bank owner check, while no wait it sees exceeds the bound.
+``buf_directed`` checks 24 early starts, every one at 2 cycles, 865 window waits, worst 6 cycles, 427 first beats
+against the line 1 bound, least margin 4 cycles, and 199 first beats against the start threshold, worst 6 cycles
+after the threshold's beat. On the reader as it was before it left out the codewords past the end, which checked
+all four codewords of the last line, ``buf_directed`` fails in the case past the end of a DPP, with the last beat
+and the slot bad after a double flip there. The bank wait is inferred from the ports as the first-beat latency
+under contention minus the idle latency, because the testbench does not look inside the unit. With mutant M031
+of ``dv/mutants/mutants.tsv`` applied (a slot counts as live for the early start only while both of its
+descriptors are live), ``buf_directed`` fails, because a slot without a copy then gives its first beat 10 cycles
+after the request. Mutant rows of the bank arbiter and of the reader's beat width have not been run against the
+present RTL.
+
+The simulation times on a shared machine were 9 s (``buf_x2``) and 10 s (``buf_x2_large``) after a build of
+two to three minutes per build.

@@ -109,10 +109,10 @@ module lnh_buf_arb #(
     $error("bank index or bank count does not fit the requester count");
   end
 
-  a_other_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) other_q <= LastOther);
-  a_turn_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) turn_q <= LastTurn);
+  if (Others != 2 ** OtherWidth) begin : g_other_range
+    a_other_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) other_q <= LastOther);
+  end
   a_grant_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
   a_grant_when_request :

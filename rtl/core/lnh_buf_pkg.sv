@@ -62,10 +62,11 @@ package lnh_buf_pkg;
     return stride + (stride + 2) / 3;
   endfunction
 
-  // Lines a writer queues. Its lines go to the banks in order across streams, so each line waits for
-  // one owned cycle at most, and the queue is sized by the formal proof of doc/formal.rst.
+  // Lines a writer queues. Its lines go to the banks in order across streams, so each line waits for one
+  // owned cycle at most, and the depths are those the line queue jobs of make formal check.
   function automatic int unsigned lnh_writer_lines(lnh_cfg_t cfg, int unsigned endpoint);
-    return (endpoint == 0 || cfg.pool_banks > 2) ? 5 : 4;
+    if (endpoint == 0) return (cfg.pool_banks > 2) ? 6 : 5;
+    return (cfg.pool_banks > 2) ? 5 : 4;
   endfunction
 
   // lines a reader holds: the bank wait and eight cycles of return pipeline, against a line per
