@@ -118,6 +118,49 @@ A buffer is returned, and its credit sent again, when every live descriptor of t
 DPP writer has closed and no reader is active. A release that comes before the writer closes is only recorded,
 which keeps a writer from filling lines that already belong to another packet.
 
+Port 0 at Gen 2x2
+=================
+
+Gen 2x2 carries 2.42 GB/s after coding, 5.38 symbols a cycle at 450 MHz, which a word of four symbols cannot
+hold. Port 0 therefore moves eight symbols a cycle in each direction in every mode, and its PCS paces the word at
+the rate of the mode it trained to. The downstream ports keep four. ``lnh_hub`` builds every port on port 0's word
+type, and a downstream port's deframer and framer, built with ``LANES`` at 4, use only lanes 0 to 3 of it, so
+``lnh_port`` is one module for both kinds of port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - At eight lanes
+   * - ``lnh_rx_deframer``
+     - SKP removal and realignment over eight lanes (``lnh_rx_align``), a framing scan of every start lane
+       (``lnh_rx_scan``), headers and link commands that straddle words, and CRC-32 over eight bytes a cycle in
+       ``lnh_rx_dpp_strip``. The header record keeps its lag of ``LNH_RX_RECORD_LAG`` cycles.
+   * - ``lnh_rx_ack``
+     - Headers sent back to back arrive two and three cycles apart in turn. The unit decides a header in every
+       cycle, so that rate needs no change. It binds up to five slots (port 0 of the large build) and runs its
+       own LCRD_x letters A to G at x2.
+   * - ``lnh_tx_replay``
+     - Sixteen Tx header buffer entries on port 0, and the remote credits in ``lnh_tx_credit`` (seven per class
+       at x2, the letter order and the CREDIT_HP_TIMERs). A new header is taken only while the unacknowledged
+       count is below the smaller of the buffer size and the mode's sequence window.
+   * - ``lnh_tx_framer``
+     - One to eight symbols a transfer from the lane packer (``lnh_tx_pack``), CRC-32 over eight bytes a cycle
+       (``lnh_tx_fr_tail``), link command holding registers (``lnh_tx_fr_lcmd``) and pool reads
+       (``lnh_tx_fr_read``). At eight lanes the read of the next DPH is requested while the DPP in progress still
+       arrives, so that the next start set can follow DPPEND at once.
+   * - ``lnh_lpm``
+     - PM_LC_TIMER and PM_ENTRY_TIMER at 8 and 16 µs while port 0 runs x2.
+   * - ``lnh_sched``
+     - A DPH for port 0 at x2 from a downstream port waits for its whole DPP, because the egress would drain the
+       DPP faster than it arrives.
+
+``lnh_port`` takes the lane count at each entry to U0 and holds it while the link is up. ``lnh_hub`` shows port
+0 to every unit as down while it reports Gen 1x2, and shows the reported state and mode only to the register block.
+The pool side of the mode, the bank schedule that gives port 0 a line every four cycles, is described under
+Buffers and credits.
+
 Packet flow
 ===========
 
