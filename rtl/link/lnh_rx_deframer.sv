@@ -591,7 +591,8 @@ module lnh_rx_deframer
 
   always_ff @(posedge clk_i) begin
     if (rec_issue) rec_q <= rec_next;
-    if (lc_issue) lc_q <= lc_next;
+    // the copy checks come too late for an enable, and a dropped command leaves lc_valid_o low
+    if (lc_early || lc_late) lc_q <= lc_next;
   end
 
   assign hdr_o       = rec_q;
