@@ -840,6 +840,10 @@ build/formal/buf_writer_small.line`` and so on), one or two at a time, at a load
      - every cover reached within depth 30
      - 34 s
 
+One ``make formal-buf_writer`` run afterwards, two jobs at a time at a load average near 15, passed all seven
+tasks in 615 s of wall time. The tasks took 75 s (``small``), 191 s (``large``), 165 s (``small_owner``), 251 s
+(``large_owner``), 133 s (``small_arbiters``), 238 s (``large_arbiters``) and 38 s (``small_owner_cover``).
+
 With a queue of five lines, ``large_owner`` and ``large_arbiters`` fail ``p_line_queue_room`` in cycle 31 (116 s
 and 223 s), which the random unit tests of the large build had not found. A queue of three lines for a downstream
 writer of the small build fails in cycle 27 and a queue of four lines for port 0 of the small build passed 41
