@@ -110,7 +110,7 @@ it, the next bank in turn, so port 0 can write and read a line every four cycles
 builds. The other writers and readers own the other cycles in a fixed rotation that reaches the next bank within
 seven cycles, faster than the line every eight cycles of four bytes a cycle. A cycle whose owner does not ask goes
 to any requester in round-robin order. The rotation, its wait bounds and the sizing of the writers' line queues
-are given in ``doc/units/buf.rst`` (Bank arbitration) and proved as listed in ``doc/formal.rst``.
+are given in ``doc/units/buf.rst`` (Bank arbitration) and checked as listed in ``doc/formal.rst``.
 Because every buffer belongs to one (port, class) pair, no free list is needed and an idle link holds only its own
 buffers. The fixed split removes any search or reservation logic, at the price of one buffer per idle pair.
 

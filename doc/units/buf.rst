@@ -257,10 +257,10 @@ stream may end with a short line right after a full one. The framing between DPP
 data starts at least 32 symbols (CRC-32, DPPEND, a DPH and DPPSTART) after the last beat of the stream before,
 which is four cycles at eight symbols a word and eight at four. The writer at its full rate, a beat in every cycle
 of a stream, then never waits for room in its line queue with the depths of the table above, whatever the length
-of its DPPs and however soon the partner sends a DPH after a credit. This is proved in ``make formal`` for the
-writers of port 0 and of a downstream port in both builds (``doc/formal.rst``, Pool writer line queue), and the
-assertion ``a_line_queue_room`` checks it in every simulation. The staging FIFO then never holds more than one
-beat.
+of its DPPs and however soon the partner sends a DPH after a credit. ``make formal`` checks this for the
+writers of port 0 and of a downstream port in both builds to a depth of 40 cycles from reset, which is not a
+proof for every depth (``doc/formal.rst``, Pool writer line queue), and the assertion ``a_line_queue_room``
+checks it in every simulation. The same jobs check that the staging FIFO holds at most one beat.
 
 A reader's buffer covers one bank wait and eight cycles of return pipeline against its egress at the link rate,
 a line in about twelve cycles at Gen 2 and in about six at port 0 in Gen 2x2, which gives 1 + ⌈(W+8)/11⌉ lines,
