@@ -619,6 +619,9 @@ not in ``FORMAL_JOBS``, because on a loaded machine it can take longer than that
 limit of 900 s, and its time is that of one such run at a load average near 10. An earlier run of the same job
 at a load average near 16 took 653 s (229 s of processor time).
 
+With the slot owners taken from ``PORT0_SLOTS``, ``buf_slots_one_port`` and ``buf_slots_small`` were run again
+through their rules and proved unbounded in 11 s and 143 s of wall time at a load average near 15.
+
 The harness binds two bits' worth of slots per port, so the jobs keep three slots on every port
 (``PORT0_SLOTS`` of ``lnh_buf_slots`` at its default of three). The large build, whose port 0 owns five slots
 and which has 27 slots in all, is therefore not in the slot state proof, and ``buf_slots_large`` was not run
@@ -848,6 +851,12 @@ With a queue of five lines, ``large_owner`` and ``large_arbiters`` fail ``p_line
 and 223 s), which the random unit tests of the large build had not found. A queue of three lines for a downstream
 writer of the small build fails in cycle 27 and a queue of four lines for port 0 of the small build passed 41
 cycles without a failure in a run outside the make rules before it was stopped.
+
+Two further attempts at a proof for every depth were made outside the make rules on the present RTL, and neither
+closed. ``abc pdr`` on ``small`` (a downstream writer) was stopped at a limit of 720 s while it redid frames 23 to
+25, and k-induction in ``smtbmc`` (bitwuzla) to depth 24 on ``small_owner`` failed its induction step after
+152 s. The induction would need invariants that tie the queued lines to the owned cycles and to the stream in
+progress, which the harness does not state.
 
 The tasks need the gap of the last assumption. Without it, and with every other assumption kept, ``small_owner``
 with a queue of five lines failed in cycle 26 in a run outside the make rules, since port 0 is then served at
