@@ -4,7 +4,8 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch rx_ack_x2 rx_ack_x2_switch rx_ack_x2_small rx_ack_x2_seven \
 	tx_replay_gen1 tx_replay_gen2 tx_replay_switch tx_replay_x2 tx_replay_x2_window \
 	tx_replay_ecc_decode tx_replay_ecc_double \
-	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small
+	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small \
+	$(FORMAL_WRITER_JOBS)
 FORMAL_KNOWN := formal/known_failing.txt
 
 FORMAL_RX_SRC := formal/lnh_rx_ack.sby formal/lnh_rx_ack_fv.sv formal/lnh_rx_ack_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
@@ -80,7 +81,7 @@ formal-tx_replay_ecc_single:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/tx_replay_ecc_single.line
 	@cat $(FORMAL_DIR)/tx_replay_ecc_single.line; grep -q '^PASS' $(FORMAL_DIR)/tx_replay_ecc_single.line
 
-# the line queue jobs fail or do not close, see doc/formal.rst (Pool writer line queue)
+# the line queue jobs are bounded to depth 40, see doc/formal.rst (Pool writer line queue)
 .PHONY: formal-buf_writer
 formal-buf_writer:
 	@command -v $(SBY) > /dev/null || { echo "FAIL formal-buf_writer: $(SBY) not found"; exit 1; }
