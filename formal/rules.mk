@@ -1,6 +1,8 @@
 SBY ?= sby
 
 FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_WRITER_JOBS := buf_writer_small buf_writer_large buf_writer_small_owner buf_writer_large_owner \
+	buf_writer_small_arbiters buf_writer_large_arbiters buf_writer_small_owner_cover
 FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch rx_ack_x2 rx_ack_x2_switch rx_ack_x2_small rx_ack_x2_seven \
 	tx_replay_gen1 tx_replay_gen2 tx_replay_switch tx_replay_x2 tx_replay_x2_window \
 	tx_replay_ecc_decode tx_replay_ecc_double \
@@ -23,8 +25,6 @@ FORMAL_SLOTS_SRC := formal/lnh_buf_slots.sby formal/lnh_buf_slots_fv.sv formal/l
 FORMAL_WRITER_SRC := formal/lnh_buf_writer.sby formal/lnh_buf_writer_fv.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/core/lnh_buf_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/common/lnh_rr_arb.sv \
 	$(RTL_DIR)/core/lnh_buf_arb.sv $(RTL_DIR)/core/lnh_buf_writer.sv
-FORMAL_WRITER_JOBS := buf_writer_small buf_writer_large buf_writer_small_owner buf_writer_large_owner \
-	buf_writer_small_arbiters buf_writer_large_arbiters buf_writer_small_owner_cover
 
 # $(call lnh_formal_result,job,status file): one line per job from the sby status and the known-failing list
 define lnh_formal_result
