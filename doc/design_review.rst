@@ -677,7 +677,7 @@ These cases were found by a Rumur model, a SymbiYosys proof or a run of ``make g
        while it would.
      - ``make formal-buf_writer`` (``buf_writer_small_owner``, undecided after step 62 on the present RTL),
        ``a_line_queue_room`` and ``a_stage_no_overflow`` in every simulation
-   * - G1
+   * - N1
      - The flat netlist of the small hub, started from X in ``make gls-xcheck``, failed in cycle 704. The controller's
        pool writer keeps the line it assembles in a register without reset and wrote bytes 16 to 31 of the line
        of a 16-byte DPP to the pool as X. Two of the line's four SECDED codewords were X, so the reader's error
@@ -688,3 +688,54 @@ These cases were found by a Rumur model, a SymbiYosys proof or a run of ``make g
        hold bytes of the DPP, so an error in the bytes past its end is neither counted nor makes the DPP bad.
      - ``make gls`` (``gls-xcheck``), on the netlist of the present RTL, and
        ``make test-buf_directed`` (errors past the end of every length class)
+
+Review of the Gen 2x2 plan
+==========================
+
+One reviewer read the requirements and the plan with its Gen 2x2 section for port 0 and worked cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A second owned bank cycle per round gives port 0 no more line rate. In the small build the round grows to
+       14 cycles and lines written in bank order still get one bank every 7 cycles (4.6 bytes a cycle against
+       5.39 at Gen 2x2), so a 1,024-byte DPP from the host overflows the writer's staging and port 0's reader
+       underruns on every IN DP. The large build gets one line every 5 cycles.
+     - high
+     - Every fourth cycle belongs to port 0, whose writer and reader each own the next bank in turn in it, so
+       both move a line every four cycles in both builds. The other requesters share the other cycles. Every
+       writer writes its lines to the banks in turn across streams, and the pool takes eight bytes a cycle from
+       port 0 for any length of time.
+     - ``buf_x2``, ``buf_x2_large``, ``make formal`` (``buf_arb_*`` wait bounds, unbounded; ``buf_writer_*``
+       line queue, bounded to depth 40)
+   * - G2
+     - With sixteen Tx header buffer entries, two lost LGOOD_n whose LCRD_x still arrive let sixteen headers be
+       outstanding (2 to 15, 0 and 1). After Recovery the partner's LGOOD_1 means both none and all, and sixteen
+       duplicates are resent. Port 0 at Gen 1 fails the same way after four lost LGOOD_n.
+     - medium
+     - No new header starts while the unacknowledged count equals the mode's sequence window (15 at Gen 2, 7 at
+       Gen 1), whatever the credits.
+     - ``tx_replay_x2``, ``top_x2_window_g2``, ``make formal`` (``tx_replay_x2_window``), ``make model``
+       (``lnh_link_x2_window``, ``lnh_link_gen1_window``)
+   * - G3
+     - Headers sent back to back at x2 complete two and three cycles apart in turn, so a receiver that takes a
+       header at most every three cycles drops or overwrites the second of three.
+     - medium
+     - ``lnh_rx_ack`` decides a header in every cycle. Because port 0 has one Type 1 buffer, three headers back
+       to back from the host are a TP and two DPHs, and three TPs draw Recovery for want of credit.
+     - ``rx_ack_x2_directed``, ``top_x2_tp_burst``
+   * - G4
+     - At x2 a 1,024-byte DP with the acknowledgment commands of the host's ACK TP takes 199.7 cycles and
+       2.20 GB/s allows 209.5. Picking the next DPH only after the previous DPPEND spends the margin.
+     - medium
+     - The framer at eight lanes requests the pool read of the next DPH while the DPP in progress still
+       arrives, so its start set can follow DPPEND at once. The pool reader serves one read at a time, so the
+       gap at the hub is the reader's start-up (see the README, Known issues).
+     - ``tx_wide_gap`` (framer alone), the Gen 2x2 throughput tests of ``make test`` (hub)
