@@ -606,6 +606,13 @@ module lnh_rx_deframer
   // A start symbol raises the flag two cycles before the parser can see its set, so the framer learns of a
   // header early enough to hold a start that would otherwise leave ahead of its acknowledgment.
   logic hdr_busy_q;
+  logic hdr_parse;
+
+  // a header in progress, its record in this cycle, or a header set found in this cycle, taken from the scan
+  // rather than from the parser's next state, which comes later
+  assign hdr_parse = (state_q inside {StHdr, StReplica}) ||
+      (round_found[0] && (round_kind[0] inside {LNH_K_SHP, LNH_K_DPHP})) ||
+      (round_found[1] && (round_kind[1] inside {LNH_K_SHP, LNH_K_DPHP}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -613,7 +620,7 @@ module lnh_rx_deframer
     end else if (restart) begin
       hdr_busy_q <= 1'b0;
     end else begin
-      hdr_busy_q <= lead_in || lead_held || rec_issue || (state inside {StHdr, StReplica});
+      hdr_busy_q <= lead_in || lead_held || hdr_parse;
     end
   end
 
@@ -686,6 +693,9 @@ module lnh_rx_deframer
   assert property (@(posedge clk_i) disable iff (!rst_ni) lc_late |-> !owed);
 
   // a header or link command in progress has taken everything before, so at most one word is buffered
+  a_hdr_parse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !restart |-> hdr_parse == (rec_issue || (state inside {StHdr, StReplica})));
   a_item_front :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q inside {StHdr, StReplica, StLcmd} |-> int'(count) <= LANES);
