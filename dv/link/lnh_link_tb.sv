@@ -707,7 +707,7 @@ module lnh_link_tb;
         n = active_data.size() - int'(read_pos);
         if (n > 4) n = 4;
         for (int i = 0; i < n; i++) b.data[i] = active_data[read_pos+i];
-        b.count = 3'(n);
+        b.count = 4'(n);
         b.last  = (int'(read_pos) + n == active_data.size());
         read_pos += 4;
         beats_sent++;

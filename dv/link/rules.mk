@@ -5,6 +5,10 @@ LINK_TB_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/link/lnh_rx_scan.sv \
 	$(RTL_DIR)/link/lnh_rx_dpp_strip.sv \
 	$(RTL_DIR)/link/lnh_rx_deframer.sv \
+	$(RTL_DIR)/link/lnh_tx_pack.sv \
+	$(RTL_DIR)/link/lnh_tx_fr_tail.sv \
+	$(RTL_DIR)/link/lnh_tx_fr_lcmd.sv \
+	$(RTL_DIR)/link/lnh_tx_fr_read.sv \
 	$(RTL_DIR)/link/lnh_tx_framer.sv \
 	dv/link/lnh_link_tb.sv
 
