@@ -8,3 +8,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 // configuration struct. Entries that only testbenches or the power and LMP units read stay unused here.
 lint_off -rule UNUSEDPARAM -file "*/lnh_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/lnh_pkg.sv"
+
+// The pool's size helpers take the whole configuration struct and read the port and bank counts only.
+lint_off -rule UNUSEDSIGNAL -file "*/lnh_buf_pkg.sv" -match "*cfg*"
