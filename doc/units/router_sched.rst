@@ -94,12 +94,13 @@ Going through the queue keeps a header routed in U3 behind the headers that were
 Queue bounds
 ~~~~~~~~~~~~
 
-The upstream deferred-return queue of a class never holds more than three descriptors. Every descriptor that
-reaches it is the primary descriptor 2s of one of the three port 0 slots, whether it was deferred by the router or
+The upstream deferred-return queue of a class never holds more descriptors than port 0 has slots (three in the
+small build, five in the large). Every descriptor that reaches it is the primary descriptor 2s of one of the port 0
+slots, whether it was deferred by the router or
 returned from a port in U3, because a scheduler in U3 releases deferred copies (2s+1) instead of returning them.
 A primary descriptor is in at most one queue at a time, and a slot is not reused before its descriptors are
 released. A downstream queue holds descriptors of port 0 slots only, at most one per slot, so the returns and the
-U3 enqueues keep the bound of three there as well.
+U3 enqueues keep that bound there as well.
 
 Scheduler
 ---------
@@ -110,8 +111,9 @@ the link, credit and DPP rules, reads its header from the header store and hands
 Queues
 ~~~~~~
 
-Queues are kept per source and per class as flop FIFOs of three descriptors. Three entries are enough because a
-source owns at most three buffers per class, and an enqueue into a full queue is an assertion failure.
+Queues are kept per source and per class as flop FIFOs with one entry for each slot of port 0 (three in the
+small build, five in the large). That is enough because no source owns more buffers of one class, and an enqueue
+into a full queue is an assertion failure.
 
 .. list-table::
    :header-rows: 1

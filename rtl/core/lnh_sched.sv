@@ -53,7 +53,8 @@ module lnh_sched
   localparam int unsigned SourceWidth = (NumSources > 1) ? $clog2(NumSources) : 1;
   localparam int unsigned NumQueues = 2 * NumSources;
   localparam int unsigned QueueWidth = $clog2(NumQueues);
-  localparam int unsigned QueueDepth = 3;
+  // a source owns at most as many buffers of one class as port 0 has slots
+  localparam int unsigned QueueDepth = lnh_port_slots(CFG, 0);
   localparam int unsigned Prefetch = 2;
   localparam int unsigned OutstandingWidth = $clog2(Prefetch + 1);
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
