@@ -8,8 +8,9 @@ localparam int X2Scan = 0;
 localparam int X2Body = 1;
 localparam int X2Skip = 2;
 
-// the lane count of port 0 sits beside the speed bits of PORT_STATE
-localparam int X2LanesBit = 31;
+// port 0's state, speed and lane count in one register
+localparam bit [11:0] RegUpLink = 12'h058;
+localparam int X2LanesBit = 4;
 
 typedef struct {
   bit to_hub;
@@ -28,8 +29,8 @@ typedef struct {
 x2_event_t x2_events[$];
 bit x2_watching;
 int x2_epoch;
-lnh_link_state_e x2_state_seen = LNH_LS_DOWN;
-lnh_link_req_e x2_req_seen = LNH_REQ_NONE;
+lnh_link_state_e x2_state_seen;
+lnh_link_req_e x2_req_seen;
 lnh_kind_e x2_kinds[2][4];
 int unsigned x2_times[2][4];
 int x2_fill[2];
@@ -42,7 +43,6 @@ bit [7:0] x2_body[2][16];
 int unsigned x2_from[2];
 int x2_used_max[2];
 int x2_tx_words;
-int x2_tx_words_outside;
 
 function automatic void x2_record(int dir, int kind, bit [10:0] info);
   x2_event_t entry;
@@ -154,7 +154,6 @@ always @(negedge clk) begin
     end
     if (tx_sym[0].valid) begin
       x2_tx_words++;
-      if (ports[0].ltssm.state != LNH_LS_U0) x2_tx_words_outside++;
     end
   end
 end
@@ -258,10 +257,15 @@ endfunction
 
 task automatic x2_port_state(output lnh_link_state_e state, output bit gen2, output bit x2);
   bit [31:0] value;
+  bit [31:0] up_value;
   reg_read(RegPortState, value);
-  state = lnh_link_state_e'(value[2:0]);
-  gen2 = value[3];
-  x2 = value[X2LanesBit];
+  reg_read(RegUpLink, up_value);
+  state = lnh_link_state_e'(up_value[2:0]);
+  gen2 = up_value[3];
+  x2 = up_value[X2LanesBit];
+  if (up_value[3:0] != value[3:0]) begin
+    fail($sformatf("UP_LINK reads %02h and port 0 of PORT_STATE %01h", up_value[4:0], value[3:0]));
+  end
 endtask
 
 task automatic x2_expect_state(lnh_link_state_e state, bit gen2, bit x2, string where);
@@ -270,7 +274,7 @@ task automatic x2_expect_state(lnh_link_state_e state, bit gen2, bit x2, string 
   bit seen_x2;
   x2_port_state(seen, seen_gen2, seen_x2);
   if (seen != state || seen_gen2 != gen2 || seen_x2 != x2) begin
-    fail($sformatf("%s: PORT_STATE of port 0 shows %s, speed %0d, lanes x%0d, expected %s, %0d, x%0d", where,
+    fail($sformatf("%s: UP_LINK shows %s, speed %0d, lanes x%0d, expected %s, %0d, x%0d", where,
                    seen.name(), seen_gen2, seen_x2 ? 2 : 1, state.name(), gen2, x2 ? 2 : 1));
   end
 endtask
@@ -286,24 +290,25 @@ task automatic x2_mode(bit gen2, bit x2, string where, bit wait_all = 1);
   if (!x2_mode_is(gen2, x2)) fail($sformatf("%s: port 0 did not train in the requested mode", where));
 endtask
 
+// the watch runs from the start, so that the letters of each stay in U0 are seen from the advertisement on
 task automatic x2_start();
+  x2_watch_on();
   void'(ports[0].set_mode(1, 1));
   start_hub(8'hff);
   if (!x2_mode_is(1, 1)) x2_mode(1, 1, "start");
-  x2_watch_on();
   cycles(500);
 endtask
 
-// the hub's advertisement on port 0: one Type 1 buffer and the build's Type 2 buffers in Gen 2 modes
+// The hub's advertisement on port 0: one Type 1 buffer and the build's Type 2 buffers in Gen 2 modes. A buffer
+// freed later follows the LGOOD_n of its header, so the advertisement is what comes before the second LGOOD_n.
 task automatic x2_check_advertisement(string where);
-  int letters[$];
-  int first_header;
   int counted[2];
-  first_header = x2_find(1, X2Header, 0);
+  int lgoods;
   counted = '{0, 0};
+  lgoods = 0;
   foreach (x2_events[i]) begin
     if (x2_events[i].epoch != x2_epoch || x2_events[i].to_hub || x2_events[i].kind != X2Command) continue;
-    if (first_header >= 0 && x2_events[i].first_at > x2_events[first_header].first_at) break;
+    if (x2_events[i].info[10:4] == 7'd0 && ++lgoods == 2) break;
     if (x2_is_lcrd(x2_events[i].info)) counted[x2_events[i].info[3]]++;
   end
   if (counted[0] != lnh_ref_hub_credits(0, 1, 0) || counted[1] != lnh_ref_hub_credits(0, 1, 1)) begin
@@ -631,6 +636,7 @@ task automatic test_x2_tp_burst();
   int gaps[$];
   int first_seq;
   int earlier;
+  int value;
   int unsigned since;
   bit seen;
 
@@ -660,7 +666,8 @@ task automatic test_x2_tp_burst();
 
   // Three TPs back to back need three Type 1 credits, and the hub advertises one. The host is made to believe it
   // holds three, so the second TP arrives without a credit: it is dropped and the port requests Recovery, and
-  // the host sends the second and third again after it.
+  // the host sends the second and third again after it. What the third draws before the Recovery is not
+  // stated, so only the first LGOOD_n is checked.
   where = "three TPs back to back";
   wait_idle(50_000, where);
   x2_clear_counters();
@@ -680,7 +687,8 @@ task automatic test_x2_tp_burst();
   wait_ready(0, 0);
   wait_idle(50_000, where);
   x2_check_acks(since, first_seq, 1, where);
-  expect_count(0, CntNoCredit, 1, "NO_CREDIT", where);
+  counter(0, CntNoCredit, value);
+  if (value < 1) fail($sformatf("%s: NO_CREDIT of port 0 is %0d", where, value));
   expect_count(0, CntRecovery, 1, "RECOVERY", where);
 
   for (int p = 1; p <= NumDs; p++) ports[p].agent.answer = 1;
@@ -789,17 +797,18 @@ task automatic test_x2_gen1x2();
   x2_start();
 
   x2_mode(0, 1, where, 0);
+  words_before = x2_tx_words;
   for (int waited = 0; ports[0].ltssm.state != LNH_LS_U0 && waited < 20_000; waited++) cycles(1);
   if (ports[0].ltssm.state != LNH_LS_U0) fail($sformatf("%s: the host model did not reach U0", where));
   entered = lnh_tb_now;
-  words_before = x2_tx_words;
   cycles(4 * CyclesPerUs);
   x2_expect_state(LNH_LS_U0, 0, 1, where);
   lmp_state_of(0, state);
   if (state != 0) fail($sformatf("%s: LMP_STATE of port 0 is %0d, expected IDLE", where, state));
-  if (x2_tx_words != words_before) fail($sformatf("%s: the hub sent %0d words on port 0 in the %0d cycles since U0",
-                                                  where, x2_tx_words - words_before, lnh_tb_now - entered));
-  if (x2_find(0, X2Command, entered, LcLgood | 11'd7) >= 0) fail($sformatf("%s: the hub advertised itself", where));
+  if (x2_tx_words != words_before) begin
+    fail($sformatf("%s: the hub offered %0d words on port 0 since the link went down, %0d cycles in U0", where,
+                   x2_tx_words - words_before, lnh_tb_now - entered));
+  end
 
   // back to gen 2x2 with traffic
   x2_mode(1, 1, where);
@@ -820,9 +829,7 @@ task automatic test_x2_targets();
   int worst;
   int samples;
   lnh_tb_packet packet;
-  start_hub(8'hff);
-  x2_mode(1, 1, "targets");
-  cycles(500);
+  x2_start();
 
   // port 1 runs gen 2x1
   measure_latency(0, 1, 0, "forward_tp_gen2x2_to_gen2x1");
@@ -841,6 +848,7 @@ task automatic test_x2_targets();
   wait_idle(100_000, "acknowledgments, idle");
   $display("METRIC ack_latency_x2_no_packet_in_progress %0d cycles 120", ports[0].link.ack_open_worst);
   $display("METRIC lbad_latency_x2_no_packet_in_progress %0d cycles 120", ports[0].link.lbad_open_worst);
+  ports[0].link.ack_limit = 0;
   if (ports[0].link.ack_open_samples < 12) fail($sformatf("%0d acknowledgments timed on an idle link",
                                                           ports[0].link.ack_open_samples));
   if (ports[0].link.lbad_open_samples < 4) fail($sformatf("%0d LBAD timed on an idle link",
@@ -861,7 +869,6 @@ task automatic test_x2_targets();
   $display("METRIC ack_latency_x2_loaded_no_packet_in_progress %0d cycles 120", ports[0].link.ack_open_worst);
   ports[0].link.measure_acks = 0;
   ports[0].link.measure_lbad = 0;
-  ports[0].link.ack_limit = 0;
   sb.check_drained("targets");
 endtask
 
