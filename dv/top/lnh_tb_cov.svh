@@ -51,6 +51,21 @@ class lnh_tb_cov;
   localparam int ClassType2 = 1;
   localparam int ClassGen1 = 2;
 
+  // modes of port 0
+  localparam int ModeGen1x1 = 0;
+  localparam int ModeGen2x1 = 1;
+  localparam int ModeGen2x2 = 2;
+  localparam int ModeGen1x2 = 3;
+
+  // letters past D, and A after G
+  localparam int LetterE = 4;
+  localparam int LetterF = 5;
+  localparam int LetterG = 6;
+  localparam int LetterWrap = 7;
+
+  int last_letter[2][2] = '{'{-1, -1}, '{-1, -1}};
+  int unsigned last_header_at[2];
+
   localparam int ItpSaturated = 0;
   localparam int ItpReplaced = 1;
   localparam int ItpUnconfigured = 2;
@@ -146,6 +161,37 @@ class lnh_tb_cov;
     x_credits: cross cp_holder, cp_class, cp_level;
   endgroup
 
+  covergroup cg_up_mode with function sample (int mode);
+    cp_mode: coverpoint mode {
+      bins gen1x1 = {ModeGen1x1};
+      bins gen2x1 = {ModeGen2x1};
+      bins gen2x2 = {ModeGen2x2};
+      bins gen1x2 = {ModeGen1x2};
+    }
+  endgroup
+
+  covergroup cg_up_letter with function sample (bit to_hub, int credit_class, int letter);
+    cp_holder: coverpoint to_hub {bins from_hub = {0}; bins to_hub = {1};}
+    cp_class: coverpoint credit_class {bins type1 = {ClassType1}; bins type2 = {ClassType2};}
+    cp_letter: coverpoint letter {
+      bins e = {LetterE};
+      bins f = {LetterF};
+      bins g = {LetterG};
+      bins g_to_a = {LetterWrap};
+    }
+    x_letter: cross cp_holder, cp_class, cp_letter;
+  endgroup
+
+  covergroup cg_up_window with function sample (int mode);
+    cp_mode: coverpoint mode {bins gen2x1 = {ModeGen2x1}; bins gen2x2 = {ModeGen2x2};}
+  endgroup
+
+  covergroup cg_up_header_gap with function sample (bit to_hub, int gap);
+    cp_holder: coverpoint to_hub {bins from_hub = {0}; bins to_hub = {1};}
+    cp_gap: coverpoint gap {bins two = {2}; bins three = {3};}
+    x_gap: cross cp_holder, cp_gap;
+  endgroup
+
   covergroup cg_deferral with function sample (int kind, int cause);
     cp_kind: coverpoint kind {bins tp = {KindTp}; bins dph = {KindDph};}
     cp_cause: coverpoint cause {
@@ -214,6 +260,18 @@ class lnh_tb_cov;
     cg_itp = new();
     cg_ecc = new();
     cg_irq = new();
+    cg_up_mode = new();
+    cg_up_letter = new();
+    cg_up_window = new();
+    cg_up_header_gap = new();
+  endfunction
+
+  static function int mode_of(bit gen2, bit x2);
+    return x2 ? (gen2 ? ModeGen2x2 : ModeGen1x2) : (gen2 ? ModeGen2x1 : ModeGen1x1);
+  endfunction
+
+  function bit x2_of(int port);
+    return links[port] != null && links[port].x2 && links[port].gen2;
   endfunction
 
   function bit gen2_of(int port);
@@ -294,6 +352,33 @@ class lnh_tb_cov;
     else cg_copies.sample(CopiesNeither);
     if (first_ok && (!second_ok || first == second)) command(port, 1, first[10:0]);
     else if (second_ok && !first_ok) command(port, 1, second[10:0]);
+  endfunction
+
+  // port 0 only, at each training
+  function void mode(int port, bit gen2, bit x2);
+    if (port == 0) cg_up_mode.sample(mode_of(gen2, x2));
+  endfunction
+
+  function void letter(int port, bit to_hub, int pool, int value);
+    int previous;
+    if (!x2_of(port)) return;
+    previous = last_letter[to_hub][pool];
+    last_letter[to_hub][pool] = value;
+    if (value >= LetterE && value <= LetterG) cg_up_letter.sample(to_hub, pool, value);
+    else if (value == 0 && previous == LetterG) cg_up_letter.sample(to_hub, pool, LetterWrap);
+  endfunction
+
+  function void window_full(int port, bit gen2);
+    if (port == 0 && gen2) cg_up_window.sample(mode_of(1, x2_of(0)));
+  endfunction
+
+  // completions of successive headers on port 0 at x2, toward the hub or away from it
+  function void header_done(int port, bit to_hub);
+    int unsigned gap;
+    if (port != 0 || !x2_of(0)) return;
+    gap = lnh_tb_now - last_header_at[to_hub];
+    last_header_at[to_hub] = lnh_tb_now;
+    if (gap == 2 || gap == 3) cg_up_header_gap.sample(to_hub, int'(gap));
   endfunction
 
   function void lbad_in_replay(bit hub_replaying);

@@ -4,6 +4,7 @@ class lnh_tb_link;
   int port;
   string name;
   bit gen2 = 1;
+  bit x2;
   bit up;
   lnh_tb_sb sb;
   lnh_tb_agent agent;
@@ -37,6 +38,9 @@ class lnh_tb_link;
   int mark_byte;
   bit pause_next_dpp;
   bit paused;
+  bit back_to_back;
+  int credit_max = LNH_MAX_CREDITS;
+  int seq_window = 15;
 
   // receive state
   int capacity[2] = '{4, 4};
@@ -73,6 +77,13 @@ class lnh_tb_link;
   int hold_lgood;
   bit hold_acks;
   bit [10:0] held_acks[$];
+
+  // the hub's sequence window as seen from here, LGOODs counted as they reach the hub
+  bit entry_lgood_unmarked;
+  int window_headers;
+  int window_lgoods;
+  int window_peak;
+  int window_full;
 
   // statistics
   int headers_sent;
@@ -152,6 +163,25 @@ class lnh_tb_link;
 
   function int modulus();
     return gen2 ? 16 : 8;
+  endfunction
+
+  function void set_mode(bit gen2_mode, bit x2_mode);
+    gen2 = gen2_mode;
+    x2 = x2_mode;
+    capacity = '{lnh_ref_credit_max(int'(x2)), lnh_ref_credit_max(int'(x2))};
+    if (!up) free_buffers = capacity;
+  endfunction
+
+  function bit mode_ok();
+    return lnh_ref_mode_ok(int'(gen2), int'(x2)) != 0;
+  endfunction
+
+  // both copies of an LCRD with any letter, outside the own letter order
+  function void send_lcrd(int cls, int letter);
+    bit [15:0] word;
+    word = lnh_tb_lc_word(LcLcrd | {7'd0, 1'(cls), 3'(letter)});
+    inject.push_back(word);
+    inject.push_back(word);
   endfunction
 
   function bit [3:0] seq_next(bit [3:0] seq);
@@ -267,29 +297,44 @@ class lnh_tb_link;
     if (word[10:4] == 0 && tx_drop_lgood == int'(word[3:0])) begin
       if (sb != null) sb.cov.lgood_lost(port, 1, int'(word[3:0]));
       tx_drop_lgood = -1;
+      entry_lgood_unmarked = 0;
       push_command(word ^ 16'h0800, word ^ 16'h1000);
     end else if (word[10:0] == LcLrty && tx_drop_lrty > 0) begin
       tx_drop_lrty--;
       push_command(word ^ 16'h0800, word ^ 16'h1000);
     end else if (tx_damage_copies > 0) begin
       tx_damage_copies--;
-      push_command(word ^ 16'h0800, word);
+      push_command(word ^ 16'h0800, word, command_mark(word));
     end else begin
-      push_command(word, word, word[10:0] == LcLbad ? MarkLbad : 5'd0);
+      push_command(word, word, word[10:0] == LcLbad ? MarkLbad : command_mark(word));
     end
+  endfunction
+
+  // LGOODs that reach the hub are marked, all but the one of the entry to U0
+  function bit [4:0] command_mark(bit [15:0] word);
+    if (!lnh_tb_lc_ok(word) || word[10:4] != 0) return 5'd0;
+    if (entry_lgood_unmarked) begin
+      entry_lgood_unmarked = 0;
+      return 5'd0;
+    end
+    return MarkLgood;
   endfunction
 
   // one transmit decision at a packet boundary
   function bit send_next();
     lnh_tb_packet packet;
     bit [15:0] word;
+    bit [15:0] second;
     int pool;
 
     if (inject.size() >= 2) begin
       word = inject.pop_front();
-      push_command(word, inject.pop_front(), word[10:0] == LcLbad ? MarkLbad : 5'd0);
+      second = inject.pop_front();
+      if (word[10:0] == LcLbad) push_command(word, second, MarkLbad);
+      else push_command(word, second, command_mark(lnh_tb_lc_ok(word) ? word : second));
       return 1;
     end
+    if (back_to_back && !awaiting_entry && !replay_active && send_header()) return 1;
     if (ackq.size() != 0) begin
       emit_command(lnh_tb_lc_word(ackq.pop_front()));
       return 1;
@@ -304,8 +349,9 @@ class lnh_tb_link;
       if (lcrd_pending[c] != 0) begin
         lcrd_pending[c]--;
         if (lcrd_pending[c] == 0 && free_buffers[c] == capacity[c] && sb != null) sb.cov.credits(port, 1, c, 1);
-        emit_command(lnh_tb_lc_word(LcLcrd | {7'd0, 1'(c), 1'b0, 2'(lcrd_letter[c])}));
-        lcrd_letter[c] = (lcrd_letter[c] + 1) % 4;
+        if (sb != null) sb.cov.letter(port, 1, c, lcrd_letter[c]);
+        emit_command(lnh_tb_lc_word(LcLcrd | {7'd0, 1'(c), 3'(lcrd_letter[c])}));
+        lcrd_letter[c] = (lcrd_letter[c] + 1) % credit_max;
         return 1;
       end
     end
@@ -339,7 +385,7 @@ class lnh_tb_link;
       replay_active = 0;
     end
 
-    if (unacked.size() >= modulus() - 1 || pm_gate) return 0;
+    if (unacked.size() >= seq_window || pm_gate) return 0;
     packet = lmp.next_ready();
     if (packet != null && remote[0] != 0) begin
       remote[0]--;
@@ -353,6 +399,14 @@ class lnh_tb_link;
       push_packet(packet, 1);
       return 1;
     end
+    return send_header();
+  endfunction
+
+  // a new header from the traffic queues, within the window and the credits
+  function bit send_header();
+    lnh_tb_packet packet;
+    int pool;
+    if (unacked.size() >= seq_window || pm_gate) return 0;
     if (!lmp.may_send_traffic()) return 0;
     for (int c = 0; c < 2; c++) begin
       if (c == 0 && outq_t1.size() == 0) continue;
@@ -380,6 +434,7 @@ class lnh_tb_link;
 
   // the last byte of header seq went to the hub in this cycle
   function void header_in(int seq, bit busy);
+    if (sb != null) sb.cov.header_done(port, 1);
     header_in_at[seq] = lnh_tb_now;
     header_in_busy[seq] = busy;
     if (header_in_now.size() < 16) header_in_now.push_back(seq);
@@ -506,11 +561,17 @@ class lnh_tb_link;
     end
     lpm.link_state(old, state);
     if (state == LNH_LS_U0 && old != LNH_LS_U0) enter_u0();
-    if (state == LNH_LS_U0 && old == LNH_LS_POLLING) lmp.trained();
+    if (state == LNH_LS_U0 && old == LNH_LS_POLLING && mode_ok()) lmp.trained();
   endfunction
 
   function void enter_u0();
+    if (!mode_ok()) return;
     up = 1;
+    credit_max = lnh_ref_credit_max(int'(x2));
+    seq_window = lnh_ref_seq_window(int'(gen2));
+    window_headers = 0;
+    window_lgoods = 0;
+    entry_lgood_unmarked = 1;
     up_at = lnh_tb_now;
     rx_last_at = lnh_tb_now;
     rx_reset();
@@ -545,7 +606,7 @@ class lnh_tb_link;
     return -1;
   endfunction
 
-  function void rx_word(lnh_sym_word_t word, int count);
+  function void rx_word(lnh_up_sym_word_t word, int count);
     for (int lane = 0; lane < count; lane++) begin
       if (word.kind[lane] != LNH_K_SKP) rx_sym('{kind: word.kind[lane], data: word.data[lane], mark: 5'd0});
     end
@@ -665,6 +726,7 @@ class lnh_tb_link;
     if (lnh_tb_debug) $display("%0d %s got header, ignoring %0d, expect %0d", lnh_tb_now, name, ignoring, rx_expect);
     foreach (words[i]) words[i] = {held_bytes[4*i+3], held_bytes[4*i+2], held_bytes[4*i+1], held_bytes[4*i]};
     lcw = words[3][31:16];
+    if (sb != null) sb.cov.header_done(port, 0);
     if (sb != null) sb.itp.seen(port, words, set_at);
     if (rx_corrupt_headers > 0 || (rx_corrupt_resends > 0 && lcw[9])) begin
       if (rx_corrupt_headers > 0) rx_corrupt_headers--;
@@ -760,6 +822,8 @@ class lnh_tb_link;
     rx_expect = seq_next(rx_expect);
     fail_count = 0;
     headers_received++;
+    window_headers++;
+    window_check();
     if (record_classes) begin
       rx_classes.push_back(packet.cls);
       rx_ids.push_back(packet.id());
@@ -779,6 +843,26 @@ class lnh_tb_link;
     end else if (agent != null) begin
       agent.receive(packet);
     end
+  endfunction
+
+  // The hub may start header k only while fewer than the window are unacknowledged, and every LGOOD it had
+  // taken by then has reached it, so the headers taken here less the LGOODs delivered never exceed the window.
+  function void window_check();
+    int open;
+    open = window_headers - window_lgoods;
+    if (open > window_peak) window_peak = open;
+    if (open == seq_window) begin
+      window_full++;
+      if (sb != null) sb.cov.window_full(port, gen2);
+    end
+    if (open > seq_window && sb != null) begin
+      sb.error($sformatf("%s: %0d headers taken against %0d LGOODs delivered since U0, over the window of %0d",
+                         name, window_headers, window_lgoods, seq_window));
+    end
+  endfunction
+
+  function void lgood_delivered();
+    if (up) window_lgoods++;
   endfunction
 
   function void data_done(bit aborted);
@@ -915,19 +999,20 @@ class lnh_tb_link;
         lgood_errors++;
         request_recovery();
       end
-    end else if (info[10:7] == 4'b0001 && info[6:4] == 3'd0 && info[2] == 1'b0) begin
+    end else if (info[10:7] == 4'b0001 && info[6:4] == 3'd0) begin
       pool = gen2 ? int'(info[3]) : 0;
       if (!gen2 && info[3]) begin
         lcrd_errors++;
         request_recovery();
-      end else if (int'(info[1:0]) != remote_letter[pool] || remote[pool] >= LNH_MAX_CREDITS) begin
+      end else if (int'(info[2:0]) != remote_letter[pool] || remote[pool] >= credit_max) begin
         lcrd_errors++;
         request_recovery();
       end else begin
+        if (sb != null) sb.cov.letter(port, 0, pool, int'(info[2:0]));
         remote[pool]++;
-        if (remote[pool] == (gen2 ? pool + 1 : 3) && sb != null) sb.cov.credits(port, 0, pool, 1);
+        if (remote[pool] == lnh_ref_hub_credits(port, int'(gen2), pool) && sb != null) sb.cov.credits(port, 0, pool, 1);
         if (remote[pool] > max_remote[pool]) max_remote[pool] = remote[pool];
-        remote_letter[pool] = (remote_letter[pool] + 1) % 4;
+        remote_letter[pool] = (remote_letter[pool] + 1) % credit_max;
       end
     end else if (info == LcLrty) begin
       lrty_received++;

@@ -26,7 +26,7 @@ module lnh_tb_loop;
   // the host stands in for the hub in the power handshake and requests the state it agreed
   function automatic void step();
     lnh_link_state_e old;
-    lnh_rx_sym_t word;
+    lnh_up_rx_sym_t word;
     lnh_link_req_e request;
     lnh_tb_now++;
     request = host.link.lpm.phase == lnh_tb_lpm::Entering ? lnh_tb_lpm::req_of(host.link.lpm.target) : LNH_REQ_NONE;
@@ -39,9 +39,9 @@ module lnh_tb_loop;
     host.link.cycle();
     device.link.cycle();
     word = host.rx_word();
-    if (word.valid) device.link.rx_word(word.word, LNH_LANES);
+    if (word.valid) device.link.rx_word(word.word, host.pcs.lanes);
     word = device.rx_word();
-    if (word.valid) host.link.rx_word(word.word, LNH_LANES);
+    if (word.valid) host.link.rx_word(word.word, device.pcs.lanes);
   endfunction
 
   always @(negedge clk) if (stepping) step();
@@ -91,15 +91,15 @@ module lnh_tb_loop;
     device.pcs.corrupt_rx_ppm = ppm;
   endtask
 
-  task automatic run_speed(bit gen2);
+  task automatic run_mode(bit gen2, bit x2);
     int replays_before;
     int recoveries_before;
-    string speed = gen2 ? "gen 2" : "gen 1";
+    string speed = $sformatf("gen %0dx%0d", gen2 ? 2 : 1, x2 ? 2 : 1);
 
-    host.set_speed(gen2);
-    device.set_speed(gen2);
     host.ltssm.hold_down = 1;
     cycles(10);
+    void'(host.set_mode(gen2, x2));
+    device.apply_mode();
     host.ltssm.hold_down = 0;
     wait_u0(20_000);
 
@@ -191,7 +191,63 @@ module lnh_tb_loop;
       wait_idle(200_000, {speed, " length hit"});
       if (device.link.lbad_sent != lbad_before + 1) fail({speed, ": hit Length field did not draw one LBAD"});
     end
+    // the window filled while the receiver holds its LGOODs and returns credits
+    begin
+      int window;
+      window = lnh_ref_seq_window(int'(gen2));
+      device.link.hold_acks = 1;
+      device.link.window_peak = 0;
+      for (int i = 0; i < window + 4; i++) void'(host.agent.start(0, 1, 0));
+      cycles(3000);
+      if (host.link.unacked.size() != window) begin
+        fail($sformatf("%s: %0d headers unacknowledged with the LGOODs held, window %0d", speed,
+                       host.link.unacked.size(), window));
+      end
+      if (device.link.window_peak != window) begin
+        fail($sformatf("%s: the receiver saw at most %0d open headers, window %0d", speed, device.link.window_peak,
+                       window));
+      end
+      device.link.release_acks();
+      wait_idle(200_000, {speed, " window"});
+    end
+
+    // letters run through the mode's last and wrap, and one out of order draws Recovery
+    begin
+      int letters;
+      int errors_before;
+      letters = lnh_ref_credit_max(int'(x2));
+      if (host.link.remote_letter[0] >= letters || device.link.lcrd_letter[0] >= letters) begin
+        fail($sformatf("%s: a letter past the last of %0d", speed, letters));
+      end
+      recoveries_before = host.ltssm.recoveries;
+      errors_before = host.link.lcrd_errors;
+      device.link.send_lcrd(0, (host.link.remote_letter[0] + 1) % 8);
+      wait_u0(20_000);
+      cycles(2000);
+      wait_u0(20_000);
+      if (host.link.lcrd_errors == errors_before || host.ltssm.recoveries == recoveries_before) begin
+        fail({speed, ": an LCRD out of order drew no Recovery"});
+      end
+      traffic(40, 256, {speed, " after the bad letter"});
+    end
     sb.check_drained(speed);
+  endtask
+
+  // a mode asked for in U0 waits for the next entry to DOWN
+  task automatic check_mode_change();
+    if (host.set_mode(1'b1, 1'b1)) fail("mode change: taken in U0");
+    cycles(100);
+    if (host.ltssm.x2 || host.pcs.rx_num != lnh_ref_rate(0, 0, 0)) fail("mode change: lanes changed in U0");
+    host.ltssm.hold_down = 1;
+    cycles(10);
+    if (!host.ltssm.x2 || !host.link.x2 || host.pcs.rx_num != lnh_ref_rate(0, 1, 1)) begin
+      fail("mode change: Gen 2x2 not taken at DOWN");
+    end
+    device.apply_mode();
+    host.ltssm.hold_down = 0;
+    wait_u0(20_000);
+    traffic(40, 1024, "after the mode change");
+    sb.check_drained("mode change");
   endtask
 
   // the exchange between the two models, one damaged lmp each way
@@ -263,7 +319,7 @@ module lnh_tb_loop;
     device.link.lpm.answer = 0;
     void'(host.link.lpm.request(LNH_LS_U2));
     wait_u0(20_000);
-    cycles(3000);
+    cycles((host.link.lpm.pm_lc_us() + 2) * CyclesPerUs + 300);
     wait_u0(20_000);
     if (host.link.lpm.lc_expiries != 1 || host.ltssm.recoveries != recoveries + 1) begin
       fail("lpm: an unanswered LGO_U2 did not end in one Recovery");
@@ -276,6 +332,7 @@ module lnh_tb_loop;
   initial begin
     int code;
     void'($value$plusargs("name=%s", name));
+    lnh_tb_debug = $test$plusargs("debug");
     code = lnh_ref_selftest();
     lnh_ref_reset(1);
     sb = new();
@@ -290,8 +347,10 @@ module lnh_tb_loop;
     host.agent.depth = 0;
     stepping = 1'b1;
 
-    run_speed(1'b1);
-    run_speed(1'b0);
+    run_mode(1'b1, 1'b1);
+    run_mode(1'b1, 1'b0);
+    run_mode(1'b0, 1'b0);
+    check_mode_change();
     run_lmp();
     run_lpm();
 

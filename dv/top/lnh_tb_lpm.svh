@@ -12,9 +12,6 @@ class lnh_tb_lpm;
   localparam int Answered = 2;
   localparam int Entering = 3;
 
-  localparam int PmLcUs = 4;
-  localparam int PmEntryUs = 8;
-
   int port;
   string name;
   bit facing_hub_ds;
@@ -314,20 +311,28 @@ class lnh_tb_lpm;
     return phase == Entering && req == req_of(target);
   endfunction
 
+  function int pm_lc_us();
+    return lnh_ref_pm_lc_us(int'(link != null && link.x2));
+  endfunction
+
+  function int pm_entry_us();
+    return lnh_ref_pm_entry_us(int'(link != null && link.x2));
+  endfunction
+
   function void cycle(lnh_link_req_e req);
     if (req != last_req && req inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3}) hub_request_at = lnh_tb_now;
     last_req = req;
     if (ltssm.state != LNH_LS_U0) return;
 
     // pm timers of the partner
-    if (phase == Requested && lnh_tb_now - phase_at > 32'(us_cycles(PmLcUs + 1))) begin
+    if (phase == Requested && lnh_tb_now - phase_at > 32'(us_cycles(pm_lc_us() + 1))) begin
       lc_expiries++;
       if (sb != null) sb.cov.handshake(port, 0, target, lnh_tb_cov::PmLcTimer);
       clear();
       ltssm.partner_recovery = 1;
       return;
     end
-    if (phase == Answered && lnh_tb_now - phase_at > 32'(us_cycles(PmEntryUs + 1))) begin
+    if (phase == Answered && lnh_tb_now - phase_at > 32'(us_cycles(pm_entry_us() + 1))) begin
       entry_expiries++;
       if (sb != null) sb.cov.handshake(port, 1, target, lnh_tb_cov::PmEntryTimer);
       phase = Entering;
@@ -341,7 +346,7 @@ class lnh_tb_lpm;
       end
     end
     if (phase == Entering && !follow_flagged && req != req_of(target) &&
-        lnh_tb_now - phase_at > 32'(us_cycles(PmEntryUs + 2))) begin
+        lnh_tb_now - phase_at > 32'(us_cycles(pm_entry_us() + 2))) begin
       follow_flagged = 1;
       error($sformatf("hub did not request %s within PM_ENTRY_TIMER of the handshake", target.name()));
     end

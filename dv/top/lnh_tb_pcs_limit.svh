@@ -74,23 +74,23 @@ class lnh_tb_pcs_limit extends lnh_tb_pcs;
     return ready;
   endfunction
 
-  // Room for one more SKP lane or empty cycle, with lanes lanes of this word still to come. The margin must
+  // Room for one more SKP lane or empty cycle, with left lanes of this word still to come. The margin must
   // also cover the accumulator's pacing and the last word of the DPP, which carries fewer DPP symbols when the
   // DPP ends inside it.
-  function bit may_skip(int lanes);
+  function bit may_skip(int left);
     longint after;
     int symbols;
     int last;
     int tail;
-    if (dpp_left <= lanes) begin
+    if (dpp_left <= left) begin
       symbols = cycle_symbols + dpp_left;
       tail = 0;
     end else begin
-      symbols = cycle_symbols + lanes;
-      last = (dpp_left - lanes) % LNH_LANES;
-      tail = last == 0 ? 0 : LNH_LANES - last;
+      symbols = cycle_symbols + left;
+      last = (dpp_left - left) % lanes;
+      tail = last == 0 ? 0 : lanes - last;
     end
-    after = excess + longint'(den) * symbols - 4 * longint'(tx_num);
+    after = excess + longint'(den) * symbols - longint'(lanes) * tx_num;
     return after - excess_peak + 17 * longint'(den) > longint'(reserve_symbols + tail) * den;
   endfunction
 
@@ -112,12 +112,12 @@ class lnh_tb_pcs_limit extends lnh_tb_pcs;
     dpps++;
   endfunction
 
-  // D(t) - D(s) >= floor(4 (t - s) R) - 16 for every window inside the DPP, which is
-  // den (D(t) - D(s) + 17) > 4 tx_num (t - s)
+  // D(t) - D(s) >= floor(L (t - s) R) - 16 for every window inside the DPP, L symbols a word, which is
+  // den (D(t) - D(s) + 17) > L tx_num (t - s)
   function void dpp_account();
     longint after;
     if (!in_dpp) return;
-    after = excess + longint'(den) * cycle_symbols - 4 * longint'(tx_num);
+    after = excess + longint'(den) * cycle_symbols - longint'(lanes) * tx_num;
     if (after - excess_peak <= -17 * longint'(den)) begin
       if (rule_breaks == 0) first_break_at = lnh_tb_now;
       rule_breaks++;
@@ -155,8 +155,8 @@ class lnh_tb_pcs_limit extends lnh_tb_pcs;
     end
   endfunction
 
-  virtual function lnh_rx_sym_t rx_word(ref lnh_tb_sym_t source[$]);
-    lnh_rx_sym_t word;
+  virtual function lnh_up_rx_sym_t rx_word(ref lnh_tb_sym_t source[$]);
+    lnh_up_rx_sym_t word;
     bit gap;
     word = '0;
     cycle_symbols = 0;
@@ -177,17 +177,17 @@ class lnh_tb_pcs_limit extends lnh_tb_pcs;
     if (source.size() == 0 && !in_dpp) begin
       if (rng.chance_ppm(skp_ppm * 4)) begin
         word.valid = 1'b1;
-        for (int lane = 0; lane < LNH_LANES; lane++) word.word.kind[lane] = LNH_K_SKP;
+        for (int lane = 0; lane < lanes; lane++) word.word.kind[lane] = LNH_K_SKP;
       end
       return word;
     end
 
-    // an empty cycle spends four symbols of the margin at once
+    // an empty cycle spends a word of symbols of the margin at once
     if (in_dpp && !dpp_done && bursting) begin
       gap = rng.below(100) < gap_pct && may_skip(0);
       if (gap) begin
-        dpp_skips += 4;
-        skips_total += 4;
+        dpp_skips += lanes;
+        skips_total += lanes;
         gaps_total++;
         dpp_account();
         return word;
@@ -195,12 +195,12 @@ class lnh_tb_pcs_limit extends lnh_tb_pcs;
     end
 
     word.valid = 1'b1;
-    for (int lane = 0; lane < LNH_LANES; lane++) begin
+    for (int lane = 0; lane < lanes; lane++) begin
       lnh_tb_sym_t sym;
       bit skip;
       if (source.size() != 0 && !in_dpp && source[0].kind == LNH_K_SDP) dpp_open(source);
       if (in_dpp && !dpp_done && source.size() != 0) begin
-        skip = (bursting || rng.chance_ppm(skp_ppm)) && may_skip(LNH_LANES - 1 - lane);
+        skip = (bursting || rng.chance_ppm(skp_ppm)) && may_skip(lanes - 1 - lane);
         if (bursting && !skip) bursting = 0;
         if (skip) begin
           dpp_skips++;

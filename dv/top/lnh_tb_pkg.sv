@@ -26,7 +26,28 @@ package lnh_tb_pkg;
   import "DPI-C" function void lnh_ref_port(
     input int port,
     input int state,
-    input int gen2
+    input int gen2,
+    input int x2
+  );
+  import "DPI-C" function void lnh_ref_up_type2(input int buffers);
+  import "DPI-C" function int lnh_ref_mode_ok(
+    input int gen2,
+    input int x2
+  );
+  import "DPI-C" function int lnh_ref_credit_max(input int x2);
+  import "DPI-C" function int lnh_ref_seq_window(input int gen2);
+  import "DPI-C" function int lnh_ref_pm_lc_us(input int x2);
+  import "DPI-C" function int lnh_ref_pm_entry_us(input int x2);
+  import "DPI-C" function int lnh_ref_lanes(input int port);
+  import "DPI-C" function int lnh_ref_rate(
+    input int port,
+    input int gen2,
+    input int x2
+  );
+  import "DPI-C" function int lnh_ref_hub_credits(
+    input int port,
+    input int gen2,
+    input int cls
   );
   import "DPI-C" function void lnh_ref_configured(
     input int port,
@@ -154,9 +175,10 @@ package lnh_tb_pkg;
   int lnh_tb_idle_us = 10;
   int unsigned lnh_tb_timers_set_at;
 
-  // marks of a tagged DPP byte and of the last symbol of an LBAD, above every sequence mark
+  // marks of a tagged DPP byte and of the last symbols of an LBAD and an LGOOD, above every sequence mark
   localparam bit [4:0] MarkTagged = 5'd31;
   localparam bit [4:0] MarkLbad = 5'd30;
+  localparam bit [4:0] MarkLgood = 5'd29;
 
   // The specification gives no time for LRTY once the packets allowed ahead of it have left, so the testbench
   // allows the acknowledgment target.
@@ -261,6 +283,7 @@ package lnh_tb_pkg;
 
   class lnh_tb_pcs;
     lnh_tb_rng rng;
+    int lanes = LNH_LANES;
     int rx_num = 1210;
     int tx_num = 1210;
     int den = 1800;
@@ -280,10 +303,15 @@ package lnh_tb_pkg;
       rng = new(seed);
     endfunction
 
-    // gen 1 carries 0.5 GB/s and gen 2 1.21 GB/s of the 1.8 GB/s a 4-byte word moves at 450 MHz
-    function void set_speed(bit gen2);
-      rx_num = gen2 ? 1210 : 500;
+    // words of lanes symbols in den cycles, from the reference model
+    function void set_mode(int port, bit gen2, bit x2);
+      lanes = lnh_ref_lanes(port);
+      rx_num = lnh_ref_rate(port, int'(gen2), int'(x2));
       tx_num = rx_num;
+    endfunction
+
+    function void set_speed(bit gen2);
+      set_mode(1, gen2, 0);
     endfunction
 
     // a word toward the hub in every cycle while the partner has symbols, tx_ready_i stays at the link rate
@@ -313,15 +341,15 @@ package lnh_tb_pkg;
     endfunction
 
     // one received word toward the far side, drawn from the sender's symbol queue
-    virtual function lnh_rx_sym_t rx_word(ref lnh_tb_sym_t source[$]);
-      lnh_rx_sym_t word;
+    virtual function lnh_up_rx_sym_t rx_word(ref lnh_tb_sym_t source[$]);
+      lnh_up_rx_sym_t word;
       word = '0;
       rx_acc += rx_num;
       if (rx_acc < den) return word;
       rx_acc -= den;
       if (source.size() == 0 && !rng.chance_ppm(skp_ppm * 4)) return word;
       word.valid = 1'b1;
-      for (int lane = 0; lane < LNH_LANES; lane++) begin
+      for (int lane = 0; lane < lanes; lane++) begin
         lnh_tb_sym_t sym;
         if (source.size() == 0 || rng.chance_ppm(skp_ppm)) begin
           sym = '{kind: LNH_K_SKP, data: 8'h00, mark: 5'd0};
@@ -358,6 +386,11 @@ package lnh_tb_pkg;
     lnh_link_state_e state = LNH_LS_DOWN;
     lnh_tb_lpm pm;
     bit gen2 = 1;
+    bit x2;
+    bit mode_pending;
+    bit gen2_next;
+    bit x2_next;
+    int mode_changes;
     int timer;
     bit train_enable = 1;
     bit hold_down;
@@ -379,11 +412,38 @@ package lnh_tb_pkg;
         recoveries++;
         recovery_at = lnh_tb_now;
       end
-      if (next == LNH_LS_DOWN) downs++;
+      if (next == LNH_LS_DOWN) begin
+        downs++;
+        if (mode_pending) begin
+          gen2 = gen2_next;
+          x2 = x2_next;
+          mode_pending = 0;
+          mode_changes++;
+        end
+      end
       state = next;
       timer = 0;
       if (next != LNH_LS_U0) partner_recovery = 0;
       if (next == LNH_LS_U0) wake = 0;
+    endfunction
+
+    // speed and lanes change while the link is down or polling, else at its next entry to DOWN
+    function bit set_mode(bit gen2_mode, bit x2_mode);
+      if (state inside {LNH_LS_DOWN, LNH_LS_POLLING}) begin
+        if (gen2 != gen2_mode || x2 != x2_mode) mode_changes++;
+        gen2 = gen2_mode;
+        x2 = x2_mode;
+        mode_pending = 0;
+        return 1;
+      end
+      gen2_next = gen2_mode;
+      x2_next = x2_mode;
+      mode_pending = 1;
+      return 0;
+    endfunction
+
+    function bit mode_ok();
+      return lnh_ref_mode_ok(int'(gen2), int'(x2)) != 0;
     endfunction
 
     function bit step(lnh_link_req_e req, output lnh_link_state_e old);

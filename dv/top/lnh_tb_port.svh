@@ -14,6 +14,7 @@ class lnh_tb_port;
   int unsigned idle_from;
   bit idle_offered;
   int lrty_wait;
+  int modes_applied;
 
   function new(int port_index, bit is_host, lnh_tb_sb board, longint unsigned seed, bit behind_hub);
     index = port_index;
@@ -31,20 +32,43 @@ class lnh_tb_port;
     ltssm.pm = link.lpm;
     agent = new(port_index, is_host, link, board);
     link.agent = agent;
+    apply_mode();
   endfunction
 
+  // at once, as before training; port 0 keeps two lanes while it stays at Gen 2
   function void set_speed(bit gen2);
     ltssm.gen2 = gen2;
-    link.gen2 = gen2;
-    pcs.set_speed(gen2);
+    ltssm.x2 = ltssm.x2 && gen2;
+    ltssm.mode_pending = 0;
+    apply_mode();
+  endfunction
+
+  // Gen 1x2 is accepted here, for a test of the unsupported mode
+  function bit set_mode(bit gen2, bit x2);
+    bit now;
+    now = ltssm.set_mode(gen2, x2);
+    if (now) apply_mode();
+    return now;
+  endfunction
+
+  function void apply_mode();
+    modes_applied = ltssm.mode_changes;
+    link.set_mode(ltssm.gen2, ltssm.x2);
+    pcs.set_mode(index, ltssm.gen2, ltssm.x2);
+  endfunction
+
+  function bit mode_ok();
+    return ltssm.mode_ok();
   endfunction
 
   function void notify(lnh_link_state_e old, lnh_link_state_e state);
     if (sb != null) sb.cov.link_state(index, old, state);
     if (old == LNH_LS_U0) pcs.flush();
+    if (state == LNH_LS_DOWN && ltssm.mode_changes != modes_applied) apply_mode();
+    if (state == LNH_LS_U0 && old == LNH_LS_POLLING && sb != null) sb.cov.mode(index, ltssm.gen2, ltssm.x2);
     link.link_state(old, state);
     if (hub_side) begin
-      lnh_ref_port(index, int'(state), int'(ltssm.gen2));
+      lnh_ref_port(index, int'(state), int'(ltssm.gen2), int'(ltssm.x2));
       if (link.lmp.enabled) lnh_ref_configured(index, int'(link.lmp.hub_configured));
       ref_configured = link.lmp.hub_configured;
       if (state == LNH_LS_DOWN || state == LNH_LS_POLLING) sb.egress_down(index);
@@ -62,8 +86,8 @@ class lnh_tb_port;
     end
   endfunction
 
-  function lnh_rx_sym_t rx_word();
-    lnh_rx_sym_t word;
+  function lnh_up_rx_sym_t rx_word();
+    lnh_up_rx_sym_t word;
     if (ltssm.state != LNH_LS_U0) return '0;
     word = pcs.rx_word(link.txq);
     while (pcs.marks.size() != 0) begin
@@ -71,6 +95,10 @@ class lnh_tb_port;
       mark = pcs.marks.pop_front();
       if (mark == MarkTagged) begin
         tagged_in_at = lnh_tb_now;
+        continue;
+      end
+      if (mark == MarkLgood) begin
+        link.lgood_delivered();
         continue;
       end
       if (mark == MarkLbad) begin
@@ -85,10 +113,11 @@ class lnh_tb_port;
     return word;
   endfunction
 
-  function lnh_link_status_t status();
-    lnh_link_status_t value;
+  function lnh_up_link_status_t status();
+    lnh_up_link_status_t value;
     value.state = ltssm.state;
     value.speed = ltssm.gen2 ? LNH_GEN2 : LNH_GEN1;
+    value.lanes = ltssm.x2 ? LNH_X2 : LNH_X1;
     return value;
   endfunction
 
@@ -100,7 +129,7 @@ class lnh_tb_port;
   function void watch(bit valid, bit ready, bit hub_running);
     int unsigned most;
     link.header_in_taken();
-    if (!hub_running || ltssm.state != LNH_LS_U0) begin
+    if (!hub_running || ltssm.state != LNH_LS_U0 || !mode_ok()) begin
       idle_from = 0;
       idle_offered = 0;
       lrty_wait = 0;
@@ -136,15 +165,19 @@ class lnh_tb_port;
     end
   endfunction
 
-  function void take(lnh_sym_word_t word, int count);
-    if (ltssm.state != LNH_LS_U0) begin
+  function void take(lnh_up_sym_word_t word, int count);
+    if (ltssm.state != LNH_LS_U0 || !mode_ok()) begin
       sent_outside_u0++;
       if (sent_outside_u0 == 1) begin
-        sb.error($sformatf("hub sent a word to port %0d in link state %s", index, ltssm.state.name()));
+        sb.error($sformatf("hub sent a word to port %0d in link state %s at Gen %0dx%0d", index, ltssm.state.name(),
+                           ltssm.gen2 ? 2 : 1, ltssm.x2 ? 2 : 1));
       end
       return;
     end
-    for (int lane = 0; lane < count && lane < LNH_LANES; lane++) begin
+    if (count < 1 || count > pcs.lanes) begin
+      sb.error($sformatf("hub sent port %0d a word with count %0d", index, count));
+    end
+    for (int lane = 0; lane < count && lane < pcs.lanes; lane++) begin
       if (word.kind[lane] == LNH_K_SKP) begin
         sb.error($sformatf("hub sent SKP to port %0d", index));
         continue;

@@ -603,7 +603,7 @@ task automatic u3_watch_sdp();
       @(negedge clk);
       #2ps;
       if (tx_sym[0].valid && tx_ready[0]) begin
-        for (int lane = 0; lane < int'(tx_sym[0].count) && lane < LNH_LANES; lane++) begin
+        for (int lane = 0; lane < int'(tx_sym[0].count) && lane < LNH_UP_LANES; lane++) begin
           if (tx_sym[0].word.kind[lane] == LNH_K_SDP) u3_sdp_symbols++;
         end
       end

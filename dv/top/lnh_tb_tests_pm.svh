@@ -135,12 +135,12 @@ always @(negedge clk) begin
         pm_fill[1][p] = 0;
       end
       if (tx_sym[p].valid && tx_ready[p]) begin
-        for (int lane = 0; lane < int'(tx_sym[p].count) && lane < LNH_LANES; lane++) begin
+        for (int lane = 0; lane < int'(tx_sym[p].count) && lane < LNH_UP_LANES; lane++) begin
           if (tx_sym[p].word.kind[lane] != LNH_K_SKP) pm_symbol(0, p, tx_sym[p].word.kind[lane], tx_sym[p].word.data[lane]);
         end
       end
       if (rx_sym[p].valid) begin
-        for (int lane = 0; lane < LNH_LANES; lane++) begin
+        for (int lane = 0; lane < ports[p].pcs.lanes; lane++) begin
           if (rx_sym[p].word.kind[lane] != LNH_K_SKP) pm_symbol(1, p, rx_sym[p].word.kind[lane], rx_sym[p].word.data[lane]);
         end
       end

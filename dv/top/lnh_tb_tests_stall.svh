@@ -45,7 +45,7 @@ int stall_crossed[MaxPorts];
 int stall_closest[MaxPorts];
 
 // the last words taken, printed with a failing LUP or LDN
-lnh_tx_sym_t stall_history_word[MaxPorts][$];
+lnh_up_tx_sym_t stall_history_word[MaxPorts][$];
 int unsigned stall_history_offer[MaxPorts][$];
 int unsigned stall_history_take[MaxPorts][$];
 
@@ -93,7 +93,7 @@ function automatic void stall_command_done(int p);
     foreach (stall_history_word[p][i]) begin
       string text;
       text = "";
-      for (int lane = 0; lane < int'(stall_history_word[p][i].count) && lane < LNH_LANES; lane++) begin
+      for (int lane = 0; lane < int'(stall_history_word[p][i].count) && lane < LNH_UP_LANES; lane++) begin
         text = {text, $sformatf(" %s:%02h", stall_history_word[p][i].word.kind[lane].name(),
                                 stall_history_word[p][i].word.data[lane])};
       end
@@ -219,7 +219,7 @@ always @(negedge clk) begin
         void'(stall_history_offer[p].pop_front());
         void'(stall_history_take[p].pop_front());
       end
-      for (int lane = 0; lane < int'(tx_sym[p].count) && lane < LNH_LANES; lane++) begin
+      for (int lane = 0; lane < int'(tx_sym[p].count) && lane < LNH_UP_LANES; lane++) begin
         stall_parse_symbol(p, lane, tx_sym[p].word.kind[lane], tx_sym[p].word.data[lane]);
       end
       stall_last_take[p] = lnh_tb_now;

@@ -42,12 +42,12 @@ always @(negedge clk) begin
   if (running) begin
     for (int p = 0; p < NumPorts; p++) begin
       if (tx_sym[p].valid && tx_ready[p]) begin
-        for (int lane = 0; lane < int'(tx_sym[p].count) && lane < LNH_LANES; lane++) begin
+        for (int lane = 0; lane < int'(tx_sym[p].count) && lane < LNH_UP_LANES; lane++) begin
           if (tx_sym[p].word.kind[lane] inside {LNH_K_SHP, LNH_K_DPHP}) txecc_starts[p]++;
         end
       end
       if (tx_sym[p].valid && !tx_ready[p]) begin
-        for (int lane = 0; lane < int'(tx_sym[p].count) && lane < LNH_LANES; lane++) begin
+        for (int lane = 0; lane < int'(tx_sym[p].count) && lane < LNH_UP_LANES; lane++) begin
           if (tx_sym[p].word.kind[lane] inside {LNH_K_SHP, LNH_K_DPHP}) txecc_offered[p] = 1;
         end
       end

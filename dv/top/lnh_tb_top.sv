@@ -60,30 +60,76 @@ module lnh_tb_top;
     lnh_tb_timers_set_at = lnh_tb_now;
   end
 
-  lnh_rx_sym_t [NumDs:0] rx_sym;
-  lnh_tx_sym_t [NumDs:0] tx_sym;
+  // every port in port 0's eight-lane form, downstream ports in lanes 0 to 3
+  lnh_up_rx_sym_t rx_sym[NumPorts];
+  lnh_up_tx_sym_t tx_sym[NumPorts];
   logic [NumDs:0] tx_ready;
-  lnh_link_status_t [NumDs:0] link;
-  lnh_link_req_e [NumDs:0] link_req;
+  lnh_up_link_status_t link[NumPorts];
+  lnh_link_req_e link_req[NumPorts];
   lnh_apb_req_t apb_req;
   lnh_apb_rsp_t apb_rsp;
   logic irq;
+
+  lnh_up_tx_sym_t up_tx_sym;
+  lnh_link_req_e up_link_req;
+  lnh_rx_sym_t [NumDs:1] ds_rx_sym;
+  lnh_tx_sym_t [NumDs:1] ds_tx_sym;
+  lnh_link_status_t [NumDs:1] ds_link;
+  lnh_link_req_e [NumDs:1] ds_link_req;
+
+  function automatic lnh_up_tx_sym_t widen_tx(lnh_tx_sym_t narrow);
+    lnh_up_tx_sym_t wide;
+    wide = '0;
+    wide.valid = narrow.valid;
+    wide.count = 4'(narrow.count);
+    for (int lane = 0; lane < LNH_LANES; lane++) begin
+      wide.word.data[lane] = narrow.word.data[lane];
+      wide.word.kind[lane] = narrow.word.kind[lane];
+    end
+    return wide;
+  endfunction
+
+  function automatic lnh_rx_sym_t narrow_rx(lnh_up_rx_sym_t wide);
+    lnh_rx_sym_t narrow;
+    narrow.valid = wide.valid;
+    for (int lane = 0; lane < LNH_LANES; lane++) begin
+      narrow.word.data[lane] = wide.word.data[lane];
+      narrow.word.kind[lane] = wide.word.kind[lane];
+    end
+    return narrow;
+  endfunction
+
+  always_comb begin
+    tx_sym[0] = up_tx_sym;
+    link_req[0] = up_link_req;
+    for (int p = 1; p <= NumDs; p++) begin
+      ds_rx_sym[p] = narrow_rx(rx_sym[p]);
+      ds_link[p] = '{state: link[p].state, speed: link[p].speed};
+      tx_sym[p] = widen_tx(ds_tx_sym[p]);
+      link_req[p] = ds_link_req[p];
+    end
+  end
 
 `ifdef LNH_TB_LARGE
   lnh_hub_large dut (
 `else
   lnh_hub_small dut (
 `endif
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .rx_sym_i  (rx_sym),
-      .tx_sym_o  (tx_sym),
-      .tx_ready_i(tx_ready),
-      .link_i    (link),
-      .link_req_o(link_req),
-      .apb_req_i (apb_req),
-      .apb_rsp_o (apb_rsp),
-      .irq_o     (irq)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .up_rx_sym_i  (rx_sym[0]),
+      .up_tx_sym_o  (up_tx_sym),
+      .up_tx_ready_i(tx_ready[0]),
+      .up_link_i    (link[0]),
+      .up_link_req_o(up_link_req),
+      .ds_rx_sym_i  (ds_rx_sym),
+      .ds_tx_sym_o  (ds_tx_sym),
+      .ds_tx_ready_i(tx_ready[NumDs:1]),
+      .ds_link_i    (ds_link),
+      .ds_link_req_o(ds_link_req),
+      .apb_req_i    (apb_req),
+      .apb_rsp_o    (apb_rsp),
+      .irq_o        (irq)
   );
 
   string name = "top";
@@ -125,9 +171,6 @@ module lnh_tb_top;
       #1ps;
       for (int p = 0; p < NumPorts; p++) begin
         if (tx_sym[p].valid && tx_ready[p]) begin
-          if (tx_sym[p].count == 0 || tx_sym[p].count > 4) begin
-            fail($sformatf("port %0d word with count %0d", p, tx_sym[p].count));
-          end
           if (trace_port == p) begin
             string text;
             text = "";
@@ -215,8 +258,12 @@ module lnh_tb_top;
     for (int p = 0; p < NumPorts; p++) ports[p].agent.depth = hub_depth;
   endtask
 
+  // +up_mode=2x2 (or 1x1, 2x1, 1x2) puts port 0 in that mode whatever the test chose
+  string up_mode = "";
+
   task automatic set_speeds(bit [7:0] gen2_mask);
     for (int p = 0; p < NumPorts; p++) ports[p].set_speed(gen2_mask[p]);
+    if (up_mode != "") void'(ports[0].set_mode(up_mode[0] == "2", up_mode[2] == "2"));
   endtask
 
   function automatic bit port_ready(int p);
@@ -703,6 +750,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_pm.svh"
   `include "lnh_tb_tests_txecc.svh"
   `include "lnh_tb_tests_itpecc.svh"
+  `include "lnh_tb_tests_x2.svh"
 
   initial begin
     void'($value$plusargs("name=%s", name));
@@ -711,21 +759,27 @@ module lnh_tb_top;
     void'($value$plusargs("count=%d", count));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("trace=%d", trace_port));
+    void'($value$plusargs("up_mode=%s", up_mode));
+    if (up_mode != "" && !(up_mode inside {"1x1", "2x1", "2x2", "1x2"})) begin
+      $display("FAIL %s: +up_mode=%s is not a mode", name, up_mode);
+      $fatal(1);
+    end
     if (test == "") test = name;
     lnh_tb_debug = $test$plusargs("debug");
     apb_req = '0;
-    rx_sym = '0;
+    rx_sym = '{default: '0};
     tx_ready = '0;
-    link = '0;
+    link = '{default: '0};
     sb = new();
     sb.num_ds = NumDs;
     sb.itp.num_ds = NumDs;
     lnh_ref_reset(NumDs);
+    lnh_ref_up_type2(int'(Cfg.up_type2));
     if (lnh_ref_selftest() != 0) fail("reference crc self test failed");
     for (int p = 0; p < NumPorts; p++) begin
       ports[p] = new(p, p == 0, sb, 64'(seed) * 1000 + 64'(p), 1);
       ports[p].link.lmp.enabled = 1;
-      lnh_ref_port(p, int'(LNH_LS_DOWN), 1);
+      lnh_ref_port(p, int'(LNH_LS_DOWN), 1, 0);
     end
 
     // each group of tests runs from an initial block of its own, so that no one coroutine holds every test

@@ -136,6 +136,12 @@ $(foreach test,$(DV_TOP_LINK_TESTS),$(eval $(call lnh_top_both,$(test))))
 TESTS += top_goodput_lpm
 $(eval $(call lnh_top_both,top_goodput_lpm))
 
+# existing tests with port 0 at Gen 2x2, on both builds
+DV_TOP_X2_VARIANTS := smoke random errors defer itp lmp lpm
+TESTS += $(DV_TOP_X2_VARIANTS:%=top_x2_%)
+LATE_TESTS += top_x2_random top_x2_lpm
+$(foreach test,$(DV_TOP_X2_VARIANTS),$(eval $(call lnh_top_both,top_x2_$(test),top_$(test),+up_mode=2x2 +seed=5)))
+
 # one build of a test that runs on both, for mutants, which then build one testbench of their own
 # $(call lnh_top_one,name,build)
 define lnh_top_one
@@ -179,9 +185,13 @@ $(eval $(call lnh_top_both,top_idle_stall,,+step=40))
 TESTS += top_ecc_load top_ecc_tail
 $(foreach test,top_ecc_load top_ecc_tail,$(eval $(call lnh_top_both,$(test))))
 
+# directed tests of port 0 at Gen 2x2
+-include $(DV_TOP_DIR)/rules_x2.mk
+
 # the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick and a longer cut-through
 # stress, outside make test
 .PHONY: test-long
+test-long: test-long-x2
 test-long: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	@status=0; \
 	$< +name=top_goodput_long +test=top_goodput +count=20000 +watchdog=60000000 $(DV_TOP_RUN) \

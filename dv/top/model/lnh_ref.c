@@ -84,7 +84,9 @@ static struct {
   int tt_periodic;
   int state[LNH_REF_MAX_PORTS];
   int gen2[LNH_REF_MAX_PORTS];
+  int x2[LNH_REF_MAX_PORTS];
   int configured[LNH_REF_MAX_PORTS];
+  int up_type2;
   int power_mix;
   uint32_t itp_unit;
 } lnh_ref_hub;
@@ -96,13 +98,47 @@ void lnh_ref_config(int depth, int depth_valid, int hub_addr, int tt_periodic) {
   lnh_ref_hub.tt_periodic = tt_periodic & 0xff;
 }
 
-void lnh_ref_port(int port, int state, int gen2) {
+/* a port in the unsupported Gen 1x2 counts as down whatever state it reports */
+void lnh_ref_port(int port, int state, int gen2, int x2) {
   if (port < 0 || port >= LNH_REF_MAX_PORTS) return;
+  if (!lnh_ref_mode_ok(gen2, x2)) state = LNH_REF_DOWN;
   lnh_ref_hub.state[port] = state;
   lnh_ref_hub.gen2[port] = gen2;
+  lnh_ref_hub.x2[port] = x2;
   if (state != LNH_REF_U0) lnh_ref_itp_supersede(port);
   if (state == LNH_REF_U0) lnh_ref_hub.configured[port] = 1;
   if (state == LNH_REF_DOWN || state == LNH_REF_POLLING) lnh_ref_hub.configured[port] = 0;
+}
+
+/* modes and the figures that follow from them */
+
+void lnh_ref_up_type2(int buffers) { lnh_ref_hub.up_type2 = buffers; }
+
+int lnh_ref_mode_ok(int gen2, int x2) { return gen2 || !x2; }
+
+/* remote credits per class, which is also the number of LCRD letters */
+int lnh_ref_credit_max(int x2) { return x2 ? 7 : 4; }
+
+int lnh_ref_seq_window(int gen2) { return gen2 ? 15 : 7; }
+
+int lnh_ref_pm_lc_us(int x2) { return x2 ? 8 : 4; }
+
+int lnh_ref_pm_entry_us(int x2) { return x2 ? 16 : 8; }
+
+int lnh_ref_lanes(int port) { return port == 0 ? 8 : 4; }
+
+/* words in 1,800 cycles */
+int lnh_ref_rate(int port, int gen2, int x2) {
+  if (port != 0) return gen2 ? 1210 : 500;
+  if (!gen2) return 250;
+  return x2 ? 1210 : 605;
+}
+
+/* credits the hub advertises on a port in each class, the three slots forming one class on Gen 1 */
+int lnh_ref_hub_credits(int port, int gen2, int cls) {
+  int type2 = port == 0 ? lnh_ref_hub.up_type2 : 2;
+  if (!gen2) return cls == 0 ? 3 : 0;
+  return cls == 0 ? 1 : type2;
 }
 
 /* configuration as completed by the lmp exchange, which lnh_ref_port otherwise assumes at u0 */
@@ -235,6 +271,7 @@ static void lnh_ref_fifo_push(lnh_ref_fifo_t *fifo, int index) {
 void lnh_ref_reset(int num_ds) {
   memset(&lnh_ref_hub, 0, sizeof(lnh_ref_hub));
   lnh_ref_hub.num_ds = num_ds;
+  lnh_ref_hub.up_type2 = 2;
   lnh_ref_hub.tt_periodic = 0;
   lnh_ref_hub.itp_unit = 0x10000u;
   for (int i = 0; i < LNH_REF_ENDS; i++) {

@@ -50,7 +50,16 @@ int lnh_ref_selftest(void);
 
 void lnh_ref_reset(int num_ds);
 void lnh_ref_config(int depth, int depth_valid, int hub_addr, int tt_periodic);
-void lnh_ref_port(int port, int state, int gen2);
+void lnh_ref_port(int port, int state, int gen2, int x2);
+void lnh_ref_up_type2(int buffers);
+int lnh_ref_mode_ok(int gen2, int x2);
+int lnh_ref_credit_max(int x2);
+int lnh_ref_seq_window(int gen2);
+int lnh_ref_pm_lc_us(int x2);
+int lnh_ref_pm_entry_us(int x2);
+int lnh_ref_lanes(int port);
+int lnh_ref_rate(int port, int gen2, int x2);
+int lnh_ref_hub_credits(int port, int gen2, int cls);
 void lnh_ref_configured(int port, int configured);
 void lnh_ref_power_mix(int on);
 int lnh_ref_class(uint32_t dw0, uint32_t dw1);
