@@ -1045,8 +1045,8 @@ task automatic check_idle_credits(string where);
   for (int p = 0; p < NumPorts; p++) begin
     int type1;
     int type2;
-    type1 = ports[p].link.gen2 ? 1 : 3;
-    type2 = ports[p].link.gen2 ? 2 : 0;
+    type1 = lnh_ref_hub_credits(p, int'(ports[p].link.gen2), 0);
+    type2 = lnh_ref_hub_credits(p, int'(ports[p].link.gen2), 1);
     if (ports[p].link.remote[0] != type1 || ports[p].link.remote[1] != type2) begin
       fail($sformatf("%s: partner of port %0d holds %0d and %0d credits on an idle link, expected %0d and %0d", where,
                      p, ports[p].link.remote[0], ports[p].link.remote[1], type1, type2));

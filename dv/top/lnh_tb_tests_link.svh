@@ -926,7 +926,8 @@ function automatic bit host_link_quiet();
   link = ports[0].link;
   return port_ready(0) && link.backlog() == 0 && link.txq.size() == 0 && link.ackq.size() == 0 &&
       link.held_acks.size() == 0 && link.lrty_pending == 0 && !link.receiving() && link.lmp.queue.size() == 0 &&
-      link.remote[0] + link.remote[1] == 3 && lnh_ref_pending(0) == 0 && link.lpm.phase == lnh_tb_lpm::Idle;
+      link.remote[0] + link.remote[1] == lnh_ref_hub_credits(0, int'(link.gen2), 0) +
+      lnh_ref_hub_credits(0, int'(link.gen2), 1) && lnh_ref_pending(0) == 0 && link.lpm.phase == lnh_tb_lpm::Idle;
 endfunction
 
 // the state of every port, printed when traffic does not drain
