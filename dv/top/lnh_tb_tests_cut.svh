@@ -76,7 +76,7 @@ task automatic cut_limit_pcs();
   for (int p = 0; p < NumPorts; p++) begin
     cut_pcs[p] = new(64'(seed) * 1000 + 64'(p) + 500);
     cut_pcs[p].name = p == 0 ? "host" : $sformatf("device %0d", p);
-    cut_pcs[p].set_speed(ports[p].ltssm.gen2);
+    cut_pcs[p].set_mode(p, ports[p].ltssm.gen2, ports[p].ltssm.x2);
     cut_pcs[p].skp_ppm = 20_000;
     cut_pcs[p].stall_ppm = 1500;
     cut_pcs[p].stall_max = 600;

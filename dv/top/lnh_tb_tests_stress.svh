@@ -47,7 +47,7 @@ task automatic stream_phase(bit [7:0] gen2_mask, int transfers, string where);
   for (int p = 0; p < NumPorts; p++) begin
     lnh_tb_pcs_limit pcs;
     pcs = new(64'(seed) * 1000 + 64'(p) + 700);
-    pcs.set_speed(ports[p].ltssm.gen2);
+    pcs.set_mode(p, ports[p].ltssm.gen2, ports[p].ltssm.x2);
     pcs.skp_ppm = 20_000;
     pcs.burst_pct = 0;
     ports[p].pcs = pcs;
