@@ -13,8 +13,10 @@ int cut_early[4];
 int cut_bad;
 string cut_pair_names[4] = '{"gen 1 to gen 1", "gen 1 to gen 2", "gen 2 to gen 1", "gen 2 to gen 2"};
 
-// a DPH whose start set leaves before the ingress can have delivered its whole DPP at a word per cycle
+// a DPH whose start set leaves before the ingress can have delivered its whole DPP at a word per cycle, for
+// 1,024 bytes in words of four symbols
 localparam int CutDppCycles = 259;
+int cut_slow_early;
 
 function automatic int cut_ingress(lnh_tb_packet packet);
   return int'(packet.dw2[31:28]);
@@ -24,14 +26,24 @@ function automatic int cut_pair(int ingress, int egress);
   return 2 * int'(ports[ingress].ltssm.gen2) + int'(ports[egress].ltssm.gen2);
 endfunction
 
+function automatic int cut_symbol_rate(int port);
+  return lnh_ref_rate(port, int'(ports[port].ltssm.gen2), int'(ports[port].ltssm.x2)) * lnh_ref_lanes(port);
+endfunction
+
+// a DPH from a slower port waits for its whole DPP
 function automatic void cut_dpp_start(int egress, lnh_tb_packet packet);
   int ingress;
   lnh_tb_packet sent;
   ingress = cut_ingress(packet);
   if (ingress >= NumPorts || !cut_sent.exists(packet.id())) return;
   sent = cut_sent[packet.id()];
-  if (sent.in_at.size() != 0 && packet.start_at < sent.in_at[0] + CutDppCycles) begin
+  if (sent.in_at.size() != 0 && packet.start_at < sent.in_at[0] + CutDppCycles * LNH_LANES / lnh_ref_lanes(ingress)) begin
     cut_early[cut_pair(ingress, egress)]++;
+    if (cut_symbol_rate(ingress) < cut_symbol_rate(egress)) begin
+      cut_slow_early++;
+      fail($sformatf("DPH %08h from port %0d left port %0d at %0d, before its DPP from the slower port could be in",
+                     packet.id(), ingress, egress, packet.start_at));
+    end
   end
 endfunction
 
