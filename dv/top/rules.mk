@@ -137,10 +137,11 @@ TESTS += top_goodput_lpm
 $(eval $(call lnh_top_both,top_goodput_lpm))
 
 # existing tests with port 0 at Gen 2x2, on both builds
-DV_TOP_X2_VARIANTS := smoke random errors defer itp lmp lpm
-TESTS += $(DV_TOP_X2_VARIANTS:%=top_x2_%)
+DV_TOP_X2_VARIANTS := smoke errors defer itp lmp lpm
+TESTS += $(DV_TOP_X2_VARIANTS:%=top_x2_%) top_x2_random
 LATE_TESTS += top_x2_random top_x2_lpm
 $(foreach test,$(DV_TOP_X2_VARIANTS),$(eval $(call lnh_top_both,top_x2_$(test),top_$(test),+up_mode=2x2 +seed=5)))
+$(eval $(call lnh_top_both,top_x2_random,top_random,+up_mode=2x2 +seed=5 +count=120))
 
 # one build of a test that runs on both, for mutants, which then build one testbench of their own
 # $(call lnh_top_one,name,build)
