@@ -152,9 +152,7 @@ always @(negedge clk) begin
         if (used > x2_used_max[c]) x2_used_max[c] = used;
       end
     end
-    if (tx_sym[0].valid) begin
-      x2_tx_words++;
-    end
+    if (tx_sym[0].valid) x2_tx_words++;
   end
 end
 
