@@ -644,6 +644,7 @@ task automatic test_x2_tp_burst();
   // the PCS hands over a word in every cycle and inserts no SKP, so headers reach the hub at eight symbols a cycle
   ports[0].pcs.word_per_cycle();
   ports[0].pcs.skp_ppm = 0;
+  ports[0].link.back_to_back = 1;
 
   // one TP and two DPHs use the one Type 1 and two Type 2 credits of the hub
   where = "TP and two DPHs back to back";
