@@ -321,3 +321,231 @@ class is owed or waiting for its bind. ``lbad_sent_o`` is checked within a range
 whether it counts the LBAD decided or the LBAD taken. A ``replay_o`` pulse for an LRTY taken at most two cycles
 before a link reset or core reset may be missing. The following are not exercised: a header decided in the cycle
 of ``u0_entry_i``, a deferred DPH on receive, and an LCRD_x arriving at four in the cycle a credit is consumed.
+
+Deframer at eight lanes
+-----------------------
+
+``dv/link/lnh_rx_wide_tb.sv`` runs ``lnh_rx_deframer`` with ``LANES`` = 8 and ``lnh_up_rx_sym_t``, as on port 0. The
+deframer at four lanes keeps the tests of ``dv/link/lnh_link_tb.sv`` (``doc/units/link_framing.rst``). An encoder in
+the testbench builds the symbol stream and the expected records, link commands and streams. CRC-16, CRC-5 and
+CRC-32 are computed by bit-serial models in the testbench, not by the package functions. One binary serves both
+tests, and each run takes under a second.
+
+.. list-table:: Line model
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Mode
+     - Behaviour
+   * - full rate
+     - A word with every lane in use in every cycle. Each symbol takes the lane given by its place in the queue
+       after the line was empty, and SKP symbols queued by a case go out as they are, so a case places a set in a
+       chosen lane and sends whole words of SKP.
+   * - random
+     - 10 % of cycles without ``valid`` and SKP in any lane with a chance of 20 %
+   * - inserted runs
+     - in the random test, a run of 1 to 20 SKP after 5 % of the symbols
+
+.. list-table:: Checks
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Output
+     - Check
+   * - ``hdr_o``
+     - every field of every record in order. A header without a replica must be recorded exactly
+       ``LNH_RX_RECORD_LAG`` cycles after the cycle in which the deframer samples its last symbol, which the line
+       model notes as the symbol leaves.
+   * - ``lc_o``, ``lcmd_drop_o``
+     - the command that the copy rule picks, in order, and the count of dropped commands
+   * - ``dpp_o``
+     - one stream per ``dph`` record with the record's tag, its data and its ``bad`` flag. Every beat but the last
+       carries eight bytes, and none carries more.
+   * - ``dpp_bad_o``
+     - the count of pulses, one per bad ending or dropped DPP
+   * - ``hdr_busy_o``
+     - set in the cycle after every SHP or DPHP symbol on ``sym_i`` and in every cycle of a record
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Content
+   * - ``make test-deframer_wide_directed``
+     - In full rate: a DPH with DPHSTART or HPSTART starting in each of the eight lanes, followed after 0 to 7 SKP
+       by its DPP, so that SDPSTART and DPPEND fall in every lane. A TP, two link commands back to back, a link
+       command with one copy hit, and headers and link commands with each one of their set symbols hit, all in
+       every start lane. SKP runs of 1, 2, 3, 5, 7, 8, 9, 15, 16, 17 and 24 symbols at every third position of a
+       header, its replica, its DPP and a link command, and runs of 24 and 19 SKP between packets. Sixteen headers
+       back to back from lane 0 and from lane 3, whose records must leave two and three cycles apart in turn,
+       sixteen link commands back to back, which must leave one a cycle, and DPHs with short DPPs and link
+       commands back to back. The link command copy cases, a hit Length field with an intact replica ahead of a
+       DPP with a false HPSTART in every start lane, bad and hit replicas, a DPH and its SDPSTART in the same word
+       in every lane with a good header, a CRC-16 error and a K symbol, replicas of 0 and 1,024, DPPs of 0 to 15
+       bytes clean and with a CRC-32 error, a K symbol and DPPABORT, DPPs of 1,023, 1,024, 1,025 and 1,030 bytes, a
+       DPH and DPP whose sets each have one symbol hit, start sets with two good symbols, a K symbol in a header, and
+       stray SDPSTART, DPPEND and DPPABORT sets directly behind other sets, so that two sets share a word. Then ``link_reset_i`` in
+       mid-DPP, packets cut off by ``u0_entry_i``, and a Gen 1 section.
+   * - ``make test-deframer_wide_random``
+     - Six phases of 150 random packets (link commands with hit copies, TPs, DPHs with or without DPHSTART, DPPs
+       of 0 to 1,024 bytes, stray DPPs and the corruptions of the directed test), two in full rate, two in full
+       rate with inserted SKP runs and two in the random mode. The last phase runs at Gen 1. Each phase ends with
+       a comparison and a link reset.
+
+The deframer's own assertions are compiled in, among them the buffer bound and ``a_record_lag``.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Make target
+     - Result on the present RTL
+   * - ``make test-deframer_wide_directed``
+     - pass, seed 11. 619 records, 350 of them with the lag checked, 217 link commands and 437 streams.
+   * - ``make test-deframer_wide_random``
+     - pass, seed 37. 662 records, 468 with the lag checked.
+   * - ``make test-deframer_directed`` (four lanes)
+     - pass, seed 11
+
+Seeds 1 to 8 of both eight-lane tests and seeds 1 to 7 of ``deframer_directed`` were also run once and passed.
+Each of the following deliberate faults, applied to a copy of the RTL, made the eight-lane tests fail. These are
+test bugs, not switches in the design.
+
+.. list-table:: Faults on a copy
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Outcome
+   * - the second bad event of a cycle not reported
+     - ``deframer_wide_directed`` fails on the ``dpp_bad_o`` count
+   * - one framing set a cycle
+     - both tests stop on the buffer bound assertion
+   * - the second round of the hunt after a set that a header follows instead of one that nothing follows
+     - both tests fail on the record lag
+   * - CRC-32 over four bytes a cycle at eight lanes
+     - both tests fail on the ``bad`` flag of the streams
+
+One further fault was not caught: taking the data or skip of an SDPSTART in the cycle of its record instead of the
+next. It is equivalent, because a record cycle holds at most one word and nothing can follow that SDPSTART in it,
+and the rule exists for timing only.
+
+The testbench does not check the timing of ``dpp_bad_o`` pulses, only their count, and does not send more than two
+stray framing sets a cycle for long enough to fill the three pulses that can wait.
+
+Transmit framer at eight lanes
+------------------------------
+
+The framer's eight-lane testbench (``dv/tx_link/lnh_tx_wide_tb.sv``) instantiates ``lnh_tx_framer`` with
+``LANES`` 8 and a word type of its own, as the upstream-facing port. One binary serves two tests. The testbench
+parses every word the PCS takes and computes CRC-16, CRC-5 and CRC-32 with bit-serial models of its own, one data
+bit per step. No package function is used for an expected value. Each random draw is a statement of its own, so
+builds with and without coverage run the same stimulus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Model
+     - Behaviour
+   * - header source
+     - TPs (30 %) and DPHs with and without a Length replica, DPP lengths of 0 to 24 bytes (half of them), up to
+       200, up to 1,024 and of 1,016 to 1,024 bytes. A header is held until taken.
+   * - pool reader
+     - keeps two reads open, counts a first delay of 0 to 8 cycles from the request for each read (the second
+       while the first still delivers) and then delivers beats of eight bytes back to back. A faulty read stalls
+       after some beats, marks one beat ``bad`` or ends short of the replica length. ``rd_abort_o`` ends every
+       read taken.
+   * - link command sources
+     - commands of every kind on the acknowledgment, credit and power management channels, and LRTY aimed at a
+       header that waits in the holding register
+   * - PCS
+     - ``tx_ready_i`` high in 100 % or 25 to 75 % of cycles, changed every 300 packets, and low outside U0. Thirty
+       times the link enters Recovery for 2 to 20 cycles, most often with two reads open.
+
+The parser checks framing sets, header words, LCW, CRC-16 and CRC-5, DPHSTART exactly for a header with
+``dph_start``, both copies, the length and the CRC-5 of the replica, both copies and the CRC-5 of each link
+command and their order per channel, and the data and CRC-32 of every DPP. Every faulty read must end its DPP with
+DPPABORT and every other DPP with DPPEND. ``hdr_sent_o`` and ``pm_sent_o`` must pulse exactly in the cycles in
+which the word with the last symbol of a header or power management command is taken, with that command on
+``pm_sent_lc_o``. A header withdrawn by LRTY is removed from the expected order, and what the framer held when the
+link left U0 is dropped. ``tx_edb_o`` and ``hdr_start_o`` are counted against the wire, with one allowance per
+exit from U0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Content
+   * - ``make test-tx_wide``
+     - 1,500 packets with the models above. Then six directed rounds, in each of which a DPH is withdrawn
+       while the 1,024-byte DPP ahead of it still leaves and its own read has delivered a beat into the framer.
+       The link is stopped until the next DPH has its read requested, that read is given a first delay of 40
+       cycles, and the link then runs at full rate, so a header that started on a beat of the ended read would
+       end in DPPABORT. Last, 400 idle cycles with ``idle_us_i`` of 3 and a tick every 10 cycles, in which LUP
+       must be sent. The test fails unless every word count from 1 to 8 was taken, a header,
+       a link command, SDPSTART and a DPPEND or DPPABORT each started in every one of the eight lanes, a header
+       was withdrawn, a word was held by ``tx_ready_i``, an exit from U0 came with two reads open, and stalled
+       and bad reads were drawn.
+   * - ``make test-tx_wide_gap``
+     - 24 DPHs with replica and 1,024-byte DPPs offered back to back, the reader's first delay fixed at 12
+       cycles, and an LGOOD_n and an LCRD_x offered at the start of each DP. First with ``tx_ready_i`` always
+       high, then high in 1,210 of every 1,800 cycles. The unused symbol slots of every cycle with ``tx_ready_i``
+       high between the word with the last DPPEND symbol and the word with the next DPHSTART must not exceed 16
+       (two cycles). The DPP data rate at the Gen 2x2 rate must be at least 2.20 GB/s at 450 MHz.
+   * - ``make test-tx_itp_patch_wide``
+     - the ITP patch testbench (``dv/tx_itp_patch``) with ``LANES`` 8, words of 1 to 8 symbols and seed 93
+   * - ``make test-tx_wide4``
+     - ``tx_wide`` built with ``LANES`` 4, where the reader never has two reads open and that coverage point is
+       not required
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Make target
+     - Result
+   * - ``make test-tx_wide``
+     - pass, seed 5. 1,361 headers, 1,029 link commands, 791 DPPEND, 154 DPPABORT, 141 headers withdrawn, 30
+       exits from U0 (14 with two reads open)
+   * - ``make test-tx_wide_gap``
+     - pass. No unused symbol slot between DPs at either ready pattern, and 2.301 GB/s of DPP data at the
+       Gen 2x2 rate
+   * - ``make test-tx_itp_patch_wide``
+     - pass, headers started in all eight lanes
+   * - ``make test-tx_wide4``
+     - pass, seed 5. 1,318 headers, 778 DPPEND, 141 DPPABORT, 198 headers withdrawn
+   * - ``make test-tx_link_lbad``, ``make test-tx_itp_patch``
+     - pass at four lanes
+
+Seeds 1 to 4, 6, 8 and 11 of ``tx_wide`` were also run once and passed. Deliberate test bugs were placed in
+copies of the RTL and run with both tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test bug
+     - Outcome
+   * - the four bytes carried over in a split DPP taken from the wrong beat
+     - both tests fail
+   * - CRC-32 field of the last item taken from the register of the DPP before
+     - both tests fail
+   * - end mark of a header placed at the last lane of its item
+     - both tests fail
+   * - withdrawn read ended while the read ahead of it still arrives
+     - ``tx_wide`` fails
+   * - one open read at eight lanes
+     - both fail, with gaps of up to 68 slots between DPs
+   * - read number of a held header's first beat ignored
+     - ``tx_wide`` fails in the directed rounds
+   * - read number of the packet's own beats ignored
+     - both pass
+
+The last copy passes because a beat of an ended read never reaches the head of the buffer while the beats of a
+packet in progress are still due, so that check is a guard only. A copy of the ITP patch that formed the
+Correction one cycle later failed ``tx_itp_patch_wide`` and passed ``tx_itp_patch``.
+
+The eight-lane testbench holds ``rx_busy_i`` low, so the start hold is exercised only at four lanes
+(``make test-link_loopback``). It does not drive ``link_reset_i``.

@@ -22,19 +22,10 @@ module lnh_rx_deframer
     output logic          hdr_busy_o
 );
 
-  localparam int unsigned NumSets = 6;
-  localparam int unsigned SetShp = 0;
-  localparam int unsigned SetDphp = 1;
-  localparam int unsigned SetSdp = 2;
-  localparam int unsigned SetEnd = 3;
-  localparam int unsigned SetEdb = 4;
-  localparam int unsigned SetSlc = 5;
-
   // the buffer keeps at most three symbols that could still start a set, plus a full word
   localparam int unsigned Slots = LANES + 3;
   localparam int unsigned CountW = $clog2(Slots + 1);
   localparam int unsigned PosW = CountW + 2;
-  localparam int unsigned SetLen = 4;
   localparam int unsigned HdrBytes = 16;
   localparam int unsigned WordBytes = 4;
   localparam int unsigned BeatCountW = 4;
@@ -55,10 +46,6 @@ module lnh_rx_deframer
     StDrop,
     StSkip
   } state_e;
-
-  function automatic logic three_of_four(logic a, logic b, logic c, logic d);
-    return (a && b && c) || (a && b && d) || (a && c && d) || (b && c && d);
-  endfunction
 
   function automatic logic [PosW-1:0] min_pos(logic [PosW-1:0] a, logic [PosW-1:0] b);
     return (a < b) ? a : b;
@@ -98,47 +85,21 @@ module lnh_rx_deframer
       .lead_o      (lead_held)
   );
 
-  // framing sets at the first LANES offsets
+  // bytes with their K flag
 
   byte_t [Slots-1:0] slot;
-  logic [Slots-1:0][NumSets-1:0] lead;
-  logic [Slots-1:0] is_epf;
-  logic [LANES-1:0][NumSets-1:0] set_hit;
-  logic [LANES-1:0] offset_hit;
-  logic [PosW-1:0] count_pos;
-  logic [PosW-1:0] safe_pos;
+  logic  [ PosW-1:0] count_pos;
 
   always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      slot[s] = {buf_kind[s] != LNH_K_DATA, buf_data[s]};
-      is_epf[s] = (buf_kind[s] == LNH_K_EPF);
-      lead[s][SetShp] = (buf_kind[s] == LNH_K_SHP);
-      lead[s][SetDphp] = (buf_kind[s] == LNH_K_DPHP);
-      lead[s][SetSdp] = (buf_kind[s] == LNH_K_SDP);
-      lead[s][SetEnd] = (buf_kind[s] == LNH_K_END);
-      lead[s][SetEdb] = (buf_kind[s] == LNH_K_EDB);
-      lead[s][SetSlc] = (buf_kind[s] == LNH_K_SLC);
-    end
-    for (int offset = 0; offset < LANES; offset++) begin
-      for (int kind = 0; kind < NumSets; kind++) begin
-        set_hit[offset][kind] = (offset + SetLen <= int'(count)) && three_of_four(
-            lead[offset][kind], lead[offset+1][kind], lead[offset+2][kind], is_epf[offset+3]);
-      end
-      offset_hit[offset] = |set_hit[offset];
-    end
-
-    // with no set found, a set could still start in the last three symbols
+    for (int s = 0; s < Slots; s++) slot[s] = {buf_kind[s] != LNH_K_DATA, buf_data[s]};
     count_pos = PosW'(count);
-    if (count_pos > PosW'(LANES + 3)) safe_pos = PosW'(LANES);
-    else if (count_pos > PosW'(3)) safe_pos = count_pos - PosW'(3);
-    else safe_pos = '0;
   end
 
   // bytes taken into a header, replica or link command register, first byte at buffer position at
 
-  function automatic byte_t [HdrBytes-1:0] take(byte_t [HdrBytes-1:0] current, byte_t [Slots-1:0] slots,
-                                                 logic [PosW-1:0] at, logic [PosW-1:0] from,
-                                                 logic [PosW-1:0] bytes);
+  function automatic byte_t [HdrBytes-1:0] take(byte_t [HdrBytes-1:0] current,
+                                                byte_t [Slots-1:0] slots, logic [PosW-1:0] at,
+                                                logic [PosW-1:0] from, logic [PosW-1:0] bytes);
     byte_t [HdrBytes-1:0] result;
     result = current;
     for (int j = 0; j < HdrBytes; j++) begin
@@ -151,9 +112,9 @@ module lnh_rx_deframer
     return result;
   endfunction
 
-  function automatic byte_t [WordBytes-1:0] take_word(byte_t [WordBytes-1:0] current,
-                                                      byte_t [Slots-1:0] slots, logic [PosW-1:0] at,
-                                                      logic [PosW-1:0] from, logic [PosW-1:0] bytes);
+  function automatic byte_t [WordBytes-1:0] take_word(
+      byte_t [WordBytes-1:0] current, byte_t [Slots-1:0] slots, logic [PosW-1:0] at,
+      logic [PosW-1:0] from, logic [PosW-1:0] bytes);
     byte_t [WordBytes-1:0] result;
     result = current;
     for (int j = 0; j < WordBytes; j++) begin
@@ -189,6 +150,54 @@ module lnh_rx_deframer
   byte_t [WordBytes-1:0] replica_q;
   byte_t [WordBytes-1:0] lcmd_q;
 
+  // positions of this cycle's parse
+
+  logic item_done;
+  logic [PosW-1:0] item_left;
+  logic [PosW-1:0] front_end;
+  logic hunt_front;
+  logic [1:0] round_found;
+  lnh_kind_e [1:0] round_kind;
+  logic [1:0][PosW-1:0] round_from;
+  logic [1:0][PosW-1:0] round_after;
+  logic [1:0][PosW-1:0] round_limit;
+  logic first_cut;
+  logic first_bare;
+  logic [PosW-1:0] end_pos;
+
+  lnh_rx_scan #(
+      .LANES(LANES)
+  ) u_scan (
+      .kind_i      (buf_kind),
+      .count_i     (count),
+      .hdr_i       (state_q == StHdr),
+      .replica_i   (state_q == StReplica),
+      .lcmd_i      (state_q == StLcmd),
+      .skip_i      (state_q == StSkip),
+      .index_i     (index_q),
+      .dph_start_i (dph_start_q),
+      .skip_left_i (skip_left_q),
+      .owed_i      (owed_q),
+      .owed_skip_i (owed_skip_q),
+      .owed_len_i  (owed_len_q),
+      .item_done_o (item_done),
+      .item_left_o (item_left),
+      .front_end_o (front_end),
+      .hunt_front_o(hunt_front),
+      .found_o     (round_found),
+      .kind_o      (round_kind),
+      .from_o      (round_from),
+      .after_o     (round_after),
+      .limit_o     (round_limit),
+      .first_cut_o (first_cut),
+      .first_bare_o(first_bare),
+      .end_o       (end_pos)
+  );
+
+  assign consume = CountW'(end_pos);
+
+  // effects of the parse
+
   state_e state;
   logic [PosW-1:0] index;
   logic [SkipW-1:0] skip_left;
@@ -200,13 +209,11 @@ module lnh_rx_deframer
   logic dph_start;
   logic [LNH_TAG_W-1:0] tag;
 
-  logic [PosW-1:0] pos;
+  logic [PosW-1:0] hdr_left;
   logic [PosW-1:0] take_bytes;
-  logic [PosW-1:0] limit;
+  logic [PosW-1:0] pos;
   logic hunt_on;
-  logic set_found;
-  logic [PosW-1:0] set_pos;
-  logic [NumSets-1:0] set_kind;
+  lnh_kind_e set_kind;
   logic [ByteCountW:0] byte_sum;
 
   byte_t [HdrBytes-1:0] hdr_done;
@@ -256,12 +263,11 @@ module lnh_rx_deframer
     byte_count = byte_count_q;
     dph_start = dph_start_q;
     tag = tag_q;
-    pos = '0;
+    hdr_left = PosW'(HdrBytes) - index_q;
     take_bytes = '0;
-    limit = '0;
-    set_found = 1'b0;
-    set_pos = '0;
-    set_kind = '0;
+    pos = '0;
+    hunt_on = 1'b0;
+    set_kind = LNH_K_DATA;
     byte_sum = '0;
     hdr_done = hdr_q;
     hdr_d = hdr_q;
@@ -286,61 +292,64 @@ module lnh_rx_deframer
 
     // the item in progress takes the front of the buffer
 
-    if (state == StHdr) begin
-      take_bytes = min_pos(PosW'(HdrBytes) - index, count_pos);
-      hdr_done = take(hdr_q, slot, '0, index, take_bytes);
-      hdr_d = hdr_done;
-      pos = take_bytes;
-      index = index + take_bytes;
-      if (index == PosW'(HdrBytes)) begin
-        index = '0;
-        hdr_last_pos = take_bytes - 1'b1;
-        if (dph_start) begin
-          state = StReplica;
+    unique case (state_q)
+      StHdr: begin
+        hdr_done = take(hdr_q, slot, '0, index_q, min_pos(hdr_left, count_pos));
+        hdr_d = hdr_done;
+        if (count_pos < hdr_left) begin
+          index = index_q + count_pos;
         end else begin
-          rec_issue = 1'b1;
-          hdr_done_plain = 1'b1;
-          state = StHunt;
+          index = '0;
+          hdr_last_pos = hdr_left - 1'b1;
+          if (dph_start_q) begin
+            take_bytes = min_pos(PosW'(WordBytes), count_pos - hdr_left);
+            replica_d  = take_word(replica_q, slot, hdr_left, '0, take_bytes);
+            if (take_bytes == PosW'(WordBytes)) begin
+              rec_issue = 1'b1;
+              state = StHunt;
+            end else begin
+              index = take_bytes;
+              state = StReplica;
+            end
+          end else begin
+            rec_issue = 1'b1;
+            hdr_done_plain = 1'b1;
+            state = StHunt;
+          end
         end
       end
-    end
-
-    if (state == StReplica) begin
-      take_bytes = min_pos(PosW'(WordBytes) - index, count_pos - pos);
-      replica_d = take_word(replica_q, slot, pos, index, take_bytes);
-      pos = pos + take_bytes;
-      index = index + take_bytes;
-      if (index == PosW'(WordBytes)) begin
-        index = '0;
-        rec_issue = 1'b1;
-        state = StHunt;
+      StReplica: begin
+        replica_d = take_word(replica_q, slot, '0, index_q, min_pos(item_left, count_pos));
+        if (item_done) begin
+          index = '0;
+          rec_issue = 1'b1;
+          state = StHunt;
+        end else begin
+          index = index_q + count_pos;
+        end
       end
-    end
-
-    if (state == StLcmd) begin
-      take_bytes = min_pos(PosW'(WordBytes) - index, count_pos);
-      lcmd_done = take_word(lcmd_q, slot, '0, index, take_bytes);
-      lcmd_d = lcmd_done;
-      pos = take_bytes;
-      index = index + take_bytes;
-      if (index == PosW'(WordBytes)) begin
-        index = '0;
-        lc_early = 1'b1;
-        state = StHunt;
+      StLcmd: begin
+        lcmd_done = take_word(lcmd_q, slot, '0, index_q, min_pos(item_left, count_pos));
+        lcmd_d = lcmd_done;
+        if (item_done) begin
+          index = '0;
+          lc_early = 1'b1;
+          state = StHunt;
+        end else begin
+          index = index_q + count_pos;
+        end
       end
-    end
-
-    if (state == StSkip) begin
-      take_bytes = (skip_left < SkipW'(count_pos)) ? PosW'(skip_left) : count_pos;
-      pos = take_bytes;
-      skip_left = skip_left - SkipW'(take_bytes);
-      if (skip_left == '0) state = StHunt;
-    end
+      StSkip: begin
+        skip_left = skip_left_q - SkipW'(front_end);
+        if (item_done) state = StHunt;
+      end
+      default: ;
+    endcase
 
     // header record, the stream it owes follows the next sdp
 
     hdr_word3 = {hdr_done[15][7:0], hdr_done[14][7:0], hdr_done[13][7:0], hdr_done[12][7:0]};
-    for (int j = 0; j < 16; j++) rec_next.hdr[j/4][8*(j%4)+:8] = hdr_done[j][7:0];
+    for (int j = 0; j < HdrBytes; j++) rec_next.hdr[j/4][8*(j%4)+:8] = hdr_done[j][7:0];
     rec_next.k_err = any_k(hdr_done);
     rec_next.crc16_ok = (hdr_word3[15:0] == lnh_crc16(rec_next.hdr[2:0]));
     rec_next.crc5_ok = (hdr_word3[31:27] == lnh_crc5(hdr_word3[26:16]));
@@ -364,60 +373,45 @@ module lnh_rx_deframer
       owed_len = rec_next.replica_len;
     end
 
-    // hunt for up to two framing sets, the second only after a set that nothing follows
+    // up to two framing sets
 
-    hunt_on = 1'b1;
+    hunt_on = hunt_front;
     for (int round = 0; round < 2; round++) begin
-      if (hunt_on && state inside {StHunt, StDpp, StDrop}) begin
-        set_found = 1'b0;
-        set_pos = '0;
-        for (int offset = LANES - 1; offset >= 0; offset--) begin
-          if (offset_hit[offset] && PosW'(offset) >= pos) begin
-            set_found = 1'b1;
-            set_pos = PosW'(offset);
-          end
-        end
-        set_kind = '0;
-        for (int offset = 0; offset < LANES; offset++) begin
-          if (set_pos == PosW'(offset)) set_kind = set_hit[offset];
-        end
-        if (set_found) limit = set_pos;
-        else limit = (safe_pos > pos) ? safe_pos : pos;
+      if (hunt_on) begin
+        pos = round_from[round];
 
         // data ahead of the set
-        if (state == StDpp && limit != pos) begin
-          byte_sum = {1'b0, byte_count} + (ByteCountW + 1)'(limit - pos);
+        if (state == StDpp && round_limit[round] != pos) begin
+          byte_sum = {1'b0, byte_count} + (ByteCountW + 1)'(round_limit[round] - pos);
           if (byte_sum > {1'b0, MaxDppBytes}) begin
             ev_stop_d = 1'b1;
             state = StDrop;
           end else begin
             byte_count = byte_sum[ByteCountW-1:0];
             data_at = pos;
-            data_bytes = limit - pos;
+            data_bytes = round_limit[round] - pos;
           end
         end
-        pos = limit;
         hunt_on = 1'b0;
 
-        if (set_found) begin
-          pos = set_pos + PosW'(SetLen);
+        if (round_found[round]) begin
+          set_kind = round_kind[round];
+          pos = round_after[round];
           if (state == StDpp) begin
             ev_stop_d  = 1'b1;
-            ev_check_d = set_kind[SetEnd];
+            ev_check_d = (set_kind == LNH_K_END);
           end
-          if (owed && !set_kind[SetSdp]) begin
+          if (owed && set_kind != LNH_K_SDP) begin
             ev_start_d = 1'b1;
             ev_stop_d = 1'b1;
             owed = 1'b0;
           end
-          if (set_kind[SetShp] || set_kind[SetDphp]) begin
+          if (set_kind inside {LNH_K_SHP, LNH_K_DPHP}) begin
             state = StHdr;
-            index = '0;
-            dph_start = set_kind[SetDphp] && speed_i == LNH_GEN2;
-          end else if (set_kind[SetSlc]) begin
+            dph_start = (set_kind == LNH_K_DPHP) && speed_i == LNH_GEN2;
+          end else if (set_kind == LNH_K_SLC) begin
             state = StLcmd;
-            index = '0;
-          end else if (set_kind[SetSdp]) begin
+          end else if (set_kind == LNH_K_SDP) begin
             if (owed) begin
               owed = 1'b0;
               ev_start_d = 1'b1;
@@ -437,37 +431,34 @@ module lnh_rx_deframer
             state = StHunt;
           end
           if (round == 0) pulse_first = ev_stop_d || drop_set[0];
-          hunt_on = state inside {StHunt, StDpp, StDrop};
+          hunt_on = (round == 0) && first_bare;
 
-          // the item that the set starts
-          if (state == StHdr) begin
-            take_bytes = min_pos(PosW'(HdrBytes), count_pos - pos);
-            hdr_d = take(hdr_done, slot, pos, '0, take_bytes);
-            index = take_bytes;
-            pos = pos + take_bytes;
-          end
-          if (state == StLcmd) begin
-            take_bytes = min_pos(PosW'(WordBytes), count_pos - pos);
-            lcmd_d = take_word(lcmd_done, slot, pos, '0, take_bytes);
-            index = take_bytes;
-            pos = pos + take_bytes;
-            if (index == PosW'(WordBytes)) begin
-              index = '0;
-              lc_late = 1'b1;
-              state = StHunt;
+          // the item that the set starts, unless the set ends the cycle
+          index   = '0;
+          if (!(round == 0 && first_cut)) begin
+            if (state == StHdr) begin
+              take_bytes = count_pos - pos;
+              hdr_d = take(hdr_done, slot, pos, '0, take_bytes);
+              index = take_bytes;
             end
-          end
-          if (state == StSkip) begin
-            take_bytes = (skip_left < SkipW'(count_pos - pos)) ? PosW'(skip_left) : count_pos - pos;
-            pos = pos + take_bytes;
-            skip_left = skip_left - SkipW'(take_bytes);
-            if (skip_left == '0) state = StHunt;
+            if (state == StLcmd) begin
+              take_bytes = min_pos(PosW'(WordBytes), count_pos - pos);
+              lcmd_d = take_word(lcmd_done, slot, pos, '0, take_bytes);
+              index = take_bytes;
+              if (take_bytes == PosW'(WordBytes)) begin
+                index   = '0;
+                lc_late = 1'b1;
+                state   = StHunt;
+              end
+            end
+            if (state == StSkip) begin
+              skip_left = skip_left - SkipW'(end_pos - pos);
+              if (skip_left == '0) state = StHunt;
+            end
           end
         end
       end
     end
-
-    consume = CountW'(pos);
 
     // link command copies
     lcmd_word = '0;
@@ -477,14 +468,15 @@ module lnh_rx_deframer
       lcmd_kerr[j] = lc_late ? lcmd_d[j][8] : lcmd_done[j][8];
     end
     lc_issue = 1'b0;
-    lc_drop = 1'b0;
-    lc_next = '0;
+    lc_drop  = 1'b0;
+    lc_next  = '0;
     if (lc_early || lc_late) begin
       if (!(|lcmd_kerr[1:0]) && lnh_lc_word_ok(lcmd_word[15:0])) begin
         lc_issue = 1'b1;
         lc_next  = lcmd_word[10:0];
-        if (!(|lcmd_kerr[3:2]) && lnh_lc_word_ok(lcmd_word[31:16]) &&
-            lcmd_word[31:16] != lcmd_word[15:0]) begin
+        if (!(|lcmd_kerr[3:2]) && lnh_lc_word_ok(
+                lcmd_word[31:16]
+            ) && lcmd_word[31:16] != lcmd_word[15:0]) begin
           lc_issue = 1'b0;
           lc_drop  = 1'b1;
         end
@@ -649,18 +641,17 @@ module lnh_rx_deframer
   end
 
   always_ff @(posedge clk_i) begin
-    if (ev_valid_d) begin
-      ev_data_q  <= ev_data_d;
-      ev_count_q <= BeatCountW'(data_bytes);
-      ev_kerr_q  <= ev_kerr_d;
-      ev_start_q <= ev_start_d;
-      ev_stop_q  <= ev_stop_d;
-      ev_check_q <= ev_check_d;
-      ev_quiet_q <= ev_quiet_d;
-      ev_drop_q  <= ev_drop_d;
-      ev_extra_q <= ev_extra_d;
-      ev_tag_q   <= ev_tag_d;
-    end
+    // no enable, because whether an event is due waits for the record checks
+    ev_data_q  <= ev_data_d;
+    ev_count_q <= BeatCountW'(data_bytes);
+    ev_kerr_q  <= ev_kerr_d;
+    ev_start_q <= ev_start_d;
+    ev_stop_q  <= ev_stop_d;
+    ev_check_q <= ev_check_d;
+    ev_quiet_q <= ev_quiet_d;
+    ev_drop_q  <= ev_drop_d;
+    ev_extra_q <= ev_extra_d;
+    ev_tag_q   <= ev_tag_d;
   end
 
   lnh_rx_dpp_strip #(
@@ -693,14 +684,22 @@ module lnh_rx_deframer
   a_no_lcmd_while_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lc_late |-> !owed);
 
-  // a set never waits in the buffer, so a header cannot complete in the cycle its set is found
+  // a header or link command in progress has taken everything before, so at most one word is buffered
+  a_item_front :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {StHdr, StReplica, StLcmd} |-> int'(count) <= LANES);
+
+  // a header cannot complete in the cycle its set is found, and nothing can start after a second set
   a_hdr_after_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      set_found && state == StHdr |-> index < PosW'(HdrBytes));
+      round_found[0] && (round_kind[0] inside {LNH_K_SHP, LNH_K_DPHP}) |->
+      count_pos < round_after[0] + PosW'(HdrBytes));
   a_two_sets_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hunt_on && set_found && int'(pos) < LANES));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      round_found[1] |-> round_after[1] >= PosW'(LANES) && state != StSkip);
+  a_consume_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !restart |-> end_pos <= count_pos);
 
-  // a stream is owed only to a dph record
   a_stream_after_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ev_start_d && !restart |-> owed_q || (rec_issue && rec_next.dph));
