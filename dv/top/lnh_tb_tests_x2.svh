@@ -3,6 +3,8 @@
 localparam int X2Command = 0;
 localparam int X2Header = 1;
 localparam int X2Request = 2;
+localparam int X2DppStart = 3;
+localparam int X2DppEnd = 4;
 
 localparam int X2Scan = 0;
 localparam int X2Body = 1;
@@ -101,8 +103,13 @@ function automatic void x2_symbol(int dir, lnh_kind_e kind, bit [7:0] data);
   if (x2_fill[dir] < 4 || x2_kinds[dir][3] != LNH_K_EPF) return;
   set = x2_kinds[dir][0];
   if (x2_kinds[dir][1] != set || x2_kinds[dir][2] != set) return;
-  if (!(set inside {LNH_K_SHP, LNH_K_DPHP, LNH_K_SLC})) return;
   x2_from[dir] = x2_times[dir][0];
+  if (set inside {LNH_K_SDP, LNH_K_END, LNH_K_EDB}) begin
+    x2_record(dir, set == LNH_K_SDP ? X2DppStart : X2DppEnd, '0);
+    x2_fill[dir] = 0;
+    return;
+  end
+  if (!(set inside {LNH_K_SHP, LNH_K_DPHP, LNH_K_SLC})) return;
   x2_state[dir] = X2Body;
   x2_count[dir] = 0;
   x2_in_header[dir] = set != LNH_K_SLC;
@@ -299,7 +306,8 @@ endtask
 
 // The hub's advertisement on port 0: one Type 1 buffer and the build's Type 2 buffers in Gen 2 modes. A buffer
 // freed later follows the LGOOD_n of its header, so the advertisement is what comes before the second LGOOD_n.
-task automatic x2_check_advertisement(string where);
+// A buffer still taken at the entry to U0 is left out and returned later, so after mid-traffic it is at most that.
+task automatic x2_check_advertisement(string where, bit exact = 1);
   int counted[2];
   int lgoods;
   counted = '{0, 0};
@@ -309,7 +317,8 @@ task automatic x2_check_advertisement(string where);
     if (x2_events[i].info[10:4] == 7'd0 && ++lgoods == 2) break;
     if (x2_is_lcrd(x2_events[i].info)) counted[x2_events[i].info[3]]++;
   end
-  if (counted[0] != lnh_ref_hub_credits(0, 1, 0) || counted[1] != lnh_ref_hub_credits(0, 1, 1)) begin
+  if (exact ? (counted[0] != lnh_ref_hub_credits(0, 1, 0) || counted[1] != lnh_ref_hub_credits(0, 1, 1)) :
+      (counted[0] > lnh_ref_hub_credits(0, 1, 0) || counted[1] > lnh_ref_hub_credits(0, 1, 1))) begin
     fail($sformatf("%s: the hub advertised %0d LCRD1_x and %0d LCRD2_x on port 0, expected %0d and %0d", where,
                    counted[0], counted[1], lnh_ref_hub_credits(0, 1, 0), lnh_ref_hub_credits(0, 1, 1)));
   end
@@ -741,7 +750,7 @@ task automatic x2_mode_phase(bit x2, lnh_tb_rng rng, string where);
   for (int p = 1; p <= NumDs; p++) ports[p].link.paused = 0;
   wait_ready(0, NumDs, 200_000);
   x2_expect_state(LNH_LS_U0, 1, x2, where);
-  x2_check_advertisement(where);
+  x2_check_advertisement(where, 0);
   x2_used_max = '{0, 0};
 
   since = lnh_tb_now;
@@ -750,6 +759,14 @@ task automatic x2_mode_phase(bit x2, lnh_tb_rng rng, string where);
   random_traffic(rng, 30, 1024, 0);
   wait_idle_since(since, 1_500_000, where);
   ports[0].link.process_cycles = 20;
+
+  // once idle the host holds a credit for every buffer of the hub
+  for (int c = 0; c < 2; c++) begin
+    if (ports[0].link.remote[c] != lnh_ref_hub_credits(0, 1, c)) begin
+      fail($sformatf("%s: the host holds %0d credits of class %0d at idle, the hub has %0d buffers", where,
+                     ports[0].link.remote[c], c + 1, lnh_ref_hub_credits(0, 1, c)));
+    end
+  end
   for (int c = 0; c < 2; c++) begin
     x2_check_letters(where, 0, c, modulus, 0);
     x2_check_letters(where, 1, c, modulus, most + 2);
@@ -858,9 +875,62 @@ endtask
 
 // 10: forwarding and acknowledgment targets at x2
 
+// a packet from the hub is on the wire toward the host in this cycle
+function automatic bit x2_hub_busy(int unsigned at);
+  int unsigned dpp_from;
+  bit dpp_open;
+  dpp_open = 0;
+  foreach (x2_events[i]) begin
+    if (x2_events[i].to_hub || x2_events[i].first_at > at) continue;
+    if (x2_events[i].kind == X2Header && x2_events[i].last_at >= at) return 1;
+    if (x2_events[i].kind == X2DppStart) begin
+      dpp_open = 1;
+      dpp_from = x2_events[i].first_at;
+    end
+    if (x2_events[i].kind == X2DppEnd) dpp_open = 0;
+  end
+  return dpp_open && dpp_from <= at;
+endfunction
+
+// Acknowledgments of the host's headers from the wire: the worst LGOOD_n with no packet from the hub in progress
+// at the header's last symbol, and what the hub started in between.
+task automatic x2_wire_acks(int unsigned since, string label, output int worst);
+  int worst_header;
+  int worst_ack;
+  int started;
+  worst = -1;
+  worst_header = -1;
+  worst_ack = -1;
+  foreach (x2_events[i]) begin
+    int latency;
+    if (x2_events[i].kind != X2Header || !x2_events[i].to_hub || x2_events[i].first_at < since) continue;
+    if (x2_hub_busy(x2_events[i].last_at)) continue;
+    for (int k = i + 1; k < x2_events.size(); k++) begin
+      if (x2_events[k].kind != X2Command || x2_events[k].to_hub) continue;
+      if (x2_events[k].info != (LcLgood | 11'(x2_events[i].lcw[3:0])) && x2_events[k].info != LcLbad) continue;
+      latency = int'(x2_events[k].first_at - x2_events[i].last_at);
+      if (latency > worst) begin
+        worst = latency;
+        worst_header = i;
+        worst_ack = k;
+      end
+      break;
+    end
+  end
+  $display("METRIC %s %0d cycles 120 (from the wire)", label, worst);
+  if (worst_header < 0) return;
+  started = 0;
+  for (int k = worst_header; k < worst_ack; k++) begin
+    if (!x2_events[k].to_hub && x2_events[k].kind inside {X2Header, X2DppStart}) started++;
+  end
+  $display("%s: header %08h with sequence %0d ended at cycle %0d, acknowledged at %0d, %0d packet starts from the hub in between",
+           label, x2_events[worst_header].dw2, x2_events[worst_header].lcw[3:0], x2_events[worst_header].last_at,
+           x2_events[worst_ack].first_at, started);
+endtask
+
 task automatic test_x2_targets();
+  int unsigned since;
   int worst;
-  int samples;
   lnh_tb_packet packet;
   x2_start();
 
@@ -873,6 +943,7 @@ task automatic test_x2_targets();
   ports[0].link.measure_acks = 1;
   ports[0].link.measure_lbad = 1;
   ports[0].link.ack_limit = 120;
+  since = lnh_tb_now;
   for (int i = 0; i < 24; i++) begin
     packet = ports[0].agent.start(0, 1 + i % NumDs, 0);
     if (i % 4 == 3) packet.fault = FaultHeaderCrc;
@@ -882,6 +953,8 @@ task automatic test_x2_targets();
   $display("METRIC ack_latency_x2_no_packet_in_progress %0d cycles 120", ports[0].link.ack_open_worst);
   $display("METRIC lbad_latency_x2_no_packet_in_progress %0d cycles 120", ports[0].link.lbad_open_worst);
   ports[0].link.ack_limit = 0;
+  x2_wire_acks(since, "ack_latency_x2_idle", worst);
+  if (worst > 120) fail($sformatf("LGOOD_n or LBAD of an idle link %0d cycles after the header, target 120", worst));
   if (ports[0].link.ack_open_samples < 12) fail($sformatf("%0d acknowledgments timed on an idle link",
                                                           ports[0].link.ack_open_samples));
   if (ports[0].link.lbad_open_samples < 4) fail($sformatf("%0d LBAD timed on an idle link",
@@ -890,6 +963,7 @@ task automatic test_x2_targets();
   // loaded: DPs toward the host while the host sends, printed and not checked (review case R9)
   ports[0].link.ack_worst = 0;
   ports[0].link.ack_open_worst = 0;
+  since = lnh_tb_now;
   for (int i = 0; i < 12; i++) begin
     for (int p = 1; p <= NumDs; p++) begin
       device_up(p, 1, 1024);
@@ -899,7 +973,8 @@ task automatic test_x2_targets();
   end
   wait_idle(3_000_000, "acknowledgments, loaded");
   $display("METRIC ack_latency_x2_loaded %0d cycles 120 (listed miss, not checked)", ports[0].link.ack_worst);
-  $display("METRIC ack_latency_x2_loaded_no_packet_in_progress %0d cycles 120", ports[0].link.ack_open_worst);
+  $display("METRIC ack_latency_x2_loaded_no_packet_in_progress %0d cycles 120 (not checked)", ports[0].link.ack_open_worst);
+  x2_wire_acks(since, "ack_latency_x2_loaded_no_packet_in_progress", worst);
   ports[0].link.measure_acks = 0;
   ports[0].link.measure_lbad = 0;
   sb.check_drained("targets");
