@@ -49,6 +49,12 @@ class lnh_tb_pcs_limit extends lnh_tb_pcs;
     super.new(seed);
   endfunction
 
+  // between two words the delivered symbols fall up to a word behind the rate line, so that much stays in reserve
+  virtual function void set_mode(int port, bit gen2, bit x2);
+    super.set_mode(port, gen2, x2);
+    reserve_symbols = lanes;
+  endfunction
+
   // the partner drops what it was sending when the link leaves U0
   virtual function void flush();
     super.flush();

@@ -304,7 +304,7 @@ package lnh_tb_pkg;
     endfunction
 
     // words of lanes symbols in den cycles, from the reference model
-    function void set_mode(int port, bit gen2, bit x2);
+    virtual function void set_mode(int port, bit gen2, bit x2);
       lanes = lnh_ref_lanes(port);
       rx_num = lnh_ref_rate(port, int'(gen2), int'(x2));
       tx_num = rx_num;

@@ -1,6 +1,8 @@
 // check bits of the Tx header buffer, flipped through the RAM model of each port's replay buffer
 
-localparam int TxEccWords = 8;
+function automatic int txecc_words(int port);
+  return port == 0 ? LNH_UP_TX_HDRS : LNH_TX_HDRS;
+endfunction
 
 event txecc_go;
 int txecc_port;
@@ -17,8 +19,8 @@ end
 for (genvar p = 0; p < NumPorts; p++) begin : g_txecc_backdoor
   always @(txecc_go) begin
     if (txecc_port == p) begin
-      for (int a = 0; a < TxEccWords; a++) begin
-        foreach (txecc_bits[i]) dut.u_hub.g_port[p].u_port.u_tx_replay.u_buffer.flip_bit(3'(a), txecc_bits[i]);
+      for (int a = 0; a < txecc_words(p); a++) begin
+        foreach (txecc_bits[i]) dut.u_hub.g_port[p].u_port.u_tx_replay.u_buffer.flip_bit(a, txecc_bits[i]);
       end
       txecc_done = 1;
     end
