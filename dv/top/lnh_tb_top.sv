@@ -751,6 +751,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_txecc.svh"
   `include "lnh_tb_tests_itpecc.svh"
   `include "lnh_tb_tests_x2.svh"
+  `include "lnh_tb_tests_x2_perf.svh"
 
   initial begin
     void'($value$plusargs("name=%s", name));

@@ -188,11 +188,13 @@ $(foreach test,top_ecc_load top_ecc_tail,$(eval $(call lnh_top_both,$(test))))
 
 # directed tests of port 0 at Gen 2x2
 -include $(DV_TOP_DIR)/rules_x2.mk
+-include $(DV_TOP_DIR)/rules_x2_perf.mk
 
 # the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick and a longer cut-through
 # stress, outside make test
 .PHONY: test-long
 test-long: test-long-x2
+test-long: test-long-x2-perf
 test-long: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	@status=0; \
 	$< +name=top_goodput_long +test=top_goodput +count=20000 +watchdog=60000000 $(DV_TOP_RUN) \
