@@ -920,12 +920,23 @@ task automatic x2_wire_acks(int unsigned since, string label, output int worst);
   $display("METRIC %s %0d cycles 120 (from the wire)", label, worst);
   if (worst_header < 0) return;
   started = 0;
-  for (int k = worst_header; k < worst_ack; k++) begin
-    if (!x2_events[k].to_hub && x2_events[k].kind inside {X2Header, X2DppStart}) started++;
+  foreach (x2_events[k]) begin
+    if (x2_events[k].to_hub || !(x2_events[k].kind inside {X2Header, X2DppStart})) continue;
+    if (x2_events[k].first_at > x2_events[worst_ack].first_at) break;
+    if (x2_events[k].first_at > x2_events[worst_header].last_at) started++;
   end
-  $display("%s: header %08h with sequence %0d ended at cycle %0d, acknowledged at %0d, %0d packet starts from the hub in between",
-           label, x2_events[worst_header].dw2, x2_events[worst_header].lcw[3:0], x2_events[worst_header].last_at,
-           x2_events[worst_ack].first_at, started);
+  $display("%s: header %08h with sequence %0d on the wire from cycle %0d to %0d, acknowledged at %0d, %0d packet starts from the hub in between",
+           label, x2_events[worst_header].dw2, x2_events[worst_header].lcw[3:0], x2_events[worst_header].first_at,
+           x2_events[worst_header].last_at, x2_events[worst_ack].first_at, started);
+  foreach (x2_events[k]) begin
+    if (x2_events[k].to_hub || x2_events[k].kind == X2Request) continue;
+    if (x2_events[k].first_at + 60 < x2_events[worst_header].first_at) continue;
+    if (x2_events[k].first_at > x2_events[worst_ack].first_at) break;
+    $display("%s: from the hub, %s from cycle %0d to %0d, info %03h", label,
+             x2_events[k].kind == X2Header ? "header" : x2_events[k].kind == X2Command ? "command" :
+             x2_events[k].kind == X2DppStart ? "DPP start" : "DPP end", x2_events[k].first_at, x2_events[k].last_at,
+             x2_events[k].info);
+  end
 endtask
 
 task automatic test_x2_targets();
