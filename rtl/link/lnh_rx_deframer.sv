@@ -238,6 +238,7 @@ module lnh_rx_deframer
   lnh_lc_info_t lc_next;
 
   logic [PosW-1:0] data_at;
+  logic [PosW-1:0] data_from;
   logic [PosW-1:0] data_bytes;
   logic ev_valid_d;
   logic ev_start_d;
@@ -246,7 +247,7 @@ module lnh_rx_deframer
   logic ev_quiet_d;
   logic ev_drop_d;
   logic ev_extra_d;
-  logic ev_kerr_d;
+  logic [LANES-1:0] ev_kerr_d;
   logic [LNH_TAG_W-1:0] ev_tag_d;
   logic [LANES-1:0][7:0] ev_data_d;
   logic [1:0] drop_set;
@@ -280,7 +281,9 @@ module lnh_rx_deframer
     rec_next = '0;
     lc_early = 1'b0;
     lc_late = 1'b0;
-    data_at = '0;
+    // a stream open at the start takes data from the front, one opened by the first set right after it
+    data_at = (state_q == StDpp) ? '0 : round_after[0];
+    data_from = '0;
     data_bytes = '0;
     ev_start_d = 1'b0;
     ev_stop_d = 1'b0;
@@ -388,8 +391,8 @@ module lnh_rx_deframer
             state = StDrop;
           end else begin
             byte_count = byte_sum[ByteCountW-1:0];
-            data_at = pos;
             data_bytes = round_limit[round] - pos;
+            data_from  = pos;
           end
         end
         hunt_on = 1'b0;
@@ -490,13 +493,10 @@ module lnh_rx_deframer
 
     // stream data
     ev_data_d = '0;
-    ev_kerr_d = 1'b0;
+    ev_kerr_d = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int s = 0; s < Slots; s++) begin
-        if (s == int'(data_at) + lane && PosW'(lane) < data_bytes) begin
-          ev_data_d[lane] = slot[s][7:0];
-          if (slot[s][8]) ev_kerr_d = 1'b1;
-        end
+        if (s == int'(data_at) + lane) {ev_kerr_d[lane], ev_data_d[lane]} = slot[s];
       end
     end
 
@@ -511,7 +511,7 @@ module lnh_rx_deframer
       lc_issue = 1'b0;
       lc_drop = 1'b0;
       data_bytes = '0;
-      ev_kerr_d = 1'b0;
+      ev_kerr_d = '0;
       ev_start_d = owed_q;
       ev_stop_d = owed_q || (state_q == StDpp);
       ev_check_d = 1'b0;
@@ -623,7 +623,7 @@ module lnh_rx_deframer
   logic ev_valid_q;
   logic [LANES-1:0][7:0] ev_data_q;
   logic [BeatCountW-1:0] ev_count_q;
-  logic ev_kerr_q;
+  logic [LANES-1:0] ev_kerr_q;
   logic ev_start_q;
   logic ev_stop_q;
   logic ev_check_q;
@@ -697,8 +697,10 @@ module lnh_rx_deframer
   a_two_sets_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       round_found[1] |-> round_after[1] >= PosW'(LANES) && state != StSkip);
-  a_consume_match :
+  a_end_in_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !restart |-> end_pos <= count_pos);
+  a_data_at :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_bytes != '0 |-> data_at == data_from);
 
   a_stream_after_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
