@@ -97,8 +97,11 @@ task automatic gap_report(bit checked);
   end
   $display("dp gaps at port 0: %0d timed, min %0d, max %0d, %0d over 2 idle cycles, %0d with the next DP not yet stored",
            gap_samples.size(), least, most, over, gap_skipped);
-  $display("METRIC dp_gap_x2 %0d cycles 2%s", most, checked ? "" : " (checked by top_x2_perf_dp_gap)");
-  if (!checked) return;
+  if (!checked) begin
+    $display("METRIC dp_gap_x2 %0d cycles 2 (checked by top_x2_perf_dp_gap)", most);
+    return;
+  end
+  $display("METRIC dp_gap_x2 %0d cycles 2", most);
   if (gap_samples.size() < 20) fail($sformatf("only %0d gaps between DPs were timed at port 0", gap_samples.size()));
   if (most > 2) fail($sformatf("%0d of %0d gaps between DPs at port 0 exceed 2 idle cycles, the longest is %0d",
                                over, gap_samples.size(), most));
