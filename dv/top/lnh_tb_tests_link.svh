@@ -1122,3 +1122,36 @@ task automatic power_mix_stop(bit every_state);
     if (ports[p].link.lcrd_errors != 0) fail($sformatf("power mix: port %0d partner saw a bad LCRD", p));
   end
 endtask
+
+// The host holds its LGOODs but returns every credit, so only the sequence window stops the hub. A buffer of the
+// hub is freed only by the host's LGOOD, so each downstream port sends one TP and two DPHs, and the small build's
+// twelve buffers stay under the window.
+task automatic test_window();
+  int window;
+  int expected;
+  int received;
+  start_hub(8'hff);
+  cycles(500);
+  window = lnh_ref_seq_window(int'(ports[0].ltssm.gen2));
+  expected = window < 3 * NumDs ? window : 3 * NumDs;
+  received = ports[0].link.headers_received;
+  ports[0].link.window_peak = 0;
+  ports[0].link.hold_acks = 1;
+  for (int p = 1; p < NumPorts; p++) begin
+    ports[p].link.queue(ports[p].agent.make_to(0, TypeTp, SubData, 0, '0));
+    repeat (2) ports[p].link.queue(ports[p].agent.make_to(0, TypeDph, SubData, 16, '0));
+  end
+  cycles(1000);
+  if (ports[0].link.headers_received - received != expected) begin
+    fail($sformatf("window: the host received %0d headers with its LGOODs held, expected %0d of window %0d",
+                   ports[0].link.headers_received - received, expected, window));
+  end
+  if (ports[0].link.window_peak != expected) begin
+    fail($sformatf("window: at most %0d headers open at the host, expected %0d", ports[0].link.window_peak, expected));
+  end
+  ports[0].link.release_acks();
+  wait_idle(100_000, "window");
+  check_counters_zero("window");
+  check_partners("window");
+  sb.check_drained("window");
+endtask

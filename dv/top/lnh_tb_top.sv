@@ -612,6 +612,11 @@ module lnh_tb_top;
         test_u3_stranded();
         tests_done = 1'b1;
       end
+      "top_window": begin
+        test_claimed = 1'b1;
+        test_window();
+        tests_done = 1'b1;
+      end
       default: ;
     endcase
   end

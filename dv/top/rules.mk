@@ -143,6 +143,16 @@ LATE_TESTS += top_x2_random top_x2_lpm
 $(foreach test,$(DV_TOP_X2_VARIANTS),$(eval $(call lnh_top_both,top_x2_$(test),top_$(test),+up_mode=2x2 +seed=5)))
 $(eval $(call lnh_top_both,top_x2_random,top_random,+up_mode=2x2 +seed=5 +count=120))
 
+# the hub's sequence window toward the host at Gen 2x1 and Gen 2x2, which only the large build's buffers can fill
+TESTS += top_window top_x2_window
+$(eval $(call lnh_top_test,top_window,large))
+
+.PHONY: test-top_x2_window
+test-top_x2_window: $(DV_TOP_BUILD)/large/sim
+	@$< +name=top_x2_window +test=top_window +up_mode=2x2 $(DV_TOP_RUN) $(call cov_file,top_x2_window)
+
+$(RESULTS)/top_x2_window.rc: $(DV_TOP_BUILD)/large/sim
+
 # one build of a test that runs on both, for mutants, which then build one testbench of their own
 # $(call lnh_top_one,name,build)
 define lnh_top_one
