@@ -142,18 +142,23 @@ function automatic int unsigned load_dpp_of(longint slot, logic [511:0] word, ou
   int buffer;
   longint entry;
   int unsigned id;
+  // Address a of every bank holds lines banks*a to banks*a+banks-1 of the pool, and which bank holds which of
+  // them depends on the bank that the buffer's line 0 went to, so each of them is tried.
   banks = int'(Cfg.pool_banks);
-  pool_line = int'(slot[31:0]) * banks + int'(slot >> 32);
+  pool_line = int'(slot[31:0]) * banks;
   buffer = pool_line / 32;
-  line = pool_line % 32;
   entry = (LoadStoreBank << 32) | longint'(buffer);
-  if (load_changed.exists(entry) || load_shadow.exists(entry)) begin
-    id = load_header_of(load_changed.exists(entry) ? load_changed[entry] : load_shadow[entry]);
-    if (id != 0 && load_line_matches(word, id, line)) return id;
+  for (int offset = 0; offset < banks; offset++) begin
+    line = pool_line % 32 + offset;
+    if (load_changed.exists(entry) || load_shadow.exists(entry)) begin
+      id = load_header_of(load_changed.exists(entry) ? load_changed[entry] : load_shadow[entry]);
+      if (id != 0 && load_line_matches(word, id, line)) return id;
+    end
+    foreach (sb.sent_words[candidate]) begin
+      if (load_dpp_length(candidate) >= 32 * line + 8 && load_line_matches(word, candidate, line)) return candidate;
+    end
   end
-  foreach (sb.sent_words[candidate]) begin
-    if (load_dpp_length(candidate) >= 32 * line + 8 && load_line_matches(word, candidate, line)) return candidate;
-  end
+  line = pool_line % 32;
   return 0;
 endfunction
 
