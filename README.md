@@ -1,11 +1,12 @@
 # Lanin-HUB
 
-Lanin-HUB is the SuperSpeed routing core of a USB 3.2 Gen 2x1 hub, written in SystemVerilog. It has one upstream
-port and four (`lnh_hub_small`) or seven (`lnh_hub_large`) downstream ports, each running Gen 1x1 or Gen 2x1. The
-core terminates the link layer of every port, with its own header replay and credit flow control, stores packets
-in one SECDED-protected pool and forwards them. It runs link management and power management on every link and
-multicasts ITPs with residence-time Correction. It ends at a symbol-kind interface to each port's PCS and LTSSM
-and has an APB4 register block for the hub's embedded controller.
+Lanin-HUB is the SuperSpeed routing core of a USB 3.2 hub, written in SystemVerilog. It has one upstream port,
+which runs Gen 1x1, Gen 2x1 or Gen 2x2, and four (`lnh_hub_small`) or seven (`lnh_hub_large`) downstream ports,
+each running Gen 1x1 or Gen 2x1. The core terminates the link layer of every port, with its own header replay and
+credit flow control, stores packets in one SECDED-protected pool and forwards them. It runs link management and
+power management on every link and multicasts ITPs with residence-time Correction. It ends at a symbol-kind
+interface to each port's PCS and LTSSM, eight symbols a word on the upstream port and four on the others, and has
+an APB4 register block for the hub's embedded controller.
 
 ```
             upstream port 0                          downstream ports 1..N
@@ -24,8 +25,10 @@ and has an APB4 register block for the hub's embedded controller.
                                   APB --> lnh_hubctl (registers, mailbox, LMP queues, counters, irq)
 ```
 
-This is release 1.0 of the block, with the conditions it does not yet meet listed at the start of Known issues.
-The specification is `doc/interface.rst`.
+This is release 1.0 of the block with Gen 2x2 on the upstream port added. Gen 2x2 is built, wired into both hubs
+and tested at the top level, and its sign-off (synthesis, layout, gate level, new mutants) is not yet done, as
+Sign-off status states row by row. The conditions the block does not yet meet are listed in Known issues. The
+specification is `doc/interface.rst`.
 
 | Document | Contents |
 |---|---|
@@ -37,32 +40,38 @@ The specification is `doc/interface.rst`.
 | `doc/implementation.rst` | Synthesis, constraints, layout and gate-level simulation |
 | `doc/design_review.rst` | Review findings with their fixes and covering tests |
 
-## Release 1.0
+## Release 1.0 with Gen 2x2 on port 0
 
 ### Builds
 
 | Top | File list | Downstream ports | Buffers | Pool |
 |---|---|---|---|---|
 | `lnh_hub_small` | `rtl/lnh_small.f` | 4 | 16 | 16 KiB in 2 banks, all used |
-| `lnh_hub_large` | `rtl/lnh_large.f` | 7 | 25 | 32 KiB in 4 banks, 25 KiB used |
+| `lnh_hub_large` | `rtl/lnh_large.f` | 7 | 27 | 32 KiB in 4 banks, 27 KiB used |
 
-Each port has one Type 1 and two Type 2 receive buffers, and the controller has one buffer for the packets it
-sends (`doc/architecture.rst`, Buffers and credits). Both tops fix the configuration struct of `lnh_hub`, and
-nothing else differs between them. The C register header is `sw/include/lnh_regs.h`.
+Each downstream port has one Type 1 and two Type 2 receive buffers. Port 0 has one Type 1 and two Type 2 buffers
+in the small build and one Type 1 and four Type 2 buffers in the large build. The controller has one buffer for
+the packets it sends (`doc/architecture.rst`, Buffers and credits). Both tops fix the configuration struct of
+`lnh_hub`, and nothing else differs between them. The C register header is `sw/include/lnh_regs.h`.
 
 ### Features
 
-- Four symbols per cycle per port at 450 MHz, SKP removal at any lane, framing recognized with three of four
-  symbols.
+- Eight symbols per cycle on port 0 and four on the downstream ports at 450 MHz, SKP removal at any lane,
+  framing recognized with three of four symbols. Port 0 runs Gen 1x1, Gen 2x1 and Gen 2x2, takes its mode at each
+  entry to U0, and is held down while its LTSSM reports the unsupported Gen 1x2.
 - Header CRC-16 and CRC-5, DPP CRC-32, Gen 2 Length replica, link command copies with single-copy recovery.
-- Per-link LGOOD_n, LBAD, LRTY replay, sequence numbers modulo 8 or 16, remote credits A to D per class, the
+- Per-link LGOOD_n, LBAD, LRTY replay, sequence numbers modulo 8 or 16, remote credits A to D per class, and A to
+  G with seven per class on port 0 at Gen 2x2, with a Tx header buffer of sixteen entries there. No new header
+  starts while the unacknowledged count equals the sequence window (15 at Gen 2, 7 at Gen 1). The
   advertisement on entry to U0, PENDING_HP_TIMER and CREDIT_HP_TIMER, escalation to Recovery. LRTY follows at
   most the packet in progress, because headers taken for sending but not begun are withdrawn and resent with DL.
 - A new packet is held while the link's receiver checks a header (at most 48 cycles), so that the LGOOD_n or LBAD
   of a header arriving between packets goes first. A LUP or LDN that falls due while a stall holds another word
   is dropped, because that word restarts the idle interval.
 - Fixed receive buffers per port and credit class, backed by a pool of 32-byte lines with (72,64) SECDED, and a
-  bank arbiter whose wait is bounded and proved. Only the codewords that hold bytes of a DPP are checked.
+  bank schedule that gives port 0's writer and reader a line every four cycles (eight bytes a cycle) and the other
+  requesters a line within seven cycles, with wait bounds proved. Only the codewords that hold bytes of a DPP are
+  checked.
 - SECDED on the Tx header buffer of every link and on the stored ITP Correction. A single-bit error is corrected,
   and an uncorrectable word stops the link's headers and takes the link down with RETRAIN, so that no changed
   header leaves.
@@ -74,16 +83,16 @@ nothing else differs between them. The C register header is `sw/include/lnh_regs
   residence time in a configured unit and kept on resends.
 - Port Capability, Port Configuration and Port Configuration Response on every link, traffic gated until
   configuration completes, raw LMP capture and transmit for the controller.
-- LGO_U1, LGO_U2, LGO_U3, LAU, LXU and LPMA on every link in both directions, PM_LC_TIMER and PM_ENTRY_TIMER, U1
-  and U2 timeouts, the hub's own U1 and U2 enables on the upstream port, Force_LinkPM_Accept, the entry gate,
-  crossing requests, and the return of headers queued for a port that reaches U3. PENDING_HP_TIMER,
-  PM_LC_TIMER and PM_ENTRY_TIMER start when the header or command leaves on `tx_sym_o`.
+- LGO_U1, LGO_U2, LGO_U3, LAU, LXU and LPMA on every link in both directions, PM_LC_TIMER and PM_ENTRY_TIMER
+  (8 and 16 µs on port 0 at Gen 2x2, 4 and 8 µs otherwise), U1 and U2 timeouts, the hub's own U1 and U2 enables on
+  the upstream port, Force_LinkPM_Accept, the entry gate, crossing requests, and the return of headers queued for
+  a port that reaches U3. PENDING_HP_TIMER, PM_LC_TIMER and PM_ENTRY_TIMER start when the header or command leaves
+  on `tx_sym_o`.
 - APB4 registers, per-port error and power counters, interrupts and a controller mailbox.
 
 ### Not in this release
 
-- Parts of the requirements left to a later release: a Gen 2x2 upstream port with credits A to G, the port LTSSM and
-  PCS behind PIPE, hardware link-delay measurement through PTM, and per-port bit-error-rate estimation that retunes
+- Parts of the requirements left to a later release: the port LTSSM and PCS behind PIPE, hardware link-delay measurement through PTM, and per-port bit-error-rate estimation that retunes
   links during operation. The PCS and LTSSM exist only as testbench models in `dv/top`.
 - Decoding of LMP payloads and of the hub's own endpoint-0 traffic. Both reach the controller as raw
   doublewords, because the reference digest does not lay their fields out.
