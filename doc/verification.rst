@@ -713,6 +713,74 @@ table in the design review document.
        Gen 2 to Gen 2 start threshold of the specification and 32 x ``CUT_LINES``, or the last CRC-32 byte of a
        shorter DPP.
      - start threshold, ``CUT_LINES``
+   * - top_x2_smoke, top_x2_errors, top_x2_defer, top_x2_itp, top_x2_lmp, top_x2_lpm, top_x2_random
+     - The tests of the same names without ``x2``, run with ``+up_mode=2x2`` on both builds, so port 0 carries
+       eight symbols a word at the Gen 2x2 rate and the host runs seven credits per class. ``top_x2_random`` runs
+       120 transfers.
+     - Gen 2x2 on the traffic mixes of release 1.0
+   * - top_window, top_x2_window
+     - Large build, port 0 at Gen 2x1 and at Gen 2x2. The host holds its LGOOD_n while the devices fill every
+       buffer toward it, so the hub's unacknowledged count reaches the sequence window of 15. The host model fails
+       the test when the count of headers it accepted less the LGOOD_n it delivered exceeds the window.
+     - G2, the window cover points
+   * - top_x2_credit_letters
+     - The hub's advertisement is one plus ``up_type2`` credits. LCRD_x letters run A to G and wrap to A in both
+       classes and both directions, and the hub fills all seven host buffers of each class.
+     - Credits at x2
+   * - top_x2_credit_faults
+     - An LCRD_x that would raise a count above seven, and one out of letter order, in each class. Each must end in
+       a Recovery request counted in ``RECOVERY``, with ``NO_CREDIT`` at 0.
+     - Credit errors at x2
+   * - top_x2_window14, top_x2_window_g2
+     - Headers toward the host across the sequence wrap from 15 to 0 with one LGOOD_n lost, and with two LGOOD_n
+       damaged while their LCRD_x arrive. Never more than 15 unacknowledged, Recovery, and nothing lost,
+       duplicated or resent out of order. The small build's twelve downstream buffers reach 11 and 12 outstanding,
+       the large build 14 and 15.
+     - G2, the lost LGOOD at the wrap
+   * - top_x2_lbad_replay
+     - A second LBAD cuts the first replay short, and the second replay resends every unacknowledged header in
+       order. ``REPLAY`` counts 2.
+     - LBAD during a replay at x2
+   * - top_x2_tp_burst
+     - A TP and two DPHs from the host with their last symbols two and three cycles apart, each acknowledged in
+       order and forwarded once. Then three TPs back to back, for which the host has one credit: the first is
+       acknowledged and the port counts ``NO_CREDIT`` and requests Recovery, and all three are forwarded once.
+     - G3
+   * - top_x2_mode_change
+     - Port 0 goes from Gen 2x2 to Gen 2x1 and back through link down in mid-traffic. ``UP_LINK`` shows the mode,
+       the letters wrap after D or G, and the hub fills four or seven host buffers.
+     - Mode change
+   * - top_x2_resets
+     - Port 0's link goes down in mid-traffic, and the core reset is applied in mid-traffic with an APB read of
+       ``ID`` in the first cycle after its deassertion takes effect.
+     - Resets at x2
+   * - top_x2_gen1x2
+     - Port 0's LTSSM reports Gen 1x2 in U0. No word is offered on port 0, ``UP_LINK`` shows U0, Gen 1 and x2,
+       ``LMP_STATE`` stays IDLE, and traffic resumes when the port trains to Gen 2x2.
+     - Unsupported mode
+   * - top_x2_targets
+     - Forwarding of a TP each way and of a DPH from port 0 to a Gen 2x1 port with the hub idle, asserted at 40
+       cycles, and LGOOD_n and LBAD on an idle link, asserted at 120. The loaded acknowledgment figure is printed.
+     - Targets at x2
+   * - top_x2_perf_bulk_in2, top_x2_perf_bulk_in1, top_x2_perf_out2
+     - Bulk IN of 1,024-byte DPs from two and from one Gen 2x1 port to port 0 at Gen 2x2, asserted at 2.20 and
+       1.10 GB/s, and OUT from port 0 to two Gen 2x1 ports, reported with port 0's Type 2 buffers as its limit.
+     - Throughput at x2
+   * - top_x2_perf_dp_gap
+     - The run of ``top_x2_perf_bulk_in2``. The idle cycles between a DPP's last symbol and the next DPH's start
+       set on port 0, when the next DP was stored before the previous DPH began to leave, asserted at 2.
+     - G4
+   * - top_x2_perf_forward
+     - DPH and TP forwarding from port 0 at Gen 2x2 to Gen 2x1 and Gen 1x1 ports and back, asserted at 40 cycles.
+       A DPH into port 0 from a downstream port waits for its DPP and is reported.
+     - Forwarding at x2
+   * - top_x2_perf_goodput
+     - ``top_goodput`` with port 0 at Gen 2x2, 600 transfers, asserted at 0.80 of the clean run. ``make test-long``
+       runs it at 20,000 transfers.
+     - Goodput at x2
+   * - top_x2_perf_itp
+     - The cycles that an ITP stream adds to a loaded OUT window, reported.
+     - ITP cost on a loaded egress
 
 Metrics
 -------
