@@ -178,6 +178,24 @@ earlier one (see Sign-off status), and the details are in `doc/verification.rst`
 | PM_LC_TIMER at full length, 0 to +50 % | inside its window, no figure recorded | `make test-top_lpm` | release | met |
 | `make ci` within half an hour on two cores | 76 minutes 35 seconds, 143 CPU minutes, with the other six cores loaded | `.ci/run` (`taskset -c 0,1`) | release | **missed** |
 
+The figures of the table above were measured on the RTL of release 1.0, before Gen 2x2 was added. Their tests run
+again in `make test` on the present RTL and check the same targets. The figures below are with port 0 at Gen 2x2,
+on the present RTL, from the tests named, on both builds unless one figure is given for each.
+
+| Target at Gen 2x2 on port 0 | Measured | Make target | Result |
+|---|---|---|---|
+| Forwarding latency at most 40 cycles, TP from port 0 and to port 0 | 23 both ways (Gen 2x1), 25 and 24 (Gen 1x1) | `make test-top_x2_perf_forward` | met |
+| The same, DPH from port 0 to a Gen 2x1 and a Gen 1x1 port | 29, 32 | `make test-top_x2_perf_forward` | met |
+| The same, DPH from a Gen 2x1 and a Gen 1x1 port into port 0 | 414, 962 | `make test-top_x2_perf_forward` | **missed**, the DPH waits for its DPP (as review case R11) |
+| LGOOD_n or LBAD within 120 cycles with no packet in progress on the reverse link | 10 | `make test-top_x2_targets` | met |
+| The same, every port loaded (review case R9) | 200, 197 | `make test-top_x2_targets` | reported, the listed miss of R9 |
+| Bulk IN of 1,024-byte DPs from two Gen 2x1 ports at once, at least 2.20 GB/s | 2.238, 2.240 GB/s | `make test-top_x2_perf_bulk_in2` | met |
+| The same from one Gen 2x1 port, at least 1.10 GB/s | 1.123 GB/s | `make test-top_x2_perf_bulk_in1` | met |
+| OUT from port 0 to two Gen 2x1 ports at once, limited by port 0's Type 2 buffers (2 small, 4 large) | 2.167, 2.250 GB/s | `make test-top_x2_perf_out2` | reported |
+| At most two idle cycles between DPs at port 0's egress (review case G4) | at most 3, at most 2 | `make test-top_x2_perf_dp_gap` | **missed** on the small build |
+| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run | 0.868 over 600 transfers; 0.826 over 20,000 on the small build | `make test-top_x2_perf_goodput`, `make test-long` | met; the large build's 20,000-transfer run was not made |
+| PM_LC_TIMER of 8 µs and PM_ENTRY_TIMER of 16 µs at full length, 0 to +50 % | inside their windows at `US_CYCLES` 450 | `make test-long` (`test-long-x2`) | met |
+
 With power transitions on every link (`make test-top_goodput_lpm`, 150 transfers) the goodput ratio was 0.435 on
 the small build and 0.491 on the large build, on earlier RTL. The requirements set no target for it, because the
 0.80 applies to links held in U0.
