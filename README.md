@@ -151,32 +151,32 @@ are for the small and the large build, and one figure holds for both. Forwarding
 last symbol of a header in to the first symbol of its start set out, with the hub idle and both links in U0.
 Acknowledgment latency is counted to the cycle in which the partner model holds the whole LGOOD_n or LBAD, which
 is later than the first symbol on `tx_sym_o` that the specification counts, so those figures are upper bounds.
-Each target is the requirements' figure. The figures are on the release RTL unless the RTL column names an
-earlier one (see Sign-off status), and the details are in `doc/verification.rst` (Metrics, Results).
+Each target is the requirements' figure. The RTL column names the RTL a figure was measured on, 1.0 for release
+1.0 before Gen 2x2 was added (see Sign-off status), and the details are in `doc/verification.rst` (Metrics, Results).
 
 | Target | Measured | Make target | RTL | Result |
 |---|---|---|---|---|
-| Forwarding latency at most 40 cycles, TP, every speed pair | 23 to 25 | `make test-top_perf` | release | met |
-| The same, DPH from Gen 2 to Gen 2 | 31 to 32, 30 to 31 | `make test-top_perf` | release | met |
-| The same, DPH from Gen 2 to Gen 1 | 31 to 33, 31 | `make test-top_perf` | release | met |
-| The same, DPH from Gen 1 to Gen 1 | 39 | `make test-top_perf` | release | met |
-| The same, DPH from Gen 1 to Gen 2 | 962 to 965, 962 to 967 | `make test-top_perf` | release | **missed** |
-| LGOOD_n or LBAD within 120 cycles of the header's last symbol, every port loaded, worst LGOOD_n | 351, 390 | `make test-top_ack_latency` | release | **missed** |
-| The same, worst LBAD | 60, 100 | `make test-top_ack_latency` | release | met |
-| The same, worst LGOOD_n with no packet in progress on that link | 13, 14 | `make test-top_ack_latency` | release | met |
-| The same, worst LGOOD_n and LBAD for a header that arrives while its link is between packets | 14 (LGOOD_n), 11 (LBAD) | `make test-top_ack_idle` | release | met |
-| LGOOD_n or LBAD within 120 cycles, LBAD on idle links | 11 | `make test-top_perf` | release | met |
-| LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles), every port loaded | 351, 390 (LGOOD_n), 60, 100 (LBAD) | `make test-top_ack_latency` | release | met |
-| LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles) | not measured with every port loaded; worst LGOOD_n to the host 14 with the upstream port at Gen 1 | `make test-top_ingress_pause` | release | **not measured under load**, met in that test |
-| Bulk IN of 1,024-byte DPs from one Gen 2 port to the upstream port, at least 1.10 GB/s | 1.109 GB/s | `make test-top_perf` | release | met |
-| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run, 20,000 transactions | 0.818 (1.578 GB/s clean, 1.291 GB/s with errors, 3,676 DPPs caught) | `make test-long` | release | met |
-| The same at the reduced count of `make test`, small build | 0.854 over 600 transfers | `make test-top_goodput` | release | met |
+| Forwarding latency at most 40 cycles, TP, every speed pair | 23 to 25 | `make test-top_perf` | 1.0 | met |
+| The same, DPH from Gen 2 to Gen 2 | 31 to 32, 30 to 31 | `make test-top_perf` | 1.0 | met |
+| The same, DPH from Gen 2 to Gen 1 | 31 to 33, 31 | `make test-top_perf` | 1.0 | met |
+| The same, DPH from Gen 1 to Gen 1 | 39 | `make test-top_perf` | 1.0 | met |
+| The same, DPH from Gen 1 to Gen 2 | 962 to 965, 962 to 967 | `make test-top_perf` | 1.0 | **missed** |
+| LGOOD_n or LBAD within 120 cycles of the header's last symbol, every port loaded, worst LGOOD_n | 351, 390 | `make test-top_ack_latency` | 1.0 | **missed** |
+| The same, worst LBAD | 60, 100 | `make test-top_ack_latency` | 1.0 | met |
+| The same, worst LGOOD_n with no packet in progress on that link | 13, 14 | `make test-top_ack_latency` | 1.0 | met |
+| The same, worst LGOOD_n and LBAD for a header that arrives while its link is between packets | 14 (LGOOD_n), 11 (LBAD) | `make test-top_ack_idle` | 1.0 | met |
+| LGOOD_n or LBAD within 120 cycles, LBAD on idle links | 11 | `make test-top_perf` | 1.0 | met |
+| LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles), every port loaded | 351, 390 (LGOOD_n), 60, 100 (LBAD) | `make test-top_ack_latency` | 1.0 | met |
+| LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles) | not measured with every port loaded; worst LGOOD_n to the host 14 with the upstream port at Gen 1 | `make test-top_ingress_pause` | 1.0 | **not measured under load**, met in that test |
+| Bulk IN of 1,024-byte DPs from one Gen 2 port to the upstream port, at least 1.10 GB/s | 1.109 GB/s | `make test-top_perf` | 1.0 | met |
+| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run, 20,000 transactions | 0.818 (1.578 GB/s clean, 1.291 GB/s with errors, 3,676 DPPs caught) | `make test-long` | 1.0 | met |
+| The same at the reduced count of `make test`, small build | 0.854 over 600 transfers | `make test-top_goodput` | 1.0 | met |
 | No header lost, duplicated or reordered, and every corrupted DPP caught by CRC-32 or DPPABORT, in the same runs | none lost, duplicated or reordered, every corrupted DPP caught | `make test-long`, `make test-top_goodput` | as above | met |
-| PENDING_HP_TIMER of 10 µs, 0 to +50 % | 4,805 cycles at `US_CYCLES` 450 (4,500 to 4,970 allowed) | `make test-long` | release | met |
-| CREDIT_HP_TIMER of 5,000 µs at full length, 0 to +50 % | 2,250,290 cycles at `US_CYCLES` 450 (2,250,000 to 2,250,490 allowed) | `make test-long` | release | met |
-| PM_ENTRY_TIMER at full length, 0 to +50 % | 3,748 (Gen 1) and 3,835 (Gen 2) cycles from the wire at `US_CYCLES` 450 (3,601 to 5,400 allowed) | `make test-long` | release | met |
-| PM_LC_TIMER at full length, 0 to +50 % | inside its window, no figure recorded | `make test-top_lpm` | release | met |
-| `make ci` within half an hour on two cores | 76 minutes 35 seconds, 143 CPU minutes, with the other six cores loaded | `.ci/run` (`taskset -c 0,1`) | release | **missed** |
+| PENDING_HP_TIMER of 10 µs, 0 to +50 % | 4,805 cycles at `US_CYCLES` 450 (4,500 to 4,970 allowed) | `make test-long` | 1.0 | met |
+| CREDIT_HP_TIMER of 5,000 µs at full length, 0 to +50 % | 2,250,290 cycles at `US_CYCLES` 450 (2,250,000 to 2,250,490 allowed) | `make test-long` | 1.0 | met |
+| PM_ENTRY_TIMER at full length, 0 to +50 % | 3,748 (Gen 1) and 3,835 (Gen 2) cycles from the wire at `US_CYCLES` 450 (3,601 to 5,400 allowed) | `make test-long` | 1.0 | met |
+| PM_LC_TIMER at full length, 0 to +50 % | inside its window, no figure recorded | `make test-top_lpm` | 1.0 | met |
+| `make ci` within half an hour on two cores | 76 minutes 35 seconds, 143 CPU minutes, with the other six cores loaded | `.ci/run` (`taskset -c 0,1`) | 1.0 | **missed** |
 
 The figures of the table above were measured on the RTL of release 1.0, before Gen 2x2 was added. Their tests run
 again in `make test` on the present RTL and check the same targets. The figures below are with port 0 at Gen 2x2,
@@ -202,24 +202,24 @@ the small build and 0.491 on the large build, on earlier RTL. The requirements s
 
 ## Sign-off status
 
-Every run below was made on the RTL of this release (release in the RTL column), except the models, which read
-no RTL.
+The RTL column names the RTL of each run: 1.0 for release 1.0 before Gen 2x2 was added, present for the RTL of
+this tree. The models read no RTL.
 
 | Check | Make target | Result | Where it was run | RTL |
 |---|---|---|---|---|
-| Lint | `make lint` | pass, both builds | `.ci/run` on two cores, see Building and testing | release |
-| Elaboration | `make elab` | pass, both builds | `.ci/run` on two cores | release |
-| Tests | `make test` | 92 of 93 pass, and `top_ack_latency` fails as listed in `dv/known_failing.txt` | `.ci/run` on two cores | release |
-| Long tests | `make test-long` | pass, all five runs | `make -j2 test-long` and, from its binaries, four of its runs started by hand beside it, on a shared machine | release |
-| Mutants | `make mutants` | 127 rows, 109 killed, 17 proved equivalent, 1 waived, 0 open | `.ci/run` on two cores | release |
-| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.6 % of branch arms, 412 of 412 bins and cover statements not excluded, from 125 runs (the requirements ask for 90 % of lines and branches) | `.ci/run` on two cores | release |
-| Formal | `make formal`, its jobs in `make ci` | pass, all 14 jobs proved unbounded | `.ci/run` on two cores | release |
+| Lint | `make lint` | pass, both builds | `.ci/run` on two cores, see Building and testing | 1.0 |
+| Elaboration | `make elab` | pass, both builds | `.ci/run` on two cores | 1.0 |
+| Tests | `make test` | 92 of 93 pass, and `top_ack_latency` fails as listed in `dv/known_failing.txt` | `.ci/run` on two cores | 1.0 |
+| Long tests | `make test-long` | pass, all five runs | `make -j2 test-long` and, from its binaries, four of its runs started by hand beside it, on a shared machine | 1.0 |
+| Mutants | `make mutants` | 127 rows, 109 killed, 17 proved equivalent, 1 waived, 0 open | `.ci/run` on two cores | 1.0 |
+| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.6 % of branch arms, 412 of 412 bins and cover statements not excluded, from 125 runs (the requirements ask for 90 % of lines and branches) | `.ci/run` on two cores | 1.0 |
+| Formal | `make formal`, its jobs in `make ci` | pass, all 14 jobs proved unbounded | `.ci/run` on two cores | 1.0 |
 | Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model` on a shared machine | none (the models do not read the RTL) |
-| Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | release |
-| Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | release |
-| Unit layout | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | release |
+| Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | 1.0 |
+| Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | 1.0 |
+| Unit layout | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | 1.0 |
 | Hub layout | `make pnr` | not run | | |
-| Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on a shared machine at a load average near 15, 80 minutes after synthesis | release |
+| Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on a shared machine at a load average near 15, 80 minutes after synthesis | 1.0 |
 
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
@@ -235,19 +235,25 @@ hub's logic (90,570 cells after layout, tap, filler and buffer cells included) a
 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the tables took 4 to 124
 minutes each on a shared machine (`doc/implementation.rst`, Layout).
 
-- Laid out on the release RTL, or on earlier RTL whose sources and package fields have not changed since:
+Every layout below was made on the RTL of release 1.0, and the units that Gen 2x2 changed (the deframer, framer,
+`lnh_rx_ack`, `lnh_tx_replay`, `lnh_sched`, `lnh_lpm`, `lnh_hubctl`, the pool and `lnh_port`) have not been laid
+out again.
+
+- Laid out on the RTL of release 1.0, or on earlier RTL whose sources and package fields had not changed since:
   `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_tx_framer`, `lnh_sched`, `lnh_buf_slots`, `lnh_itp`,
   `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_lpm`, `lnh_hubctl` (whole, with `lnh_hubctl_lmp`), `lnh_hubctl_lmp` on its
   own, `lnh_router`, `lnh_buf_bank` (with `lnh_buf_arb`), `lnh_buf_writer`, `lnh_buf_reader` and `lnh_buf_hstore`.
-- `lnh_port` on the release RTL, as the upstream port (`PORT_CONFIG=upstream`, 90,570 cells after layout in
+- `lnh_port` on the RTL of release 1.0, as the upstream port (`PORT_CONFIG=upstream`, 90,570 cells after layout in
   63 minutes) and as a downstream port (`PORT_CONFIG=downstream`, 82,414 cells in 40 minutes), the largest blocks
   laid out here.
 - Not laid out: the glue logic of each hub.
 
 ## Known issues
 
-Release 1.0 misses two targets of the requirements and the half hour of `make ci`, and `make pnr` is not passed,
-because no hub has been laid out whole.
+The block misses two targets of the requirements and the half hour of `make ci`, and `make pnr` is not passed,
+because no hub has been laid out whole. Gen 2x2 on port 0 adds the items at the end of this list, and its
+sign-off (synthesis, unit layouts, gate level, a new mutant draw and coverage exclusions for its lines) is not
+done.
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
@@ -388,3 +394,47 @@ because no hub has been laid out whole.
   two cores of a loaded machine (see Building and testing). The top-level testbench builds, the top-level runs with coverage counters, the mutant groups and the formal
   jobs take most of it (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a clean-clone
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
+Gen 2x2 on port 0:
+
+- Port 0's egress leaves up to 3 idle cycles between DPs on the small build against the 2 of review case G4
+  (`top_x2_perf_dp_gap`, listed in `dv/known_failing.txt`). The framer at eight lanes requests the pool read of
+  the next DPH while the DPP in progress still arrives, but the pool reader serves one read at a time, so the
+  next DPP starts after the reader's start-up. Bulk IN from two Gen 2x1 ports still meets 2.20 GB/s.
+- A DPH from a downstream port into port 0 at Gen 2x2 waits for its whole DPP, as Gen 1 to Gen 2 does (review
+  case R11), and misses the 40 cycles of forwarding: 414 cycles from a Gen 2x1 port and 962 from a Gen 1x1 port
+  (`top_x2_perf_forward`).
+- The pool writer's line queue jobs of `make formal` (`buf_writer_*`) are bounded to depth 40, and that this
+  depth covers the worst case is not shown. Unbounded `abc pdr` runs did not finish in 600 and 720 s, and
+  k-induction to depth 24 failed its step. The queue bound also rests on a rule of the deframer that is asserted
+  in simulation only: the first beat of a DPP follows the last beat of the one before by at least 4 cycles at
+  eight lanes and 8 at four lanes, which the framing symbols between two DPPs give.
+- The slot state proofs still have three slots per port, so the large build's layout of 27 slots, with five on
+  port 0, is checked only in simulation (`buf_x2_large`).
+- `lnh_tx_replay` has about 655 lines of logic, above the 600 of the size rule, after its remote credits moved to
+  `lnh_tx_credit`. Its full proof harness still has eight entries. The sixteen-entry buffer of port 0 is proved
+  only for the window, credit and letter bounds (`tx_replay_x2_window`), and its order and release rules are
+  checked in simulation (`tx_replay_x2`, `tx_replay_x2_random`).
+- The letter wrap from G to A of `lnh_rx_ack` is shown in simulation only, and the job `rx_ack_x2_seven` reaches
+  seven credits of a class only with a configuration of seven Type 2 slots that no build has.
+- The window runs of the Rumur link model (`lnh_link_x2_window`, `lnh_link_gen1_window`) are cut down to fit
+  300 s: headers go one way, buffers are freed at once, at most two headers are on the link, and no link command
+  copy is hit (`doc/protocol_model.rst`, Limits). The replay pipeline model still follows eight entries and four
+  credits.
+- The small build's twelve downstream buffers cannot hold the 15 unacknowledged headers of the Gen 2 window
+  toward the host, because a buffer is freed only when its header is acknowledged there. The window itself is
+  reached only on the large build (`top_window`, `top_x2_window`, `top_x2_window_g2`).
+- Three TPs back to back from the host need three Type 1 credits, and port 0 advertises one, so `top_x2_tp_burst`
+  sends a TP and two DPHs for the two-cycle case of review case G3. Its three TPs draw `NO_CREDIT` and Recovery,
+  as the specification requires.
+- The cut-through stress, slow-egress and pool ECC tests run with port 0 at Gen 2x1 only. `top_txecc` flips all
+  sixteen entries of port 0's Tx header buffer.
+- An ITP copy lengthens a loaded OUT window by about 51 cycles on the small build and 40 on the large
+  (`top_x2_perf_itp`), against 5 cycles on the wire, because a local header still waits until nothing is
+  outstanding at its egress. The large figure is within the spread of two runs without ITPs.
+- At eight lanes the deframer can report two bad DPP events in one cycle. The second pulse of `dpp_bad_o` follows
+  a cycle later, up to three wait, and a run of two stray sets in every cycle loses pulses beyond that.
+- At eight lanes a DPH with a replica whose DPP is 1 to 3 bytes can leave one idle cycle inside its packet.
+- In the small build a downstream reader that falls back to the pool with a full buffer gets its line with 1 cycle
+  to spare at Gen 2 (3 in release 1.0), because the wait of the requesters other than port 0 grew to 13 cycles.
+- `PORT_STATE` has no free bit in the large build, so port 0's lane count is in `UP_LINK`, which repeats port 0's
+  state and speed.
