@@ -612,10 +612,11 @@ task automatic u3_watch_sdp();
 endtask
 
 // the device withholds its credits while the host sends TPs and DPs, so that the upstream port's Type 1 buffer
-// and both Type 2 buffers hold headers for port 1 when it reaches U3
+// and every Type 2 buffer hold headers for port 1 when it reaches U3
 task automatic u3_queued_round(string where);
   lnh_tb_packet packets[$];
   int in_hub[2];
+  int up_type2;
   int at_host;
   int at_device;
   int received;
@@ -630,8 +631,9 @@ task automatic u3_queued_round(string where);
   ports[1].link.rx_classes.delete();
   received = ports[1].link.headers_received;
   deferrals = ports[0].agent.deferrals;
+  up_type2 = lnh_ref_hub_credits(0, 1, 1);
   for (int i = 0; i < LNH_MAX_CREDITS + 2; i++) packets.push_back(ports[0].agent.start(0, 1, 0));
-  for (int i = 0; i < LNH_MAX_CREDITS + 3; i++) packets.push_back(ports[0].agent.start(1, 1, 64 * (i + 1)));
+  for (int i = 0; i < LNH_MAX_CREDITS + 1 + up_type2; i++) packets.push_back(ports[0].agent.start(1, 1, 64 * (i + 1)));
   cycles(10_000);
 
   // the ones the hub has acknowledged and not forwarded are now due back at the host as deferred
@@ -654,8 +656,9 @@ task automatic u3_queued_round(string where);
     fail($sformatf("%s: the device received %0d headers, %0d of them from this round", where,
                    ports[1].link.headers_received - received, at_device));
   end
-  if (in_hub[0] != 1 || in_hub[1] != 2) begin
-    fail($sformatf("%s: %0d TPs and %0d DPHs wait in the hub, expected 1 and 2", where, in_hub[0], in_hub[1]));
+  if (in_hub[0] != 1 || in_hub[1] != up_type2) begin
+    fail($sformatf("%s: %0d TPs and %0d DPHs wait in the hub, expected 1 and %0d", where, in_hub[0], in_hub[1],
+                   up_type2));
   end
   if (at_host == 0) fail($sformatf("%s: no header waits at the host", where));
   if (ports[0].link.unacked.size() != 0) fail($sformatf("%s: the hub has not acknowledged every header", where));
@@ -687,11 +690,11 @@ task automatic u3_queued_round(string where);
   check_idle_credits(where);
   received = ports[1].link.headers_received;
   for (int i = 0; i < LNH_MAX_CREDITS + 2; i++) host_to(1, 0, 0);
-  for (int i = 0; i < LNH_MAX_CREDITS + 3; i++) host_to(1, 1, 64 * (i + 1));
+  for (int i = 0; i < LNH_MAX_CREDITS + 1 + up_type2; i++) host_to(1, 1, 64 * (i + 1));
   wait_idle(200_000, where);
-  if (ports[1].link.headers_received - received != 2 * LNH_MAX_CREDITS + 5) begin
+  if (ports[1].link.headers_received - received != 2 * LNH_MAX_CREDITS + 3 + up_type2) begin
     fail($sformatf("%s: port 1 received %0d of %0d headers after the wake", where,
-                   ports[1].link.headers_received - received, 2 * LNH_MAX_CREDITS + 5));
+                   ports[1].link.headers_received - received, 2 * LNH_MAX_CREDITS + 3 + up_type2));
   end
   check_idle_credits(where);
   sb.check_drained(where);
