@@ -297,9 +297,10 @@ table in the design review document.
    * - top_u3_stranded
      - Both builds, port 1 at Gen 2 in the small build and Gen 1 in the large, Hub Depth 2. ``U3_REQ`` while a
        header to port 1 is unacknowledged: no LGO_U3 may leave until the device lets its LGOOD_n go. Then, in
-       two rounds, the device withholds its credits while the host sends six TPs and seven DPs of 64 to
-       448 bytes to port 1, so that the upstream port's Type 1 buffer holds a TP and both Type 2 buffers hold
-       a DPH when ``U3_REQ`` takes the port to U3. Those three and every header still at the host must reach
+       two rounds, the device withholds its credits while the host sends six TPs and five DPs more than port
+       0 has Type 2 buffers (seven in the small build, nine in the large), of 64 bytes and up, to port 1, so
+       that the upstream port's Type 1 buffer holds a TP and every Type 2 buffer holds a DPH when ``U3_REQ``
+       takes the port to U3. Those and every header still at the host must reach
        the host deferred, with DF, Hub Depth 2 and no DPP (no SDPSTART on port 0 meanwhile), in their queue
        order, and the device must receive nothing more. After a device wake the host and every partner must
        hold the hub's full advertisement again, and the same thirteen headers must reach the device.
