@@ -45,6 +45,7 @@ module lnh_tx_link_tb;
       .link_reset_i   (link_reset),
       .u0_entry_i     (u0_entry),
       .speed_i        (speed),
+      .x2_i           (1'b0),
       .link_state_i   (link_state),
       .tick_i         (1'b0),
       .pkt_i          (pkt),
