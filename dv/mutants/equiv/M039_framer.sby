@@ -1,18 +1,0 @@
-[options]
-mode prove
-depth 1
-timeout 900
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang -DLNH_NO_SVA --top lnh_tx_framer_count_fv lnh_pkg.sv lnh_skid.sv lnh_tick_timer.sv lnh_tx_framer.sv M039_framer_fv.sv
-prep -top lnh_tx_framer_count_fv
-
-[files]
-../../../rtl/pkg/lnh_pkg.sv
-../../../rtl/common/lnh_skid.sv
-../../../rtl/common/lnh_tick_timer.sv
-../../../rtl/link/lnh_tx_framer.sv
-M039_framer_fv.sv
