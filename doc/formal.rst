@@ -2,26 +2,28 @@
 Formal properties
 =================
 
-``lnh_rx_ack`` and ``lnh_tx_replay`` are checked with SymbiYosys at PORT 1. Each unit is wrapped in a harness
+``lnh_rx_ack`` and ``lnh_tx_replay`` are checked with SymbiYosys at PORT 1, and ``lnh_rx_ack`` also at port 0 of
+both builds. Each unit is wrapped in a harness
 (``formal/lnh_rx_ack_fv.sv``, ``formal/lnh_tx_replay_fv.sv``) that drives every input as the deframer, the framer,
 the pool, the scheduler, the LTSSM and the link partner would. A checker module (``formal/lnh_rx_ack_sva.sv``,
 ``formal/lnh_tx_replay_sva.sv``) rebuilds the expected state from the unit's ports alone, as the unit pages and
 the Link layer section of the interface specification describe it, and states the properties. No checker property reads
-a signal inside the unit. The strengthening invariants of the transmit proof and the read-error properties of
-its harness do (see Invariants and Read errors).
+a signal inside the unit. The strengthening invariants of both proofs and the read-error properties of the
+transmit harness do (see Invariants and Read errors).
 
 Every property exists in two forms. With ``LNH_FORMAL`` defined it is a clocked ``assert property`` of one
 boolean expression, which Yosys reads through ``read_slang``, and any history it needs is held in registers of
 the checker. Without the define the checker holds the same property as concurrent SVA, and it is bound to the
 unit in the Verilator tests ``rx_ack_sva``, ``tx_replay_sva``, ``tx_replay_x2_sva`` and ``tx_replay_ecc_sva``
-(``dv/formal_sva``). These tests run the same
-harness with random choices for 200,000 cycles from seed 1. A run fails if the random partner leads to fewer
-than 1,000 accepted headers (receive), or to fewer than 2,000 releases, 20 replays, 200 LMP acknowledgments, 20
-resends with a written-back Correction, 20 write-backs that reach a resend already in the read stage or the
-output register of ``lnh_tx_replay``, 20 held headers withdrawn by LRTY and 20 headers withdrawn from the output
-register or the read stage by LBAD (transmit). ``tx_replay_x2_sva`` runs the harness with ``X2`` at 1 and further
-fails with fewer than 1,000 cycles in which a class holds seven credits. The transmit tests also check every
-invariant of the transmit proof in every cycle. ``tx_replay_ecc_sva`` runs the harness of the read-error jobs (see Read errors) with
+(``dv/formal_sva``). These tests run the same harness with random choices for 200,000 cycles from seed 1.
+``rx_ack_sva`` runs two receive harnesses side by side, port 1 of the small build at x1 and port 0 of the large
+build with its speed and lane count chosen at each link-up. A run fails if the random partner leads to fewer than
+1,000 accepted headers in either receive harness, or to fewer than 2,000 releases, 20 replays, 200 LMP
+acknowledgments, 20 resends with a written-back Correction, 20 write-backs that reach a resend already in the read
+stage or the output register of ``lnh_tx_replay``, 20 held headers withdrawn by LRTY and 20 headers withdrawn from
+the output register or the read stage by LBAD (transmit). ``tx_replay_x2_sva`` runs the harness with ``X2`` at 1
+and further fails with fewer than 1,000 cycles in which a class holds seven credits. The receive and transmit tests
+also check every invariant of their proof in every cycle. ``tx_replay_ecc_sva`` runs the harness of the read-error jobs (see Read errors) with
 the same thresholds. In about one read in five it flips one bit of the word read, in about one in five one bit
 of the Correction, and about one flip in 33 is of two bits. After every ``ecc_uncorr_o`` the link goes down, as the port's
 RETRAIN request would take it. The run fails with fewer than 200 reads with a corrected word, 20 with a
@@ -41,7 +43,9 @@ header from DW2. Neither unit interprets these bits, so the stamp does not chang
 The receive checker contains a model of the header decision of ``lnh_rx_ack``. It delays each record by two
 cycles, so it decides in the same cycle as the unit, and it keeps the expected sequence number, the ignore state,
 the failure count, the credits handed out per class, the held slots, the letters, the acknowledgment queue and
-the Rx header buffer. Its outputs are compared with the unit's outputs in every cycle.
+the Rx header buffer. Its outputs are compared with the unit's outputs in every cycle. It takes the slot count S
+of the port from ``lnh_port_slots``, so its Rx header buffer holds S entries and its acknowledgment queue S + 1,
+and its letters wrap after D, or after G while ``x2_i`` is high.
 
 The transmit checker contains a model of the acknowledgment path (``formal/lnh_tx_replay_ref.sv``), written from
 the Acknowledgment, Entry to U0 and Local headers sections of the unit page. From the unit's ports it keeps the
@@ -66,16 +70,18 @@ The receive harness assumes the following.
 
 * Reset is asserted in the first cycle only.
 * A link that goes down stays down for at least three cycles. It spends at least four cycles out of U0 before
-  each entry to U0, and ``speed_i`` changes only while the link is down.
+  each entry to U0, and ``speed_i`` and ``x2_i`` change only while the link is down. ``x2_i`` is high only on
+  Gen 2.
 * Header records and link commands arrive only while the link is in U0, at most one of them per cycle. Their
   fields are otherwise free: CRC results, K errors, sequence number, type, TT, DL, DF, depth and the replica.
   On Gen 1 the sequence number is below 8 and ``dph_start`` is 0. ``dph_start`` with a good header is only set
-  for a DPH with DF clear.
+  for a DPH with DF clear. Header records can come in consecutive cycles, which covers the headers two and
+  three cycles apart of Gen 2x2.
 * LRTY arrives only after the framer has taken an LBAD since the last LRTY. Every other link command code,
   known or not, can arrive at any time.
-* The framer takes link commands only between packets and takes LGOOD_n and LBAD before LCRD_x. It takes no
-  LCRD_x in the cycle in which a header is decided, because a conforming partner cannot use a credit it has not
-  yet received.
+* The framer takes link commands only between packets and takes LGOOD_n and LBAD before LCRD_x, so it takes no
+  LCRD_x while an acknowledgment is offered. It takes no LCRD_x in the cycle in which a header is decided,
+  because a conforming partner cannot use a credit it has not yet received.
 * ``slot_free_i`` frees only a slot whose header the router has taken. ``pkt_ready_i`` is free.
 * ``periodic_tt_i`` is constant after reset.
 
@@ -157,7 +163,7 @@ Properties
        acknowledgment is offered in the cycle after its header is decided. After each entry to U0 the first
        command is LGOOD_n for the expected number minus one, modulo 8 or 16.
    * - ``p_ack_room``
-     - a header never meets a full acknowledgment queue (the bound of three LGOOD_n and one LBAD per packet)
+     - a header never meets a full acknowledgment queue (the bound of S LGOOD_n and one LBAD per packet)
    * - ``p_events``
      - ``recovery_o``, ``hdr_err_o``, ``seq_err_o``, ``lbad_sent_o`` and ``no_credit_o`` equal the model's
        decision, including the third failure, the missing credit and the Gen 2 DPHSTART without a replica
@@ -169,10 +175,10 @@ Properties
      - ``pkt_o`` presents exactly the accepted headers, each once and in arrival order, with the class, DPP
        flag, DL, DF, depth, source port and the slot of its bind
    * - ``p_crd_bound``
-     - every LCRD_x offered carries the next letter of its class and the Type 1 encoding on Gen 1, and its
-       class has an owed slot
+     - every LCRD_x offered carries the next letter of its class (A to D, or A to G at x2) and the Type 1
+       encoding on Gen 1, and its class has an owed slot
    * - ``p_credit_sum``
-     - credits handed out plus held slots never exceed the slots of a class (one Type 1 and two Type 2 on
+     - credits handed out plus held slots never exceed the slots of a class (one Type 1 and S − 1 Type 2 on
        Gen 2, three on Gen 1)
    * - ``p_crd_link``
      - LCRD_x is offered only after an entry to U0 since the link came up, and never in the cycle of
@@ -320,11 +326,48 @@ so the limit of fifteen is reached in this environment and the properties are no
 Invariants
 ==========
 
-The transmit properties are proved by k-induction, which needs every reachable relation between the unit, the
+The receive and the transmit properties are proved by k-induction, which needs every reachable relation between the unit, the
 model and the checker that can persist for more than three cycles stated as an invariant. The invariants are in
-``formal/lnh_tx_replay_fv.sv``. Like the properties they are one-expression assertions in the formal jobs and
-concurrent SVA in ``tx_replay_sva``, so they are checked in simulation too. They are the only assertions that read
-signals inside the unit (pointers, state, side arrays, the buffer words and the read and output stages).
+``formal/lnh_rx_ack_fv.sv`` and ``formal/lnh_tx_replay_fv.sv``. Like the properties they are one-expression
+assertions in the formal jobs and concurrent SVA in ``rx_ack_sva`` and ``tx_replay_sva``, so they are checked in
+simulation too. They are the only assertions that read signals inside the unit (pointers, state, side arrays, the
+buffer words and the read and output stages).
+
+.. list-table:: ``lnh_rx_ack``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Invariant
+     - States
+   * - ``i_ack``
+     - the unit's acknowledgment queue has the checker's count, at most S + 1, its pointers lie within the ring
+       and are the count apart, and the ring read from the read pointer holds the checker's queue
+   * - ``i_rx``
+     - the Rx header buffer holds the checker's entries and then the header accepted in the cycle before, with
+       consistent pointers and flags, each entry in a slot of its own, and the held slots are exactly the slots of
+       the buffer's entries and those the router holds
+   * - ``i_state``
+     - the expected number, the ignore state, the failure count, ``active_q`` and the letters of both classes equal
+       the checker's
+   * - ``i_slots``
+     - the held slots are the checker's plus the one bound in this cycle, no slot is held and advertised, only
+       slots of the mode are advertised, and the advertised slots per class match the checker's credit counts
+   * - ``i_offer``
+     - an offered LCRD_x names an owed slot of the mode, carries the letter of its class and follows an entry
+       to U0
+   * - ``i_pipe``
+     - the two check stages hold the checker's records, with the same sequence number, checks, DPP flag, tag and
+       stamp
+   * - ``i_credit``
+     - outside link reset, the LGOOD_n in the queue plus the credits out never exceed the slots of the mode
+       (S on Gen 2, three on Gen 1), the queue holds only LGOOD_n and at most one LBAD, last, and from an LBAD
+       to its LRTY the ignore state is set with no LRTY in the check stages
+
+``i_credit`` carries the argument behind ``p_ack_room``. The harness's framer takes LCRD_x only with no
+acknowledgment waiting, so every LGOOD_n queued since the queue was last empty used a credit that was out
+then.
+
+The transmit invariants are the following.
 
 .. list-table::
    :header-rows: 1
@@ -403,12 +446,12 @@ Results
 =======
 
 ``make formal`` runs every job, two at a time, and fails on any failure, error, time-out or undecided proof. A
-job that runs past its limit of wall time (1,800 s for the receive jobs, 900 s for the transmit jobs and 600 s
+job that runs past its limit of wall time (600 s for the receive jobs, 900 s for the transmit jobs and 600 s
 for the slot state jobs) is stopped and counts as failed. The bank arbiter jobs have no limit. Jobs listed in ``formal/known_failing.txt`` are
-reported as known failures and do not fail the target. The list holds only jobs of the writer's line queue, which
-are not part of ``make formal`` (see Pool writer line queue). A
-proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth, and every job is such
-a proof. ``formal/rules.mk`` reports a job run with ``mode bmc`` as bounded to its depth, and none is left. Every
+reported as known failures and do not fail the target, and the list is empty. A
+proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth. ``formal/rules.mk``
+reports a job run with ``mode bmc`` as bounded to its depth, as the seven jobs of the writer's line queue are
+(see Pool writer line queue). Every other job is a proof. Every
 property of a unit is in every job of that unit, and the read-error jobs of ``lnh_tx_replay`` add their own.
 
 The times are those of one ``taskset -c 2-7 make formal`` run, two jobs in parallel, which took 1,062 s (17
@@ -446,6 +489,12 @@ with 57, 98, 99, 103, 1, 13 and 94 s of process time, 9 minutes 44 seconds in al
 ``tx_replay_x2`` alone, beside ``tx_replay_gen2``, took 74 s. ``make formal-tx_replay_ecc_single`` proved
 unbounded in 211 s of wall time (105 s of process time). The receive, arbiter and slot jobs were not run again.
 
+The receive jobs were run again with the invariants of ``lnh_rx_ack`` and the port 0 jobs, by themselves
+(``make -j2 build/formal/rx_ack_gen1.line`` and the other six receive jobs, on two cores of a machine shared
+with other jobs), after ``abc pdr`` on the x2 harness without the invariants had not finished in 23 minutes and was
+stopped. Every receive job proved unbounded, the seven in 62 s of wall time together. The times of the receive
+rows below are from that run. The other jobs were not run again.
+
 The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which prints one line per job as
 ``make formal`` does and fails on the same results.
 
@@ -459,20 +508,41 @@ The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which print
      - Result
      - Time (s)
    * - ``rx_ack_gen1``
-     - Gen 1
-     - abc pdr
+     - Gen 1, port 1 of the small build
+     - smtbmc, k-induction of depth 4
      - proved
-     - 569
+     - 10
    * - ``rx_ack_gen2``
-     - Gen 2
-     - abc pdr
+     - Gen 2, port 1 of the small build
+     - smtbmc, k-induction of depth 4
      - proved
-     - 456
+     - 8
    * - ``rx_ack_switch``
-     - either, chosen at each link-up
-     - abc pdr
+     - either, chosen at each link-up, port 1 of the small build
+     - smtbmc, k-induction of depth 4
      - proved
-     - 425
+     - 8
+   * - ``rx_ack_x2``
+     - Gen 2x2, port 0 of the large build (five slots)
+     - smtbmc, k-induction of depth 4
+     - proved
+     - 21
+   * - ``rx_ack_x2_switch``
+     - Gen 1x1, Gen 2x1 or Gen 2x2, chosen at each link-up, port 0 of the large build
+     - smtbmc, k-induction of depth 4
+     - proved
+     - 19
+   * - ``rx_ack_x2_small``
+     - Gen 2x2, port 0 of the small build
+     - smtbmc, k-induction of depth 4
+     - proved
+     - 9
+   * - ``rx_ack_x2_seven``
+     - Gen 2x2, port 0 with seven Type 2 slots (the small build with ``up_type2`` of 7, in no build), so that
+       seven credits of a class can be out
+     - smtbmc, k-induction of depth 4
+     - proved
+     - 22
    * - ``tx_replay_gen1``
      - Gen 1
      - smtbmc, k-induction of depth 3
@@ -515,7 +585,8 @@ The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which print
      - 98
 
 The transmit jobs use k-induction of depth 3: the properties and invariants hold in the first three cycles from
-reset, and any three consecutive cycles in which they all hold are followed by a cycle in which they hold.
+reset, and any three consecutive cycles in which they all hold are followed by a cycle in which they hold. The
+receive jobs do the same with four cycles.
 
 Every receive job includes deferred DPHs (type DPH, DF set, framed by HPSTART), so the checker also covers their
 credit class, which follows the header type and the TT rule.
@@ -526,11 +597,14 @@ Pool bank arbitration
 ``lnh_buf_arb`` is the arbiter of one pool bank. The harness ``formal/lnh_buf_arb_fv.sv`` lets every requester
 raise a request in any cycle and hold it until it is granted, as the writers and readers of ``lnh_buf`` do. The
 checker ``formal/lnh_buf_arb_sva.sv`` counts the cycles each request waits without a grant and states that no
-request waits more than NUM_REQ - 1 cycles, that at most one requester is granted, only a requester that asks,
-that some requester is granted in every cycle with a request, and that ``grant_idx_o`` names the granted one. The
-properties exist in both forms, as for the link units. The Verilator test ``buf_arb_sva`` binds the concurrent
-form to the harness for bank 1 of the small build and bank 3 of the large build and runs 200,000 cycles of random
-load from seed 1. It fails if fewer than 50,000 grants are seen or if no request waits at least half the bound.
+request of port 0's writer (requester 0) or reader (requester NUM_REQ/2) waits more than 4·BANKS - 1 cycles and
+no other request more than M + ⌈M/3⌉ - 1 cycles (M = NUM_REQ - 2), that at most one requester is granted, only a
+requester that asks, that some requester is granted in every cycle with a request, and that ``grant_idx_o``
+names the granted one. The properties exist in both forms, as for the link units. The Verilator test
+``buf_arb_sva`` binds the concurrent form to the harness for bank 1 of the small build and bank 3 of the large
+build and runs 200,000 cycles of random load from seed 1. It fails if fewer than 50,000 grants are seen or if no
+request of either class waits at least half its bound. In the run of ``make test-buf_arb_sva`` every bound was
+reached exactly (13 and 21 cycles for the others, 7 and 15 for port 0).
 
 .. list-table::
    :header-rows: 1
@@ -556,12 +630,15 @@ load from seed 1. It fails if fewer than 50,000 grants are seen or if no request
      - abc pdr
      - proved unbounded
 
-In the ``make formal`` run of the Results section the four jobs took 1, 1, 8 and 50 s.
+On the present RTL each job was run once through its own rule (``make build/formal/buf_arb_small.line`` and so
+on), at a load average near 15 on eight cores. They took 0 s (``buf_arb_four_bank0``, ``buf_arb_four_bank1``),
+19 s (``buf_arb_small``) and 338 s (``buf_arb_large``) of wall time.
 
-A copy of the checker with the bound lowered by one cycle fails ``buf_arb_four_bank0``, so the bound is exact. The
-proof covers the arbiter alone. That a writer's line queue never holds back its assembler at a word per cycle
-rests on the argument in the packet buffer section and on the assertion ``a_line_queue_room``, which every
-simulation checks. A bounded run of the small build shows that it does not hold (see Pool writer line queue).
+The wait bounds say how long one request waits. The pace of a requester that is behind, a line every four cycles
+for port 0, follows from the order of the owned cycles over the banks (``doc/units/buf.rst``, Bank arbitration),
+which the arbiter proof does not state. It is covered by the writer jobs below that use the arbiters themselves
+(``small_arbiters``, ``large_arbiters``), and for the readers by the unit testbench, which checks the owned cycle
+of every bank in every cycle and times a 1,024-byte read by port 0 under full load (``buf_x2``).
 
 Pool slot state
 ===============
@@ -666,9 +743,9 @@ Results
      - proved unbounded
      - 93 (56)
    * - ``buf_slots_large``
-     - 8, 25, 18 (the large build)
+     - 8, 25, 18 (the large build with three slots on port 0)
      - abc pdr
-     - proved unbounded, outside ``make formal``
+     - proved unbounded, outside ``make formal``, on ``lnh_buf_slots`` before port 0 had five slots
      - 112 (92)
 
 The times are wall time and, in parentheses, processor time. The first two come from one
@@ -678,6 +755,12 @@ limit of 600 s, several times their run time, so that a loaded machine does not 
 not in ``FORMAL_JOBS``, because on a loaded machine it can take longer than that. It runs alone with ``make formal-buf_slots_large``, with a
 limit of 900 s, and its time is that of one such run at a load average near 10. An earlier run of the same job
 at a load average near 16 took 653 s (229 s of processor time).
+
+The harness binds two bits' worth of slots per port, so the jobs keep three slots on every port
+(``PORT0_SLOTS`` of ``lnh_buf_slots`` at its default of three). The large build, whose port 0 owns five slots
+and which has 27 slots in all, is therefore not in the slot state proof, and ``buf_slots_large`` was not run
+again on the present RTL. The slot state of the large build is checked in simulation by ``buf_random_large`` and
+``buf_x2_large``.
 
 The Verilator test ``buf_slots_sva`` binds the concurrent form to the harness at one port and at the small build
 and runs 200,000 cycles of random choices from seed 1. The rates of binds, releases, reads and port down change
@@ -782,53 +865,45 @@ speaks.
 Pool writer line queue
 ======================
 
-Each writer of the pool queues its assembled lines until their bank grants the write (four lines in the small
-build, five in the large build). The packet buffer page sizes the queue from the bank arbitration (Bank
-arbitration), and the assertion ``a_line_queue_room`` checks in every simulation that the assembler never waits
-for the queue. The harness ``formal/lnh_buf_writer_fv.sv`` drives one writer (endpoint 0) and states that
+Each writer of the pool queues its assembled lines until their bank grants the write (``doc/units/buf.rst``,
+Bank arbitration, gives the depths). The assertion ``a_line_queue_room`` checks in every simulation that the
+assembler never waits for the queue. The harness ``formal/lnh_buf_writer_fv.sv`` drives one writer and states that
 assertion as ``p_line_queue_room`` and the room of the staging FIFO as ``p_stage_room``. Both read signals inside
-the writer, and their concurrent form is the writer's own assertions. The data bytes are held at zero, because
-neither property depends on them.
+the writer, and their concurrent form is the writer's own assertions. The data bytes are left free and leave no
+logic in the properties.
 
 The harness assumes the following.
 
 * Reset is asserted in the first cycle only, and the port stays up.
 * Every stream follows its bind, and at most two binds wait for their streams.
-* An accepted bind waits while three accepted streams are open. A stream is open from its bind until the cycle
-  after the writer's commit of its last entry, because the port has three receive buffers (interface
-  specification, Credits and buffers) and a slot is freed only once its writer has closed it
-  (``doc/units/buf.rst``, Slot state and release). The harness binds the freed slot again as early as the cycle
-  after that commit, which is earlier than the credit can reach the partner and come back with a DPH.
-* At most one beat arrives per cycle. Middle beats carry four bytes and a last beat 0 to 4.
-* A stream that carries data starts at least eight cycles after the last beat of the stream before, which is
-  the CRC-32, DPPEND, a header and SDPSTART at four symbols a cycle (interface specification, Framing and Rates).
-  The one empty beat of a DPP that never started follows after at least four cycles, the next header
-  (``doc/units/link_framing.rst``, Records and streams).
+* An accepted bind waits while SLOTS accepted streams are open (3, and 5 for port 0 of the large build). A stream
+  is open from its bind until the cycle after the writer's commit of its last entry, because a slot is freed only
+  once its writer has closed it (``doc/units/buf.rst``, Slot state and release). The harness binds the freed
+  slot again as early as the cycle after that commit, earlier than the credit can reach the partner and come
+  back with a DPH, so nothing is assumed about how soon the partner sends it.
+* At most one beat arrives per cycle. Middle beats carry eight bytes at port 0 and four elsewhere, and a last
+  beat 0 to that many.
+* A stream that carries data starts at least 32 symbols after the last beat of the stream before, the CRC-32,
+  DPPEND, a DPH and DPPSTART: four cycles at port 0 (eight symbols a word) and eight at four symbols a word
+  (interface specification, Framing and Rates). The one empty beat of a DPP that never started follows after a
+  DPH at least, two cycles at port 0 and four elsewhere (``doc/units/link_framing.rst``, Records and streams).
 
-Without the limit of three open streams both properties are false for every grant model below. The first line of
-every stream lies in bank 0, because line L of slot s is in bank (32·s + L) mod banks and 32 is a multiple of the
-bank count. DPPs of 4 bytes at the shortest spacing, one every nine cycles, therefore all write bank 0, which the
-writer owns once in every 2·NE cycles. In a Verilator run of the harness without the limit and with grants only in
-owned cycles, the small build's queue grew by one line every 36 cycles and held back the assembler in cycle 122.
-The argument in Bank arbitration, in which consecutive lines lie in consecutive banks, does not cover this case,
-and only the credit limit bounds it.
+The last assumption is the slack that the queue needs. Port 0 is served a line every four cycles and takes in a
+line every four cycles inside a DPP, so without the gap a DPP of 33 bytes (two lines in five beats) in a row with
+other DPPs would add a line to the queue for every DPP. With the gap each DPP leaves at least one cycle to spare.
 
-The grants of the writer's bank requests are modelled in three ways, each a pair of tasks for the small and the
-large build in ``formal/lnh_buf_writer.sby``.
+The grants of the writer's bank requests are modelled in two ways.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 30 70
 
    * - Tasks
      - Grants
-   * - ``small``, ``large``
-     - in any cycle with a request, and at the latest when the request has waited 2·NE-1 cycles, the bound that
-       ``buf_arb_small`` and ``buf_arb_large`` prove
-   * - ``small_owner``, ``large_owner``
+   * - ``small``, ``large`` (a downstream writer, four-byte beats), ``small_owner``, ``large_owner`` (port 0)
      - in any cycle with a request, and always in a cycle that the writer owns on the requested bank, as Bank
-       arbitration gives the owned cycles
-   * - ``small_arbiters``, ``large_arbiters``
+       arbitration gives the owned cycles from reset
+   * - ``small_arbiters``, ``large_arbiters`` (port 0)
      - from the arbiters of ``lnh_buf`` themselves, one per bank, with every other requester raising a request on
        any bank at will and holding it until granted
 
@@ -850,73 +925,70 @@ Every task also proves lemmas over the writer's state, as properties of the same
    * - ``l_stage_fifo``, ``l_bind_fifo``, ``l_line_fifo``
      - the write pointer of each queue is its read pointer plus its count, and its valid flag follows the count
 
-The task ``small_owner_cover`` runs the cover ``c_line_queue_full`` of the harness, which asks for a full line
-queue, and so shows that the limit of open streams does not keep the queue from filling. Every lemma held
-in random Verilator runs of the small build's harness (owner grants, 5,000,000 cycles each), which were made
-outside the project.
+The task ``small_owner_cover`` runs the cover ``c_line_queue_full`` of the harness for port 0 of the small
+build, which asks for a full line queue and so shows that the queue is not larger than it needs to be.
 
-No proof closes, so no job is in ``FORMAL_JOBS``. ``make formal-buf_writer`` runs all seven tasks and fails while
-any of them does not pass. The five jobs that are false in simulation of the harness or undecided (``small_owner``)
-are listed in ``formal/known_failing.txt`` and are reported as known failures. The results below are those of single
-runs of the tasks outside the make rules, two at a time, at a load average near 16 on eight cores, so each run had
-about half a core.
+No task is proved unbounded. ``abc pdr`` on ``small_owner`` (then with a queue of four lines) had not decided
+after its limit of 600 s, redoing frames 11 to 23, so every task runs ``abc bmc3`` to a depth of 40 cycles and
+states what happens within 40 cycles of reset only. The depth is not shown to cover every case: a queue that
+fills only after a longer run of DPPs, each leaving the writer a little behind, would not be found. Four lines
+of port 0 in the small build are reached in 30 cycles (``small_owner_cover``), and a queue of five lines for port
+0 in the large build was found too small in cycle 31 of both large port 0 tasks, so the depth reaches past the
+fills that were found. The RTL sizes are one line more than the fullest queue that a task reached.
+
+``make formal-buf_writer`` runs all seven tasks and fails while any of them does not pass, and none is listed in
+``formal/known_failing.txt``. Each task was run once through its own rule (``make
+build/formal/buf_writer_small.line`` and so on), one or two at a time, at a load average near 15 on eight cores.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 22 18 30 30
 
    * - Task
+     - Line queue
      - Result
+     - Wall time
+   * - ``small``
+     - 4
+     - bounded to depth 40
+     - 48 s
+   * - ``large``
+     - 5
+     - bounded to depth 40
+     - 87 s
    * - ``small_owner``
-     - undecided on the present RTL (see below). Before the writer stepped rejected streams without room, false:
-       ``abc bmc3`` found ``p_line_queue_room`` violated in step 62, in 358 s of wall time (288 s of
-       process time). ``abc pdr`` had not decided after 900 s with a status per property (frame 31) nor after
-       600 s with the properties joined into one output (``abc orpos; pdr``, frame 21). The task now runs
-       ``abc bmc3`` to depth 64 with a limit of 600 s.
-   * - ``small_owner_cover``
-     - cover reached in step 26, in 354 s of wall time (298 s of process time) with yices, against a limit of
-       420 s
-   * - ``small``, ``large``
-     - not run again. False, as the simulation below shows.
-   * - ``large_owner``, ``large_arbiters``
-     - not run. False in simulation, see below.
+     - 5
+     - bounded to depth 40
+     - 104 s
+   * - ``large_owner``
+     - 6
+     - bounded to depth 40
+     - 262 s
    * - ``small_arbiters``
-     - not run. The trace of ``small_owner`` uses two grants outside the writer's owned cycles, which an arbiter
-       gives when the owner of the cycle does not ask, so this task is expected to be false as well.
+     - 5
+     - bounded to depth 40
+     - 79 s
+   * - ``large_arbiters``
+     - 6
+     - bounded to depth 40
+     - 255 s
+   * - ``small_owner_cover``
+     - 4
+     - every cover reached within depth 30
+     - 34 s
 
-Through the make rules (``make build/formal/buf_writer_small_owner.line`` and
-``make build/formal/buf_writer_small_owner_cover.line``, at a load average near 15) ``small_owner`` reported
-``KNOWN-FAIL`` with the same failure in step 62 after 288 s of wall time, and ``small_owner_cover`` passed after
-339 s. The cover task is therefore above the 300 s that a job should take on a shared machine.
+One ``make formal-buf_writer`` run afterwards, two jobs at a time at a load average near 15, passed all seven
+tasks in 615 s of wall time. The tasks took 75 s (``small``), 191 s (``large``), 165 s (``small_owner``), 251 s
+(``large_owner``), 133 s (``small_arbiters``), 238 s (``large_arbiters``) and 38 s (``small_owner_cover``).
 
-In the trace of ``small_owner`` the writer takes in a 65-byte stream, so its last line (one byte, bank 0) misses
-the owned cycle of bank 0 by one cycle and waits eleven more. A 2-byte stream then queues its line for bank 0
-behind it, and a 36-byte stream queues two lines behind that. The 2-byte line takes the next owned cycle of bank
-0, so the first line of the 36-byte stream waits a whole period of 12 cycles more. Two accepted DPHs whose DPPs
-never started add an empty closing entry each, five cycles apart, and the queue is full with three streams open.
-The empty beat of a fourth DPH, which was rejected, reaches the assembler in cycle 61, the cycle in which the queue
-is full and its head is granted. The assembler waited one cycle, because it stepped a rejected stream only when
-the line queue had room, although a rejected stream queues nothing. The same inputs, replayed in Verilator
-outside the project, made the writer's own assertion ``a_line_queue_room`` fail in cycle 61. The writer now steps
-a rejected stream whatever the room in the queue, and ``a_line_queue_room`` and ``p_line_queue_room`` ask for room
-only while the stream is accepted. On that RTL ``make build/formal/buf_writer_small_owner.line`` checked every
-step up to 62 without a failure in 553 s and then reached its limit of 600 s before depth 64, at a load average
-near 15, so the task is undecided and stays listed.
+With a queue of five lines, ``large_owner`` and ``large_arbiters`` fail ``p_line_queue_room`` in cycle 31 (116 s
+and 223 s), which the random unit tests of the large build had not found. A queue of three lines for a downstream
+writer of the small build fails in cycle 27 and a queue of four lines for port 0 of the small build passed 41
+cycles without a failure in a run outside the make rules before it was stopped.
 
-The wait bound alone does not keep the queue within its size. A Verilator run of the harness with one
-1,024-byte DPP at a beat per cycle and every line granted only when its wait bound runs out holds back the
-assembler in cycle 69 and overflows the staging FIFO in cycle 84. The case has one stream, so the limit of open
-streams plays no part in it.
-
-The large build is false under this harness in simulation. Random Verilator runs of the harness,
-with grants only in owned cycles apart from a few free ones, held back the assembler after 217,653, 280,329 and
-542,105 cycles (seeds 3, 1 and 2) and then overflowed the staging FIFO in two of the three runs. In the traces,
-DPPs of up to 32 bytes wait behind each other for bank 0 at 18 cycles each, and a longer DPP then fills the queue
-behind them at a line every eight cycles. The failure needs the quick return of a slot. With the harness changed
-to bind a freed slot no earlier than 12 or 24 cycles after the closing commit, 5,000,000 cycles of each seed held nothing back, while with 4 or 7
-cycles every seed still did. The specification gives no lower bound for the path from the writer's close through
-``slot_free_o``, LCRD_x, the partner and the next DPH to the bind, so whether the hub can reach this case is open.
-These runs were made outside the project and are not part of any make target.
+The tasks need the gap of the last assumption. Without it, and with every other assumption kept, ``small_owner``
+with a queue of five lines failed in cycle 26 in a run outside the make rules, since port 0 is then served at
+exactly the rate at which it takes in a long DPP and every short DPP in a row adds a line to the queue.
 
 Not proved
 ==========
@@ -970,8 +1042,16 @@ Not proved
   release also for local headers failed ``p_release``, and a write-back stored one entry too far failed
   ``i_entries`` before any property. A ``corr_fixed`` flag not cleared on acceptance and a write-back that skips
   the output register passed the bounded run and left the induction step undecided at ``i_entries`` and
-  ``i_flight``, so ``make formal`` fails on them without a trace from reset. The receive checker has not been run
-  against broken copies.
+  ``i_flight``, so ``make formal`` fails on them without a trace from reset.
+* Two deliberately broken copies of ``lnh_rx_ack`` were run once, outside the project, in ``rx_ack_x2``. Letters
+  that wrap after D at x2 failed ``i_state`` in the induction step and, in a bounded run of 30 cycles from reset,
+  at step 17. An acknowledgment queue of four entries on the five-slot port failed ``i_ack``, ``i_state`` and
+  ``p_events`` in the induction step. In simulation the first failed ``rx_ack_sva`` and ``rx_ack_x2_directed``,
+  and the second ``rx_ack_x2_directed``.
+* The receive jobs show that the properties hold, not that every case is reached. A bounded run of
+  ``rx_ack_x2_seven`` outside the project reached seven Type 2 credits out at once within 40 cycles. The letter
+  wrap from G to A is reached in ``rx_ack_x2_directed`` and ``rx_ack_x2_random`` only, because a bounded run to
+  70 cycles was stopped after ten minutes at cycle 33.
 * The checkers and the model of the acknowledgment path rebuild the expected state from the unit pages, so a
   rule that both the page and the unit get wrong in the same way is not found.
 * The framer's side of the withdraw on LBAD is assumed by the harness and not proved: a held header that has

@@ -134,7 +134,7 @@ fill the same addresses in every bank whatever f is, and consecutive lines lie i
      - 18, 15 and 21 cycles
    * - line queue of port 0 and of the others
      - 5 and 4 lines
-     - 5 and 5 lines
+     - 6 and 5 lines
    * - reader lines of port 0 and of the others
      - 4 and 3
      - 6 and 4
@@ -257,10 +257,10 @@ stream may end with a short line right after a full one. The framing between DPP
 data starts at least 32 symbols (CRC-32, DPPEND, a DPH and DPPSTART) after the last beat of the stream before,
 which is four cycles at eight symbols a word and eight at four. The writer at its full rate, a beat in every cycle
 of a stream, then never waits for room in its line queue with the depths of the table above, whatever the length
-of its DPPs and however soon the partner sends a DPH after a credit. This is proved in ``make formal`` for the
-writers of port 0 and of a downstream port in both builds (``doc/formal.rst``, Pool writer line queue), and the
-assertion ``a_line_queue_room`` checks it in every simulation. The staging FIFO then never holds more than one
-beat.
+of its DPPs and however soon the partner sends a DPH after a credit. ``make formal`` checks this for the
+writers of port 0 and of a downstream port in both builds to a depth of 40 cycles from reset, which is not a
+proof for every depth (``doc/formal.rst``, Pool writer line queue), and the assertion ``a_line_queue_room``
+checks it in every simulation. The same jobs check that the staging FIFO holds at most one beat.
 
 A reader's buffer covers one bank wait and eight cycles of return pipeline against its egress at the link rate,
 a line in about twelve cycles at Gen 2 and in about six at port 0 in Gen 2x2, which gives 1 + ⌈(W+8)/11⌉ lines,
@@ -417,7 +417,8 @@ Assertions
 Each module ends with its assertions: FIFO bounds in the common FIFOs, staging and bind queue overflow, every bind
 and beat queued (also in the first cycle after reset), tag pairing, port down cutting only a stream that was still
 open at the input, every writer commit finding its slot open, four-byte middle beats, bind slot ownership, bank
-wait bound, one-hot grants, owner first, one forward per write, the writer's assembler never held by its line
+wait bound, one-hot grants, owner first, no ECC event of an early start before it is confirmed
+(``lnh_buf_reader_ecc``), one forward per write, the writer's assembler never held by its line
 queue, reader never ahead of the writer except by an ahead request, no ahead request waiting for a line whose write
 was granted in an earlier cycle and no bank read of a line not yet written (``a_ahead_unwritten`` and
 ``a_read_written`` in ``lnh_buf``, against a record of the lines written since each bind), reader bounds and output
