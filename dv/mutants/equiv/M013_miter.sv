@@ -62,6 +62,9 @@ module lnh_hubctl_mbx_miter
     logic [LNH_SLOT_W-1:0]      fill_slot;
     logic [LNH_LEN_W-1:0]       fill_bytes;
     lnh_buf_win_t               win;
+    logic                       first_valid;
+    logic [LNH_SLOT_W-1:0]      first_slot;
+    logic [$clog2(BANKS)-1:0]   first_bank;
   } writer_out_t;
 
   mbx_out_t gold_out;
@@ -159,7 +162,10 @@ module lnh_hubctl_mbx_miter
       .ENDPOINT (lnh_ctl_ep(CFG)),
       .NUM_PORTS(NUM_PORTS),
       .BANKS    (BANKS),
-      .LINES    (lnh_writer_lines(CFG))
+      .LINES     (lnh_writer_lines(CFG, lnh_ctl_ep(CFG))),
+      .BEAT_BYTES(LNH_LANES),
+      .FIRST_SLOT(lnh_slot_base(CFG, lnh_ctl_ep(CFG))),
+      .OWN_SLOTS (1)
   ) gold_writer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -178,6 +184,9 @@ module lnh_hubctl_mbx_miter
       .fill_valid_o  (gold_writer_out.fill_valid),
       .fill_slot_o   (gold_writer_out.fill_slot),
       .fill_bytes_o  (gold_writer_out.fill_bytes),
+      .first_valid_o (gold_writer_out.first_valid),
+      .first_slot_o  (gold_writer_out.first_slot),
+      .first_bank_o  (gold_writer_out.first_bank),
       .win_o         (gold_writer_out.win)
   );
 
@@ -185,7 +194,10 @@ module lnh_hubctl_mbx_miter
       .ENDPOINT (lnh_ctl_ep(CFG)),
       .NUM_PORTS(NUM_PORTS),
       .BANKS    (BANKS),
-      .LINES    (lnh_writer_lines(CFG))
+      .LINES     (lnh_writer_lines(CFG, lnh_ctl_ep(CFG))),
+      .BEAT_BYTES(LNH_LANES),
+      .FIRST_SLOT(lnh_slot_base(CFG, lnh_ctl_ep(CFG))),
+      .OWN_SLOTS (1)
   ) mutant_writer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -204,6 +216,9 @@ module lnh_hubctl_mbx_miter
       .fill_valid_o  (mutant_writer_out.fill_valid),
       .fill_slot_o   (mutant_writer_out.fill_slot),
       .fill_bytes_o  (mutant_writer_out.fill_bytes),
+      .first_valid_o (mutant_writer_out.first_valid),
+      .first_slot_o  (mutant_writer_out.first_slot),
+      .first_bank_o  (mutant_writer_out.first_bank),
       .win_o         (mutant_writer_out.win)
   );
 
@@ -271,7 +286,7 @@ module lnh_hubctl_mbx_miter
         gold_writer.u_lines.out_valid_q != mutant_writer.u_lines.out_valid_q) begin
       same_queues = 1'b0;
     end
-    for (int entry = 0; entry < int'(lnh_writer_lines(CFG)); entry++) begin
+    for (int entry = 0; entry < int'(lnh_writer_lines(CFG, lnh_ctl_ep(CFG))); entry++) begin
       if (gold_writer.u_lines.storage[entry] != mutant_writer.u_lines.storage[entry]) same_queues = 1'b0;
     end
   end
@@ -306,6 +321,10 @@ module lnh_hubctl_mbx_miter
       gold_writer.count_q == mutant_writer.count_q &&
       gold_writer.overflow_q == mutant_writer.overflow_q &&
       gold_writer.line_q == mutant_writer.line_q &&
+      gold_writer.next_bank_q == mutant_writer.next_bank_q &&
+      gold_writer.first_valid_q == mutant_writer.first_valid_q &&
+      gold_writer.first_slot_q == mutant_writer.first_slot_q &&
+      gold_writer.first_bank_q == mutant_writer.first_bank_q &&
       gold_writer.draining_q == mutant_writer.draining_q &&
       gold_writer.drain_beats_q == mutant_writer.drain_beats_q &&
       gold_writer.drain_binds_q == mutant_writer.drain_binds_q &&
@@ -350,8 +369,8 @@ module lnh_hubctl_mbx_miter
   // does not exist, whose value the solver picks freely in each copy. The bounds hold from reset and are
   // kept as invariants for the induction.
   always_comb begin
-    assert (int'(gold_writer.u_lines.write_ptr_q) < int'(lnh_writer_lines(CFG)));
-    assert (int'(gold_writer.u_lines.read_ptr_q) < int'(lnh_writer_lines(CFG)));
+    assert (int'(gold_writer.u_lines.write_ptr_q) < int'(lnh_writer_lines(CFG, lnh_ctl_ep(CFG))));
+    assert (int'(gold_writer.u_lines.read_ptr_q) < int'(lnh_writer_lines(CFG, lnh_ctl_ep(CFG))));
   end
 
 endmodule
