@@ -2,7 +2,8 @@ module lnh_buf_writer_miter
   import lnh_pkg::*;
   import lnh_buf_pkg::*;
 #(
-    parameter int unsigned BANKS = 2
+    parameter int unsigned BANKS      = 2,
+    parameter int unsigned BEAT_BYTES = LNH_LANES
 ) (
     input logic          clk_i,
     input logic          rst_ni,
@@ -24,6 +25,9 @@ module lnh_buf_writer_miter
   logic [LNH_SLOT_W-1:0]      gold_fill_slot;
   logic [LNH_LEN_W-1:0]       gold_fill_bytes;
   lnh_buf_win_t               gold_win;
+  logic                       gold_first_valid;
+  logic [LNH_SLOT_W-1:0]      gold_first_slot;
+  logic [$clog2(BANKS)-1:0]   gold_first_bank;
 
   logic                       mutant_req_valid;
   logic [$clog2(BANKS)-1:0]   mutant_req_bank;
@@ -35,9 +39,13 @@ module lnh_buf_writer_miter
   logic [LNH_SLOT_W-1:0]      mutant_fill_slot;
   logic [LNH_LEN_W-1:0]       mutant_fill_bytes;
   lnh_buf_win_t               mutant_win;
+  logic                       mutant_first_valid;
+  logic [LNH_SLOT_W-1:0]      mutant_first_slot;
+  logic [$clog2(BANKS)-1:0]   mutant_first_bank;
 
   lnh_buf_writer #(
-      .BANKS(BANKS)
+      .BANKS     (BANKS),
+      .BEAT_BYTES(BEAT_BYTES)
   ) gold (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -56,11 +64,15 @@ module lnh_buf_writer_miter
       .fill_valid_o  (gold_fill_valid),
       .fill_slot_o   (gold_fill_slot),
       .fill_bytes_o  (gold_fill_bytes),
+      .first_valid_o (gold_first_valid),
+      .first_slot_o  (gold_first_slot),
+      .first_bank_o  (gold_first_bank),
       .win_o         (gold_win)
   );
 
   lnh_buf_writer_mutant #(
-      .BANKS(BANKS)
+      .BANKS     (BANKS),
+      .BEAT_BYTES(BEAT_BYTES)
   ) mutant (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -79,6 +91,9 @@ module lnh_buf_writer_miter
       .fill_valid_o  (mutant_fill_valid),
       .fill_slot_o   (mutant_fill_slot),
       .fill_bytes_o  (mutant_fill_bytes),
+      .first_valid_o (mutant_first_valid),
+      .first_slot_o  (mutant_first_slot),
+      .first_bank_o  (mutant_first_bank),
       .win_o         (mutant_win)
   );
 
@@ -130,6 +145,10 @@ module lnh_buf_writer_miter
       gold.slot_q == mutant.slot_q &&
       gold.count_q == mutant.count_q &&
       gold.line_q == mutant.line_q &&
+      gold.next_bank_q == mutant.next_bank_q &&
+      gold.first_valid_q == mutant.first_valid_q &&
+      gold.first_slot_q == mutant.first_slot_q &&
+      gold.first_bank_q == mutant.first_bank_q &&
       gold.draining_q == mutant.draining_q &&
       gold.drain_beats_q == mutant.drain_beats_q &&
       gold.drain_binds_q == mutant.drain_binds_q &&
@@ -168,6 +187,9 @@ module lnh_buf_writer_miter
     assert (gold_fill_slot == mutant_fill_slot);
     assert (gold_fill_bytes == mutant_fill_bytes);
     assert (gold_win == mutant_win);
+    assert (gold_first_valid == mutant_first_valid);
+    assert (gold_first_slot == mutant_first_slot);
+    assert (gold_first_bank == mutant_first_bank);
     assert (same_state);
     assert (!gold.in_stream_q || gold.overflow_q == mutant.overflow_q);
   end

@@ -1,13 +1,17 @@
-module lnh_rx_deframer_miter
+module lnh_rx_deframer_pair
   import lnh_pkg::*;
-(
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        link_reset_i,
-    input logic        u0_entry_i,
-    input lnh_speed_e  speed_i,
-    input logic        tick_i,
-    input lnh_rx_sym_t sym_i
+#(
+    parameter int unsigned LANES = LNH_LANES,
+    parameter type         sym_t = lnh_rx_sym_t
+) (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       started_i,
+    input logic       link_reset_i,
+    input logic       u0_entry_i,
+    input lnh_speed_e speed_i,
+    input logic       tick_i,
+    input sym_t       sym_i
 );
 
   lnh_rx_hdr_t   gold_hdr;
@@ -30,7 +34,10 @@ module lnh_rx_deframer_miter
   logic          mutant_dpp_bad;
   logic          mutant_hdr_busy;
 
-  lnh_rx_deframer gold (
+  lnh_rx_deframer #(
+      .LANES(LANES),
+      .sym_t(sym_t)
+  ) gold (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .link_reset_i(link_reset_i),
@@ -49,7 +56,10 @@ module lnh_rx_deframer_miter
       .hdr_busy_o  (gold_hdr_busy)
   );
 
-  lnh_rx_deframer_mutant mutant (
+  lnh_rx_deframer_mutant #(
+      .LANES(LANES),
+      .sym_t(sym_t)
+  ) mutant (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .link_reset_i(link_reset_i),
@@ -68,6 +78,17 @@ module lnh_rx_deframer_miter
       .hdr_busy_o  (mutant_hdr_busy)
   );
 
+  // skp removal and realignment
+  logic same_align;
+
+  assign same_align = gold.u_align.pack_data_q == mutant.u_align.pack_data_q &&
+      gold.u_align.pack_kind_q == mutant.u_align.pack_kind_q &&
+      gold.u_align.pack_count_q == mutant.u_align.pack_count_q &&
+      gold.u_align.lead_pack_q == mutant.u_align.lead_pack_q &&
+      gold.u_align.data_q == mutant.u_align.data_q &&
+      gold.u_align.kind_q == mutant.u_align.kind_q &&
+      gold.u_align.count_q == mutant.u_align.count_q;
+
   // stripper state
   logic same_strip;
 
@@ -80,36 +101,32 @@ module lnh_rx_deframer_miter
       gold.u_strip.tag_q == mutant.u_strip.tag_q &&
       gold.u_strip.tail_valid_q == mutant.u_strip.tail_valid_q &&
       gold.u_strip.tail_q == mutant.u_strip.tail_q &&
+      gold.u_strip.pending_q == mutant.u_strip.pending_q &&
       gold.u_strip.dpp_o == mutant.u_strip.dpp_o &&
       gold.u_strip.dpp_valid_o == mutant.u_strip.dpp_valid_o &&
       gold.u_strip.dpp_bad_o == mutant.u_strip.dpp_bad_o;
 
-  // parser and event state
+  // parser, records and events
   logic same_parser;
   logic same_events;
 
-  assign same_parser = gold.pack_count_q == mutant.pack_count_q &&
-      gold.pack_q == mutant.pack_q &&
-      gold.buf_q == mutant.buf_q &&
-      gold.count_q == mutant.count_q &&
-      gold.state_q == mutant.state_q &&
+  assign same_parser = gold.state_q == mutant.state_q &&
+      gold.index_q == mutant.index_q &&
+      gold.skip_left_q == mutant.skip_left_q &&
       gold.owed_q == mutant.owed_q &&
       gold.owed_skip_q == mutant.owed_skip_q &&
       gold.owed_len_q == mutant.owed_len_q &&
       gold.owed_tag_q == mutant.owed_tag_q &&
       gold.byte_count_q == mutant.byte_count_q &&
-      gold.skip_left_q == mutant.skip_left_q &&
-      gold.hdr_index_q == mutant.hdr_index_q &&
-      gold.hdr_kerr_q == mutant.hdr_kerr_q &&
       gold.tag_q == mutant.tag_q &&
-      gold.hdr_words_q == mutant.hdr_words_q &&
-      gold.held_q == mutant.held_q &&
-      gold.hdr_valid_q == mutant.hdr_valid_q &&
       gold.hdr_q == mutant.hdr_q &&
+      gold.replica_q == mutant.replica_q &&
+      gold.lcmd_q == mutant.lcmd_q &&
+      gold.hdr_valid_q == mutant.hdr_valid_q &&
+      gold.rec_q == mutant.rec_q &&
       gold.lc_valid_q == mutant.lc_valid_q &&
       gold.lc_q == mutant.lc_q &&
       gold.lcmd_drop_q == mutant.lcmd_drop_q &&
-      gold.lead_pack_q == mutant.lead_pack_q &&
       gold.hdr_busy_q == mutant.hdr_busy_q;
 
   assign same_events = gold.ev_valid_q == mutant.ev_valid_q &&
@@ -121,31 +138,25 @@ module lnh_rx_deframer_miter
       gold.ev_check_q == mutant.ev_check_q &&
       gold.ev_quiet_q == mutant.ev_quiet_q &&
       gold.ev_drop_q == mutant.ev_drop_q &&
+      gold.ev_extra_q == mutant.ev_extra_q &&
       gold.ev_tag_q == mutant.ev_tag_q;
 
   // every register but dph_start_q
   logic same_state;
 
-  assign same_state = same_parser && same_events && same_strip;
+  assign same_state = same_align && same_strip && same_parser && same_events;
 
-  // reset in the first cycle
-  // Both copies power up in the same arbitrary state, so the registers without a
-  // reset start equal. Their dph_start_q values part at the first restart.
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) started_q <= 1'b1;
-
+  // Both copies power up in the same arbitrary state, so the registers without a reset start equal. Their
+  // dph_start_q values part at the first restart.
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-      assume (same_state);
-    end
+    if (!started_i) assume (same_state);
   end
 
   // outputs and state
-  // dph_start_q is read only while the parser collects a header (StHdr, encoded
-  // as 1), a state that is entered only with a framing set that writes the register.
+  // dph_start_q is read only while the parser collects a header or its replica (StHdr and StReplica, encoded
+  // as 1 and 2), states that are entered only with a framing set that writes the register.
   localparam logic [2:0] HeaderState = 3'd1;
+  localparam logic [2:0] ReplicaState = 3'd2;
 
   always_comb begin
     assert (gold_hdr == mutant_hdr);
@@ -158,16 +169,74 @@ module lnh_rx_deframer_miter
     assert (gold_dpp_bad == mutant_dpp_bad);
     assert (gold_hdr_busy == mutant_hdr_busy);
     assert (same_state);
-    assert (gold.state_q != HeaderState || gold.dph_start_q == mutant.dph_start_q);
+    assert (!(gold.state_q inside {HeaderState, ReplicaState}) || gold.dph_start_q == mutant.dph_start_q);
   end
 
-  // Counts past these bounds index bytes that do not exist, whose values the
-  // solver picks freely in each copy. The bounds hold from reset and are kept as
-  // invariants for the induction.
+  // Counts past these bounds index bytes that do not exist, whose values the solver picks freely in each copy.
+  // The bounds hold from reset and are kept as invariants for the induction.
   always_comb begin
-    assert (gold.u_strip.hold_count_q <= 4'd7);
-    assert (!gold.ev_valid_q || gold.ev_count_q <= 3'd4);
-    assert (gold.pack_count_q <= 3'd4);
+    assert (32'(gold.u_strip.hold_count_q) <= LANES + 3);
+    assert (!gold.ev_valid_q || 32'(gold.ev_count_q) <= LANES);
+    assert (32'(gold.u_align.pack_count_q) <= LANES);
+    assert (32'(gold.u_align.count_q) <= LANES + 3);
+  end
+
+endmodule
+
+module lnh_rx_deframer_miter
+  import lnh_pkg::*;
+#(
+    parameter int unsigned LANES   = LNH_LANES,
+    parameter bit          UP_WORD = 1'b0
+) (
+    input logic           clk_i,
+    input logic           rst_ni,
+    input logic           link_reset_i,
+    input logic           u0_entry_i,
+    input lnh_speed_e     speed_i,
+    input logic           tick_i,
+    input lnh_rx_sym_t    sym_i,
+    input lnh_up_rx_sym_t up_sym_i
+);
+
+  // reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  // UP_WORD selects port 0's word, which the downstream ports of the hub also use at four lanes
+  if (UP_WORD) begin : g_up_word
+    lnh_rx_deframer_pair #(
+        .LANES(LANES),
+        .sym_t(lnh_up_rx_sym_t)
+    ) u_pair (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .started_i   (started_q),
+        .link_reset_i(link_reset_i),
+        .u0_entry_i  (u0_entry_i),
+        .speed_i     (speed_i),
+        .tick_i      (tick_i),
+        .sym_i       (up_sym_i)
+    );
+  end else begin : g_word
+    lnh_rx_deframer_pair #(
+        .LANES(LANES),
+        .sym_t(lnh_rx_sym_t)
+    ) u_pair (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .started_i   (started_q),
+        .link_reset_i(link_reset_i),
+        .u0_entry_i  (u0_entry_i),
+        .speed_i     (speed_i),
+        .tick_i      (tick_i),
+        .sym_i       (sym_i)
+    );
   end
 
 endmodule

@@ -65,7 +65,9 @@ module lnh_buf_bank_miter
       gold.raw_q == mutant.raw_q &&
       gold.ret_valid_q == mutant.ret_valid_q &&
       gold.ret_q == mutant.ret_q &&
-      gold.u_arb.owner_q == mutant.u_arb.owner_q &&
+      gold.u_arb.phase_q == mutant.u_arb.phase_q &&
+      gold.u_arb.turn_q == mutant.u_arb.turn_q &&
+      gold.u_arb.other_q == mutant.u_arb.other_q &&
       gold.u_arb.u_rr.pointer_q == mutant.u_arb.u_rr.pointer_q;
 
   // reset in the first cycle
@@ -97,9 +99,10 @@ module lnh_buf_bank_miter
   end
 
   // An owner or pointer past the last requester reads a request that does not exist, whose value the solver
-  // picks freely in each copy. The bounds hold from reset and are kept as invariants for the induction.
+  // picks freely in each copy. The bounds hold from reset and are kept as invariants for the induction. The
+  // count of the narrow cycles runs over the ten requesters other than port 0's writer and reader.
   always_comb begin
-    assert (gold.u_arb.owner_q <= 4'd11);
+    assert (gold.u_arb.other_q <= 4'd9);
     assert (gold.u_arb.u_rr.pointer_q <= 4'd11);
   end
 

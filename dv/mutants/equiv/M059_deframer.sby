@@ -7,11 +7,13 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -DLNH_NO_SVA --top lnh_rx_deframer_count_fv lnh_pkg.sv lnh_rx_dpp_strip.sv lnh_rx_deframer.sv M059_deframer_fv.sv
+read_slang -DLNH_NO_SVA --top lnh_rx_deframer_count_fv lnh_pkg.sv lnh_rx_align.sv lnh_rx_scan.sv lnh_rx_dpp_strip.sv lnh_rx_deframer.sv M059_deframer_fv.sv
 prep -top lnh_rx_deframer_count_fv
 
 [files]
 ../../../rtl/pkg/lnh_pkg.sv
+../../../rtl/link/lnh_rx_align.sv
+../../../rtl/link/lnh_rx_scan.sv
 ../../../rtl/link/lnh_rx_dpp_strip.sv
 ../../../rtl/link/lnh_rx_deframer.sv
 M059_deframer_fv.sv

@@ -1,24 +1,27 @@
 module lnh_rx_ack_miter
   import lnh_pkg::*;
 #(
-    parameter int unsigned PORT = 1,
-    parameter bit QUALIFY_BIND = 1'b0
+    parameter lnh_cfg_t    CFG          = LNH_CFG_SMALL,
+    parameter int unsigned PORT         = 1,
+    parameter bit          QUALIFY_BIND = 1'b0,
+    localparam int unsigned Slots       = lnh_port_slots(CFG, PORT)
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  link_reset_i,
-    input logic                                  u0_entry_i,
-    input lnh_speed_e                            speed_i,
-    input logic                                  tick_i,
-    input lnh_rx_hdr_t                           hdr_i,
-    input logic                                  hdr_valid_i,
-    input lnh_lc_info_t                          lc_i,
-    input logic                                  lc_valid_i,
-    input logic         [LNH_SLOTS_PER_PORT-1:0] slot_free_i,
-    input logic         [                   7:0] periodic_tt_i,
-    input logic                                  pkt_ready_i,
-    input logic                                  ack_ready_i,
-    input logic                                  crd_ready_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     link_reset_i,
+    input logic                     u0_entry_i,
+    input lnh_speed_e               speed_i,
+    input logic                     x2_i,
+    input logic                     tick_i,
+    input lnh_rx_hdr_t              hdr_i,
+    input logic                     hdr_valid_i,
+    input lnh_lc_info_t             lc_i,
+    input logic                     lc_valid_i,
+    input logic         [Slots-1:0] slot_free_i,
+    input logic         [      7:0] periodic_tt_i,
+    input logic                     pkt_ready_i,
+    input logic                     ack_ready_i,
+    input logic                     crd_ready_i
 );
 
   typedef struct packed {
@@ -48,6 +51,7 @@ module lnh_rx_ack_miter
   logic mutant_bind_valid;
 
   lnh_rx_ack #(
+      .CFG (CFG),
       .PORT(PORT)
   ) gold (
       .clk_i        (clk_i),
@@ -55,6 +59,7 @@ module lnh_rx_ack_miter
       .link_reset_i (link_reset_i),
       .u0_entry_i   (u0_entry_i),
       .speed_i      (speed_i),
+      .x2_i         (x2_i),
       .tick_i       (tick_i),
       .hdr_i        (hdr_i),
       .hdr_valid_i  (hdr_valid_i),
@@ -84,6 +89,7 @@ module lnh_rx_ack_miter
   );
 
   lnh_rx_ack_mutant #(
+      .CFG (CFG),
       .PORT(PORT)
   ) mutant (
       .clk_i        (clk_i),
@@ -91,6 +97,7 @@ module lnh_rx_ack_miter
       .link_reset_i (link_reset_i),
       .u0_entry_i   (u0_entry_i),
       .speed_i      (speed_i),
+      .x2_i         (x2_i),
       .tick_i       (tick_i),
       .hdr_i        (hdr_i),
       .hdr_valid_i  (hdr_valid_i),
@@ -131,10 +138,10 @@ module lnh_rx_ack_miter
         gold.ack_wr_q == mutant.ack_wr_q &&
         gold.ack_rd_q == mutant.ack_rd_q &&
         gold.ack_count_q == mutant.ack_count_q;
-    for (int entry = 0; entry < 3; entry++) begin
+    for (int entry = 0; entry < Slots; entry++) begin
       if (gold.u_rx_buffer.storage[entry] != mutant.u_rx_buffer.storage[entry]) same_queues = 1'b0;
     end
-    for (int entry = 0; entry < 4; entry++) begin
+    for (int entry = 0; entry <= Slots; entry++) begin
       if (gold.ack_mem_q[entry] != mutant.ack_mem_q[entry]) same_queues = 1'b0;
     end
   end
@@ -208,12 +215,14 @@ module lnh_rx_ack_miter
     assert (same_state);
   end
 
-  // A credit slot or buffer pointer past the last entry reads an entry that does not exist, whose value the
+  // A credit slot or queue pointer past the last entry reads an entry that does not exist, whose value the
   // solver picks freely in each copy. The bounds hold from reset and are kept as invariants for the induction.
   always_comb begin
-    assert (gold.crd_slot_q <= 2'd2);
-    assert (gold.u_rx_buffer.write_ptr_q <= 2'd2);
-    assert (gold.u_rx_buffer.read_ptr_q <= 2'd2);
+    assert (32'(gold.crd_slot_q) < Slots);
+    assert (32'(gold.u_rx_buffer.write_ptr_q) < Slots);
+    assert (32'(gold.u_rx_buffer.read_ptr_q) < Slots);
+    assert (32'(gold.ack_wr_q) <= Slots);
+    assert (32'(gold.ack_rd_q) <= Slots);
   end
 
 endmodule
