@@ -500,6 +500,16 @@ exit from U0.
    * - ``make test-tx_wide4``
      - ``tx_wide`` built with ``LANES`` 4, where the reader never has two reads open and that coverage point is
        not required
+   * - ``make test-tx_idle``
+     - The framer of an upstream-facing port at eight lanes on an idle link (``dv/tx_link/lnh_tx_idle_tb.sv``),
+       with ``idle_us_i`` of 2 and a tick every 100 cycles. Every LUP must be offered 201 to 304 cycles after the
+       word taken before it, counted from the first cycle its word is offered. Four phases of 60,000 cycles
+       have ``tx_ready_i`` always high, high in one cycle of three, high in one cycle of seven, and high in one
+       cycle of three with an LGOOD_n offered now and then. Two phases of 120 rounds then hold ``tx_ready_i``
+       low for 364 cycles from 10, 76 or 142 cycles after a LUP was taken, so that the next LUP falls due inside
+       the hold and must be offered there. The test fails if a phase times fewer than 40 LUP.
+   * - ``make test-tx_idle4``
+     - ``tx_idle`` built with ``LANES`` 4, where the command word follows its framing set in the next word
 
 .. list-table::
    :header-rows: 1

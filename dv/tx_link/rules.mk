@@ -2,7 +2,7 @@ TESTS += tx_link_lbad
 
 TX_LINK_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv \
 	$(RTL_DIR)/common/lnh_skid.sv $(RTL_DIR)/common/lnh_secded_pkg.sv $(RTL_DIR)/common/lnh_secded_enc.sv $(RTL_DIR)/common/lnh_secded_dec.sv \
-	$(RTL_DIR)/link/lnh_tx_replay.sv $(RTL_DIR)/link/lnh_tx_fr_lcmd.sv $(RTL_DIR)/link/lnh_tx_fr_read.sv $(RTL_DIR)/link/lnh_tx_fr_tail.sv $(RTL_DIR)/link/lnh_tx_pack.sv \
+	$(RTL_DIR)/link/lnh_tx_replay.sv $(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_fr_lcmd.sv $(RTL_DIR)/link/lnh_tx_fr_read.sv $(RTL_DIR)/link/lnh_tx_fr_tail.sv $(RTL_DIR)/link/lnh_tx_pack.sv \
 	$(RTL_DIR)/link/lnh_tx_framer.sv \
 	dv/tx_link/lnh_tx_link_tb.sv
 
@@ -46,3 +46,12 @@ $(TX_WIDE4_DIR)/sim: $(TX_WIDE_SRC) lint/verilator.vlt
 .PHONY: test-tx_wide4
 test-tx_wide4: $(TX_WIDE4_DIR)/sim
 	@$< +name=tx_wide4 +verilator+quiet +seed=5 $(MUTANT_ARGS) $(call cov_file,tx_wide4)
+
+# LUP timed against the idle interval, at eight and at four lanes
+TX_IDLE_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_tick_timer.sv $(RTL_DIR)/common/lnh_skid.sv \
+	$(RTL_DIR)/link/lnh_tx_fr_lcmd.sv $(RTL_DIR)/link/lnh_tx_fr_read.sv $(RTL_DIR)/link/lnh_tx_fr_tail.sv $(RTL_DIR)/link/lnh_tx_pack.sv \
+	$(RTL_DIR)/link/lnh_tx_framer.sv dv/tx_link/lnh_tx_idle_tb.sv
+
+$(eval $(call lnh_verilator_test,tx_idle,lnh_tx_idle_tb,$(TX_IDLE_SRC),,+seed=11))
+$(eval $(call lnh_verilator_test,tx_idle4,lnh_tx_idle_tb,$(TX_IDLE_SRC),-GLANES=4,+seed=11))
+TESTS += tx_idle tx_idle4
