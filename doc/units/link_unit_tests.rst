@@ -527,6 +527,10 @@ exit from U0.
      - pass, headers started in all eight lanes
    * - ``make test-tx_wide4``
      - pass, seed 5. 1,318 headers, 778 DPPEND, 141 DPPABORT, 198 headers withdrawn
+   * - ``make test-tx_idle``
+     - pass, seed 11. 994 LUP timed at 205 to 304 cycles, 238 of them in the two phases with ``tx_ready_i`` held
+   * - ``make test-tx_idle4``
+     - pass, seed 11. 992 LUP timed at 205 to 304 cycles
    * - ``make test-tx_link_lbad``, ``make test-tx_itp_patch``
      - pass at four lanes
 
