@@ -20,7 +20,7 @@ int stall_us_cycles;
 // offer and take history per port
 int unsigned stall_last_take[MaxPorts];
 int unsigned stall_offer_at[MaxPorts];
-lnh_tx_sym_t stall_offer_word[MaxPorts];
+lnh_up_tx_sym_t stall_offer_word[MaxPorts];
 bit stall_offer_in_hold[MaxPorts];
 bit stall_late_seen[MaxPorts];
 
