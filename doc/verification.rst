@@ -1861,6 +1861,20 @@ surviving.
   their runs on the small build (``top_lgo_gate-small``, ``top_lmp-small``), so that the two rows share one
   top-level build.
 
+* When port 0 gained Gen 2x2, the deframer, the framer, the ITP patch, ``lnh_tx_replay``, ``lnh_lpm`` and the
+  pool were rewritten or split, and rows whose old text was gone were placed on the line that now plays the same
+  role, with the same fault operator, keeping their ids, classes and tests: M020, M021 and M123 (reads of the
+  framer, now in ``lnh_tx_fr_read``), M101 (the end mark of an output word, now in ``lnh_tx_pack``), M115 and
+  M116 (the start hold and the due LUP or LDN in ``lnh_tx_framer``), M122 (the withdrawal test, on
+  ``hdr_open``), M039, M041 and M042 (the Correction enable, the residence time and the lane loop of
+  ``lnh_tx_itp_patch``), M096 (the x1 limit of PM_ENTRY_TIMER), M024, M053, M055, M056, M059 and M120 (the DPH
+  decision, the owed stream, the safe byte count now in ``lnh_rx_scan``, the join loop of
+  ``lnh_rx_dpp_strip`` and the early header-busy flag), M052 (the owner rotation of ``lnh_buf_arb``) and M112
+  (the full-beat test of ``lnh_buf_reader``). M004 moved with the credit loop to ``lnh_tx_credit``, M022 to
+  ``lnh_tx_pack`` and M058 to ``lnh_rx_dpp_strip``. M057 was removed, because the deframer no longer copies a
+  header's record into a holding register while its replica arrives and no line makes that decision. M039 is
+  no longer equivalent at eight lanes and is killed by ``tx_itp_patch_wide``, which is now its test.
+
 M127 and M128 were run with ``dv/mutants/run.sh`` on copies of their own and through the schemata of their
 tests, as ``make mutants`` runs them, and both are killed. In ``buf_directed`` a slot closes without ``cut_ready`` under M127, and under M128
 the assertion ``a_first_not_resend`` of ``lnh_tx_replay`` fails in ``tx_link_lbad``.
