@@ -1834,9 +1834,9 @@ History of the table
 
 Row ids have been renumbered as rows were added, so the history of the table is read by the file, old text
 and new text of each row. Apart from added rows and line numbers that followed edits of the
-RTL, the table changed in the places below. None of the rows concerned was listed in ``waived.txt``,
-``equivalent.txt`` or ``open.txt`` while it was in the table, and no run is recorded that showed one of them
-surviving.
+RTL, the table changed in the places below. Of the rows concerned, only those of the last item (the Gen 2x2
+rewrite) were listed in ``waived.txt``, ``equivalent.txt`` or ``open.txt``, as the item states, and no run is
+recorded that showed one of the others surviving.
 
 * M009 was drawn on the line of ``lnh_sched`` that selects the class of a header leaving the output,
   ``leave_out[c] = (take || out_drain) && pkt_o.entry.cls == lnh_class_e'(c);``, with ``==`` changed to ``!=``.
@@ -1873,7 +1873,11 @@ surviving.
   (the full-beat test of ``lnh_buf_reader``). M004 moved with the credit loop to ``lnh_tx_credit``, M022 to
   ``lnh_tx_pack`` and M058 to ``lnh_rx_dpp_strip``. M057 was removed, because the deframer no longer copies a
   header's record into a holding register while its replica arrives and no line makes that decision. M039 is
-  no longer equivalent at eight lanes and is killed by ``tx_itp_patch_wide``, which is now its test.
+  no longer equivalent at eight lanes and is killed by ``tx_itp_patch_wide``, which is now its test. M004, M022
+  and M059 stay proved equivalent on the rewritten files. M056 and M023 are listed in ``open.txt``: M056 changes a
+  branch of ``lnh_rx_scan`` that no buffer count reaches, with no tool proof, and M023 is proved equivalent at
+  four lanes only. M018 of the pool writer, killed in release 1.0, survives ``buf_directed`` on the present pool
+  and is listed there too.
 
 M127 and M128 were run with ``dv/mutants/run.sh`` on copies of their own and through the schemata of their
 tests, as ``make mutants`` runs them, and both are killed. In ``buf_directed`` a slot closes without ``cut_ready`` under M127, and under M128
