@@ -438,3 +438,8 @@ Gen 2x2 on port 0:
   to spare at Gen 2 (3 in release 1.0), because the wait of the requesters other than port 0 grew to 13 cycles.
 - `PORT_STATE` has no free bit in the large build, so port 0's lane count is in `UP_LINK`, which repeats port 0's
   state and speed.
+- Three mutant rows are open in `dv/mutants/open.txt` after the Gen 2x2 rewrite: M018 of the pool writer, which
+  `buf_directed` no longer kills and whose cause is not analysed, M023 of the deframer, proved equivalent at four
+  lanes but not at eight, and M056, on a branch of `lnh_rx_scan` that no buffer count reaches, with no tool proof.
+  M004 is proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an
+  out-of-range bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
