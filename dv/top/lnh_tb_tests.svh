@@ -1236,9 +1236,7 @@ endtask
 // the window is held for up to 3,000 cycles, so the tick is raised to keep PENDING_HP_TIMER clear of it
 task automatic test_type2_wait();
   bit [31:0] value;
-  // port 0 runs Gen 1, whose window of 7 the ten fill headers overrun, because its Gen 2 window of 15 is more
-  // than the downstream ports' Type 2 buffers can fill
-  start_hub(8'hfe);
+  start_hub(8'hff);
   if (NumDs < 7) begin
     fail("top_type2_wait needs the large build");
     return;
