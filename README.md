@@ -443,3 +443,10 @@ Gen 2x2 on port 0:
   lanes but not at eight, and M056, on a branch of `lnh_rx_scan` that no buffer count reaches, with no tool proof.
   M004 is proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an
   out-of-range bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
+- `top_type2_wait` is listed in `dv/known_failing.txt`. It fills the hub's window toward the host with ten Type 2
+  headers so that headers of both classes queue behind it, and port 0's sixteen-entry Tx header buffer now lets
+  up to 15 headers be unacknowledged at Gen 2, so all ten leave and nothing queues. The test needs a fill that
+  reaches the window, which the downstream ports' Type 2 buffers alone cannot give.
+- `top_idle_stall` is listed in `dv/known_failing.txt`. Every LUP and LDN it times is on time, but its holds of
+  `tx_ready_i` no longer catch a link command, and on port 0 at Gen 2 a header, at the end of the idle interval on
+  ports 0, 1 and 2, so its checks that each case was provoked fail. The stimulus has not been reworked.
