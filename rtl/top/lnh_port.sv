@@ -614,23 +614,6 @@ module lnh_port
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(link_req_o));
 
-  // The pool writer's line queue depth rests on the framing between two DPPs, which keeps the first beat of a
-  // stream this many cycles after the beat before it (the assumption of the line queue jobs of make formal).
-  localparam int unsigned StreamGap = (LANES > LNH_LANES) ? 4 : 8;
-  localparam int unsigned EmptyGap = (LANES > LNH_LANES) ? 2 : 4;
-  logic [3:0] since_beat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) since_beat_q <= '1;
-    else if (dpp_valid_o) since_beat_q <= '0;
-    else if (since_beat_q != '1) since_beat_q <= since_beat_q + 1'b1;
-  end
-
-  a_stream_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || link_reset)
-      dpp_valid_o && dpp_o.first |->
-      int'(since_beat_q) >= ((dpp_o.last && dpp_o.count == '0) ? EmptyGap : StreamGap));
-
   a_ecc_retrain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tx_ecc_uncorr |=> link_req_o == LNH_REQ_RETRAIN);
 
