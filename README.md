@@ -405,9 +405,11 @@ Gen 2x2 on port 0:
   (`top_x2_perf_forward`).
 - The pool writer's line queue jobs of `make formal` (`buf_writer_*`) are bounded to depth 40, and that this
   depth covers the worst case is not shown. Unbounded `abc pdr` runs did not finish in 600 and 720 s, and
-  k-induction to depth 24 failed its step. The queue bound also rests on a rule of the deframer that is asserted
-  in simulation only: the first beat of a DPP follows the last beat of the one before by at least 4 cycles at
-  eight lanes and 8 at four lanes, which the framing symbols between two DPPs give.
+  k-induction to depth 24 failed its step. The jobs also assume that the first beat of a DPP follows the beat
+  before it by at least 4 cycles at eight lanes and 8 at four lanes. An assertion of that rule in `lnh_port`
+  failed on a downstream port in `top_cut_stress`, `top_cut_replay` and `top_cut_idle`, so the deframer does not
+  keep it, the proofs do not cover every stream the writers see, and the assertion was taken out again. The
+  writers' own assertions (`a_line_queue_room`, `a_stage_no_overflow`) held in every run.
 - The slot state proofs still have three slots per port, so the large build's layout of 27 slots, with five on
   port 0, is checked only in simulation (`buf_x2_large`).
 - `lnh_tx_replay` has about 655 lines of logic, above the 600 of the size rule, after its remote credits moved to
