@@ -123,7 +123,9 @@ test jobs at a load average near 15, and passed with the results of Sign-off sta
 around the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run time of make ci). An earlier tree
 with three fewer tests, two fewer formal jobs and the older build rule of the top-level testbench took 52 minutes
 41 seconds and 105 CPU minutes in the same way, with less load on the other cores. How much of the difference
-comes from the load was not measured.
+comes from the load was not measured. On the present RTL, with the Gen 2x2 tests, formal jobs and mutant rows, a
+clean-clone `.ci/run` at eight jobs on an eight-core machine took 17 minutes and 126 CPU minutes (7,345 s user,
+193 s system) and passed. It was not timed on two cores.
 
 | Target | What it does |
 |---|---|
@@ -177,6 +179,7 @@ Each target is the requirements' figure. The RTL column names the RTL a figure w
 | PM_ENTRY_TIMER at full length, 0 to +50 % | 3,748 (Gen 1) and 3,835 (Gen 2) cycles from the wire at `US_CYCLES` 450 (3,601 to 5,400 allowed) | `make test-long` | 1.0 | met |
 | PM_LC_TIMER at full length, 0 to +50 % | inside its window, no figure recorded | `make test-top_lpm` | 1.0 | met |
 | `make ci` within half an hour on two cores | 76 minutes 35 seconds, 143 CPU minutes, with the other six cores loaded | `.ci/run` (`taskset -c 0,1`) | 1.0 | **missed** |
+| The same on the present RTL | not run on two cores; 17 minutes and 126 CPU minutes at eight jobs | `.ci/run` | present | **missed** (126 CPU minutes exceed an hour on two cores) |
 
 The figures of the table above were measured on the RTL of release 1.0, before Gen 2x2 was added. Their tests run
 again in `make test` on the present RTL and check the same targets. The figures below are with port 0 at Gen 2x2,
@@ -207,14 +210,14 @@ this tree. The models read no RTL.
 
 | Check | Make target | Result | Where it was run | RTL |
 |---|---|---|---|---|
-| Lint | `make lint` | pass, both builds | `.ci/run` on two cores, see Building and testing | 1.0 |
-| Elaboration | `make elab` | pass, both builds | `.ci/run` on two cores | 1.0 |
-| Tests | `make test` | 92 of 93 pass, and `top_ack_latency` fails as listed in `dv/known_failing.txt` | `.ci/run` on two cores | 1.0 |
-| Long tests | `make test-long` | pass, all five runs | `make -j2 test-long` and, from its binaries, four of its runs started by hand beside it, on a shared machine | 1.0 |
-| Mutants | `make mutants` | 127 rows, 109 killed, 17 proved equivalent, 1 waived, 0 open | `.ci/run` on two cores | 1.0 |
-| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.6 % of branch arms, 412 of 412 bins and cover statements not excluded, from 125 runs (the requirements ask for 90 % of lines and branches) | `.ci/run` on two cores | 1.0 |
-| Formal | `make formal`, its jobs in `make ci` | pass, all 14 jobs proved unbounded | `.ci/run` on two cores | 1.0 |
-| Models | `make model` | pass, 5 runs, 250 s, each within 300 s | `make -j2 model` on a shared machine | none (the models do not read the RTL) |
+| Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone at eight jobs | present |
+| Elaboration | `make elab` | pass, both builds | `.ci/run` at eight jobs | present |
+| Tests | `make test` | 131 of 135 pass, and `top_ack_latency`, `top_idle_stall`, `top_type2_wait` and `top_x2_perf_dp_gap` fail as listed in `dv/known_failing.txt` | `.ci/run` at eight jobs | present |
+| Long tests | `make test-long` | not run as a whole on the present RTL. Its Gen 2x2 timer runs (`test-long-x2`) pass on both builds and its Gen 2x2 goodput run passes on the small build at 0.826, from the testbench binaries of the session | by hand on a shared machine | present |
+| Mutants | `make mutants` | 126 rows, 108 killed, 14 proved equivalent, 1 waived, 3 open (M018, M023, M056) | `.ci/run` at eight jobs | present |
+| Coverage | `make coverage`, the coverage step of `make ci` | pass, 98.9 % of lines, 99.4 % of branch arms, 452 of 452 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` at eight jobs | present |
+| Formal | `make formal`, its jobs in `make ci` | pass, 27 jobs: 20 proved unbounded, the six line queue jobs bounded to depth 40 and their cover job within depth 30 | `.ci/run` at eight jobs | present |
+| Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | 1.0 |
 | Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | 1.0 |
 | Unit layout | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | 1.0 |
@@ -391,7 +394,8 @@ done.
   -44,970.6 ps of setup slack on earlier RTL. Its buffer tree and the paths from it are timed only in a hub
   layout, which has not been made.
 - `make ci` is above the requirements' half hour on two cores, at 76 minutes 35 seconds and 143 CPU minutes on
-  two cores of a loaded machine (see Building and testing). The top-level testbench builds, the top-level runs with coverage counters, the mutant groups and the formal
+  two cores of a loaded machine for release 1.0, and at 126 CPU minutes at eight jobs on the present RTL, which
+  cannot fit an hour on two cores (see Building and testing). The top-level testbench builds, the top-level runs with coverage counters, the mutant groups and the formal
   jobs take most of it (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a clean-clone
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
 Gen 2x2 on port 0:
