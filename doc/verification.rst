@@ -2345,6 +2345,11 @@ Run time of make ci
 follow once every job has ended. Coverage adds no build and no run of its own. Its cost is the coverage counters
 in the RTL of every testbench of ``make test``, which make each build and each run longer.
 
+With port 0 at Gen 2x2 added, 135 tests, 27 formal jobs and 126 mutant rows, a clean-clone ``.ci/run`` at eight
+jobs on an eight-core machine took 17 minutes of wall time and 126 CPU minutes (7,345 s user, 193 s system) and
+passed. It was not timed on two cores, and its CPU time alone is more than an hour there. The figures below are
+those of release 1.0.
+
 Parts of the run
 ----------------
 
