@@ -213,7 +213,7 @@ this tree. The models read no RTL.
 | Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone at eight jobs | present |
 | Elaboration | `make elab` | pass, both builds | `.ci/run` at eight jobs | present |
 | Tests | `make test` | 131 of 135 pass, and `top_ack_latency`, `top_idle_stall`, `top_type2_wait` and `top_x2_perf_dp_gap` fail as listed in `dv/known_failing.txt` | `.ci/run` at eight jobs | present |
-| Long tests | `make test-long` | not run as a whole on the present RTL. Its Gen 2x2 timer runs (`test-long-x2`) pass on both builds and its Gen 2x2 goodput run passes on the small build at 0.826, from the testbench binaries of the session | by hand on a shared machine | present |
+| Long tests | `make test-long` | not run as a whole on the present RTL. Its Gen 2x2 timer runs (`test-long-x2`) pass on both builds and its Gen 2x2 goodput run passes on the small build at 0.826 | by hand on a shared machine | present |
 | Mutants | `make mutants` | 126 rows, 108 killed, 14 proved equivalent, 1 waived, 3 open (M018, M023, M056) | `.ci/run` at eight jobs | present |
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 98.9 % of lines, 99.4 % of branch arms, 452 of 452 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` at eight jobs | present |
 | Formal | `make formal`, its jobs in `make ci` | pass, 27 jobs: 20 proved unbounded, the six line queue jobs bounded to depth 40 and their cover job within depth 30 | `.ci/run` at eight jobs | present |
