@@ -14,7 +14,6 @@ package lnh_pkg;
 
   // every port owns one Type 1 slot and its Type 2 slots, numbered from port 0, then the controller's
   localparam int unsigned LNH_SLOTS_PER_PORT = 3;
-  localparam int unsigned LNH_MAX_PORT_SLOTS = 5;
   localparam int unsigned LNH_BANK_LINES = 256;
   localparam int unsigned LNH_LINE_BYTES = 32;
   localparam int unsigned LNH_SLOT_LINES = 32;
