@@ -8,7 +8,8 @@ GLS_MODELS := $(GLS_DIR)/lnh_gls_fakeram.v
 
 # Verilator takes the flip-flops and latches from lnh_gls_seq.v instead of the platform's sequential models
 GLS_VERILATOR_CELLS = $(filter-out $(wildcard $(GLS_CELL_DIR)/*SEQ*),$(GLS_CELLS)) $(GLS_DIR)/lnh_gls_seq.v
-GLS_TESTS := top_smoke top_errors
+GLS_TESTS := top_smoke top_errors top_x2_smoke
+gls_args_top_x2_smoke := +test=top_smoke +up_mode=2x2 +seed=5
 GLS_TOP_DEPS := $(RTL_DIR)/pkg/lnh_pkg.sv $(wildcard dv/top/*.sv dv/top/*.svh dv/top/model/lnh_ref.*) lint/verilator.vlt
 GLS_VERILATOR_WAIVERS := -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
@@ -90,6 +91,6 @@ $(GLS_BUILD)/top/sim: $(GLS_TOP_DEPS) $(GLS_MODELS) $(GLS_DIR)/lnh_gls_seq.v $(G
 		|| { echo "FAIL gls-top: build error, see $(GLS_BUILD)/top/build.log"; exit 1; }
 
 $(GLS_TESTS:%=gls-%): gls-%: $(GLS_BUILD)/top/sim
-	@$< +name=$* $(DV_TOP_RUN) > $(GLS_BUILD)/$*.log 2>&1; true
+	@$< +name=$* $(gls_args_$*) $(DV_TOP_RUN) > $(GLS_BUILD)/$*.log 2>&1; true
 	@tail -n 3 $(GLS_BUILD)/$*.log
 	@grep -qx "PASS $*" $(GLS_BUILD)/$*.log && echo "PASS gls-$*" || { echo "FAIL gls-$*: see $(GLS_BUILD)/$*.log"; exit 1; }
