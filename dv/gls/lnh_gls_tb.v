@@ -8,6 +8,10 @@ module lnh_gls_tb;
   localparam NumPorts = 5;
   localparam RxWidth = 49;
   localparam TxWidth = 52;
+  localparam UpRxWidth = 97;
+  localparam UpTxWidth = 101;
+  localparam DsPorts = NumPorts - 1;
+  localparam UpQueueDepth = 64;
   localparam WireDelay = 3;
   localparam KindSkp = 4'd8;
   localparam StateDown = 3'd0;
@@ -22,25 +26,36 @@ module lnh_gls_tb;
 
   reg clk = 1'b0;
   reg rst_n = 1'b1;
-  reg [NumPorts*RxWidth-1:0] rx_sym;
-  wire [NumPorts*TxWidth-1:0] tx_sym;
-  reg [NumPorts-1:0] tx_ready;
-  reg [NumPorts*4-1:0] link;
-  wire [NumPorts*3-1:0] link_req;
   reg [53:0] apb_req;
   wire [33:0] apb_rsp;
   wire irq;
+
+  // port 0 has eight lanes and a lane count, ports 1 to 4 four lanes each
+  reg [UpRxWidth-1:0] up_rx_sym;
+  wire [UpTxWidth-1:0] up_tx_sym;
+  wire [2:0] up_link_req;
+  reg [DsPorts*RxWidth-1:0] ds_rx_sym;
+  wire [DsPorts*TxWidth-1:0] ds_tx_sym;
+  wire [DsPorts*3-1:0] ds_link_req;
+  reg [NumPorts-1:0] tx_ready;
+  reg [NumPorts*4-1:0] link;
+  wire [NumPorts*3-1:0] link_req = {ds_link_req, up_link_req};
 
   always #1.11 clk = !clk;
 
   lnh_hub_small dut (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .rx_sym_i(rx_sym),
-      .tx_sym_o(tx_sym),
-      .tx_ready_i(tx_ready),
-      .link_i(link),
-      .link_req_o(link_req),
+      .up_rx_sym_i(up_rx_sym),
+      .up_tx_sym_o(up_tx_sym),
+      .up_tx_ready_i(tx_ready[0]),
+      .up_link_i({link[3:0], 1'b0}),
+      .up_link_req_o(up_link_req),
+      .ds_rx_sym_i(ds_rx_sym),
+      .ds_tx_sym_o(ds_tx_sym),
+      .ds_tx_ready_i(tx_ready[NumPorts-1:1]),
+      .ds_link_i(link[NumPorts*4-1:4]),
+      .ds_link_req_o(ds_link_req),
       .apb_req_i(apb_req),
       .apb_rsp_o(apb_rsp),
       .irq_o(irq)
@@ -63,11 +78,21 @@ module lnh_gls_tb;
   integer lane;
   integer stage;
 
-  // symbol wires
+  // symbol wires, by receiving port
   reg [47:0] pipe_word[0:NumPorts-1][0:WireDelay-1];
   reg pipe_valid[0:NumPorts-1][0:WireDelay-1];
+  reg [TxWidth-1:0] ds_out;
   reg [47:0] word;
   reg [2:0] count;
+
+  // port 0 and port 1 face each other, so port 0's symbols pass a queue to reach four lanes
+  reg [11:0] up_queue[0:UpQueueDepth-1];
+  integer up_head = 0;
+  integer up_fill = 0;
+  integer up_overflow = 0;
+  reg [95:0] up_word;
+  reg [3:0] up_count;
+  integer up_taken;
 
   function [47:0] idle_word;
     input dummy;
@@ -94,10 +119,17 @@ module lnh_gls_tb;
     end
   endfunction
 
-  function integer partner;
-    input integer p;
+  // a four-lane word in lanes 0 to 3 of port 0's word, SKP in lanes 4 to 7
+  function [95:0] widened_word;
+    input [47:0] narrow;
+    integer l;
     begin
-      partner = (p == 0) ? 1 : (p == 1) ? 0 : p;
+      widened_word = 96'b0;
+      for (l = 0; l < 8; l = l + 1) widened_word[l*4+:4] = KindSkp;
+      for (l = 0; l < 4; l = l + 1) begin
+        widened_word[l*4+:4] = narrow[l*4+:4];
+        widened_word[32+l*8+:8] = narrow[16+l*8+:8];
+      end
     end
   endfunction
 
@@ -108,8 +140,9 @@ module lnh_gls_tb;
         pipe_word[port][stage] = idle_word(1'b0);
         pipe_valid[port][stage] = 1'b0;
       end
-      rx_sym[port*RxWidth+:RxWidth] = {idle_word(1'b0), 1'b0};
     end
+    for (port = 1; port < NumPorts; port = port + 1) ds_rx_sym[(port-1)*RxWidth+:RxWidth] = {idle_word(1'b0), 1'b0};
+    up_rx_sym = {widened_word(idle_word(1'b0)), 1'b0};
     tx_ready = {NumPorts{1'b1}};
     link = {NumPorts{4'b0}};
     apb_req = 54'b0;
@@ -118,8 +151,10 @@ module lnh_gls_tb;
   // wires between the ports, stepped at the falling edge
   always @(negedge clk) begin
     cycle = cycle + 1;
+    up_rx_sym = {widened_word(pipe_word[0][WireDelay-1]), pipe_valid[0][WireDelay-1]};
+    for (port = 1; port < NumPorts; port = port + 1)
+      ds_rx_sym[(port-1)*RxWidth+:RxWidth] = {pipe_word[port][WireDelay-1], pipe_valid[port][WireDelay-1]};
     for (port = 0; port < NumPorts; port = port + 1) begin
-      rx_sym[port*RxWidth+:RxWidth] = {pipe_word[port][WireDelay-1], pipe_valid[port][WireDelay-1]};
       for (stage = WireDelay - 1; stage > 0; stage = stage - 1) begin
         pipe_word[port][stage] = pipe_word[port][stage-1];
         pipe_valid[port][stage] = pipe_valid[port][stage-1];
@@ -127,22 +162,53 @@ module lnh_gls_tb;
       pipe_word[port][0] = idle_word(1'b0);
       pipe_valid[port][0] = 1'b0;
     end
-    for (port = 0; port < NumPorts; port = port + 1) begin
-      if (tx_sym[port*TxWidth] === 1'b1 && link[port*4+1+:3] == StateU0) begin
-        word = tx_sym[port*TxWidth+4+:48];
-        count = tx_sym[port*TxWidth+1+:3];
-        pipe_word[partner(port)][0] = sent_word(word, count);
-        pipe_valid[partner(port)][0] = 1'b1;
-        tx_words[port] = tx_words[port] + 1;
-        if (port == 0) begin
-          for (lane = 0; lane < 4; lane = lane + 1) begin
-            if (lane < count && word[lane*4+:4] == 4'd0) begin
-              port0_bytes = {word[16+lane*8+:8], port0_bytes[31:8]};
-              if (port0_bytes == MbxDw0) dw0_seen = dw0_seen + 1;
-              if (port0_bytes == DppWord1) dpp_seen = dpp_seen + 1;
-            end
+
+    // port 0 runs Gen 2x1 and takes a word every other cycle, so that port 1's four lanes keep up
+    tx_ready[0] = !tx_ready[0];
+
+    // port 0 into the queue toward port 1
+    if (up_tx_sym[0] === 1'b1 && tx_ready[0] && link[1+:3] == StateU0) begin
+      up_word = up_tx_sym[5+:96];
+      up_count = up_tx_sym[1+:4];
+      tx_words[0] = tx_words[0] + 1;
+      for (lane = 0; lane < 8; lane = lane + 1) begin
+        if (lane < up_count) begin
+          if (up_fill < UpQueueDepth) begin
+            up_queue[(up_head+up_fill)%UpQueueDepth] = {up_word[32+lane*8+:8], up_word[lane*4+:4]};
+            up_fill = up_fill + 1;
+          end else begin
+            up_overflow = up_overflow + 1;
+          end
+          if (up_word[lane*4+:4] == 4'd0) begin
+            port0_bytes = {up_word[32+lane*8+:8], port0_bytes[31:8]};
+            if (port0_bytes == MbxDw0) dw0_seen = dw0_seen + 1;
+            if (port0_bytes == DppWord1) dpp_seen = dpp_seen + 1;
           end
         end
+      end
+    end
+    if (up_fill > 0) begin
+      word = idle_word(1'b0);
+      up_taken = (up_fill < 4) ? up_fill : 4;
+      for (lane = 0; lane < up_taken; lane = lane + 1) begin
+        word[lane*4+:4] = up_queue[up_head][3:0];
+        word[16+lane*8+:8] = up_queue[up_head][11:4];
+        up_head = (up_head + 1) % UpQueueDepth;
+      end
+      up_fill = up_fill - up_taken;
+      pipe_word[1][0] = word;
+      pipe_valid[1][0] = 1'b1;
+    end
+
+    // port 1 into port 0, ports 2 to 4 into themselves
+    for (port = 1; port < NumPorts; port = port + 1) begin
+      ds_out = ds_tx_sym[(port-1)*TxWidth+:TxWidth];
+      if (ds_out[0] === 1'b1 && tx_ready[port] && link[port*4+1+:3] == StateU0) begin
+        word = ds_out[4+:48];
+        count = ds_out[1+:3];
+        tx_words[port] = tx_words[port] + 1;
+        pipe_word[(port == 1) ? 0 : port][0] = sent_word(word, count);
+        pipe_valid[(port == 1) ? 0 : port][0] = 1'b1;
       end
     end
   end
@@ -151,13 +217,19 @@ module lnh_gls_tb;
   always @(negedge clk) begin
     #0.2;
     if (checking) begin
-      for (trace_port = 0; trace_port < NumPorts; trace_port = trace_port + 1) begin
-        if (^tx_sym[trace_port*TxWidth] === 1'bx || ^link_req[trace_port*3+:3] === 1'bx
-            || (tx_sym[trace_port*TxWidth] === 1'b1 && ^tx_sym[trace_port*TxWidth+1+:TxWidth-1] === 1'bx)) begin
+      if (^up_tx_sym[0] === 1'bx || ^up_link_req === 1'bx
+          || (up_tx_sym[0] === 1'b1 && ^up_tx_sym[UpTxWidth-1:1] === 1'bx)) begin
+        x_errors = x_errors + 1;
+        if (x_errors <= 10) $display("X at cycle %0d on port 0: tx %h link_req %b", cycle, up_tx_sym, up_link_req);
+      end
+      for (trace_port = 1; trace_port < NumPorts; trace_port = trace_port + 1) begin
+        ds_out = ds_tx_sym[(trace_port-1)*TxWidth+:TxWidth];
+        if (^ds_out[0] === 1'bx || ^link_req[trace_port*3+:3] === 1'bx
+            || (ds_out[0] === 1'b1 && ^ds_out[TxWidth-1:1] === 1'bx)) begin
           x_errors = x_errors + 1;
           if (x_errors <= 10)
-            $display("X at cycle %0d on port %0d: tx %h link_req %b", cycle, trace_port,
-                     tx_sym[trace_port*TxWidth+:TxWidth], link_req[trace_port*3+:3]);
+            $display("X at cycle %0d on port %0d: tx %h link_req %b", cycle, trace_port, ds_out,
+                     link_req[trace_port*3+:3]);
         end
       end
       if (^{apb_rsp[33], apb_rsp[0], irq} === 1'bx
@@ -167,8 +239,12 @@ module lnh_gls_tb;
       end
     end
     $fwrite(trace, "%0d", cycle);
-    for (trace_port = 0; trace_port < NumPorts; trace_port = trace_port + 1) begin
-      if (tx_sym[trace_port*TxWidth] !== 1'b0) $fwrite(trace, " %h", tx_sym[trace_port*TxWidth+:TxWidth]);
+    if (up_tx_sym[0] !== 1'b0) $fwrite(trace, " %h", up_tx_sym);
+    else $fwrite(trace, " -");
+    $fwrite(trace, " %h", up_link_req);
+    for (trace_port = 1; trace_port < NumPorts; trace_port = trace_port + 1) begin
+      ds_out = ds_tx_sym[(trace_port-1)*TxWidth+:TxWidth];
+      if (ds_out[0] !== 1'b0) $fwrite(trace, " %h", ds_out);
       else $fwrite(trace, " -");
       $fwrite(trace, " %h", link_req[trace_port*3+:3]);
     end
@@ -271,6 +347,10 @@ module lnh_gls_tb;
     end
     $display("mailbox DW0 seen %0d times and DPP word seen %0d times on port 0", dw0_seen, dpp_seen);
     if (dw0_seen < 2 || dpp_seen < 2) errors = errors + 1;
+    if (up_overflow != 0) begin
+      $display("%0d symbols of port 0 lost in the queue toward port 1", up_overflow);
+      errors = errors + 1;
+    end
     $display("%0d unknown outputs, %0d errors", x_errors, errors);
     $fclose(trace);
     if (x_errors == 0 && errors == 0) $display("PASS gls_xcheck");
