@@ -1018,7 +1018,7 @@ Not proved
 * Header and DPP contents beyond the stamped bits in the receive jobs, the replica length, ``bind_o.slot`` of
   rejected binds and ``len`` of transmitted headers are not checked.
 * The error-free transmit jobs assume that every read of the Tx header buffer and of a stored Correction
-  decodes without an error (``read_single`` and ``read_double`` of ``lnh_tx_replay`` stay low), and in
+  decodes without an error (``read_single`` and ``read_double`` of ``lnh_tx_hdr_buf`` stay low), and in
   ``tx_replay_sva`` the assumption is an assertion. The read-error jobs assume instead that the word and the
   Correction in the read stage are code words before the harness flips bits in them. Neither proves that the
   check bits are stored and read back unchanged, because an invariant that carried the code of every buffered

@@ -103,7 +103,8 @@ netlist flat, and the name of every cell of a unit begins with the instance path
 The timing script counts cells and registers by that prefix. Cells outside every unit are counted under the
 top. A unit run has no kept modules, and its table has one line.
 
-- Link units of every port: ``lnh_rx_deframer``, ``lnh_rx_ack``, ``lnh_tx_replay``, ``lnh_tx_framer``,
+- Link units of every port: ``lnh_rx_deframer``, ``lnh_rx_ack``, ``lnh_tx_replay`` (with ``lnh_tx_credit`` and
+  ``lnh_tx_hdr_buf``), ``lnh_tx_framer``,
   ``lnh_tx_itp_patch``, ``lnh_lmp``, ``lnh_lpm`` and ``lnh_sched``.
 - Pool: ``lnh_buf_writer``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore`` and ``lnh_buf_slots``.
 - ``lnh_router``, ``lnh_itp`` and ``lnh_hubctl`` (with its counters, mailbox and ``lnh_hubctl_lmp``).
@@ -616,10 +617,12 @@ Units
 -----
 
 The two runs of ``lnh_port`` were made on the RTL before SECDED was added to the Tx header buffer, 3.5 and 2.3
-minutes on two cores. The run of ``lnh_tx_replay`` was made on the present RTL. Its worst internal path runs from
-the buffer's read register through the SECDED decoder to ``ecc_uncorr_o``. The same target on the RTL before
-SECDED gave 9,201 cells, 1,757 registers, and 1,116.0 ps (WC), 1,226.4 ps (BC) and 1,481.3 ps (WC internal) of
-setup slack. The other unit
+minutes on two cores. The run of ``lnh_tx_replay`` was made on the present RTL, with the header buffer in
+``lnh_tx_hdr_buf``, in under a minute with ``SYN_CORES=2``. Its worst internal path runs from the buffer's read
+register through the SECDED decoder to the read-error stop of ``u_hdr_buf``. The same target before that split
+gave 11,411 cells, 1,949 registers, and 989.4 ps (WC), 1,244.1 ps (BC) and 1,287.5 ps (WC internal) of setup
+slack, with the worst internal path ending at ``ecc_uncorr_o``. On the RTL before SECDED it gave 9,201 cells,
+1,757 registers, and 1,116.0 ps (WC), 1,226.4 ps (BC) and 1,481.3 ps (WC internal) of setup slack. The other unit
 runs were made on earlier RTL and have not been repeated. Those of ``lnh_rx_ack``,
 ``lnh_router``, ``lnh_sched``, ``lnh_buf``, ``lnh_rx_deframer`` and ``lnh_tx_framer`` were made before ITP
 multicast, link management, power management and the pool's bank arbiter were added, so the figures of
@@ -645,11 +648,11 @@ registers, on the RTL before the pool writer's window).
      - 1,254.8
      - 1,660.0
    * - ``make synth-unit UNIT=lnh_tx_replay``
-     - 11,411
-     - 1,949
-     - 989.4
-     - 1,244.1
-     - 1,287.5
+     - 11,364
+     - 1,952
+     - 982.4
+     - 1,248.6
+     - 1,274.4
    * - ``make synth-unit UNIT=lnh_router``
      - 9,086
      - 1,864
@@ -1041,8 +1044,10 @@ package fields that it reads are those of the present RTL.
 
 ``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_hubctl`` (whole, with its
 counters, mailbox and ``lnh_hubctl_lmp``) and both configurations of ``lnh_port`` were laid out again on the
-present RTL, with the check bits of the Tx header buffer and the bank's error flags of one per codeword, and
-``lnh_buf_writer`` once more after its rule for rejected streams. The other units were laid out on RTL whose
+RTL with the check bits of the Tx header buffer and the bank's error flags of one per codeword, and
+``lnh_buf_writer`` once more after its rule for rejected streams. The layouts of ``lnh_tx_replay`` and
+``lnh_port`` were made before the header buffer moved into ``lnh_tx_hdr_buf`` and have not been repeated since.
+The other units were laid out on RTL whose
 sources and package fields have not changed since. The runs of ``lnh_buf_hstore``, ``lnh_hubctl`` and
 ``lnh_buf_writer`` shared the machine at a load average near 15, which explains their times. The header store
 gave the same slack figures as its run before the check bits, in 28.2 minutes, and the controller had 54,479

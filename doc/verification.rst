@@ -1727,6 +1727,10 @@ whether the start hold ever reached its cut-off of 48 cycles is not known. The a
      - 99.5 %
      - 100 %
 
+These figures were measured before the Tx header buffer, its read stage and its check bits moved from
+``link/lnh_tx_replay.sv`` to ``link/lnh_tx_hdr_buf.sv``, and ``make coverage`` has not been run since. The row of
+``link/lnh_tx_replay.sv`` therefore counts both files.
+
 The uncovered lines of ``lnh_pkg`` are the body of ``lnh_lc_kind``. It decodes every link command at run time
 from continuous assignments, yet Verilator counts no hit in it. The cause was not investigated, and the function
 stays counted as uncovered.
@@ -1834,8 +1838,8 @@ History of the table
 
 Row ids have been renumbered as rows were added, so the history of the table is read by the file, old text
 and new text of each row. Apart from added rows and line numbers that followed edits of the
-RTL, the table changed in the places below. Of the rows concerned, only those of the last item (the Gen 2x2
-rewrite) were listed in ``waived.txt``, ``equivalent.txt`` or ``open.txt``, as the item states, and no run is
+RTL, the table changed in the places below. Of the rows concerned, only those of the Gen 2x2
+rewrite were listed in ``waived.txt``, ``equivalent.txt`` or ``open.txt``, as the item states, and no run is
 recorded that showed one of the others surviving.
 
 * M009 was drawn on the line of ``lnh_sched`` that selects the class of a header leaving the output,
@@ -1878,6 +1882,10 @@ recorded that showed one of the others surviving.
   branch of ``lnh_rx_scan`` that no buffer count reaches, with no tool proof, and M023 is proved equivalent at
   four lanes only. M018 of the pool writer, killed in release 1.0, survives ``buf_directed`` on the present pool
   and is listed there too.
+* When the Tx header buffer moved from ``lnh_tx_replay`` to ``lnh_tx_hdr_buf``, M005, M063, M066, M125 and M128
+  moved with their lines. The read strobe, the flush and the LBAD withdrawal reach the buffer as ports, so three
+  of these rows name the ports with the same fault as before: M005 (``if (read_i) begin``), M125
+  (``!flush_i && !withdraw_i`` in ``hdr_valid_d``) and M128 (``rd_pending_q <= read_i && !flush_i;``).
 
 M127 and M128 were run with ``dv/mutants/run.sh`` on copies of their own and through the schemata of their
 tests, as ``make mutants`` runs them, and both are killed. In ``buf_directed`` a slot closes without ``cut_ready`` under M127, and under M128

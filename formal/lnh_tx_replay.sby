@@ -17,13 +17,13 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-gen1: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=0 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
-gen2: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
-switch: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
-x2: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=1 -G X2=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
-x2_window: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G HDRS=16 --top lnh_tx_replay_window_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_tx_replay_window_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_replay.sv lnh_tx_replay_window_fv.sv
-ecc_single: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 -G ERRORS=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec_flip.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
-ecc_double: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 -G ERRORS=2 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec_flip.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+gen1: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=0 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_hdr_buf.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+gen2: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_hdr_buf.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+switch: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_hdr_buf.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+x2: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=1 -G X2=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_hdr_buf.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+x2_window: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G HDRS=16 --top lnh_tx_replay_window_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_tx_replay_window_dec.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_hdr_buf.sv lnh_tx_replay.sv lnh_tx_replay_window_fv.sv
+ecc_single: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 -G ERRORS=1 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec_flip.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_hdr_buf.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
+ecc_double: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G SPEED=2 -G ERRORS=2 --top lnh_tx_replay_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec_flip.sv lnh_ram_1r1w.sv lnh_tick_timer.sv lnh_tx_credit.sv lnh_tx_hdr_buf.sv lnh_tx_replay.sv lnh_tx_replay_fv_pkg.sv lnh_tx_replay_ref.sv lnh_tx_replay_sva.sv lnh_tx_replay_fv.sv
 ecc_decode: ! sed 's/^module lnh_secded_dec$/module lnh_secded_dec_core/' lnh_secded_dec.sv > lnh_secded_dec_core.sv
 ecc_decode: read_slang -DLNH_NO_SVA -DLNH_FORMAL --top lnh_secded_dec_fv lnh_pkg.sv lnh_secded_pkg.sv lnh_secded_enc.sv lnh_secded_dec_core.sv lnh_secded_dec_flip.sv lnh_secded_dec_fv.sv
 harness: prep -top lnh_tx_replay_fv
@@ -38,6 +38,7 @@ ecc_decode: prep -top lnh_secded_dec_fv
 ../rtl/common/lnh_ram_1r1w.sv
 ../rtl/common/lnh_tick_timer.sv
 ../rtl/link/lnh_tx_credit.sv
+../rtl/link/lnh_tx_hdr_buf.sv
 ../rtl/link/lnh_tx_replay.sv
 lnh_tx_replay_fv_pkg.sv
 lnh_tx_replay_ref.sv

@@ -397,16 +397,16 @@ module lnh_tx_replay_fv
   assign paid_offset = u_dut.paid_q - u_dut.oldest_q;
   assign end_offset = u_dut.replay_end_q - u_dut.oldest_q;
   assign drop_offset = u_dut.drop_end_q - u_dut.oldest_q;
-  assign in_flight = u_dut.rd_pending_q || u_dut.hdr_valid_q;
+  assign in_flight = u_dut.u_hdr_buf.rd_pending_q || u_dut.u_hdr_buf.hdr_valid_q;
   assign held = in_flight || lost;
-  assign flight_resend = u_dut.rd_pending_q ? u_dut.rd_resend_q : u_dut.hdr_q.resend;
-  assign flight_index = u_dut.rd_pending_q ? u_dut.rd_index_q : u_dut.hdr_index_q;
+  assign flight_resend = u_dut.u_hdr_buf.rd_pending_q ? u_dut.u_hdr_buf.rd_resend_q : u_dut.u_hdr_buf.hdr_q.resend;
+  assign flight_index = u_dut.u_hdr_buf.rd_pending_q ? u_dut.u_hdr_buf.rd_index_q : u_dut.u_hdr_buf.hdr_index_q;
   assign gen2 = speed == LNH_GEN2;
   assign sending = unit_state inside {StNormal, StLrty, StReplay};
   assign reading = unit_state inside {StNormal, StReplay};
 
   for (genvar k = 0; k < 8; k++) begin : g_word
-    assign word[k] = word_t'(u_dut.u_buffer.g_array.mem[k][WordW-1:0]);
+    assign word[k] = word_t'(u_dut.u_hdr_buf.u_buffer.g_array.mem[k][WordW-1:0]);
     assign word_stamp[k] = stamp_t'(word[k].entry.hdr[2][StampW-1:0]);
     assign live[k] = 4'(3'(k - oldest_ptr[2:0])) < used;
     assign live_id[k] = acked + id_t'(3'(k - oldest_ptr[2:0]));
@@ -494,7 +494,7 @@ module lnh_tx_replay_fv
        ((u_ref.lc_seq_q - oldest_seq) & seq_mask) < wire_ahead_q);
 
   assign inv_pointers = used <= 4'd8 && started_offset <= cursor_offset && cursor_offset <= paid_offset &&
-      paid_offset <= used && end_offset <= used && !(u_dut.rd_pending_q && u_dut.hdr_valid_q) &&
+      paid_offset <= used && end_offset <= used && !(u_dut.u_hdr_buf.rd_pending_q && u_dut.u_hdr_buf.hdr_valid_q) &&
       (u_dut.rty_valid_q == (unit_state == StLrty)) &&
       (unit_state != StLrty || `LNH_TX_CHECKER.lbad_pending_q) &&
       (!`LNH_TX_CHECKER.lbad_pending_q || unit_state inside {StLrty, StOff});
@@ -513,17 +513,17 @@ module lnh_tx_replay_fv
   for (genvar k = 0; k < 8; k++) begin : g_entry_ok
     // sequence numbers restart and the speed can change during the drain
     assign entries_ok[k] = !live[k] ||
-        (u_dut.desc_q[k] == live_id[k] && u_dut.local_q[k] == word_stamp[k].local_hdr &&
-         u_dut.itp_q[k] == word_stamp[k].itp && u_ref.local_q[k] == word_stamp[k].local_hdr &&
-         u_ref.itp_q[k] == word_stamp[k].itp && u_dut.corr_fixed_q[k] == u_ref.fixed_q[k] &&
-         (!u_dut.corr_fixed_q[k] || (word_stamp[k].itp &&
-         u_dut.corr_q[k][LNH_CORR_W-1:0] == corr_written(live_id[k]) &&
+        (u_dut.u_hdr_buf.desc_q[k] == live_id[k] && u_dut.u_hdr_buf.local_q[k] == word_stamp[k].local_hdr &&
+         u_dut.u_hdr_buf.itp_q[k] == word_stamp[k].itp && u_ref.local_q[k] == word_stamp[k].local_hdr &&
+         u_ref.itp_q[k] == word_stamp[k].itp && u_dut.u_hdr_buf.corr_fixed_q[k] == u_ref.fixed_q[k] &&
+         (!u_dut.u_hdr_buf.corr_fixed_q[k] || (word_stamp[k].itp &&
+         u_dut.u_hdr_buf.corr_q[k][LNH_CORR_W-1:0] == corr_written(live_id[k]) &&
          4'(3'(k - oldest_ptr[2:0])) < wire_ahead_q)) &&
         (unit_state == StDrain || !word_stamp[k].itp || 4'(3'(k - oldest_ptr[2:0])) >= wire_ahead_q
-         || u_dut.corr_fixed_q[k] || (patch_valid_q[0] && patch_id_q[0] == live_id[k]) ||
+         || u_dut.u_hdr_buf.corr_fixed_q[k] || (patch_valid_q[0] && patch_id_q[0] == live_id[k]) ||
          (patch_valid_q[1] && patch_id_q[1] == live_id[k])) && (unit_state == StDrain || (entry_ok(
         word[k], live_id[k], (oldest_seq + 4'(3'(k - oldest_ptr[2:0]))) & seq_mask
-    ) && u_dut.class_q[k] == (gen2 && word_stamp[k].type2))));
+    ) && u_dut.u_hdr_buf.class_q[k] == (gen2 && word_stamp[k].type2))));
   end
   assign inv_entries = entries_ok == 8'hff;
 
@@ -542,26 +542,26 @@ module lnh_tx_replay_fv
     flight_hdr.hdr = {
       lcw,
       16'h0000,
-      header_body(stamp_t'(flight_word.entry.hdr[2][StampW-1:0]), u_dut.corr_fixed_q[flight_index])
+      header_body(stamp_t'(flight_word.entry.hdr[2][StampW-1:0]), u_dut.u_hdr_buf.corr_fixed_q[flight_index])
     };
     flight_hdr.has_dpp = flight_word.entry.has_dpp;
     flight_hdr.dph_start = gen2 && !flight_word.entry.df &&
         flight_word.entry.hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W] == LNH_TYPE_DPH;
     flight_hdr.len = flight_word.entry.len;
-    flight_hdr.slot = u_dut.desc_q[flight_index][LNH_DESC_W-1:1];
+    flight_hdr.slot = u_dut.u_hdr_buf.desc_q[flight_index][LNH_DESC_W-1:1];
     flight_hdr.resend = flight_resend;
     flight_hdr.itp = flight_word.itp;
-    flight_hdr.corr_fixed = u_dut.corr_fixed_q[flight_index];
+    flight_hdr.corr_fixed = u_dut.u_hdr_buf.corr_fixed_q[flight_index];
     flight_hdr.stamp = flight_word.stamp;
   end
 
   assign inv_flight = !in_flight || (sending && state_prev_q == LNH_LS_U0 && cursor_offset != 4'd0 &&
       flight_index == 3'(u_dut.cursor_q - 4'd1) && started_offset < cursor_offset &&
-      (!u_dut.rd_pending_q || (u_dut.u_buffer.g_array.rdata_q == u_dut.u_buffer.g_array.mem[flight_index] &&
-                               u_dut.rd_slot_q == u_dut.desc_q[flight_index][LNH_DESC_W-1:1] &&
-                               u_dut.rd_fixed_q == u_dut.corr_fixed_q[flight_index] &&
-                               (!u_dut.rd_fixed_q || u_dut.rd_corr_code_q == u_dut.corr_q[flight_index]))) &&
-      (!u_dut.hdr_valid_q || u_dut.hdr_q == flight_hdr));
+      (!u_dut.u_hdr_buf.rd_pending_q || (u_dut.u_hdr_buf.u_buffer.g_array.rdata_q == u_dut.u_hdr_buf.u_buffer.g_array.mem[flight_index] &&
+                               u_dut.u_hdr_buf.rd_slot_q == u_dut.u_hdr_buf.desc_q[flight_index][LNH_DESC_W-1:1] &&
+                               u_dut.u_hdr_buf.rd_fixed_q == u_dut.u_hdr_buf.corr_fixed_q[flight_index] &&
+                               (!u_dut.u_hdr_buf.rd_fixed_q || u_dut.u_hdr_buf.rd_corr_code_q == u_dut.u_hdr_buf.corr_q[flight_index]))) &&
+      (!u_dut.u_hdr_buf.hdr_valid_q || u_dut.u_hdr_buf.hdr_q == flight_hdr));
 
   // the checker's count of headers ever offered, against the replay end and the cursor
   logic [3:0] sent;
@@ -577,7 +577,7 @@ module lnh_tx_replay_fv
   assign buffered_at_entry = `LNH_TX_CHECKER.entry_ahead_q;
   assign resend_end = offered_before > buffered_at_entry ? offered_before : buffered_at_entry;
   assign flight_offset = 4'(3'(flight_index - oldest_ptr[2:0]));
-  assign fresh_offer = u_dut.hdr_valid_q && !`LNH_TX_CHECKER.offer_pending_q;
+  assign fresh_offer = u_dut.u_hdr_buf.hdr_valid_q && !`LNH_TX_CHECKER.offer_pending_q;
   assign inv_sent = sent <= offered_before && offered_before <= used &&
       `LNH_TX_CHECKER.started_ahead_q <= sent && buffered_at_entry <= used &&
       (unit_state != StNormal ||
@@ -586,9 +586,9 @@ module lnh_tx_replay_fv
       (!(unit_state inside {StLrty, StReplay}) || end_offset == resend_end ||
        (stopped && end_offset == resend_end + 4'd1)) &&
       (!(unit_state inside {StAdvWait, StAdvDrop}) || buffered_at_entry == used) &&
-      (!(u_dut.rd_pending_q || fresh_offer) ||
+      (!(u_dut.u_hdr_buf.rd_pending_q || fresh_offer) ||
        flight_resend == (flight_offset < offered_before || flight_offset < buffered_at_entry)) &&
-      (!u_dut.hdr_valid_q || fresh_offer || flight_resend == `LNH_TX_CHECKER.offer_due_q) &&
+      (!u_dut.u_hdr_buf.hdr_valid_q || fresh_offer || flight_resend == `LNH_TX_CHECKER.offer_due_q) &&
       (!in_flight || !(flight_offset < sent) || flight_resend);
 
   // credit granted since U0 entry, less the headers taken, against the unit's count and what it owes
@@ -599,7 +599,7 @@ module lnh_tx_replay_fv
     assign credit_sum_ok[c] = `LNH_TX_CHECKER.advance_q[c] == $signed(
         {3'b000, u_dut.u_credit.credit_q[c]}
     ) + $signed(
-        {2'b00, owed(u_dut.class_q, session, paid_offset, oldest_ptr[2:0], 1'(c))}
+        {2'b00, owed(u_dut.u_hdr_buf.class_q, session, paid_offset, oldest_ptr[2:0], 1'(c))}
     );
   end
   assign inv_credit = `LNH_TX_CHECKER.letter_q[0] == u_dut.u_credit.letter_q[0] &&
@@ -623,8 +623,8 @@ module lnh_tx_replay_fv
                                           4'(taken_id_q - acked) < `LNH_TX_CHECKER.sent_ahead_q &&
                                           (!taken_patch_q || 4'(taken_id_q - acked) >= wire_ahead_q) &&
                                           4'(taken_id_q - acked) <= wire_ahead_q &&
-                                          taken_patch_q == (u_dut.itp_q[taken_id_q[2:0]] &&
-                                                            !u_dut.corr_fixed_q[taken_id_q[2:0]]) &&
+                                          taken_patch_q == (u_dut.u_hdr_buf.itp_q[taken_id_q[2:0]] &&
+                                                            !u_dut.u_hdr_buf.corr_fixed_q[taken_id_q[2:0]]) &&
                                           taken_seq_q == ((oldest_seq + started_offset) & seq_mask) &&
                                           (!taken_patch_q || u_ref.itp_q[taken_id_q[2:0]]))) &&
       (!reading || cursor_offset - started_offset == 4'(held) + 4'(taken_valid_q)) &&
@@ -634,7 +634,7 @@ module lnh_tx_replay_fv
                       (!pending_patch_q || pending_id_q - acked < accepted - acked) &&
                       ((pending_id_q == acked - id_t'(1) && started_offset == 4'd0) ||
                        (pending_id_q - acked < accepted - acked && pending_seq_q == ((oldest_seq + 4'(pending_id_q - acked)) & seq_mask) &&
-                        pending_patch_q == (u_dut.itp_q[pending_id_q[2:0]] && !u_dut.corr_fixed_q[pending_id_q[2:0]]) &&
+                        pending_patch_q == (u_dut.u_hdr_buf.itp_q[pending_id_q[2:0]] && !u_dut.u_hdr_buf.corr_fixed_q[pending_id_q[2:0]]) &&
                         (!pending_patch_q || 4'(pending_id_q - acked) >= wire_ahead_q) &&
                         4'(pending_id_q - acked) < `LNH_TX_CHECKER.started_ahead_q &&
                         4'(pending_id_q - acked) <= wire_ahead_q &&
@@ -660,7 +660,7 @@ module lnh_tx_replay_fv
       (unit_state != StDrain || !`LNH_TX_CHECKER.lbad_pending_q) &&
       (!`LNH_TX_CHECKER.offer_pending_q || state_prev_q == LNH_LS_U0) &&
       (!`LNH_TX_CHECKER.offer_pending_q || state_q != LNH_LS_U0 || u0_entry ||
-       `LNH_TX_CHECKER.withdraw_q || (u_dut.hdr_valid_q && `LNH_TX_CHECKER.offer == `LNH_TX_CHECKER.offer_q)) &&
+       `LNH_TX_CHECKER.withdraw_q || (u_dut.u_hdr_buf.hdr_valid_q && `LNH_TX_CHECKER.offer == `LNH_TX_CHECKER.offer_q)) &&
       (!`LNH_TX_CHECKER.rty_pending_q || state_q != LNH_LS_U0 || u0_entry || u_dut.rty_valid_q) &&
       (`LNH_TX_CHECKER.restart_q || `LNH_TX_CHECKER.last_id_q + id_t'(1) - acked <= accepted - acked) &&
       (!reading || (`LNH_TX_CHECKER.restart_q ? cursor_offset - 4'(held) == 4'd0 :
@@ -673,8 +673,8 @@ module lnh_tx_replay_fv
   logic [3:0] offered;
   assign offered = `LNH_TX_CHECKER.offer_ahead_q;
   assign inv_offer = offered <= used &&
-      (!reading || offered == cursor_offset - 4'(u_dut.rd_pending_q) - 4'(lost) -
-                               4'(u_dut.hdr_valid_q && !`LNH_TX_CHECKER.offer_pending_q)) &&
+      (!reading || offered == cursor_offset - 4'(u_dut.u_hdr_buf.rd_pending_q) - 4'(lost) -
+                               4'(u_dut.u_hdr_buf.hdr_valid_q && !`LNH_TX_CHECKER.offer_pending_q)) &&
       (!(unit_state inside {StDrain, StAdvWait, StAdvDrop}) || offered == 4'd0) &&
       (unit_state != StLrty || offered <= cursor_offset);
 
@@ -696,7 +696,7 @@ module lnh_tx_replay_fv
 
   // The stored Correction is decoded when the entry had one written back before the read and no write-back
   // supplies it in the cycle of the decode.
-  assign decode = u_dut.rd_pending_q && !link_reset;
+  assign decode = u_dut.u_hdr_buf.rd_pending_q && !link_reset;
   assign corr_read = u_ref.fixed_q[flight_index] && !(u_ref.corr_hit && u_ref.corr_id[2:0] == flight_index);
   assign word_weight = 8'($countones(word_flip_i));
   assign corr_weight = corr_read ? 5'($countones(corr_flip_i)) : 5'd0;
@@ -718,7 +718,7 @@ module lnh_tx_replay_fv
     end
   end
 
-  assign stopped = ERRORS == 2 && u_dut.ecc_stop_q;
+  assign stopped = ERRORS == 2 && u_dut.u_hdr_buf.ecc_stop_q;
   assign lost = ERRORS == 2 && lost_q;
 
   // every buffered word and written Correction is a code word
@@ -730,17 +730,17 @@ module lnh_tx_replay_fv
     lnh_secded_enc #(
         .DATA_WIDTH(WordW)
     ) u_word_enc (
-        .data_i(u_dut.u_buffer.g_array.mem[k][WordW-1:0]),
+        .data_i(u_dut.u_hdr_buf.u_buffer.g_array.mem[k][WordW-1:0]),
         .code_o(word_code)
     );
     lnh_secded_enc #(
         .DATA_WIDTH(LNH_CORR_W)
     ) u_corr_enc (
-        .data_i(u_dut.corr_q[k][LNH_CORR_W-1:0]),
+        .data_i(u_dut.u_hdr_buf.corr_q[k][LNH_CORR_W-1:0]),
         .code_o(corr_code)
     );
-    assign word_code_ok[k] = !live[k] || u_dut.u_buffer.g_array.mem[k] == word_code;
-    assign corr_code_ok[k] = !live[k] || !u_dut.corr_fixed_q[k] || u_dut.corr_q[k] == corr_code;
+    assign word_code_ok[k] = !live[k] || u_dut.u_hdr_buf.u_buffer.g_array.mem[k] == word_code;
+    assign corr_code_ok[k] = !live[k] || !u_dut.u_hdr_buf.corr_fixed_q[k] || u_dut.u_hdr_buf.corr_q[k] == corr_code;
   end
 
   logic inv_code;
@@ -754,28 +754,28 @@ module lnh_tx_replay_fv
   lnh_secded_enc #(
       .DATA_WIDTH(WordW)
   ) u_read_word_enc (
-      .data_i(u_dut.rd_code[WordW-1:0]),
+      .data_i(u_dut.u_hdr_buf.rd_code[WordW-1:0]),
       .code_o(read_word_code)
   );
   lnh_secded_enc #(
       .DATA_WIDTH(LNH_CORR_W)
   ) u_read_corr_enc (
-      .data_i(u_dut.rd_corr_code_q[LNH_CORR_W-1:0]),
+      .data_i(u_dut.u_hdr_buf.rd_corr_code_q[LNH_CORR_W-1:0]),
       .code_o(read_corr_code)
   );
-  assign read_clean = u_dut.rd_code == read_word_code && (!u_dut.rd_fixed_q || u_dut.rd_corr_code_q == read_corr_code);
+  assign read_clean = u_dut.u_hdr_buf.rd_code == read_word_code && (!u_dut.u_hdr_buf.rd_fixed_q || u_dut.u_hdr_buf.rd_corr_code_q == read_corr_code);
 
   if (ERRORS == 2) begin : g_ecc_stop
-    assign inv_ecc = u_dut.ecc_stop_q == halt_q && ecc_uncorr == uncorr_due_q &&
+    assign inv_ecc = u_dut.u_hdr_buf.ecc_stop_q == halt_q && ecc_uncorr == uncorr_due_q &&
         (!lost_q || (halt_q && unit_state inside {StNormal, StLrty, StReplay, StOff} &&
                      started_offset < cursor_offset)) &&
         (!halt_q || (unit_state != StDrain && !in_flight && u_dut.ready_q == 2'b00 && !ecc_corr &&
                      (ecc_uncorr || !`LNH_TX_CHECKER.watch_q))) &&
         ecc_corr == corr_due_q;
   end else if (ERRORS == 1) begin : g_ecc_single
-    assign inv_ecc = !u_dut.ecc_stop_q && !ecc_uncorr && !halt_q && !lost_q && ecc_corr == corr_due_q;
+    assign inv_ecc = !u_dut.u_hdr_buf.ecc_stop_q && !ecc_uncorr && !halt_q && !lost_q && ecc_corr == corr_due_q;
   end else begin : g_ecc_none
-    assign inv_ecc = !u_dut.ecc_stop_q && !ecc_corr && !ecc_uncorr;
+    assign inv_ecc = !u_dut.u_hdr_buf.ecc_stop_q && !ecc_corr && !ecc_uncorr;
   end
 
   // the watched header and the ready cycles it still needs
@@ -784,9 +784,9 @@ module lnh_tx_replay_fv
   assign watch_offset = 4'(`LNH_TX_CHECKER.watch_id_q - acked);
   always_comb begin
     if (in_flight && flight_index == 3'(oldest_ptr[2:0] + watch_offset[2:0]) && cursor_offset == watch_offset + 4'd1)
-      watch_left = u_dut.rd_pending_q ? 4'd1 : 4'd0;
-    else if (u_dut.rd_pending_q) watch_left = 4'd3;
-    else if (u_dut.hdr_valid_q) watch_left = 4'd2;
+      watch_left = u_dut.u_hdr_buf.rd_pending_q ? 4'd1 : 4'd0;
+    else if (u_dut.u_hdr_buf.rd_pending_q) watch_left = 4'd3;
+    else if (u_dut.u_hdr_buf.hdr_valid_q) watch_left = 4'd2;
     else if (busy) watch_left = 4'd1;
     else watch_left = 4'd2;
   end
@@ -811,14 +811,14 @@ module lnh_tx_replay_fv
   // data bits.
   if (ERRORS == 0) begin : g_clean
     always_comb begin
-      assume (!u_dut.read_single && !u_dut.read_double);
+      assume (!u_dut.u_hdr_buf.read_single && !u_dut.u_hdr_buf.read_double);
     end
   end else begin : g_flip
     // As in the error-free jobs the check bits of the buffer are left out of the induction. Every word and
     // Correction is taken to be stored as a code word, so the harness's flips are the only errors.
     always_comb begin
       assume ($countones(word_flip_i) <= ERRORS && $countones(corr_flip_i) <= ERRORS);
-      assume (!u_dut.rd_pending_q || read_clean);
+      assume (!u_dut.u_hdr_buf.rd_pending_q || read_clean);
     end
     p_read_corrected :
     assert property (@(posedge clk_i) !rst_ni || ecc_corr == corr_due_q);
@@ -928,7 +928,7 @@ module lnh_tx_replay_fv
 
   if (ERRORS == 0) begin : g_clean
     a_read_clean :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !u_dut.read_single && !u_dut.read_double);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !u_dut.u_hdr_buf.read_single && !u_dut.u_hdr_buf.read_double);
   end else begin : g_flip
     a_code :
     assert property (@(posedge clk_i) disable iff (!rst_ni) inv_code);

@@ -17,7 +17,7 @@ FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_secded_dec_flip.sv formal/l
 	formal/lnh_tx_replay_fv.sv formal/lnh_tx_replay_sva.sv formal/lnh_tx_replay_window_fv.sv \
 	formal/lnh_tx_replay_window_dec.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv $(RTL_DIR)/common/lnh_secded_pkg.sv $(RTL_DIR)/common/lnh_secded_enc.sv $(RTL_DIR)/common/lnh_secded_dec.sv \
-	$(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_replay.sv
+	$(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_hdr_buf.sv $(RTL_DIR)/link/lnh_tx_replay.sv
 FORMAL_ARB_SRC := formal/lnh_buf_arb.sby formal/lnh_buf_arb_fv.sv formal/lnh_buf_arb_sva.sv \
 	$(RTL_DIR)/common/lnh_rr_arb.sv $(RTL_DIR)/core/lnh_buf_arb.sv
 FORMAL_SLOTS_SRC := formal/lnh_buf_slots.sby formal/lnh_buf_slots_fv.sv formal/lnh_buf_slots_sva.sv \

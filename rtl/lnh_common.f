@@ -16,6 +16,7 @@ link/lnh_rx_deframer.sv
 link/lnh_rx_dpp_strip.sv
 link/lnh_rx_ack.sv
 link/lnh_tx_credit.sv
+link/lnh_tx_hdr_buf.sv
 link/lnh_tx_replay.sv
 link/lnh_tx_pack.sv
 link/lnh_tx_fr_lcmd.sv

@@ -6,7 +6,11 @@ a sequence number, keeps it in the Tx header buffer until the partner acknowledg
 ``lnh_tx_framer``. It counts the partner's credits per class, resends unacknowledged headers after LBAD and after
 Recovery, runs PENDING_HP_TIMER and CREDIT_HP_TIMER, and releases each descriptor to ``lnh_buf`` once its header
 is acknowledged. The remote credit counts, their letter checks, the per-class acceptance flags and the
-CREDIT_HP_TIMER instances are placed in the submodule ``lnh_tx_credit`` (see Remote credits).
+CREDIT_HP_TIMER instances are placed in the submodule ``lnh_tx_credit`` (see Remote credits). The buffer words
+with their check bits, the per-entry flops, the Correction write-back, the read stage, the output register and
+the read-error stop are placed in the submodule ``lnh_tx_hdr_buf`` (``u_hdr_buf``). The pointers, the state and
+every decision to accept, read, release or resend stay in ``lnh_tx_replay``, which drives the buffer by write
+and read strobes with their indices.
 
 .. list-table::
    :header-rows: 1
@@ -99,9 +103,9 @@ Buffer and pointers
 -------------------
 
 The Tx header buffer holds up to ``HDRS`` headers in transmission order in an ``lnh_ram_1r1w`` of ``HDRS`` words
-(``u_buffer``). A word holds the ``lnh_hentry_t``, the sequence number and the ITP flag and stamp (148 bits) in
-bits 147:0 and 9 check bits in bits 156:148 (see Check bits). Both sizes (1,256 and 2,512 bits) are small enough
-to be built from flops.
+(``u_hdr_buf.u_buffer``). A word holds the ``lnh_hentry_t``, the sequence number and the ITP flag and stamp
+(148 bits) in bits 147:0 and 9 check bits in bits 156:148 (see Check bits). Both sizes (1,256 and 2,512 bits)
+are small enough to be built from flops.
 The descriptor and the class of each entry are kept in flops,
 because the release reads the oldest entry and the credit check reads the cursor entry in the same cycle as the
 buffer read. Six pointers of log2(``HDRS``) index bits and a wrap bit divide the buffer. A seventh pointer
@@ -443,17 +447,17 @@ Assertions
      - headers leave in sequence order, starting at the oldest entry after each restart
    * - ``a_buffered_once``, ``a_release_live``, ``a_empty_none_live``
      - each buffered descriptor is released exactly once
-   * - ``a_hdr_held``, ``a_rty_held``
+   * - ``a_hdr_held`` (``lnh_tx_hdr_buf``), ``a_rty_held``
      - an offered header or LRTY is held until taken while in U0, except a header withdrawn by LBAD
    * - ``a_cursor_after_oldest``, ``a_one_release_source``, ``a_started_has_header``
      - the cursor entry is never released, one release source per cycle, ``hdr_start_i`` only for a header read out
    * - ``a_local_is_type1``, ``a_itp_is_local``
      - a local header is Type 1 without a DPP, and every ITP copy is a local header
-   * - ``a_corr_for_itp``, ``a_fixed_only_resend``
+   * - ``a_corr_for_itp``, ``a_fixed_only_resend`` (``lnh_tx_hdr_buf``)
      - a write-back lands only on an ITP entry, and a fixed Correction goes out only on a resend
-   * - ``a_ecc_flags_exclusive``, ``a_ecc_uncorr_stops``
+   * - ``a_ecc_flags_exclusive``, ``a_ecc_uncorr_stops`` (``lnh_tx_hdr_buf``)
      - ``ecc_corr_o`` and ``ecc_uncorr_o`` never pulse together, and ``ecc_uncorr_o`` comes with the stop
-   * - ``a_ecc_stop_quiet``, ``a_ecc_stop_until_reset``, ``a_ecc_stop_no_accept``
+   * - ``a_ecc_stop_quiet``, ``a_ecc_stop_until_reset`` (``lnh_tx_hdr_buf``), ``a_ecc_stop_no_accept``
      - after an uncorrectable error no read starts, nothing is offered and nothing is accepted until ``link_reset_i``
 
 Verification

@@ -164,14 +164,14 @@ module lnh_tx_replay_sva_tb #(
     if (u_fv.local_ack) local_ack_count <= local_ack_count + 1;
     if (u_fv.hdr_valid && u_fv.hdr_ready && u_fv.hdr.corr_fixed) corr_count <= corr_count + 1;
     // write-backs that reach a resend already in the read stage or the output register
-    if (u_fv.u_dut.corr_hit &&
-        ((u_fv.u_dut.read_issue && u_fv.u_dut.corr_index == u_fv.u_dut.cursor_index) ||
-         (u_fv.u_dut.rd_pending_q && u_fv.u_dut.rd_hit) ||
-         (u_fv.u_dut.hdr_valid_q && u_fv.u_dut.corr_index == u_fv.u_dut.hdr_index_q)))
+    if (u_fv.u_dut.u_hdr_buf.corr_hit &&
+        ((u_fv.u_dut.read_issue && u_fv.u_dut.u_hdr_buf.corr_index == u_fv.u_dut.cursor_index) ||
+         (u_fv.u_dut.u_hdr_buf.rd_pending_q && u_fv.u_dut.u_hdr_buf.rd_hit) ||
+         (u_fv.u_dut.u_hdr_buf.hdr_valid_q && u_fv.u_dut.u_hdr_buf.corr_index == u_fv.u_dut.u_hdr_buf.hdr_index_q)))
       late_corr_count <= late_corr_count + 1;
     // headers withdrawn from the framer by the LRTY, and from the output register or read stage by the LBAD
     if (u_fv.withdraw) held_withdraw_count <= held_withdraw_count + 1;
-    if (u_fv.u_dut.lbad_act && (u_fv.u_dut.hdr_valid_q || u_fv.u_dut.rd_pending_q))
+    if (u_fv.u_dut.lbad_act && (u_fv.u_dut.u_hdr_buf.hdr_valid_q || u_fv.u_dut.u_hdr_buf.rd_pending_q))
       offer_withdraw_count <= offer_withdraw_count + 1;
   end
 

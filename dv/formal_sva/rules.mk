@@ -5,7 +5,7 @@ RX_ACK_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_fifo.sv $(RTL_
 	formal/lnh_rx_ack_fv.sv dv/formal_sva/lnh_rx_ack_sva_tb.sv
 TX_REPLAY_SVA_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv \
 	$(RTL_DIR)/common/lnh_secded_pkg.sv $(RTL_DIR)/common/lnh_secded_enc.sv $(RTL_DIR)/common/lnh_secded_dec.sv \
-	$(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_replay.sv formal/lnh_tx_replay_fv_pkg.sv formal/lnh_tx_replay_ref.sv \
+	$(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_hdr_buf.sv $(RTL_DIR)/link/lnh_tx_replay.sv formal/lnh_tx_replay_fv_pkg.sv formal/lnh_tx_replay_ref.sv \
 	formal/lnh_tx_replay_sva.sv formal/lnh_tx_replay_fv.sv dv/formal_sva/lnh_tx_replay_sva_tb.sv
 # the read-error run flips bits ahead of the project's decoder, renamed so that a stand-in can take its place
 TX_REPLAY_ECC_SVA_SRC := $(filter-out %/lnh_secded_dec.sv,$(TX_REPLAY_SVA_SRC)) \

@@ -27,13 +27,13 @@ for (genvar p = 0; p < NumPorts; p++) begin : g_itpecc_corr
   always @(itpecc_go) begin
     if (itpecc_port == p && itpecc_op == ItpEccCorrRead) begin
       for (int e = 0; e < ItpEccEntries; e++) begin
-        itpecc_corr[e] = ItpEccCorrBits'(dut.u_hub.g_port[p].u_port.u_tx_replay.corr_q[e]);
+        itpecc_corr[e] = ItpEccCorrBits'(dut.u_hub.g_port[p].u_port.u_tx_replay.u_hdr_buf.corr_q[e]);
       end
       itpecc_done = 1;
     end else if (itpecc_port == p && itpecc_op == ItpEccCorrFlip) begin
       foreach (itpecc_bits[i]) begin
-        dut.u_hub.g_port[p].u_port.u_tx_replay.corr_q[itpecc_entry][itpecc_bits[i]] =
-            !dut.u_hub.g_port[p].u_port.u_tx_replay.corr_q[itpecc_entry][itpecc_bits[i]];
+        dut.u_hub.g_port[p].u_port.u_tx_replay.u_hdr_buf.corr_q[itpecc_entry][itpecc_bits[i]] =
+            !dut.u_hub.g_port[p].u_port.u_tx_replay.u_hdr_buf.corr_q[itpecc_entry][itpecc_bits[i]];
       end
       itpecc_done = 1;
     end

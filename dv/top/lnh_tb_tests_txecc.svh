@@ -20,7 +20,7 @@ for (genvar p = 0; p < NumPorts; p++) begin : g_txecc_backdoor
   always @(txecc_go) begin
     if (txecc_port == p) begin
       for (int a = 0; a < txecc_words(p); a++) begin
-        foreach (txecc_bits[i]) dut.u_hub.g_port[p].u_port.u_tx_replay.u_buffer.flip_bit(a, txecc_bits[i]);
+        foreach (txecc_bits[i]) dut.u_hub.g_port[p].u_port.u_tx_replay.u_hdr_buf.u_buffer.flip_bit(a, txecc_bits[i]);
       end
       txecc_done = 1;
     end

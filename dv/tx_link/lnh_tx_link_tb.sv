@@ -522,7 +522,7 @@ module lnh_tx_link_tb;
     if (rst_n && rx_lc_valid && rx_lc == LNH_LC_LBAD) lbad_log.push_back(cycle);
     if (rst_n && u_replay.lbad_act) begin
       held_at_lbad = int'(u_framer.hdr_full_q && u_framer.gen_q.name() != "GenHdr") +
-          int'(u_replay.hdr_valid_q) + int'(u_replay.rd_pending_q) + int'(u_replay.read_issue);
+          int'(u_replay.u_hdr_buf.hdr_valid_q) + int'(u_replay.u_hdr_buf.rd_pending_q) + int'(u_replay.read_issue);
       phase_at_lbad = framer_phase();
     end
   end
@@ -602,7 +602,7 @@ module lnh_tx_link_tb;
     while (quiet < 40) begin
       @(posedge clk);
       if (sched_q.size() == 0 && !tx_sym.valid && !u_framer.hdr_full_q && !tx_hdr_valid && !rty_valid &&
-          !u_replay.rd_pending_q && u_replay.cursor_q == u_replay.write_q)
+          !u_replay.u_hdr_buf.rd_pending_q && u_replay.cursor_q == u_replay.write_q)
         quiet++;
       else quiet = 0;
     end

@@ -2267,7 +2267,7 @@ module lnh_tx_replay_tb #(
     foreach (lnh_tx_replay_tb_ram::paths[i]) begin
       $display("ecc: RAM %s, %0d words of %0d bits", lnh_tx_replay_tb_ram::paths[i], lnh_tx_replay_tb_ram::depths[i],
                lnh_tx_replay_tb_ram::widths[i]);
-      if (lnh_tx_replay_tb_ram::paths[i] == "lnh_tx_replay_tb.dut.u_buffer.u_tb_door") buffer_ram = i;
+      if (lnh_tx_replay_tb_ram::paths[i] == "lnh_tx_replay_tb.dut.u_hdr_buf.u_buffer.u_tb_door") buffer_ram = i;
     end
     if (buffer_ram < 0) begin
       fail("ecc: no RAM named u_buffer in the unit");

@@ -5,7 +5,7 @@ TESTS += $(TX_REPLAY_TESTS)
 TX_REPLAY_DIR := $(TEST_BUILD)/tx_replay
 TX_REPLAY_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv \
 	$(RTL_DIR)/common/lnh_secded_pkg.sv $(RTL_DIR)/common/lnh_secded_enc.sv $(RTL_DIR)/common/lnh_secded_dec.sv \
-	$(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_replay.sv dv/tx_replay/lnh_tx_replay_tb.sv
+	$(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_hdr_buf.sv $(RTL_DIR)/link/lnh_tx_replay.sv dv/tx_replay/lnh_tx_replay_tb.sv
 TX_REPLAY_RAND_SEED := 5119
 TX_REPLAY_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TX_REPLAY_RAND_SEED) $(MUTANT_ARGS)
 $(TX_REPLAY_EIGHT_TESTS:%=$(RESULTS)/%.rc): $(TX_REPLAY_DIR)/sim

@@ -3,7 +3,7 @@ TESTS += tx_replay_smoke
 TX_REPLAY_SMOKE_DIR := $(TEST_BUILD)/tx_replay_smoke
 TX_REPLAY_SMOKE_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv $(RTL_DIR)/common/lnh_ram_1r1w.sv $(RTL_DIR)/common/lnh_tick_timer.sv \
 	$(RTL_DIR)/common/lnh_secded_pkg.sv $(RTL_DIR)/common/lnh_secded_enc.sv $(RTL_DIR)/common/lnh_secded_dec.sv \
-	$(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_replay.sv dv/tx_replay_smoke/lnh_tx_replay_smoke_tb.sv
+	$(RTL_DIR)/link/lnh_tx_credit.sv $(RTL_DIR)/link/lnh_tx_hdr_buf.sv $(RTL_DIR)/link/lnh_tx_replay.sv dv/tx_replay_smoke/lnh_tx_replay_smoke_tb.sv
 
 .PHONY: test-tx_replay_smoke
 test-tx_replay_smoke:

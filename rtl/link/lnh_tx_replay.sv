@@ -56,17 +56,6 @@ module lnh_tx_replay
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [SeqW-1:0] seq_t;
 
-  typedef struct packed {
-    lnh_hentry_t               entry;
-    seq_t                      seq;
-    logic                      itp;
-    logic [LNH_ITP_TIME_W-1:0] stamp;
-  } entry_t;
-
-  localparam int unsigned EntryW = $bits(entry_t);
-  localparam int unsigned EntryCodeW = EntryW + lnh_secded_pkg::check_count(EntryW);
-  localparam int unsigned CorrCodeW = LNH_CORR_W + lnh_secded_pkg::check_count(LNH_CORR_W);
-
   // the formal harness names these codes
   typedef enum logic [2:0] {
     StateDrain   = 3'd0,
@@ -105,7 +94,7 @@ module lnh_tx_replay
   assign act_enable = !drain_mode && !u0_entry_i;
   assign table_enable = act_enable && in_u0;
 
-  // buffer pointers and side arrays
+  // buffer pointers
 
   ptr_t oldest_q;
   ptr_t started_q;
@@ -125,13 +114,6 @@ module lnh_tx_replay
   seq_t next_seq_q;
   seq_t oldest_seq_d;
   seq_t next_seq_d;
-
-  logic [LNH_DESC_W-1:0] desc_q[Depth];
-  logic [Depth-1:0] class_q;
-  logic [Depth-1:0] local_q;
-  logic [Depth-1:0] itp_q;
-  logic [Depth-1:0] corr_fixed_q;
-  logic [CorrCodeW-1:0] corr_q[Depth];
 
   logic [IndexW-1:0] oldest_index;
   logic [IndexW-1:0] cursor_index;
@@ -220,38 +202,19 @@ module lnh_tx_replay
   logic read_hold;
   logic read_issue;
   logic read_resend;
-  logic rd_pending_q;
-  logic rd_resend_q;
-  logic [LNH_SLOT_W-1:0] rd_slot_q;
-  logic rd_fixed_q;
-  logic [LNH_CORR_W-1:0] rd_corr_q;
-  logic [CorrCodeW-1:0] rd_corr_code_q;
-  logic [IndexW-1:0] rd_index_q;
-  logic [IndexW-1:0] hdr_index_q;
-  entry_t rd_entry;
-  logic hdr_valid_q;
-  lnh_tx_hdr_t hdr_q;
-  logic hdr_take;
-  logic ecc_stop_q;
+  logic read_pending;
+  logic hdr_valid_d;
+  logic ecc_stop;
   logic ecc_stop_d;
-  logic read_single;
-  logic read_double;
 
   assign need_credit = (cursor_q == paid_q) && (paid_q != write_q);
-  assign cursor_class = class_q[cursor_index];
   // No read starts while an LBAD arrives or acts, so every header counted as read out when it acts has been
   // offered on hdr_o.
   assign read_hold = lc_lbad_q || (rx_lc_valid_i && (rx_kind == LNH_LC_K_LBAD));
   assign read_issue = ((state_q == StateNormal) || (state_q == StateReplay)) && in_u0 && !read_hold &&
-      act_enable && (cursor_q != write_q) && !rd_pending_q && !hdr_valid_q && !ecc_stop_q &&
+      act_enable && (cursor_q != write_q) && !read_pending && !hdr_valid_o && !ecc_stop &&
       (!need_credit || (credit_q[cursor_class] != '0));
   assign read_resend = (cursor_offset < end_offset);
-  assign hdr_take = hdr_valid_q && hdr_ready_i;
-
-  logic hdr_valid_d;
-
-  // an LBAD withdraws the header offered and the one being read, because neither has started
-  assign hdr_valid_d = !flush && !lbad_act && (rd_pending_q || (hdr_valid_q && !hdr_take));
 
   // retry and drop steps
 
@@ -441,212 +404,48 @@ module lnh_tx_replay
 
   // header buffer
 
-  entry_t wr_entry;
-  logic [EntryCodeW-1:0] wr_code;
-  logic [EntryCodeW-1:0] rd_code;
-  logic entry_single;
-  logic entry_double;
+  logic [LNH_DESC_W-1:0] oldest_desc;
+  logic oldest_local;
+  logic oldest_itp;
 
-  assign wr_entry = entry_t'{entry: pkt_i.entry, seq: next_seq_q, itp: pkt_i.itp, stamp: pkt_i.stamp};
-
-  lnh_secded_enc #(
-      .DATA_WIDTH(EntryW)
-  ) u_entry_enc (
-      .data_i(wr_entry),
-      .code_o(wr_code)
+  lnh_tx_hdr_buf #(
+      .HDRS(HDRS)
+  ) u_hdr_buf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_reset_i    (link_reset_i),
+      .gen2_i          (gen2),
+      .drain_i         (drain_mode),
+      .flush_i         (flush),
+      .write_i         (accept),
+      .write_index_i   (write_index),
+      .pkt_i           (pkt_i),
+      .pkt_class_i     (pkt_class),
+      .seq_i           (next_seq_q),
+      .read_i          (read_issue),
+      .read_index_i    (cursor_index),
+      .resend_i        (read_resend),
+      .withdraw_i      (lbad_act),
+      .oldest_index_i  (oldest_index),
+      .oldest_seq_i    (oldest_seq_q),
+      .seq_mask_i      (seq_mask),
+      .used_i          (used),
+      .corr_wr_i       (corr_wr_i),
+      .corr_wr_valid_i (corr_wr_valid_i),
+      .read_class_o    (cursor_class),
+      .read_pending_o  (read_pending),
+      .hdr_o           (hdr_o),
+      .hdr_valid_o     (hdr_valid_o),
+      .hdr_valid_next_o(hdr_valid_d),
+      .hdr_ready_i     (hdr_ready_i),
+      .oldest_desc_o   (oldest_desc),
+      .oldest_local_o  (oldest_local),
+      .oldest_itp_o    (oldest_itp),
+      .ecc_stop_o      (ecc_stop),
+      .ecc_stop_next_o (ecc_stop_d),
+      .ecc_corr_o      (ecc_corr_o),
+      .ecc_uncorr_o    (ecc_uncorr_o)
   );
-
-  lnh_ram_1r1w #(
-      .WIDTH(EntryCodeW),
-      .DEPTH(Depth)
-  ) u_buffer (
-      .clk_i  (clk_i),
-      .we_i   (accept),
-      .waddr_i(write_index),
-      .wdata_i(wr_code),
-      .re_i   (read_issue),
-      .raddr_i(cursor_index),
-      .rdata_o(rd_code)
-  );
-
-  lnh_secded_dec #(
-      .DATA_WIDTH(EntryW)
-  ) u_entry_dec (
-      .code_i  (rd_code),
-      .data_o  (rd_entry),
-      .single_o(entry_single),
-      .double_o(entry_double)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      desc_q[write_index] <= pkt_i.desc;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_q <= '0;
-      local_q <= '0;
-      itp_q   <= '0;
-    end else if (accept) begin
-      class_q[write_index] <= pkt_class;
-      local_q[write_index] <= pkt_i.local_hdr;
-      itp_q[write_index]   <= pkt_i.itp;
-    end
-  end
-
-  // itp correction write-back, found by its sequence number within the unacknowledged window
-
-  seq_t corr_offset;
-  logic [IndexW-1:0] corr_index;
-  logic corr_hit;
-  logic [CorrCodeW-1:0] corr_code;
-
-  lnh_secded_enc #(
-      .DATA_WIDTH(LNH_CORR_W)
-  ) u_corr_enc (
-      .data_i(corr_wr_i.corr),
-      .code_o(corr_code)
-  );
-
-  assign corr_offset = (corr_wr_i.seq - oldest_seq_q) & seq_mask;
-  assign corr_index = oldest_index + IndexW'(corr_offset);
-  assign corr_hit = corr_wr_valid_i && !drain_mode && (ptr_t'(corr_offset) < used) &&
-      !(accept && (corr_index == write_index));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      corr_fixed_q <= '0;
-    end else begin
-      if (accept) begin
-        corr_fixed_q[write_index] <= 1'b0;
-      end
-      if (corr_hit) begin
-        corr_fixed_q[corr_index] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (corr_hit) begin
-      corr_q[corr_index] <= corr_code;
-    end
-  end
-
-  // header format
-
-  lnh_tx_hdr_t hdr_next;
-  lnh_lcw_t lcw;
-  logic rd_hit;
-  logic hdr_fixed;
-  logic [LNH_CORR_W-1:0] hdr_corr;
-  logic corr_single;
-  logic corr_double;
-
-  lnh_secded_dec #(
-      .DATA_WIDTH(LNH_CORR_W)
-  ) u_corr_dec (
-      .code_i  (rd_corr_code_q),
-      .data_o  (rd_corr_q),
-      .single_o(corr_single),
-      .double_o(corr_double)
-  );
-
-  assign rd_hit = corr_hit && (corr_index == rd_index_q);
-  assign hdr_fixed = rd_fixed_q || rd_hit;
-  assign hdr_corr = rd_hit ? corr_wr_i.corr : rd_corr_q;
-
-  always_comb begin
-    lcw = '0;
-    lcw.df = rd_entry.entry.df;
-    lcw.dl = rd_entry.entry.dl || rd_resend_q;
-    lcw.depth = rd_entry.entry.depth;
-    lcw.seq = rd_entry.seq;
-
-    hdr_next.hdr = {lcw, 16'h0000, rd_entry.entry.hdr};
-    if (hdr_fixed) begin
-      hdr_next.hdr[1][LNH_CORR_LSB+:LNH_CORR_W] = hdr_corr;
-    end
-    hdr_next.has_dpp = rd_entry.entry.has_dpp;
-    hdr_next.dph_start = gen2 && !rd_entry.entry.df &&
-        (rd_entry.entry.hdr[0][LNH_TYPE_LSB+:LNH_TYPE_W] == LNH_TYPE_DPH);
-    hdr_next.len = rd_entry.entry.len;
-    hdr_next.slot = rd_slot_q;
-    hdr_next.resend = rd_resend_q;
-    hdr_next.itp = rd_entry.itp;
-    hdr_next.corr_fixed = hdr_fixed;
-    hdr_next.stamp = rd_entry.stamp;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_pending_q   <= 1'b0;
-      rd_resend_q    <= 1'b0;
-      rd_slot_q      <= '0;
-      rd_fixed_q     <= 1'b0;
-      rd_corr_code_q <= '0;
-      rd_index_q     <= '0;
-      hdr_index_q    <= '0;
-      hdr_valid_q    <= 1'b0;
-      hdr_q          <= '0;
-    end else begin
-      rd_pending_q <= read_issue && !flush;
-      // A resend can be read out while the first transmission of the same itp copy is still waiting for
-      // tx_ready, so a write-back also reaches a copy in the read stage or in the output register.
-      if (read_issue) begin
-        rd_resend_q <= read_resend;
-        rd_slot_q   <= desc_q[cursor_index][LNH_DESC_W-1:1];
-        rd_index_q  <= cursor_index;
-        if (corr_hit && (corr_index == cursor_index)) begin
-          rd_fixed_q <= 1'b1;
-          rd_corr_code_q <= corr_code;
-        end else begin
-          rd_fixed_q <= corr_fixed_q[cursor_index];
-          rd_corr_code_q <= corr_q[cursor_index];
-        end
-      end
-      hdr_valid_q <= hdr_valid_d && !read_double;
-      if (rd_pending_q) begin
-        hdr_q       <= hdr_next;
-        hdr_index_q <= rd_index_q;
-      end else if (hdr_valid_q && corr_hit && (corr_index == hdr_index_q)) begin
-        hdr_q.hdr[1][LNH_CORR_LSB+:LNH_CORR_W] <= corr_wr_i.corr;
-        hdr_q.corr_fixed <= 1'b1;
-      end
-    end
-  end
-
-  assign hdr_o = hdr_q;
-  assign hdr_valid_o = hdr_valid_q;
-
-  // An uncorrectable word or Correction withholds its header and stops all reads until the link resets,
-  // because the port then takes the link down. A stored Correction is checked only when it replaces the
-  // field, since the slot is not written until an ITP copy gets one.
-
-  logic corr_checked;
-  logic ecc_corr_q;
-  logic ecc_uncorr_q;
-
-  assign corr_checked = rd_fixed_q && !rd_hit;
-  assign read_single  = rd_pending_q && !link_reset_i && (entry_single || (corr_checked && corr_single));
-  assign read_double  = rd_pending_q && !link_reset_i && (entry_double || (corr_checked && corr_double));
-  assign ecc_stop_d   = !link_reset_i && (ecc_stop_q || read_double);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_stop_q   <= 1'b0;
-      ecc_corr_q   <= 1'b0;
-      ecc_uncorr_q <= 1'b0;
-    end else begin
-      ecc_stop_q   <= ecc_stop_d;
-      ecc_corr_q   <= read_single && !read_double;
-      ecc_uncorr_q <= read_double;
-    end
-  end
-
-  assign ecc_corr_o   = ecc_corr_q;
-  assign ecc_uncorr_o = ecc_uncorr_q;
 
   // lrty
 
@@ -772,10 +571,10 @@ module lnh_tx_replay
       replay_q <= retry_done;
       idle_q <= (oldest_d == write_d) && !read_issue && !hdr_valid_d && !busy_state;
       // a local header holds no descriptor, and only an lmp's acknowledgment is reported
-      release_valid_q <= advance && !local_q[oldest_index];
-      local_ack_q <= (lgood_ok || drop_step) && local_q[oldest_index] && !itp_q[oldest_index];
+      release_valid_q <= advance && !oldest_local;
+      local_ack_q <= (lgood_ok || drop_step) && oldest_local && !oldest_itp;
       if (advance) begin
-        release_q <= desc_q[oldest_index];
+        release_q <= oldest_desc;
       end
     end
   end
@@ -819,13 +618,6 @@ module lnh_tx_replay
       hdr_sent_i && !flush |-> unsent_q != '0 || started_step);
   a_unsent_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unsent_q <= UnsentW'(2) && stale_q <= unsent_q);
-  a_hdr_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hdr_valid_o && !hdr_ready_i && !flush && !lbad_act |=> hdr_valid_o && ($stable(
-      hdr_o
-  ) || $past(
-      corr_hit
-  )));
   a_rty_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rty_valid_o && !rty_ready_i && !flush |=> rty_valid_o);
@@ -859,18 +651,16 @@ module lnh_tx_replay
       accept && pkt_i.local_hdr |-> pkt_class == LNH_CLS_T1 && !pkt_i.entry.has_dpp);
   a_itp_is_local :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept && pkt_i.itp |-> pkt_i.local_hdr);
-  a_corr_for_itp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) corr_hit |-> itp_q[corr_index]);
-  a_fixed_only_resend :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_valid_o && hdr_o.corr_fixed |-> hdr_o.resend);
   a_empty_none_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       oldest_q == write_q && !release_valid_o |-> live_q == '0);
 
   // headers leave in sequence order from each restart point
+  logic hdr_take;
   seq_t out_seq_q;
   seq_t out_seq;
-  assign out_seq = hdr_o.hdr[3][16+:SeqW];
+  assign hdr_take = hdr_valid_o && hdr_ready_i;
+  assign out_seq  = hdr_o.hdr[3][16+:SeqW];
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_seq_q <= '0;
@@ -889,17 +679,8 @@ module lnh_tx_replay
       hdr_take && !hdr_o.resend |-> state_q != StateAdvWait && state_q != StateAdvDrop);
 
   // ecc
-  a_ecc_flags_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ecc_corr_o && ecc_uncorr_o));
-  a_ecc_uncorr_stops :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_uncorr_o |-> ecc_stop_q);
-  a_ecc_stop_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ecc_stop_q |-> !read_issue && !rd_pending_q && !hdr_valid_o);
-  a_ecc_stop_until_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_stop_q && !link_reset_i |=> ecc_stop_q);
   a_ecc_stop_no_accept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_stop_q |-> !pkt_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_stop |-> !pkt_ready_o);
 `endif
 
 endmodule

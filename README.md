@@ -416,8 +416,7 @@ Gen 2x2 on port 0:
   writers' own assertions (`a_line_queue_room`, `a_stage_no_overflow`) held in every run.
 - The slot state proofs still have three slots per port, so the large build's layout of 27 slots, with five on
   port 0, is checked only in simulation (`buf_x2_large`).
-- `lnh_tx_replay` has about 655 lines of logic, above the 600 of the size rule, after its remote credits moved to
-  `lnh_tx_credit`. Its full proof harness still has eight entries. The sixteen-entry buffer of port 0 is proved
+- The full proof harness of `lnh_tx_replay` still has eight entries. The sixteen-entry buffer of port 0 is proved
   only for the window, credit and letter bounds (`tx_replay_x2_window`), and its order and release rules are
   checked in simulation (`tx_replay_x2`, `tx_replay_x2_random`).
 - The letter wrap from G to A of `lnh_rx_ack` is shown in simulation only, and the job `rx_ack_x2_seven` reaches
