@@ -349,21 +349,6 @@ package lnh_pkg;
     return state;
   endfunction
 
-  // one mask set per byte count, 1 to 4 bytes
-  function automatic logic [3:0][31:0][LNH_CRC32_IN_W-1:0] lnh_crc32_masks();
-    logic [3:0][31:0][LNH_CRC32_IN_W-1:0] after;
-    logic [31:0][LNH_CRC32_IN_W-1:0] state;
-    logic [LNH_CRC32_IN_W-1:0] feedback;
-    for (int b = 0; b < 32; b++) state[b] = LNH_CRC32_IN_W'(1) << (32 + b);
-    for (int i = 0; i < 32; i++) begin
-      feedback = state[31] ^ (LNH_CRC32_IN_W'(1) << i);
-      for (int b = 31; b > 0; b--) state[b] = state[b-1] ^ (LNH_CRC32_POLY[b] ? feedback : '0);
-      state[0] = LNH_CRC32_POLY[0] ? feedback : '0;
-      if (i % 8 == 7) after[i/8] = state;
-    end
-    return after;
-  endfunction
-
   // one mask set per byte count, 1 to 8 bytes
   function automatic logic [7:0][31:0][LNH_CRC32_WIDE_IN_W-1:0] lnh_crc32_wide_masks();
     logic [7:0][31:0][LNH_CRC32_WIDE_IN_W-1:0] after;
@@ -377,6 +362,18 @@ package lnh_pkg;
       if (i % 8 == 7) after[i/8] = state;
     end
     return after;
+  endfunction
+
+  // The first four byte counts of the wide set serve the 4-byte form, because the data bits above 32 have
+  // not entered the register by then and their mask bits are zero.
+  function automatic logic [3:0][31:0][LNH_CRC32_IN_W-1:0] lnh_crc32_masks();
+    logic [7:0][31:0][LNH_CRC32_WIDE_IN_W-1:0] wide;
+    logic [3:0][31:0][LNH_CRC32_IN_W-1:0] masks;
+    wide = lnh_crc32_wide_masks();
+    for (int n = 0; n < 4; n++) begin
+      for (int b = 0; b < 32; b++) masks[n][b] = {wide[n][b][LNH_CRC32_WIDE_IN_W-1-:32], wide[n][b][31:0]};
+    end
+    return masks;
   endfunction
 
   localparam logic [15:0][LNH_CRC16_IN_W-1:0] LNH_CRC16_MASKS = lnh_crc16_masks();
