@@ -206,8 +206,9 @@ Properties
    * - ``p_idle``
      - ``idle_o`` only when every accepted header has been acknowledged
    * - ``p_capacity``
-     - at most eight headers are buffered, and a header is accepted only below eight (seven on Gen 1). The
-       harness has eight entries (see Sequence window of port 0 for sixteen).
+     - at most min(``HDRS``, 15) headers are buffered, and a header is accepted only below that count on Gen 2
+       and below min(``HDRS``, 7) on Gen 1. The harness has eight entries, and sixteen in
+       ``tx_replay_x2_sixteen`` and ``tx_replay_switch_sixteen`` (see Sequence window of port 0).
    * - ``p_hdr_order``
      - every header taken by the framer is buffered and follows the previous one, and after each LRTY or entry
        to U0 the first header is the oldest entry
@@ -288,6 +289,15 @@ The job ``tx_replay_x2`` runs the harness above with ``X2`` at 1 on Gen 2, so ``
 LCRD_x carry any of the eight letters, with the letters A to G in order. ``tx_replay_x2_sva`` is its simulation
 twin. The harness keeps eight buffer entries, where the acceptance limit is the buffer and not the sequence
 window.
+
+The job ``tx_replay_x2_sixteen`` runs the same harness with ``HDRS`` at 16, the buffer of port 0, so every
+property and invariant of ``tx_replay_x2`` is proved with up to fifteen unacknowledged headers and the
+acceptance limit is the Gen 2 window. ``tx_replay_switch_sixteen`` does the same with the speed chosen while
+the link is down, Gen 1 at x1 or Gen 2 at x2, so the Gen 1 limit of seven headers and the change of window
+across a link reset are covered too. The harness, the checker and the model take ``HDRS`` as a parameter and
+size the entry arrays, indices and offsets from it. Gen 2 at x1 with sixteen entries is proved for the window
+and credit bounds alone (below). Both jobs take longer than a job of ``make ci`` may, so they run in
+``make formal`` and alone with ``make formal-tx_replay_sixteen``, and their wall-time limit is 1,800 s.
 
 The job ``tx_replay_x2_window`` checks the window with sixteen entries (``HDRS`` 16), the buffer of port 0.
 Its harness ``formal/lnh_tx_replay_window_fv.sv`` leaves every input of the unit free in every cycle: headers of
@@ -378,9 +388,9 @@ The transmit invariants are the following.
    * - ``i_model_copy``
      - the harness's copy of the model and its partner and framer counters equal the checker's
    * - ``i_window``
-     - O and W are the low bits of the model's acknowledged and accepted counts, at most eight entries are
-       buffered (seven on Gen 1 outside the drain), the sequence numbers, the captured LGOOD_n and the registered
-       release and ``local_ack_o`` equal the model's
+     - O and W are the low bits of the model's acknowledged and accepted counts, at most min(``HDRS``, 15)
+       entries are buffered (min(``HDRS``, 7) on Gen 1 outside the drain), the sequence numbers, the captured
+       LGOOD_n and the registered release and ``local_ack_o`` equal the model's
    * - ``i_mode``
      - the state code is one of the seven in use, DRAIN, ADV_WAIT and ADV_DROP and the held U0 entry equal the
        model's state, S is the model's count of starts since the restart, the drop end lies within the started
@@ -489,6 +499,16 @@ with 57, 98, 99, 103, 1, 13 and 94 s of process time, 9 minutes 44 seconds in al
 ``tx_replay_x2`` alone, beside ``tx_replay_gen2``, took 74 s. ``make formal-tx_replay_ecc_single`` proved
 unbounded in 211 s of wall time (105 s of process time). The receive, arbiter and slot jobs were not run again.
 
+With the Tx header buffer in ``lnh_tx_hdr_buf`` and ``HDRS`` in the harness, the eight transmit jobs were run
+again through their targets (``make -j2 build/formal/tx_replay_gen1.line`` and so on), two at a time, at a load
+average near 26 on eight cores. They proved unbounded in 125 s (``tx_replay_gen1``), 212 s (``tx_replay_gen2``),
+123 s (``tx_replay_switch``), 224 s (``tx_replay_x2``), 2 s (``tx_replay_x2_window``), 32 s
+(``tx_replay_ecc_decode``), 222 s (``tx_replay_ecc_double``) and 171 s (``tx_replay_ecc_single``) of wall time,
+with 52, 88, 69, 115, 1, 16, 109 and 95 s of process time. ``tx_replay_x2_sixteen`` and
+``tx_replay_switch_sixteen`` were each run by themselves through ``sby``, beside simulations, and proved
+unbounded in 694 s and 793 s of wall time (450 s and 443 s of process time). The receive, arbiter, slot and
+line queue jobs were not run again.
+
 The receive jobs were run again with the invariants of ``lnh_rx_ack`` and the port 0 jobs, by themselves
 (``make -j2 build/formal/rx_ack_gen1.line`` and the other six receive jobs, on two cores of a machine shared
 with other jobs), after ``abc pdr`` on the x2 harness without the invariants had not finished in 23 minutes and was
@@ -568,6 +588,16 @@ The jobs of ``FORMAL_JOBS`` also run in the job pool of ``make ci``, which print
      - smtbmc, k-induction of depth 3
      - proved (run above)
      - 2
+   * - ``tx_replay_x2_sixteen``
+     - Gen 2 at x2, seven credits, sixteen entries
+     - smtbmc, k-induction of depth 3
+     - proved, in ``make formal`` only
+     - 694
+   * - ``tx_replay_switch_sixteen``
+     - Gen 1 or Gen 2 at x2, chosen while down, sixteen entries
+     - smtbmc, k-induction of depth 3
+     - proved, in ``make formal`` only
+     - 793
    * - ``tx_replay_ecc_decode``
      - none (decoder alone)
      - smtbmc, k-induction of depth 3

@@ -8,7 +8,8 @@ module lnh_tx_replay_fv
     // read errors: 0 none, 1 at most one flipped bit per code word, 2 at most two
     parameter int unsigned ERRORS = 0,
     // seven credits per class while the link runs Gen 2
-    parameter bit X2 = 1'b0
+    parameter bit X2 = 1'b0,
+    parameter int unsigned HDRS = LNH_TX_HDRS
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -42,6 +43,11 @@ module lnh_tx_replay_fv
   localparam logic [1:0] LinkDown = 2'd1;
   localparam logic [1:0] LinkUp = 2'd2;
   localparam logic [1:0] LinkRecover = 2'd3;
+
+  localparam int unsigned IndexW = $clog2(HDRS);
+  localparam int unsigned PtrW = IndexW + 1;
+  localparam int unsigned CapacityGen2 = HDRS < 15 ? HDRS : 15;
+  localparam int unsigned CapacityGen1 = HDRS < 7 ? HDRS : 7;
 
   typedef logic [LNH_DESC_W-1:0] id_t;
 
@@ -112,11 +118,13 @@ module lnh_tx_replay_fv
   logic unused_release_valid;
   id_t unused_release;
   logic unused_local_ack;
-  logic [7:0] unused_local;
-  logic [7:0] unused_itp;
-  logic [7:0] unused_fixed;
+  logic [HDRS-1:0] unused_local;
+  logic [HDRS-1:0] unused_itp;
+  logic [HDRS-1:0] unused_fixed;
 
-  lnh_tx_replay_ref u_ref (
+  lnh_tx_replay_ref #(
+      .HDRS(HDRS)
+  ) u_ref (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .link_reset_i   (link_reset),
@@ -303,7 +311,8 @@ module lnh_tx_replay_fv
   logic ecc_uncorr;
 
   lnh_tx_replay #(
-      .PORT(PORT)
+      .PORT(PORT),
+      .HDRS(HDRS)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -368,26 +377,26 @@ module lnh_tx_replay_fv
   localparam int unsigned WordW = $bits(word_t);
 
   logic [2:0] unit_state;
-  logic [3:0] oldest_ptr;
-  logic [3:0] used;
-  logic [3:0] started_offset;
-  logic [3:0] cursor_offset;
-  logic [3:0] paid_offset;
-  logic [3:0] end_offset;
-  logic [3:0] drop_offset;
+  logic [PtrW-1:0] oldest_ptr;
+  logic [PtrW-1:0] used;
+  logic [PtrW-1:0] started_offset;
+  logic [PtrW-1:0] cursor_offset;
+  logic [PtrW-1:0] paid_offset;
+  logic [PtrW-1:0] end_offset;
+  logic [PtrW-1:0] drop_offset;
   logic in_flight;
   logic held;
   logic lost;
   logic stopped;
   logic flight_resend;
-  logic [2:0] flight_index;
+  logic [IndexW-1:0] flight_index;
   logic gen2;
   logic sending;
   logic reading;
-  word_t [7:0] word;
-  stamp_t [7:0] word_stamp;
-  logic [7:0] live;
-  id_t [7:0] live_id;
+  word_t [HDRS-1:0] word;
+  stamp_t [HDRS-1:0] word_stamp;
+  logic [HDRS-1:0] live;
+  id_t [HDRS-1:0] live_id;
 
   assign unit_state = u_dut.state_q;
   assign oldest_ptr = u_dut.oldest_q;
@@ -405,11 +414,11 @@ module lnh_tx_replay_fv
   assign sending = unit_state inside {StNormal, StLrty, StReplay};
   assign reading = unit_state inside {StNormal, StReplay};
 
-  for (genvar k = 0; k < 8; k++) begin : g_word
+  for (genvar k = 0; k < HDRS; k++) begin : g_word
     assign word[k] = word_t'(u_dut.u_hdr_buf.u_buffer.g_array.mem[k][WordW-1:0]);
     assign word_stamp[k] = stamp_t'(word[k].entry.hdr[2][StampW-1:0]);
-    assign live[k] = 4'(3'(k - oldest_ptr[2:0])) < used;
-    assign live_id[k] = acked + id_t'(3'(k - oldest_ptr[2:0]));
+    assign live[k] = PtrW'(IndexW'(k - oldest_ptr[IndexW-1:0])) < used;
+    assign live_id[k] = acked + id_t'(IndexW'(k - oldest_ptr[IndexW-1:0]));
   end
 
   // a buffered entry as the scheduler gave it
@@ -426,12 +435,12 @@ module lnh_tx_replay_fv
   endfunction
 
   // credits consumed since U0 entry by headers not yet taken in this U0 period
-  function automatic logic [3:0] owed(logic [7:0] cls_bits, logic [3:0] from, logic [3:0] upto,
-                                      logic [2:0] base, logic cls);
-    logic [3:0] count;
+  function automatic logic [PtrW-1:0] owed(logic [HDRS-1:0] cls_bits, logic [PtrW-1:0] from,
+                                           logic [PtrW-1:0] upto, logic [IndexW-1:0] base, logic cls);
+    logic [PtrW-1:0] count;
     count = '0;
-    for (int unsigned i = 0; i < 8; i++) begin
-      if (4'(i) >= from && 4'(i) < upto && cls_bits[3'(base+3'(i))] == cls) count = count + 4'd1;
+    for (int unsigned i = 0; i < HDRS; i++) begin
+      if (PtrW'(i) >= from && PtrW'(i) < upto && cls_bits[IndexW'(base+IndexW'(i))] == cls) count = count + 1'b1;
     end
     return count;
   endfunction
@@ -468,8 +477,9 @@ module lnh_tx_replay_fv
       taken_valid_q == `LNH_TX_CHECKER.taken_valid_q &&
       (!taken_valid_q || taken_id_q == `LNH_TX_CHECKER.taken_id_q);
 
-  assign inv_window = oldest_ptr == acked[3:0] && u_dut.write_q == accepted[3:0] &&
-      accepted - acked <= id_t'(8) && (gen2 || unit_state == StDrain || accepted - acked <= id_t'(7)) &&
+  assign inv_window = oldest_ptr == acked[PtrW-1:0] && u_dut.write_q == accepted[PtrW-1:0] &&
+      accepted - acked <= id_t'(CapacityGen2) &&
+      (gen2 || unit_state == StDrain || accepted - acked <= id_t'(CapacityGen1)) &&
       u_dut.oldest_seq_q == oldest_seq &&
       u_dut.next_seq_q == `LNH_TX_CHECKER.seq_next_q &&
       (unit_state == StDrain || u_dut.next_seq_q == ((oldest_seq + used) & seq_mask)) &&
@@ -493,7 +503,7 @@ module lnh_tx_replay_fv
       (!u_ref.lgood_q || unit_state != StAdvWait || ((u_ref.lc_seq_q - oldest_seq) & seq_mask) == seq_mask ||
        ((u_ref.lc_seq_q - oldest_seq) & seq_mask) < wire_ahead_q);
 
-  assign inv_pointers = used <= 4'd8 && started_offset <= cursor_offset && cursor_offset <= paid_offset &&
+  assign inv_pointers = used <= PtrW'(CapacityGen2) && started_offset <= cursor_offset && cursor_offset <= paid_offset &&
       paid_offset <= used && end_offset <= used && !(u_dut.u_hdr_buf.rd_pending_q && u_dut.u_hdr_buf.hdr_valid_q) &&
       (u_dut.rty_valid_q == (unit_state == StLrty)) &&
       (unit_state != StLrty || `LNH_TX_CHECKER.lbad_pending_q) &&
@@ -509,8 +519,8 @@ module lnh_tx_replay_fv
       (!sending || paid_offset == used ||
        end_offset == used);
 
-  logic [7:0] entries_ok;
-  for (genvar k = 0; k < 8; k++) begin : g_entry_ok
+  logic [HDRS-1:0] entries_ok;
+  for (genvar k = 0; k < HDRS; k++) begin : g_entry_ok
     // sequence numbers restart and the speed can change during the drain
     assign entries_ok[k] = !live[k] ||
         (u_dut.u_hdr_buf.desc_q[k] == live_id[k] && u_dut.u_hdr_buf.local_q[k] == word_stamp[k].local_hdr &&
@@ -518,14 +528,14 @@ module lnh_tx_replay_fv
          u_ref.itp_q[k] == word_stamp[k].itp && u_dut.u_hdr_buf.corr_fixed_q[k] == u_ref.fixed_q[k] &&
          (!u_dut.u_hdr_buf.corr_fixed_q[k] || (word_stamp[k].itp &&
          u_dut.u_hdr_buf.corr_q[k][LNH_CORR_W-1:0] == corr_written(live_id[k]) &&
-         4'(3'(k - oldest_ptr[2:0])) < wire_ahead_q)) &&
-        (unit_state == StDrain || !word_stamp[k].itp || 4'(3'(k - oldest_ptr[2:0])) >= wire_ahead_q
+         PtrW'(IndexW'(k - oldest_ptr[IndexW-1:0])) < wire_ahead_q)) &&
+        (unit_state == StDrain || !word_stamp[k].itp || PtrW'(IndexW'(k - oldest_ptr[IndexW-1:0])) >= wire_ahead_q
          || u_dut.u_hdr_buf.corr_fixed_q[k] || (patch_valid_q[0] && patch_id_q[0] == live_id[k]) ||
          (patch_valid_q[1] && patch_id_q[1] == live_id[k])) && (unit_state == StDrain || (entry_ok(
-        word[k], live_id[k], (oldest_seq + 4'(3'(k - oldest_ptr[2:0]))) & seq_mask
+        word[k], live_id[k], (oldest_seq + PtrW'(IndexW'(k - oldest_ptr[IndexW-1:0]))) & seq_mask
     ) && u_dut.u_hdr_buf.class_q[k] == (gen2 && word_stamp[k].type2))));
   end
-  assign inv_entries = entries_ok == 8'hff;
+  assign inv_entries = &entries_ok;
 
   word_t flight_word;
   lnh_tx_hdr_t flight_hdr;
@@ -556,7 +566,7 @@ module lnh_tx_replay_fv
   end
 
   assign inv_flight = !in_flight || (sending && state_prev_q == LNH_LS_U0 && cursor_offset != 4'd0 &&
-      flight_index == 3'(u_dut.cursor_q - 4'd1) && started_offset < cursor_offset &&
+      flight_index == IndexW'(u_dut.cursor_q - 1'b1) && started_offset < cursor_offset &&
       (!u_dut.u_hdr_buf.rd_pending_q || (u_dut.u_hdr_buf.u_buffer.g_array.rdata_q == u_dut.u_hdr_buf.u_buffer.g_array.mem[flight_index] &&
                                u_dut.u_hdr_buf.rd_slot_q == u_dut.u_hdr_buf.desc_q[flight_index][LNH_DESC_W-1:1] &&
                                u_dut.u_hdr_buf.rd_fixed_q == u_dut.u_hdr_buf.corr_fixed_q[flight_index] &&
@@ -576,7 +586,7 @@ module lnh_tx_replay_fv
   assign offered_before = `LNH_TX_CHECKER.offered_ahead_q;
   assign buffered_at_entry = `LNH_TX_CHECKER.entry_ahead_q;
   assign resend_end = offered_before > buffered_at_entry ? offered_before : buffered_at_entry;
-  assign flight_offset = 4'(3'(flight_index - oldest_ptr[2:0]));
+  assign flight_offset = 4'(IndexW'(flight_index - oldest_ptr[IndexW-1:0]));
   assign fresh_offer = u_dut.u_hdr_buf.hdr_valid_q && !`LNH_TX_CHECKER.offer_pending_q;
   assign inv_sent = sent <= offered_before && offered_before <= used &&
       `LNH_TX_CHECKER.started_ahead_q <= sent && buffered_at_entry <= used &&
@@ -599,7 +609,7 @@ module lnh_tx_replay_fv
     assign credit_sum_ok[c] = `LNH_TX_CHECKER.advance_q[c] == $signed(
         {3'b000, u_dut.u_credit.credit_q[c]}
     ) + $signed(
-        {2'b00, owed(u_dut.u_hdr_buf.class_q, session, paid_offset, oldest_ptr[2:0], 1'(c))}
+        6'(owed(u_dut.u_hdr_buf.class_q, PtrW'(session), paid_offset, oldest_ptr[IndexW-1:0], 1'(c)))
     );
   end
   assign inv_credit = `LNH_TX_CHECKER.letter_q[0] == u_dut.u_credit.letter_q[0] &&
@@ -614,8 +624,8 @@ module lnh_tx_replay_fv
        (`LNH_TX_CHECKER.advance_q == '0 && u_dut.u_credit.credit_q == '0)) &&
       (gen2 || (u_dut.u_credit.credit_q[1] == '0 && `LNH_TX_CHECKER.advance_q[1] == '0 && u_dut.u_credit.letter_q[1] == '0 &&
                 u_dut.ready_q[1] == u_dut.ready_q[0])) &&
-      (!u_dut.ready_q[0] || (u_dut.u_credit.credit_q[0] != '0 && unit_state == StNormal && used < (gen2 ? 4'd8 : 4'd7))) &&
-      (!u_dut.ready_q[1] || (u_dut.u_credit.credit_q[gen2] != '0 && unit_state == StNormal && used < (gen2 ? 4'd8 : 4'd7)));
+      (!u_dut.ready_q[0] || (u_dut.u_credit.credit_q[0] != '0 && unit_state == StNormal && used < (gen2 ? PtrW'(CapacityGen2) : PtrW'(CapacityGen1)))) &&
+      (!u_dut.ready_q[1] || (u_dut.u_credit.credit_q[gen2] != '0 && unit_state == StNormal && used < (gen2 ? PtrW'(CapacityGen2) : PtrW'(CapacityGen1))));
 
   // the framer holds the header after the in-flight one, read out and not yet started
   assign inv_framer = (!taken_valid_q || (state_prev_q == LNH_LS_U0 && sending && taken_id_q - acked < accepted - acked &&
@@ -623,10 +633,10 @@ module lnh_tx_replay_fv
                                           4'(taken_id_q - acked) < `LNH_TX_CHECKER.sent_ahead_q &&
                                           (!taken_patch_q || 4'(taken_id_q - acked) >= wire_ahead_q) &&
                                           4'(taken_id_q - acked) <= wire_ahead_q &&
-                                          taken_patch_q == (u_dut.u_hdr_buf.itp_q[taken_id_q[2:0]] &&
-                                                            !u_dut.u_hdr_buf.corr_fixed_q[taken_id_q[2:0]]) &&
+                                          taken_patch_q == (u_dut.u_hdr_buf.itp_q[taken_id_q[IndexW-1:0]] &&
+                                                            !u_dut.u_hdr_buf.corr_fixed_q[taken_id_q[IndexW-1:0]]) &&
                                           taken_seq_q == ((oldest_seq + started_offset) & seq_mask) &&
-                                          (!taken_patch_q || u_ref.itp_q[taken_id_q[2:0]]))) &&
+                                          (!taken_patch_q || u_ref.itp_q[taken_id_q[IndexW-1:0]]))) &&
       (!reading || cursor_offset - started_offset == 4'(held) + 4'(taken_valid_q)) &&
       (unit_state != StLrty || cursor_offset - started_offset >= 4'(taken_valid_q) + 4'(lost)) &&
       // a resend can be acknowledged before its own start set leaves, never a first transmission
@@ -634,7 +644,7 @@ module lnh_tx_replay_fv
                       (!pending_patch_q || pending_id_q - acked < accepted - acked) &&
                       ((pending_id_q == acked - id_t'(1) && started_offset == 4'd0) ||
                        (pending_id_q - acked < accepted - acked && pending_seq_q == ((oldest_seq + 4'(pending_id_q - acked)) & seq_mask) &&
-                        pending_patch_q == (u_dut.u_hdr_buf.itp_q[pending_id_q[2:0]] && !u_dut.u_hdr_buf.corr_fixed_q[pending_id_q[2:0]]) &&
+                        pending_patch_q == (u_dut.u_hdr_buf.itp_q[pending_id_q[IndexW-1:0]] && !u_dut.u_hdr_buf.corr_fixed_q[pending_id_q[IndexW-1:0]]) &&
                         (!pending_patch_q || 4'(pending_id_q - acked) >= wire_ahead_q) &&
                         4'(pending_id_q - acked) < `LNH_TX_CHECKER.started_ahead_q &&
                         4'(pending_id_q - acked) <= wire_ahead_q &&
@@ -647,7 +657,7 @@ module lnh_tx_replay_fv
     assign patch_ok[j] = !patch_valid_q[j] || u_ref.mode_q == 2'd1 || u_dut.link_reset_i ||
         (patch_id_q[j] - acked < accepted - acked && 4'(patch_id_q[j] - acked) < wire_ahead_q &&
          patch_seq_q[j] == ((oldest_seq + 4'(patch_id_q[j] - acked)) & seq_mask) &&
-         u_ref.itp_q[patch_id_q[j][2:0]] && !(taken_valid_q && taken_id_q == patch_id_q[j]) &&
+         u_ref.itp_q[patch_id_q[j][IndexW-1:0]] && !(taken_valid_q && taken_id_q == patch_id_q[j]) &&
          !(pending_q && pending_id_q == patch_id_q[j]));
   end
   assign inv_patch = patch_ok == 2'b11 && (!patch_valid_q[0] || cool_q == 2'd2) &&
@@ -697,7 +707,7 @@ module lnh_tx_replay_fv
   // The stored Correction is decoded when the entry had one written back before the read and no write-back
   // supplies it in the cycle of the decode.
   assign decode = u_dut.u_hdr_buf.rd_pending_q && !link_reset;
-  assign corr_read = u_ref.fixed_q[flight_index] && !(u_ref.corr_hit && u_ref.corr_id[2:0] == flight_index);
+  assign corr_read = u_ref.fixed_q[flight_index] && !(u_ref.corr_hit && u_ref.corr_id[IndexW-1:0] == flight_index);
   assign word_weight = 8'($countones(word_flip_i));
   assign corr_weight = corr_read ? 5'($countones(corr_flip_i)) : 5'd0;
   assign double_due = decode && (word_weight == 8'd2 || corr_weight == 5'd2);
@@ -722,9 +732,9 @@ module lnh_tx_replay_fv
   assign lost = ERRORS == 2 && lost_q;
 
   // every buffered word and written Correction is a code word
-  logic [7:0] word_code_ok;
-  logic [7:0] corr_code_ok;
-  for (genvar k = 0; k < 8; k++) begin : g_code
+  logic [HDRS-1:0] word_code_ok;
+  logic [HDRS-1:0] corr_code_ok;
+  for (genvar k = 0; k < HDRS; k++) begin : g_code
     logic [WordCodeW-1:0] word_code;
     logic [CorrCodeW-1:0] corr_code;
     lnh_secded_enc #(
@@ -744,7 +754,7 @@ module lnh_tx_replay_fv
   end
 
   logic inv_code;
-  assign inv_code = word_code_ok == 8'hff && corr_code_ok == 8'hff;
+  assign inv_code = &word_code_ok && &corr_code_ok;
 
   // the word and Correction in the read stage as stored, before the harness flips any bit
   logic [WordCodeW-1:0] read_word_code;
@@ -783,7 +793,7 @@ module lnh_tx_replay_fv
   logic [3:0] watch_left;
   assign watch_offset = 4'(`LNH_TX_CHECKER.watch_id_q - acked);
   always_comb begin
-    if (in_flight && flight_index == 3'(oldest_ptr[2:0] + watch_offset[2:0]) && cursor_offset == watch_offset + 4'd1)
+    if (in_flight && flight_index == IndexW'(oldest_ptr[IndexW-1:0] + watch_offset[IndexW-1:0]) && cursor_offset == watch_offset + 4'd1)
       watch_left = u_dut.u_hdr_buf.rd_pending_q ? 4'd1 : 4'd0;
     else if (u_dut.u_hdr_buf.rd_pending_q) watch_left = 4'd3;
     else if (u_dut.u_hdr_buf.hdr_valid_q) watch_left = 4'd2;
@@ -792,7 +802,7 @@ module lnh_tx_replay_fv
   end
   assign inv_watch = !`LNH_TX_CHECKER.watch_q || (stopped && ecc_uncorr) ||
       (unit_state == StNormal && state_prev_q == LNH_LS_U0 && `LNH_TX_CHECKER.watch_id_q - acked < accepted - acked &&
-       (cursor_offset == watch_offset + 4'(in_flight && flight_index == 3'(oldest_ptr[2:0] + watch_offset[2:0])) ||
+       (cursor_offset == watch_offset + 4'(in_flight && flight_index == IndexW'(oldest_ptr[IndexW-1:0] + watch_offset[IndexW-1:0])) ||
         cursor_offset == watch_offset) &&
        `LNH_TX_CHECKER.watch_wait_q + watch_left <= 4'd3);
 
@@ -864,7 +874,8 @@ module lnh_tx_replay_fv
   assert property (@(posedge clk_i) !rst_ni || inv_ecc);
 
   lnh_tx_replay_sva #(
-      .PORT(PORT)
+      .PORT(PORT),
+      .HDRS(HDRS)
   ) u_sva (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

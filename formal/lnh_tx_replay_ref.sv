@@ -1,6 +1,8 @@
 module lnh_tx_replay_ref
   import lnh_pkg::*;
-(
+#(
+    parameter int unsigned HDRS = LNH_TX_HDRS
+) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             link_reset_i,
@@ -25,10 +27,12 @@ module lnh_tx_replay_ref
     output logic                             release_valid_o,
     output logic            [LNH_DESC_W-1:0] release_o,
     output logic                             local_ack_o,
-    output logic            [           7:0] local_o,
-    output logic            [           7:0] itp_o,
-    output logic            [           7:0] fixed_o
+    output logic            [      HDRS-1:0] local_o,
+    output logic            [      HDRS-1:0] itp_o,
+    output logic            [      HDRS-1:0] fixed_o
 );
+
+  localparam int unsigned IndexW = $clog2(HDRS);
 
   typedef logic [LNH_DESC_W-1:0] id_t;
 
@@ -60,9 +64,9 @@ module lnh_tx_replay_ref
   logic release_valid_q;
   id_t release_q;
   logic local_ack_q;
-  logic [7:0] local_q;
-  logic [7:0] itp_q;
-  logic [7:0] fixed_q;
+  logic [HDRS-1:0] local_q;
+  logic [HDRS-1:0] itp_q;
+  logic [HDRS-1:0] fixed_q;
 
   // acknowledgment step
 
@@ -79,7 +83,7 @@ module lnh_tx_replay_ref
   logic restart;
   id_t acked_d;
   logic [3:0] distance;
-  logic [2:0] oldest_index;
+  logic [IndexW-1:0] oldest_index;
 
   assign buffered = accepted_q - acked_q;
   assign drain_mode = link_reset_i || mode_q == RefDrain;
@@ -93,7 +97,7 @@ module lnh_tx_replay_ref
   assign advance = lgood_ok || drop_step || drain_step;
   assign acked_d = acked_q + id_t'(advance);
   assign distance = (lc_seq_q - oldest_seq_q) & seq_mask;
-  assign oldest_index = acked_q[2:0];
+  assign oldest_index = acked_q[IndexW-1:0];
   assign restart = drain_mode || u0_entry_i || drop_step || (rty_take_i && table_enable);
 
   always_comb begin
@@ -160,11 +164,11 @@ module lnh_tx_replay_ref
       local_ack_q <= (lgood_ok || drop_step) && local_q[oldest_index] && !itp_q[oldest_index];
 
       if (accept_i) begin
-        local_q[accepted_q[2:0]] <= local_i;
-        itp_q[accepted_q[2:0]]   <= itp_i;
-        fixed_q[accepted_q[2:0]] <= 1'b0;
+        local_q[accepted_q[IndexW-1:0]] <= local_i;
+        itp_q[accepted_q[IndexW-1:0]]   <= itp_i;
+        fixed_q[accepted_q[IndexW-1:0]] <= 1'b0;
       end
-      if (corr_hit) fixed_q[corr_id[2:0]] <= 1'b1;
+      if (corr_hit) fixed_q[corr_id[IndexW-1:0]] <= 1'b1;
     end
   end
 

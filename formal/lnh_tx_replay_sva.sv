@@ -3,7 +3,8 @@ module lnh_tx_replay_sva
   import lnh_tx_replay_fv_pkg::*;
 #(
     parameter int unsigned PORT = 1,
-    parameter int unsigned HEADER_WAIT = 3
+    parameter int unsigned HEADER_WAIT = 3,
+    parameter int unsigned HDRS = LNH_TX_HDRS
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
@@ -37,6 +38,9 @@ module lnh_tx_replay_sva
   // the environment hands out descriptors 0, 1, 2 and so on to every header, local or not, and
   // builds each header from its stamp in DW2, so every check below is on counters
   localparam int unsigned IdW = LNH_DESC_W;
+  localparam int unsigned IndexW = $clog2(HDRS);
+  localparam int unsigned CapacityGen2 = HDRS < 15 ? HDRS : 15;
+  localparam int unsigned CapacityGen1 = HDRS < 7 ? HDRS : 7;
 
   typedef logic [IdW-1:0] id_t;
   typedef logic signed [5:0] credit_t;
@@ -93,11 +97,13 @@ module lnh_tx_replay_sva
   logic release_expected;
   id_t release_id;
   logic local_ack_expected;
-  logic [7:0] unused_local;
-  logic [7:0] unused_itp;
-  logic [7:0] fixed;
+  logic [HDRS-1:0] unused_local;
+  logic [HDRS-1:0] unused_itp;
+  logic [HDRS-1:0] fixed;
 
-  lnh_tx_replay_ref u_ref (
+  lnh_tx_replay_ref #(
+      .HDRS(HDRS)
+  ) u_ref (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .link_reset_i   (link_reset_i),
@@ -360,7 +366,7 @@ module lnh_tx_replay_sva
   assign resend_ok = hdr_o.resend == resend_due &&
       hdr_lcw.dl == (hdr_entry_dl || hdr_o.resend) && hdr_o.slot == LNH_SLOT_W'(hdr_id >> 1);
   // the header as accepted, with only the Correction replaced once it has been written back
-  assign hdr_fixed = fixed[hdr_id[2:0]];
+  assign hdr_fixed = fixed[hdr_id[IndexW-1:0]];
   assign body_ok = hdr_o.hdr[2:0] == header_body(
       hdr_stamp, hdr_fixed
   ) && hdr_o.corr_fixed == hdr_fixed && hdr_o.itp == hdr_stamp.itp && hdr_o.stamp == time_stamp(
@@ -392,7 +398,7 @@ module lnh_tx_replay_sva
   assert property (@(posedge clk_i) !rst_ni || !idle_o || outstanding == '0);
   p_capacity :
   assert property (@(posedge clk_i) !rst_ni ||
-                   (outstanding <= id_t'(8) && (!pkt_take || outstanding < (gen2 ? id_t'(8) : id_t'(7)))));
+                   (outstanding <= id_t'(CapacityGen2) && (!pkt_take || outstanding < (gen2 ? id_t'(CapacityGen2) : id_t'(CapacityGen1)))));
   p_hdr_order :
   assert property (@(posedge clk_i) !rst_ni || !hdr_take || order_ok);
   p_hdr_seq :
@@ -450,11 +456,11 @@ module lnh_tx_replay_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> outstanding == '0)
   else $error("idle_o with %0d headers buffered", outstanding);
   a_capacity :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding <= id_t'(8))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding <= id_t'(CapacityGen2))
   else $error("buffer holds %0d headers", outstanding);
   a_capacity_accept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pkt_take |-> outstanding < (gen2 ? id_t'(8) : id_t'(7)))
+                   pkt_take |-> outstanding < (gen2 ? id_t'(CapacityGen2) : id_t'(CapacityGen1)))
   else $error("header accepted with %0d headers buffered", outstanding);
   a_hdr_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_take |-> order_ok)

@@ -8,6 +8,8 @@ FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch rx_ack_x2 rx_ack_x2_switch 
 	tx_replay_ecc_decode tx_replay_ecc_double \
 	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small \
 	$(FORMAL_WRITER_JOBS)
+# run by make formal and not by make ci, whose time it would exceed
+FORMAL_LONG_JOBS := tx_replay_x2_sixteen tx_replay_switch_sixteen
 FORMAL_KNOWN := formal/known_failing.txt
 
 FORMAL_RX_SRC := formal/lnh_rx_ack.sby formal/lnh_rx_ack_fv.sv formal/lnh_rx_ack_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
@@ -81,6 +83,15 @@ formal-tx_replay_ecc_single:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/tx_replay_ecc_single.line
 	@cat $(FORMAL_DIR)/tx_replay_ecc_single.line; grep -q '^PASS' $(FORMAL_DIR)/tx_replay_ecc_single.line
 
+# each full proof of the sixteen-entry buffer took about 7.5 CPU minutes, so they are kept out of make ci
+.PHONY: formal-tx_replay_sixteen
+formal-tx_replay_sixteen:
+	@command -v $(SBY) > /dev/null || { echo "FAIL formal-tx_replay_sixteen: $(SBY) not found"; exit 1; }
+	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_LONG_JOBS)))
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 \
+		$(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_LONG_JOBS)))
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-report FORMAL_REPORT_JOBS="$(FORMAL_LONG_JOBS)"
+
 # the line queue jobs are bounded to depth 40, see doc/formal.rst (Pool writer line queue)
 .PHONY: formal-buf_writer
 formal-buf_writer:
@@ -99,15 +110,18 @@ formal-buf_writer:
 .PHONY: formal
 formal:
 	@command -v $(SBY) > /dev/null || { echo "FAIL formal: $(SBY) not found"; exit 1; }
-	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_JOBS)))
-	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_JOBS)))
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-report
+	@rm -f $(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_JOBS) $(FORMAL_LONG_JOBS)))
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 \
+		$(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_LONG_JOBS) $(FORMAL_JOBS)))
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-report \
+		FORMAL_REPORT_JOBS="$(FORMAL_JOBS) $(FORMAL_LONG_JOBS)"
 
 # one line per job, also the formal part of make ci
+FORMAL_REPORT_JOBS ?= $(FORMAL_JOBS)
 .PHONY: formal-report
 formal-report:
 	@status=0; \
-	for job in $(FORMAL_JOBS); do \
+	for job in $(FORMAL_REPORT_JOBS); do \
 		line=$$(cat $(FORMAL_DIR)/$$job.line 2>/dev/null); \
 		echo "$${line:-FAIL formal-$$job: no result}"; \
 		case "$$line" in PASS*|KNOWN-FAIL*) ;; *) status=1 ;; esac; \

@@ -138,7 +138,7 @@ clean-clone `.ci/run` at eight jobs on an eight-core machine took 17 minutes and
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants`. |
 | `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table and RTL in 44 minutes at `-j2` on two shared cores. |
 | `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
-| `make formal` | The SymbiYosys proofs of `lnh_rx_ack` and `lnh_tx_replay` (with x2 jobs at seven credits per class and the sequence window), the pool's bank arbiter, the pool's slot state (`lnh_buf_slots`) and the pool writer's line queue (`buf_writer_*`, bounded to depth 40), failing on any undecided or timed-out proof. Its jobs also run in `make ci`. `make formal-buf_slots_large` proves the slot state at the large build, `make formal-buf_writer` runs the line queue jobs alone, and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
+| `make formal` | The SymbiYosys proofs of `lnh_rx_ack` and `lnh_tx_replay` (with x2 jobs at seven credits per class and the sequence window), the pool's bank arbiter, the pool's slot state (`lnh_buf_slots`) and the pool writer's line queue (`buf_writer_*`, bounded to depth 40), failing on any undecided or timed-out proof. Its jobs also run in `make ci`, except the two full proofs of `lnh_tx_replay` with the sixteen entries of port 0 (`tx_replay_x2_sixteen`, `tx_replay_switch_sixteen`), which also run alone with `make formal-tx_replay_sixteen`. `make formal-buf_slots_large` proves the slot state at the large build, `make formal-buf_writer` runs the line queue jobs alone, and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
 | `make model` | The Rumur models of the link protocol (with the sequence window runs of Gen 1 and Gen 2x2), the replay pipeline and the power management handshake, seven runs, each limited to 300 s of wall time. |
 | `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name` | Synthesis and timing of a hub or a unit at both corners. `UNIT=lnh_port` takes `PORT_CONFIG=upstream` (the default) or `downstream`. |
 | `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design, for a hub or a unit, with `PORT_CONFIG` as for `synth-unit`. |
@@ -416,9 +416,11 @@ Gen 2x2 on port 0:
   writers' own assertions (`a_line_queue_room`, `a_stage_no_overflow`) held in every run.
 - The slot state proofs still have three slots per port, so the large build's layout of 27 slots, with five on
   port 0, is checked only in simulation (`buf_x2_large`).
-- The full proof harness of `lnh_tx_replay` still has eight entries. The sixteen-entry buffer of port 0 is proved
-  only for the window, credit and letter bounds (`tx_replay_x2_window`), and its order and release rules are
-  checked in simulation (`tx_replay_x2`, `tx_replay_x2_random`).
+- The full proofs of `lnh_tx_replay` with the sixteen entries of port 0 (`tx_replay_x2_sixteen`,
+  `tx_replay_switch_sixteen`) cover Gen 1 and Gen 2x2. At Gen 2x1 the sixteen-entry buffer is proved only for the
+  window, credit and letter bounds (`tx_replay_x2_window`), and its order and release rules are checked in
+  simulation (`tx_replay_x2`, `tx_replay_x2_random`). Each of the two jobs took about 7.5 CPU minutes, so they run
+  in `make formal` and not in `make ci`.
 - The letter wrap from G to A of `lnh_rx_ack` is shown in simulation only, and the job `rx_ack_x2_seven` reaches
   seven credits of a class only with a configuration of seven Type 2 slots that no build has.
 - The window runs of the Rumur link model (`lnh_link_x2_window`, `lnh_link_gen1_window`) are cut down to fit
