@@ -38,7 +38,12 @@ Models
        partner has agreed to that state in the power management handshake (see below), and it goes from U1 to
        U2 on a U2 request. U1, U2 and U3 are left through Recovery. ``RETRAIN`` takes the link to DOWN, where it
        stays while the request is held, and the link then trains again. A test can take a link down, keep it
-       down, send it to U1, U2 or U3 without a handshake, or wake it from the partner's side.
+       down, send it to U1, U2 or U3 without a handshake, or wake it from the partner's side. In every test the
+       port model also checks each U1, U2 or U3 request that the hub raises in U0 as if the LTSSM acted on it in
+       that cycle. ``tx_sym_o.valid`` must have been low in the 4 cycles before the request, and when the hub
+       started the handshake its LPMA must have been taken on ``tx_sym_o`` after the partner's LAU and before
+       the request. The LPMA is recognized from the symbols as the hub sent them, before the PCS model can
+       damage them (review case V12).
    * - Link partner
      - Implements the link layer of the interface specification on its own side: framing with three of four
        symbols, CRC-16, CRC-5 and CRC-32, the Gen 2 Length replica, sequence numbers, LGOOD_n and LBAD in header
@@ -292,8 +297,10 @@ table in the design review document.
        a write is not timed. The upstream port sends no LGO_U1 while downstream ports are in U0 and sends it once
        all are in U1. ``U3_REQ`` takes a downstream port to U3 with one LGO_U3, ``RESUME`` brings it back, and a
        device wake from U3 sets its ``PORT_CHANGE`` bit and ``LINK_CHANGE``. The host's LGO_U3 is accepted with
-       a header queued. PM_LC_TIMER and PM_ENTRY_TIMER run at ``US_CYCLES`` 450.
-     - Power management, both PM timers at full length
+       a header queued. PM_LC_TIMER and PM_ENTRY_TIMER run at ``US_CYCLES`` 450. Every port must have raised a
+       U1, U2 or U3 request in U0 that the LTSSM check of the port model timed, and every downstream port one
+       that followed an LPMA of the hub. The counts are printed.
+     - Power management, both PM timers at full length, V12
    * - top_u3_stranded
      - Both builds, port 1 at Gen 2 in the small build and Gen 1 in the large, Hub Depth 2. ``U3_REQ`` while a
        header to port 1 is unacknowledged: no LGO_U3 may leave until the device lets its LGOOD_n go. Then, in
@@ -702,10 +709,11 @@ table in the design review document.
        downstream port must pass whole, without a retry, and the credit check is repeated.
      - R5
    * - top_type2_wait
-     - Large build. The host holds back its LGOOD_n while ports 1 to 5 send two Type 2 DPs each, so that the hub's
-       window toward the host stays full. Ports 1 to 4 then send one TP each and ports 6 and 7 one DP each, and the
-       LGOOD_n are let go. The classes that reach the host must follow the arbitration rule for ``TYPE2_WAIT`` 1, 2,
-       3 and 4 (see Arbitration check).
+     - Large build, the upstream port at Gen 1, where the host's four credits form one class. The host withholds
+       its LCRD_x while four Type 2 DPs from ports 1 to 4 use up the hub's credits. Every downstream port then
+       sends one TP and ports 6 and 7 one DP each, and the host lets its LCRD_x go. No queued header may reach
+       the host before the release, and the classes that reach it after must follow the arbitration rule for
+       ``TYPE2_WAIT`` 1, 2, 3 and 4 (see Arbitration check).
      - ``TYPE2_WAIT``
    * - top_cut_lines
      - ``CUT_LINES`` reads 0 after reset. A 1,024-byte DP from the host to port 1 and from port 2 to the host, Gen 2
@@ -719,6 +727,16 @@ table in the design review document.
        eight symbols a word at the Gen 2x2 rate and the host runs seven credits per class. ``top_x2_random`` runs
        120 transfers.
      - Gen 2x2 on the traffic mixes of release 1.0
+   * - top_x2_cut_stress, top_x2_cut_replay, top_x2_cut_idle, top_x2_slow_egress, top_x2_ecc_load,
+       top_x2_ecc_tail, top_x2_txecc, top_x2_itpecc
+     - top_cut_stress, top_cut_replay, top_cut_stress at ``IDLE_US`` 1, top_slow_egress, top_ecc_load,
+       top_ecc_tail, top_txecc and top_itpecc with ``+up_mode=2x2``, each on the binaries of its own test and on
+       both builds, except top_x2_slow_egress, which runs on the small build like top_slow_egress. The checks of
+       each test apply. top_x2_cut_stress and top_x2_cut_idle leave out the Gen 1 upstream phase, because with port
+       0 fixed at Gen 2x2 it would repeat the first phase. The speed pairs that must carry DPPs and early DPH
+       starts are taken from the speeds the links trained at. The Gen 1 rounds of top_x2_txecc train port 0 at
+       Gen 1x1.
+     - Cut-through, replay, LUP and LDN under stalls, a slow egress and ECC with port 0 at Gen 2x2
    * - top_window, top_x2_window
      - Large build, port 0 at Gen 2x1 and at Gen 2x2. The host holds its LGOOD_n while the devices fill every
        buffer toward it, so the hub's unacknowledged count reaches the sequence window of 15. The host model fails
@@ -873,15 +891,16 @@ target.
 Arbitration check
 -----------------
 
-In top_type2_wait every header that waits behind the full window is stored and holds a credit of its class when
-the LGOOD_n are let go. The specification does not say whether a header without a credit counts as ready, nor
-whether a header is sent when the hub takes it into its transmit window or when it is on the wire. The check takes
-a header as sent when the hub picks it for its transmit window, which can happen before the window has room
-(``doc/units/router_sched.rst``). Fill headers that lead after the release are therefore skipped. The rest must
-follow this rule: a Type 1 header goes next while Type 1 headers remain and either no Type 2 header remains or
-fewer than ``TYPE2_WAIT`` Type 1 headers have gone since the last Type 2 header, and otherwise a Type 2 header
-goes. The check relies on the hub's window toward the host holding fewer than the ten fill headers, and the test
-fails if it held all of them.
+In top_type2_wait every queued header is stored when the host lets its LCRD_x go. On a Gen 1 link one credit
+serves both classes, so each LCRD_x makes the waiting headers of both classes ready in the same cycle, and the
+hub picks one of them for its transmit window. A header counts as sent when it is picked, as the specification
+states. The headers must follow this rule: a Type 1 header goes next while Type 1 headers remain and either no
+Type 2 header remains or fewer than ``TYPE2_WAIT`` Type 1 headers have gone since the last Type 2 header, and
+otherwise a Type 2 header goes. A fill header still unsent at the release would be skipped while it leads, and the
+test fails if the fill did not use up every credit or a queued header arrived before the release. A Gen 2
+upstream link is not used, because there each class gets its credits from LCRD_x of its own, so a withheld credit
+would make one class ready ahead of the other, and a full window of 15 would take 15 of the large build's 21
+downstream buffers before any header could queue behind it.
 
 ECC backdoor
 ------------
@@ -1067,8 +1086,15 @@ figures of the timer, idle and cut-through tests are below.
      - 1 to 40
      - ``make test-top_cut_lines``
 
-In top_type2_wait two fill headers led after the release in every round, and the six headers behind them left
-as 121211, 112112, 111212 and 111122 (by type) for ``TYPE2_WAIT`` 1 to 4, as the rule gives. In top_egress_down
+TYPE2_RESULTS
+
+In top_idle_stall every port of each phase had 5 to 13 LUP or LDN fall due during a hold and held 3 to 9 headers,
+5 to 7 link commands and 2 to 8 DPPs across the expiry, with the same counts on both builds (``make
+test-top_idle_stall``). Before, the test read the held word into the four-lane type ``lnh_tx_sym_t``, which
+shifts every lane kind of the eight-lane word by one bit, so the link commands on every port and the headers on
+port 0 were not recognized and those checks failed.
+
+In top_egress_down
 exactly one DPP was cut off at each link loss, and the full advertisement was back on every idle link.
 
 top_cut_stress at the reset value of ``IDLE_US`` (10) was run on seeds 37 to 59 (``+seed=``) on both builds, with
@@ -2602,8 +2628,9 @@ Not covered
 * A Recovery that the partner starts is not checked as an interrupt cause. Whether ``MBX_RX`` can be cleared
   while a packet still waits is not specified and not tested.
   The delay of one cycle from status to ``irq_o`` is checked only as "within two cycles of the write".
-* ``TYPE2_WAIT`` is checked only at 1 to 4, at the upstream egress, in the large build, and with at most four
-  Type 1 headers waiting. Values above 4 and a downstream egress are not checked.
+* ``TYPE2_WAIT`` is checked only at 1 to 4, at the upstream egress on a Gen 1 link, in the large build, and with
+  seven Type 1 and two Type 2 headers waiting. Values above 4, a Gen 2 upstream link and a downstream egress are
+  not checked.
 * The start threshold and ``CUT_LINES`` are checked only between Gen 2 ports of the small build and only on the
   time of the DPH, not on a Gen 1 egress or with a slower ingress, where the DPH must wait for the whole DPP.
   top_cut_stress checks that cut-through DPHs occur on every pair that may cut through, not the byte they start

@@ -47,6 +47,7 @@ class lnh_tb_lpm;
   bit [10:0] hub_gate_cause;
   bit request_flagged;
   bit follow_flagged;
+  bit answered_hub;
 
   // times of the last events, in cycles
   int unsigned lgo_sent_at;
@@ -149,6 +150,7 @@ class lnh_tb_lpm;
     hub_gate_lau = 0;
     request_flagged = 0;
     follow_flagged = 0;
+    answered_hub = 0;
     link.pm_gate = 0;
   endfunction
 
@@ -163,6 +165,7 @@ class lnh_tb_lpm;
     target = state;
     phase_at = lnh_tb_now;
     crossed = 0;
+    answered_hub = 0;
     link.pm_gate = 1;
     return 1;
   endfunction
@@ -200,6 +203,7 @@ class lnh_tb_lpm;
       send(LcLau);
       lau_sent++;
       lau_sent_at = lnh_tb_now;
+      answered_hub = 1;
       phase = Answered;
       target = state;
       phase_at = lnh_tb_now;

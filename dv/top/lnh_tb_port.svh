@@ -16,6 +16,16 @@ class lnh_tb_port;
   int lrty_wait;
   int modes_applied;
 
+  // the hub's link commands as taken from tx_sym_o, before the PCS model can damage them
+  int raw_starts;
+  int raw_left;
+  bit [7:0] raw_bytes[4];
+  int unsigned lpma_taken_at;
+  int unsigned tx_valid_at;
+  lnh_link_req_e last_request;
+  int requests_timed;
+  int lpma_timed;
+
   function new(int port_index, bit is_host, lnh_tb_sb board, longint unsigned seed, bit behind_hub);
     index = port_index;
     sb = board;
@@ -75,8 +85,30 @@ class lnh_tb_port;
     end
   endfunction
 
+  // An LTSSM may act on a U1, U2 or U3 request in the cycle it is raised. The request must therefore follow four
+  // cycles with nothing on tx_sym_o, and when the hub started the handshake its LPMA must already be taken.
+  function void request_timing(lnh_link_req_e request);
+    requests_timed++;
+    if (lnh_tb_now - tx_valid_at <= 4) begin
+      sb.error($sformatf("port %0d: %s raised at %0d, %0d cycles after a word on tx_sym_o, where 4 idle cycles must pass",
+                         index, request.name(), lnh_tb_now, lnh_tb_now - tx_valid_at));
+    end
+    if (link.lpm.answered_hub) begin
+      lpma_timed++;
+      if (lpma_taken_at <= link.lpm.lau_sent_at || lpma_taken_at >= lnh_tb_now) begin
+        sb.error($sformatf("port %0d: %s raised at %0d before the hub's LPMA had left on tx_sym_o", index,
+                           request.name(), lnh_tb_now));
+      end
+    end
+  endfunction
+
   function void advance(lnh_link_req_e request);
     lnh_link_state_e old;
+    if (hub_side && request != last_request && request inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3} &&
+        ltssm.state == LNH_LS_U0) begin
+      request_timing(request);
+    end
+    last_request = request;
     link.lpm.cycle(request);
     if (ltssm.step(request, old)) notify(old, ltssm.state);
     link.cycle();
@@ -128,6 +160,7 @@ class lnh_tb_port;
   // not say when a written value takes effect.
   function void watch(bit valid, bit ready, bit hub_running);
     int unsigned most;
+    if (valid) tx_valid_at = lnh_tb_now;
     link.header_in_taken();
     if (!hub_running || ltssm.state != LNH_LS_U0 || !mode_ok()) begin
       idle_from = 0;
@@ -165,6 +198,28 @@ class lnh_tb_port;
     end
   endfunction
 
+  function void raw_symbol(lnh_kind_e kind, bit [7:0] data);
+    if (raw_left > 0) begin
+      if (kind != LNH_K_DATA) begin
+        raw_left = 0;
+        return;
+      end
+      raw_bytes[4-raw_left] = data;
+      raw_left--;
+      if (raw_left == 0 && ({raw_bytes[1][2:0], raw_bytes[0]} == lnh_tb_lpm::LcLpma ||
+                            {raw_bytes[3][2:0], raw_bytes[2]} == lnh_tb_lpm::LcLpma)) begin
+        lpma_taken_at = lnh_tb_now;
+      end
+      return;
+    end
+    if (kind == LNH_K_SLC) begin
+      raw_starts++;
+    end else begin
+      if (kind == LNH_K_EPF && raw_starts == 3) raw_left = 4;
+      raw_starts = 0;
+    end
+  endfunction
+
   function void take(lnh_up_sym_word_t word, int count);
     if (ltssm.state != LNH_LS_U0 || !mode_ok()) begin
       sent_outside_u0++;
@@ -182,6 +237,7 @@ class lnh_tb_port;
         sb.error($sformatf("hub sent SKP to port %0d", index));
         continue;
       end
+      raw_symbol(word.kind[lane], word.data[lane]);
       if (first_header_out_at == 0 && (word.kind[lane] == LNH_K_SHP || word.kind[lane] == LNH_K_DPHP)) begin
         first_header_out_at = lnh_tb_now;
       end

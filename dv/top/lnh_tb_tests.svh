@@ -1148,31 +1148,43 @@ task automatic wait_stored(int limit, string where);
   end
 endtask
 
-// The host holds back its LGOOD_n, so the hub's window toward it fills with Type 2 headers from ports 1 to 5.
-// Type 1 headers from ports 1 to 4 and Type 2 headers from ports 6 and 7 then queue behind the full window, and
-// the order in which they leave once the LGOOD_n are let go shows TYPE2_WAIT. This needs seven downstream ports.
+// On a Gen 1 upstream link the host's four credits form one class. The host withholds its LCRD_x while Type 2
+// fill headers use them up, so that Type 1 headers from every downstream port and Type 2 headers from ports 6 and 7
+// queue without a credit. Each LCRD_x let go then makes a header of either class ready, and the order in which
+// they leave shows TYPE2_WAIT. Seven TPs are needed to see a Type 2 header after four Type 1 headers in a row.
 task automatic type2_round(int wait_count);
   string where;
   string order;
   bit fill[int unsigned];
+  int fill_count;
   int sent_fill;
+  int queued;
   int type1;
   int type2;
   int run;
   int first;
+  int waited;
   where = $sformatf("TYPE2_WAIT %0d", wait_count);
   reg_write(RegType2Wait, 32'(wait_count));
 
-  // window full of Type 2
-  sent_fill = ports[0].link.headers_received;
-  ports[0].link.hold_acks = 1;
-  for (int p = 1; p <= 5; p++) begin
-    repeat (2) begin
-      lnh_tb_packet packet;
-      packet = ports[p].agent.make_to(0, TypeDph, SubData, 16, '0);
-      fill[packet.id()] = 1;
-      ports[p].link.queue(packet);
+  // every credit back at the hub, then used up by Type 2
+  waited = 0;
+  while (ports[0].link.lcrd_pending[0] != 0 || ports[0].link.free_buffers[0] != ports[0].link.capacity[0]) begin
+    cycles(1);
+    if (++waited > 20_000) begin
+      fail($sformatf("%s: the host did not free its buffers", where));
+      return;
     end
+  end
+  cycles(100);
+  fill_count = ports[0].link.capacity[0];
+  sent_fill = ports[0].link.headers_received;
+  ports[0].link.hold_credits = 1;
+  for (int i = 0; i < fill_count; i++) begin
+    lnh_tb_packet packet;
+    packet = ports[1 + i % 5].agent.make_to(0, TypeDph, SubData, 16, '0);
+    fill[packet.id()] = 1;
+    ports[1 + i % 5].link.queue(packet);
   end
   wait_stored(20_000, where);
   cycles(300);
@@ -1182,24 +1194,31 @@ task automatic type2_round(int wait_count);
   ports[0].link.record_classes = 1;
 
   // both classes queue behind it
-  for (int p = 1; p <= 4; p++) ports[p].link.queue(ports[p].agent.make_to(0, TypeTp, SubData, 0, '0));
-  for (int p = 6; p <= 7; p++) ports[p].link.queue(ports[p].agent.make_to(0, TypeDph, SubData, 16, '0));
+  queued = 0;
+  for (int p = 1; p <= NumDs; p++) begin
+    ports[p].link.queue(ports[p].agent.make_to(0, TypeTp, SubData, 0, '0));
+    queued++;
+  end
+  for (int p = 6; p <= 7; p++) begin
+    ports[p].link.queue(ports[p].agent.make_to(0, TypeDph, SubData, 16, '0));
+    queued++;
+  end
   wait_stored(20_000, where);
   cycles(300);
-  if (ports[0].link.rx_classes.size() != 0 || sent_fill >= 10) begin
-    fail($sformatf("%s: the window toward the host did not hold the queued headers (%0d of 10 fill headers sent)", where,
-                   sent_fill));
+  if (ports[0].link.rx_classes.size() != 0 || sent_fill != fill_count) begin
+    fail($sformatf("%s: the withheld credits did not hold the queued headers (%0d of %0d fill headers sent, %0d queued headers received)",
+                   where, sent_fill, fill_count, ports[0].link.rx_classes.size()));
   end
-  ports[0].link.release_acks();
+  ports[0].link.hold_credits = 0;
   wait_idle(100_000, where);
   ports[0].link.record_classes = 0;
 
   order = "";
   foreach (ports[0].link.rx_classes[i]) order = {order, $sformatf("%0d", ports[0].link.rx_classes[i] + 1)};
   $display("%s: classes after the release, in order %s", where, order);
-  if (ports[0].link.rx_classes.size() != 16 - sent_fill) begin
+  if (ports[0].link.rx_classes.size() != queued + fill_count - sent_fill) begin
     fail($sformatf("%s: host received %0d headers after the release, expected %0d", where,
-                   ports[0].link.rx_classes.size(), 16 - sent_fill));
+                   ports[0].link.rx_classes.size(), queued + fill_count - sent_fill));
     return;
   end
 
@@ -1233,19 +1252,16 @@ task automatic type2_round(int wait_count);
   end
 endtask
 
-// the window is held for up to 3,000 cycles, so the tick is raised to keep PENDING_HP_TIMER clear of it
 task automatic test_type2_wait();
   bit [31:0] value;
-  start_hub(8'hff);
+  start_hub(8'hfe);
   if (NumDs < 7) begin
     fail("top_type2_wait needs the large build");
     return;
   end
   reg_read(RegType2Wait, value);
   if (value[7:0] != 8'd4) fail($sformatf("TYPE2_WAIT reads %0d after reset", value[7:0]));
-  reg_write(RegUsCycles, 32'd1000);
   for (int wait_count = 1; wait_count <= 4; wait_count++) type2_round(wait_count);
-  reg_write(RegUsCycles, 32'd450);
   reg_write(RegType2Wait, 32'd4);
   sb.check_drained("type2 wait");
   check_partners("type2 wait");

@@ -11,6 +11,7 @@ int cut_lbads_sent;
 int cut_dpps[4];
 int cut_early[4];
 int cut_bad;
+bit [3:0] cut_pairs_run;
 string cut_pair_names[4] = '{"gen 1 to gen 1", "gen 1 to gen 2", "gen 2 to gen 1", "gen 2 to gen 2"};
 
 // a DPH whose start set leaves before the ingress can have delivered its whole DPP at a word per cycle, for
@@ -225,7 +226,7 @@ task automatic cut_phase(bit [7:0] gen2_mask, int transfers, bit lbads, string w
     end
   end
   for (int pair = 0; pair < 4; pair++) begin
-    cut_pair_check(gen2_mask, pair, cut_dpps[pair] - dpps_before[pair], where);
+    cut_pair_check(pair, cut_dpps[pair] - dpps_before[pair], where);
   end
 
   // the hub
@@ -254,13 +255,14 @@ task automatic cut_phase(bit [7:0] gen2_mask, int transfers, bit lbads, string w
   sb.check_drained(where);
 endtask
 
-function automatic void cut_pair_check(bit [7:0] gen2_mask, int pair, int dpps, string where);
+// the speeds the links trained at, which +up_mode can make differ from the mask for port 0
+function automatic void cut_pair_check(int pair, int dpps, string where);
   bit present;
   present = 0;
   for (int p = 1; p <= NumDs; p++) begin
-    if (2 * int'(gen2_mask[0]) + int'(gen2_mask[p]) == pair) present = 1;
-    if (2 * int'(gen2_mask[p]) + int'(gen2_mask[0]) == pair) present = 1;
+    if (cut_pair(0, p) == pair || cut_pair(p, 0) == pair) present = 1;
   end
+  if (present) cut_pairs_run[pair] = 1;
   if (present && dpps == 0) fail($sformatf("%s: no DPP went %s", where, cut_pair_names[pair]));
 endfunction
 
@@ -295,12 +297,16 @@ task automatic test_cut_stress();
   transfers = count > 0 ? count : 10;
   cut_start();
   cut_phase(8'b0101_0101, transfers, 0, "gen 2 upstream");
-  cut_phase(8'b0101_0100, transfers, 0, "gen 1 upstream");
+
+  // with port 0's mode fixed by +up_mode this phase would repeat the first
+  if (up_mode == "") cut_phase(8'b0101_0100, transfers, 0, "gen 1 upstream");
   cut_phase(8'b1111_1111, transfers, 0, "gen 2 throughout");
 
   // a loaded egress can hold every DPH of a phase until its DPP is in, so the early starts count over the test
   for (int pair = 0; pair < 4; pair++) begin
-    if (pair != 1 && cut_early[pair] == 0) fail($sformatf("no DPH went %s before its DPP was in", cut_pair_names[pair]));
+    if (pair != 1 && cut_pairs_run[pair] && cut_early[pair] == 0) begin
+      fail($sformatf("no DPH went %s before its DPP was in", cut_pair_names[pair]));
+    end
   end
   cut_finish("cut stress");
   check_partners("cut stress");

@@ -587,6 +587,14 @@ task automatic test_lpm();
   for (int p = 0; p < NumPorts; p++) begin
     if (ports[p].link.lpm.gate_violations != 0) fail($sformatf("port %0d sent headers with its entry gate set", p));
   end
+
+  // every request of U1, U2 or U3 in U0 was timed against tx_sym_o by the port model
+  for (int p = 0; p < NumPorts; p++) begin
+    $display("lpm: port %0d, %0d requests timed, %0d of them after an LPMA of the hub", p,
+             ports[p].requests_timed, ports[p].lpma_timed);
+    if (ports[p].requests_timed == 0) fail($sformatf("lpm: port %0d raised no U1, U2 or U3 request in U0", p));
+    if (p != 0 && ports[p].lpma_timed == 0) fail($sformatf("lpm: port %0d raised no request after an LPMA of its own", p));
+  end
   sb.check_drained("lpm");
 endtask
 

@@ -276,7 +276,7 @@ endfunction
 
 // what the hold keeps back at its end, counted when it was offered before the earliest expiry
 function automatic void stall_classify(int p);
-  lnh_tx_sym_t word;
+  lnh_up_tx_sym_t word;
   int found;
   word = tx_sym[p];
   if (!word.valid || stall_offer_at[p] == 0) return;

@@ -14,3 +14,15 @@ test-long-x2: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 			$(call cov_file,top_x2_pm_timers_long_$$build) || status=1; \
 	done; \
 	exit $$status
+
+# the cut-through stress, slow-egress and pool ECC tests with port 0 at gen 2x2, on the binaries of their own tests
+DV_TOP_X2_LOAD := cut_stress cut_replay ecc_load ecc_tail txecc itpecc
+TESTS += $(DV_TOP_X2_LOAD:%=top_x2_%) top_x2_cut_idle top_x2_slow_egress
+$(foreach test,$(DV_TOP_X2_LOAD),$(eval $(call lnh_top_both,top_x2_$(test),top_$(test),+up_mode=2x2)))
+$(eval $(call lnh_top_both,top_x2_cut_idle,top_cut_stress,+up_mode=2x2 +idle_us=1))
+
+.PHONY: test-top_x2_slow_egress
+test-top_x2_slow_egress: $(DV_TOP_BUILD)/small/sim
+	@$< +name=top_x2_slow_egress +test=top_slow_egress +up_mode=2x2 $(DV_TOP_RUN) $(call cov_file,top_x2_slow_egress)
+
+$(RESULTS)/top_x2_slow_egress.rc: $(DV_TOP_BUILD)/small/sim

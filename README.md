@@ -432,8 +432,10 @@ Gen 2x2 on port 0:
 - Three TPs back to back from the host need three Type 1 credits, and port 0 advertises one, so `top_x2_tp_burst`
   sends a TP and two DPHs for the two-cycle case of review case G3. Its three TPs draw `NO_CREDIT` and Recovery,
   as the specification requires.
-- The cut-through stress, slow-egress and pool ECC tests run with port 0 at Gen 2x1 only. `top_txecc` flips all
-  sixteen entries of port 0's Tx header buffer.
+- The cut-through stress, slow-egress and pool ECC tests run with port 0 at Gen 2x2 on one seed each
+  (`top_x2_cut_stress`, `top_x2_cut_replay`, `top_x2_cut_idle`, `top_x2_slow_egress`, `top_x2_ecc_load`,
+  `top_x2_ecc_tail`, `top_x2_txecc`, `top_x2_itpecc`), and `top_x2_slow_egress` on the small build only.
+  `top_txecc` flips all sixteen entries of port 0's Tx header buffer.
 - An ITP copy lengthens a loaded OUT window by about 51 cycles on the small build and 40 on the large
   (`top_x2_perf_itp`), against 5 cycles on the wire, because a local header still waits until nothing is
   outstanding at its egress. The large figure is within the spread of two runs without ITPs.
@@ -453,6 +455,3 @@ Gen 2x2 on port 0:
   headers so that headers of both classes queue behind it, and port 0's sixteen-entry Tx header buffer now lets
   up to 15 headers be unacknowledged at Gen 2, so all ten leave and nothing queues. The test needs a fill that
   reaches the window, which the downstream ports' Type 2 buffers alone cannot give.
-- `top_idle_stall` is listed in `dv/known_failing.txt`. Every LUP and LDN it times is on time, but its holds of
-  `tx_ready_i` no longer catch a link command, and on port 0 at Gen 2 a header, at the end of the idle interval on
-  ports 0, 1 and 2, so its checks that each case was provoked fail. The stimulus has not been reworked.
