@@ -395,8 +395,11 @@ V12 to V14 were found in the fixes of earlier cases of this review.
      - low
      - ``lnh_port`` passes a U1, U2 or U3 request to the LTSSM only when the pm holding register is empty and
        ``tx_sym_o`` has been idle for four cycles, so LPMA is on the wire before the LTSSM can act.
-     - none. ``lnh_port`` has no unit testbench, and the LTSSM model of ``dv/top`` enters a low-power state only
-       after its partner has received LPMA, so it never acts at the earliest moment the rule allows.
+     - The port model of ``dv/top`` in every top-level test (``doc/verification.rst``, Models), counted in
+       top_lpm. Each U1, U2 or U3 request in U0 must follow 4 cycles with ``tx_sym_o.valid`` low, and after a
+       handshake the hub started, its LPMA must have been taken before the request. In top_lpm on the small build
+       each of the 9 requests that followed an LPMA of the hub came 5 cycles after the last word on ``tx_sym_o``,
+       and the check failed on all of them when it asked for 5 idle cycles.
    * - V13
      - The counting rule first written for V1 and V9 says that a command the framer holds as the link leaves U0
        is neither sent nor counted. A command taken in U0 stays in the framer's holding register for at least two

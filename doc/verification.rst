@@ -709,8 +709,8 @@ table in the design review document.
        downstream port must pass whole, without a retry, and the credit check is repeated.
      - R5
    * - top_type2_wait
-     - Large build, the upstream port at Gen 1, where the host's four credits form one class. The host withholds
-       its LCRD_x while four Type 2 DPs from ports 1 to 4 use up the hub's credits. Every downstream port then
+     - Large build, the upstream port at Gen 1, where the host's four credits form one class. Once every credit
+       is back at the hub, the host withholds its LCRD_x while four Type 2 DPs from ports 1 to 4 use them up. Every downstream port then
        sends one TP and ports 6 and 7 one DP each, and the host lets its LCRD_x go. No queued header may reach
        the host before the release, and the classes that reach it after must follow the arbitration rule for
        ``TYPE2_WAIT`` 1, 2, 3 and 4 (see Arbitration check).
@@ -1086,7 +1086,10 @@ figures of the timer, idle and cut-through tests are below.
      - 1 to 40
      - ``make test-top_cut_lines``
 
-TYPE2_RESULTS
+In top_type2_wait every fill header left before the release, no queued header reached the host before it, and
+the nine queued headers left as 121211111, 112112111, 111211121 and 111121112 (by type) for ``TYPE2_WAIT`` 1 to 4,
+as the rule gives. Without the wait for every credit of the host, the first round began with one LCRD_x still
+on its way, and only three of the four fill headers left.
 
 In top_idle_stall every port of each phase had 5 to 13 LUP or LDN fall due during a hold and held 3 to 9 headers,
 5 to 7 link commands and 2 to 8 DPPs across the expiry, with the same counts on both builds (``make

@@ -375,9 +375,7 @@ done.
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks that at most one of two
   crossing requests succeeds, but that exactly one does only without traffic or a lost command during the
   crossing, because the rules refuse both when a header arrives meanwhile.
-- No test checks that `lnh_port` passes a U1, U2 or U3 request to the LTSSM only after `tx_sym_o` has been idle
-  for four cycles (review case V12), because the LTSSM model of `dv/top` acts only after its partner has received
-  LPMA. No test checks the bound on the first beat of a pool read that waits for line 1 (review case P1), because
+- No test checks the bound on the first beat of a pool read that waits for line 1 (review case P1), because
   `buf_random` checks only the contention and early start bounds.
 - `make gls` simulates the netlist of the small build only.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
@@ -451,7 +449,7 @@ Gen 2x2 on port 0:
   lanes but not at eight, and M056, on a branch of `lnh_rx_scan` that no buffer count reaches, with no tool proof.
   M004 is proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an
   out-of-range bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
-- `top_type2_wait` is listed in `dv/known_failing.txt`. It fills the hub's window toward the host with ten Type 2
-  headers so that headers of both classes queue behind it, and port 0's sixteen-entry Tx header buffer now lets
-  up to 15 headers be unacknowledged at Gen 2, so all ten leave and nothing queues. The test needs a fill that
-  reaches the window, which the downstream ports' Type 2 buffers alone cannot give.
+- `top_type2_wait` checks `TYPE2_WAIT` only with port 0 at Gen 1, where one credit class serves both header
+  classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
+  link each class has credits of its own, so withheld credits would make one class ready first, and a full window
+  of 15 would take 15 of the large build's 21 downstream buffers (`doc/verification.rst`, Arbitration check).
