@@ -75,8 +75,8 @@ MUTANT_IDS = $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ { print $$1 }' $(MUTANT_TABL
 CHECK_STEPS := $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 # make takes its goals in one pass and passes over a goal whose prerequisites are not ready, coming back
 # to it only after the last goal has started. The tests that wait for LONG_BUILDS are therefore listed
-# after the others, the longest first. The mutant groups run their rows one after another, so they start
-# ahead of the tests.
+# after the others, the longest first. The mutant groups run their rows one after another and the formal
+# jobs take up to a few minutes each, so both start ahead of the tests, to leave short jobs for the end.
 TEST_ORDER = $(filter-out $(LATE_TESTS),$(TESTS)) $(filter $(TESTS),$(LATE_TESTS))
 
 ci:
@@ -85,8 +85,8 @@ ci:
 	@test -n "$(strip $(FORMAL_JOBS))" || { echo "FAIL formal: no jobs registered"; exit 1; }
 	@rm -rf $(RESULTS) $(CHECKS) $(MUTANT_DIR) $(COV_DATA) $(FORMAL_JOBS:%=$(FORMAL_DIR)/%.line)
 	@mkdir -p $(RESULTS) $(CHECKS) $(MUTANT_DIR) $(COV_DATA)
-	-@$(MAKE) --no-print-directory -k $(LONG_BUILDS) $(MUTANT_GOALS) $(TEST_ORDER:%=$(RESULTS)/%.rc) \
-		$(CHECK_STEPS:%=$(CHECKS)/%.rc) $(FORMAL_JOBS:%=$(FORMAL_DIR)/%.line)
+	-@$(MAKE) --no-print-directory -k $(LONG_BUILDS) $(MUTANT_GOALS) $(FORMAL_ORDER:%=$(FORMAL_DIR)/%.line) \
+		$(TEST_ORDER:%=$(RESULTS)/%.rc) $(CHECK_STEPS:%=$(CHECKS)/%.rc)
 	@status=0; \
 	$(MAKE) --no-print-directory check-report || status=1; \
 	dv/summarize.sh $(RESULTS) dv/known_failing.txt $(TESTS) || status=1; \

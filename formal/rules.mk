@@ -10,6 +10,12 @@ FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch rx_ack_x2 rx_ack_x2_switch 
 	$(FORMAL_WRITER_JOBS)
 FORMAL_KNOWN := formal/known_failing.txt
 
+# the longest jobs first, so that make ci ends on short ones
+FORMAL_LONG := buf_arb_large buf_writer_large_owner buf_writer_large_arbiters buf_writer_large \
+	buf_writer_small_owner buf_slots_small buf_writer_small_arbiters tx_replay_x2 tx_replay_switch tx_replay_gen2 \
+	tx_replay_ecc_double buf_writer_small tx_replay_gen1
+FORMAL_ORDER = $(filter $(FORMAL_JOBS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_JOBS))
+
 FORMAL_RX_SRC := formal/lnh_rx_ack.sby formal/lnh_rx_ack_fv.sv formal/lnh_rx_ack_sva.sv $(RTL_DIR)/pkg/lnh_pkg.sv \
 	$(RTL_DIR)/common/lnh_fifo.sv $(RTL_DIR)/link/lnh_rx_ack.sv
 FORMAL_TX_SRC := formal/lnh_tx_replay.sby formal/lnh_secded_dec_flip.sv formal/lnh_secded_dec_fv.sv \
