@@ -2345,13 +2345,112 @@ Run time of make ci
 follow once every job has ended. Coverage adds no build and no run of its own. Its cost is the coverage counters
 in the RTL of every testbench of ``make test``, which make each build and each run longer.
 
+The pool is given its goals in this order: the two top-level testbench builds, the mutant groups and rows, the
+formal jobs with the longest first (``FORMAL_LONG`` in ``formal/rules.mk``), the tests and then lint and elab.
+The top-level tests cannot start before their builds, so make starts them after every other goal, the longest
+first (``LATE_TESTS``). The long mutant groups and formal jobs are thus started early and the pool ends on the
+shorter top-level tests.
+
 With port 0 at Gen 2x2 added, 135 tests, 27 formal jobs and 126 mutant rows, a clean-clone ``.ci/run`` at eight
 jobs on an eight-core machine took 17 minutes of wall time and 126 CPU minutes (7,345 s user, 193 s system) and
-passed. It was not timed on two cores, and its CPU time alone is more than an hour there. The figures below are
-those of release 1.0.
+passed. It was not timed on two cores (see Estimate for two cores).
 
-Parts of the run
-----------------
+Parts of the run on the present tree
+------------------------------------
+
+The parts below were measured on the present tree, pinned to two cores (``taskset -c 6,7``, ``make -j2``), in a
+clean build folder with an empty ccache. A wrapper given as ``SHELL`` put ``/usr/bin/time`` around every
+recipe, and CPU time is the user and system time of a recipe and its children. The other six cores ran
+layouts and the builds of other work trees, whose unpinned jobs also ran on cores 6 and 7, at a load average
+between 14 and 29 on eight cores. A recipe got between a quarter and a half of a core, so the wall times are
+several times those of an idle machine and the CPU times are longer as well. The figures compare parts with
+each other and are not summed to a whole run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - Part
+     - CPU s
+     - Measured by
+   * - C++ of the large top-level build
+     - 544
+     - ``make -j2 test``, the recipe of ``build/test/top/large/sim``
+   * - C++ of the small top-level build
+     - 457
+     - the same, ``build/test/top/small/sim``
+   * - Verilator front end of both top-level builds
+     - 162
+     - the same two recipes
+   * - Top-level runs on both builds
+     - top_random 169, top_lgo_gate 165, top_random_lpm 143, top_goodput_lpm 84, top_lpm 75, top_ecc 62,
+       top_lgo_crossing 59
+     - ``make -j2 test``, the recipe of ``build/results/<test>.rc``
+   * - Top-level run on the small build
+     - top_goodput 56
+     - the same
+   * - Unit testbench builds with coverage
+     - rx_ack 60, rx_ack_x2_small 58, rx_ack_x2_large 66, bufdv small 57, hubctl 32, hubctl_large 34,
+       common_crc 23, router_smoke 19, every other below 13
+     - ``make -j2 test``, the build recipes
+   * - Unit test runs
+     - buf_directed 25, buf_smoke 21 (its build included), buf_slots_sva 12, tx_replay_ecc_sva 10, every other
+       measured one below 10
+     - the same
+   * - Formal job ``tx_replay_x2``
+     - 89, proved unbounded
+     - ``sby`` on a copy of ``formal/lnh_tx_replay.sby`` with absolute paths
+   * - Formal job ``buf_arb_large``
+     - 253, proved unbounded
+     - the same, with ``formal/lnh_buf_arb.sby``
+   * - Schemata build of ``buf_directed`` at ``-O0``
+     - 48
+     - the binary's make target with ``RTL_DIR`` set to the schemata of ``schemata.py``, as ``schemata.sh``
+       builds it
+   * - Runs of ``buf_directed`` on that build
+     - 16 with no row chosen, 17 for M017, 49 for M014 (ends at the watchdog)
+     - ``make test-buf_directed`` with the same settings and ``MUTANT_ARGS=+mutant=M0`` and so on
+   * - Mutant group ``lpm``, 11 rows
+     - 25, all 11 rows killed
+     - ``make build/mutant_results/lpm.group``
+   * - Mutant group ``hubctl_regs``, 14 rows
+     - 124, of which 32 for the build and 6 to 7 for each of the 15 runs, 10 rows killed and 4 proved equivalent
+     - ``make build/mutant_results/hubctl_regs.group``
+
+That run of ``make -j2 test`` did not end while these figures were taken and gives no test results. Note that
+``make -n ci`` runs the result rules, because their recipes call ``$(MAKE)``, and overwrites the files of
+``build/results`` with the commands that it prints.
+
+The testbench of ``lnh_buf`` counts its errors and reports them when the test ends, so a killed row of
+``buf_directed`` runs as long as a surviving one (M017 above), or until the watchdog (M014).
+
+The following were tried and not kept:
+
+* The top-level testbench built with ``-O2`` in place of ``DV_TOP_OPT`` (the Verilator makefile run again on a
+  copy of ``build/test/top/small``). The optimized files of the small build took 396 CPU s to compile instead
+  of 166 s, and top_errors on the small build then ran in 10.4 CPU s instead of 9.4 s, so the runs did not get
+  faster.
+* The schemata of ``buf_directed`` built at ``-O1`` with the C++ split at Verilator's default size. The first of
+  its 19 files alone had taken 187 CPU s when the build was stopped, so the split does not bring the build near
+  the 48 s at ``-O0``.
+* ``tx_replay_x2`` with ``smtbmc yices`` in place of ``smtbmc bitwuzla``. The induction step was still undecided
+  at depth 0 after 9 minutes of wall time and was stopped, while bitwuzla proved the job in 89 CPU s.
+* ``buf_arb_large`` with ``smtbmc yices`` in place of ``abc pdr``. The induction step failed on
+  ``p_wait_bound``, so the job ended undecided and is no proof.
+
+Estimate for two cores
+----------------------
+
+The order of the job pool is the only change to ``make ci`` on the present tree, and it leaves the CPU time as it
+was. The 126 CPU minutes of the eight-job run above are 63 minutes of two fully used cores, so ``make ci`` is not
+expected to finish within an hour on a two-core machine. The two-core run of release 1.0 below kept its cores
+busy for 1.87 CPU seconds of every wall second (8,596 CPU s in 4,595 s), and at that rate the present tree would
+take about 67 minutes. This figure is an estimate from the eight-job run and was not measured on two cores. A
+two-core run within an hour, with room for more tests and mutant rows, needs the CPU time cut to about 80
+minutes, which none of the changes tried above gives.
+
+Parts of the run on release 1.0
+-------------------------------
 
 The parts below were measured on an earlier tree of release 1.0 in a clean build folder, with ``make -j2`` and
 ``/usr/bin/time`` around every recipe that make started (a wrapper given as ``SHELL``). CPU
