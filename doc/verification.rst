@@ -2382,9 +2382,9 @@ each other and are not summed to a whole run.
    * - Verilator front end of both top-level builds
      - 162
      - the same two recipes
-   * - Top-level runs on both builds
-     - top_random 169, top_lgo_gate 165, top_random_lpm 143, top_goodput_lpm 84, top_lpm 75, top_ecc 62,
-       top_lgo_crossing 59
+   * - Top-level runs on both builds, the longest
+     - top_random 169, top_lgo_gate 165, top_random_lpm 143, top_cut_idle 116, top_cut_stress 112,
+       top_x2_perf_goodput 105, top_idle_stall 94, top_goodput_lpm 84, top_lpm_faults 83, top_lpm 75
      - ``make -j2 test``, the recipe of ``build/results/<test>.rc``
    * - Top-level run on the small build
      - top_goodput 56
@@ -2403,13 +2403,9 @@ each other and are not summed to a whole run.
    * - Formal job ``buf_arb_large``
      - 253, proved unbounded
      - the same, with ``formal/lnh_buf_arb.sby``
-   * - Schemata build of ``buf_directed`` at ``-O0``
-     - 48
-     - the binary's make target with ``RTL_DIR`` set to the schemata of ``schemata.py``, as ``schemata.sh``
-       builds it
-   * - Runs of ``buf_directed`` on that build
-     - 16 with no row chosen, 17 for M017, 49 for M014 (ends at the watchdog)
-     - ``make test-buf_directed`` with the same settings and ``MUTANT_ARGS=+mutant=M0`` and so on
+   * - Mutant group ``buf_directed``, 21 rows
+     - 360, of which 41 for the build and 15 for the run with no row chosen (the rows in the next table)
+     - ``make build/mutant_results/buf_directed.group``
    * - Mutant group ``lpm``, 11 rows
      - 25, all 11 rows killed
      - ``make build/mutant_results/lpm.group``
@@ -2417,12 +2413,53 @@ each other and are not summed to a whole run.
      - 124, of which 32 for the build and 6 to 7 for each of the 15 runs, 10 rows killed and 4 proved equivalent
      - ``make build/mutant_results/hubctl_regs.group``
 
-That run of ``make -j2 test`` did not end while these figures were taken and gives no test results. Note that
-``make -n ci`` runs the result rules, because their recipes call ``$(MAKE)``, and overwrites the files of
-``build/results`` with the commands that it prints.
+That run of ``make -j2 test`` built both top-level testbenches and every unit testbench, ran every unit test
+and 10 of the top-level tests, and took 50.7 CPU minutes in 73 minutes of wall time. Its other result files
+were overwritten by a dry run of ``make -n ci``, so the other 63 top-level tests were run again through their
+result rules (``taskset -c 6,7 make -j2 build/results/<test>.rc ...``) at a load average near 13, in
+1,765 CPU s. Every one of the 135 tests gave its result: 131 passed and the 4 tests of
+``dv/known_failing.txt`` failed as listed. Note that ``make -n ci`` runs the result rules, because their recipes
+call ``$(MAKE)``, and overwrites the files of ``build/results`` with the commands that it prints.
 
-The testbench of ``lnh_buf`` counts its errors and reports them when the test ends, so a killed row of
-``buf_directed`` runs as long as a surviving one (M017 above), or until the watchdog (M014).
+.. list-table:: CPU time of make test by part
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Part
+     - CPU s
+   * - Both top-level builds
+     - 1,163
+   * - Every unit testbench build
+     - 785
+   * - Every unit test run
+     - 271
+   * - Every top-level test run (73 tests)
+     - 2,582
+
+The testbench of ``lnh_buf`` counts its errors and reports them when the test ends, so only a row that trips an
+assertion stops early. The 21 rows of the ``buf_directed`` group ran as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 26 30
+
+   * - Rows
+     - Result
+     - CPU s per run
+   * - M015, M016, M050, M051, M083, M110, M111, M113
+     - killed, stopped by an assertion
+     - under 1
+   * - M031, M047, M052, M082, M127
+     - killed at the end of the test
+     - 15 to 23
+   * - M014, M081, M112
+     - killed at the watchdog
+     - 42 to 47
+   * - M017, M018, M048, M049, M084
+     - survived, each listed (equivalent, open or waived)
+     - 15 to 16
+
+The eight killed rows that ran to the end or to the watchdog took 222 of the group's 360 CPU s.
 
 The following were tried and not kept:
 
@@ -2431,8 +2468,8 @@ The following were tried and not kept:
   of 166 s, and top_errors on the small build then ran in 10.4 CPU s instead of 9.4 s, so the runs did not get
   faster.
 * The schemata of ``buf_directed`` built at ``-O1`` with the C++ split at Verilator's default size. The first of
-  its 19 files alone had taken 187 CPU s when the build was stopped, so the split does not bring the build near
-  the 48 s at ``-O0``.
+  its 19 files alone had taken 187 CPU s when the build was stopped, against 41 s for the whole build at
+  ``-O0``.
 * ``tx_replay_x2`` with ``smtbmc yices`` in place of ``smtbmc bitwuzla``. The induction step was still undecided
   at depth 0 after 9 minutes of wall time and was stopped, while bitwuzla proved the job in 89 CPU s.
 * ``buf_arb_large`` with ``smtbmc yices`` in place of ``abc pdr``. The induction step failed on
