@@ -663,7 +663,8 @@ Environment
 The harness assumes the following.
 
 * Reset is asserted in the first cycle only.
-* Each ingress binds only its own slots (three per port, one for the controller). It accepts a bind only for a
+* Each ingress binds only its own slots (``PORT0_SLOTS`` on port 0, three on every other port, one for the
+  controller). It accepts a bind only for a
   slot whose ``slot_free_o`` it has seen since its last accepted bind of that slot, counting a pulse in the same
   cycle, which is more than ``lnh_rx_ack`` allows. A rejected bind names any slot.
 * Each writer commits and reports its bytes only for a slot that it holds open, which is a slot bound with
@@ -737,33 +738,37 @@ Results
      - abc pdr
      - proved unbounded
      - 6 (3)
+   * - ``buf_slots_port0_five``
+     - 1, 6, 4 (port 0 with the five slots of the large build)
+     - abc pdr
+     - proved unbounded
+     - 26 (6)
    * - ``buf_slots_small``
      - 5, 16, 12 (the small build)
      - abc pdr
      - proved unbounded
      - 93 (56)
    * - ``buf_slots_large``
-     - 8, 25, 18 (the large build with three slots on port 0)
+     - 8, 27, 18 (the large build, five slots on port 0)
      - abc pdr
-     - proved unbounded, outside ``make formal``, on ``lnh_buf_slots`` before port 0 had five slots
-     - 112 (92)
+     - proved unbounded, outside ``make formal``
+     - 826 (195)
 
-The times are wall time and, in parentheses, processor time. The first two come from one
-``taskset -c 0-4 make formal`` run of all twelve jobs of ``FORMAL_JOBS``, two at a time, on a machine shared
-with other jobs at a load average near 16. Every job passed and the run took 1,126 s. Both slot state jobs have a
-limit of 600 s, several times their run time, so that a loaded machine does not stop them. The large build is
-not in ``FORMAL_JOBS``, because on a loaded machine it can take longer than that. It runs alone with ``make formal-buf_slots_large``, with a
-limit of 900 s, and its time is that of one such run at a load average near 10. An earlier run of the same job
-at a load average near 16 took 653 s (229 s of processor time).
+The times are wall time and, in parentheses, processor time as SymbiYosys reports it. ``buf_slots_one_port`` and
+``buf_slots_small`` come from one ``taskset -c 0-4 make formal`` run of all twelve jobs of ``FORMAL_JOBS``, two at a
+time, on a machine shared with other jobs at a load average near 16. Every job passed and the run took 1,126 s.
+With the slot owners taken from ``PORT0_SLOTS``, the same two jobs were run again through their rules and proved
+unbounded in 11 s and 143 s of wall time at a load average near 15. The slot state jobs have a limit of 600 s,
+several times their run time, so that a loaded machine does not stop them.
 
-With the slot owners taken from ``PORT0_SLOTS``, ``buf_slots_one_port`` and ``buf_slots_small`` were run again
-through their rules and proved unbounded in 11 s and 143 s of wall time at a load average near 15.
-
-The harness binds two bits' worth of slots per port, so the jobs keep three slots on every port
-(``PORT0_SLOTS`` of ``lnh_buf_slots`` at its default of three). The large build, whose port 0 owns five slots
-and which has 27 slots in all, is therefore not in the slot state proof, and ``buf_slots_large`` was not run
-again on the present RTL. The slot state of the large build is checked in simulation by ``buf_random_large`` and
-``buf_x2_large``.
+The harness picks a slot with three bits per ingress and takes the slot owners from ``PORT0_SLOTS``, as
+``lnh_buf_slots`` does. ``buf_slots_port0_five`` gives port 0 the five slots of the large build next to the
+controller's slot and is part of ``FORMAL_JOBS``. ``buf_slots_large`` has the whole layout of the large build, 27
+slots with five on port 0. It is not in ``FORMAL_JOBS``, because on a loaded machine it takes longer than the
+limit of the other jobs. It runs alone with ``make formal-buf_slots_large``, with a limit of 1,800 s. The times
+of both jobs come from one run each through their rules (``make build/formal/buf_slots_port0_five.line`` and
+``make formal-buf_slots_large``) at a load average between 15 and 28 on eight cores. The large job then had a limit
+of 900 s and came within 74 s of it, which is why the limit was doubled.
 
 The Verilator test ``buf_slots_sva`` binds the concurrent form to the harness at one port and at the small build
 and runs 200,000 cycles of random choices from seed 1. The rates of binds, releases, reads and port down change

@@ -4,24 +4,25 @@ module lnh_buf_slots_fv
 #(
     parameter int unsigned NUM_PORTS = 1,
     parameter int unsigned NUM_SLOTS = 4,
-    parameter int unsigned NUM_REL   = 4
+    parameter int unsigned NUM_REL   = 4,
+    parameter int unsigned PORT0_SLOTS = LNH_SLOTS_PER_PORT
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
     input logic [           2:0]                 cut_lines_i,
     input logic [ NUM_PORTS-1:0]                 port_down_i,
     input logic [   NUM_PORTS:0]                 bind_go_i,
-    input logic [   NUM_PORTS:0][           1:0] bind_pick_i,
+    input logic [   NUM_PORTS:0][           2:0] bind_pick_i,
     input logic [   NUM_PORTS:0]                 bind_accept_i,
     input logic [   NUM_PORTS:0]                 bind_dpp_i,
     input logic [   NUM_PORTS:0]                 commit_go_i,
-    input logic [   NUM_PORTS:0][           1:0] commit_pick_i,
+    input logic [   NUM_PORTS:0][           2:0] commit_pick_i,
     input logic [   NUM_PORTS:0]                 commit_write_i,
     input logic [   NUM_PORTS:0]                 commit_last_i,
     input logic [   NUM_PORTS:0]                 commit_bad_i,
     input logic [   NUM_PORTS:0][ LNH_LEN_W-1:0] commit_len_i,
     input logic [   NUM_PORTS:0]                 fill_go_i,
-    input logic [   NUM_PORTS:0][           1:0] fill_pick_i,
+    input logic [   NUM_PORTS:0][           2:0] fill_pick_i,
     input logic [   NUM_PORTS:0][ LNH_LEN_W-1:0] fill_bytes_i,
     input logic                                  hs_go_i,
     input logic [LNH_SLOT_W-1:0]                 hs_slot_i,
@@ -71,11 +72,12 @@ module lnh_buf_slots_fv
   logic [NUM_SLOTS-1:0] closing;
 
   function automatic int unsigned first_slot(int unsigned ep);
-    return LNH_SLOTS_PER_PORT * ep;
+    return (ep == 0) ? 0 : PORT0_SLOTS + LNH_SLOTS_PER_PORT * (ep - 1);
   endfunction
 
-  function automatic logic own_pick(int unsigned ep, logic [1:0] pick);
-    return (ep < NUM_PORTS) ? (pick < 2'd3) : (pick == 2'd0);
+  function automatic logic own_pick(int unsigned ep, logic [2:0] pick);
+    if (ep == 0) return int'(pick) < PORT0_SLOTS;
+    return (ep < NUM_PORTS) ? (int'(pick) < LNH_SLOTS_PER_PORT) : (pick == '0);
   endfunction
 
   always_comb begin
@@ -200,9 +202,10 @@ module lnh_buf_slots_fv
   end
 
   lnh_buf_slots #(
-      .NUM_PORTS(NUM_PORTS),
-      .NUM_SLOTS(NUM_SLOTS),
-      .NUM_REL  (NUM_REL)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_SLOTS  (NUM_SLOTS),
+      .NUM_REL    (NUM_REL),
+      .PORT0_SLOTS(PORT0_SLOTS)
   ) u_slots (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -242,9 +245,10 @@ module lnh_buf_slots_fv
   end
 
   lnh_buf_slots_sva #(
-      .NUM_PORTS(NUM_PORTS),
-      .NUM_SLOTS(NUM_SLOTS),
-      .NUM_REL  (NUM_REL)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_SLOTS  (NUM_SLOTS),
+      .NUM_REL    (NUM_REL),
+      .PORT0_SLOTS(PORT0_SLOTS)
   ) u_sva (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

@@ -4,7 +4,8 @@ module lnh_buf_slots_sva
 #(
     parameter int unsigned NUM_PORTS = 1,
     parameter int unsigned NUM_SLOTS = 4,
-    parameter int unsigned NUM_REL   = 4
+    parameter int unsigned NUM_REL   = 4,
+    parameter int unsigned PORT0_SLOTS = LNH_SLOTS_PER_PORT
 ) (
     input logic                                                 clk_i,
     input logic                                                 rst_ni,
@@ -58,7 +59,11 @@ module lnh_buf_slots_sva
   logic [2:0] cut_lines_q;
 
   function automatic int unsigned owner(int unsigned slot);
-    return (slot < LNH_SLOTS_PER_PORT * NUM_PORTS) ? slot / LNH_SLOTS_PER_PORT : NUM_PORTS;
+    if (slot < PORT0_SLOTS) return 0;
+    if (slot < PORT0_SLOTS + LNH_SLOTS_PER_PORT * (NUM_PORTS - 1)) begin
+      return (slot - PORT0_SLOTS) / LNH_SLOTS_PER_PORT + 1;
+    end
+    return NUM_PORTS;
   endfunction
 
   always_comb begin

@@ -6,7 +6,7 @@ FORMAL_WRITER_JOBS := buf_writer_small buf_writer_large buf_writer_small_owner b
 FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch rx_ack_x2 rx_ack_x2_switch rx_ack_x2_small rx_ack_x2_seven \
 	tx_replay_gen1 tx_replay_gen2 tx_replay_switch tx_replay_x2 tx_replay_x2_window \
 	tx_replay_ecc_decode tx_replay_ecc_double \
-	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small \
+	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_port0_five buf_slots_small \
 	$(FORMAL_WRITER_JOBS)
 FORMAL_KNOWN := formal/known_failing.txt
 
