@@ -714,7 +714,7 @@ One reviewer read the requirements and the plan with its Gen 2x2 section for por
        writer writes its lines to the banks in turn across streams, and the pool takes eight bytes a cycle from
        port 0 for any length of time.
      - ``buf_x2``, ``buf_x2_large``, ``make formal`` (``buf_arb_*`` wait bounds, unbounded; ``buf_writer_*``
-       line queue, bounded to depth 40)
+       line queue, bounded to depth 30)
    * - G2
      - With sixteen Tx header buffer entries, two lost LGOOD_n whose LCRD_x still arrive let sixteen headers be
        outstanding (2 to 15, 0 and 1). After Recovery the partner's LGOOD_1 means both none and all, and sixteen

@@ -446,8 +446,8 @@ Results
 =======
 
 ``make formal`` runs every job, two at a time, and fails on any failure, error, time-out or undecided proof. A
-job that runs past its limit of wall time (600 s for the receive jobs, 900 s for the transmit jobs and 600 s
-for the slot state jobs) is stopped and counts as failed. The bank arbiter jobs have no limit. Jobs listed in ``formal/known_failing.txt`` are
+job that runs past its limit of wall time (600 s for the receive jobs, 900 s for the transmit jobs, 600 s
+for the slot state jobs and 1,800 s for the line queue jobs) is stopped and counts as failed. The bank arbiter jobs have no limit. Jobs listed in ``formal/known_failing.txt`` are
 reported as known failures and do not fail the target, and the list is empty. A
 proof with ``abc pdr`` or with k-induction in ``smtbmc`` (bitwuzla) holds for every depth. ``formal/rules.mk``
 reports a job run with ``mode bmc`` as bounded to its depth, as the seven jobs of the writer's line queue are
@@ -890,15 +890,20 @@ The harness assumes the following.
   slot again as early as the cycle after that commit, earlier than the credit can reach the partner and come
   back with a DPH, so nothing is assumed about how soon the partner sends it.
 * At most one beat arrives per cycle. Middle beats carry eight bytes at port 0 and four elsewhere, and a last
-  beat 0 to that many.
-* A stream that carries data starts at least 32 symbols after the last beat of the stream before, the CRC-32,
-  DPPEND, a DPH and DPPSTART: four cycles at port 0 (eight symbols a word) and eight at four symbols a word
-  (interface specification, Framing and Rates). The one empty beat of a DPP that never started follows after a
-  DPH at least, two cycles at port 0 and four elsewhere (``doc/units/link_framing.rst``, Records and streams).
+  beat 0 to that many. A stream may start in the cycle after the last beat of the one before.
+* The beats keep the link budget (``doc/units/buf.rst``, Bank arbitration). The harness keeps its own copy of the
+  budget with the package functions ``lnh_writer_beat_cost`` and ``lnh_writer_budget_next`` and offers no beat
+  that the budget does not cover. This is the rule that ``a_link_budget`` of ``lnh_port`` checks on the beats to
+  the writer in every simulation, with the same RX_SLIP (parameter ``RX_SLIP`` of the harness,
+  ``LNH_WRITER_RX_SLIP`` by default).
 
-The last assumption is the slack that the queue needs. Port 0 is served a line every four cycles and takes in a
-line every four cycles inside a DPP, so without the gap a DPP of 33 bytes (two lines in five beats) in a row with
-other DPPs would add a line to the queue for every DPP. With the gap each DPP leaves at least one cycle to spare.
+Port 0 is served a line every four cycles and takes in a line every four cycles inside a DPP, so the budget is
+the only slack of its queue. Without it a run of DPPs of 33 bytes (two lines in five beats) back to back would add
+to the queue with every DPP, and a long DPP in between would keep what was added, because it neither adds to the
+queue nor lets it drain. The open streams would then bound the queue only at about the lines of a whole DPP.
+An earlier form of the harness assumed instead a gap of four cycles at port 0 and eight elsewhere before the first
+beat of a DPP. The receive path does not keep that gap, and an assertion of it in ``lnh_port`` failed on a
+downstream port in ``top_cut_stress``, ``top_cut_replay`` and ``top_cut_idle``.
 
 The grants of the writer's bank requests are modelled in two ways.
 
@@ -933,20 +938,39 @@ Every task also proves lemmas over the writer's state, as properties of the same
    * - ``l_stage_fifo``, ``l_bind_fifo``, ``l_line_fifo``
      - the write pointer of each queue is its read pointer plus its count, and its valid flag follows the count
 
-The task ``small_owner_cover`` runs the cover ``c_line_queue_full`` of the harness for port 0 of the small
-build, which asks for a full line queue and so shows that the queue is not larger than it needs to be.
+The task ``small_owner_cover`` runs the cover ``c_line_queue_full`` of the harness for port 0 of the small build
+with a queue of five lines, one less than the RTL. It asks for a full queue and so shows that a queue of five
+lines can fill.
 
-No task is proved unbounded. ``abc pdr`` on ``small_owner`` (then with a queue of four lines) had not decided
-after its limit of 600 s, redoing frames 11 to 23, so every task runs ``abc bmc3`` to a depth of 40 cycles and
-states what happens within 40 cycles of reset only. The depth is not shown to cover every case: a queue that
-fills only after a longer run of DPPs, each leaving the writer a little behind, would not be found. Four lines
-of port 0 in the small build are reached in 30 cycles (``small_owner_cover``), and a queue of five lines for port
-0 in the large build was found too small in cycle 31 of both large port 0 tasks, so the depth reaches past the
-fills that were found. The RTL sizes are one line more than the fullest queue that a task reached.
+No task is proved unbounded. Every task runs ``abc bmc3`` to a depth of 30 cycles and states what happens within
+30 cycles of reset only. The depth is not shown to cover every case. Under the budget a queue fills within a
+burst that the budget allows from reset, but a fill that needs the budget to be drained and refilled more than
+once, or a long DPP in between, would not be found. At the budget each step past about 25 took one to three
+minutes of wall time at a load average near 26, which is why the depth is lower than the 40 cycles of the earlier
+harness with its fixed gap.
+
+The depths of the RTL are one line more than the queue that was found too small or full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Writer, queue
+     - Finding (runs outside the make rules, same harness and budget)
+   * - downstream, small build, 4 lines
+     - ``p_line_queue_room`` fails in cycle 28. The first line of the run waits 11 cycles for its bank while
+       three more entries follow.
+   * - downstream, small build, 5 lines
+     - passes 30 cycles
+   * - port 0, small build, 5 lines
+     - full in cycle 18 (cover), and passes 30 cycles
+   * - port 0, small build, 6 lines
+     - passes 30 cycles
 
 ``make formal-buf_writer`` runs all seven tasks and fails while any of them does not pass, and none is listed in
 ``formal/known_failing.txt``. Each task was run once through its own rule (``make
-build/formal/buf_writer_small.line`` and so on), one or two at a time, at a load average near 15 on eight cores.
+build/formal/buf_writer_small.line`` and so on), one or two at a time, at a load average near 26 on eight cores.
+The times are wall time and, in parentheses, processor time.
 
 .. list-table::
    :header-rows: 1
@@ -955,54 +979,45 @@ build/formal/buf_writer_small.line`` and so on), one or two at a time, at a load
    * - Task
      - Line queue
      - Result
-     - Wall time
+     - Time (s)
    * - ``small``
-     - 4
-     - bounded to depth 40
-     - 48 s
+     - 5
+     - bounded to depth 30
+     - 456 (150)
    * - ``large``
-     - 5
-     - bounded to depth 40
-     - 87 s
+     - 6
+     - bounded to depth 30
+     - 560 (174)
    * - ``small_owner``
-     - 5
-     - bounded to depth 40
-     - 104 s
+     - 6
+     - bounded to depth 30
+     - 324 (95)
    * - ``large_owner``
-     - 6
-     - bounded to depth 40
-     - 262 s
+     - 7
+     - bounded to depth 30
+     - 1,426 (477)
    * - ``small_arbiters``
-     - 5
-     - bounded to depth 40
-     - 79 s
-   * - ``large_arbiters``
      - 6
-     - bounded to depth 40
-     - 255 s
+     - bounded to depth 30
+     - 314 (125)
+   * - ``large_arbiters``
+     - 7
+     - bounded to depth 30
+     - 712 (340)
    * - ``small_owner_cover``
-     - 4
-     - every cover reached within depth 30
-     - 34 s
+     - 5
+     - every cover reached within depth 30 (step 18)
+     - 364 (94), outside the make rules
 
-One ``make formal-buf_writer`` run afterwards, two jobs at a time at a load average near 15, passed all seven
-tasks in 615 s of wall time. The tasks took 75 s (``small``), 191 s (``large``), 165 s (``small_owner``), 251 s
-(``large_owner``), 133 s (``small_arbiters``), 238 s (``large_arbiters``) and 38 s (``small_owner_cover``).
+``large_owner`` takes about eight minutes of processor time, more than the other jobs, because port 0 of the
+large build has five open streams and a queue of seven lines to search. It stays in ``make formal`` because the
+large build's port 0 is the writer with the least slack.
 
-With a queue of five lines, ``large_owner`` and ``large_arbiters`` fail ``p_line_queue_room`` in cycle 31 (116 s
-and 223 s), which the random unit tests of the large build had not found. A queue of three lines for a downstream
-writer of the small build fails in cycle 27 and a queue of four lines for port 0 of the small build passed 41
-cycles without a failure in a run outside the make rules before it was stopped.
-
-Two further attempts at a proof for every depth were made outside the make rules on the present RTL, and neither
-closed. ``abc pdr`` on ``small`` (a downstream writer) was stopped at a limit of 720 s while it redid frames 23 to
-25, and k-induction in ``smtbmc`` (bitwuzla) to depth 24 on ``small_owner`` failed its induction step after
-152 s. The induction would need invariants that tie the queued lines to the owned cycles and to the stream in
-progress, which the harness does not state.
-
-The tasks need the gap of the last assumption. Without it, and with every other assumption kept, ``small_owner``
-with a queue of five lines failed in cycle 26 in a run outside the make rules, since port 0 is then served at
-exactly the rate at which it takes in a long DPP and every short DPP in a row adds a line to the queue.
+An unbounded proof was tried once more on this harness. ``abc pdr`` on ``small_owner`` with a queue of five lines
+was stopped after about 15 minutes while it redid frames 11 to 20. Earlier attempts on the harness with the
+fixed gap (``abc pdr`` for 600 s and 720 s, k-induction to depth 24) did not close either. The induction would
+need invariants that tie the queued lines to the budget, the owned cycles and the stream in progress, which the
+harness does not state.
 
 Not proved
 ==========

@@ -4,7 +4,7 @@ module lnh_buf_slots_fv
 #(
     parameter int unsigned NUM_PORTS = 1,
     parameter int unsigned NUM_SLOTS = 4,
-    parameter int unsigned NUM_REL   = 4,
+    parameter int unsigned NUM_REL = 4,
     parameter int unsigned PORT0_SLOTS = LNH_SLOTS_PER_PORT
 ) (
     input logic                                  clk_i,

@@ -9,23 +9,23 @@ small_owner_cover
 
 [options]
 small: mode bmc
-small: depth 40
-small: timeout 900
+small: depth 30
+small: timeout 1800
 large: mode bmc
-large: depth 40
-large: timeout 900
+large: depth 30
+large: timeout 1800
 small_owner: mode bmc
-small_owner: depth 40
-small_owner: timeout 900
+small_owner: depth 30
+small_owner: timeout 1800
 large_owner: mode bmc
-large_owner: depth 40
-large_owner: timeout 900
+large_owner: depth 30
+large_owner: timeout 1800
 small_arbiters: mode bmc
-small_arbiters: depth 40
-small_arbiters: timeout 900
+small_arbiters: depth 30
+small_arbiters: timeout 1800
 large_arbiters: mode bmc
-large_arbiters: depth 40
-large_arbiters: timeout 900
+large_arbiters: depth 30
+large_arbiters: timeout 1800
 small_owner_cover: mode cover
 small_owner_cover: depth 30
 small_owner_cover: timeout 900
@@ -40,13 +40,13 @@ large_arbiters: abc bmc3
 small_owner_cover: smtbmc yices
 
 [script]
-small: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=4 -G ENDPOINT=1 -G SLOTS=3 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
-large: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=8 -G BANKS=4 -G LINES=5 -G ENDPOINT=1 -G SLOTS=3 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
-small_owner: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=5 -G ENDPOINT=0 -G SLOTS=3 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
-large_owner: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=8 -G BANKS=4 -G LINES=6 -G ENDPOINT=0 -G SLOTS=5 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
-small_arbiters: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=5 -G ENDPOINT=0 -G SLOTS=3 -G GRANTS=2 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_rr_arb.sv lnh_buf_arb.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
-large_arbiters: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=8 -G BANKS=4 -G LINES=6 -G ENDPOINT=0 -G SLOTS=5 -G GRANTS=2 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_rr_arb.sv lnh_buf_arb.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
-small_owner_cover: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=4 -G ENDPOINT=0 -G SLOTS=3 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
+small: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=5 -G ENDPOINT=1 -G SLOTS=3 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
+large: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=8 -G BANKS=4 -G LINES=6 -G ENDPOINT=1 -G SLOTS=3 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
+small_owner: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=6 -G ENDPOINT=0 -G SLOTS=3 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
+large_owner: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=8 -G BANKS=4 -G LINES=7 -G ENDPOINT=0 -G SLOTS=5 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
+small_arbiters: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=6 -G ENDPOINT=0 -G SLOTS=3 -G GRANTS=2 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_rr_arb.sv lnh_buf_arb.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
+large_arbiters: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=8 -G BANKS=4 -G LINES=7 -G ENDPOINT=0 -G SLOTS=5 -G GRANTS=2 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_rr_arb.sv lnh_buf_arb.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
+small_owner_cover: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_PORTS=5 -G BANKS=2 -G LINES=5 -G ENDPOINT=0 -G SLOTS=3 -G GRANTS=1 --top lnh_buf_writer_fv lnh_pkg.sv lnh_buf_pkg.sv lnh_fifo.sv lnh_buf_writer.sv lnh_buf_writer_fv.sv
 prep -top lnh_buf_writer_fv
 # out-of-range bits of the assembler's part select come out of techmap as x, so they are left free
 techmap t:$shiftx

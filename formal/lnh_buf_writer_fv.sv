@@ -9,7 +9,8 @@ module lnh_buf_writer_fv
     parameter int unsigned ENDPOINT = 0,
     parameter int unsigned SLOTS = 3,
     // 1: any grant and one in every owned cycle, 2: the bank arbiters of lnh_buf with free other requesters
-    parameter int unsigned GRANTS = 1
+    parameter int unsigned GRANTS = 1,
+    parameter int unsigned RX_SLIP = LNH_WRITER_RX_SLIP
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -45,12 +46,13 @@ module lnh_buf_writer_fv
   logic [LNH_SLOT_W-1:0] first_slot;
   logic [$clog2(BANKS)-1:0] first_bank;
 
-  // The link delivers each DPH's bind ahead of its DPP and a beat per cycle at most. The 32 symbols of
-  // CRC-32, DPPEND, a header and DPPSTART put a stream with data at least eight cycles after the last beat
-  // of the one before at four symbols a word and four at eight, and the empty bad beat of a DPP that
-  // never started comes after a header at least, four or two cycles.
-  localparam int unsigned DataGap = (ENDPOINT == 0) ? 4 : 8;
-  localparam int unsigned EmptyGap = (ENDPOINT == 0) ? 2 : 4;
+  // The link delivers each DPH's bind ahead of its DPP and a beat per cycle at most. The beats must also fit
+  // the link budget that lnh_port asserts on the beats to its writer, which is the same counter as budget_q here.
+  localparam int unsigned BudgetCap = LNH_WRITER_FRAME_SYMBOLS + BeatBytes * (RX_SLIP + 1);
+
+  logic [7:0] budget_q;
+  logic [7:0] beat_cost;
+  logic budget_ok;
 
   // The port has SLOTS receive buffers, and a buffer's credit returns only after its writer has closed the
   // slot with the commit of the stream's last entry. An accepted bind therefore waits while SLOTS accepted
@@ -60,18 +62,14 @@ module lnh_buf_writer_fv
 
   logic [1:0] pending_q;
   logic in_stream_q;
-  logic [3:0] gap_q;
   logic [2:0] open_q;
   logic closed;
-  logic empty_stream;
   logic stream_start;
 
-  assign empty_stream = beat_last_i && beat_count_i == '0;
   assign closed = commit_valid && commit.last;
   assign bind_valid = bind_go_i && pending_q < 2'd2 && (!bind_accept_i || int'(open_q) < Slots);
-  assign stream_start = beat_go_i && !in_stream_q && pending_q != '0 &&
-      int'(gap_q) >= (empty_stream ? EmptyGap : DataGap);
-  assign beat_valid = beat_go_i && (in_stream_q || stream_start);
+  assign stream_start = beat_go_i && !in_stream_q && pending_q != '0 && budget_ok;
+  assign beat_valid = beat_go_i && (in_stream_q || stream_start) && budget_ok;
 
   always_comb begin
     bind_rec = '0;
@@ -82,20 +80,24 @@ module lnh_buf_writer_fv
     beat.first = !in_stream_q;
     beat.last = beat_last_i;
     beat.count = (beat_last_i && int'(beat_count_i) < BeatBytes) ? beat_count_i : 4'(BeatBytes);
+
+    beat_cost = 8'(lnh_writer_beat_cost(beat.first, beat.last, beat.count));
+    budget_ok = beat_cost <= budget_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q   <= '0;
       in_stream_q <= 1'b0;
-      gap_q       <= 4'hf;
       open_q      <= '0;
+      budget_q    <= 8'(BudgetCap);
     end else begin
+      budget_q <= 8'(lnh_writer_budget_next(
+          int'(budget_q), beat_valid ? int'(beat_cost) : 0, BeatBytes, BudgetCap
+      ));
       pending_q <= pending_q + 2'(bind_valid) - 2'(stream_start);
       open_q <= open_q + 3'(bind_valid && bind_accept_i) - 3'(closed);
       if (beat_valid) in_stream_q <= !beat_last_i;
-      if (beat_valid) gap_q <= '0;
-      else if (gap_q != 4'hf) gap_q <= gap_q + 1'b1;
     end
   end
 

@@ -81,7 +81,7 @@ formal-tx_replay_ecc_single:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_DIR)/tx_replay_ecc_single.line
 	@cat $(FORMAL_DIR)/tx_replay_ecc_single.line; grep -q '^PASS' $(FORMAL_DIR)/tx_replay_ecc_single.line
 
-# the line queue jobs are bounded to depth 40, see doc/formal.rst (Pool writer line queue)
+# the line queue jobs are bounded to depth 30, see doc/formal.rst (Pool writer line queue)
 .PHONY: formal-buf_writer
 formal-buf_writer:
 	@command -v $(SBY) > /dev/null || { echo "FAIL formal-buf_writer: $(SBY) not found"; exit 1; }

@@ -133,8 +133,8 @@ fill the same addresses in every bank whatever f is, and consecutive lines lie i
      - 12, 7 and 13 cycles
      - 18, 15 and 21 cycles
    * - line queue of port 0 and of the others
-     - 5 and 4 lines
      - 6 and 5 lines
+     - 7 and 6 lines
    * - reader lines of port 0 and of the others
      - 4 and 3
      - 6 and 4
@@ -253,14 +253,40 @@ lines of a slot in bank order, a requester that is behind is served at that pace
 which is eight bytes a cycle, and the others a line in at most seven, against one in eight at four bytes a cycle.
 
 The line queue needs slack on top of that pace, because a short DPP queues a whole line for a few bytes and a
-stream may end with a short line right after a full one. The framing between DPPs gives the slack: a stream with
-data starts at least 32 symbols (CRC-32, DPPEND, a DPH and DPPSTART) after the last beat of the stream before,
-which is four cycles at eight symbols a word and eight at four. The writer at its full rate, a beat in every cycle
-of a stream, then never waits for room in its line queue with the depths of the table above, whatever the length
-of its DPPs and however soon the partner sends a DPH after a credit. ``make formal`` checks this for the
-writers of port 0 and of a downstream port in both builds to a depth of 40 cycles from reset, which is not a
-proof for every depth (``doc/formal.rst``, Pool writer line queue), and the assertion ``a_line_queue_room``
-checks it in every simulation. The same jobs check that the staging FIFO holds at most one beat.
+stream may end with a short line right after a full one. At port 0 the slack comes only from the framing of the
+link, since the writer is served at exactly the rate at which it takes in the data of a DPP. A rule on the gap
+between two DPPs at ``dpp_i`` is not enough. The receive path can shorten a single gap (the tail beat of
+``lnh_rx_dpp_strip`` follows DPPEND by a cycle), and at port 0 such shortened gaps would add up over a run of short
+DPPs. The writer therefore relies on a budget that follows the link itself.
+
+.. list-table:: Link budget of a port's writer
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Budget in symbols
+   * - every cycle
+     - gains one word (8 symbols at port 0, 4 elsewhere), up to its cap
+   * - any beat
+     - loses the beat's byte count
+   * - first beat of a stream with data
+     - loses a further 32 (CRC-32, DPPEND, a DPH and DPPSTART)
+   * - the empty beat of a stream without data
+     - loses 20 (its DPH)
+   * - cap, and value after reset
+     - 32 + (RX_SLIP + 1) words
+
+RX_SLIP (``LNH_WRITER_RX_SLIP`` of ``lnh_buf_pkg``, 2 cycles) is how much earlier than its link time the receive
+path may deliver a beat relative to the beats before it. The cost and the update are the package functions
+``lnh_writer_beat_cost`` and ``lnh_writer_budget_next``. The assertion ``a_link_budget`` of ``lnh_port`` checks
+in every simulation that no beat the port delivers to its writer costs more than the budget holds. The writers
+of the controller endpoint and the beats of the pool testbench are not held to the budget. Because every DPP
+costs the link at least one symbol more than its lines take to drain at port 0, the queue cannot grow from one
+DPP to the next within the budget. The line queue depths of the table above are those that the line queue jobs
+of ``make formal`` check against this budget for the writers of port 0 and of a downstream port in both builds
+(``doc/formal.rst``, Pool writer line queue). They assume nothing about how soon the partner sends a DPH after a
+credit, and the same jobs check that the staging FIFO holds at most one beat. The assertion ``a_line_queue_room``
+checks the queue in every simulation.
 
 A reader's buffer covers one bank wait and eight cycles of return pipeline against its egress at the link rate,
 a line in about twelve cycles at Gen 2 and in about six at port 0 in Gen 2x2, which gives 1 + ⌈(W+8)/11⌉ lines,
@@ -460,11 +486,11 @@ Known limitations
   0). A PCS that took a word in every cycle for a whole DPP could drain it faster than a bank wait and end the
   DPP with EDB. Port 0's reader keeps up with eight bytes a cycle once it is streaming (a line every four
   cycles), so only its start is exposed.
-- The writer's line queue needs the 32 symbols of framing between the data of two DPPs (four cycles at port 0,
-  eight elsewhere) as they reach ``dpp_i``. A deframer that delivered the first beat of a DPP sooner after the
-  last beat of the one before could fill the queue with short DPPs (an assertion fires).
-- The line queue proof of ``make formal`` is bounded to a depth of 40 cycles (``doc/formal.rst``, Pool writer
-  line queue). The assertion ``a_line_queue_room`` checks the queue in every simulation.
+- The line queue depths rest on the link budget above, which ``a_link_budget`` checks in simulation only. That
+  the receive path never delivers a beat more than RX_SLIP cycles early is not proved. The pool testbench drives
+  DPPs closer together than the budget allows, and the writer's own assertions hold there with the same depths.
+- The line queue jobs of ``make formal`` are bounded to a depth of 30 cycles, and that this depth covers the
+  worst case is not shown (``doc/formal.rst``, Pool writer line queue).
 - In the small build a downstream reader that falls back to the pool with its buffer full gets the line with one
   cycle to spare at Gen 2 (``doc/architecture.rst``, Fallback to the pool).
 - Beats that arrive while a port down drain is still writing lines wait in the staging FIFO. It could overflow

@@ -63,10 +63,31 @@ package lnh_buf_pkg;
   endfunction
 
   // Lines a writer queues. Its lines go to the banks in order across streams, so each line waits for one
-  // owned cycle at most, and the depths are those the line queue jobs of make formal check.
+  // owned cycle at most, and the depths are those the line queue jobs of make formal check against the
+  // link budget below.
   function automatic int unsigned lnh_writer_lines(lnh_cfg_t cfg, int unsigned endpoint);
-    if (endpoint == 0) return (cfg.pool_banks > 2) ? 6 : 5;
-    return (cfg.pool_banks > 2) ? 5 : 4;
+    if (endpoint == 0) return (cfg.pool_banks > 2) ? 7 : 6;
+    return (cfg.pool_banks > 2) ? 6 : 5;
+  endfunction
+
+  // Link budget at a writer's input, in symbols. A stream with data costs its bytes and the 32 symbols of
+  // CRC-32, DPPEND, a DPH and DPPSTART, and an empty stream the 20 symbols of its DPH. The budget gains one
+  // word a cycle up to the cost of a frame and RX_SLIP + 1 words, RX_SLIP being the cycles by which the receive
+  // path may deliver a beat earlier than the beats before it.
+  localparam int unsigned LNH_WRITER_FRAME_SYMBOLS = 32;
+  localparam int unsigned LNH_WRITER_HEADER_SYMBOLS = 20;
+  localparam int unsigned LNH_WRITER_RX_SLIP = 2;
+
+  function automatic int unsigned lnh_writer_beat_cost(logic first, logic last, logic [3:0] count);
+    if (!first) return int'(count);
+    if (last && count == '0) return LNH_WRITER_HEADER_SYMBOLS;
+    return int'(count) + LNH_WRITER_FRAME_SYMBOLS;
+  endfunction
+
+  function automatic int unsigned lnh_writer_budget_next(int unsigned budget, int unsigned cost,
+                                                         int unsigned word, int unsigned cap);
+    if (budget + word <= cost) return 0;
+    return (budget + word > cap + cost) ? cap : budget + word - cost;
   endfunction
 
   // lines a reader holds: the bank wait and eight cycles of return pipeline, against a line per

@@ -646,6 +646,28 @@ module lnh_port
   a_lgo_u3_nothing_unacked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pm_valid && pm_ready && pm_lc == LNH_LC_LGO_U3 |-> tx_idle);
+
+  // link budget of the pool writer
+  localparam int unsigned BudgetCap =
+      lnh_buf_pkg::LNH_WRITER_FRAME_SYMBOLS + LANES * (lnh_buf_pkg::LNH_WRITER_RX_SLIP + 1);
+
+  logic [7:0] budget_q;
+  logic [7:0] beat_cost;
+
+  assign beat_cost = 8'(lnh_buf_pkg::lnh_writer_beat_cost(dpp_o.first, dpp_o.last, dpp_o.count));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      budget_q <= 8'(BudgetCap);
+    end else begin
+      budget_q <= 8'(lnh_buf_pkg::lnh_writer_budget_next(
+                     int'(budget_q), dpp_valid_o ? int'(beat_cost) : 0, LANES, BudgetCap));
+    end
+  end
+
+  // the depths of the writer's line queue hold only for beats within the budget
+  a_link_budget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dpp_valid_o |-> beat_cost <= budget_q);
 `endif
 
 endmodule

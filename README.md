@@ -138,7 +138,7 @@ clean-clone `.ci/run` at eight jobs on an eight-core machine took 17 minutes and
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants`. |
 | `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table and RTL in 44 minutes at `-j2` on two shared cores. |
 | `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
-| `make formal` | The SymbiYosys proofs of `lnh_rx_ack` and `lnh_tx_replay` (with x2 jobs at seven credits per class and the sequence window), the pool's bank arbiter, the pool's slot state (`lnh_buf_slots`) and the pool writer's line queue (`buf_writer_*`, bounded to depth 40), failing on any undecided or timed-out proof. Its jobs also run in `make ci`. `make formal-buf_slots_large` proves the slot state at the large build, `make formal-buf_writer` runs the line queue jobs alone, and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
+| `make formal` | The SymbiYosys proofs of `lnh_rx_ack` and `lnh_tx_replay` (with x2 jobs at seven credits per class and the sequence window), the pool's bank arbiter, the pool's slot state (`lnh_buf_slots`) and the pool writer's line queue (`buf_writer_*`, bounded to depth 30), failing on any undecided or timed-out proof. Its jobs also run in `make ci`. `make formal-buf_slots_large` proves the slot state at the large build, `make formal-buf_writer` runs the line queue jobs alone, and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
 | `make model` | The Rumur models of the link protocol (with the sequence window runs of Gen 1 and Gen 2x2), the replay pipeline and the power management handshake, seven runs, each limited to 300 s of wall time. |
 | `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name` | Synthesis and timing of a hub or a unit at both corners. `UNIT=lnh_port` takes `PORT_CONFIG=upstream` (the default) or `downstream`. |
 | `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design, for a hub or a unit, with `PORT_CONFIG` as for `synth-unit`. |
@@ -296,17 +296,6 @@ done.
   own. That the fallback covers these reads rests on the budget and on an argument in `doc/units/buf.rst` (Reader
   and writer timing), neither proved. The assertions `a_ahead_unwritten` and `a_read_written` check the request
   rule in every simulation.
-- The pool writer's line queue (four lines, five in the large build) is sized by an argument in `doc/units/buf.rst`
-  (Bank arbitration) that does not cover short DPPs in a row, whose first lines all lie in bank 0, and only the
-  three receive buffers of a port bound that case. None of the jobs of `make formal-buf_writer` closes, so that
-  target fails. A bounded job found the assembler waiting one cycle for a full queue with a rejected stream in
-  the small build, which the writer no longer does, and on the present RTL the same job passed every step up to
-  62 before its time limit. In random simulation of the writer harness, outside the project, the large build's
-  assembler was held back and its staging FIFO overflowed when a freed slot was bound again within 4 to 7 cycles
-  of its close, and not at 12 or 24 cycles. The specification gives no lower bound for that loop (the close, the
-  credit, the partner's next DPH and its bind), so whether the hub can reach the case is not known. The
-  assertions `a_line_queue_room` and `a_stage_no_overflow` check the queue and the staging FIFO in every
-  simulation (`doc/formal.rst`, Pool writer line queue).
 - At the top level, `top_ecc` and `top_ecc_load` inject ECC errors into the pool banks and the header store,
   `top_ecc` one packet at a time with the hub otherwise idle and `top_ecc_load` under traffic on every port.
   Under traffic nearly every error is read by the upstream egress. `top_ecc_tail` hits the codewords past the end
@@ -407,15 +396,18 @@ Gen 2x2 on port 0:
 - A DPH from a downstream port into port 0 at Gen 2x2 waits for its whole DPP, as Gen 1 to Gen 2 does (review
   case R11), and misses the 40 cycles of forwarding: 414 cycles from a Gen 2x1 port and 962 from a Gen 1x1 port
   (`top_x2_perf_forward`).
-- The pool writer's line queue jobs of `make formal` (`buf_writer_*`) are bounded to depth 40, and that this
-  depth covers the worst case is not shown. Unbounded `abc pdr` runs did not finish in 600 and 720 s, and
-  k-induction to depth 24 failed its step. The jobs also assume that the first beat of a DPP follows the beat
-  before it by at least 4 cycles at eight lanes and 8 at four lanes. An assertion of that rule in `lnh_port`
-  failed on a downstream port in `top_cut_stress`, `top_cut_replay` and `top_cut_idle`, so the deframer does not
-  keep it, the proofs do not cover every stream the writers see, and the assertion was taken out again. The
-  writers' own assertions (`a_line_queue_room`, `a_stage_no_overflow`) held in every run.
-- The slot state proofs still have three slots per port, so the large build's layout of 27 slots, with five on
-  port 0, is checked only in simulation (`buf_x2_large`).
+- The depths of the pool writers' line queues (six lines at port 0 and five elsewhere, seven and six in the
+  large build) rest on a link budget at each port's writer (`doc/units/buf.rst`, Bank arbitration). A DPP costs
+  its bytes and 32 symbols of framing, the link carries a word a cycle, and the receive path may deliver a beat
+  up to 2 cycles early. The assertion `a_link_budget` of `lnh_port` checks the budget in every
+  simulation and held in `top_smoke`, `top_x2_smoke`, `top_cut_stress`, `top_cut_replay` and `top_cut_idle`,
+  but that the receive path keeps it is not proved. The controller's writer and the beats of the
+  pool testbench are not held to it.
+- The pool writer's line queue jobs of `make formal` (`buf_writer_*`) are bounded to depth 30, and that this
+  depth covers the worst case is not shown. At the budget a step past 30 takes minutes, so the depth is lower
+  than the 40 of the earlier harness, whose fixed gap between DPPs the receive path does not keep. An `abc pdr`
+  run on the port 0 task did not finish in about 15 minutes. The writers' own assertions
+  (`a_line_queue_room`, `a_stage_no_overflow`) check the queue and the staging FIFO in every simulation.
 - `lnh_tx_replay` has about 655 lines of logic, above the 600 of the size rule, after its remote credits moved to
   `lnh_tx_credit`. Its full proof harness still has eight entries. The sixteen-entry buffer of port 0 is proved
   only for the window, credit and letter bounds (`tx_replay_x2_window`), and its order and release rules are
