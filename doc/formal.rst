@@ -1007,7 +1007,7 @@ The times are wall time and, in parentheses, processor time.
    * - ``small_owner_cover``
      - 5
      - every cover reached within depth 30 (step 18)
-     - 364 (94), outside the make rules
+     - 48 (51)
 
 ``large_owner`` takes about eight minutes of processor time, more than the other jobs, because port 0 of the
 large build has five open streams and a queue of seven lines to search. It stays in ``make formal`` because the
