@@ -6,7 +6,7 @@ FORMAL_WRITER_JOBS := buf_writer_small buf_writer_large buf_writer_small_owner b
 FORMAL_JOBS := rx_ack_gen1 rx_ack_gen2 rx_ack_switch rx_ack_x2 rx_ack_x2_switch rx_ack_x2_small rx_ack_x2_seven \
 	tx_replay_gen1 tx_replay_gen2 tx_replay_switch tx_replay_x2 tx_replay_x2_window \
 	tx_replay_ecc_decode tx_replay_ecc_double \
-	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_small \
+	buf_arb_four_bank0 buf_arb_four_bank1 buf_arb_small buf_arb_large buf_slots_one_port buf_slots_port0_five buf_slots_small \
 	$(FORMAL_WRITER_JOBS)
 # run by make formal and not by make ci, whose time it would exceed
 FORMAL_LONG_JOBS := tx_replay_x2_sixteen tx_replay_switch_sixteen
@@ -98,7 +98,7 @@ formal-tx_replay_sixteen:
 		$(addprefix $(FORMAL_DIR)/,$(addsuffix .line,$(FORMAL_LONG_JOBS)))
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-report FORMAL_REPORT_JOBS="$(FORMAL_LONG_JOBS)"
 
-# the line queue jobs are bounded to depth 40, see doc/formal.rst (Pool writer line queue)
+# the line queue jobs are bounded to depth 30, see doc/formal.rst (Pool writer line queue)
 .PHONY: formal-buf_writer
 formal-buf_writer:
 	@command -v $(SBY) > /dev/null || { echo "FAIL formal-buf_writer: $(SBY) not found"; exit 1; }
