@@ -167,6 +167,7 @@ STATEMENT = re.compile(r"^(assign\s+)?(\S.*?)\s*(<=|=)\s*(.+);$")
 DECLARATION = re.compile(r"^(localparam|parameter|logic|bit|int|integer|wire|reg|var|const|automatic|static)\b")
 CONDITION = re.compile(r"^((?:end\s+)?(?:else\s+)?if)\s*\((.*)\)\s*begin$")
 CONNECTION = re.compile(r"^\.(\w+)\s*\((.*)\)\s*(,?)$")
+PARAMETER_NAME = re.compile(r"^[A-Z][A-Z0-9_]*$")
 
 
 def line_form(row):
@@ -181,7 +182,8 @@ def line_form(row):
     if old and new and old.group(1) == new.group(1):
         return f"{old.group(1)} ({chosen} ? ({new.group(2)}) : ({old.group(2)})) begin"
     old, new = CONNECTION.match(row["old"]), CONNECTION.match(row["new"])
-    if old and new and old.group(1, 3) == new.group(1, 3):
+    # a parameter override must stay constant, so it cannot take the selector
+    if old and new and old.group(1, 3) == new.group(1, 3) and not PARAMETER_NAME.match(old.group(1)):
         return f".{old.group(1)} ({chosen} ? ({new.group(2)}) : ({old.group(2)})){old.group(3)}"
     return None
 
