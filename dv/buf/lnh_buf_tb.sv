@@ -900,6 +900,10 @@ module lnh_buf_tb;
     avail = available(slot);
     if (b.count > beat_bytes(e)) error($sformatf("egress %0d beat count %0d", e, b.count));
     if (!b.last && b.count != beat_bytes(e)) error($sformatf("egress %0d middle beat with %0d bytes", e, b.count));
+    if (!b.last && !truncated[slot] && !runaway[slot] && stored_len(slot) != 0 &&
+        read_pos[e] + int'(b.count) >= stored_len(slot)) begin
+      error($sformatf("egress %0d beat without last completes the %0d bytes of slot %0d", e, stored_len(slot), slot));
+    end
     for (int i = 0; i < int'(b.count) && i < beat_bytes(e); i++) begin
       index = read_pos[e] + i;
       if (index >= avail) begin
@@ -2446,6 +2450,20 @@ module lnh_buf_tb;
     over.empty_tail = 1;
     plan_queue[0].push_back(over);
     wait_idle("overrun ended by an empty beat", 20000);
+
+    // The tail above is empty only where a beat holds four bytes. Port 0 carries wider beats, so its
+    // overrun is made one full beat long, and a slot of port 1 takes the four-byte case.
+    over.len = LNH_MAX_DPP + beat_bytes(owner(0));
+    plan_queue[0].push_back(over);
+    wait_idle("overrun of port 0 ended by an empty beat", 20000);
+    for (int s = 0; s < NS; s++) begin
+      if (owner(s) == 1) begin
+        over.len = LNH_MAX_DPP + beat_bytes(1);
+        plan_queue[s].push_back(over);
+        break;
+      end
+    end
+    wait_idle("overrun of port 1 ended by an empty beat", 20000);
   endtask
 
   task automatic case_reset();

@@ -27,6 +27,8 @@ read_ids() {
 read_ids waived "$waived_file"
 read_ids equivalent "$equivalent_file"
 read_ids open "$open_file"
+declare -A simulator_kills=()
+read_ids simulator_kills dv/mutants/simulator_kills.txt
 [[ ${#waived[@]} -le 2 ]] || { echo "FAIL mutants: more than two waivers in $waived_file"; exit 1; }
 
 rows=$(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table")
@@ -43,8 +45,9 @@ listed() {
   [[ -n ${waived[$1]:-} || -n ${equivalent[$1]:-} || -n ${open[$1]:-} ]]
 }
 
-# A schemata result is taken only where it agrees with the lists: a kill of an unlisted row or a survival
-# of a listed one. Any other outcome, and a time-out, is decided on the row's own copy.
+# A schemata result is taken only where it agrees with the lists: a kill of an unlisted row or of a row of
+# simulator_kills.txt, or a survival of a listed one. Any other outcome, and a time-out, is decided on the
+# row's own copy.
 on_schemata() {
   local id=$1 file=$2 line=$3 test=$4 current status
   grep -qxP "$id\tschemata" "$schemata/rows.tsv" 2> /dev/null || return 1
@@ -57,9 +60,10 @@ on_schemata() {
     return 1
   elif [[ $status == 0 ]] && grep -qx "PASS $test" "$schemata/$id.log"; then
     listed "$id" || return 1
+    [[ -z ${simulator_kills[$id]:-} ]] || return 1
     outcome=survived
   else
-    listed "$id" && return 1
+    listed "$id" && [[ -z ${simulator_kills[$id]:-} ]] && return 1
     outcome=killed
   fi
 }

@@ -78,13 +78,15 @@ def instance_names(rtl, module):
 
 
 def reached_into(module, rtl):
-    """A path through an instance of the module, from a testbench or an assertion, would end in the wrapper."""
+    """A path through an instance of the module, from a testbench, an assertion or the parent, would end in the
+    wrapper."""
     names = instance_names(rtl, module)
     if not names:
         return False
     sources = [path for path in glob.glob("dv/**/*.sv*", recursive=True) if not path.startswith("dv/mutants/")]
     sources += glob.glob(os.path.join(rtl, "*", "*.sv"))
-    pattern = re.compile(r"\.(" + "|".join(sorted(names)) + r")\.\w")
+    # the parent names its own instance without a leading dot
+    pattern = re.compile(r"(?<![\w$])(" + "|".join(sorted(names)) + r")\.[A-Za-z_]")
     for path in sources:
         with open(path) as handle:
             if pattern.search(handle.read()):

@@ -181,6 +181,16 @@ module lnh_rx_deframer_pair
     assert (32'(gold.u_align.count_q) <= LANES + 3);
   end
 
+  // The eight-lane induction also needs these, which hold from reset: while a header, replica or link command
+  // is collected the buffer holds at most LANES symbols, and the index stays below the item's length.
+  localparam logic [2:0] CommandState = 3'd3;
+
+  always_comb begin
+    if (gold.state_q inside {HeaderState, ReplicaState, CommandState}) assert (32'(gold.u_align.count_q) <= LANES);
+    if (gold.state_q == HeaderState) assert (32'(gold.index_q) < 16);
+    if (gold.state_q inside {ReplicaState, CommandState}) assert (32'(gold.index_q) < 4);
+  end
+
 endmodule
 
 module lnh_rx_deframer_miter

@@ -10,7 +10,10 @@ equiv=dv/mutants/equiv
 log=build/equiv/$id.run.log
 
 listed_in() { grep -qE "^$id( |\$)" "dv/mutants/$1"; }
-if listed_in equivalent.txt; then
+if listed_in equivalent.txt && listed_in simulator_kills.txt; then
+  expect="KILLED $id by "
+  note=", killed in simulation only, see simulator_kills.txt"
+elif listed_in equivalent.txt; then
   expect="SURVIVED $id .*\(proved equivalent"
   note=
 elif listed_in waived.txt; then
