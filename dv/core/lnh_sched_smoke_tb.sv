@@ -26,6 +26,7 @@ module lnh_sched_smoke_tb;
   lnh_slot_stat_t [NumSlots-1:0] slot_stat;
   logic [1:0][2:0] credit[2];
   logic [7:0] type2_wait;
+  logic up_x2 = 1'b0;
   lnh_hs_rsp_t hs_rsp[2];
   logic hs_rsp_valid[2];
   logic [1:0] wait_credit[2];
@@ -62,7 +63,7 @@ module lnh_sched_smoke_tb;
       .link_state_i   (link_state[UP]),
       .speed_i        (speed[UP]),
       .speeds_i       (speeds),
-      .x2_i           (1'b0),
+      .x2_i           (up_x2),
       .config_done_i  (config_done[UP]),
       .gate_i         (gate[UP]),
       .slot_stat_i    (slot_stat),
@@ -540,6 +541,21 @@ module lnh_sched_smoke_tb;
         fail("slot length not used");
       if (!taken[UP][0].entry.has_dpp) fail("dph lost has_dpp");
     end
+
+    // port 0 at x2 drains a dpp faster than a downstream port fills it, so its dph waits for the whole dpp
+    restart();
+    up_x2 = 1'b1;
+    slot_stat[7].len   = LNH_LEN_W'(300);
+    slot_stat[7].begun = 1'b1;
+    put(UP, 7, LNH_CLS_T2, 2, 0, 1, 1, 0, 700);
+    slot_stat[7].cut_ready = 1'b1;
+    settle(15);
+    if (taken[UP].size() != 0) fail("x2: dph from a downstream port cut through");
+    slot_stat[7].closed = 1'b1;
+    settle(12);
+    want = '{7};
+    expect_order(UP, want, "x2 store and forward");
+    up_x2 = 1'b0;
 
     // cut-through on a gen 1 egress needs no replica
     restart();
