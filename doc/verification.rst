@@ -1616,12 +1616,36 @@ the unit or the stimulus of the testbench.
    * - ``lnh_buf_arb_sva_tb_wait_cg``
      - A request that has waited the bound of NUM_REQ - 1 cycles, in the small and the large arbiter
      - One bin each
+   * - ``cg_up_mode``
+     - Each training of port 0 to U0
+     - Mode reported for port 0 (Gen 1x1, Gen 2x1, Gen 2x2, Gen 1x2)
+   * - ``cg_up_letter``
+     - Each LCRD_x on port 0 at Gen 2x2, sent by the hub or by the host
+     - Direction, class (Type 1, Type 2), letter (E, F, G, and A after G), crossed
+   * - ``cg_up_window``
+     - Port 0 at Gen 2 with as many headers unacknowledged as its sequence window allows, seen by the host
+     - Gen 2x1, Gen 2x2
+   * - ``cg_up_header_gap``
+     - Two successive headers completed on port 0 at Gen 2x2, sent by the hub or by the host
+     - Direction, two or three cycles apart, crossed
+   * - ``cg_up_bank``
+     - Each cycle of the bank arbiters in which port 0's writer or reader is granted, or in which a wide cycle
+       that it owns goes to another requester
+     - Requester (writer, reader), path (granted in its own wide cycle, granted in round robin, own cycle left
+       to another requester), crossed
+   * - ``cg_up_dp_gap``
+     - A DPH start set that follows the DPPEND of the DP before it on port 0's egress with no symbol between
+     - Gen 2x2
 
 The partner sees the hub only from outside, so a few bins stand for the event one step early or late. The hub's
 remote credits are taken at their maximum when the partner sends the last LCRD_x with every buffer free, and a
 handshake that the partner leaves unanswered, or whose LAU the partner model loses on the wire, counts as a
 PM_LC_TIMER expiry of the hub. LMPs are not routed and are left out of the path covergroups. The cut-through
 window and its fallbacks to the pool are covered by the cover statements of ``lnh_buf`` and ``lnh_buf_reader``.
+
+``cg_up_bank`` and ``cg_up_dp_gap`` are sampled by ``dv/top/lnh_tb_tests_cov.svh`` rather than by a partner.
+The first reads the arbiter of every bank of the pool (``lnh_buf_arb``) through its hierarchical path, and the
+second reads the symbols of port 0 in the order the host model takes them.
 
 Exclusions
 ----------
@@ -1768,10 +1792,11 @@ passes through ``MUTANT_ARGS`` to the test's run command. With no row chosen the
 Every module that a row mutates is copied once per row, with that row's line changed, and once unchanged. The
 module itself becomes a wrapper with the same name, parameters and ports. It instantiates every copy and passes
 on the outputs of the chosen one. The copies not chosen are held in reset through ``rst_ni``, because every
-assertion of the design is disabled in reset. A module that a testbench or an assertion reaches into by a
-hierarchical path, or that has no ``rst_ni``, keeps its name instead. A row whose line is a whole statement, an
-``if`` or a named port connection then gets the line rewritten as a choice between its old and new text on the
-plusarg. The line form is taken wherever it fits, because it adds no logic. A row that fits
+assertion of the design is disabled in reset. A module that a testbench, an assertion or its parent reaches into by a
+hierarchical path (the assertions of ``lnh_rx_deframer`` read ``u_align``), or that has no ``rst_ni``, keeps its
+name instead. A row whose line is a whole statement, an ``if`` or a named port connection then gets the line
+rewritten as a choice between its old and new text on the plusarg. A parameter override is not a port
+connection in this sense, because its value must stay constant. The line form is taken wherever it fits, because it adds no logic. A row that fits
 neither form (a line of a package or a fragment of a statement that spans several lines) runs on a copy of its
 own.
 
@@ -1789,8 +1814,9 @@ Rows are drawn only by ``dv/mutants/draw.sh``, for one unit, class and test at a
 of ``lnh_<unit>.sv`` and ``lnh_<unit>_*.sv`` (or of ``lnh_<unit>.sv`` alone with ``only``) and leaves out
 comments, declarations and assertion blocks. A line is a control line when it names a valid, ready, state, count,
 pointer, request, grant, start, stop, flush, reset or enable, and a data line otherwise. Lines that already have a
-row are left out, and ``shuf`` draws from the rest with the fixed random source ``dv/mutants/seed_bytes``. The
-fault is the first operator of the list below that fits the line.
+row are left out, and ``shuf`` draws from the rest with the fixed random source ``dv/mutants/seed_bytes``. With
+``MUTANT_SINCE`` set to a revision, only the lines that ``git diff -U0`` reports as added or changed since that
+revision are drawn. The fault is the first operator of the list below that fits the line.
 
 .. list-table::
    :header-rows: 1
@@ -1822,6 +1848,15 @@ withdraw condition and the abort of a withdrawn read, the state in which the rep
 its cursor, and the discard of the read in flight), and each takes the first operator of the list that fits. All
 four run ``tx_link_lbad``. Row M126 was not drawn either. It drops the wait for the DPP's first beat from the
 pick condition of a cut-through DPH in ``lnh_sched`` and runs ``sched_smoke``.
+
+Rows M129 to M164 were drawn on the lines added or changed since release 1.0 (``MUTANT_SINCE=b9bcd38``), one call
+per file with ``only``, over the units that are new or changed since then, asking for one row of a class at a time. Of the 36 rows 16 are
+control rows. ``lnh_hubctl`` has no changed line of either class, ``lnh_hubctl_mbx`` only a control line that
+takes no operator of the list, and ``lnh_sched`` and ``lnh_lpm`` no changed control line, so these files have
+no new control row.
+Each row runs the unit test of its file in ``make ci``, or ``top_lgo_gate-small`` or ``top_lmp-small`` for
+``lnh_hub``, ``lnh_port`` and ``lnh_pkg``. All of these tests already had rows, so the draw adds no schemata
+build.
 
 Later draws must only add rows, and a row may leave the table only when it does not build or its line is gone.
 The rows that changed or left otherwise are listed in History of the table below. The ``unit`` column holds the
@@ -1860,6 +1895,9 @@ recorded that showed one of the others surviving.
 * The test of M107 and M108 was narrowed from ``top_lgo_gate`` and ``top_lmp``, which run on both builds, to
   their runs on the small build (``top_lgo_gate-small``, ``top_lmp-small``), so that the two rows share one
   top-level build.
+
+* M140 was drawn with ``link_loopback`` and run once with it, which it survived. Its test was changed to
+  ``tx_link_lbad``, the unit test of the framer that withdraws pool reads.
 
 * When port 0 gained Gen 2x2, the deframer, the framer, the ITP patch, ``lnh_tx_replay``, ``lnh_lpm`` and the
   pool were rewritten or split, and rows whose old text was gone were placed on the line that now plays the same
@@ -1904,6 +1942,39 @@ fails, ends undecided or is stopped by ``timeout``, which allows 1,200 s for the
 3,600 s for any other job (``PROOF_TIMEOUT``). A row of ``equivalent.txt`` without a job and a job whose row is in
 none of the lists fail as well. The job of M084 proves the unit only, so that row stays waived when it passes. The jobs
 name ``build/mutants``, ``build/eqy`` and ``build/equiv`` directly, and these folders do not follow ``BUILD_DIR``.
+
+A row of ``equivalent.txt`` whose test still fails on its copy only because of the simulator is listed in
+``dv/mutants/simulator_kills.txt`` with its reason. ``run.sh`` reports such a row as killed and counts it so, a
+kill of it on the schemata is taken as it is, and ``prove.sh`` expects the kill instead of a survival. M004 is
+the only such row. Its extra pass of the class loop of ``lnh_tx_credit`` writes ``gain[2]``, ``consume[2]`` and
+``available[2]`` of two-bit vectors. slang and Yosys drop these writes, and the eqy job proves the copy equal to
+the original. Verilator 5.052 instead wraps a past-the-end bit select on a write (a small module that writes bit
+2 of a two-bit vector in a loop sets bit 0), so ``available[0]`` takes the out-of-range read ``credit_d[2]``,
+which is 0, and ``tx_replay_directed`` fails.
+
+M056 and the eight-lane jobs of M023 rest on the same bounds of the receive deframer. ``M056_fv.sv`` places
+``lnh_rx_deframer`` at four lanes on the four-lane word, at four lanes on port 0's word and at eight lanes, with
+every input free and reset in the first cycle, and asserts that the buffer count never exceeds LANES + 3, so the
+branch of ``lnh_rx_scan`` that M056 changes is never taken. A copy of the mutated ``lnh_rx_scan`` beside each
+deframer takes the same inputs as its own scan, and every output of the two is asserted equal. k-induction
+closes at depth 1 with three further bounds: the packed word holds at most LANES symbols, the buffer holds at
+most LANES symbols while a header, replica or link command is being collected, and the index of that item stays
+below its length. With these bounds as invariants the miter of M023 also closes at eight lanes
+(``M023_wide.sby``) and at four lanes on port 0's word (``M023_wide_word.sby``). A run of the M056 job on a scan
+whose reachable branch was changed by hand (the safe count LANES - 2 instead of LANES - 3) does not pass.
+
+M137 and M142 are new rows of the framer that change a default or a reset value. M137 is proved by eqy on
+``lnh_tx_pack`` at the three widths of the framer (``M137_widths.sv``). ``M142_miter.sv`` is the framer miter of
+M109 with ``tail_pos_q`` in place of the idle timer as the register left out of the state comparison. It is
+compared while the generator is in ``GenTail``, the only state that reads it.
+
+M018, M153 and M161 are killed by checks added for them. M018 needs an overrun whose last beat carries no bytes,
+which ``buf_directed`` had only at four-byte beats. Port 0 now carries eight-byte beats, so its overrun of
+LNH_MAX_DPP + 4 bytes ends with a short beat, and the case now also overruns port 0 by a whole beat and a slot of
+port 1 by four bytes. M153 emits a beat without ``last`` that completes the DPP, which ``buf_directed`` now
+rejects, as ``doc/units/buf.rst`` (Readers) requires. M161 lets a DPH from a downstream port cut through to port
+0 at x2, and ``sched_smoke`` now drives ``x2_i`` of its upstream scheduler and checks that such a DPH waits for
+its whole DPP.
 
 M039 and M059 are equivalent only under a rule that the neighbour of the mutated module keeps. Their jobs assume
 the rule, and a second job proves it of the neighbour with every input of the neighbour free, so the two form an
@@ -1962,7 +2033,7 @@ reach an accepted bind with a link command passed (M001, M061), a bind of the co
 the writer commits a line (M013), a shown packet marked bad (M079) and a bound slot that reports begun while
 another slot's status differs (M084), in 2 to 9 steps.
 
-On the present table and RTL, with the 17 rows of ``equivalent.txt`` (M001 and M061 on one miter of
+Before rows M129 to M164 were drawn, with the 17 rows of ``equivalent.txt`` (M001 and M061 on one miter of
 ``lnh_rx_ack``, ``lnh_rx_ack_miter.sv``, whose parameter ``QUALIFY_BIND`` picks the output compared only while
 valid) and the waived M084, ``taskset -c 0,1 make -j2 mutant-proofs`` passed on a clean clone in 2,613 s of wall
 time and 37 CPU minutes of user time, measured with GNU time, beside two layout runs and other jobs that shared
@@ -2035,8 +2106,11 @@ that also passed.
 Results
 -------
 
-The table has 127 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row when it was drawn or
-added, and each proof was last run by ``make mutant-proofs`` (Survivors). The whole table runs in ``make ci``.
+The table has 162 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row when it was
+drawn or added, and each proof was last run by ``make mutant-proofs`` or by its own command (Survivors). The
+whole table runs in ``make ci``. M004 is counted here as equivalent, although ``make mutants`` reports it as
+killed (Survivors). The rows M157, M158 and M162 were drawn but have not been run, because their top-level
+builds could not be made in time.
 
 .. list-table::
    :header-rows: 1
@@ -2048,10 +2122,20 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - Equivalent
      - Waived
      - Open
+     - Not run
+   * - ``lnh_buf``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 1
+     - 0
    * - ``lnh_buf_arb``
+     - 5
      - 3
-     - 2
-     - 3
+     - 5
+     - 0
      - 0
      - 0
      - 0
@@ -2062,6 +2146,7 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 2
      - 0
      - 0
+     - 0
    * - ``lnh_buf_hstore``
      - 2
      - 1
@@ -2069,26 +2154,46 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 0
      - 0
      - 0
-   * - ``lnh_buf_reader``
-     - 5
+     - 0
+   * - ``lnh_buf_pkg``
      - 2
-     - 5
+     - 1
+     - 0
+     - 0
+     - 0
+     - 2
+     - 0
+   * - ``lnh_buf_reader``
+     - 6
+     - 3
+     - 6
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``lnh_buf_reader_ecc``
+     - 1
+     - 0
+     - 1
+     - 0
      - 0
      - 0
      - 0
    * - ``lnh_buf_slots``
-     - 5
+     - 6
      - 2
-     - 4
+     - 5
      - 0
      - 1
      - 0
+     - 0
    * - ``lnh_buf_writer``
-     - 4
-     - 2
+     - 5
+     - 3
      - 3
      - 1
      - 0
+     - 1
      - 0
    * - ``lnh_fifo``
      - 1
@@ -2097,6 +2202,15 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 0
      - 0
      - 0
+     - 0
+   * - ``lnh_hub``
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1
    * - ``lnh_hubctl``
      - 3
      - 1
@@ -2104,10 +2218,12 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 1
      - 0
      - 0
+     - 0
    * - ``lnh_hubctl_counter``
      - 1
      - 1
      - 1
+     - 0
      - 0
      - 0
      - 0
@@ -2118,6 +2234,7 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 1
      - 0
      - 0
+     - 0
    * - ``lnh_hubctl_mbx``
      - 5
      - 3
@@ -2125,10 +2242,12 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 2
      - 0
      - 0
+     - 0
    * - ``lnh_itp``
      - 5
      - 3
      - 5
+     - 0
      - 0
      - 0
      - 0
@@ -2139,31 +2258,36 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 0
      - 0
      - 0
+     - 0
    * - ``lnh_lpm``
-     - 11
+     - 12
      - 9
-     - 11
+     - 12
+     - 0
      - 0
      - 0
      - 0
    * - ``lnh_pkg``
-     - 1
+     - 2
      - 0
      - 1
      - 0
      - 0
      - 0
+     - 1
    * - ``lnh_port``
-     - 2
+     - 3
      - 2
      - 2
      - 0
      - 0
      - 0
+     - 1
    * - ``lnh_router``
      - 4
      - 2
      - 4
+     - 0
      - 0
      - 0
      - 0
@@ -2174,38 +2298,60 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 0
      - 0
      - 0
+     - 0
    * - ``lnh_rx_ack``
-     - 7
-     - 4
+     - 9
      - 5
+     - 6
+     - 2
+     - 0
+     - 1
+     - 0
+   * - ``lnh_rx_align``
+     - 2
+     - 1
      - 2
      - 0
      - 0
+     - 0
+     - 0
    * - ``lnh_rx_deframer``
+     - 8
+     - 5
+     - 7
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_rx_dpp_strip``
+     - 4
+     - 2
+     - 3
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_rx_scan``
+     - 4
+     - 2
+     - 3
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_sched``
      - 9
      - 5
      - 8
      - 1
      - 0
      - 0
-   * - ``lnh_rx_dpp_strip``
-     - 2
-     - 1
-     - 1
-     - 1
-     - 0
-     - 0
-   * - ``lnh_sched``
-     - 8
-     - 5
-     - 7
-     - 1
-     - 0
      - 0
    * - ``lnh_secded_dec``
      - 1
      - 0
      - 1
+     - 0
      - 0
      - 0
      - 0
@@ -2216,10 +2362,12 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 0
      - 0
      - 0
+     - 0
    * - ``lnh_secded_pkg``
      - 1
      - 0
      - 1
+     - 0
      - 0
      - 0
      - 0
@@ -2230,6 +2378,7 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 0
      - 0
      - 0
+     - 0
    * - ``lnh_tick_timer``
      - 1
      - 1
@@ -2237,36 +2386,81 @@ added, and each proof was last run by ``make mutant-proofs`` (Survivors). The wh
      - 1
      - 0
      - 0
-   * - ``lnh_tx_framer``
-     - 12
-     - 10
-     - 10
+     - 0
+   * - ``lnh_tx_credit``
+     - 3
+     - 1
      - 2
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``lnh_tx_fr_lcmd``
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``lnh_tx_fr_read``
+     - 4
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``lnh_tx_fr_tail``
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1
+     - 0
+   * - ``lnh_tx_framer``
+     - 9
+     - 7
+     - 7
+     - 2
+     - 0
      - 0
      - 0
    * - ``lnh_tx_itp_patch``
+     - 5
+     - 2
+     - 5
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``lnh_tx_pack``
      - 4
      - 2
-     - 3
-     - 1
+     - 2
+     - 2
+     - 0
      - 0
      - 0
    * - ``lnh_tx_replay``
-     - 13
-     - 9
-     - 12
-     - 1
+     - 14
+     - 10
+     - 14
+     - 0
+     - 0
      - 0
      - 0
    * - all
-     - 127
-     - 77
-     - 109
-     - 17
+     - 162
+     - 93
+     - 133
+     - 19
      - 1
-     - 0
+     - 6
+     - 3
 
-Of the 18 survivors, ten change the reset value of a register that no port shows while it matters, or a default
+Of the 18 survivors among the rows before M129, ten change the reset value of a register that no port shows while it matters, or a default
 that is overwritten wherever it is read. The one exception is M013, whose tag does reach a port but is read
 only by an assertion of the pool writer. Five run a loop one step past its last lane, class or port, M012 adds
 where the design subtracts in a field that wraps to the same value, and M039 moves the CRC-16 update of a
@@ -2275,14 +2469,30 @@ of a due LUP or LDN on every word taken has made harmless (see Proof of M109). M
 cycle to requester 0, passed the earlier checks of ``buf_directed`` and is killed by the bank owner check added
 for it.
 
+Of the 36 rows M129 to M164, 25 are killed, M137 and M142 are proved equivalent, six are open and three have
+not been run. M140, M153 and M161 survived at first and are killed by the change of test or the checks described
+in Survivors. The open rows are listed in ``dv/mutants/open.txt`` with their reasons. M138, M155 and M163 are
+expected to be equivalent but are not proved (a default read only past the byte count that the framer gives at
+four lanes, a reset value overwritten before any read, and a package function that nothing calls). M146, M150
+and M164 change behaviour that no test checks: the order of the first LCRD_x after Recovery, the bank entry of
+a slot around its start and after power-up, and the depth of port 0's line queue, which only costs throughput.
+
 On a copy of its own, a row of ``rtl/common`` takes about 5 s of CPU time and a row of ``hubctl_regs`` or
 ``buf_directed`` 60 to 100 s, most of it in building the testbench, and the 113 rows take about 85 CPU minutes
 in all. On the schemata the group of ``deframer_directed`` and ``link_loopback`` (15 rows) took 107 CPU
 seconds, of which 73 went to its build. The schemata of ``buf_directed`` and ``hubctl_regs`` runs more slowly
 than ``rtl/``, because every wrapped copy is simulated, and its rows took 5 to 16 s each. The rows M107 and
-M108 of ``lnh_port`` are port connections in the line form and share one top-level build at ``-O0``. Five rows
-run on their own copies: M088 and M106 (a line of a package), M032 and M114 (part of a statement over several
-lines) and M004 (a loop header in ``lnh_tx_replay``, which testbenches reach into).
+M108 of ``lnh_port`` are port connections in the line form and share one top-level build at ``-O0``. On the present table 14 rows run on copies of their own: M088, M106, M158, M163 and M164 (a
+line of a package), M020, M032, M114, M129 and M159 (part of a statement over several lines), M055, M130 and
+M132 (a line that fits no line form or shares it with M056, in ``lnh_rx_scan``, which has no ``rst_ni``, or in
+``lnh_rx_align``, which the deframer reaches into) and M157 (a parameter override in ``lnh_port``).
+
+The rows M129 to M164 add about 520 CPU seconds to ``make mutants``, without M157, M158 and M162, whose
+top-level runs were not measured. The six of them that run on copies of their own, each with its own testbench
+build, take 314 s of that (M129 49 s, M130 63 s, M132 63 s, M159 20 s, M163 61 s and M164 58 s, user and
+system time with GNU time). The others run on the build of their group and take 0.1 s (``rx_ack_directed``) to
+about 25 s (``buf_directed``) each, about 200 s in all. M157 and M158 each need a top-level build at ``-O0``,
+and M162 runs on the schemata of ``top_lgo_gate-small``.
 
 When the table had 113 rows, 90 took the line form, 19 ran behind wrapped copies (M002, M004, M010, M022, M024, M029,
 M031, M042, M043, M046, M051, M059, M073, M093, M096, M099, M100, M107 and M108) and four ran on copies of their
