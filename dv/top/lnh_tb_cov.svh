@@ -63,6 +63,11 @@ class lnh_tb_cov;
   localparam int LetterG = 6;
   localparam int LetterWrap = 7;
 
+  // bank schedule paths of port 0
+  localparam int BankOwned = 0;
+  localparam int BankRoundRobin = 1;
+  localparam int BankLeft = 2;
+
   int last_letter[2][2] = '{'{-1, -1}, '{-1, -1}};
   int unsigned last_header_at[2];
 
@@ -192,6 +197,20 @@ class lnh_tb_cov;
     x_gap: cross cp_holder, cp_gap;
   endgroup
 
+  covergroup cg_up_bank with function sample (bit reader, int path);
+    cp_requester: coverpoint reader {bins writer = {0}; bins reader = {1};}
+    cp_path: coverpoint path {
+      bins owned = {BankOwned};
+      bins round_robin = {BankRoundRobin};
+      bins left = {BankLeft};
+    }
+    x_bank: cross cp_requester, cp_path;
+  endgroup
+
+  covergroup cg_up_dp_gap with function sample (int mode);
+    cp_back_to_back: coverpoint mode {bins gen2x2 = {ModeGen2x2};}
+  endgroup
+
   covergroup cg_deferral with function sample (int kind, int cause);
     cp_kind: coverpoint kind {bins tp = {KindTp}; bins dph = {KindDph};}
     cp_cause: coverpoint cause {
@@ -264,6 +283,8 @@ class lnh_tb_cov;
     cg_up_letter = new();
     cg_up_window = new();
     cg_up_header_gap = new();
+    cg_up_bank = new();
+    cg_up_dp_gap = new();
   endfunction
 
   static function int mode_of(bit gen2, bit x2);
@@ -379,6 +400,16 @@ class lnh_tb_cov;
     gap = lnh_tb_now - last_header_at[to_hub];
     last_header_at[to_hub] = lnh_tb_now;
     if (gap == 2 || gap == 3) cg_up_header_gap.sample(to_hub, int'(gap));
+  endfunction
+
+  // port 0's writer or reader at the arbiter of a bank, sampled by lnh_tb_top
+  function void bank_path(bit reader, int path);
+    cg_up_bank.sample(reader, path);
+  endfunction
+
+  // a DPH start set on port 0 right after the DPPEND of the DP before it
+  function void dp_back_to_back(int port);
+    if (port == 0 && links[0] != null) cg_up_dp_gap.sample(mode_of(links[0].gen2, links[0].x2));
   endfunction
 
   function void lbad_in_replay(bit hub_replaying);

@@ -402,3 +402,58 @@ task automatic test_lpm_faults();
   end
   sb.check_drained("lpm faults");
 endtask
+
+// bank schedule of port 0, at the arbiter of every bank
+
+for (genvar bank = 0; bank < int'(Cfg.pool_banks); bank++) begin : g_bank_cov
+  always @(posedge clk) begin
+    int reader_index;
+    reader_index = $bits(dut.u_hub.u_buf.g_bank[bank].u_bank.u_arb.req_i) / 2;
+    if (running && rst_n && sb != null) begin
+      for (int side = 0; side < 2; side++) begin
+        int requester;
+        requester = side * reader_index;
+        if (dut.u_hub.u_buf.g_bank[bank].u_bank.u_arb.grant_o[requester]) begin
+          if (dut.u_hub.u_buf.g_bank[bank].u_bank.u_arb.owner_hit &&
+              int'(dut.u_hub.u_buf.g_bank[bank].u_bank.u_arb.owner) == requester) begin
+            sb.cov.bank_path(side == 1, lnh_tb_cov::BankOwned);
+          end else begin
+            sb.cov.bank_path(side == 1, lnh_tb_cov::BankRoundRobin);
+          end
+        end else if (dut.u_hub.u_buf.g_bank[bank].u_bank.u_arb.owner_valid &&
+                     dut.u_hub.u_buf.g_bank[bank].u_bank.u_arb.wide &&
+                     int'(dut.u_hub.u_buf.g_bank[bank].u_bank.u_arb.owner) == requester &&
+                     dut.u_hub.u_buf.g_bank[bank].u_bank.u_arb.valid_o) begin
+          sb.cov.bank_path(side == 1, lnh_tb_cov::BankLeft);
+        end
+      end
+    end
+  end
+end
+
+// start sets of port 0's egress, in the order the partner takes the symbols
+
+lnh_kind_e egress_window[4];
+bit egress_end_seen = 1'b0;
+int unsigned egress_symbols = 0;
+int unsigned egress_end_at = 0;
+
+always @(negedge clk) begin
+  // after the port models have set tx_ready
+  #2ps;
+  if (running && tx_sym[0].valid && tx_ready[0] && sb != null) begin
+    for (int lane = 0; lane < int'(tx_sym[0].count); lane++) begin
+      for (int i = 0; i < 3; i++) egress_window[i] = egress_window[i+1];
+      egress_window[3] = tx_sym[0].word.kind[lane];
+      egress_symbols++;
+      if (egress_window[3] == LNH_K_EPF && egress_window[0] == egress_window[1] &&
+          egress_window[1] == egress_window[2]) begin
+        if (egress_window[0] == LNH_K_DPHP && egress_end_seen && egress_symbols - 4 == egress_end_at) begin
+          sb.cov.dp_back_to_back(0);
+        end
+        egress_end_seen = egress_window[0] == LNH_K_END;
+        egress_end_at = egress_symbols;
+      end
+    end
+  end
+end
