@@ -1647,6 +1647,42 @@ window and its fallbacks to the pool are covered by the cover statements of ``ln
 The first reads the arbiter of every bank of the pool (``lnh_buf_arb``) through its hierarchical path, and the
 second reads the symbols of port 0 in the order the host model takes them.
 
+The port 0 points were checked on the small build with coverage, built at ``-O0``, by running single tests and
+merging their data with ``verilator_coverage``. A failing run was left out, as the coverage step leaves it out.
+The large build was not run for these points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Covergroup
+     - Bins hit
+     - Runs (small build)
+   * - ``cg_up_mode``
+     - All four modes
+     - ``top_itp_gen1`` (Gen 1x1), ``top_smoke`` (Gen 2x1), ``top_x2_gen1x2`` (Gen 1x2), ``top_x2_mode_change``
+   * - ``cg_up_letter``
+     - All 16
+     - ``top_x2_credit_letters``, ``top_x2_tp_burst`` and every other x2 run
+   * - ``cg_up_bank``
+     - All 6
+     - ``top_x2_credit_letters``, ``top_x2_gen1x2``, ``top_x2_targets`` and others
+   * - ``cg_up_dp_gap``
+     - Gen 2x2
+     - ``top_x2_perf_bulk_in2``, ``top_x2_window14``, ``top_x2_lbad_replay`` and others
+   * - ``cg_up_header_gap``
+     - Three of four. Two cycles apart from the hub is not hit.
+     - ``top_x2_tp_burst`` and ``top_x2_mode_change`` (toward the hub), ``top_x2_targets`` (from the hub)
+   * - ``cg_up_window``
+     - None
+     - The small runs never reach the window. ``top_window`` and ``top_x2_window`` reach it only in the large
+       build, where they run in ``make test``.
+
+Two cycles apart from the hub was not hit in the 16 passing runs of the small build (``top_smoke``,
+``top_window``, ``top_itp_gen1`` and thirteen x2 tests). Whether port 0's egress can send headers that close together was not
+worked out, so the bin has no exclusion and stays a gap of the coverage step until a run hits it or a reason is
+found.
+
 Exclusions
 ----------
 
@@ -2102,6 +2138,33 @@ that also passed.
    * - M090
      - ``M090.sby``
      - 6
+
+The proofs added since then were each run with ``dv/mutants/equiv/prove.sh`` on its own row, beside other jobs
+that loaded the machine, so their times are not given. ``make mutant-proofs`` as a whole has not been run on the
+present table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 60 28
+
+   * - Row
+     - Jobs
+     - Result
+   * - M004
+     - ``M004.eqy``, with the kill on the copy expected (``simulator_kills.txt``)
+     - PASS
+   * - M023
+     - ``M023.sby``, ``M023_wide.sby``, ``M023_wide_word.sby``
+     - PASS
+   * - M056
+     - ``M056.sby``
+     - PASS
+   * - M137
+     - ``M137.eqy``
+     - PASS
+   * - M142
+     - ``M142.sby``, ``M142_wide.sby``, ``M142_wide_word.sby``
+     - PASS
 
 Results
 -------
