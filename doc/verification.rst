@@ -2172,8 +2172,7 @@ Results
 The table has 162 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row when it was
 drawn or added, and each proof was last run by ``make mutant-proofs`` or by its own command (Survivors). The
 whole table runs in ``make ci``. M004 is counted here as equivalent, although ``make mutants`` reports it as
-killed (Survivors). The rows M157, M158 and M162 were drawn but have not been run, because their top-level
-builds could not be made in time.
+killed (Survivors).
 
 .. list-table::
    :header-rows: 1
@@ -2185,7 +2184,6 @@ builds could not be made in time.
      - Equivalent
      - Waived
      - Open
-     - Not run
    * - ``lnh_buf``
      - 1
      - 1
@@ -2193,12 +2191,10 @@ builds could not be made in time.
      - 0
      - 0
      - 1
-     - 0
    * - ``lnh_buf_arb``
      - 5
      - 3
      - 5
-     - 0
      - 0
      - 0
      - 0
@@ -2209,12 +2205,10 @@ builds could not be made in time.
      - 2
      - 0
      - 0
-     - 0
    * - ``lnh_buf_hstore``
      - 2
      - 1
      - 2
-     - 0
      - 0
      - 0
      - 0
@@ -2225,12 +2219,10 @@ builds could not be made in time.
      - 0
      - 0
      - 2
-     - 0
    * - ``lnh_buf_reader``
      - 6
      - 3
      - 6
-     - 0
      - 0
      - 0
      - 0
@@ -2241,14 +2233,12 @@ builds could not be made in time.
      - 0
      - 0
      - 0
-     - 0
    * - ``lnh_buf_slots``
      - 6
      - 2
      - 5
      - 0
      - 1
-     - 0
      - 0
    * - ``lnh_buf_writer``
      - 5
@@ -2257,7 +2247,6 @@ builds could not be made in time.
      - 1
      - 0
      - 1
-     - 0
    * - ``lnh_fifo``
      - 1
      - 1
@@ -2265,10 +2254,8 @@ builds could not be made in time.
      - 0
      - 0
      - 0
-     - 0
    * - ``lnh_hub``
      - 1
-     - 0
      - 0
      - 0
      - 0
@@ -2281,12 +2268,10 @@ builds could not be made in time.
      - 1
      - 0
      - 0
-     - 0
    * - ``lnh_hubctl_counter``
      - 1
      - 1
      - 1
-     - 0
      - 0
      - 0
      - 0
@@ -2297,7 +2282,6 @@ builds could not be made in time.
      - 1
      - 0
      - 0
-     - 0
    * - ``lnh_hubctl_mbx``
      - 5
      - 3
@@ -2305,12 +2289,10 @@ builds could not be made in time.
      - 2
      - 0
      - 0
-     - 0
    * - ``lnh_itp``
      - 5
      - 3
      - 5
-     - 0
      - 0
      - 0
      - 0
@@ -2321,7 +2303,6 @@ builds could not be made in time.
      - 0
      - 0
      - 0
-     - 0
    * - ``lnh_lpm``
      - 12
      - 9
@@ -2329,28 +2310,24 @@ builds could not be made in time.
      - 0
      - 0
      - 0
-     - 0
    * - ``lnh_pkg``
      - 2
      - 0
-     - 1
+     - 2
      - 0
      - 0
      - 0
-     - 1
    * - ``lnh_port``
      - 3
      - 2
-     - 2
+     - 3
      - 0
      - 0
      - 0
-     - 1
    * - ``lnh_router``
      - 4
      - 2
      - 4
-     - 0
      - 0
      - 0
      - 0
@@ -2361,7 +2338,6 @@ builds could not be made in time.
      - 0
      - 0
      - 0
-     - 0
    * - ``lnh_rx_ack``
      - 9
      - 5
@@ -2369,12 +2345,10 @@ builds could not be made in time.
      - 2
      - 0
      - 1
-     - 0
    * - ``lnh_rx_align``
      - 2
      - 1
      - 2
-     - 0
      - 0
      - 0
      - 0
@@ -2385,13 +2359,11 @@ builds could not be made in time.
      - 1
      - 0
      - 0
-     - 0
    * - ``lnh_rx_dpp_strip``
      - 4
      - 2
      - 3
      - 1
-     - 0
      - 0
      - 0
    * - ``lnh_rx_scan``
@@ -2401,7 +2373,6 @@ builds could not be made in time.
      - 1
      - 0
      - 0
-     - 0
    * - ``lnh_sched``
      - 9
      - 5
@@ -2409,12 +2380,10 @@ builds could not be made in time.
      - 1
      - 0
      - 0
-     - 0
    * - ``lnh_secded_dec``
      - 1
      - 0
      - 1
-     - 0
      - 0
      - 0
      - 0
@@ -2425,12 +2394,10 @@ builds could not be made in time.
      - 0
      - 0
      - 0
-     - 0
    * - ``lnh_secded_pkg``
      - 1
      - 0
      - 1
-     - 0
      - 0
      - 0
      - 0
@@ -2441,13 +2408,11 @@ builds could not be made in time.
      - 0
      - 0
      - 0
-     - 0
    * - ``lnh_tick_timer``
      - 1
      - 1
      - 0
      - 1
-     - 0
      - 0
      - 0
    * - ``lnh_tx_credit``
@@ -2457,12 +2422,10 @@ builds could not be made in time.
      - 1
      - 0
      - 0
-     - 0
    * - ``lnh_tx_fr_lcmd``
      - 1
      - 1
      - 1
-     - 0
      - 0
      - 0
      - 0
@@ -2473,7 +2436,6 @@ builds could not be made in time.
      - 0
      - 0
      - 0
-     - 0
    * - ``lnh_tx_fr_tail``
      - 1
      - 0
@@ -2481,7 +2443,6 @@ builds could not be made in time.
      - 0
      - 0
      - 1
-     - 0
    * - ``lnh_tx_framer``
      - 9
      - 7
@@ -2489,12 +2450,10 @@ builds could not be made in time.
      - 2
      - 0
      - 0
-     - 0
    * - ``lnh_tx_itp_patch``
      - 5
      - 2
      - 5
-     - 0
      - 0
      - 0
      - 0
@@ -2505,7 +2464,6 @@ builds could not be made in time.
      - 2
      - 0
      - 0
-     - 0
    * - ``lnh_tx_replay``
      - 14
      - 10
@@ -2513,15 +2471,13 @@ builds could not be made in time.
      - 0
      - 0
      - 0
-     - 0
    * - all
      - 162
      - 93
-     - 133
+     - 135
      - 19
      - 1
-     - 6
-     - 3
+     - 7
 
 Of the 18 survivors among the rows before M129, ten change the reset value of a register that no port shows while it matters, or a default
 that is overwritten wherever it is read. The one exception is M013, whose tag does reach a port but is read
@@ -2532,11 +2488,11 @@ of a due LUP or LDN on every word taken has made harmless (see Proof of M109). M
 cycle to requester 0, passed the earlier checks of ``buf_directed`` and is killed by the bank owner check added
 for it.
 
-Of the 36 rows M129 to M164, 25 are killed, M137 and M142 are proved equivalent, six are open and three have
-not been run. M140, M153 and M161 survived at first and are killed by the change of test or the checks described
-in Survivors. The open rows are listed in ``dv/mutants/open.txt`` with their reasons. M138, M155 and M163 are
-expected to be equivalent but are not proved (a default read only past the byte count that the framer gives at
-four lanes, a reset value overwritten before any read, and a package function that nothing calls). M146, M150
+Of the 36 rows M129 to M164, 27 are killed, M137 and M142 are proved equivalent and seven are open. M140, M153 and M161 survived at first and are killed by the change of test or the checks described
+in Survivors. The open rows are listed in ``dv/mutants/open.txt`` with their reasons. M138, M155, M162 and
+M163 are expected to be equivalent but are not proved (a default read only past the byte count that the framer
+gives at four lanes, a reset value overwritten before any read, lanes that a four-lane deframer does not read,
+and a package function that nothing calls). An eqy job of ``lnh_buf`` for M163 did not finish in 2,700 s. M146, M150
 and M164 change behaviour that no test checks: the order of the first LCRD_x after Recovery, the bank entry of
 a slot around its start and after power-up, and the depth of port 0's line queue, which only costs throughput.
 
@@ -2550,12 +2506,13 @@ line of a package), M020, M032, M114, M129 and M159 (part of a statement over se
 M132 (a line that fits no line form or shares it with M056, in ``lnh_rx_scan``, which has no ``rst_ni``, or in
 ``lnh_rx_align``, which the deframer reaches into) and M157 (a parameter override in ``lnh_port``).
 
-The rows M129 to M164 add about 520 CPU seconds to ``make mutants``, without M157, M158 and M162, whose
-top-level runs were not measured. The six of them that run on copies of their own, each with its own testbench
+The rows M129 to M164 add about 520 CPU seconds to ``make mutants`` without M157, M158 and M162, and
+about 1,400 s with them. The six of them that run on copies of their own, each with its own testbench
 build, take 314 s of that (M129 49 s, M130 63 s, M132 63 s, M159 20 s, M163 61 s and M164 58 s, user and
 system time with GNU time). The others run on the build of their group and take 0.1 s (``rx_ack_directed``) to
-about 25 s (``buf_directed``) each, about 200 s in all. M157 and M158 each need a top-level build at ``-O0``,
-and M162 runs on the schemata of ``top_lgo_gate-small``.
+about 25 s (``buf_directed``) each, about 200 s in all. M157 and M158 each build the top-level testbench at ``-O0`` on a copy
+of their own (338 s and 274 s), and M162 runs ``top_lgo_gate-small`` on its schemata to the end, about 125 s
+of simulation.
 
 When the table had 113 rows, 90 took the line form, 19 ran behind wrapped copies (M002, M004, M010, M022, M024, M029,
 M031, M042, M043, M046, M051, M059, M073, M093, M096, M099, M100, M107 and M108) and four ran on copies of their

@@ -222,7 +222,7 @@ module lnh_tx_framer_pair
       gold.u_pack.out_lc_q == mutant.u_pack.out_lc_q &&
       gold.u_pack.left_lc_q == mutant.u_pack.left_lc_q;
 
-  // every register but the idle timer and tail_pos_q
+  // every register but the idle timer, compared below, and tail_pos_q
   logic same_state;
 
   assign same_state = same_holding && same_generator && same_read && same_packer;
