@@ -78,13 +78,15 @@ def instance_names(rtl, module):
 
 
 def reached_into(module, rtl):
-    """A path through an instance of the module, from a testbench or an assertion, would end in the wrapper."""
+    """A path through an instance of the module, from a testbench, an assertion or the parent, would end in the
+    wrapper."""
     names = instance_names(rtl, module)
     if not names:
         return False
     sources = [path for path in glob.glob("dv/**/*.sv*", recursive=True) if not path.startswith("dv/mutants/")]
     sources += glob.glob(os.path.join(rtl, "*", "*.sv"))
-    pattern = re.compile(r"\.(" + "|".join(sorted(names)) + r")\.\w")
+    # the parent names its own instance without a leading dot
+    pattern = re.compile(r"(?<![\w$])(" + "|".join(sorted(names)) + r")\.[A-Za-z_]")
     for path in sources:
         with open(path) as handle:
             if pattern.search(handle.read()):
@@ -167,6 +169,7 @@ STATEMENT = re.compile(r"^(assign\s+)?(\S.*?)\s*(<=|=)\s*(.+);$")
 DECLARATION = re.compile(r"^(localparam|parameter|logic|bit|int|integer|wire|reg|var|const|automatic|static)\b")
 CONDITION = re.compile(r"^((?:end\s+)?(?:else\s+)?if)\s*\((.*)\)\s*begin$")
 CONNECTION = re.compile(r"^\.(\w+)\s*\((.*)\)\s*(,?)$")
+PARAMETER_NAME = re.compile(r"^[A-Z][A-Z0-9_]*$")
 
 
 def line_form(row):
@@ -181,7 +184,8 @@ def line_form(row):
     if old and new and old.group(1) == new.group(1):
         return f"{old.group(1)} ({chosen} ? ({new.group(2)}) : ({old.group(2)})) begin"
     old, new = CONNECTION.match(row["old"]), CONNECTION.match(row["new"])
-    if old and new and old.group(1, 3) == new.group(1, 3):
+    # a parameter override must stay constant, so it cannot take the selector
+    if old and new and old.group(1, 3) == new.group(1, 3) and not PARAMETER_NAME.match(old.group(1)):
         return f".{old.group(1)} ({chosen} ? ({new.group(2)}) : ({old.group(2)})){old.group(3)}"
     return None
 
