@@ -176,6 +176,13 @@ the sequence number, consumes a remote credit and keeps the header for replay. T
 DPP from the pool reader of its port. When the partner acknowledges the header with LGOOD_n, ``lnh_tx_replay``
 releases the descriptor.
 
+On port 0 the framer asks for the read of the next DPH while the DPP in progress still leaves. The reader takes
+that request as soon as the last lines of the current read are in its buffers, and it fetches the next read's
+lines into the buffers that the current read frees, so the next DPP's first beat can follow the last beat of the
+one before. An LMP or ITP copy that the scheduler picks while earlier headers are still being read from the
+header store or wait in its prefetch buffer leaves right after them, and the queues are not picked from until it
+has left.
+
 Cut-through forwarding
 ======================
 

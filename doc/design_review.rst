@@ -458,8 +458,9 @@ write had passed one or two cycles before and reads whose forward went to anothe
      - medium
      - The table bounds the first beat by the later of line 0 and line 1 (max(c1, s + K) + 9 + W), and row 2
        requires the slot to be closed at the early start.
-     - none. The review's standalone simulation is not in the repository, and ``buf_random`` checks only the
-       contention and early start bounds of the timing table (``doc/units/buf_unit_tests.rst``, Checks).
+     - the line 1 bound of the unit testbench (``doc/units/buf_unit_tests.rst``, Checks) on the first beat of
+       every read whose egress takes every beat, in ``buf_directed``, ``buf_random``, ``buf_random_large``,
+       ``buf_x2`` and ``buf_x2_large``. The last two fail with fewer than 50 such reads.
    * - P2
      - A request placed before the write of its line takes the line from that write only when its reader is the
        lowest endpoint waiting for the line. Every other reader waiting for it becomes a read in the next cycle
@@ -739,6 +740,9 @@ One reviewer read the requirements and the plan with its Gen 2x2 section for por
        2.20 GB/s allows 209.5. Picking the next DPH only after the previous DPPEND spends the margin.
      - medium
      - The framer at eight lanes requests the pool read of the next DPH while the DPP in progress still
-       arrives, so its start set can follow DPPEND at once. The pool reader serves one read at a time, so the
-       gap at the hub is the reader's start-up (see the README, Known issues).
-     - ``tx_wide_gap`` (framer alone), the Gen 2x2 throughput tests of ``make test`` (hub)
+       arrives, so its start set can follow DPPEND at once. The pool reader takes that request once every line
+       of the read in progress is in its buffers, fetches the next read's lines into the buffers as they free
+       and gives its first beat right after the last beat of the read before.
+     - ``top_x2_perf_dp_gap`` (hub, both builds, at most 2 idle cycles), ``buf_x2``, ``buf_x2_large``,
+       ``buf_random`` and ``buf_random_large`` (reads taken behind a read still sending), ``tx_wide_gap``
+       (framer alone), the Gen 2x2 throughput tests of ``make test``

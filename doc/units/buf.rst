@@ -70,7 +70,7 @@ NR = 2·NP + 2 release sources.
    * - ``rd_abort_i[NE]``
      - in
      - logic
-     - pulse, end the current read
+     - pulse, end the current read and the read taken behind it
    * - ``rel_desc_i[NR]``, ``rel_valid_i[NR]``
      - in
      - logic [5:0]
@@ -192,9 +192,9 @@ down wait behind this drain.
 Readers
 -------
 
-A read starts with the ``rd_req_i`` handshake and streams the slot from byte 0. The reader holds at most three
-lines (four in the large build), each taken from one source. While the slot is open and the window shows the
-line the reader takes next, the reader binds a buffer to the window and copies the window into it in every
+A read starts with the ``rd_req_i`` handshake and streams the slot from byte 0. The reader holds the lines given
+in the table above (4 at port 0 and 3 at the others in the small build, 6 and 4 in the large), each taken from
+one source. While the slot is open and the window shows the line the reader takes next, the reader binds a buffer to the window and copies the window into it in every
 cycle until the line is full or the stream ends. A line that the writer has completed before the reader could
 take it, because the read started late or every buffer was in use, is read from the pool: from its bank when it
 is stored, or by an ahead request, which takes no part in arbitration and to which the bank hands the line in
@@ -214,6 +214,15 @@ A reader is idle from the cycle after the final beat of its read enters its two-
 stop, once every line granted to it has returned. The final beats can still be waiting at ``rd_o`` for
 ``rd_ready_i`` while the reader takes an early start or the next request.
 
+A reader also takes the next request while its read still sends, once the end of that read is known, every line
+of it is in the line buffers and none is granted or bound to the window. The read in progress keeps only its
+buffered lines, its length and its bad flag, and the new read fetches its lines into the buffers as they free, in
+the same ring. Its first beat enters the output queue in the cycle after the previous read's last beat when its
+lines are in. ``slot_o`` and the reader's hold on the slot move to the new slot at the handshake, so the previous
+slot can be freed while up to a full line buffer and two beats of it are still to leave the reader. A stop ends
+both reads. Only an idle reader takes an early start. Port 0's framer asks for its next read this way
+(``doc/units/link_framing.rst``), and the framers of the other ports ask only once the last beat is in.
+
 The first beat is the start rule of a cut-through DPH, because the framer sends the start set only with it. It
 leaves once the writer has taken in the start threshold of 8 bytes (``LNH_CUT_GATE_BYTES``) or the stream has
 ended, and the lines ahead of it cannot fall behind: every pool line before the first window line is buffered,
@@ -227,8 +236,9 @@ DPH that has one and 0 for one without a replica whose slot is open, which goes 
 reader has sent every byte and the stream then ends on a beat boundary, the final beat carries no data
 (count 0).
 
-``rd_abort_i`` or ``port_down_i`` ends the read and empties the two-beat output queue. Lines already granted a bank
-still return and are dropped, and ``rd_req_ready_o`` stays low until they have.
+``rd_abort_i`` or ``port_down_i`` ends the read, and the next read if one was taken behind it, and empties the
+two-beat output queue. Lines already granted a bank still return and are dropped, and ``rd_req_ready_o`` stays low
+until they have.
 
 Bank arbitration
 ----------------
@@ -357,11 +367,17 @@ samples them. ``rd_ready_i`` is high and the reader has sent every earlier beat 
        and 1 at edges c0 and c1
      - at most max(c0, s) + 9 + W, or max(c1, s + K) + 9 + W when the reader's copy of the slot state shows
        line 1 stored before the first beat leaves, and not before r + 2 for an early start
+   * - first beat of a read taken at edge s while the previous read still sends, that read's last beat at
+       ``rd_valid_o`` at edge L
+     - after L, and within the row above with s replaced by max(s, L)
 
-When the copy shows line 1 stored, the first beat waits for it. Line 1 is then either taken from its write or
-read from the next bank, no later than K cycles after the owned cycle in which line 0 was read. Both cases of the
-last row lie within max(c1, s + K) + 9 + W, since c1 ≥ c0, and the unit testbench checks that bound on the first
-beat of every read whose egress takes every beat (``doc/units/buf_unit_tests.rst``).
+When the copy shows line 1 stored, the first beat waits for it. Line 1 is then either taken from its write or read
+from the next bank, no later than K cycles after the owned cycle in which line 0 was read. Both cases of the row
+for a read started at edge s lie within max(c1, s + K) + 9 + W, since c1 ≥ c0, and the unit testbench checks that
+bound on the first beat of every read whose egress takes every beat (``doc/units/buf_unit_tests.rst``). A read
+taken behind another has every line buffer free once the previous read's last beat has entered the output queue, so
+from L on it is no later than a read started at L. The other rows are stated for a reader that was idle at the
+request.
 
 Header store
 ------------
@@ -455,8 +471,12 @@ buffer of the line at the read position, no beat past the end and never a beat w
 the DPP, the end taken from the window equal to the closed slot's, a pool read only of a line the slot state
 counts as written (``a_behind_writer``, ``a_ahead_in_order``), no byte sent from a codeword that was not checked
 (``a_sent_checked``), the checked codewords of a pool line being exactly those that hold bytes of the stream
-(``a_pool_held_exact``, ``a_held_first``), and (``a_window_as_pool`` in ``lnh_buf``) a full window line equal
-to the line its writer stores. That ``last`` comes only after the end, that a bad end reaches
+(``a_pool_held_exact``, ``a_held_first``), and (``a_window_as_pool`` in ``lnh_buf``) a full window line of the
+current read equal to the line its writer stores. For a read taken behind another they check that the request is
+taken only with the previous read's end known and its lines all buffered (``a_follow_whole``), never by an early
+start (``a_follow_no_hint``), that each beat comes from a buffer of the read it belongs to (``a_out_own_read``,
+``a_tail_lines_own``) and that the count of held buffers matches the ring (``a_owned_held``). That ``last``
+comes only after the end, that a bad end reaches
 the last beat and that every byte is sent exactly once are checked by the unit testbench's model, which compares
 every beat, its ``last`` and its ``bad`` with the stream it wrote, and not by an assertion, because inside the
 reader they are the same expressions that drive the outputs. Cover points in the reader mark the window path (``c_window_line``, ``c_window_first``,
@@ -464,7 +484,9 @@ reader they are the same expressions that drive the outputs. Cover points in the
 ``c_fallback_full``, ``c_fallback_slow_egress``, ``c_fallback_stall``, ``c_fallback_behind``), the start
 threshold holding a first beat (``c_gate_hold``), a beat held because it could be the last
 (``c_hold_not_last``), an empty last beat after a window end (``c_end_empty``), a stop while a line follows
-the window (``c_stop_on_window``) and a corrected or uncorrectable error past the end of a stream that is not
+the window (``c_stop_on_window``), a read taken behind another (``c_follow``, ``c_follow_same_cycle``), its first
+beat right after the previous read's last (``c_follow_back_to_back``), a stop during that (``c_follow_stop``) and
+a corrected or uncorrectable error past the end of a stream that is not
 counted (``c_unchecked_corr``, ``c_unchecked_uncorr``). A fallback counts as full when the reader's output was
 moving, as slow egress when its output queue was full, and as a stall when ``rd_ready_i`` had been low for four
 cycles or more.

@@ -43,7 +43,8 @@ Checks
        and at most 8 cycles after the last of these and the end of the last read
    * - active reader
      - a free while a read is active is accepted only when the slot is closed and at most two lines and two
-       beats remain, and the read is then checked against a copy of the slot
+       beats remain, or, once the reader has taken the next request, at most a full line buffer of the endpoint
+       and two beats. The read is then checked against a copy of the slot.
    * - header store
      - response exactly LNH_HS_LATENCY cycles after the handshake, in order, with the entry as it was before a
        write in the same cycle
@@ -72,12 +73,18 @@ Checks
    * - start threshold
      - no first beat before the slot's stream has delivered 8 bytes or ended, and a read that started before
        that gives its first beat at most 6 cycles after the beat that brought the stream to 8 bytes, unless the
-       stream ended in its first beat
+       stream ended in its first beat or the read was taken behind a read still sending
    * - line 1 bound
      - the first beat of a read started at edge s leaves by max(c1, s + K) + 9 + W, with c1 the edge of the last
        beat of line 1 on ``dpp_i`` (or of the stream's end) and W and K those of the reading endpoint, for every
-       read whose egress takes every beat and whose stream was neither cut nor overrun (``buf_x2`` and
-       ``buf_x2_large``, which fail with fewer than 50 such reads)
+       read whose egress takes every beat and whose stream was neither cut nor overrun. For a read taken behind
+       a read still sending, s is the later of its handshake and the previous read's last beat. Every test
+       checks it, and ``buf_x2`` and ``buf_x2_large`` fail with fewer than 50 such reads.
+   * - next read
+     - in the x2 and random tests endpoint 0 asks for its next read while a read streams, as port 0's framer
+       does, and holds the request until it is taken. Each beat is checked against the read it belongs to, so
+       the next read's bytes come only after the last beat of the read before. A stop ends both reads. The test
+       fails when fewer than 20 reads were taken behind a read still sending.
    * - port 0 stream
      - a closed 1,024-byte DPP of port 0 read by egress 0 while every writer and every other reader runs at its
        full rate goes from its first beat to its last in at most 1,024/8 + 4·banks + 8 cycles

@@ -185,8 +185,12 @@ router's ``itp_valid_o`` and offers every copy, first or replacing, in the cycle
 scheduler records the depth of the port 0 Type 1 queue, picks nothing from that queue, and then counts the depth
 down as the queue pops. The copy is ordered when the count is zero. An enqueue in the cycle before the rise is
 left out of the count, which keeps the order also for a copy offered one cycle later. ``lnh_hub`` asserts that
-every rise comes one or two cycles after the router's ``itp_valid_o``. A local header is picked only when no picked header is
-outstanding, and it then drives ``pkt_o`` ahead of the prefetch buffer, so headers picked after it leave after it.
+every rise comes one or two cycles after the router's ``itp_valid_o``. A local header can be picked while headers
+picked before it still wait for their header store response or sit in the prefetch buffer. It waits in its own
+register until none of them is left and then drives ``pkt_o``, and no header is picked from the queues while it
+waits. It therefore leaves after every header picked before it and ahead of every header picked after it, so the
+order on ``pkt_o`` is the pick order of the table above. A second local header is picked only after the first has
+been taken or dropped.
 An LMP stays there through Recovery, U1, U2 and U3, which keeps ``pending_o`` set and wakes the link from U1 or
 U2, and it is discarded when the link goes down. An ITP copy stays there through Recovery only and is discarded
 when the link is in any other state outside U0.
@@ -198,9 +202,10 @@ A pick loads the registered ``hs_req_o``. The response arrives ``LNH_HS_LATENCY`
 handshake and is matched in order with a tag of the picked descriptor. The final entry takes ``len`` from the
 entry when ``len_ok`` is set and from the slot's byte count otherwise, ``has_dpp`` is cleared for a deferred
 entry, and DF and Hub Depth (``hub_depth_i``) are set for it, since a header returned from a port in U3 was
-stored without them. The result enters a two-entry buffer that drives ``pkt_o``. At most two headers are picked
-and not yet taken, which keeps the next header ready behind the one on ``pkt_o``, so two headers leave on
-consecutive cycles. ``pkt_valid_o`` is withdrawn while ``gate_i`` is set, so a header picked just before the gate
+stored without them. The result enters a two-entry buffer that drives ``pkt_o``. At most two queue headers are
+picked and not yet taken, which keeps the next header ready behind the one on ``pkt_o``, so two headers leave on
+consecutive cycles. A local header can wait behind them, so up to three headers count against the credit check.
+``pkt_valid_o`` is withdrawn while ``gate_i`` is set, so a header picked just before the gate
 rose waits until it clears or the link has been in U1 or U2.
 
 Errors and flush

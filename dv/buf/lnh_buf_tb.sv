@@ -190,6 +190,12 @@ module lnh_buf_tb;
     ReaderAbort
   } reader_state_e;
 
+  typedef enum int {
+    FollowNone,
+    FollowAsked,
+    FollowTaken
+  } follow_state_e;
+
   // run control
   string name;
   int seed;
@@ -289,6 +295,17 @@ module lnh_buf_tb;
   int detached_bit[NE];
   int pace_credit[NE];
   int stall_left[NE];
+
+  // The next read, asked for while a read streams, as port 0's framer does. follow_last is the edge of the
+  // previous read's last beat for a read taken that way, and -1 otherwise.
+  bit follow_on[NE];
+  follow_state_e follow_state[NE];
+  job_t follow_job[NE];
+  int follow_start[NE];
+  int follow_last[NE];
+  int follow_taken = 0;
+  int follow_next = 0;
+  int follow_gap_max = 0;
   int dry_events = 0;
 
   // early start and ahead request timing
@@ -839,6 +856,36 @@ module lnh_buf_tb;
     idle_edge[e] = cycle;
     early_read[e] = 0;
     line_wait_from[e] = -1;
+
+    // a read taken behind this one goes on, or ends with it on a stop, and a request still waiting stays
+    if (follow_state[e] == FollowTaken) begin
+      follow_state[e] = FollowNone;
+      job[e] = follow_job[e];
+      begin_read(e, follow_start[e]);
+      follow_last[e] = cycle;
+      gate_from[e] = -1;
+      if (!complete) end_read(e, 0);
+    end else if (follow_state[e] == FollowAsked) begin
+      follow_state[e] = FollowNone;
+      job[e] = follow_job[e];
+      reader_state[e] = ReaderRequest;
+    end
+  endfunction
+
+  function automatic void begin_read(int e, int start);
+    int slot;
+    slot = job[e].slot;
+    reader_state[e] = ReaderStream;
+    read_start[e] = start;
+    read_pos[e] = 0;
+    read_beats[e] = 0;
+    first_seen[e] = 0;
+    fifo_bytes[e] = 0;
+    pace_credit[e] = 0;
+    early_read[e] = 0;
+    follow_last[e] = -1;
+    gate_from[e] = gate_edge[slot] < 0 ? start : -1;
+    stall_left[e] = plan[slot].rd_stall_len[job[e].read];
   endfunction
 
   function automatic void on_detached_beat(int e, lnh_rd_beat_t b);
@@ -1016,6 +1063,7 @@ module lnh_buf_tb;
   function automatic void check_free(int slot);
     int due;
     int remaining;
+    int held;
     if (slot_free_o[slot]) begin
       if (slot_state[slot] != SlotHeld) begin
         error($sformatf("slot %0d freed while not held (%s)", slot, slot_state[slot].name()));
@@ -1032,7 +1080,8 @@ module lnh_buf_tb;
             !detached[e]) begin
           due = -1;
           remaining = closed_len[slot] - read_pos[e];
-          if (closed_edge[slot] < 0 || remaining > 2 * LineBytes + 8) begin
+          held = int'(lnh_buf_pkg::lnh_reader_lines(Cfg, e)) * LineBytes + 2 * beat_bytes(e);
+          if (closed_edge[slot] < 0 || remaining > ((follow_state[e] == FollowTaken) ? held : 2 * LineBytes + 8)) begin
             error($sformatf("slot %0d freed while egress %0d still had %0d bytes to read", slot, e,
                             remaining));
           end
@@ -1087,7 +1136,8 @@ module lnh_buf_tb;
     if (reader_state[p] == ReaderStream || reader_state[p] == ReaderAbort) begin
       end_read(p, 0);
       quiet_from[p] = cycle + 2;
-    end else if (reader_state[p] == ReaderRequest) begin
+    end
+    if (reader_state[p] == ReaderRequest) begin
       end_read(p, 0);
     end
     while (job_queue[p].size() > 0) begin
@@ -1203,18 +1253,20 @@ module lnh_buf_tb;
     int step;
     int from;
     int bound;
+    int start;
     slot = job[e].slot;
     if (plan[slot].rd_ready[job[e].read] != 1000 || plan[slot].rd_stall_at[job[e].read] >= 0) return;
     if (truncated[slot] || runaway[slot] || !plan[slot].has_dpp || line1_edge[slot] < 0) return;
     wait_bound = (e == 0) ? 4 * Banks - 1 : WaitBound;
     step = (e == 0) ? 4 : OwnedStep;
-    from = read_start[e] + step > line1_edge[slot] ? read_start[e] + step : line1_edge[slot];
+    start = follow_last[e] > read_start[e] ? follow_last[e] : read_start[e];
+    from = start + step > line1_edge[slot] ? start + step : line1_edge[slot];
     bound = from + 9 + wait_bound;
     line1_checked++;
     if (bound - cycle < line1_margin_min) line1_margin_min = bound - cycle;
     if (cycle > bound) begin
       error($sformatf("egress %0d first beat of slot %0d at %0d, bound %0d (request %0d, line 1 in at %0d)", e,
-                      slot, cycle, bound, read_start[e], line1_edge[slot]));
+                      slot, cycle, bound, start, line1_edge[slot]));
     end
   endfunction
 
@@ -1281,7 +1333,11 @@ module lnh_buf_tb;
           if (early_read[e]) check_early(e);
           check_gate(e);
           check_line1(e);
-          if (!plan[job[e].slot].rd_cut[job[e].read]) begin
+          if (follow_last[e] >= 0) begin
+            if (cycle - follow_last[e] == 1) follow_next++;
+            if (cycle - follow_last[e] > follow_gap_max) follow_gap_max = cycle - follow_last[e];
+          end
+          if (!plan[job[e].slot].rd_cut[job[e].read] && follow_last[e] < 0) begin
             if (idle_latency < 0) begin
               idle_latency = cycle - read_start[e];
               if (idle_latency != IdleLatency) begin
@@ -1295,7 +1351,7 @@ module lnh_buf_tb;
             latency_count++;
           end
         end
-        if (rd_valid_o[e] && rd_ready_i[e] && e == 0 && job[e].slot == up_read_slot && !detached[e]) begin
+        if (rd_valid_o[e] && rd_ready_i[e] && e == 0 && job[e].slot == up_read_slot) begin
           if (up_first < 0) up_first = cycle;
           if (rd_o[e].last) up_last = cycle;
         end
@@ -1308,21 +1364,24 @@ module lnh_buf_tb;
         end_read(e, 0);
         quiet_from[e] = cycle + 2;
       end
-      if (reader_state[e] == ReaderRequest && rd_req_valid_i[e] && rd_req_ready_o[e]) begin
-        slot = job[e].slot;
-        reader_state[e] = ReaderStream;
-        read_start[e] = cycle;
-        read_pos[e] = 0;
-        read_beats[e] = 0;
-        first_seen[e] = 0;
-        fifo_bytes[e] = 0;
-        pace_credit[e] = 0;
+      if (reader_state[e] == ReaderStream && follow_state[e] == FollowAsked && rd_req_valid_i[e] &&
+          rd_req_ready_o[e]) begin
+        slot = follow_job[e].slot;
+        follow_state[e] = FollowTaken;
+        follow_start[e] = cycle;
+        follow_taken++;
         read_pending[slot] = 0;
         read_busy[slot] = 1;
         reads_resolved[slot]++;
-        early_read[e] = 0;
-        gate_from[e] = gate_edge[slot] < 0 ? cycle : -1;
-        stall_left[e] = plan[slot].rd_stall_len[job[e].read];
+        pick_valid[e] = 0;
+        pick_blocked[e] = 0;
+      end
+      if (reader_state[e] == ReaderRequest && rd_req_valid_i[e] && rd_req_ready_o[e]) begin
+        slot = job[e].slot;
+        begin_read(e, cycle);
+        read_pending[slot] = 0;
+        read_busy[slot] = 1;
+        reads_resolved[slot]++;
         if (pick_valid[e] && pick_slot[e] == slot) begin
           if (cycle - pick_edge[e] >= EarlyLead && cycle - pick_edge[e] <= EarlyGiveUp - 4) begin
             early_read[e] = 1;
@@ -1446,6 +1505,8 @@ module lnh_buf_tb;
       junk_beats[e] = 0;
       job_queue[e].delete();
       reader_state[e] = ReaderIdle;
+      follow_state[e] = FollowNone;
+      follow_last[e] = -1;
       quiet_from[e] = cycle + 2;
       detached[e] = 0;
       prev_stall[e] = 0;
@@ -1655,7 +1716,14 @@ module lnh_buf_tb;
       end
       ReaderStream: begin
         p = plan[job[e].slot];
-        rd_req_valid_i[e] <= 1'b0;
+        if (follow_on[e] && follow_state[e] == FollowNone && job_queue[e].size() > 0) begin
+          follow_job[e] = job_queue[e].pop_front();
+          follow_state[e] = FollowAsked;
+          request.slot = LNH_SLOT_W'(follow_job[e].slot);
+          request.len = LNH_LEN_W'(stored_len(follow_job[e].slot));
+          rd_req_i[e] <= request;
+        end
+        rd_req_valid_i[e] <= follow_state[e] == FollowAsked;
         if (p.rd_stall_at[job[e].read] >= 0 && read_pos[e] >= p.rd_stall_at[job[e].read] && stall_left[e] > 0) begin
           // the egress stops taking beats, as a link whose tx_ready_i is low
           stall_left[e]--;
@@ -1687,7 +1755,7 @@ module lnh_buf_tb;
       end
       default: begin
         rd_ready_i[e] <= 1'b0;
-        rd_req_valid_i[e] <= 1'b0;
+        rd_req_valid_i[e] <= follow_state[e] == FollowAsked;
       end
     endcase
   endfunction
@@ -1814,7 +1882,8 @@ module lnh_buf_tb;
     for (int s = 0; s < NS; s++) if (slot_state[s] != SlotIdle || plan_queue[s].size() > 0) return 0;
     for (int e = 0; e < NE; e++) begin
       if (record_queue[e].size() > 0 || bind_queue[e].size() > 0 || ingress_state[e] != IngressIdle ||
-          job_queue[e].size() > 0 || reader_state[e] != ReaderIdle || hs_expect[e].size() > 0 ||
+          job_queue[e].size() > 0 || reader_state[e] != ReaderIdle || follow_state[e] != FollowNone ||
+          hs_expect[e].size() > 0 ||
           hs_busy[e] || hs_direct[e].size() > 0 || junk_beats[e] > 0) begin
         return 0;
       end
@@ -2693,6 +2762,7 @@ module lnh_buf_tb;
       hs_mem[s] = '0;
     end
     clear_model();
+    follow_on[0] = mode != "directed";
     reset_timer = 5;
     watchdog = (mode == "directed") ? 400000 : 8 * cycles + 400000;
     dut.u_hstore.u_ram.fill_random(seed + 100);
@@ -2728,6 +2798,7 @@ module lnh_buf_tb;
       case_full_rate(2, cycles / 2, "full rate");
       case_full_rate(3, cycles / 2, "short DPPs");
       if (line1_checked < 50) error($sformatf("only %0d first beats met the line 1 check", line1_checked));
+      if (follow_taken < 20) error($sformatf("only %0d reads were taken behind a read still sending", follow_taken));
     end else begin
       case_lengths();
       run_random(cycles);
@@ -2737,6 +2808,7 @@ module lnh_buf_tb;
         error($sformatf("only %0d early starts and %0d window waits qualified for the timing checks", early_checked,
                         window_checked));
       end
+      if (follow_taken < 20) error($sformatf("only %0d reads were taken behind a read still sending", follow_taken));
     end
     check_ecc_counts("end");
     for (int s = 0; s < NS; s++) if (slot_state[s] != SlotIdle) error($sformatf("slot %0d still held", s));
@@ -2753,6 +2825,8 @@ module lnh_buf_tb;
              line1_checked, line1_margin_min);
     $display("%s: %0d start thresholds checked, first beat up to %0d cycles after the threshold's beat", name,
              gate_checked, gate_latency_max);
+    $display("%s: %0d reads taken behind a read still sending, %0d first beats in the cycle after the last beat before, worst %0d cycles after it",
+             name, follow_taken, follow_next, follow_gap_max);
     if (errors == 0 && dry_events == 0 && frees > 0 && reads_done > 0) begin
       $display("PASS %s", name);
       $finish;

@@ -759,15 +759,38 @@ module lnh_sched_smoke_tb;
       check_local(DN, 2, l, "replaced itp");
     end
 
-    // a header enqueued while a waiting copy is replaced stays behind the new copy
+    // a copy is picked behind a held header and leaves right after it, ahead of a header queued later
     begin
       restart();
       pkt_ready[DN] = 1'b0;
       put(DN, 0, LNH_CLS_T1, 0);
       settle(8);
+      itp_q[DN].push_back(make_local(1, 30));
+      settle(6);
+      if (itp_taken[DN] != 1) fail("behind held: copy not picked while a header is held");
+      if (taken[DN].size() != 0) fail("behind held: a header left while pkt_ready was low");
+      put(DN, 1, LNH_CLS_T1, 0);
+      settle(8);
+      pkt_ready[DN] = 1'b1;
+      settle(20);
+      want = '{0, -1, 1};
+      expect_seq(DN, want, "copy behind a held header");
+      check_local(DN, 1, make_local(1, 30), "copy behind a held header");
+    end
+
+    // a header enqueued while a waiting copy is replaced stays behind the new copy, the copy being held
+    // back by an lmp that waits behind a held header
+    begin
+      restart();
+      pkt_ready[DN] = 1'b0;
+      put(DN, 0, LNH_CLS_T1, 0);
+      settle(8);
+      lmp_q[DN].push_back(make_local(0, 22));
+      settle(4);
+      if (lmp_taken[DN] != 1) fail("window: lmp not picked behind a held header");
       itp_q[DN].push_back(make_local(1, 20));
       settle(6);
-      if (itp_taken[DN] != 0) fail("window: copy picked behind a held header");
+      if (itp_taken[DN] != 0) fail("window: copy picked while a local header waits");
       itp_q[DN].delete();
       settle(1);
       itp_q[DN].push_back(make_local(1, 21));
@@ -775,9 +798,10 @@ module lnh_sched_smoke_tb;
       settle(8);
       pkt_ready[DN] = 1'b1;
       settle(20);
-      want = '{0, -1, 1};
+      want = '{0, -1, -1, 1};
       expect_seq(DN, want, "replacement window order");
-      check_local(DN, 1, make_local(1, 21), "replacement window");
+      check_local(DN, 1, make_local(0, 22), "replacement window lmp");
+      check_local(DN, 2, make_local(1, 21), "replacement window");
     end
 
     // a replacing copy with the same stamp, as with ITP_UNIT 0, is still a new copy

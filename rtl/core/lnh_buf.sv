@@ -380,7 +380,7 @@ module lnh_buf
         logic [BankWidth-1:0] line_bank;
         logic same_line;
 
-        assign slot = g_reader[e].u_reader.slot_q;
+        assign slot = g_reader[e].u_reader.entry_slot_q[i];
         assign line = g_reader[e].u_reader.entry_line_q[i];
         assign line_addr = LNH_POOL_ADDR_W'({slot, line} >> BankWidth);
         assign line_bank = slot_bank_q[slot] + BankWidth'(line);
@@ -388,12 +388,14 @@ module lnh_buf
 
         a_window_as_pool :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            wr_grant[w] && g_reader[e].u_reader.active_q && g_reader[e].u_reader.from_win_q[i] &&
+            wr_grant[w] && g_reader[e].u_reader.active_q && g_reader[e].u_reader.entry_current[i] &&
+            g_reader[e].u_reader.from_win_q[i] &&
             g_reader[e].u_reader.fill_q[i] == 6'd32 && same_line
             |-> g_reader[e].u_reader.line_q[i] == wr_data[w]);
         c_window_as_pool :
         cover property (@(posedge clk_i) disable iff (!rst_ni)
-            wr_grant[w] && g_reader[e].u_reader.active_q && g_reader[e].u_reader.from_win_q[i] &&
+            wr_grant[w] && g_reader[e].u_reader.active_q && g_reader[e].u_reader.entry_current[i] &&
+            g_reader[e].u_reader.from_win_q[i] &&
             g_reader[e].u_reader.fill_q[i] == 6'd32 && same_line);
       end
     end

@@ -233,8 +233,11 @@ module lnh_buf_bank
   assign ret_o = ret_q;
 
 `ifndef LNH_NO_SVA
-  // every arbitrated requester holds its request until granted and owns the bank once in
-  // every NumReq cycles
+  // Every arbitrated requester holds its request until granted. Port 0's writer and reader own the bank once
+  // in every 4·BANKS cycles, and the others once in every NumReq-2 narrow cycles, which span up to a third more.
+  localparam int unsigned UpWait = 4 * BANKS - 1;
+  localparam int unsigned OtherWait = NumReq - 2 + (NumReq - 2 + 2) / 3 - 1;
+
   logic [NumReq-1:0][ReqWidth:0] wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -249,7 +252,8 @@ module lnh_buf_bank
 
   for (genvar r = 0; r < NumReq; r++) begin : g_wait
     a_wait_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(wait_q[r]) < NumReq);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        int'(wait_q[r]) <= ((r == 0 || r == NUM_EP) ? UpWait : OtherWait));
   end
   a_arb_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(arb_grant));

@@ -57,6 +57,8 @@ module lnh_buf_reader
 
   logic stop;
   logic start;
+  logic follow;
+  logic follow_ok;
   logic req_start;
   logic hint_start;
   logic confirm;
@@ -76,6 +78,11 @@ module lnh_buf_reader
   logic spec_q;
   logic [SpecTimerW-1:0] spec_timer_q;
   logic [LNH_LEN_W-1:0] req_len_q;
+
+  // the previous read, still sending its last lines
+  logic tail_q;
+  logic [LNH_LEN_W-1:0] tail_len_q;
+  logic tail_bad_q;
 
   // slot snapshot, one cycle behind the slot state
   logic [LNH_LINE_CNT_W-1:0] snap_lines_q;
@@ -105,7 +112,8 @@ module lnh_buf_reader
   // framer asks for that slot. Another request, a slot without data or a time-out gives it up.
   assign stop = rd_abort_i || down_i;
   assign confirm = spec_q && rd_req_valid_i && (rd_req_i.slot == slot_q) && !stop;
-  assign req_start = rd_req_valid_i && ready_q;
+  assign req_start = rd_req_valid_i && (ready_q || follow_ok);
+  assign follow = req_start && !ready_q;
   assign hint_start = hint_valid_i && ready_q && !rd_req_valid_i && !down_i;
   assign start = req_start || hint_start;
   assign start_slot = req_start ? request.slot : hint_slot_i;
@@ -150,6 +158,15 @@ module lnh_buf_reader
   logic [LNH_LINE_CNT_W-1:0] next_line_q;
   logic [LNH_LEN_W-1:0] next_first;
   logic uncorr_seen_q;
+
+  // end of the read at the output, the previous one while it still sends
+  logic out_known;
+  logic [LNH_LEN_W-1:0] out_len;
+  logic out_bad;
+
+  assign out_known = tail_q || end_known;
+  assign out_len   = tail_q ? tail_len_q : end_len;
+  assign out_bad   = tail_q ? tail_bad_q : (end_bad || uncorr_seen_q);
 
   // the line bound to the window
   logic bound_q;
@@ -295,9 +312,9 @@ module lnh_buf_reader
   assign word = sent_q[4:BeatShift];
   assign codeword = sent_q[4:3];
   assign head_fill = fill_q[read_ptr_q];
-  assign remaining = end_len - sent_q;
-  assign is_last = end_known && (remaining <= BeatBytes);
-  assign drained = end_known && (remaining == '0);
+  assign remaining = out_len - sent_q;
+  assign is_last = out_known && (remaining <= BeatBytes);
+  assign drained = out_known && (remaining == '0);
   assign have_word = (owned_q != '0) && (head_fill >= {1'b0, offset} + FillWidth'(BEAT_BYTES));
   assign have_tail = drained || ((owned_q != '0) && (head_fill >= {1'b0, offset} + FillWidth'(remaining)));
 
@@ -306,7 +323,7 @@ module lnh_buf_reader
   // framer gives from the replica, shows more to come. A request without a length leaves the end to last.
   assign more_known = (win_match && (win_i.bytes >= later_q)) ||
       (!snap_closed_q && (snap_len_q >= later_q));
-  assign not_last_ok = end_known || more_known || (req_len_q == '0) || (sent_q + BeatBytes < req_len_q);
+  assign not_last_ok = out_known || more_known || (req_len_q == '0) || (sent_q + BeatBytes < req_len_q);
   assign beat_ok = is_last ? have_tail : (have_word && not_last_ok);
 
   assign gate_ok = end_known || (win_match && (win_i.bytes >= GateBytes)) ||
@@ -314,16 +331,24 @@ module lnh_buf_reader
   assign all_in = lines_done && !pending_q && (inflight_q == '0);
   assign two_in = (int'(owned_q) >= 2) && (head_fill == FullFill) && (fill_q[second_ptr] == FullFill);
   assign start_ok = win_seen_q ? (pool_in_q >= win_first_q) : (all_in || two_in);
-  assign first_ok = (sent_q != '0) || (gate_ok && start_ok);
-  assign emit = active_q && snap_ok_q && !spec_q && !stop && out_ready && first_ok && beat_ok;
-  assign consume = emit && !drained && ((word == LastBeat) || is_last);
+  assign first_ok = tail_q || (sent_q != '0) || (gate_ok && start_ok);
+  assign emit = (tail_q || (active_q && snap_ok_q && !spec_q)) && !stop && out_ready && first_ok && beat_ok;
+
+  // An empty final beat also gives up a line that still holds the last bytes, so that the next read finds
+  // its own first line at the read pointer.
+  assign consume = emit && (drained ? (offset != '0) : ((word == LastBeat) || is_last));
+
+  // The next request is taken once every line of this read is in its buffers and the end is known. Its
+  // lines then fill the buffers that this read frees, and its first beat follows this read's last beat.
+  assign follow_ok = active_q && snap_ok_q && !spec_q && !tail_q && !stop && end_known && lines_done &&
+      !pending_q && (inflight_q == '0) && !bound_q;
 
   always_comb begin
     beat.data = '0;
     beat.data[BEAT_BYTES-1:0] = line_q[read_ptr_q][8*BEAT_BYTES*word+:8*BEAT_BYTES];
     beat.last = is_last;
     beat.count = is_last ? remaining[3:0] : 4'(BEAT_BYTES);
-    beat.bad = is_last && (end_bad || uncorr_seen_q);
+    beat.bad = is_last && out_bad;
     if (drained) begin
       beat.data = '0;
     end
@@ -363,6 +388,9 @@ module lnh_buf_reader
       later_q        <= '0;
       spec_q         <= 1'b0;
       spec_timer_q   <= '0;
+      tail_q         <= 1'b0;
+      tail_len_q     <= '0;
+      tail_bad_q     <= 1'b0;
     end else begin
       inflight_q <= inflight_q + OwnWidth'(pending_q && grant_i) - OwnWidth'(returned);
       snap_ok_q  <= active_q && !start;
@@ -422,9 +450,14 @@ module lnh_buf_reader
       if (emit) begin
         sent_q  <= sent_q + LNH_LEN_W'(beat.count);
         later_q <= sent_q + LNH_LEN_W'(beat.count) + BeatBytes + 1'b1;
-        if (beat.last) begin
+        if (beat.last && !tail_q) begin
           active_q <= 1'b0;
         end
+      end
+      if (emit && beat.last && tail_q) begin
+        tail_q  <= 1'b0;
+        sent_q  <= '0;
+        later_q <= BeatBytes + 1'b1;
       end
 
       if (consume) begin
@@ -450,25 +483,36 @@ module lnh_buf_reader
         slot_q        <= start_slot;
         req_len_q     <= req_start ? request.len : '0;
         next_line_q   <= '0;
-        sent_q        <= '0;
-        later_q       <= BeatBytes + 1'b1;
         uncorr_seen_q <= 1'b0;
-        owned_q       <= '0;
-        fill_q        <= '0;
-        alloc_ptr_q   <= '0;
-        read_ptr_q    <= '0;
-        back_wr_q     <= '0;
-        back_rd_q     <= '0;
         bound_q       <= 1'b0;
         win_seen_q    <= 1'b0;
         pool_in_q     <= '0;
         end_q         <= 1'b0;
       end
 
+      // the ring keeps the lines of the previous read unless its last beat leaves now
+      if (follow && !(emit && beat.last)) begin
+        tail_q     <= 1'b1;
+        tail_len_q <= end_len;
+        tail_bad_q <= end_bad || uncorr_seen_q;
+      end else if (start) begin
+        sent_q  <= '0;
+        later_q <= BeatBytes + 1'b1;
+      end
+      if (start && !follow) begin
+        owned_q     <= '0;
+        fill_q      <= '0;
+        alloc_ptr_q <= '0;
+        read_ptr_q  <= '0;
+        back_wr_q   <= '0;
+        back_rd_q   <= '0;
+      end
+
       // a line already granted still comes back after a stop and is dropped,
       // so the next read waits for inflight_q to drain.
       if (halt) begin
         active_q    <= 1'b0;
+        tail_q      <= 1'b0;
         pending_q   <= 1'b0;
         owned_q     <= '0;
         bound_q     <= 1'b0;
@@ -476,7 +520,7 @@ module lnh_buf_reader
         read_ptr_q  <= '0;
       end
 
-      ready_q <= !down_i && !start && (!active_q || halt || (emit && beat.last)) &&
+      ready_q <= !down_i && !start && (!active_q || halt || (emit && beat.last && !tail_q)) &&
           (inflight_q + OwnWidth'(pending_q && grant_i) - OwnWidth'(returned) == '0);
     end
   end
@@ -498,7 +542,7 @@ module lnh_buf_reader
       .count_o    (out_count)
   );
 
-  assign rd_req_ready_o = ready_q || confirm;
+  assign rd_req_ready_o = ready_q || confirm || follow_ok;
   assign start_o = start;
   assign start_slot_o = start_slot;
 
@@ -579,9 +623,41 @@ module lnh_buf_reader
     end
   end
 
+  // slot and read of each buffer, the read numbered by its parity
+  logic [LINES-1:0][LNH_SLOT_W-1:0] entry_slot_q;
+  logic [LINES-1:0] entry_read_q;
+  logic [LINES-1:0] entry_held_q;
+  logic [LINES-1:0] entry_current;
+  logic read_q;
+  logic out_read;
+
+  assign out_read = tail_q ? !read_q : read_q;
+  assign entry_current = entry_held_q & ~(entry_read_q ^{LINES{read_q}});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_held_q <= '0;
+    end else if (halt || (start && !follow)) begin
+      entry_held_q <= '0;
+    end else begin
+      if (consume) entry_held_q[read_ptr_q] <= 1'b0;
+      if (take_win || take_pool) entry_held_q[alloc_ptr_q] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else if (start) begin
+      read_q <= !read_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (take_win || take_pool) begin
       entry_line_q[alloc_ptr_q] <= next_line_q[LNH_LINE_IDX_W-1:0];
+      entry_slot_q[alloc_ptr_q] <= slot_q;
+      entry_read_q[alloc_ptr_q] <= read_q;
     end
   end
 
@@ -614,7 +690,7 @@ module lnh_buf_reader
       emit && !drained |-> entry_line_q[read_ptr_q] == sent_q[LNH_LINE_IDX_W+4:5]);
   a_within_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      emit && end_known |-> sent_q + LNH_LEN_W'(beat.count) <= end_len);
+      emit && out_known |-> sent_q + LNH_LEN_W'(beat.count) <= out_len);
 
   // only checked codewords are sent, and a pool line checks every codeword that holds bytes of the stream
   function automatic logic [LNH_WORDS_PER_LINE-1:0] words_of(logic [LNH_LINE_IDX_W-1:0] line,
@@ -632,16 +708,16 @@ module lnh_buf_reader
       take_win || take_pool |-> next_held[0] && (next_held & (next_held + 1'b1)) == '0);
   a_pool_held_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      emit && !drained && end_known && !from_win_q[read_ptr_q] |->
+      emit && !drained && out_known && !from_win_q[read_ptr_q] |->
       held_q[read_ptr_q] == words_of(
-      entry_line_q[read_ptr_q], end_len
+      entry_line_q[read_ptr_q], out_len
   ));
 
   // the end: never a beat without last that completes the DPP, and the window's end equal to the slot's
   // once closed
   a_not_last_short :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      emit && !beat.last && end_known |-> sent_q + BeatBytes < end_len);
+      emit && !beat.last && out_known |-> sent_q + BeatBytes < out_len);
   a_end_agrees :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       active_q && end_q && snap_ok_q && snap_closed_q |-> end_len_q == snap_len_q &&
@@ -656,7 +732,28 @@ module lnh_buf_reader
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_q && grant_i && ahead |-> {1'b0, pending_line_q} + 1'b1 >= lines_i[slot_q]);
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !active_q && inflight_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> (!active_q || follow) && inflight_q == '0);
+
+  // the next read: taken only behind a whole read, and its lines queued behind the previous read's
+  a_follow_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      follow |-> !tail_q && !spec_q && end_known && lines_done && !pending_q && !bound_q && first_ok);
+  a_follow_no_hint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) follow |-> !hint_start);
+  a_tail_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_q |-> active_q && !spec_q && !start);
+  a_tail_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_q |-> out_known && sent_q <= tail_len_q);
+  a_out_own_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && (!drained || consume) |-> owned_q != '0 && entry_read_q[read_ptr_q] == out_read);
+  a_tail_lines_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && beat.last && tail_q |=> owned_q == '0 || entry_read_q[read_ptr_q] == read_q);
+  a_owned_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(owned_q) == $countones(
+      entry_held_q
+  ));
   a_start_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> int'(start_slot) < NUM_SLOTS);
   a_nothing_before_confirm :
@@ -703,6 +800,14 @@ module lnh_buf_reader
       active_q && !spec_q && first_ok && have_word && !is_last && !not_last_ok);
   c_end_empty :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit && beat.last && beat.count == '0 && end_q);
+  c_follow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) follow && !(emit && beat.last));
+  c_follow_same_cycle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) follow && emit && beat.last);
+  c_follow_back_to_back :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit && beat.last && tail_q ##1 emit);
+  c_follow_stop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stop && tail_q);
   c_stop_on_window :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stop && bound_q);
 

@@ -50,7 +50,9 @@ module lnh_buf_reader_ecc #(
         spec_gone_q <= 1'b0;
       end
 
-      if ((spec_i && halt_i) || start_i) begin
+      // Events still owed to a confirmed early start are paid out also across the start of a read taken
+      // behind it, so only an early start given up clears them.
+      if (spec_i && halt_i) begin
         corr_owed_q   <= '0;
         uncorr_owed_q <= '0;
       end else if (spec_i) begin

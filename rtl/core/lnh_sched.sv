@@ -215,6 +215,8 @@ module lnh_sched
 
   lnh_tx_pkt_t local_q;
   logic local_valid_q;
+  logic local_wait_q;
+  logic local_held;
   logic local_free;
   logic lmp_want;
   logic itp_want;
@@ -226,8 +228,10 @@ module lnh_sched
   lnh_local_hdr_t local_hdr;
   lnh_tx_pkt_t local_pkt;
 
-  // a local header follows every header already picked, so it waits until none is outstanding
-  assign local_free = outstanding_q == '0 && !local_valid_q;
+  // A local header can be picked while earlier picks are still outstanding. It then waits in local_wait_q
+  // until they have left, and nothing is picked from the queues until it has left itself.
+  assign local_held = local_valid_q || local_wait_q;
+  assign local_free = !local_held;
   assign lmp_want = lmp_valid_i && local_link_ok && credit_ok[0];
   assign pick_lmp = pick_local && lmp_want;
   assign lmp_ready_o = pick_lmp;
@@ -246,7 +250,7 @@ module lnh_sched
   end
 
   // a picked lmp waits out Recovery, U1, U2 and U3, while an itp copy survives Recovery only
-  assign local_kill = local_valid_q &&
+  assign local_kill = local_held &&
       (!link_up || (local_q.itp && !(link_state_i inside {LNH_LS_U0, LNH_LS_RECOVERY})));
 
   if (PORT != 0) begin : g_itp
@@ -333,7 +337,7 @@ module lnh_sched
   assign local_any = lmp_want || itp_want;
   assign t1_any = class_any[0] || local_any;
   assign pick_t2 = class_any[1] && !lmp_want && (!t1_any || t1_streak_q >= type2_wait_i);
-  assign pick_queue = room && (pick_t2 || (!local_any && class_any[0]));
+  assign pick_queue = room && !local_held && (pick_t2 || (!local_any && class_any[0]));
   assign pick_local = !pick_t2 && local_any && local_free;
   assign pick = pick_queue || pick_local;
   assign class_take = {pick_queue && pick_t2, pick_queue && !pick_t2};
@@ -452,14 +456,24 @@ module lnh_sched
       .count_o    (unused_out_count)
   );
 
-  // the local header is older than anything in the prefetch buffer
+  // the local header goes ahead of the prefetch buffer once no earlier pick is left in it
+  logic picked_ahead;
+
+  assign picked_ahead = tag_valid || out_valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       local_valid_q <= 1'b0;
+      local_wait_q  <= 1'b0;
     end else if (pick_local) begin
-      local_valid_q <= 1'b1;
+      local_valid_q <= !picked_ahead;
+      local_wait_q  <= picked_ahead;
     end else if (take_local || local_kill) begin
       local_valid_q <= 1'b0;
+      local_wait_q  <= 1'b0;
+    end else if (local_wait_q && !picked_ahead) begin
+      local_valid_q <= 1'b1;
+      local_wait_q  <= 1'b0;
     end
   end
 
@@ -648,11 +662,20 @@ module lnh_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pick_local |-> 4'(credit_i[0]) > 4'(committed[0]));
   a_pick_local_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_local |-> !local_held && !pick_queue);
+  a_no_pick_behind_local :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_queue |-> !local_held);
+  a_local_after_picked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) local_valid_q |-> !tag_valid && !out_valid);
+  a_local_one_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(local_valid_q && local_wait_q));
+  a_local_wait_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pick_local |-> outstanding_q == '0 && !tag_valid && !out_valid && !pick_queue);
+      local_wait_q && !picked_ahead && !local_kill |=> local_valid_q);
   a_outstanding_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      outstanding_q <= PrefetchLimit && outstanding_q == inflight_q[0] + inflight_q[1]);
+      outstanding_q <= PrefetchLimit + OutstandingWidth'(local_held) &&
+      outstanding_q == inflight_q[0] + inflight_q[1]);
   a_response_has_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hs_rsp_valid_i |-> tag_valid);
   a_one_release_source :

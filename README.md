@@ -192,11 +192,11 @@ on the present RTL, from the tests named, on both builds unless one figure is gi
 | The same, DPH from a Gen 2x1 and a Gen 1x1 port into port 0 | 414, 962 | `make test-top_x2_perf_forward` | **missed**, the DPH waits for its DPP (as review case R11) |
 | LGOOD_n or LBAD within 120 cycles with no packet in progress on the reverse link | 10 | `make test-top_x2_targets` | met |
 | The same, every port loaded (review case R9) | 200, 197 | `make test-top_x2_targets` | reported, the listed miss of R9 |
-| Bulk IN of 1,024-byte DPs from two Gen 2x1 ports at once, at least 2.20 GB/s | 2.238, 2.240 GB/s | `make test-top_x2_perf_bulk_in2` | met |
+| Bulk IN of 1,024-byte DPs from two Gen 2x1 ports at once, at least 2.20 GB/s | 2.255, 2.254 GB/s | `make test-top_x2_perf_bulk_in2` | met |
 | The same from one Gen 2x1 port, at least 1.10 GB/s | 1.123 GB/s | `make test-top_x2_perf_bulk_in1` | met |
 | OUT from port 0 to two Gen 2x1 ports at once, limited by port 0's Type 2 buffers (2 small, 4 large) | 2.167, 2.250 GB/s | `make test-top_x2_perf_out2` | reported |
-| At most two idle cycles between DPs at port 0's egress (review case G4) | at most 3, at most 2 | `make test-top_x2_perf_dp_gap` | **missed** on the small build |
-| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run | 0.868 over 600 transfers; 0.826 over 20,000 on the small build | `make test-top_x2_perf_goodput`, `make test-long` | met; the large build's 20,000-transfer run was not made |
+| At most two idle cycles between DPs at port 0's egress (review case G4) | 0, 0 | `make test-top_x2_perf_dp_gap` | met |
+| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run | 0.865, 0.867 over 600 transfers; 0.826 over 20,000 on the small build, run before the pool reader took a read behind another | `make test-top_x2_perf_goodput`, `make test-long` | met; the 20,000-transfer run was not repeated on the present RTL and not made on the large build |
 | PM_LC_TIMER of 8 µs and PM_ENTRY_TIMER of 16 µs at full length, 0 to +50 % | inside their windows at `US_CYCLES` 450 | `make test-long` (`test-long-x2`) | met |
 
 With power transitions on every link (`make test-top_goodput_lpm`, 150 transfers) the goodput ratio was 0.435 on
@@ -315,9 +315,9 @@ done.
   unit, a rule that the unit pages do not state.
 - A slow egress can hold both Type 2 buffers of the upstream port and so slow OUT traffic to the other ports to
   its own drain rate (review case R4).
-- In `top_goodput` each ITP lengthens the loaded measurement window far more than its time on the wire. The likely
-  cause, not yet measured, is that the scheduler takes a local header only with nothing outstanding at its egress,
-  so every ITP copy first drains the egress prefetch on each downstream port.
+- In `top_goodput` each ITP lengthens the loaded measurement window far more than its time on the wire. The cause
+  is not yet known. It is not a local header waiting for an empty prefetch at its egress, because that wait no
+  longer exists and the ITP cost measured by `top_x2_perf_itp` did not change with it.
 - The Correction of an ITP copy is right only while its residence stays below 2^24 time units (37 ms at the
   reset value of `ITP_UNIT`), because the time counter wraps.
 - `lnh_rx_ack` gates `ack_valid_o` and `crd_valid_o` with `u0_entry_i` instead of driving them straight from
@@ -387,10 +387,9 @@ done.
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
 Gen 2x2 on port 0:
 
-- Port 0's egress leaves up to 3 idle cycles between DPs on the small build against the 2 of review case G4
-  (`top_x2_perf_dp_gap`, listed in `dv/known_failing.txt`). The framer at eight lanes requests the pool read of
-  the next DPH while the DPP in progress still arrives, but the pool reader serves one read at a time, so the
-  next DPP starts after the reader's start-up. Bulk IN from two Gen 2x1 ports still meets 2.20 GB/s.
+- `top_x2_errors` fails on the large build (listed in `dv/known_failing.txt`). After its random corruption phase
+  the hub's LBAD_SENT counters read 0, although port 0's partner received 5 LBADs from the hub. The same seed
+  passes on the RTL before the pool reader took a read behind another, and the cause is not yet found.
 - A DPH from a downstream port into port 0 at Gen 2x2 waits for its whole DPP, as Gen 1 to Gen 2 does (review
   case R11), and misses the 40 cycles of forwarding: 414 cycles from a Gen 2x1 port and 962 from a Gen 1x1 port
   (`top_x2_perf_forward`).
@@ -428,8 +427,10 @@ Gen 2x2 on port 0:
   `top_x2_ecc_tail`, `top_x2_txecc`, `top_x2_itpecc`), and `top_x2_slow_egress` on the small build only.
   `top_txecc` flips all sixteen entries of port 0's Tx header buffer.
 - An ITP copy lengthens a loaded OUT window by about 51 cycles on the small build and 40 on the large
-  (`top_x2_perf_itp`), against 5 cycles on the wire, because a local header still waits until nothing is
-  outstanding at its egress. The large figure is within the spread of two runs without ITPs.
+  (`make test-top_x2_perf_itp`), against 5 cycles on the wire, and copies stay in the hub for up to 635 and
+  1,465 cycles. The figures are the same to a tenth of a cycle whether a local header waits until nothing is
+  outstanding at its egress or, as now, only until the headers picked before it have left, so the cause lies
+  elsewhere and is not yet known. The large figure is within the spread of two runs without ITPs.
 - At eight lanes the deframer can report two bad DPP events in one cycle. The second pulse of `dpp_bad_o` follows
   a cycle later, up to three wait, and a run of two stray sets in every cycle loses pulses beyond that.
 - At eight lanes a DPH with a replica whose DPP is 1 to 3 bytes can leave one idle cycle inside its packet.
