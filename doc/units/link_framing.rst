@@ -91,7 +91,7 @@ whose SDPSTART arrives with nothing owed is discarded up to its DPPEND or DPPABO
      - yes
    * - header bad (CRC-16, CRC-5 or K) with a valid replica
      - one empty beat, ``bad = 1``
-     - yes
+     - no
    * - ``u0_entry_i`` while a stream is owed or open
      - ``bad = 1``
      - yes
@@ -103,12 +103,12 @@ With a bad header and a valid replica, the parser skips ``replica_len + 4`` byte
 their kinds, then resumes the hunt. The DPPEND that follows is consumed as a stray end set. Data bytes in front of
 a framing set that cuts a DPP short are delivered with the bad last beat.
 
-``dpp_bad_o`` pulses once for each bad stream ending, except for a stream closed by ``link_reset_i``, and once for
-each dropped DPP. When a bad ending and a drop come from the same framing set, one pulse is given. At eight lanes
-the two sets of one cycle can each owe a pulse (a bad DPPEND followed by a stray SDPSTART, or two stray
-SDPSTARTs), and the second pulse is given in a later cycle. Up to three such pulses wait, and a longer run of
-stray sets, two in every cycle, loses the pulses beyond that. A DPPEND or DPPABORT with no DPP open is consumed and
-not counted.
+``dpp_bad_o`` pulses once for each bad stream ending, except for a stream closed by ``link_reset_i`` and the
+skipped DPP of a bad header with a valid replica, and once for each dropped DPP. When a bad ending and a drop come
+from the same framing set, one pulse is given. At eight lanes the two sets of one cycle can each owe a pulse (a bad
+DPPEND followed by a stray SDPSTART, or two stray SDPSTARTs), and the second pulse is given in a later cycle. Up
+to three such pulses wait, and a longer run of stray sets, two in every cycle, loses the pulses beyond that. A
+DPPEND or DPPABORT with no DPP open is consumed and not counted.
 
 Link commands
 ~~~~~~~~~~~~~

@@ -362,7 +362,8 @@ tests, and each run takes under a second.
      - one stream per ``dph`` record with the record's tag, its data and its ``bad`` flag. Every beat but the last
        carries eight bytes, and none carries more.
    * - ``dpp_bad_o``
-     - the count of pulses, one per bad ending or dropped DPP
+     - the count of pulses, one per bad ending or dropped DPP, none for the skip after a bad header with a valid
+       replica
    * - ``hdr_busy_o``
      - set in the cycle after every SHP or DPHP symbol on ``sym_i`` and in every cycle of a record
 

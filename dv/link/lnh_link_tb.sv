@@ -437,7 +437,8 @@ module lnh_link_tb;
     e.bad = skip_expected || (fault != DppClean);
     e.check_data = (fault != DppKind);
     e.tag = 0;
-    if (e.bad) exp_dpp_bad++;
+    // the dpp of a header that failed is skipped and not counted
+    if (e.bad && !skip_expected) exp_dpp_bad++;
     exp_stream.push_back(e);
   endfunction
 
@@ -449,6 +450,16 @@ module lnh_link_tb;
     e.tag = 0;
     exp_stream.push_back(e);
     exp_dpp_bad++;
+  endfunction
+
+  // the skip after a header that failed with a valid replica gives an empty bad stream and no count
+  function automatic void expect_empty_skipped();
+    tb_stream_t e;
+    e.data.delete();
+    e.bad = 1'b1;
+    e.check_data = 1'b1;
+    e.tag = 0;
+    exp_stream.push_back(e);
   endfunction
 
   task automatic wait_line_empty();

@@ -7,8 +7,6 @@ task automatic packet(tb_hdr_opts_t o, int len, tb_dpp_fault_e fault, int set_fa
   bad_hdr = !r.crc16_ok || !r.crc5_ok || r.k_err;
   if (r.dph && r.replica_ok && bad_hdr) begin
     send_dpp(len, fault, set_fault, 1'b1, 1'b1);
-    exp_dpp_bad--;
-    expect_empty_bad_count();
   end else if (r.dph) begin
     if (len > LNH_MAX_DPP) send_long_dpp(len);
     else send_dpp(len, fault, set_fault, 1'b1, 1'b0);
@@ -16,10 +14,6 @@ task automatic packet(tb_hdr_opts_t o, int len, tb_dpp_fault_e fault, int set_fa
     send_dpp(len, fault, set_fault, 1'b0, 1'b0);
   end
 endtask
-
-function automatic void expect_empty_bad_count();
-  exp_dpp_bad++;
-endfunction
 
 // too long: bad, content not compared
 function automatic void send_long_dpp(int len);
@@ -165,7 +159,7 @@ task automatic run_directed();
   o.flip_bit = 6 * 8 + 2;
   void'(send_hdr(o));
   send_decoy_dpp(300);
-  expect_empty_bad();
+  expect_empty_skipped();
   o = clean_opts(1'b0, 1'b0, 0);
   void'(send_hdr(o));
   send_lcmd(a, a, -1, -1);

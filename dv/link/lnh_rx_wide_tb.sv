@@ -494,7 +494,8 @@ module lnh_rx_wide_tb;
     else e.data = data;
     e.bad = skip_expected || (fault != DppClean);
     e.check_data = (fault != DppKind);
-    if (e.bad) exp_dpp_bad++;
+    // the dpp of a header that failed is skipped and not counted
+    if (e.bad && !skip_expected) exp_dpp_bad++;
     exp_stream.push_back(e);
   endfunction
 
@@ -505,6 +506,15 @@ module lnh_rx_wide_tb;
     e.check_data = 1'b1;
     exp_stream.push_back(e);
     exp_dpp_bad++;
+  endfunction
+
+  // the skip after a header that failed with a valid replica gives an empty bad stream and no count
+  function automatic void expect_empty_skipped();
+    tb_stream_t e;
+    e.data.delete();
+    e.bad = 1'b1;
+    e.check_data = 1'b1;
+    exp_stream.push_back(e);
   endfunction
 
   // too long: bad, content not compared

@@ -239,7 +239,7 @@ task automatic run_directed();
     o.flip_bit = 6 * 8 + 2;
     void'(send_hdr(o));
     send_decoy_dpp(300);
-    expect_empty_bad();
+    expect_empty_skipped();
     void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
     send_lcmd(a, a, -1, -1);
   end
@@ -279,7 +279,7 @@ task automatic run_directed();
         o.flip_bit = 100;
         void'(send_hdr(o));
         send_decoy_dpp(12, hit - 1);
-        expect_empty_bad();
+        expect_empty_skipped();
       end
       send_lcmd(a, a, -1, -1);
     end

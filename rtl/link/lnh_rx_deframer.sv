@@ -418,8 +418,10 @@ module lnh_rx_deframer
             if (owed) begin
               owed = 1'b0;
               ev_start_d = 1'b1;
+              // the dpp of a header that failed is not counted, whatever it holds
               if (owed_skip) begin
                 ev_stop_d = 1'b1;
+                ev_quiet_d = 1'b1;
                 skip_left = SkipW'(owed_len) + SkipW'(4);
                 state = StSkip;
               end else begin
