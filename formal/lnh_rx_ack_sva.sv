@@ -175,11 +175,7 @@ module lnh_rx_ack_sva
   assign decide = stage2_q.valid && !stage2_q.lrty && !link_reset_i && !ignore_q;
 
   always_comb begin
-    if (gen2) begin
-      decide_cls = stage2_q.type_dph && !periodic_tt_i[stage2_q.tt] ? LNH_CLS_T2 : LNH_CLS_T1;
-    end else begin
-      decide_cls = stage2_q.type_dph ? LNH_CLS_T2 : LNH_CLS_T1;
-    end
+    decide_cls = stage2_q.type_dph && !periodic_tt_i[stage2_q.tt] ? LNH_CLS_T2 : LNH_CLS_T1;
     decide_credit_class = gen2 && decide_cls == LNH_CLS_T2;
     decide_in_seq = (stage2_q.seq & seq_mask) == expected_q;
 

@@ -215,6 +215,10 @@ Directed cases
    * - buffer capacity
      - tx_replay
      - eight headers on Gen 2 and seven on Gen 1 without LGOOD_n, then released in order
+   * - DPH class on Gen 1
+     - rx_ack
+     - with TT 0 and TT 5 periodic, DPHs with TT 5 and TT 0 leave with Type 1 entries and one with TT 3 with a
+       Type 2 entry
    * - link reset and core reset in mid-traffic
      - both
      - held acknowledgments and credits discarded, the Rx buffer drains, a DPH at the reset edge gets its reject

@@ -168,11 +168,10 @@ the port, which the pool writer does not use.
 Class and buffer entry
 ----------------------
 
-On Gen 2 a DPH whose TT (DW1 bits 14:12) is not set in ``periodic_tt_i`` is Type 2, and every other header is
-Type 1. The class follows the header type, so a deferred DPH, which has no DPP, is classed like any other DPH. On Gen 1
-the entry class is Type 2 for a DPH and Type 1 otherwise, because Gen 1 data packets carry no TT and the class
-matters again at a Gen 2 egress. The credit check on Gen 1 uses the one class. The accepted header takes the
-lowest-numbered advertised slot of its class.
+A DPH whose TT (DW1 bits 14:12) is not set in ``periodic_tt_i`` is Type 2, and every other header is Type 1. The
+class follows the header type, so a deferred DPH, which has no DPP, is classed like any other DPH. The entry class
+is given by the same rule on Gen 1, because it is used at the egress, which may be a Gen 2 link. The credit check
+on Gen 1 uses the one class. The accepted header takes the lowest-numbered advertised slot of its class.
 
 The entry carries DW0 to DW2, DL, DF and Hub Depth from the LCW, ``has_dpp`` from the record's ``dph``, and
 ``len_ok`` and ``len`` from the replica (``len`` is zero when the replica is not valid).

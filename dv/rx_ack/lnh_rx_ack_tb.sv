@@ -277,6 +277,7 @@ module lnh_rx_ack_tb
   int o_hdr_err, o_seq_err, o_lbad, o_no_credit, o_recovery;
   int acked_lbad;
   int o_accepts_total;
+  int o_dph_type1;
   int lowest_checked;
   longint blocked_cycles;
 
@@ -322,7 +323,6 @@ module lnh_rx_ack_tb
 
   function automatic lnh_class_e entry_class(lnh_rx_hdr_t record);
     if (record.hdr[0][4:0] != TYPE_DPH) return LNH_CLS_T1;
-    if (!m_gen2) return LNH_CLS_T2;
     return m_tt[record.hdr[1][14:12]] ? LNH_CLS_T1 : LNH_CLS_T2;
   endfunction
 
@@ -528,6 +528,7 @@ module lnh_rx_ack_tb
     if (pkt_o.entry != expect_entry)
       fail($sformatf("pkt entry %h, expected %h", pkt_o.entry, expect_entry));
     o_accepts_total++;
+    if (pkt_o.entry.has_dpp && pkt_o.entry.cls == LNH_CLS_T1) o_dph_type1++;
     if (int'(pkt_o.slot) != SLOT_BASE + k)
       fail($sformatf("pkt slot %0d, bind gave %0d", pkt_o.slot, SLOT_BASE + k));
     buf_schedule(k);
@@ -1657,6 +1658,22 @@ module lnh_rx_ack_tb
     buf_delay_max = 40;
   endtask
 
+  // the class of a DPH follows TT_PERIODIC on Gen 1 too, because the header may leave on a Gen 2 link
+  task automatic case_gen1_periodic();
+    int type1_before;
+    link_down();
+    link_up(LNH_GEN1, 8'b0010_0001);
+    settle("Gen 1 periodic mask");
+    type1_before = o_dph_type1;
+    send_good(1'b1, 5);
+    send_good(1'b1, 3);
+    send_good(1'b1, 0);
+    send_good();
+    settle("Gen 1 periodic DPHs");
+    expect_true(o_dph_type1 == type1_before + 2,
+                "Gen 1 DPHs with TT 5 and TT 0 periodic: Type 1 entries");
+  endtask
+
   task automatic run_x2_directed();
     case_advertise(LNH_GEN1);
     case_advertise(LNH_GEN2);
@@ -1694,6 +1711,7 @@ module lnh_rx_ack_tb
     link_up(LNH_GEN1);
     settle("Gen 1");
     case_traffic(20);
+    case_gen1_periodic();
     case_seq_mismatch();
     case_three_strikes();
     case_recovery_with_held_slot();

@@ -438,7 +438,8 @@ module lnh_rx_ack_smoke_tb;
     send_hdr(4'd0, 1'b1, 3'd1, 1'b1, 1'b0, '0, 2'd0);
     expect_acks("gen 1 dph", '{lnh_lc_lgood(4'd0)});
     expect_bind("gen 1 dph", 1'b1, 1'b1, 2'd0, ~(3'b001 << slot_tp), slot_dph);
-    expect_pkt("gen 1 dph", 4'd0, 1'b1, LNH_CLS_T2, 1'b0, '0, slot_dph);
+    // tt 1 is periodic, so the entry is type 1 although gen 1 has one credit class
+    expect_pkt("gen 1 dph", 4'd0, 1'b1, LNH_CLS_T1, 1'b0, '0, slot_dph);
 
     free_slots(3'b001 << slot_tp);
     expect_credits("gen 1 return", 1'b0, 1, 2, 0, 0);

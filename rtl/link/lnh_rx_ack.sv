@@ -132,11 +132,11 @@ module lnh_rx_ack
   assign lcw_s1 = lnh_lcw(rec_s1_q.hdr);
   assign tt_s1  = rec_s1_q.hdr[1][LNH_TT_LSB+:LNH_TT_W];
 
-  // the class follows the header type, so a deferred dph without its dpp is still type 2 unless periodic,
-  // and gen 1 data packets carry no transfer type and always use type 2
+  // The class follows the header type and TT_PERIODIC at every speed, because it is used by the egress
+  // link, which may run at Gen 2. A deferred dph without its dpp keeps the class of its TT.
   always_comb begin
     class_s1 = LNH_CLS_T1;
-    if (lnh_hdr_type(rec_s1_q.hdr) == LNH_TYPE_DPH && (!gen2 || !periodic_tt_i[tt_s1])) begin
+    if (lnh_hdr_type(rec_s1_q.hdr) == LNH_TYPE_DPH && !periodic_tt_i[tt_s1]) begin
       class_s1 = LNH_CLS_T2;
     end
   end
