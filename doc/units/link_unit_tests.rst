@@ -219,6 +219,11 @@ Directed cases
      - rx_ack
      - with TT 0 and TT 5 periodic, DPHs with TT 5 and TT 0 leave with Type 1 entries and one with TT 3 with a
        Type 2 entry
+   * - speed change as the link goes down
+     - both
+     - the link goes down from Gen 2 (Gen 2x2 on port 0) with Gen 1 reported in the same cycle, with every slot
+       advertised, or with Type 2 credits held and headers offered. No assertion may fail, and traffic resumes
+       at Gen 1.
    * - link reset and core reset in mid-traffic
      - both
      - held acknowledgments and credits discarded, the Rx buffer drains, a DPH at the reset edge gets its reject

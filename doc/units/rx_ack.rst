@@ -278,6 +278,10 @@ Assertions
    * - ``a_ack_stable``, ``a_crd_stable``
      - an offered command is held until taken
 
+``a_x2_on_gen2``, ``a_advertised_in_mode``, ``a_credit_type1``, ``a_credit_type2`` and ``a_letter_order`` are not
+checked while ``link_reset_i`` is high. The speed may change in the cycle in which the link goes down, and the
+slot state and letters that these assertions compare with it are cleared one cycle later.
+
 Verification
 ------------
 

@@ -460,6 +460,11 @@ Assertions
    * - ``a_ecc_stop_quiet``, ``a_ecc_stop_until_reset`` (``lnh_tx_hdr_buf``), ``a_ecc_stop_no_accept``
      - after an uncorrectable error no read starts, nothing is offered and nothing is accepted until ``link_reset_i``
 
+``a_capacity`` is not checked while ``link_reset_i`` is high, and ``a_gen1_one_class`` and
+``a_ready_with_credit_t2`` are not checked while the credit counts are cleared. The speed may change in the cycle
+in which the link goes down, and a header may still be accepted in that cycle, while the counts clear one cycle
+later.
+
 Verification
 ------------
 

@@ -1674,6 +1674,18 @@ module lnh_rx_ack_tb
                 "Gen 1 DPHs with TT 5 and TT 0 periodic: Type 1 entries");
   endtask
 
+  // The speed changes in the cycle that the link goes down, as a port may report it. The lane count is
+  // held until the next entry, as the port holds it.
+  task automatic case_drop_to_gen1();
+    case_traffic(6);
+    req_speed = LNH_GEN1;
+    link_down();
+    step(10);
+    link_up(LNH_GEN1);
+    settle("Gen 1 after the speed changed with the drop");
+    case_traffic(6);
+  endtask
+
   task automatic run_x2_directed();
     case_advertise(LNH_GEN1);
     case_advertise(LNH_GEN2);
@@ -1707,6 +1719,7 @@ module lnh_rx_ack_tb
     case_wrap_lost_lgood();
     case_link_reset_mid_traffic();
     case_reset_mid_traffic(LNH_GEN2);
+    case_drop_to_gen1();
     link_down();
     link_up(LNH_GEN1);
     settle("Gen 1");

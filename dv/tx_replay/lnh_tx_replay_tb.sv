@@ -839,6 +839,7 @@ module lnh_tx_replay_tb #(
   int reset_cycles = 0;
   lnh_speed_e req_speed = LNH_GEN2;
   bit req_x2 = 1'b0;
+  bit req_down_speed = 1'b0;
   bit auto_recovery = 1'b1;
   int recovery_min = 30;
 
@@ -1101,6 +1102,9 @@ module lnh_tx_replay_tb #(
       ls = LS_DOWN;
       link_reset_i <= 1'b1;
       link_state_i <= LNH_LS_DOWN;
+      // a port may report the next speed in the cycle that the link goes down
+      if (req_down_speed) speed_i <= req_speed;
+      req_down_speed = 1'b0;
       partner_reset_link();
     end else if (req_up && ls == LS_DOWN && reset_cycles == 0) begin
       req_up = 1'b0;
@@ -1865,6 +1869,20 @@ module lnh_tx_replay_tb #(
     case_traffic(10);
   endtask
 
+  // both credit counts are held and headers are offered when the speed changes as the link goes down
+  task automatic case_drop_to_gen1();
+    link_down();
+    link_up(LNH_GEN2, HDRS > LNH_TX_HDRS);
+    sched_stop = 1'b0;
+    step(30 + rnd(20));
+    expect_true(credit_o[1] != 0, "drop to Gen 1: Type 2 credits held before the drop");
+    req_speed = LNH_GEN1;
+    req_down_speed = 1'b1;
+    link_down();
+    link_up(LNH_GEN1);
+    case_traffic(20);
+  endtask
+
   task automatic case_core_reset();
     sched_stop = 1'b0;
     step(50 + rnd(50));
@@ -2117,6 +2135,7 @@ module lnh_tx_replay_tb #(
     case_x2_mode_change();
     case_capacity(LNH_GEN2, 1'b1);
     case_link_reset_mid_traffic();
+    case_drop_to_gen1();
     case_local_headers();
   endtask
 
@@ -2150,6 +2169,7 @@ module lnh_tx_replay_tb #(
     case_replay_after_entry(1);
     case_traffic(30);
     case_link_reset_mid_traffic();
+    case_drop_to_gen1();
     case_local_headers();
     link_down();
     link_up(LNH_GEN1);

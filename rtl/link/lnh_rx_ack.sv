@@ -636,10 +636,6 @@ module lnh_rx_ack
   assert property (@(posedge clk_i) !rst_ni || ack_count_q <= AckFull);
   a_held_not_advertised :
   assert property (@(posedge clk_i) !rst_ni || (held_q & advertised_q) == '0);
-  a_x2_on_gen2 :
-  assert property (@(posedge clk_i) !rst_ni || !active_q || !x2_i || gen2);
-  a_advertised_in_mode :
-  assert property (@(posedge clk_i) !rst_ni || (advertised_q & ~mode_slots) == '0);
   a_free_only_held :
   assert property (@(posedge clk_i) !rst_ni || (slot_free_i & ~held_q) == '0);
   a_lgood_only_good :
@@ -647,13 +643,18 @@ module lnh_rx_ack
   a_dph_bind_has_record :
   assert property (@(posedge clk_i) !rst_ni || dph_bind == dph_record_q[2]);
 
-  // the speed may change while the link is down
+  // The speed may change in the cycle that the link goes down, while the lane count and the slot state
+  // are cleared or taken again only later.
+  a_x2_on_gen2 :
+  assert property (@(posedge clk_i) !rst_ni || link_reset_i || !active_q || !x2_i || gen2);
+  a_advertised_in_mode :
+  assert property (@(posedge clk_i) !rst_ni || link_reset_i || (advertised_q & ~mode_slots) == '0);
   a_credit_type1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni || link_reset_i) type1_credit_ok);
   a_credit_type2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni || link_reset_i) type2_credit_ok);
   a_letter_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) crd_take |-> letter_ok);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || link_reset_i) crd_take |-> letter_ok);
   a_dph_bind_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dph_bind |-> bind_o.tag == record_tag_q[2]);

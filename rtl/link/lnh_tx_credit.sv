@@ -171,10 +171,12 @@ module lnh_tx_credit
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_i && pay_i && take_class_i == pay_class_i));
   a_ready_with_credit_t1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q[0] |-> credit_q[0] != '0);
+
+  // The speed may change in the cycle that the link goes down, and the counts clear one cycle later.
   a_ready_with_credit_t2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q[1] |-> credit_q[gen2_i] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) ready_q[1] |-> credit_q[gen2_i] != '0);
   a_gen1_one_class :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !gen2_i |-> credit_q[1] == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) !gen2_i |-> credit_q[1] == '0)
   else $error("port %0d: Type 2 credit on a Gen 1 link", PORT);
   a_lcrd_bad_only_checked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lcrd_bad_o |-> lcrd_i);
