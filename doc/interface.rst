@@ -103,11 +103,13 @@ symbol. The PCS fills lanes that have nothing to carry with ``SKP``, and it may 
 inside a packet. The core removes every ``SKP`` and realigns. Logical idle is never delivered. A cycle with
 ``valid`` low carries nothing.
 
-A transmitted word carries ``count`` symbols (1 to 4, or 1 to 8 on port 0) in lanes 0 to ``count``-1. The remaining lanes are logical
-idle. The word is taken in a cycle with ``valid`` and ``tx_ready_i`` both set. The PCS takes words only while the
-link is in U0, so ``tx_ready_i`` must be low in every cycle in which ``link_i`` does not report U0. A word the core
-offers as the link leaves U0 is then never taken and is discarded by the core. The core never sends ``SKP``, so the
-PCS inserts its own. A packet may start in any lane, and symbols are packed back to back within a burst.
+A transmitted word carries ``count`` symbols (1 to 4, or 1 to 8 on port 0) in lanes 0 to ``count``-1. The remaining
+lanes are logical idle. The word is taken in a cycle with ``valid`` and ``tx_ready_i`` both set. The PCS takes words
+only while the link is in U0, so ``tx_ready_i`` must be low in every cycle in which ``link_i`` does not report U0. A
+word the core offers as the link leaves U0 is then never taken and is discarded by the core. The core never sends
+``SKP``, so the PCS inserts its own. ``tx_sym_o.valid`` can be low in a cycle with ``tx_ready_i`` set, also inside a
+packet, and the PCS then inserts ``SKP``, as it may anywhere. A packet may start in any lane, and symbols are packed
+back to back within a burst.
 
 Symbol kinds are delivered decoded. The byte of a control symbol is ignored on receive and sent as zero.
 
@@ -148,10 +150,12 @@ Framing
    * - SLCSTART
      - SLC SLC SLC EPF
 
-A framing set is recognized when at least three of its four symbols are the expected kinds. A header packet is a
-start set followed by 16 bytes. A link command is SLCSTART followed by the 16-bit command word and an identical
-copy, each least significant byte first. A data packet payload (DPP) is SDPSTART, the data bytes, four CRC-32
-bytes and DPPEND, or DPPABORT for a nullified DPP. A DPP of zero data bytes carries only its CRC-32.
+A framing set is recognized when at least three of its four symbols are the expected kinds. A DPP ends at the first
+position at which DPPEND or DPPABORT is recognized. A DPPEND received as END END EPF EPF also has three of four one
+symbol earlier, so it ends the DPP one symbol early and the DPP is bad. A header packet is a start set followed by
+16 bytes. A link command is SLCSTART followed by the 16-bit command word and an identical copy, each least
+significant byte first. A data packet payload (DPP) is SDPSTART, the data bytes, four CRC-32 bytes and DPPEND, or
+DPPABORT for a nullified DPP. A DPP of zero data bytes carries only its CRC-32.
 
 On a Gen 2 link a data packet header (DPH) that is not deferred starts with DPHSTART and is followed, before its
 DPP, by the Length replica: two identical 16-bit copies, each holding the DPP data length in bits 10:0 and a CRC-5
@@ -558,13 +562,16 @@ needs neither U2_ENABLE nor U1_ENABLE.
 until LXU is sent or received (the LXU a downstream port sends to a crossing request excepted) or the link leaves
 U0. PM_LC_TIMER expiry does not clear it, because a partner whose LAU was lost still enters the state on its
 PM_ENTRY_TIMER, so the gate stays set and nothing more is started until the link has left U0 for Recovery. While it
-is set the scheduler starts no header on the port, ITPs, LMPs and deferred copies included. The port decides between
-LAU and LXU, or whether to send its LGO_Ux at all, only after the gate has been set for 4 cycles, so that a header
-picked just before the gate counts as busy. An initiator that is then busy, or whose start condition above no longer
-holds (a timeout written to 00h, or a downstream port back in U0 for the upstream port), clears the gate and sends
-nothing. An LGO_Ux received while the port is still deciding whether to send its own, or waits before LGO_U3, ends
-the initiation unsent and is answered by the responder rule with the gate kept set and the 4 cycles counted again. A
-held U3_REQ stays held. Link commands other than LGO_Ux, LAU and LPMA still flow while the gate is set.
+is set the scheduler starts no header on the port, ITPs, LMPs and deferred copies included. Headers that the link
+layer took from the scheduler before the gate was set, at most one per remote credit of the link, still leave while
+it is set. This also holds after an LAU given whatever the traffic, and the state is requested once they have left.
+The port decides between LAU and LXU, or whether to send its LGO_Ux at all, only after the gate has been set for 4
+cycles, so that a header picked just before the gate counts as busy. An initiator that is then busy, or whose start
+condition above no longer holds (a timeout written to 00h, or a downstream port back in U0 for the upstream port),
+clears the gate and sends nothing. An LGO_Ux received while the port is still deciding whether to send its own, or
+waits before LGO_U3, ends the initiation unsent and is answered by the responder rule with the gate kept set and the
+4 cycles counted again. A held U3_REQ stays held. Link commands other than LGO_Ux, LAU and LPMA still flow while the
+gate is set.
 
 **Wake.** A port in U1 or U2 requests U0 while it is busy or holds U3_REQ, so a link that reaches U1 or U2 with
 anything queued for it is woken at once. A header deferred to a downstream port in U1 or U2 wakes it as stated
@@ -572,18 +579,19 @@ under Deferral.
 
 **U3.** U3_REQ on a downstream port is held from the write until the link is in U3 or goes down, the partner refuses
 LGO_U3 with LXU, or PM_LC_TIMER expires for LGO_U3 a second time in a row. The port sets the entry gate, waits until
-nothing is in flight or unacknowledged on it (headers may stay queued), and sends LGO_U3. PM_LC_TIMER, LAU, LPMA and
-LXU then follow the initiator rules. An LGO_U3 that is cut off by Recovery, or whose first PM_LC_TIMER expires, is
-sent again once the link is back in U0. A suspend that is refused or given up leaves the port in U0, which the
-controller sees in ``PORT_STATE``. A new write of U3_REQ starts the count of expiries afresh, and ``PORT_RETRAIN``
-ends a held request by taking the link down. U3_REQ on the upstream port is ignored. When a downstream port reaches
-U3, every header still queued for it, and any header picked but not yet sent, is returned upstream as deferred, with
-DF and Hub Depth set and no DPP, and its buffer is freed (Deferral gives the order and the exceptions). Headers
-routed to it while it is in U3 are deferred without a copy. RESUME on a port in U3 requests U0 until the link
-reports U0 or goes down, and is ignored in every other state. On the upstream port this is a remote wake, which the
-controller requests only when the host has enabled it. A wake started by the partner is seen as a change of the
-port's link state in ``PORT_STATE``, with its ``PORT_CHANGE`` bit and the LINK_CHANGE interrupt, as for every change
-of link state.
+nothing is in flight or unacknowledged on it (headers may stay queued), and sends LGO_U3. The headers that the link
+layer took before the gate was set count as in flight. PM_LC_TIMER, LAU, LPMA and LXU then follow the initiator
+rules. An LGO_U3 that is cut off by Recovery, or whose first PM_LC_TIMER expires, is sent again once the link is
+back in U0. A suspend that is refused or given up leaves the port in U0, which the controller sees in
+``PORT_STATE``. A new write of U3_REQ starts the count of expiries afresh, and ``PORT_RETRAIN`` ends a held request
+by taking the link down. U3_REQ on the upstream port is ignored, and so is U3_REQ written while the link is down
+(``DOWN`` or ``POLLING``). When a downstream port reaches U3, every header still queued for it, and any header
+picked but not yet sent, is returned upstream as deferred, with DF and Hub Depth set and no DPP, and its buffer is
+freed (Deferral gives the order and the exceptions). Headers routed to it while it is in U3 are deferred without a
+copy. RESUME on a port in U3 requests U0 until the link reports U0 or goes down, and is ignored in every other
+state. On the upstream port this is a remote wake, which the controller requests only when the host has enabled it.
+A wake started by the partner is seen as a change of the port's link state in ``PORT_STATE``, with its
+``PORT_CHANGE`` bit and the LINK_CHANGE interrupt, as for every change of link state.
 
 **Crossing requests.** A downstream port that has decided to send LGO_Ux (after the 4 cycles of the entry gate) and
 receives LGO_U1 or LGO_U2 before its answer replies LXU once its own LGO_Ux is sent, and keeps waiting for its own
@@ -745,7 +753,8 @@ Traffic before configuration
 
 Only link commands and LMPs leave a port that is not configured. A header routed to a downstream port that is not
 configured is deferred (see Deferral). A header queued for the upstream port waits until the upstream port is
-configured.
+configured, but only while its link is up. A header routed to port 0 while its link is down (or reports Gen 1x2) is
+discarded, and its buffer is freed once its DPP is complete.
 
 A TP, DPH or ITP received on a port that is not configured is acknowledged on its link, dropped and counted in
 the port's ``UNCFG_DROP``. Its buffer is released at once and its DPP is discarded. The one exception is the
@@ -946,7 +955,9 @@ together. When both report in the same cycle, the counter advances by two.
    * - LGOOD_n out of order, LCRD_x out of order or over four, timer expiry
      - Recovery
      - ``RECOVERY``
-   * - DPP CRC-32 fails, DPPABORT, DPP framing lost, over 1,024 bytes
+   * - DPP CRC-32 fails, DPPABORT, DPP framing lost, over 1,024 bytes. A DPP cut off by its link leaving U0, or
+       owed to an accepted DPH at that moment, is closed bad at the next entry to U0 and counts as framing lost.
+       It is not counted when the link goes down first.
      - DPP marked bad, ended with DPPABORT at the egress
      - ``DPP_BAD``
    * - egress overtakes its ingress, bad DPP at the egress
@@ -977,7 +988,8 @@ together. When both report in the same cycle, the counter advances by two.
      - dropped, not captured
      - ``LMP_DROP`` of the port
 
-Every LBAD sent counts in ``LBAD_SENT``, every replay in ``REPLAY`` and every Recovery request in ``RECOVERY``.
+Every LBAD sent counts in ``LBAD_SENT``, every LRTY the port sends in ``REPLAY`` and every Recovery request in
+``RECOVERY``. The resends after a Recovery are not counted in ``REPLAY``.
 
 The pool keeps a DPP in lines of 32 bytes, each made of four SECDED codewords, and codeword w of line L holds
 bytes 32·L + 8·w to 32·L + 8·w + 7 of the DPP. An egress that reads a line of a DPP from the pool checks only the
@@ -992,12 +1004,12 @@ pool is not checked.
 Resets
 ======
 
-The core reset clears every unit. While ``rst_ni`` is low, ``tx_sym_o`` is not valid, ``link_req_o`` is
-``RETRAIN``, ``irq_o`` is low and ``apb_rsp_o.pready`` is low. Deassertion takes effect two cycles after ``rst_ni``
-rises. Because the link partners keep their sequence and credit state, every port holds ``RETRAIN`` from the core
-reset until its LTSSM reports ``DOWN``, so a core reset takes every link down and every link returns through Polling.
-Every register returns to its reset value. The first APB access may start in the first cycle after the
-deassertion has taken effect. An earlier access is held
+The core reset clears every unit. While ``rst_ni`` is low, ``tx_sym_o`` is not valid, ``link_req_o`` is ``RETRAIN``,
+``irq_o`` is low and ``apb_rsp_o.pready`` is low. Deassertion takes effect two cycles after ``rst_ni`` rises.
+Because the link partners keep their sequence and credit state, every port holds ``RETRAIN`` from the core reset
+until its LTSSM reports ``DOWN``, so a core reset takes every link down and every link returns through Polling.
+Every register returns to its reset value. The setup phase of the first APB access may be in the second cycle after
+the cycle in which ``rst_ni`` rises, and such an access completes with one access cycle. An earlier access is held
 with ``pready`` low until then.
 
 A link that is down (``DOWN`` or ``POLLING``) holds that port's link layer in reset. Its received symbols are
@@ -1037,11 +1049,13 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
    * - 014h
      - US_CYCLES
      - RW
-     - 9:0 cycles per microsecond tick (2 or more). Reset 450.
+     - 9:0 cycles per microsecond tick (2 or more). Reset 450. A new value applies from the next tick, and the tick
+       in progress keeps its length.
    * - 018h
      - TT_PERIODIC
      - RW
-     - 7:0 bit t set makes a DPH with TT = t Type 1. Reset 0.
+     - 7:0 bit t set makes a DPH with TT = t Type 1. Reset 0. A DPH keeps the class given to it on arrival, so
+       the register is written only while no DPH is in the hub.
    * - 01Ch
      - TYPE2_WAIT
      - RW
@@ -1054,7 +1068,8 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
    * - 024h
      - IDLE_US
      - RW
-     - 15:0 idle interval before LUP or LDN, in µs. Reset 10.
+     - 15:0 idle interval before LUP or LDN, in µs. Reset 10. A new value applies to the interval in progress,
+       and a LUP or LDN already offered still leaves.
    * - 028h
      - ITP_UNIT
      - RW
@@ -1117,7 +1132,7 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
    * - 30Ch
      - MBX_TX_INFO
      - RW
-     - 10:0 DPP length in bytes, 16 has DPP.
+     - 10:0 DPP length in bytes (0 to 1,024, a larger value is stored as 1,024), 16 has DPP.
    * - 310h
      - MBX_TX_DATA
      - WO
@@ -1145,7 +1160,8 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
    * - 334h
      - MBX_RX_CTRL
      - WO
-     - Writing bit 0 releases the current packet and moves to the next.
+     - Writing bit 0 releases the current packet and moves to the next. The next packet shows in
+       ``MBX_RX_INFO`` some cycles after the release, and VALID reads 0 until then.
    * - 400h + 4p
      - LPM_CFG port p
      - RW
