@@ -212,11 +212,11 @@ this tree. The models read no RTL.
 |---|---|---|---|---|
 | Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone at eight jobs | present |
 | Elaboration | `make elab` | pass, both builds | `.ci/run` at eight jobs | present |
-| Tests | `make test` | 131 of 135 pass, and `top_ack_latency`, `top_idle_stall`, `top_type2_wait` and `top_x2_perf_dp_gap` fail as listed in `dv/known_failing.txt` | `.ci/run` at eight jobs | present |
+| Tests | `make test` | pass, except the tests listed in `dv/known_failing.txt`, which are reported as KNOWN-FAIL | `.ci/run` at eight jobs | present |
 | Long tests | `make test-long` | not run as a whole on the present RTL. Its Gen 2x2 timer runs (`test-long-x2`) pass on both builds and its Gen 2x2 goodput run passes on the small build at 0.826 | by hand on a shared machine | present |
-| Mutants | `make mutants` | 126 rows, 108 killed, 14 proved equivalent, 1 waived, 3 open (M018, M023, M056) | `.ci/run` at eight jobs | present |
+| Mutants | `make mutants` | {MUTANT_COUNTS}, open as listed in `dv/mutants/open.txt` (M138, M146, M150, M155, M162, M163, M164) | `.ci/run` at eight jobs | present |
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 98.9 % of lines, 99.4 % of branch arms, 452 of 452 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` at eight jobs | present |
-| Formal | `make formal`, its jobs in `make ci` | pass, 27 jobs: 20 proved unbounded, the six line queue jobs bounded to depth 40 and their cover job within depth 30 | `.ci/run` at eight jobs | present |
+| Formal | `make formal`, its jobs in `make ci` | pass, 27 jobs: 20 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` at eight jobs | present |
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | 1.0 |
 | Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | 1.0 |
@@ -346,12 +346,12 @@ done.
 - Mutant row M084, the reset value of a slot's length in `lnh_buf_slots`, survives its test and is waived in
   `dv/mutants/waived.txt`. The slot state shows that value only for a slot that has been neither bound nor closed
   since reset. Its unit proof passes, but that no reader asks for the status of such a slot holds only across the
-  whole hub and is not proved. Seventeen other survivors are proved equivalent (`make mutant-proofs`), some of them
-  only under a rule of a neighbouring unit that a second job proves (M039, M059) or with an output compared only
-  where the unit's page defines it (M001, M013, M061), as `doc/verification.rst` (Mutants) states row by row. Rows
-  M107 and M108 (the entry gate and the configuration gating in `lnh_port`) are killed only by top-level tests, so
-  they share a top-level testbench of their own, built from the schemata at `-O0`. Row M128 is killed by an
-  assertion of `lnh_tx_replay`, not by a check of its testbench.
+  whole hub and is not proved. The survivors listed in `dv/mutants/equivalent.txt` are proved equivalent
+  (`make mutant-proofs`), some of them only under a rule of a neighbouring unit that a second job proves (M059) or
+  with an output compared only where the unit's page defines it (M001, M013, M061), as `doc/verification.rst` (Mutants)
+  states row by row. Rows M107 and M108 (the entry gate and the configuration gating in `lnh_port`) are killed only
+  by top-level tests, so they share a top-level testbench of their own, built from the schemata at `-O0`. Row M128
+  is killed by an assertion of `lnh_tx_replay`, not by a check of its testbench.
 - Set Link Function and U2 Inactivity Timeout reach the power unit only through the controller, which decodes the
   raw LMP and writes `LPM_CFG`, while the requirements have `lnh_lmp` pass them on. The reference digest gives no
   bit positions for their fields (review case K6).
@@ -433,16 +433,19 @@ Gen 2x2 on port 0:
   elsewhere and is not yet known. The large figure is within the spread of two runs without ITPs.
 - At eight lanes the deframer can report two bad DPP events in one cycle. The second pulse of `dpp_bad_o` follows
   a cycle later, up to three wait, and a run of two stray sets in every cycle loses pulses beyond that.
-- At eight lanes a DPH with a replica whose DPP is 1 to 3 bytes can leave one idle cycle inside its packet.
 - In the small build a downstream reader that falls back to the pool with a full buffer gets its line with 1 cycle
   to spare at Gen 2 (3 in release 1.0), because the wait of the requesters other than port 0 grew to 13 cycles.
 - `PORT_STATE` has no free bit in the large build, so port 0's lane count is in `UP_LINK`, which repeats port 0's
   state and speed.
-- Three mutant rows are open in `dv/mutants/open.txt` after the Gen 2x2 rewrite: M018 of the pool writer, which
-  `buf_directed` no longer kills and whose cause is not analysed, M023 of the deframer, proved equivalent at four
-  lanes but not at eight, and M056, on a branch of `lnh_rx_scan` that no buffer count reaches, with no tool proof.
-  M004 is proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an
-  out-of-range bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
+- The mutant rows of `dv/mutants/open.txt` survive their tests and have no equivalence proof. M138 fills the upper
+  half of the framer's CRC-32 input, which the framer appears never to read at four lanes, and its eqy run did not
+  finish. M146 can delay or reorder the first LCRD_x after Recovery, which `rx_ack_directed` does not check. M150
+  and M155 let the pool write the unreset stream start registers of its writers into the slot bank table, which
+  `buf_directed` does not show. M162 fills lanes 4 to 7 of a downstream port's word, which the port appears not to
+  read. M163 changes `lnh_bank_step` of `lnh_buf_pkg`, which nothing calls. M164 moves a line of queue depth from
+  port 0's writer to the others, which only slows port 0's writer, and no test checks that it never waits. M004 is
+  proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an out-of-range
+  bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
 - `top_type2_wait` checks `TYPE2_WAIT` only with port 0 at Gen 1, where one credit class serves both header
   classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
   link each class has credits of its own, so withheld credits would make one class ready first, and a full window
