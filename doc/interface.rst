@@ -1033,7 +1033,7 @@ read of ``MBX_RX_DATA`` holds ``pready`` low until the next four bytes of the pa
    * - 010h
      - HUB_CFG
      - RW
-     - 2:0 HUB_DEPTH (0 to 4), 3 DEPTH_VALID, 14:8 HUB_ADDR. Reset 0.
+     - 2:0 HUB_DEPTH (above 4 not valid), 3 DEPTH_VALID, 14:8 HUB_ADDR. Reset 0.
    * - 014h
      - US_CYCLES
      - RW

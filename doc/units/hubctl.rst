@@ -112,7 +112,8 @@ Configuration and tick
 ----------------------
 
 Configuration fields are limited when written, so that a unit never sees a value outside its range. The stored
-value is the one read back.
+value is the one read back. ``HUB_CFG.HUB_DEPTH`` is stored as written, because the router must see a depth above
+4 to treat it as not valid.
 
 .. list-table::
    :header-rows: 1
@@ -120,9 +121,6 @@ value is the one read back.
    * - Field
      - Written value
      - Stored value
-   * - ``HUB_CFG.HUB_DEPTH``
-     - 5 to 7
-     - 4
    * - ``US_CYCLES``
      - 0 or 1
      - 2
@@ -265,7 +263,8 @@ of up to 64 cycles. The expected values come from the register table and registe
 specification and from the rules above.
 
 The testbench covers reset values, an access held through reset and an access in the first cycle after reset,
-read and write of every RW register with the range limits, read-only and write-only behavior, ``pslverr`` and zero
+read and write of every RW register with the range limits, ``HUB_DEPTH`` 5 to 7 read back and driven on
+``cfg_o`` as written, read-only and write-only behavior, ``pslverr`` and zero
 data on unmapped addresses (including the counter blocks and ``LPM_CFG`` of missing ports and the old 068h),
 ``PORT_STATE`` and ``UP_LINK`` (port 0 in every state, both speeds and both lane counts, Gen 1x2 in U0 shown as
 reported, and a change of speed and lane count alone setting no ``PORT_CHANGE`` bit), the slot count in ``BUILD``

@@ -592,9 +592,10 @@ module lnh_hubctl_tb
     for (int round = 0; round < 8; round++) begin
       value = $urandom;
       apb_write(HUB_CFG, value);
-      expect_read(HUB_CFG, {17'd0, value[14:8], 4'd0, value[3], (value[2:0] > 4) ? 3'd4 : value[2:0]
-                  }, "HUB_CFG");
-      check(cfg.hub_addr == value[14:8] && cfg.depth_valid == value[3], "cfg_o hub fields");
+      expect_read(HUB_CFG, {17'd0, value[14:8], 4'd0, value[3:0]}, "HUB_CFG");
+      check(
+          cfg.hub_addr == value[14:8] && cfg.depth_valid == value[3] && cfg.hub_depth == value[2:0],
+          "cfg_o hub fields");
       value = $urandom;
       apb_write(TT_PERIODIC, value);
       expect_read(TT_PERIODIC, {24'd0, value[7:0]}, "TT_PERIODIC");
@@ -624,9 +625,14 @@ module lnh_hubctl_tb
       end
     end
 
+    // a hub depth above 4 is kept, so that the router sees it as not valid
+    for (int depth = 5; depth < 8; depth++) begin
+      apb_write(HUB_CFG, 32'(8 + depth));
+      expect_read(HUB_CFG, 32'(8 + depth), "HUB_DEPTH above 4");
+      check(cfg.hub_depth == 3'(depth) && cfg.depth_valid, "cfg_o hub_depth above 4");
+    end
+
     // range limits
-    apb_write(HUB_CFG, 32'h0000_0007);
-    expect_read(HUB_CFG, 32'h0000_0004, "HUB_DEPTH limit");
     apb_write(US_CYCLES, 1);
     expect_read(US_CYCLES, 2, "US_CYCLES limit");
     apb_write(US_CYCLES, 32'hFFFF_FC00);

@@ -99,7 +99,6 @@ module lnh_hubctl
   localparam logic [2:0] CutLinesReset = 3'd0;
   localparam logic [15:0] IdleUsReset = 16'd10;
   localparam logic [LNH_ITP_UNIT_W-1:0] ItpUnitReset = LNH_ITP_UNIT_W'(1) << LNH_ITP_FRAC_W;
-  localparam logic [2:0] HubDepthMax = 3'(LNH_MAX_DEPTH);
 
   // field positions
   localparam int unsigned HubDepthLsb = 0;
@@ -147,13 +146,11 @@ module lnh_hubctl
   logic          [IrqW-1:0] irq_status_q;
   logic          [IrqW-1:0] irq_enable_q;
 
-  logic          [     2:0] depth_write;
   logic          [     9:0] us_cycles_write;
   logic          [     7:0] type2_wait_write;
   logic          [  NP-1:0] link_down;
 
-  assign depth_write = (wdata[HubDepthLsb+:3] > HubDepthMax) ? HubDepthMax : wdata[HubDepthLsb+:3];
-  assign us_cycles_write = (wdata[9:0] < UsCyclesMin) ? UsCyclesMin : wdata[9:0];
+  assign us_cycles_write  = (wdata[9:0] < UsCyclesMin) ? UsCyclesMin : wdata[9:0];
   assign type2_wait_write = (wdata[7:0] == '0) ? 8'd1 : wdata[7:0];
 
   for (genvar p = 0; p < NP; p++) begin : g_down
@@ -172,7 +169,7 @@ module lnh_hubctl
     end else if (writing) begin
       unique case (addr)
         RegHubCfg: begin
-          cfg_q.hub_depth   <= depth_write;
+          cfg_q.hub_depth   <= wdata[HubDepthLsb+:3];
           cfg_q.depth_valid <= wdata[DepthValidBit];
           cfg_q.hub_addr    <= wdata[HubAddrLsb+:7];
         end
@@ -606,8 +603,6 @@ module lnh_hubctl
       apb_rsp_o.pslverr |-> apb_rsp_o.prdata == '0);
 
   // configuration stays in range
-  a_depth_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_q.hub_depth <= HubDepthMax);
   a_us_cycles_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) us_cycles_q >= UsCyclesMin);
   a_type2_wait_range :
