@@ -543,12 +543,15 @@ module lnh_port
 
   // LPMA leaves the framer a few cycles after it is taken, so U1, U2 and U3 are held back until the pm
   // holding register is empty and tx_sym_o has been quiet for TxQuietCycles, to avoid an LTSSM that acts at
-  // once cutting LPMA off
+  // once cutting LPMA off. Once raised, the request stays up while link commands leave, because an LTSSM
+  // that samples it late must not see it drop in U0.
   localparam int unsigned TxQuietCycles = 4;
   localparam int unsigned TxQuietWidth = $clog2(TxQuietCycles + 1);
 
   logic          [TxQuietWidth-1:0] tx_quiet_q;
   logic                             tx_quiet;
+  logic                             lpm_sleep_req;
+  logic                             lpm_raised_q;
   lnh_link_req_e                    lpm_req_out;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -558,8 +561,14 @@ module lnh_port
   end
 
   assign tx_quiet = tx_quiet_q == TxQuietWidth'(TxQuietCycles);
-  assign lpm_req_out = (lpm_req inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3} && in_u0 && !tx_quiet) ?
-      LNH_REQ_NONE : lpm_req;
+  assign lpm_sleep_req = lpm_req inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3} && in_u0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lpm_raised_q <= 1'b0;
+    else lpm_raised_q <= lpm_sleep_req && (lpm_raised_q || tx_quiet);
+  end
+
+  assign lpm_req_out = (lpm_sleep_req && !lpm_raised_q && !tx_quiet) ? LNH_REQ_NONE : lpm_req;
 
   logic retrain_hold_q;
   logic recovery_q;
@@ -613,6 +622,19 @@ module lnh_port
 
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(link_req_o));
+
+  // a raised U1, U2 or U3 gives way only to RETRAIN or RECOVERY while the link stays in U0
+  lnh_link_req_e link_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) link_req_q <= LNH_REQ_NONE;
+    else link_req_q <= link_req_o;
+  end
+
+  a_sleep_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_u0 && state_q == LNH_LS_U0 && link_req_q inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3} |->
+      link_req_o == link_req_q || link_req_o inside {LNH_REQ_RETRAIN, LNH_REQ_RECOVERY});
 
   a_ecc_retrain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tx_ecc_uncorr |=> link_req_o == LNH_REQ_RETRAIN);
