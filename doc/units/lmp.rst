@@ -123,8 +123,10 @@ Assertions
    * - ``a_reply_in_cfg``
      - the reply is owed or offered only in CFG and only once
 
-``lnh_port`` adds ``a_uncfg_lmp_only``: every header that ``lnh_tx_replay`` hands to the framer while the port is
-not configured is an LMP.
+``lnh_port`` adds ``a_uncfg_lmp_only``: every header that ``lnh_tx_replay`` hands to the framer while the link is
+up and the port is not configured is an LMP. Configuration falls in the cycle the link goes down, in which the
+framer can still take a header. The framer drops that header, and ``a_quiet_outside_u0`` keeps it off
+``tx_sym_o``, so the take is left out of the check.
 
 Verification
 ------------

@@ -613,10 +613,12 @@ module lnh_port
   assign evt_o.uncfg_drop = 1'b0;
 
 `ifndef LNH_NO_SVA
-  // until configuration completes only lmps leave, besides link commands
+  // until configuration completes only lmps leave, besides link commands. The framer can still take a
+  // header in the cycle the link goes down and configuration falls with it, and it drops that header, so
+  // a take while the link is down is left out here and a_quiet_outside_u0 keeps it off tx_sym_o.
   a_uncfg_lmp_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tx_hdr_valid && tx_hdr_ready && !lmp_config_done |-> lnh_hdr_type(
+      tx_hdr_valid && tx_hdr_ready && !link_reset && !lmp_config_done |-> lnh_hdr_type(
       tx_hdr.hdr
   ) == LNH_TYPE_LMP);
 
