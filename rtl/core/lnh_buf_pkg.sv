@@ -55,13 +55,6 @@ package lnh_buf_pkg;
     return lnh_bank_others(cfg) + (lnh_bank_others(cfg) + 2) / 3 - 1;
   endfunction
 
-  // cycles between a requester's owned cycles on consecutive banks
-  function automatic int unsigned lnh_bank_step(lnh_cfg_t cfg);
-    int unsigned stride;
-    stride = (lnh_bank_others(cfg) + int'(cfg.pool_banks) - 1) / int'(cfg.pool_banks);
-    return stride + (stride + 2) / 3;
-  endfunction
-
   // Lines a writer queues. Its lines go to the banks in order across streams, so each line waits for one
   // owned cycle at most, and the depths are those the line queue jobs of make formal check against the
   // link budget below.
