@@ -2000,6 +2000,25 @@ module lnh_buf_tb;
     wait_idle("rejects", 30000);
   endtask
 
+  // A rejected bind may name a slot that still holds a stream. Each slot here holds three lines, so the
+  // writer's next bank, which a rejected start would record, differs from the bank of the slot's line 0.
+  task automatic case_reject_held_slot();
+    plan_t p;
+    for (int e = 0; e < NE; e++) begin
+      p = base_plan();
+      p.len = 3 * LineBytes - 16;
+      p.rd_egress[0] = (e + 2) % NE;
+      p.rd_delay[0] = 300;
+      plan_queue[slot_of(e, 0)].push_back(p);
+    end
+    run_cycles(3);
+    for (int e = 0; e < NE; e++) begin
+      push_reject(e, 1, 40);
+      record_queue[e][$].bind_slot = slot_of(e, 0);
+    end
+    wait_idle("reject naming a held slot", 20000);
+  endtask
+
   task automatic case_cut_through(int lines);
     plan_t p;
     cut_lines_i = 3'(lines);
@@ -2772,6 +2791,7 @@ module lnh_buf_tb;
     if (mode == "directed") begin
       case_lengths();
       case_rejects();
+      case_reject_held_slot();
       case_cut_through(2);
       case_cut_through(1);
       case_cut_through(7);
