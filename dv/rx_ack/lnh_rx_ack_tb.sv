@@ -1516,6 +1516,30 @@ module lnh_rx_ack_tb
     settle("held slot freed");
   endtask
 
+  // a slot freed while the framer takes no LCRD_x is still owed at the entry, behind advertised slot 0
+  task automatic case_recovery_with_owed_slot();
+    int crds_before;
+    bit order_ok;
+    buf_hold = 1'b1;
+    send_good(1'b1);
+    settle("slot held for a DPH", 1'b0);
+    framer_hold = 1'b1;
+    buf_hold = 1'b0;
+    while (buf_frees.size() != 0) step();
+    step(5);
+    expect_true(owed(1) == 1, "freed Type 2 slot owed before Recovery");
+    ls = LS_REC;
+    step(10);
+    crds_before = o_crds.size();
+    framer_hold = 1'b0;
+    enter_u0();
+    step(100);
+    order_ok = o_crds.size() == crds_before + SLOTS && o_crds[crds_before] == lc_lcrd(0, 0);
+    for (int i = 1; i < SLOTS && order_ok; i++) order_ok = o_crds[crds_before+i] == lc_lcrd(1, i - 1);
+    expect_true(order_ok, "entry after a free not yet advertised: LCRD1_A first, then LCRD2_A onwards");
+    settle("owed slot entry");
+  endtask
+
   // x2 cases
 
   // headers whose last symbols are two and three cycles apart in turn
@@ -1687,6 +1711,7 @@ module lnh_rx_ack_tb
     case_no_credit();
     case_link_commands();
     case_recovery_with_held_slot();
+    case_recovery_with_owed_slot();
     case_wrap_lost_lgood();
     case_link_reset_mid_traffic();
     case_reset_mid_traffic(LNH_GEN2);
