@@ -1535,8 +1535,10 @@ module lnh_rx_ack_tb
     enter_u0();
     step(100);
     order_ok = o_crds.size() == crds_before + SLOTS && o_crds[crds_before] == lc_lcrd(0, 0);
-    for (int i = 1; i < SLOTS && order_ok; i++) order_ok = o_crds[crds_before+i] == lc_lcrd(1, i - 1);
-    expect_true(order_ok, "entry after a free not yet advertised: LCRD1_A first, then LCRD2_A onwards");
+    for (int i = 1; i < SLOTS && order_ok; i++)
+      order_ok = o_crds[crds_before+i] == lc_lcrd(1, i - 1);
+    expect_true(order_ok,
+                "entry after a free not yet advertised: LCRD1_A first, then LCRD2_A onwards");
     settle("owed slot entry");
   endtask
 
