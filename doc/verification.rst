@@ -1992,6 +1992,9 @@ recorded that showed one of the others surviving.
 * When the line queues of the pool writers were made one line deeper, the depths on the line of M164 in
   ``lnh_writer_lines`` changed from 6 and 5 to 7 and 6, and the row keeps its fault (``==`` to ``!=`` on
   ``endpoint == 0``) on the new text.
+* M163 changed ``+`` to ``-`` in the stride of ``lnh_bank_step`` of ``lnh_buf_pkg``, a function that nothing in
+  ``rtl/``, ``dv/`` or ``formal/`` called. The function was removed from the package, and the row left the table
+  with its line.
 
 M127 and M128 were run with ``dv/mutants/run.sh`` on copies of their own and through the schemata of their
 tests, as ``make mutants`` runs them, and both are killed. In ``buf_directed`` a slot closes without ``cut_ready`` under M127, and under M128
@@ -2012,8 +2015,8 @@ such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor 
 ``make mutant-proofs`` reruns every proof and is not part of ``make ci``. For each row of ``equivalent.txt``, and
 for each row of ``waived.txt`` or ``open.txt`` that has a job in ``dv/mutants/equiv`` (M084), ``dv/mutants/equiv/prove.sh`` first
 makes the copy with ``run.sh``, which must report the row as proved equivalent, waived or open. It then runs the row's
-eqy or SymbiYosys job and every further job of the row (``<id>_<name>.sby``, such as the neighbour jobs of M039
-and M059). The target prints one PASS or FAIL line per row and the number of each. A row fails when one of its jobs
+eqy or SymbiYosys job and every further job of the row (``<id>_<name>.sby``, such as the neighbour jobs of M059
+and M138). The target prints one PASS or FAIL line per row and the number of each. A row fails when one of its jobs
 fails, ends undecided or is stopped by ``timeout``, which allows 1,200 s for the job of ``prove_reset.sh`` and
 3,600 s for any other job (``PROOF_TIMEOUT``). A row of ``equivalent.txt`` without a job and a job whose row is in
 none of the lists fail as well. The job of M084 proves the unit only, so that row stays waived when it passes. The jobs
@@ -2039,39 +2042,60 @@ below its length. With these bounds as invariants the miter of M023 also closes 
 (``M023_wide.sby``) and at four lanes on port 0's word (``M023_wide_word.sby``). A run of the M056 job on a scan
 whose reachable branch was changed by hand (the safe count LANES - 2 instead of LANES - 3) does not pass.
 
+M162 fills the bits of a downstream port's entry of ``port_rx_sym`` in ``lnh_hub`` outside ``valid`` and lanes 0
+to 3 with ones. ``lnh_port`` passes ``rx_sym_i`` only to ``lnh_rx_deframer``, which runs at four lanes on port
+0's word. ``M162.eqy`` proves the deframer at four lanes on port 0's word equivalent with lanes 4 to 7 given as
+zeros and as ones (``M162_lanes.sv``). The three nets that carry the whole word into the deframer and its
+alignment stage are left unmatched. A run that matched them failed on their 48 bits of lanes 4 to 7 each (144
+partitions) and on no other partition. The path from ``lnh_hub`` to the deframer was read and is not part of the
+proof.
+
 M137 and M142 are new rows of the framer that change a default or a reset value. M137 is proved by eqy on
 ``lnh_tx_pack`` at the three widths of the framer (``M137_widths.sv``). ``M142_miter.sv`` is the framer miter of
 M109 with ``tail_pos_q`` in place of the idle timer as the register left out of the state comparison. It is
 compared while the generator is in ``GenTail``, the only state that reads it.
 
-M018, M153 and M161 are killed by checks added for them. M018 needs an overrun whose last beat carries no bytes,
-which ``buf_directed`` had only at four-byte beats. Port 0 now carries eight-byte beats, so its overrun of
-LNH_MAX_DPP + 4 bytes ends with a short beat, and the case now also overruns port 0 by a whole beat and a slot of
-port 1 by four bytes. M153 emits a beat without ``last`` that completes the DPP, which ``buf_directed`` now
-rejects, as ``doc/units/buf.rst`` (Readers) requires. M161 lets a DPH from a downstream port cut through to port
-0 at x2, and ``sched_smoke`` now drives ``x2_i`` of its upstream scheduler and checks that such a DPH waits for
-its whole DPP.
+M018, M146, M150, M153 and M161 are killed by checks added for them. M018 needs an overrun whose last beat carries
+no bytes, which ``buf_directed`` had only at four-byte beats. Port 0 now carries eight-byte beats, so its overrun
+of LNH_MAX_DPP + 4 bytes ends with a short beat, and the case now also overruns port 0 by a whole beat and a slot
+of port 1 by four bytes. M153 emits a beat without ``last`` that completes the DPP, which ``buf_directed`` now
+rejects, as ``doc/units/buf.rst`` (Readers) requires. M161 lets a DPH from a downstream port cut through to port 0
+at x2, and ``sched_smoke`` now drives ``x2_i`` of its upstream scheduler and checks that such a DPH waits for its
+whole DPP. M146 keeps the slots advertised before an entry to U0 out of the owed slots for one cycle. In
+``rx_ack_directed`` a Type 2 slot is now freed at Gen 2 while the framer takes no LCRD_x, so it is still owed at
+the entry, and the first LCRD_x after the entry must be LCRD1_A for slot 0, as ``doc/units/rx_ack.rst`` (Credit
+return, Entry to U0) requires. Under M146 LCRD2_A leaves first. M150 makes ``lnh_buf`` write the bank of each
+writer's last stream start into ``slot_bank_q`` in every cycle without a start, also after a rejected start, whose
+bind may name a slot that still holds data. ``buf_directed`` now holds three lines in a slot of every writer and
+rejects a bind that names that slot before it is read. Under M150 ``lnh_buf`` takes the writer's next bank as the
+bank of the slot's line 0, the reader asks for the slot's lines on the wrong banks, and the assertion
+``a_read_written`` of ``lnh_buf`` fails.
 
-M039 and M059 are equivalent only under a rule that the neighbour of the mutated module keeps. Their jobs assume
+M059 and M138 are equivalent only under a rule that the neighbour of the mutated module keeps. Their jobs assume
 the rule, and a second job proves it of the neighbour with every input of the neighbour free, so the two form an
-assume-guarantee proof. Each was first run as a bounded check (``mode bmc``, depth 24 for M039 and 20 for M059),
-which found no difference, and then closed by k-induction.
+assume-guarantee proof. M059 was first run as a bounded check (``mode bmc``, depth 20), which found no
+difference, and then closed by k-induction. M039 was proved the same way until it became a real fault at eight
+lanes (History of the table).
 
-* M039 (``lnh_tx_itp_patch``) assumes that every word on ``sym_i`` carries 1 to 4 symbols (Symbol interface), and
-  ``M039_framer.sby`` proves it of ``lnh_tx_framer`` for both settings of ``UPSTREAM_FACING``. The mutated stage
-  has the CRC-16 change ready in the fourth cycle after a start set is taken instead of the third, and the CRC
-  bytes of a header cannot be on ``sym_i`` before that cycle.
 * M059 (``lnh_rx_dpp_strip``) assumes at most four DPP bytes per event (Link framing, Receive deframer), and
   ``M059_deframer.sby`` proves it of ``lnh_rx_deframer``. The job turns every read past the end of an array into
   a free value in each copy (``setundef -anyseq``), so the proof does not rest on the value that a tool gives such
   a read. The extra byte reaches only held bytes past the held count, which are never read, and never ``dpp_o``,
   so every output is compared in every cycle, the bytes of ``dpp_o`` past the beat's count included.
+* M138 (``lnh_tx_fr_tail``) fills the upper half of ``item_bits`` with ones. At eight lanes ``item_data_i``
+  overwrites it, and at four lanes the CRC-32 step reads it only when the step covers more than four bytes or
+  follows a shifted set. ``M138_miter.sv`` holds the original and the mutated unit side by side at four lanes and
+  assumes that the step, wherever its result is used, covers at most four bytes and none behind a shifted set.
+  ``M138_framer.sby`` and ``M138_framer_word.sby`` prove of ``lnh_tx_framer`` at four lanes, on both words and for
+  both values of ``UPSTREAM_FACING``, that no item in its item register breaks this rule. The framer turns a last
+  beat of more than LANES bytes into EDB, so no rule of the pool reader is needed. ``M138_wide.sby`` runs the
+  miter at eight lanes with nothing assumed.
 
 Bounded runs of modified copies of these jobs, which are not kept, show that the assumptions and the free values
-matter. With words of up to 7 symbols, the outputs of the two copies of M039 differ three cycles after reset.
-With every held byte compared, the copies of M059 differ one cycle after reset, while the original compared with
-itself in the same way does not, so the free byte does reach the mutated copy. The neighbour jobs fail when the
-bound they prove is lowered by one.
+matter. With every held byte compared, the copies of M059 differ one cycle after reset, while the original compared
+with itself in the same way does not, so the free byte does reach the mutated copy. Without its assumption the M138
+miter at four lanes fails in step 0. The neighbour jobs fail when the bound they prove is lowered by one, the job
+of M138 in step 11.
 
 A reset-value proof places the original and the mutated module side by side in a miter. Both start from the same
 arbitrary power-up state with reset asserted in the first cycle. The miter asserts that the outputs are equal and,
@@ -2202,14 +2226,20 @@ present table.
    * - M137
      - ``M137.eqy``
      - PASS
+   * - M138
+     - ``M138.sby``, ``M138_framer.sby``, ``M138_framer_word.sby``, ``M138_wide.sby``
+     - PASS
    * - M142
      - ``M142.sby``, ``M142_wide.sby``, ``M142_wide_word.sby``
+     - PASS
+   * - M162
+     - ``M162.eqy``
      - PASS
 
 Results
 -------
 
-The table has 162 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row when it was
+The table has 161 rows. Each count below is from a run of ``dv/mutants/run.sh`` on the row when it was
 drawn or added, and each proof was last run by ``make mutant-proofs`` or by its own command (Survivors). The
 whole table runs in ``make ci``. M004 is counted here as equivalent, although ``make mutants`` reports it as
 killed (Survivors).
@@ -2227,10 +2257,10 @@ killed (Survivors).
    * - ``lnh_buf``
      - 1
      - 1
-     - 0
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
+     - 0
    * - ``lnh_buf_arb``
      - 5
      - 3
@@ -2253,12 +2283,12 @@ killed (Survivors).
      - 0
      - 0
    * - ``lnh_buf_pkg``
-     - 2
+     - 1
      - 1
      - 0
      - 0
      - 0
-     - 2
+     - 1
    * - ``lnh_buf_reader``
      - 6
      - 3
@@ -2298,9 +2328,9 @@ killed (Survivors).
      - 1
      - 0
      - 0
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
    * - ``lnh_hubctl``
      - 3
      - 1
@@ -2381,10 +2411,10 @@ killed (Survivors).
    * - ``lnh_rx_ack``
      - 9
      - 5
-     - 6
+     - 7
      - 2
      - 0
-     - 1
+     - 0
    * - ``lnh_rx_align``
      - 2
      - 1
@@ -2480,9 +2510,9 @@ killed (Survivors).
      - 1
      - 0
      - 0
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
    * - ``lnh_tx_framer``
      - 9
      - 7
@@ -2512,12 +2542,12 @@ killed (Survivors).
      - 0
      - 0
    * - all
-     - 162
+     - 161
      - 93
-     - 135
-     - 19
+     - 137
+     - 21
      - 1
-     - 7
+     - 2
 
 Of the 18 survivors among the rows before M129, ten change the reset value of a register that no port shows while it matters, or a default
 that is overwritten wherever it is read. The one exception is M013, whose tag does reach a port but is read
@@ -2528,30 +2558,29 @@ of a due LUP or LDN on every word taken has made harmless (see Proof of M109). M
 cycle to requester 0, passed the earlier checks of ``buf_directed`` and is killed by the bank owner check added
 for it.
 
-Of the 36 rows M129 to M164, 27 are killed, M137 and M142 are proved equivalent and seven are open. M140, M153 and M161 survived at first and are killed by the change of test or the checks described
-in Survivors. The open rows are listed in ``dv/mutants/open.txt`` with their reasons. M138, M155, M162 and
-M163 are expected to be equivalent but are not proved (a default read only past the byte count that the framer
-gives at four lanes, a reset value overwritten before any read, lanes that a four-lane deframer does not read,
-and a package function that nothing calls). An eqy job of ``lnh_buf`` for M163 did not finish in 2,700 s. M146, M150
-and M164 change behaviour that no test checks: the order of the first LCRD_x after Recovery, the bank entry of
-a slot around its start and after power-up, and the depth of port 0's line queue, which only costs throughput.
+Of the 35 rows M129 to M164 still in the table, 29 are killed, M137, M138, M142 and M162 are proved equivalent and
+two are open. M140, M146, M150, M153 and M161 survived at first and are killed by the change of test or the checks
+described in Survivors. The open rows are listed in ``dv/mutants/open.txt`` with their reasons. M155 changes a
+reset value that is expected to be overwritten before any read, but no proof covers ``lnh_buf``. M164 gives port
+0's writer a line queue one line shorter, which is the depth that the line queue jobs of ``make formal`` found
+full but never overflowing within their bound, so no stimulus is known that makes the assembler wait.
 
 On a copy of its own, a row of ``rtl/common`` takes about 5 s of CPU time and a row of ``hubctl_regs`` or
 ``buf_directed`` 60 to 100 s, most of it in building the testbench, and the 113 rows take about 85 CPU minutes
 in all. On the schemata the group of ``deframer_directed`` and ``link_loopback`` (15 rows) took 107 CPU
 seconds, of which 73 went to its build. The schemata of ``buf_directed`` and ``hubctl_regs`` runs more slowly
 than ``rtl/``, because every wrapped copy is simulated, and its rows took 5 to 16 s each. The rows M107 and
-M108 of ``lnh_port`` are port connections in the line form and share one top-level build at ``-O0``. On the present table 14 rows run on copies of their own: M088, M106, M158, M163 and M164 (a
+M108 of ``lnh_port`` are port connections in the line form and share one top-level build at ``-O0``. On the present table 13 rows run on copies of their own: M088, M106, M158 and M164 (a
 line of a package), M020, M032, M114, M129 and M159 (part of a statement over several lines), M055, M130 and
 M132 (a line that fits no line form or shares it with M056, in ``lnh_rx_scan``, which has no ``rst_ni``, or in
 ``lnh_rx_align``, which the deframer reaches into) and M157 (a parameter override in ``lnh_port``).
 
-The rows M129 to M164 add about 520 CPU seconds to ``make mutants`` without M157, M158 and M162, and
-about 1,400 s with them. The six of them that run on copies of their own, each with its own testbench
-build, take 314 s of that (M129 49 s, M130 63 s, M132 63 s, M159 20 s, M163 61 s and M164 58 s, user and
-system time with GNU time). The others run on the build of their group and take 0.1 s (``rx_ack_directed``) to
-about 25 s (``buf_directed``) each, about 200 s in all. M157 and M158 each build the top-level testbench at ``-O0`` on a copy
-of their own (338 s and 274 s), and M162 runs ``top_lgo_gate-small`` on its schemata to the end, about 125 s
+Measured while M163 was still in the table and before the checks that kill M146 and M150, the rows M129 to
+M164 added about 520 CPU seconds to ``make mutants`` without M157, M158 and M162, and about 1,400 s with them.
+The six of them that ran on copies of their own, each with its own testbench build, took 314 s of that (M129
+49 s, M130 63 s, M132 63 s, M159 20 s, M163 61 s and M164 58 s, user and system time with GNU time). The others ran on the build of their group and took 0.1 s
+(``rx_ack_directed``) to about 25 s (``buf_directed``) each, about 200 s in all. M157 and M158 each built the
+top-level testbench at ``-O0`` on a copy of their own (338 s and 274 s), and M162 ran ``top_lgo_gate-small`` on its schemata to the end, about 125 s
 of simulation.
 
 When the table had 113 rows, 90 took the line form, 19 ran behind wrapped copies (M002, M004, M010, M022, M024, M029,

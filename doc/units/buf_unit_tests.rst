@@ -135,7 +135,8 @@ Tests
      - Content
    * - ``make test-buf_directed``
      - small
-     - every length class on every ingress, rejects, cut-through at ``cut_lines_i`` 1, 2 and 7 behind a slow
+     - every length class on every ingress, rejects, a reject naming a held slot of three lines before it is
+       read, cut-through at ``cut_lines_i`` 1, 2 and 7 behind a slow
        writer, release before close, a cut-through read aborted after its release, egress port down in mid-DPP
        followed by two rounds over the whole pool, ingress port down in mid-DPP, before the first beat and just
        after the last beat, ``rd_abort_i``, early starts on every egress (six rounds: without a copy, with a

@@ -172,6 +172,10 @@ Directed cases
    * - Recovery with a held slot
      - rx_ack
      - the entry advertises only the two free slots, letters from A
+   * - Recovery with a freed slot not yet advertised
+     - rx_ack
+     - at Gen 2 a Type 2 slot is freed while the framer takes no LCRD_x, so it is still owed at the entry. The
+       entry must send LCRD1_A for slot 0 first and then LCRD2_A onwards, one per Type 2 slot
    * - LBAD with one and with nothing outstanding
      - tx_replay
      - one LRTY and the resend with DL, or one LRTY and no header

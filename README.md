@@ -136,7 +136,7 @@ clean-clone `.ci/run` at eight jobs on an eight-core machine took 17 minutes and
 | `make test-long` | The goodput test at 20,000 transactions, the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 without its PM_LC_TIMER cases, the cut-through stress test with ten times its DPs on both builds, and with port 0 at Gen 2x2 the goodput test at 20,000 transactions and PM_LC_TIMER and PM_ENTRY_TIMER at full length (`test-long-x2-perf`, `test-long-x2`). |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, a table of deliberate one-line test faults, run against its test on one schemata build per test group (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants`. |
-| `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table and RTL in 44 minutes at `-j2` on two shared cores. |
+| `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M059 and M138 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed in 44 minutes at `-j2` on two shared cores on the table before rows M129 to M164 were drawn, and has not been run as a whole on the present table (`doc/verification.rst`, Survivors). |
 | `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack` and `lnh_tx_replay` (with x2 jobs at seven credits per class and the sequence window), the pool's bank arbiter, the pool's slot state (`lnh_buf_slots`) and the pool writer's line queue (`buf_writer_*`, bounded to depth 30), failing on any undecided or timed-out proof. Its jobs also run in `make ci`, except the two full proofs of `lnh_tx_replay` with the sixteen entries of port 0 (`tx_replay_x2_sixteen`, `tx_replay_switch_sixteen`), which also run alone with `make formal-tx_replay_sixteen`. `make formal-buf_slots_large` proves the slot state at the large build, `make formal-buf_writer` runs the line queue jobs alone, and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
 | `make model` | The Rumur models of the link protocol (with the sequence window runs of Gen 1 and Gen 2x2), the replay pipeline and the power management handshake, seven runs, each limited to 300 s of wall time. |
@@ -346,9 +346,12 @@ done.
 - Mutant row M084, the reset value of a slot's length in `lnh_buf_slots`, survives its test and is waived in
   `dv/mutants/waived.txt`. The slot state shows that value only for a slot that has been neither bound nor closed
   since reset. Its unit proof passes, but that no reader asks for the status of such a slot holds only across the
-  whole hub and is not proved. Seventeen other survivors are proved equivalent (`make mutant-proofs`), some of them
-  only under a rule of a neighbouring unit that a second job proves (M039, M059) or with an output compared only
-  where the unit's page defines it (M001, M013, M061), as `doc/verification.rst` (Mutants) states row by row. Rows
+  whole hub and is not proved. The 21 rows of `dv/mutants/equivalent.txt` are proved equivalent (`make
+  mutant-proofs`), some of them only under a rule of a neighbouring unit that a second job proves (M059, M138),
+  with an output compared only where the unit's page defines it (M001, M013, M061), or on the one unit that a
+  fault reaches (M162), as `doc/verification.rst` (Mutants) states row by row. Rows M155 (a reset value of the
+  pool writer that `lnh_buf` is expected to overwrite before any read) and M164 (port 0's line queue one line
+  shorter) survive with no proof and are listed in `dv/mutants/open.txt`. Rows
   M107 and M108 (the entry gate and the configuration gating in `lnh_port`) are killed only by top-level tests, so
   they share a top-level testbench of their own, built from the schemata at `-O0`. Row M128 is killed by an
   assertion of `lnh_tx_replay`, not by a check of its testbench.
