@@ -136,7 +136,7 @@ clean-clone `.ci/run` at eight jobs on an eight-core machine took 17 minutes and
 | `make test-long` | The goodput test at 20,000 transactions, the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 without its PM_LC_TIMER cases, the cut-through stress test with ten times its DPs on both builds, and with port 0 at Gen 2x2 the goodput test at 20,000 transactions and PM_LC_TIMER and PM_ENTRY_TIMER at full length (`test-long-x2-perf`, `test-long-x2`). |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, a table of deliberate one-line test faults, run against its test on one schemata build per test group (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants`. |
-| `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M039 and M059 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed on the present table and RTL in 44 minutes at `-j2` on two shared cores. |
+| `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M059 and M138 and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed in 44 minutes at `-j2` on two shared cores on the table before rows M129 to M164 were drawn, and has not been run as a whole on the present table (`doc/verification.rst`, Survivors). |
 | `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack` and `lnh_tx_replay` (with x2 jobs at seven credits per class and the sequence window), the pool's bank arbiter, the pool's slot state (`lnh_buf_slots`) and the pool writer's line queue (`buf_writer_*`, bounded to depth 30), failing on any undecided or timed-out proof. Its jobs also run in `make ci`, except the two full proofs of `lnh_tx_replay` with the sixteen entries of port 0 (`tx_replay_x2_sixteen`, `tx_replay_switch_sixteen`), which also run alone with `make formal-tx_replay_sixteen`. `make formal-buf_slots_large` proves the slot state at the large build, `make formal-buf_writer` runs the line queue jobs alone, and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
 | `make model` | The Rumur models of the link protocol (with the sequence window runs of Gen 1 and Gen 2x2), the replay pipeline and the power management handshake, seven runs, each limited to 300 s of wall time. |
@@ -214,7 +214,7 @@ this tree. The models read no RTL.
 | Elaboration | `make elab` | pass, both builds | `.ci/run` at eight jobs | present |
 | Tests | `make test` | pass, except the tests listed in `dv/known_failing.txt`, which are reported as KNOWN-FAIL | `.ci/run` at eight jobs | present |
 | Long tests | `make test-long` | not run as a whole on the present RTL. Its Gen 2x2 timer runs (`test-long-x2`) pass on both builds and its Gen 2x2 goodput run passes on the small build at 0.826 | by hand on a shared machine | present |
-| Mutants | `make mutants` | {MUTANT_COUNTS}, open as listed in `dv/mutants/open.txt` (M138, M146, M150, M155, M162, M163, M164) | `.ci/run` at eight jobs | present |
+| Mutants | `make mutants` | {MUTANT_COUNTS}, open as listed in `dv/mutants/open.txt` (M155, M164) | `.ci/run` at eight jobs | present |
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 98.9 % of lines, 99.4 % of branch arms, 452 of 452 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` at eight jobs | present |
 | Formal | `make formal`, its jobs in `make ci` | pass, 27 jobs: 20 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` at eight jobs | present |
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
@@ -346,12 +346,13 @@ done.
 - Mutant row M084, the reset value of a slot's length in `lnh_buf_slots`, survives its test and is waived in
   `dv/mutants/waived.txt`. The slot state shows that value only for a slot that has been neither bound nor closed
   since reset. Its unit proof passes, but that no reader asks for the status of such a slot holds only across the
-  whole hub and is not proved. The survivors listed in `dv/mutants/equivalent.txt` are proved equivalent
-  (`make mutant-proofs`), some of them only under a rule of a neighbouring unit that a second job proves (M059) or
-  with an output compared only where the unit's page defines it (M001, M013, M061), as `doc/verification.rst` (Mutants)
-  states row by row. Rows M107 and M108 (the entry gate and the configuration gating in `lnh_port`) are killed only
-  by top-level tests, so they share a top-level testbench of their own, built from the schemata at `-O0`. Row M128
-  is killed by an assertion of `lnh_tx_replay`, not by a check of its testbench.
+  whole hub and is not proved. The 21 rows of `dv/mutants/equivalent.txt` are proved equivalent (`make
+  mutant-proofs`), some of them only under a rule of a neighbouring unit that a second job proves (M059, M138),
+  with an output compared only where the unit's page defines it (M001, M013, M061), or on the one unit that a
+  fault reaches (M162), as `doc/verification.rst` (Mutants) states row by row. Rows
+  M107 and M108 (the entry gate and the configuration gating in `lnh_port`) are killed only by top-level tests, so
+  they share a top-level testbench of their own, built from the schemata at `-O0`. Row M128 is killed by an
+  assertion of `lnh_tx_replay`, not by a check of its testbench.
 - Set Link Function and U2 Inactivity Timeout reach the power unit only through the controller, which decodes the
   raw LMP and writes `LPM_CFG`, while the requirements have `lnh_lmp` pass them on. The reference digest gives no
   bit positions for their fields (review case K6).
@@ -437,15 +438,12 @@ Gen 2x2 on port 0:
   to spare at Gen 2 (3 in release 1.0), because the wait of the requesters other than port 0 grew to 13 cycles.
 - `PORT_STATE` has no free bit in the large build, so port 0's lane count is in `UP_LINK`, which repeats port 0's
   state and speed.
-- The mutant rows of `dv/mutants/open.txt` survive their tests and have no equivalence proof. M138 fills the upper
-  half of the framer's CRC-32 input, which the framer appears never to read at four lanes, and its eqy run did not
-  finish. M146 can delay or reorder the first LCRD_x after Recovery, which `rx_ack_directed` does not check. M150
-  and M155 let the pool write the unreset stream start registers of its writers into the slot bank table, which
-  `buf_directed` does not show. M162 fills lanes 4 to 7 of a downstream port's word, which the port appears not to
-  read. M163 changes `lnh_bank_step` of `lnh_buf_pkg`, which nothing calls. M164 moves a line of queue depth from
-  port 0's writer to the others, which only slows port 0's writer, and no test checks that it never waits. M004 is
-  proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an out-of-range
-  bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
+- The mutant rows of `dv/mutants/open.txt` survive their tests and have no equivalence proof. M155 lets the pool
+  write the unreset stream start registers of its writers into the slot bank table, which every slot's first
+  stream start is expected to overwrite before a read, but no proof covers `lnh_buf`. M164 moves a line of queue
+  depth from port 0's writer to the others, which only slows port 0's writer, and no test checks that it never
+  waits. M004 is proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an
+  out-of-range bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
 - `top_type2_wait` checks `TYPE2_WAIT` only with port 0 at Gen 1, where one credit class serves both header
   classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
   link each class has credits of its own, so withheld credits would make one class ready first, and a full window
