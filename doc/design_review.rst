@@ -742,7 +742,8 @@ One reviewer read the requirements and the plan with its Gen 2x2 section for por
      - The framer at eight lanes requests the pool read of the next DPH while the DPP in progress still
        arrives, so its start set can follow DPPEND at once. The pool reader takes that request once every line
        of the read in progress is in its buffers, fetches the next read's lines into the buffers as they free
-       and gives its first beat right after the last beat of the read before.
+       and gives its first beat right after the last beat of the read before. The scheduler's pick of a DPH whose DPP is whole starts that
+       fetch early when it comes after the read in progress has all its lines.
      - ``top_x2_perf_dp_gap`` (hub, both builds, at most 2 idle cycles), ``buf_x2``, ``buf_x2_large``,
        ``buf_random`` and ``buf_random_large`` (reads taken behind a read still sending), ``tx_wide_gap``
        (framer alone), the Gen 2x2 throughput tests of ``make test``

@@ -220,8 +220,18 @@ buffered lines, its length and its bad flag, and the new read fetches its lines 
 the same ring. Its first beat enters the output queue in the cycle after the previous read's last beat when its
 lines are in. ``slot_o`` and the reader's hold on the slot move to the new slot at the handshake, so the previous
 slot can be freed while up to a full line buffer and two beats of it are still to leave the reader. A stop ends
-both reads. Only an idle reader takes an early start. Port 0's framer asks for its next read this way
-(``doc/units/link_framing.rst``), and the framers of the other ports ask only once the last beat is in.
+both reads. Port 0's framer asks for its next read this way (``doc/units/link_framing.rst``), and the framers of
+the other ports ask only once the last beat is in.
+
+The reader of endpoint 0 also takes an early start behind a read still sending, under the same conditions as the
+next request, when the picked slot is closed with data, no ECC event of an earlier early start is still owed, and
+every primary descriptor read at the endpoint since the last request the reader took has started a read. The last
+rule keeps the early start to the slot that the framer asks for next, because the scheduler picks in the order
+in which the headers leave. The lines are fetched as the previous read frees its buffers, and the request for the
+slot confirms the early start as for an idle reader. An early start given up behind a read still sending lets
+that read finish. No further line is fetched, lines that return are dropped and the slot is no longer held, and
+the reader stops as after a stop once the last beat ahead has left, so a request for another slot waits until then.
+The other readers take an early start only when idle.
 
 The first beat is the start rule of a cut-through DPH, because the framer sends the start set only with it. It
 leaves once the writer has taken in the start threshold of 8 bytes (``LNH_CUT_GATE_BYTES``) or the stream has
@@ -370,14 +380,18 @@ samples them. ``rd_ready_i`` is high and the reader has sent every earlier beat 
    * - first beat of a read taken at edge s while the previous read still sends, that read's last beat at
        ``rd_valid_o`` at edge L
      - after L, and within the row above with s replaced by max(s, L)
+   * - first beat of a read whose early start at edge h was taken behind a read still sending and confirmed at
+       edge r, that read's last beat at ``rd_valid_o`` at edge L
+     - after L and not before r + 2, and within the row for a read started at edge s with s replaced by
+       max(h, L), or r + 2 when that is later
 
 When the copy shows line 1 stored, the first beat waits for it. Line 1 is then either taken from its write or read
 from the next bank, no later than K cycles after the owned cycle in which line 0 was read. Both cases of the row
 for a read started at edge s lie within max(c1, s + K) + 9 + W, since c1 ≥ c0, and the unit testbench checks that
 bound on the first beat of every read whose egress takes every beat (``doc/units/buf_unit_tests.rst``). A read
 taken behind another has every line buffer free once the previous read's last beat has entered the output queue, so
-from L on it is no later than a read started at L. The other rows are stated for a reader that was idle at the
-request.
+from L on it is no later than a read started at L, and an early start taken behind it likewise from max(h, L). The
+other rows are stated for a reader that was idle at the request.
 
 Header store
 ------------
@@ -473,9 +487,11 @@ counts as written (``a_behind_writer``, ``a_ahead_in_order``), no byte sent from
 (``a_sent_checked``), the checked codewords of a pool line being exactly those that hold bytes of the stream
 (``a_pool_held_exact``, ``a_held_first``), and (``a_window_as_pool`` in ``lnh_buf``) a full window line of the
 current read equal to the line its writer stores. For a read taken behind another they check that the request is
-taken only with the previous read's end known and its lines all buffered (``a_follow_whole``), never by an early
-start (``a_follow_no_hint``), that each beat comes from a buffer of the read it belongs to (``a_out_own_read``,
-``a_tail_lines_own``) and that the count of held buffers matches the ring (``a_owned_held``). That ``last``
+taken only with the previous read's end known and its lines all buffered (``a_follow_whole``), by an early start
+only for a slot closed with data with no pick gone by and no ECC event owed (``a_follow_hint``), that an early
+start given up behind a read fetches and keeps nothing (``a_dropped_behind``), that each beat comes from a buffer
+of the read it belongs to (``a_out_own_read``, ``a_tail_lines_own``) and that the count of held buffers matches the
+ring (``a_owned_held``). That ``last``
 comes only after the end, that a bad end reaches
 the last beat and that every byte is sent exactly once are checked by the unit testbench's model, which compares
 every beat, its ``last`` and its ``bad`` with the stream it wrote, and not by an assertion, because inside the
@@ -485,7 +501,9 @@ reader they are the same expressions that drive the outputs. Cover points in the
 threshold holding a first beat (``c_gate_hold``), a beat held because it could be the last
 (``c_hold_not_last``), an empty last beat after a window end (``c_end_empty``), a stop while a line follows
 the window (``c_stop_on_window``), a read taken behind another (``c_follow``, ``c_follow_same_cycle``), its first
-beat right after the previous read's last (``c_follow_back_to_back``), a stop during that (``c_follow_stop``) and
+beat right after the previous read's last (``c_follow_back_to_back``), a stop during that (``c_follow_stop``), an
+early start taken behind a read (``c_follow_hint``), confirmed before that read's last beat
+(``c_follow_hint_confirm``) or given up behind it (``c_drop_behind``) and
 a corrected or uncorrectable error past the end of a stream that is not
 counted (``c_unchecked_corr``, ``c_unchecked_uncorr``). A fallback counts as full when the reader's output was
 moving, as slow egress when its output queue was full, and as a stall when ``rd_ready_i`` had been low for four

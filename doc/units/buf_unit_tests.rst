@@ -43,8 +43,9 @@ Checks
        and at most 8 cycles after the last of these and the end of the last read
    * - active reader
      - a free while a read is active is accepted only when the slot is closed and at most two lines and two
-       beats remain, or, once the reader has taken the next request, at most a full line buffer of the endpoint
-       and two beats. The read is then checked against a copy of the slot.
+       beats remain, or, once the reader has taken the next request or its endpoint has read a primary descriptor
+       during the read, at most a full line buffer of the endpoint and two beats. The read is then checked
+       against a copy of the slot.
    * - header store
      - response exactly LNH_HS_LATENCY cycles after the handshake, in order, with the entry as it was before a
        write in the same cycle
@@ -82,9 +83,11 @@ Checks
        checks it, and ``buf_x2`` and ``buf_x2_large`` fail with fewer than 50 such reads.
    * - next read
      - in the x2 and random tests endpoint 0 asks for its next read while a read streams, as port 0's framer
-       does, and holds the request until it is taken. Each beat is checked against the read it belongs to, so
-       the next read's bytes come only after the last beat of the read before. A stop ends both reads. The test
-       fails when fewer than 20 reads were taken behind a read still sending.
+       does, and holds the request until it is taken. In three of ten such reads it first reads the slot's
+       primary descriptor, as the scheduler's pick does, and asks 0 to 24 cycles later. Each beat is checked
+       against the read it belongs to, so the next read's bytes come only after the last beat of the read
+       before. A stop ends both reads. The test fails when fewer than 20 reads were taken behind a read still
+       sending or fewer than 5 of them were picked first.
    * - port 0 stream
      - a closed 1,024-byte DPP of port 0 read by egress 0 while every writer and every other reader runs at its
        full rate goes from its first beat to its last in at most 1,024/8 + 4·banks + 8 cycles
@@ -188,33 +191,36 @@ from ``buf_random`` and the large build's from ``buf_random_large``, the line 1 
      - 10 cycles
    * - same under Gen 2 contention, worst seen
      - 15 cycles
-     - 14 cycles
+     - 15 cycles
    * - bank wait seen by a reader, worst (bound W)
      - 5 cycles (13)
-     - 4 cycles (21)
+     - 5 cycles (21)
    * - last beat to slot closed under contention, worst
-     - 9 cycles
+     - 11 cycles
      - 9 cycles
    * - readers run dry at Gen 2 pace
      - 0
      - 0
    * - early starts checked, first beat after the request
-     - 30, 2 cycles
-     - 22, 2 cycles
+     - 25, 2 cycles
+     - 24, 2 cycles
    * - window waits checked, worst beat on ``dpp_i`` to ``rd_valid_o`` (bound 6)
-     - 2,955, 6 cycles
-     - 2,079, 6 cycles
+     - 3,124, 6 cycles
+     - 2,469, 6 cycles
    * - first beats checked against the line 1 bound, least margin (``buf_x2``, ``buf_x2_large``)
-     - 2,506, 3 cycles
-     - 3,804, 12 cycles
+     - 2,521, 5 cycles
+     - 3,798, 15 cycles
+   * - reads taken behind a read still sending, of them picked first (``buf_random``, ``buf_random_large``)
+     - 245, 69
+     - 81, 24
    * - closed 1,024-byte DPP of port 0 read by egress 0 under full load, first beat to last
      - 128 cycles
      - 128 cycles
    * - streams in ``buf_x2``, ``buf_x2_large`` (full rate and short DPPs in a row, no assertion fired)
-     - 2,551
-     - 3,873
+     - 2,566
+     - 3,867
 
-``buf_directed`` checks 24 early starts, every one at 2 cycles, 865 window waits, worst 6 cycles, 427 first beats
+``buf_directed`` checks 25 early starts, every one at 2 cycles, 844 window waits, worst 6 cycles, 430 first beats
 against the line 1 bound, least margin 4 cycles, and 199 first beats against the start threshold, worst 6 cycles
 after the threshold's beat. On the reader as it was before it left out the codewords past the end, which checked
 all four codewords of the last line, ``buf_directed`` fails in the case past the end of a DPP, with the last beat
@@ -222,8 +228,10 @@ and the slot bad after a double flip there. The bank wait is inferred from the p
 under contention minus the idle latency, because the testbench does not look inside the unit. With mutant M031
 of ``dv/mutants/mutants.tsv`` applied (a slot counts as live for the early start only while both of its
 descriptors are live), ``buf_directed`` fails, because a slot without a copy then gives its first beat 10 cycles
-after the request. Mutant rows of the bank arbiter and of the reader's beat width have not been run against the
-present RTL.
+after the request. In the cover point counts of ``buf_random`` and ``buf_x2`` the reader of endpoint 0 took 17
+early starts behind a read still sending in each, one of them confirmed before the last beat ahead (``buf_x2``),
+and gave one up behind a read (``buf_random``). Mutant rows of the bank arbiter and of the reader's beat width
+have not been run against the present RTL.
 
 The simulation times on a shared machine were 9 s (``buf_x2``) and 10 s (``buf_x2_large``) after a build of
 two to three minutes per build.

@@ -199,7 +199,8 @@ Header read and prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A pick loads the registered ``hs_req_o``. The response arrives ``LNH_HS_LATENCY`` cycles after the request
-handshake and is matched in order with a tag of the picked descriptor. The final entry takes ``len`` from the
+handshake and is matched in order with a tag of the picked descriptor. The read of a primary descriptor also lets the pool reader of
+the egress start fetching the slot's lines before the framer asks for them (``doc/units/buf.rst``, Readers). The final entry takes ``len`` from the
 entry when ``len_ok`` is set and from the slot's byte count otherwise, ``has_dpp`` is cleared for a deferred
 entry, and DF and Hub Depth (``hub_depth_i``) are set for it, since a header returned from a port in U3 was
 stored without them. The result enters a two-entry buffer that drives ``pkt_o``. At most two queue headers are

@@ -192,6 +192,7 @@ module lnh_buf_tb;
 
   typedef enum int {
     FollowNone,
+    FollowPicked,
     FollowAsked,
     FollowTaken
   } follow_state_e;
@@ -296,14 +297,19 @@ module lnh_buf_tb;
   int pace_credit[NE];
   int stall_left[NE];
 
-  // The next read, asked for while a read streams, as port 0's framer does. follow_last is the edge of the
-  // previous read's last beat for a read taken that way, and -1 otherwise.
+  // The next read, asked for while a read streams, as port 0's framer does, in three cases out of ten after
+  // the scheduler's pick of its slot. follow_last is the edge of the previous read's last beat for a read taken
+  // that way, and -1 otherwise.
   bit follow_on[NE];
   follow_state_e follow_state[NE];
   job_t follow_job[NE];
   int follow_start[NE];
   int follow_last[NE];
+  int follow_wait[NE];
+  bit follow_picked[NE];
+  bit stream_picked[NE];
   int follow_taken = 0;
+  int follow_picked_taken = 0;
   int follow_next = 0;
   int follow_gap_max = 0;
   int dry_events = 0;
@@ -865,7 +871,7 @@ module lnh_buf_tb;
       follow_last[e] = cycle;
       gate_from[e] = -1;
       if (!complete) end_read(e, 0);
-    end else if (follow_state[e] == FollowAsked) begin
+    end else if (follow_state[e] == FollowAsked || follow_state[e] == FollowPicked) begin
       follow_state[e] = FollowNone;
       job[e] = follow_job[e];
       reader_state[e] = ReaderRequest;
@@ -884,6 +890,7 @@ module lnh_buf_tb;
     pace_credit[e] = 0;
     early_read[e] = 0;
     follow_last[e] = -1;
+    stream_picked[e] = 0;
     gate_from[e] = gate_edge[slot] < 0 ? start : -1;
     stall_left[e] = plan[slot].rd_stall_len[job[e].read];
   endfunction
@@ -1081,7 +1088,8 @@ module lnh_buf_tb;
           due = -1;
           remaining = closed_len[slot] - read_pos[e];
           held = int'(lnh_buf_pkg::lnh_reader_lines(Cfg, e)) * LineBytes + 2 * beat_bytes(e);
-          if (closed_edge[slot] < 0 || remaining > ((follow_state[e] == FollowTaken) ? held : 2 * LineBytes + 8)) begin
+          if (closed_edge[slot] < 0 ||
+              remaining > ((follow_state[e] == FollowTaken || stream_picked[e]) ? held : 2 * LineBytes + 8)) begin
             error($sformatf("slot %0d freed while egress %0d still had %0d bytes to read", slot, e,
                             remaining));
           end
@@ -1184,6 +1192,7 @@ module lnh_buf_tb;
                live[2*slot+1], reader_state[e].name(), pick_valid[e], pick_blocked[e], pick_slot[e]);
     end
     if (desc % 2 == 0) primary_read_edge[slot] = cycle;
+    if (desc % 2 == 0 && reader_state[e] == ReaderStream) stream_picked[e] = 1;
     idle = reader_state[e] == ReaderIdle && !(e < NP && port_down_i[e]);
     if (pick_valid[e] || !starts) return;
     if (!idle) begin
@@ -1370,6 +1379,7 @@ module lnh_buf_tb;
         follow_state[e] = FollowTaken;
         follow_start[e] = cycle;
         follow_taken++;
+        if (follow_picked[e]) follow_picked_taken++;
         read_pending[slot] = 0;
         read_busy[slot] = 1;
         reads_resolved[slot]++;
@@ -1718,10 +1728,20 @@ module lnh_buf_tb;
         p = plan[job[e].slot];
         if (follow_on[e] && follow_state[e] == FollowNone && job_queue[e].size() > 0) begin
           follow_job[e] = job_queue[e].pop_front();
-          follow_state[e] = FollowAsked;
+          follow_picked[e] = chance(300);
           request.slot = LNH_SLOT_W'(follow_job[e].slot);
           request.len = LNH_LEN_W'(stored_len(follow_job[e].slot));
           rd_req_i[e] <= request;
+          if (follow_picked[e]) begin
+            hs_direct[e].push_back(2 * follow_job[e].slot);
+            follow_wait[e] = rnd(0, 24);
+            follow_state[e] = FollowPicked;
+          end else begin
+            follow_state[e] = FollowAsked;
+          end
+        end else if (follow_state[e] == FollowPicked) begin
+          if (follow_wait[e] > 0) follow_wait[e]--;
+          else follow_state[e] = FollowAsked;
         end
         rd_req_valid_i[e] <= follow_state[e] == FollowAsked;
         if (p.rd_stall_at[job[e].read] >= 0 && read_pos[e] >= p.rd_stall_at[job[e].read] && stall_left[e] > 0) begin
@@ -2798,7 +2818,10 @@ module lnh_buf_tb;
       case_full_rate(2, cycles / 2, "full rate");
       case_full_rate(3, cycles / 2, "short DPPs");
       if (line1_checked < 50) error($sformatf("only %0d first beats met the line 1 check", line1_checked));
-      if (follow_taken < 20) error($sformatf("only %0d reads were taken behind a read still sending", follow_taken));
+      if (follow_taken < 20 || follow_picked_taken < 5) begin
+        error($sformatf("only %0d reads were taken behind a read still sending, %0d of them picked first",
+                        follow_taken, follow_picked_taken));
+      end
     end else begin
       case_lengths();
       run_random(cycles);
@@ -2808,7 +2831,10 @@ module lnh_buf_tb;
         error($sformatf("only %0d early starts and %0d window waits qualified for the timing checks", early_checked,
                         window_checked));
       end
-      if (follow_taken < 20) error($sformatf("only %0d reads were taken behind a read still sending", follow_taken));
+      if (follow_taken < 20 || follow_picked_taken < 5) begin
+        error($sformatf("only %0d reads were taken behind a read still sending, %0d of them picked first",
+                        follow_taken, follow_picked_taken));
+      end
     end
     check_ecc_counts("end");
     for (int s = 0; s < NS; s++) if (slot_state[s] != SlotIdle) error($sformatf("slot %0d still held", s));
@@ -2825,8 +2851,8 @@ module lnh_buf_tb;
              line1_checked, line1_margin_min);
     $display("%s: %0d start thresholds checked, first beat up to %0d cycles after the threshold's beat", name,
              gate_checked, gate_latency_max);
-    $display("%s: %0d reads taken behind a read still sending, %0d first beats in the cycle after the last beat before, worst %0d cycles after it",
-             name, follow_taken, follow_next, follow_gap_max);
+    $display("%s: %0d reads taken behind a read still sending (%0d of them picked first), %0d first beats in the cycle after the last beat before, worst %0d cycles after it",
+             name, follow_taken, follow_picked_taken, follow_next, follow_gap_max);
     if (errors == 0 && dry_events == 0 && frees > 0 && reads_done > 0) begin
       $display("PASS %s", name);
       $finish;

@@ -54,6 +54,7 @@ module lnh_buf_reader
   localparam logic [FillWidth-1:0] FullFill = FillWidth'(LNH_LINE_BYTES);
   localparam int unsigned SpecTimerW = 7;
   localparam int unsigned StallCycles = 4;
+  localparam bit HintBehind = ENDPOINT == 0;
 
   logic stop;
   logic start;
@@ -61,9 +62,14 @@ module lnh_buf_reader
   logic follow_ok;
   logic req_start;
   logic hint_start;
+  logic hint_whole;
+  logic hint_follow;
   logic confirm;
   logic spec_drop;
+  logic tail_on;
+  logic drop_behind;
   logic halt;
+  logic ecc_owed;
   logic [LNH_SLOT_W-1:0] start_slot;
 
   lnh_rd_req_t request;
@@ -83,6 +89,10 @@ module lnh_buf_reader
   logic tail_q;
   logic [LNH_LEN_W-1:0] tail_len_q;
   logic tail_bad_q;
+
+  // an early start behind that read, given up, and a pick that went by while the reader was busy
+  logic dropped_q;
+  logic passed_q;
 
   // slot snapshot, one cycle behind the slot state
   logic [LNH_LINE_CNT_W-1:0] snap_lines_q;
@@ -113,13 +123,19 @@ module lnh_buf_reader
   assign stop = rd_abort_i || down_i;
   assign confirm = spec_q && rd_req_valid_i && (rd_req_i.slot == slot_q) && !stop;
   assign req_start = rd_req_valid_i && (ready_q || follow_ok);
-  assign follow = req_start && !ready_q;
-  assign hint_start = hint_valid_i && ready_q && !rd_req_valid_i && !down_i;
   assign start = req_start || hint_start;
   assign start_slot = req_start ? request.slot : hint_slot_i;
   assign spec_drop = spec_q && !confirm && (rd_req_valid_i || (spec_timer_q == '1) ||
       (snap_ok_q && (!snap_live_q || (snap_closed_q && (snap_len_q == '0)))));
-  assign halt = stop || spec_drop;
+
+  // At endpoint 0 a pick also starts the reader early behind a read that has all its lines, when the picked
+  // slot is closed with data and no earlier pick went by unseen, so that the framer will ask for this slot
+  // next. The framer's request takes its place at a mismatch.
+  assign hint_whole = stat_i[hint_slot_i].closed && (stat_i[hint_slot_i].len != '0);
+  assign hint_follow = HintBehind && hint_valid_i && follow_ok && hint_whole && !passed_q && !ecc_owed &&
+      !rd_req_valid_i;
+  assign hint_start = (hint_valid_i && ready_q && !rd_req_valid_i && !down_i) || hint_follow;
+  assign follow = (req_start && !ready_q) || hint_follow;
 
   // window of the writer that owns the slot
   // The window is trusted once the slot state shows this stream begun, because begun comes from the same
@@ -210,7 +226,7 @@ module lnh_buf_reader
   end
 
   assign returned = |ret_hit;
-  assign keep = returned && active_q && !halt;
+  assign keep = returned && active_q && !halt && !dropped_q && !drop_behind;
 
   // The next line comes from the window while the writer holds it open. A line the writer has completed
   // before the reader could take it, because the reader started late or had no room, is read from the
@@ -225,7 +241,8 @@ module lnh_buf_reader
 
   assign next_first = {next_line_q, 5'd0};
   assign lines_done = end_known && (next_first >= end_len);
-  assign can_take = active_q && snap_ok_q && !halt && (int'(owned_q) < LINES) && !lines_done &&
+  assign can_take = active_q && snap_ok_q && !halt && !dropped_q && !drop_behind && (int'(owned_q) < LINES) &&
+      !lines_done &&
       (int'(next_line_q) < LNH_SLOT_LINES);
   assign win_here = win_match && !snap_closed_q && ({1'b0, win_i.line} == next_line_q);
   assign line_complete = (snap_closed_q && (next_line_q < snap_lines_q)) ||
@@ -343,6 +360,12 @@ module lnh_buf_reader
   assign follow_ok = active_q && snap_ok_q && !spec_q && !tail_q && !stop && end_known && lines_done &&
       !pending_q && (inflight_q == '0) && !bound_q;
 
+  // An early start given up behind a read still sending leaves that read to finish. Its own lines are
+  // dropped, and the reader is stopped, only once the last beat ahead has left.
+  assign tail_on = tail_q && !(emit && beat.last);
+  assign drop_behind = spec_drop && tail_on && !stop;
+  assign halt = stop || (spec_drop && !tail_on) || (dropped_q && !tail_on);
+
   always_comb begin
     beat.data = '0;
     beat.data[BEAT_BYTES-1:0] = line_q[read_ptr_q][8*BEAT_BYTES*word+:8*BEAT_BYTES];
@@ -391,6 +414,8 @@ module lnh_buf_reader
       tail_q         <= 1'b0;
       tail_len_q     <= '0;
       tail_bad_q     <= 1'b0;
+      dropped_q      <= 1'b0;
+      passed_q       <= 1'b0;
     end else begin
       inflight_q <= inflight_q + OwnWidth'(pending_q && grant_i) - OwnWidth'(returned);
       snap_ok_q  <= active_q && !start;
@@ -407,7 +432,7 @@ module lnh_buf_reader
         pending_q      <= 1'b1;
         pending_line_q <= next_line_q[LNH_LINE_IDX_W-1:0];
         pending_ptr_q  <= alloc_ptr_q;
-      end else if (grant_i) begin
+      end else if (grant_i || drop_behind) begin
         pending_q <= 1'b0;
       end
 
@@ -469,8 +494,18 @@ module lnh_buf_reader
       if (spec_q) begin
         spec_timer_q <= spec_timer_q + 1'b1;
       end
-      if (confirm || halt) begin
+      if (confirm || halt || drop_behind) begin
         spec_q <= 1'b0;
+      end
+      if (drop_behind) begin
+        dropped_q <= 1'b1;
+      end
+
+      if (req_start) begin
+        passed_q <= 1'b0;
+      end
+      if (hint_valid_i && !hint_start) begin
+        passed_q <= 1'b1;
       end
       if (confirm) begin
         req_len_q <= request.len;
@@ -513,6 +548,7 @@ module lnh_buf_reader
       if (halt) begin
         active_q    <= 1'b0;
         tail_q      <= 1'b0;
+        dropped_q   <= 1'b0;
         pending_q   <= 1'b0;
         owned_q     <= '0;
         bound_q     <= 1'b0;
@@ -562,7 +598,7 @@ module lnh_buf_reader
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (start),
-      .halt_i       (halt),
+      .halt_i       (halt || drop_behind),
       .spec_i       (spec_q),
       .returned_i   (returned),
       .keep_i       (keep),
@@ -570,10 +606,12 @@ module lnh_buf_reader
       .uncorr_i     (ret_uncorr),
       .uncorr_slot_o(uncorr_slot_o),
       .ecc_corr_o   (ecc_corr_o),
-      .ecc_uncorr_o (ecc_uncorr_o)
+      .ecc_uncorr_o (ecc_uncorr_o),
+      .owed_o       (ecc_owed)
   );
 
-  assign busy_o = active_q;
+  // a given-up early start no longer holds its slot, and its lines still in flight are dropped on return
+  assign busy_o = active_q && !dropped_q;
   assign slot_o = slot_q;
 
 `ifndef LNH_NO_SVA
@@ -738,10 +776,14 @@ module lnh_buf_reader
   a_follow_whole :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       follow |-> !tail_q && !spec_q && end_known && lines_done && !pending_q && !bound_q && first_ok);
-  a_follow_no_hint :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) follow |-> !hint_start);
+  a_follow_hint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      follow && hint_start |-> hint_whole && !passed_q && !ecc_owed);
   a_tail_active :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_q |-> active_q && !spec_q && !start);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_q |-> active_q && !start);
+  a_dropped_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dropped_q |-> tail_q && !spec_q && !pending_q && !take_win && !take_pool && !keep);
   a_tail_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tail_q |-> out_known && sent_q <= tail_len_q);
   a_out_own_read :
@@ -757,10 +799,10 @@ module lnh_buf_reader
   a_start_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> int'(start_slot) < NUM_SLOTS);
   a_nothing_before_confirm :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q |-> !emit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q && !tail_q |-> !emit);
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_o && !grant_i && !halt |=> req_valid_o && $stable(
+      req_valid_o && !grant_i && !halt && !drop_behind |=> req_valid_o && $stable(
       req_addr_o
   ) && $stable(
       req_bank_o
@@ -806,6 +848,12 @@ module lnh_buf_reader
   cover property (@(posedge clk_i) disable iff (!rst_ni) follow && emit && beat.last);
   c_follow_back_to_back :
   cover property (@(posedge clk_i) disable iff (!rst_ni) emit && beat.last && tail_q ##1 emit);
+  c_follow_hint :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hint_follow);
+  c_follow_hint_confirm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) confirm && tail_q);
+  c_drop_behind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop_behind);
   c_follow_stop :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stop && tail_q);
   c_stop_on_window :

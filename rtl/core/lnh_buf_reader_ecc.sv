@@ -12,7 +12,8 @@ module lnh_buf_reader_ecc #(
     input  logic uncorr_i,
     output logic uncorr_slot_o,
     output logic ecc_corr_o,
-    output logic ecc_uncorr_o
+    output logic ecc_uncorr_o,
+    output logic owed_o
 );
 
   // Lines of an early start count their ECC events only once the framer asks for the slot, one
@@ -76,6 +77,7 @@ module lnh_buf_reader_ecc #(
   assign uncorr_slot_o = uncorr_slot_q;
   assign ecc_corr_o = ecc_corr_q;
   assign ecc_uncorr_o = ecc_uncorr_q;
+  assign owed_o = (corr_owed_q != '0) || (uncorr_owed_q != '0);
 
 `ifndef LNH_NO_SVA
   // no event while an early start is not confirmed
