@@ -38,7 +38,9 @@ Models
        partner has agreed to that state in the power management handshake (see below), and it goes from U1 to
        U2 on a U2 request. U1, U2 and U3 are left through Recovery. ``RETRAIN`` takes the link to DOWN, where it
        stays while the request is held, and the link then trains again. A test can take a link down, keep it
-       down, send it to U1, U2 or U3 without a handshake, or wake it from the partner's side. In every test the
+       down, send it to U1, U2 or U3 without a handshake, wake it from the partner's side, change its speed and
+       lanes in the cycle it reports DOWN, or have it act on a U1, U2 or U3 request only after the request has
+       been held for a set number of cycles. In every test the
        port model also checks each U1, U2 or U3 request that the hub raises in U0 as if the LTSSM acted on it in
        that cycle. ``tx_sym_o.valid`` must have been low in the 4 cycles before the request, and when the hub
        started the handshake its LPMA must have been taken on ``tx_sym_o`` after the partner's LAU and before
@@ -129,7 +131,8 @@ the residuals of the specification and by the CRC-32 of the usual nine-digit che
        (``lnh_ref_configured``) until its link goes down.
    * - ``lnh_ref_route``
      - Predicts forwarding to a port, delivery to the controller, a MISROUTE drop, deferral with or without a
-       copy (and the DF and Hub Depth values), and the LMP and ITP drops.
+       copy (and the DF and Hub Depth values), and the LMP and ITP drops. A Hub Depth above 4 counts as not
+       valid.
    * - ``lnh_ref_class``
      - The credit class of a header.
    * - ``lnh_ref_expect``, ``lnh_ref_deliver``
@@ -800,6 +803,42 @@ table in the design review document.
    * - top_x2_perf_itp
      - The cycles that an ITP stream adds to a loaded OUT window, reported.
      - ITP cost on a loaded egress
+   * - top_periodic_gen1
+     - Both builds, ``TT_PERIODIC`` 20h. The host at Gen 2x1 advertises one Type 1 and two Type 2 buffers and keeps
+       its Type 1 buffer after a TP from a device. A DPH with TT 5 and a TP behind it from port 3 at Gen 2x1, the
+       same from port 2 at Gen 1x1, and a DPH with TT 0 from port 2 under ``TT_PERIODIC`` 01h must not reach the
+       host until it frees that buffer, and must then arrive in order with a good DPP. The same round runs from
+       the host at Gen 1x1 to port 1 at Gen 2x1, whose device keeps its one Type 1 buffer. ``NO_CREDIT`` stays 0.
+     - Credit class of a periodic DPH from a Gen 1 link
+   * - top_skipped_dpp
+     - Small build. Six DPHs of 1 to 1,024 bytes fail their CRC-16 on the first transmission with a good replica
+       and a good DPP, from port 1 at Gen 2x1, from the host at Gen 2x1 and from port 2 at Gen 1x1. Each draws
+       one LBAD and is forwarded after its resend, and the ingress port must count 6 ``HDR_ERR`` and no
+       ``DPP_BAD``.
+     - The DPP skipped behind a failed DPH
+   * - top_hub_depth
+     - Small build. ``HUB_CFG`` must read back 0000000Dh and every ``HUB_DEPTH`` of 4 to 7 written with
+       ``DEPTH_VALID`` set. A TP and a DPH from the host with nibble 1 at depth 4 must reach port 1 at
+       ``HUB_DEPTH`` 4 and the controller's mailbox at 5, 6 and 7, with ``MISROUTE`` at 0.
+     - Hub Depth above 4
+   * - top_lpm_hold
+     - Small build, ``US_CYCLES`` 20 and U1_TIMEOUT 01h on port 1, whose LTSSM model acts on a U1, U2 or U3
+       request only after it has been held for 200 cycles. The host holds the LGOOD_n of a TP from port 1 until 4
+       cycles after the hub requests U1 on port 1, so the LCRD_x of that TP's buffer leaves after the request. ``link_req_o``
+       of port 1 must stay U1 until the link is in U1, and an LCRD_x must have left in between.
+     - A U1 request held until the state is reached
+   * - top_speed_at_down
+     - Small build. Port 0 in U0 at Gen 2x2 reports DOWN and Gen 1x1 in the same cycle, trains and carries
+       traffic, goes down the same way to Gen 2x2 and then to Gen 1x2, and port 1 goes from Gen 2 to Gen 1 and
+       back the same way. No assertion of the design may fail, and traffic in both directions must follow each
+       step.
+     - Speed and lane count changing as a link goes down
+   * - top_down_at_handover
+     - Both builds. The link of port 1 goes down 0 to 39 cycles after the last symbol of a TP or a 64-byte DPH from
+       the host is on ``rx_sym_i``, and the link of port 0 0 to 39 cycles after a header from port 1. No
+       assertion of the design may fail and nothing may leave a port outside U0. After the last round traffic must
+       pass on every port, and on idle links every partner must hold the hub's full advertisement.
+     - A link going down as a header is handed over
 
 Metrics
 -------

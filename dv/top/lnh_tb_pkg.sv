@@ -401,6 +401,9 @@ package lnh_tb_pkg;
     int polling_cycles = 900;
     int recovery_cycles = 1350;
     int pm_cycles = 20;
+    int request_delay;
+    int request_age;
+    lnh_link_req_e aged_request = LNH_REQ_NONE;
     int recoveries;
     int hub_recoveries;
     int unsigned recovery_at;
@@ -449,6 +452,12 @@ package lnh_tb_pkg;
     function bit step(lnh_link_req_e req, output lnh_link_state_e old);
       old = state;
       timer++;
+
+      // a U1, U2 or U3 request is acted on once it has been held for request_delay cycles
+      if (req == aged_request) request_age++;
+      else request_age = 0;
+      aged_request = req;
+
       if (req == LNH_REQ_RETRAIN && state != LNH_LS_DOWN) begin
         retrains++;
         go(LNH_LS_DOWN);
@@ -470,7 +479,8 @@ package lnh_tb_pkg;
             if (req == LNH_REQ_RECOVERY) hub_recoveries++;
             go(LNH_LS_RECOVERY);
           end
-          else if (req inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3} && (pm == null || pm.allow(req))) begin
+          else if (req inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3} && request_age >= request_delay &&
+                   (pm == null || pm.allow(req))) begin
             go(req == LNH_REQ_U1 ? LNH_LS_U1 : req == LNH_REQ_U2 ? LNH_LS_U2 : LNH_LS_U3);
           end
           else if (pm_target != LNH_LS_U0 && timer >= pm_cycles) go(pm_target);

@@ -176,7 +176,8 @@ int lnh_ref_route(int ingress, uint32_t dw0, uint32_t dw1, int *egress, int *cop
     return LNH_REF_FORWARD;
   }
 
-  if (!lnh_ref_hub.depth_valid) {
+  /* a hub depth above 4 counts as not valid */
+  if (!lnh_ref_hub.depth_valid || lnh_ref_hub.depth > 4) {
     *egress = LNH_REF_CONTROLLER_PORT;
     return LNH_REF_CONTROLLER;
   }

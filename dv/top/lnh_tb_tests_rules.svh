@@ -1,0 +1,409 @@
+// single rules of the specification, each on the input that reaches it
+
+// a partner with one Type 1 and two Type 2 receive buffers, trained again in the given mode to advertise them
+task automatic rules_partner(int port, bit gen2, bit small_buffers, string where);
+  ports[port].ltssm.hold_down = 1;
+  cycles(100);
+  if (!ports[port].set_mode(gen2, 0)) fail($sformatf("%s: port %0d took no new mode while down", where, port));
+  if (small_buffers) begin
+    ports[port].link.capacity = '{1, 2};
+    ports[port].link.free_buffers = '{1, 2};
+  end
+  ports[port].ltssm.hold_down = 0;
+  wait_ready(0, NumDs, 200_000);
+endtask
+
+// the partner keeps every buffer it fills until it is let go
+function automatic void rules_hold_buffers(int port, bit on);
+  if (on) begin
+    ports[port].link.process_cycles = 10_000_000;
+    return;
+  end
+  ports[port].link.process_cycles = 20;
+  foreach (ports[port].link.release_at[i]) begin
+    if (ports[port].link.release_at[i] > lnh_tb_now) ports[port].link.release_at[i] = lnh_tb_now;
+  end
+endfunction
+
+function automatic void rules_answers(bit on);
+  for (int p = 0; p < NumPorts; p++) ports[p].agent.answer = on;
+endfunction
+
+// 1: the credit class of a periodic DPH on its egress
+
+// A TP takes the egress partner's one Type 1 buffer, which the partner keeps. The ingress then sends a DPH with
+// the TT given and a TP behind it. Both are Type 1 on the egress, so neither may leave before the partner lets
+// its buffer go and sends LCRD1_x.
+task automatic periodic_round(int ingress, int egress, int tt, string where);
+  lnh_tb_packet first;
+  lnh_tb_packet dph;
+  lnh_tb_packet behind;
+  int received;
+
+  rules_hold_buffers(egress, 1);
+  first = ports[ingress].agent.make_to(egress, TypeTp, SubData, 0, '0);
+  ports[ingress].link.queue(first);
+  for (int waited = 0; ports[egress].link.free_buffers[0] != 0 && waited < 20_000; waited++) cycles(1);
+  if (ports[egress].link.free_buffers[0] != 0) begin
+    fail($sformatf("%s: case not reached, the TP never took the Type 1 buffer of port %0d", where, egress));
+    rules_hold_buffers(egress, 0);
+    return;
+  end
+  received = ports[egress].link.headers_received;
+
+  dph = ports[ingress].agent.make_to(egress, TypeDph, SubData, 16, '0);
+  ports[ingress].agent.set_tt(dph, tt);
+  if (dph.cls != 0) fail($sformatf("%s: the reference model gives the DPH with TT %0d class %0d", where, tt, dph.cls + 1));
+  behind = ports[ingress].agent.make_to(egress, TypeTp, SubData, 0, '0);
+  ports[egress].link.watch_id = dph.id();
+  ports[egress].link.watch_headers = 0;
+  ports[ingress].link.queue(dph);
+  ports[ingress].link.queue(behind);
+
+  // on a Gen 2 ingress the TP behind waits for the hub's Type 1 buffer, which the DPH holds
+  for (int waited = 0; dph.in_at.size() == 0 && waited < 20_000; waited++) cycles(1);
+  if (dph.in_at.size() == 0) fail($sformatf("%s: the DPH never reached the hub", where));
+  cycles(2000);
+  if (ports[egress].link.headers_received != received) begin
+    fail($sformatf("%s: %0d headers reached port %0d while the hub held no Type 1 credit for it", where,
+                   ports[egress].link.headers_received - received, egress));
+  end
+
+  rules_hold_buffers(egress, 0);
+  for (int waited = 0; ports[egress].link.headers_received < received + 2 && waited < 20_000; waited++) cycles(1);
+  if (ports[egress].link.watch_headers != 1 || ports[egress].link.watch_dpp_status != DppGood) begin
+    fail($sformatf("%s: the DPH reached port %0d %0d times, DPP outcome %0d, after LCRD1_x", where, egress,
+                   ports[egress].link.watch_headers, ports[egress].link.watch_dpp_status));
+  end
+  ports[egress].link.watch_id = 0;
+  wait_idle(50_000, where);
+  sb.check_drained(where);
+endtask
+
+task automatic test_periodic_gen1();
+  int value;
+  start_hub(8'b1111_1011);
+  rules_answers(0);
+  configure(0, 1'b1, 32'h20);
+  rules_partner(0, 1, 1, "host with one Type 1 buffer");
+
+  // from a Gen 2 port first, the ordinary case
+  periodic_round(3, 0, 5, "TT 5 from port 3 at Gen 2x1 to the host at Gen 2x1");
+  periodic_round(2, 0, 5, "TT 5 from port 2 at Gen 1x1 to the host at Gen 2x1");
+  configure(0, 1'b1, 32'h01);
+  periodic_round(2, 0, 0, "TT 0 under TT_PERIODIC 01h from port 2 at Gen 1x1 to the host at Gen 2x1");
+
+  // the host at Gen 1x1 toward a Gen 2 device with one Type 1 buffer
+  configure(0, 1'b1, 32'h20);
+  rules_partner(1, 1, 1, "device 1 with one Type 1 buffer");
+  rules_partner(0, 0, 0, "host at Gen 1x1");
+  periodic_round(0, 1, 5, "TT 5 from the host at Gen 1x1 to port 1 at Gen 2x1");
+
+  rules_answers(1);
+  for (int p = 1; p <= NumDs; p++) begin
+    host_to(p, 1, 128);
+    device_up(p, 1, 128);
+  end
+  wait_idle(200_000, "traffic after the periodic DPHs");
+  sb.check_drained("periodic DPHs");
+  check_partners("periodic DPHs");
+  for (int p = 0; p < NumPorts; p++) begin
+    counter(p, CntNoCredit, value);
+    if (value != 0) fail($sformatf("NO_CREDIT of port %0d is %0d", p, value));
+  end
+endtask
+
+// 2: the DPP skipped behind a Gen 2 DPH that failed its CRC with a good replica
+
+task automatic skipped_round(int ingress, int egress, string where);
+  int lengths[6] = '{16, 64, 200, 512, 1024, 1};
+  int lbads;
+  int value;
+  lnh_tb_packet packet;
+
+  counter(ingress, CntDppBad, value);
+  counter(ingress, CntHdrErr, value);
+  lbads = ports[ingress].link.lbad_received;
+  foreach (lengths[i]) begin
+    packet = ports[ingress].agent.start(1, egress, lengths[i]);
+    packet.fault = FaultHeaderCrc;
+    wait_idle(100_000, where);
+  end
+  expect_count(ingress, CntDppBad, 0, "DPP_BAD", where);
+  expect_count(ingress, CntHdrErr, 6, "HDR_ERR", where);
+  if (ports[ingress].link.lbad_received != lbads + 6) begin
+    fail($sformatf("%s: port %0d drew %0d LBAD for 6 DPHs with a bad CRC-16", where, ingress,
+                   ports[ingress].link.lbad_received - lbads));
+  end
+endtask
+
+task automatic test_skipped_dpp();
+  start_hub(8'b1111_1011);
+  skipped_round(1, 0, "device 1 at Gen 2x1");
+  skipped_round(0, 1, "host at Gen 2x1");
+  skipped_round(2, 0, "device 2 at Gen 1x1");
+  sb.check_drained("skipped DPPs");
+  check_counters_zero("skipped DPPs");
+endtask
+
+// 3: HUB_DEPTH above 4
+
+task automatic depth_round(int hub_depth, string where);
+  bit [31:0] value;
+  bit [31:0] written;
+  int earlier;
+  int received;
+  lnh_tb_packet tp;
+  lnh_tb_packet dph;
+
+  configure(hub_depth, 1'b1);
+  written = {17'd0, 7'(HubAddr), 4'd0, 1'b1, 3'(hub_depth)};
+  reg_read(RegHubCfg, value);
+  if (value != written) fail($sformatf("%s: HUB_CFG reads %08h after a write of %08h", where, value, written));
+
+  // the nibble at depth 4 (DW0 24:21) names port 1
+  earlier = mailbox_received;
+  received = ports[1].link.headers_received;
+  tp = ports[0].agent.make(20'h1_0000, ports[0].agent.device_address(1), TypeTp, SubData, 0, '0);
+  dph = ports[0].agent.make(20'h1_0000, ports[0].agent.device_address(1), TypeDph, SubData, 64, '0);
+  ports[0].link.queue(tp);
+  ports[0].link.queue(dph);
+  wait_idle(50_000, where);
+  if (hub_depth > 4) begin
+    for (int waited = 0; mailbox_received < earlier + 2 && waited < 20_000; waited++) cycles(1);
+    if (mailbox_received != earlier + 2) begin
+      fail($sformatf("%s: the controller received %0d of the TP and DPH", where, mailbox_received - earlier));
+    end
+  end else if (ports[1].link.headers_received != received + 2) begin
+    fail($sformatf("%s: port 1 received %0d of the TP and DPH", where, ports[1].link.headers_received - received));
+  end
+  sb.check_drained(where);
+endtask
+
+task automatic test_hub_depth();
+  bit [31:0] value;
+  int misroutes;
+  start_hub(8'hff);
+  rules_answers(0);
+  mailbox_on = 1;
+
+  // depth 5 with DEPTH_VALID and HUB_ADDR 0
+  reg_write(RegHubCfg, 32'h0000_000d);
+  reg_read(RegHubCfg, value);
+  if (value != 32'h0000_000d) fail($sformatf("HUB_CFG reads %08h after a write of 0000000Dh", value));
+
+  depth_round(4, "HUB_DEPTH 4");
+  depth_round(5, "HUB_DEPTH 5");
+  depth_round(6, "HUB_DEPTH 6");
+  depth_round(7, "HUB_DEPTH 7");
+  reg_read(RegMisroute, value);
+  misroutes = int'(value[15:0]);
+  if (misroutes != 0) fail($sformatf("MISROUTE is %0d", misroutes));
+
+  configure(0, 1'b1);
+  rules_answers(1);
+  for (int p = 1; p <= NumDs; p++) host_to(p, 1, 64);
+  wait_idle(100_000, "traffic at depth 0");
+  mailbox_on = 0;
+  sb.check_drained("hub depth");
+endtask
+
+// 4: a U1 request held until the LTSSM acts on it
+
+task automatic test_lpm_hold();
+  string where = "U1 held across an LCRD_x";
+  int unsigned raised_at;
+  int unsigned dropped_at;
+  int lcrds;
+  lnh_tb_packet tp;
+
+  start_hub(8'hff);
+  pm_set_us(20);
+  pm_watch_on(8'b0000_0010);
+  rules_answers(0);
+  ports[1].ltssm.request_delay = 200;
+
+  // the host holds its LGOOD_n, so port 1 keeps the TP's buffer until after the U1 request
+  ports[0].link.hold_acks = 1;
+  tp = ports[1].agent.make_to(0, TypeTp, SubData, 0, '0);
+  ports[1].link.queue(tp);
+  for (int waited = 0; ports[0].link.held_acks.size() == 0 && waited < 20_000; waited++) cycles(1);
+  pm_cfg(1, 1, 0);
+  for (int waited = 0; link_req[1] != LNH_REQ_U1 && waited < 100 * pm_us; waited++) cycles(1);
+  if (link_req[1] != LNH_REQ_U1) begin
+    fail($sformatf("%s: port 1 raised no U1 request", where));
+    ports[0].link.release_acks();
+    return;
+  end
+  raised_at = lnh_tb_now;
+  cycles(4);
+  ports[0].link.release_acks();
+
+  dropped_at = 0;
+  for (int waited = 0; ports[1].ltssm.state == LNH_LS_U0 && waited < 2000; waited++) begin
+    if (link_req[1] != LNH_REQ_U1 && dropped_at == 0) begin
+      dropped_at = lnh_tb_now;
+      fail($sformatf("%s: link_req_o of port 1 went from U1 to %s %0d cycles after it rose, with the link in U0",
+                     where, link_req[1].name(), dropped_at - raised_at));
+    end
+    cycles(1);
+  end
+  if (ports[1].ltssm.state != LNH_LS_U1) fail($sformatf("%s: port 1 is in %s, expected U1", where,
+                                                       ports[1].ltssm.state.name()));
+
+  // the case needs an LCRD_x on port 1 while U1 was requested
+  lcrds = 0;
+  foreach (pm_events[i]) begin
+    if (pm_events[i].port == 1 && !pm_events[i].to_hub && pm_events[i].kind == PmEvCommand &&
+        pm_events[i].info[10:7] == 4'b0001 && pm_events[i].first_at > raised_at) begin
+      lcrds++;
+    end
+  end
+  if (lcrds == 0) fail($sformatf("%s: case not reached, no LCRD_x left on port 1 after the U1 request", where));
+  $display("%s: U1 raised at %0d, %0d LCRD_x after it, link in U1 at %0d", where, raised_at, lcrds,
+           ports[1].link.lpm.entered_at);
+
+  pm_cfg(1, 0, 0);
+  ports[1].ltssm.request_delay = 0;
+  wake(1, where);
+  rules_answers(1);
+  host_to(1, 1, 64);
+  device_up(1, 1, 64);
+  wait_idle(100_000, where);
+  pm_watch = '0;
+  sb.check_drained(where);
+  check_counters_zero(where);
+endtask
+
+// 5: a link that reports DOWN and a new mode in one cycle
+
+// the mode is taken by the model at its next entry to DOWN, in the same cycle as the state
+task automatic speed_drop(int port, bit gen2, bit x2, string where);
+  if (ports[port].set_mode(gen2, x2)) fail($sformatf("%s: port %0d took the mode outside DOWN", where, port));
+  ports[port].ltssm.hold_down = 1;
+  for (int waited = 0; ports[port].ltssm.state != LNH_LS_DOWN && waited < 100; waited++) cycles(1);
+  if (link[port].speed != (gen2 ? LNH_GEN2 : LNH_GEN1) || link[port].lanes != (x2 ? LNH_X2 : LNH_X1)) begin
+    fail($sformatf("%s: case not reached, port %0d reports speed %s lanes %s as it goes down", where, port,
+                   link[port].speed.name(), link[port].lanes.name()));
+  end
+  cycles(100);
+  ports[port].ltssm.hold_down = 0;
+endtask
+
+task automatic speed_traffic(string where);
+  for (int p = 1; p <= NumDs; p++) begin
+    host_to(p, 0, 0);
+    host_to(p, 1, 256);
+    device_up(p, 1, 256);
+  end
+  wait_idle(300_000, where);
+  sb.check_drained(where);
+endtask
+
+task automatic test_speed_at_down();
+  void'(ports[0].set_mode(1, 1));
+  start_hub(8'hff);
+  speed_traffic("Gen 2x2 at the start");
+
+  speed_drop(0, 0, 0, "port 0 from Gen 2x2 to Gen 1x1");
+  wait_ready(0, NumDs, 200_000);
+  speed_traffic("port 0 at Gen 1x1");
+
+  speed_drop(0, 1, 1, "port 0 from Gen 1x1 to Gen 2x2");
+  wait_ready(0, NumDs, 200_000);
+  speed_traffic("port 0 back at Gen 2x2");
+
+  // Gen 1x2 holds port 0 down, so it is left through DOWN at Gen 2x2
+  speed_drop(0, 0, 1, "port 0 from Gen 2x2 to Gen 1x2");
+  cycles(3000);
+  x2_mode(1, 1, "port 0 from Gen 1x2 to Gen 2x2");
+  speed_traffic("port 0 at Gen 2x2 after Gen 1x2");
+
+  speed_drop(1, 0, 0, "port 1 from Gen 2 to Gen 1");
+  wait_ready(0, NumDs, 200_000);
+  speed_traffic("port 1 at Gen 1");
+  speed_drop(1, 1, 0, "port 1 from Gen 1 to Gen 2");
+  wait_ready(0, NumDs, 200_000);
+  speed_traffic("port 1 back at Gen 2");
+  check_partners("speed at down");
+endtask
+
+// 6: a link that goes down as its scheduler hands a header over
+
+task automatic handover_round(int ingress, int egress, bit is_dp, int delay);
+  lnh_tb_packet packet;
+  string where;
+  where = $sformatf("%s to port %0d down %0d cycles after its last symbol", is_dp ? "DPH" : "TP", egress, delay);
+  if (lnh_tb_debug) $display("%0d round: %s", lnh_tb_now, where);
+  packet = ports[ingress].agent.make_to(egress, is_dp ? TypeDph : TypeTp, SubData, is_dp ? 64 : 0, '0);
+  ports[ingress].link.queue(packet);
+  for (int waited = 0; packet.in_at.size() == 0 && waited < 20_000; waited++) cycles(1);
+  if (packet.in_at.size() == 0) fail($sformatf("%s: the header never reached the hub", where));
+  cycles(delay);
+  ports[egress].ltssm.hold_down = 1;
+  cycles(60);
+  ports[egress].ltssm.hold_down = 0;
+  wait_ready(0, NumDs, 100_000);
+  for (int waited = 0; open_transfers() != 0 && waited < 100_000; waited++) cycles(1);
+  if (open_transfers() != 0) fail($sformatf("%s: %0d headers still open", where, open_transfers()));
+  cycles(50);
+endtask
+
+task automatic test_down_at_handover();
+  start_hub(8'hff);
+  rules_answers(0);
+  sb.clean = 0;
+  sb.tolerate_deferrals = 1;
+  for (int p = 0; p < NumPorts; p++) ports[p].ltssm.polling_cycles = 200;
+  for (int delay = 0; delay < 40; delay++) begin
+    handover_round(0, 1, 0, delay);
+    handover_round(0, 1, 1, delay);
+  end
+  for (int delay = 0; delay < 40; delay++) handover_round(1, 0, 1'(delay % 2), delay);
+
+  rules_answers(1);
+  speed_traffic("traffic after the handovers");
+  check_idle_credits("after the handovers");
+  check_partners("handovers");
+  for (int p = 0; p < NumPorts; p++) begin
+    if (ports[p].sent_outside_u0 != 0) fail($sformatf("hub sent %0d words to port %0d outside U0", ports[p].sent_outside_u0, p));
+  end
+endtask
+
+// rules group
+initial begin
+  wait (tests_go);
+  case (test)
+    "top_periodic_gen1": begin
+      test_claimed = 1'b1;
+      test_periodic_gen1();
+      tests_done = 1'b1;
+    end
+    "top_skipped_dpp": begin
+      test_claimed = 1'b1;
+      test_skipped_dpp();
+      tests_done = 1'b1;
+    end
+    "top_hub_depth": begin
+      test_claimed = 1'b1;
+      test_hub_depth();
+      tests_done = 1'b1;
+    end
+    "top_lpm_hold": begin
+      test_claimed = 1'b1;
+      test_lpm_hold();
+      tests_done = 1'b1;
+    end
+    "top_speed_at_down": begin
+      test_claimed = 1'b1;
+      test_speed_at_down();
+      tests_done = 1'b1;
+    end
+    "top_down_at_handover": begin
+      test_claimed = 1'b1;
+      test_down_at_handover();
+      tests_done = 1'b1;
+    end
+    default: ;
+  endcase
+end

@@ -447,3 +447,11 @@ Gen 2x2 on port 0:
   classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
   link each class has credits of its own, so withheld credits would make one class ready first, and a full window
   of 15 would take 15 of the large build's 21 downstream buffers (`doc/verification.rst`, Arbitration check).
+- Six tests of single rules of `doc/interface.rst` fail on the present RTL and are listed in
+  `dv/known_failing.txt`. A DPH whose TT is in `TT_PERIODIC` and that arrived on a Gen 1 link leaves a Gen 2 link
+  on a Type 2 credit (`top_periodic_gen1`). The DPP skipped behind a Gen 2 DPH that failed its CRC-16 with a good
+  replica counts in `DPP_BAD` (`top_skipped_dpp`). A `HUB_DEPTH` above 4 is stored as 4, so the hub routes by it
+  instead of sending every TP and DPH from the host to the controller (`top_hub_depth`). A raised U1 request drops
+  to NONE while an LCRD_x leaves with the link still in U0 (`top_lpm_hold`). The assertion `a_x2_on_gen2` fails
+  when port 0 reports DOWN and a new speed in one cycle (`top_speed_at_down`), and `a_uncfg_lmp_only` fails when a
+  link goes down as its scheduler hands a header over (`top_down_at_handover`).
