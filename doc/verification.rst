@@ -824,8 +824,9 @@ table in the design review document.
    * - top_lpm_hold
      - Small build, ``US_CYCLES`` 20 and U1_TIMEOUT 01h on port 1, whose LTSSM model acts on a U1, U2 or U3
        request only after it has been held for 200 cycles. The host holds the LGOOD_n of a TP from port 1 until 4
-       cycles after the hub requests U1 on port 1, so the LCRD_x of that TP's buffer leaves after the request. ``link_req_o``
-       of port 1 must stay U1 until the link is in U1, and an LCRD_x must have left in between.
+       cycles after the hub requests U1 on port 1, so the TP's buffer is freed after the request. ``link_req_o`` of
+       port 1 must stay U1 until the link is in U1, and the host's LGOOD_n must have reached the hub in between,
+       so that an LCRD_x is owed on port 1 while U1 is requested.
      - A U1 request held until the state is reached
    * - top_speed_at_down
      - Small build. Port 0 in U0 at Gen 2x2 reports DOWN and Gen 1x1 in the same cycle, trains and carries
@@ -836,8 +837,9 @@ table in the design review document.
    * - top_down_at_handover
      - Both builds. The link of port 1 goes down 0 to 39 cycles after the last symbol of a TP or a 64-byte DPH from
        the host is on ``rx_sym_i``, and the link of port 0 0 to 39 cycles after a header from port 1. No
-       assertion of the design may fail and nothing may leave a port outside U0. After the last round traffic must
-       pass on every port, and on idle links every partner must hold the hub's full advertisement.
+       assertion of the design may fail and nothing may leave a port outside U0. Every partner must hold the
+       hub's full advertisement again within 2,000 cycles of the end of each round, and after the last round
+       traffic must pass on every port.
      - A link going down as a header is handed over
 
 Metrics

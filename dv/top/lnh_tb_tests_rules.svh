@@ -1,6 +1,6 @@
 // single rules of the specification, each on the input that reaches it
 
-// a partner with one Type 1 and two Type 2 receive buffers, trained again in the given mode to advertise them
+// the partner trains again in the given mode, with one Type 1 and two Type 2 receive buffers if small_buffers is set
 task automatic rules_partner(int port, bit gen2, bit small_buffers, string where);
   ports[port].ltssm.hold_down = 1;
   cycles(100);
@@ -42,10 +42,13 @@ task automatic periodic_round(int ingress, int egress, int tt, string where);
 
   rules_hold_buffers(egress, 1);
   first = ports[ingress].agent.make_to(egress, TypeTp, SubData, 0, '0);
+  ports[egress].link.watch_id = first.id();
+  ports[egress].link.watch_headers = 0;
   ports[ingress].link.queue(first);
-  for (int waited = 0; ports[egress].link.free_buffers[0] != 0 && waited < 20_000; waited++) cycles(1);
+  for (int waited = 0; ports[egress].link.watch_headers == 0 && waited < 20_000; waited++) cycles(1);
+  cycles(100);
   if (ports[egress].link.free_buffers[0] != 0) begin
-    fail($sformatf("%s: case not reached, the TP never took the Type 1 buffer of port %0d", where, egress));
+    fail($sformatf("%s: case not reached, the TP did not take the last Type 1 buffer of port %0d", where, egress));
     rules_hold_buffers(egress, 0);
     return;
   end
@@ -57,6 +60,7 @@ task automatic periodic_round(int ingress, int egress, int tt, string where);
   behind = ports[ingress].agent.make_to(egress, TypeTp, SubData, 0, '0);
   ports[egress].link.watch_id = dph.id();
   ports[egress].link.watch_headers = 0;
+  ports[egress].link.watch_dpp_status = DppNone;
   ports[ingress].link.queue(dph);
   ports[ingress].link.queue(behind);
 
@@ -70,7 +74,10 @@ task automatic periodic_round(int ingress, int egress, int tt, string where);
   end
 
   rules_hold_buffers(egress, 0);
-  for (int waited = 0; ports[egress].link.headers_received < received + 2 && waited < 20_000; waited++) cycles(1);
+  for (int waited = 0; waited < 20_000; waited++) begin
+    if (ports[egress].link.headers_received >= received + 2 && ports[egress].link.watch_dpp_status != DppNone) break;
+    cycles(1);
+  end
   if (ports[egress].link.watch_headers != 1 || ports[egress].link.watch_dpp_status != DppGood) begin
     fail($sformatf("%s: the DPH reached port %0d %0d times, DPP outcome %0d, after LCRD1_x", where, egress,
                    ports[egress].link.watch_headers, ports[egress].link.watch_dpp_status));
@@ -214,6 +221,8 @@ task automatic test_lpm_hold();
   string where = "U1 held across an LCRD_x";
   int unsigned raised_at;
   int unsigned dropped_at;
+  int unsigned freed_at;
+  int lgoods;
   int lcrds;
   lnh_tb_packet tp;
 
@@ -237,10 +246,13 @@ task automatic test_lpm_hold();
   end
   raised_at = lnh_tb_now;
   cycles(4);
+  lgoods = ports[0].link.window_lgoods;
   ports[0].link.release_acks();
 
   dropped_at = 0;
+  freed_at = 0;
   for (int waited = 0; ports[1].ltssm.state == LNH_LS_U0 && waited < 2000; waited++) begin
+    if (ports[0].link.window_lgoods != lgoods && freed_at == 0) freed_at = lnh_tb_now;
     if (link_req[1] != LNH_REQ_U1 && dropped_at == 0) begin
       dropped_at = lnh_tb_now;
       fail($sformatf("%s: link_req_o of port 1 went from U1 to %s %0d cycles after it rose, with the link in U0",
@@ -251,7 +263,8 @@ task automatic test_lpm_hold();
   if (ports[1].ltssm.state != LNH_LS_U1) fail($sformatf("%s: port 1 is in %s, expected U1", where,
                                                        ports[1].ltssm.state.name()));
 
-  // the case needs an LCRD_x on port 1 while U1 was requested
+  // the case needs the TP's buffer freed while U1 was requested, which makes an LCRD_x owed on port 1
+  if (freed_at == 0) fail($sformatf("%s: case not reached, the host's LGOOD_n reached the hub after port 1 left U0", where));
   lcrds = 0;
   foreach (pm_events[i]) begin
     if (pm_events[i].port == 1 && !pm_events[i].to_hub && pm_events[i].kind == PmEvCommand &&
@@ -259,9 +272,8 @@ task automatic test_lpm_hold();
       lcrds++;
     end
   end
-  if (lcrds == 0) fail($sformatf("%s: case not reached, no LCRD_x left on port 1 after the U1 request", where));
-  $display("%s: U1 raised at %0d, %0d LCRD_x after it, link in U1 at %0d", where, raised_at, lcrds,
-           ports[1].link.lpm.entered_at);
+  $display("%s: U1 raised at %0d, the host's LGOOD_n in at %0d, %0d LCRD_x on port 1 after the request, U1 at %0d",
+           where, raised_at, freed_at, lcrds, ports[1].link.lpm.entered_at);
 
   pm_cfg(1, 0, 0);
   ports[1].ltssm.request_delay = 0;
@@ -330,6 +342,15 @@ endtask
 
 // 6: a link that goes down as its scheduler hands a header over
 
+function automatic bit rules_credits_back();
+  for (int p = 0; p < NumPorts; p++) begin
+    for (int c = 0; c < 2; c++) begin
+      if (ports[p].link.remote[c] != lnh_ref_hub_credits(p, int'(ports[p].link.gen2), c)) return 0;
+    end
+  end
+  return 1;
+endfunction
+
 task automatic handover_round(int ingress, int egress, bit is_dp, int delay);
   lnh_tb_packet packet;
   string where;
@@ -346,7 +367,10 @@ task automatic handover_round(int ingress, int egress, bit is_dp, int delay);
   wait_ready(0, NumDs, 100_000);
   for (int waited = 0; open_transfers() != 0 && waited < 100_000; waited++) cycles(1);
   if (open_transfers() != 0) fail($sformatf("%s: %0d headers still open", where, open_transfers()));
-  cycles(50);
+
+  // every buffer of the hub returns to its partner
+  for (int waited = 0; !rules_credits_back() && waited < 2000; waited++) cycles(1);
+  if (!rules_credits_back()) check_idle_credits(where);
 endtask
 
 task automatic test_down_at_handover();
