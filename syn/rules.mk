@@ -11,8 +11,25 @@ PORT_CONFIG ?= upstream
 PORT_CONFIGS := upstream downstream
 lnh_port_params_upstream := PORT 0
 lnh_port_params_downstream := PORT 1
-unit_work = $(if $(filter lnh_port,$(UNIT)),lnh_port_$(PORT_CONFIG),$(UNIT))
-unit_params = $(if $(filter lnh_port,$(UNIT)),$(lnh_port_params_$(PORT_CONFIG)))
+
+# units that take the build configuration in CFG
+cfg_units := lnh_buf lnh_hubctl lnh_hubctl_lmp lnh_hubctl_mbx lnh_itp lnh_port lnh_router lnh_rx_ack lnh_sched
+cfg_small := lnh_pkg::LNH_CFG_SMALL
+cfg_large := lnh_pkg::LNH_CFG_LARGE
+
+# The pool units have integer parameters whose defaults are small sizes. In the large build they take the
+# values that lnh_buf gives them there, the writer and reader those of port 0, which are the largest.
+pool_units := lnh_buf_arb lnh_buf_bank lnh_buf_hstore lnh_buf_reader lnh_buf_slots lnh_buf_writer
+lnh_buf_arb_params_large := NUM_REQ 18 BANKS 4 BANK 0
+lnh_buf_bank_params_large := NUM_EP 9 BANKS 4 BANK 0
+lnh_buf_hstore_params_large := NUM_EP 9 NUM_SLOTS 27
+lnh_buf_reader_params_large := ENDPOINT 0 NUM_SLOTS 27 BANKS 4 LINES 6 BEAT_BYTES 8
+lnh_buf_slots_params_large := NUM_PORTS 8 NUM_SLOTS 27 NUM_REL 18 PORT0_SLOTS 5
+lnh_buf_writer_params_large := ENDPOINT 0 NUM_PORTS 8 BANKS 4 LINES 7 BEAT_BYTES 8 FIRST_SLOT 0 OWN_SLOTS 5
+
+unit_work = $(UNIT)$(if $(filter lnh_port,$(UNIT)),_$(PORT_CONFIG))_$(BUILD)
+unit_params = $(strip $(if $(filter lnh_port,$(UNIT)),$(lnh_port_params_$(PORT_CONFIG))) \
+	$(if $(filter $(cfg_units),$(UNIT)),CFG $(cfg_$(BUILD))) $($(UNIT)_params_$(BUILD)))
 
 # $(call lnh_flow,top,build[,work folder[,top parameters]]) starts the flow for one top in its own work folder
 lnh_work = $(SYN_WORK)/$(or $(3),$(1))
@@ -53,6 +70,10 @@ synth: syn-flow-home
 
 syn-unit-config:
 	@test -n "$(UNIT)" || { echo "FAIL $(UNIT_TARGET): UNIT is not set"; exit 1; }
+	@test -n "$(filter $(BUILDS),$(BUILD))" \
+		|| { echo "FAIL $(UNIT_TARGET): BUILD must be one of $(BUILDS)"; exit 1; }
+	@test "$(BUILD)" = small || test -n "$(filter $(cfg_units) $(pool_units),$(UNIT))" \
+		|| { echo "FAIL $(UNIT_TARGET): $(UNIT) has the same parameters in every build, use BUILD=small"; exit 1; }
 	@test "$(UNIT)" = lnh_port || test "$(origin PORT_CONFIG)" = file \
 		|| { echo "FAIL $(UNIT_TARGET): PORT_CONFIG applies to lnh_port only"; exit 1; }
 	@test -z "$(filter lnh_port,$(UNIT))" || test -n "$(filter $(PORT_CONFIGS),$(PORT_CONFIG))" \
@@ -60,9 +81,9 @@ syn-unit-config:
 
 synth-unit: UNIT_TARGET = synth-unit
 synth-unit: syn-flow-home syn-unit-config
-	$(call lnh_flow,$(UNIT),small,$(unit_work),$(unit_params)) synth \
+	$(call lnh_flow,$(UNIT),$(BUILD),$(unit_work),$(unit_params)) synth \
 		|| { echo "FAIL synth-unit-$(unit_work): the flow stopped in synthesis"; exit 1; }
-	$(call lnh_signoff,$(UNIT),small,synth,synth-unit-$(unit_work),$(unit_work),$(unit_params))
+	$(call lnh_signoff,$(UNIT),$(BUILD),synth,synth-unit-$(unit_work),$(unit_work),$(unit_params))
 
 pnr: syn-flow-home
 	@test -f "$(RTL_DIR)/lnh_$(BUILD).f" || { echo "FAIL pnr-$(BUILD): no file list for build $(BUILD)"; exit 1; }
@@ -72,6 +93,6 @@ pnr: syn-flow-home
 
 pnr-unit: UNIT_TARGET = pnr-unit
 pnr-unit: syn-flow-home syn-unit-config
-	$(call lnh_flow,$(UNIT),small,$(unit_work),$(unit_params)) finish \
+	$(call lnh_flow,$(UNIT),$(BUILD),$(unit_work),$(unit_params)) finish \
 		|| { echo "FAIL pnr-unit-$(unit_work): the flow stopped before the final report"; exit 1; }
-	$(call lnh_signoff,$(UNIT),small,final,pnr-unit-$(unit_work),$(unit_work),$(unit_params))
+	$(call lnh_signoff,$(UNIT),$(BUILD),final,pnr-unit-$(unit_work),$(unit_work),$(unit_params))
