@@ -26,10 +26,10 @@ Targets
      - ``lnh_hub_small`` (default) or ``lnh_hub_large``
      - Synthesis, then static timing of the netlist at the WC and BC corners and the unit table. Fails on
        negative setup slack at either corner.
-   * - ``make synth-unit UNIT=name``
-     - one unit with its default parameters (small configuration)
+   * - ``make synth-unit UNIT=name [BUILD=small|large]``
+     - one unit in the configuration of the build (small by default), see Unit configurations
      - As ``synth``, for units such as ``lnh_tx_replay`` or ``lnh_buf``.
-   * - ``make synth-unit UNIT=lnh_port [PORT_CONFIG=upstream|downstream]``
+   * - ``make synth-unit UNIT=lnh_port [PORT_CONFIG=upstream|downstream] [BUILD=small|large]``
      - ``lnh_port`` as port 0 (``upstream``, the default) or as port 1 (``downstream``)
      - As ``synth-unit``.
    * - ``make pnr [BUILD=small|large]``
@@ -37,30 +37,81 @@ Targets
      - The flow up to its final report (floorplan, placement, clock tree, global and detailed routing, filler
        cells), then timing at both corners on the extracted parasitics. Fails on an unrouted net, a detailed
        router DRC violation, or negative setup or hold slack at either corner.
-   * - ``make pnr-unit UNIT=name``
-     - one unit, with ``PORT_CONFIG`` for ``lnh_port`` as above
+   * - ``make pnr-unit UNIT=name [BUILD=small|large]``
+     - one unit, with ``BUILD`` and ``PORT_CONFIG`` as for ``synth-unit``
      - As ``pnr``, for designs too large to lay out whole.
    * - ``make gls``
      - ``lnh_hub_small``
      - The flow's synthesis, then a check of the Verilator flip-flop models and simulation of the netlist (see
        Gate-level simulation). Fails when any of its four checks fails.
 
-Each top has its own work folder, ``build/syn/<top>``, with the flow's ``logs``, ``reports``, ``results`` and
-``objects`` below it. ``lnh_port`` is built in ``build/syn/lnh_port_upstream`` or ``build/syn/lnh_port_downstream``.
-The upstream port differs from a downstream one in its scheduler, its ITP time stamps, its framer and the
-direction of its link management and power management. The downstream ports differ from one another only in
-constants (their endpoint number and their first slot), so port 1 stands for all of them. The setting passes ``PORT`` to the flow in ``VERILOG_TOP_PARAMS``, and it is refused for any other unit. The flow runs on four cores (``SYN_CORES``). The timing script writes three files to the
-reports folder of the run. ``lnh_sta_<stage>.txt`` holds one line per figure and ends with ``PASS`` or with
-``FAIL`` and the reasons. ``lnh_paths_<stage>.txt`` holds the worst paths of each corner and check, a listing of
-the 20 worst endpoints, and the worst path between two registers. ``lnh_units_<stage>.txt`` holds the cells and
-registers of every unit instance, counted in the netlist (see Unit hierarchy). The stage is ``synth`` or
-``final``. The target prints the three files and then one line, ``PASS <target>`` or ``FAIL <target>: reason``.
-A missing summary or unit table is a failure.
+Each run has its own work folder with the flow's ``logs``, ``reports``, ``results`` and ``objects`` below it. A hub
+is built in ``build/syn/lnh_hub_<build>`` and a unit in ``build/syn/<unit>_<build>``, for example
+``build/syn/lnh_router_large``. ``lnh_port`` is built in ``build/syn/lnh_port_upstream_<build>`` or
+``build/syn/lnh_port_downstream_<build>``. The flow runs on four cores (``SYN_CORES``). The timing script writes
+three files to the reports folder of the run. ``lnh_sta_<stage>.txt`` holds one line per figure and ends with
+``PASS`` or with ``FAIL`` and the reasons. ``lnh_paths_<stage>.txt`` holds the worst paths of each corner and
+check, a listing of the 20 worst endpoints, and the worst path between two registers. ``lnh_units_<stage>.txt``
+holds the cells and registers of every unit instance, counted in the netlist (see Unit hierarchy). The stage is
+``synth`` or ``final``. The target prints the three files and then one line, ``PASS <target>`` or ``FAIL <target>:
+reason``. A missing summary or unit table is a failure.
 
 The summary gives the cell count, the register and macro counts, and for each corner and check the worst slack
 with its start point, end point and logic depth. Logic depth is the number of cells between the launching and
 capturing registers (or ports), buffers and inverters included. The worst path between two registers is listed
 separately (``setup-internal``), because the port delays are estimates.
+
+Unit configurations
+-------------------
+
+A unit target passes the parameters of the unit in the chosen build to the flow in ``VERILOG_TOP_PARAMS``, which
+the flow hands to slang as ``-G`` options. The file list of the build is read, and the unit's module is the top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Units
+     - ``BUILD=small``
+     - ``BUILD=large``
+   * - ``lnh_buf``, ``lnh_hubctl``, ``lnh_hubctl_lmp``, ``lnh_hubctl_mbx``, ``lnh_itp``, ``lnh_port``,
+       ``lnh_router``, ``lnh_rx_ack``, ``lnh_sched``
+     - ``CFG lnh_pkg::LNH_CFG_SMALL``
+     - ``CFG lnh_pkg::LNH_CFG_LARGE``
+   * - ``lnh_buf_writer``
+     - defaults
+     - ``ENDPOINT 0 NUM_PORTS 8 BANKS 4 LINES 7 BEAT_BYTES 8 FIRST_SLOT 0 OWN_SLOTS 5``
+   * - ``lnh_buf_reader``
+     - defaults
+     - ``ENDPOINT 0 NUM_SLOTS 27 BANKS 4 LINES 6 BEAT_BYTES 8``
+   * - ``lnh_buf_bank``
+     - defaults
+     - ``NUM_EP 9 BANKS 4 BANK 0``
+   * - ``lnh_buf_arb``
+     - defaults
+     - ``NUM_REQ 18 BANKS 4 BANK 0``
+   * - ``lnh_buf_hstore``
+     - defaults
+     - ``NUM_EP 9 NUM_SLOTS 27``
+   * - ``lnh_buf_slots``
+     - defaults
+     - ``NUM_PORTS 8 NUM_SLOTS 27 NUM_REL 18 PORT0_SLOTS 5``
+   * - every other unit
+     - defaults
+     - refused, because its parameters do not depend on the build
+
+The large values of the pool units are those that ``lnh_buf`` gives its instances in the large build, and they
+must be kept equal to them by hand. The writer and the reader are built as those of port 0, which hold the most
+lines and carry eight-byte beats. The defaults of the pool units are small sizes, but not exactly those of the
+small build. The default writer queues four lines of four-byte beats, where ``lnh_buf`` gives port 0's writer six
+lines of eight-byte beats and the other writers five of four. The default reader holds three lines of four-byte
+beats, as the readers of the downstream ports and the controller do, where port 0's reader holds four lines of
+eight-byte beats.
+
+``PORT_CONFIG`` adds ``PORT 0`` (``upstream``) or ``PORT 1`` (``downstream``) for ``lnh_port`` and is refused for
+any other unit. The upstream port differs from a downstream one in its scheduler, its ITP time stamps, its framer
+and the direction of its link management and power management. The downstream ports differ from one another only
+in constants (their endpoint number and their first slot), so port 1 stands for all of them.
 
 Configuration
 =============
@@ -73,8 +124,8 @@ Configuration
      - Value and reason
    * - Sources
      - The files of ``rtl/lnh_small.f`` or ``rtl/lnh_large.f``, expanded with ``-F`` rules (paths relative to
-       the list, nested lists followed), and ``rtl/common/lnh_fakeram_stubs.sv``. Units are read from the small
-       list.
+       the list, nested lists followed), and ``rtl/common/lnh_fakeram_stubs.sv``. A unit is read from the
+       list of its build.
    * - Front end
      - ``SYNTH_HDL_FRONTEND = slang``, with ``SYNTHESIS``, ``LNH_NO_SVA`` and ``LNH_FAKERAM`` defined.
    * - ``SYNTH_ARGS``
@@ -128,7 +179,8 @@ Constraints
 ===========
 
 ``lnh.sdc`` defines the clock ``clk_i`` with a period of 2,220 ps and gives every other port a separate minimum
-and maximum delay. Every port is assumed to meet a register of a neighbouring block on the same clock.
+and maximum delay. The delays assume that every port meets a register of a neighbouring block on the same clock,
+which does not hold at every port of a unit (see Paths between units).
 
 .. list-table::
    :header-rows: 1
@@ -204,18 +256,66 @@ There are no false paths, multicycle paths or clock groups. The following except
 - In synthesis timing of a hub, the timing arcs of the two flip-flops of the reset synchronizer
   (``u_hub.u_rst_sync``) are disabled, so the synchronized reset is ideal. It leaves the synchronizer on one net
   that reaches every unit, because each unit is a module of its own, and that net has no buffer tree until
-  placement. In the netlist of ``make synth BUILD=small`` on the present RTL it has 8,464 loads, counted on the
-  net by hand in OpenROAD (``u_hub.g_port[0].u_port.rst_ni``, driven by an inverter after ``rst_no``). Timed as it
-  was, on earlier RTL with 8,409 loads, it gave a setup slack of -44,970.6 ps at WC on a path of four cells into a
-  pool reader, and a false path from the synchronizer alone was not enough, because the transition of the net
-  still spread into every gate that it shares with data (392.3 ps at WC). That timing has not been repeated. The
-  summary names the exception in an ``ideal-reset`` line. ``make pnr`` times the reset with the rest.
+  placement. In the netlist of ``make synth BUILD=small`` on the RTL of release 1.0 it has 8,464 loads, counted
+  on the net by hand in OpenROAD (``u_hub.g_port[0].u_port.rst_ni``, driven by an inverter after ``rst_no``).
+  Timed as it was, on earlier RTL with 8,409 loads, it gave a setup slack of -44,970.6 ps at WC on a path of four
+  cells into a pool reader, and a false path from the synchronizer alone was not enough, because the transition
+  of the net still spread into every gate that it shares with data (392.3 ps at WC). That timing has not been
+  repeated. The summary names the exception in an ``ideal-reset`` line. ``make pnr`` times the reset with the
+  rest.
 - The fakeram macros have a single timing view, which is read at both corners. Paths through a macro are
   therefore not scaled between WC and BC.
 - Synthesis timing uses ideal clocks and no wire parasitics, so it is optimistic. Only ``make pnr`` gives
   sign-off figures, from parasitics extracted after detailed routing and with propagated clocks.
 - The FF library of the platform reports missing timing arcs for some XOR, XNOR and half-adder cells when it is
   matched to the SS library (STA-1111 warnings). BC figures on paths through these cells are less certain.
+
+Paths between units
+-------------------
+
+The paths between units are not timed after placement. A unit layout times each of its ports against the fixed
+444 ps of ``lnh.sdc`` outside the unit, and no layout contains a path that runs through two units, so every unit
+can pass its layout with its own share while the hub path through it is longer than 2.22 ns. The budget is
+sound where the port meets a register in the neighbouring unit. It is not sound at the ports below, where logic
+of two or more units lies between the registers. Each of them was found as the worst path of the named run, and
+each run reports only its worst paths, so further ports of this kind can exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Unit
+     - Combinational path through the unit
+     - Run that reported it
+   * - ``lnh_buf_bank``
+     - ``addr_i`` and ``req_i`` to ``grant_o``, through ``lnh_buf_arb``
+     - ``make pnr-unit UNIT=lnh_buf_bank``, worst setup path at WC (16 cells)
+   * - ``lnh_sched``
+     - ``speed_i`` to ``lmp_ready_o``
+     - ``make pnr-unit UNIT=lnh_sched``, worst setup path (9 cells)
+   * - ``lnh_hubctl``
+     - ``lmp_rx_valid_i`` to ``lmp_rx_ready_o``
+     - ``make pnr-unit UNIT=lnh_hubctl``, worst setup path at both corners (10 cells)
+   * - ``lnh_port`` (downstream)
+     - ``link_i`` to ``itp_ready_o``, which feeds ``lnh_itp``
+     - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=downstream``, worst setup path at both corners (11 cells)
+   * - ``lnh_buf_slots``
+     - ``fill_slot_i`` to ``slot_stat_o``, which feeds every pool reader
+     - ``make synth-unit UNIT=lnh_buf_slots BUILD=large``, worst setup path at both corners (7 cells)
+   * - ``lnh_itp``
+     - ``itp_valid_i`` to ``itp_valid_o``
+     - ``make synth-unit UNIT=lnh_itp BUILD=large``, worst setup path at both corners (3 cells)
+
+The worst internal paths of both hubs in ``make synth`` run between pool units, so no layout contains them. In
+the small hub they run from the line pointer of one ``lnh_buf_reader`` to the ``fill_q`` of another (32 cells,
+725.2 ps at WC), and in the large hub from the read pointer of an ``lnh_buf_writer`` line queue through the
+writer's window to the ``fill_q`` of a reader (37 cells, 438.4 ps at WC). These figures come from the RTL of
+release 1.0 and are taken before placement, with ideal clocks and no wire parasitics. They are the only timing
+of these paths.
+
+Three ways would time them after placement: the pool laid out as one block, a register on every unit output that
+feeds another unit in the same cycle, or port budgets for each unit taken from the paths of the hub. None of them
+has been done.
 
 Results
 =======
@@ -228,7 +328,8 @@ fakeram macros.
 Hubs
 ----
 
-Both hubs were synthesized on the present RTL with the hierarchy described under Unit hierarchy. The small hub
+Both hubs were synthesized on the RTL of release 1.0, before Gen 2x2, with the hierarchy described under Unit
+hierarchy. The small hub
 took 31 minutes and the large hub 40 minutes, each on two cores of a shared machine at a load average near 15,
 timing included. On an earlier RTL with a lighter load they took about 14 and 23 minutes.
 
@@ -725,6 +826,18 @@ registers, on the RTL before the pool writer's window).
      - 965.6
      - 1,158.5
      - 1,405.2
+   * - ``make synth-unit UNIT=lnh_itp BUILD=large``
+     - 765
+     - 182
+     - 1,179.8
+     - 1,258.6
+     - 1,638.9
+   * - ``make synth-unit UNIT=lnh_buf_slots BUILD=large``
+     - 7,264
+     - 675
+     - 1,019.6
+     - 1,185.5
+     - 1,727.4
 
 A run of ``lnh_port`` is flat, because only hub runs keep units as modules. The netlist of the upstream
 configuration holds the slot time stamps of ``g_stamp``, and that of the downstream configuration does not. The
@@ -738,6 +851,14 @@ bytes of the DPP. The same target on the RTL just before that change gave 7,277 
 path from ``rd_req_valid_i`` to ``start_o``, which the change does not touch (5 cells before, 6 after), and the
 worst internal path starts at ``end_q``. The twelve added registers are the codeword flags of the three line
 buffers.
+
+The two runs with ``BUILD=large`` are on the present RTL, each under a minute, and check that the large
+parameters reach the unit. The netlist of ``lnh_itp`` has eight-bit ``itp_valid_o``, ``itp_ready_i`` and
+``config_done_i`` and 182 registers, as ``u_hub.u_itp`` has in the large hub. That of ``lnh_buf_slots`` has 9
+endpoints, 27 slots and 18 release inputs on its ports (``fill_slot_i`` of 45 bits, ``slot_free_o`` of 27 and
+``rel_valid_i`` of 18). Its 675 registers differ from the 625 of ``u_hub.u_buf.u_slots`` in the large hub, which
+was synthesized on the RTL of release 1.0, before Gen 2x2 changed the slot layout of the pool. The worst setup
+path of both runs is a combinational path from an input to an output (see Paths between units).
 
 Layout
 ------
@@ -1101,15 +1222,18 @@ Runs that did not reach a routed design are listed below.
      - An earlier run on the RTL before the start hold ended with exit status 2 after 76 seconds. Its cause was
        not kept. The run on the present RTL is the one in the tables above.
 
-Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. The units of
-the pool are laid out one by one, and the glue logic of the hubs (22,775 cells in the small hub and 47,159 in
-the large) has no layout of its own.
+Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. Every run in
+the tables above is of the small build. No unit has been laid out in the configuration of the large build
+(``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the router, scheduler, ITP unit and
+controller serve eight ports, and port 0 has five receive buffers. The units of the pool are laid out one by one,
+the glue logic of the hubs (22,775 cells in the small hub and 47,159 in the large) has no layout of its own, and
+the paths between units are not timed after placement (see Paths between units).
 
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the netlist of ``make synth BUILD=small`` on the present RTL (361,853 cells, 18 fakeram
-macros) with the platform's cell models in Icarus, with the flip-flop and latch models of
+``make gls`` simulates the netlist of ``make synth BUILD=small`` on the RTL of release 1.0 (361,853 cells, 18
+fakeram macros) with the platform's cell models in Icarus, with the flip-flop and latch models of
 ``dv/gls/lnh_gls_seq.v`` in Verilator, and with the macro models of ``dv/gls``. The checks and their simulators are described in
 ``doc/verification.rst`` (Gate-level simulation). ``make gls`` passed on this netlist, and its four checks are
 listed below.

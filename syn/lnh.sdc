@@ -4,9 +4,11 @@ set clk_period 2220
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 # port timing
-# Every port meets a register in a neighbouring block on the same clock. The
-# maximum delays leave 20% of the period outside, and the minimum delays stand
-# for a clock-to-q at the fast corner and an external hold of 20 ps.
+# The maximum delays leave 20% of the period outside every port, and the
+# minimum delays stand for a clock-to-q at the fast corner and an external hold
+# of 20 ps. That covers a port that meets a register of a neighbouring block.
+# A unit port with logic of another unit behind it is not covered, and such a
+# path is timed whole only in a hub run.
 set input_max [expr {0.2 * $clk_period}]
 set input_min 30
 set output_max [expr {0.2 * $clk_period}]

@@ -140,8 +140,8 @@ clean-clone `.ci/run` at eight jobs on an eight-core machine took 17 minutes and
 | `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack` and `lnh_tx_replay` (with x2 jobs at seven credits per class and the sequence window), the pool's bank arbiter, the pool's slot state (`lnh_buf_slots`) and the pool writer's line queue (`buf_writer_*`, bounded to depth 30), failing on any undecided or timed-out proof. Its jobs also run in `make ci`, except the two full proofs of `lnh_tx_replay` with the sixteen entries of port 0 (`tx_replay_x2_sixteen`, `tx_replay_switch_sixteen`), which also run alone with `make formal-tx_replay_sixteen`. `make formal-buf_slots_large` proves the slot state at the large build, `make formal-buf_writer` runs the line queue jobs alone, and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
 | `make model` | The Rumur models of the link protocol (with the sequence window runs of Gen 1 and Gen 2x2), the replay pipeline and the power management handshake, seven runs, each limited to 300 s of wall time. |
-| `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name` | Synthesis and timing of a hub or a unit at both corners. `UNIT=lnh_port` takes `PORT_CONFIG=upstream` (the default) or `downstream`. |
-| `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name` | The OpenROAD flow to a routed design, for a hub or a unit, with `PORT_CONFIG` as for `synth-unit`. |
+| `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name [BUILD=small\|large]` | Synthesis and timing of a hub or a unit at both corners. A unit is built in the configuration of `BUILD` (small by default, `doc/implementation.rst`, Unit configurations). `UNIT=lnh_port` takes `PORT_CONFIG=upstream` (the default) or `downstream`. |
+| `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name [BUILD=small\|large]` | The OpenROAD flow to a routed design, for a hub or a unit, with `BUILD` and `PORT_CONFIG` as for `synth-unit`. |
 | `make gls` | Synthesis of `lnh_hub_small`, a check of Verilator's flip-flop models against the platform's, the netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator. |
 
 Only `make ci` and its parts run in CI. Every other target in the table runs by hand.
@@ -220,7 +220,8 @@ this tree. The models read no RTL.
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | 1.0 |
 | Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | 1.0 |
-| Unit layout | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | 1.0 |
+| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | 1.0 |
+| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | no run finished | | |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on a shared machine at a load average near 15, 80 minutes after synthesis | 1.0 |
 
@@ -230,13 +231,14 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 2.22 ns clock (`doc/implementation.rst`, Exceptions). Registers include the RAM macros. The per-unit tables of
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
-The requirements allow a design past 40,000 cells to be laid out unit by unit, and both hubs are laid out that way.
-`make pnr` of a whole hub has not been run for either build. After synthesis the hubs have 361,853 (small) and
-629,344 (large) cells. The largest block laid out here, the upstream `lnh_port`, has about a tenth of the small
-hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and took 63 minutes
-(`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for this machine (8
-cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the tables took 4 to 124
-minutes each on a shared machine (`doc/implementation.rst`, Layout).
+The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
+laid out that way, and no unit of the large build has been laid out. `make pnr` of a whole hub has not been run for
+either build, so the paths between units are not timed after placement (see Known issues). After synthesis the hubs
+have 361,853 (small) and 629,344 (large) cells. The largest block laid out here, the upstream `lnh_port`, has about
+a tenth of the small hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and took 63
+minutes (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for this
+machine (8 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the tables
+took 4 to 124 minutes each on a shared machine (`doc/implementation.rst`, Layout).
 
 Every layout below was made on the RTL of release 1.0, and the units that Gen 2x2 changed (the deframer, framer,
 `lnh_rx_ack`, `lnh_tx_replay`, `lnh_sched`, `lnh_lpm`, `lnh_hubctl`, the pool and `lnh_port`) have not been laid
@@ -249,7 +251,9 @@ out again.
 - `lnh_port` on the RTL of release 1.0, as the upstream port (`PORT_CONFIG=upstream`, 90,570 cells after layout in
   63 minutes) and as a downstream port (`PORT_CONFIG=downstream`, 82,414 cells in 40 minutes), the largest blocks
   laid out here.
-- Not laid out: the glue logic of each hub.
+- Not laid out: the glue logic of each hub, and every unit in the configuration of the large build
+  (`BUILD=large`), in which each bank arbitrates 18 requesters instead of 12, the router, scheduler, ITP unit and
+  controller serve eight ports, and port 0 has five receive buffers.
 
 ## Known issues
 
@@ -370,6 +374,18 @@ done.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
 - `make pnr` is not passed, because no layout of a whole hub has been made (see Sign-off status). The glue
   logic of each hub and the paths that only a hub layout times (hub ports and the reset tree) are untimed.
+- The paths between units are not timed after placement. Each unit layout assumes 444 ps outside every port,
+  and no layout contains a path through two units, so each unit can pass with its share while the hub path is
+  longer than 2.22 ns. Known paths of this kind are the combinational unit boundaries `addr_i` and `req_i` to
+  `grant_o` of `lnh_buf_bank`, `speed_i` to `lmp_ready_o` of `lnh_sched`, `lmp_rx_valid_i` to `lmp_rx_ready_o`
+  of `lnh_hubctl`, `link_i` to `itp_ready_o` of the downstream `lnh_port`, `fill_slot_i` to `slot_stat_o` of
+  `lnh_buf_slots` and `itp_valid_i` to `itp_valid_o` of `lnh_itp`, and the worst internal paths of both hubs in
+  `make synth`, from one pool reader's line pointer to another reader's `fill_q` (32 cells, small build) and
+  from a pool writer's line queue pointer through its window to a reader's `fill_q` (37 cells, large build).
+  These are timed only before placement, with ideal clocks and no wires. The list holds the worst path of each
+  run, so further paths of this kind can exist (`doc/implementation.rst`, Paths between units).
+- No unit of the large build has been laid out, and the large hub has the least synthesis margin (438.4 ps at
+  WC, in the pool).
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
