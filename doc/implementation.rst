@@ -9,7 +9,8 @@ every target fails at once when it does not.
 
 The folder ``syn`` contains the flow configuration (``config.mk``), the constraints (``lnh.sdc``), the make rules
 (``rules.mk``), the timing script that produces the summaries (``lnh_sta.tcl``), a one-line floorplan hook
-(``lnh_unplaced.tcl``) and the list of units that a hub keeps as modules (``lnh_units.tcl``). One configuration
+(``lnh_unplaced.tcl``), the list of units that a hub keeps as modules (``lnh_units.tcl``) and the search for
+combinational paths through those units (``lnh_unit_paths.tcl``). One configuration
 and one SDC serve both builds and every unit.
 
 Targets
@@ -40,6 +41,11 @@ Targets
    * - ``make pnr-unit UNIT=name [BUILD=small|large]``
      - one unit, with ``BUILD`` and ``PORT_CONFIG`` as for ``synth-unit``
      - As ``pnr``, for designs too large to lay out whole.
+   * - ``make unit-paths [BUILD=small|large]``
+     - ``lnh_hub_small`` (default) or ``lnh_hub_large``
+     - The RTL in Yosys, no flow. Lists every output of a kept unit that depends on an input of the unit in the
+       same cycle (see Paths between units), in ``build/syn/unit_paths_<build>/unit_paths.txt``. Fails only
+       when Yosys stops.
    * - ``make gls``
      - ``lnh_hub_small``
      - The flow's synthesis, then a check of the Verilator flip-flop models and simulation of the netlist (see
@@ -275,36 +281,97 @@ Paths between units
 
 The paths between units are not timed after placement. A unit layout times each of its ports against the fixed
 444 ps of ``lnh.sdc`` outside the unit, and no layout contains a path that runs through two units, so every unit
-can pass its layout with its own share while the hub path through it is longer than 2.22 ns. The budget is
-sound where the port meets a register in the neighbouring unit. It is not sound at the ports below, where logic
-of two or more units lies between the registers. Each of them was found as the worst path of the named run, and
-each run reports only its worst paths, so further ports of this kind can exist.
+can pass its layout with its own share while the hub path through it is longer than 2.22 ns. The budget holds
+where a port meets a register in the neighbouring unit. It does not hold where an output of a unit depends on one
+of its inputs in the same cycle, because a path through that output then carries logic of three units.
+
+``make unit-paths [BUILD=small|large]`` lists these dependencies for every unit that a hub keeps as a module. The
+script ``syn/lnh_unit_paths.tcl`` reads the hub in Yosys with the RAM macros of synthesis, flattens each unit,
+maps its remaining arrays to flip-flops and follows the input cone of every output through combinational cells
+to the unit's inputs. A RAM macro is taken as clocked. The search is structural and runs before optimization, so
+it can list a dependency that synthesis removes. It gives the same rows for both builds, listed below, with the
+per-port rows holding for every port unless one is named. The last column names the runs whose worst path goes
+through the row.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 34 40
+   :widths: 18 20 36 26
 
    * - Unit
-     - Combinational path through the unit
-     - Run that reported it
+     - Output
+     - Inputs in its cone
+     - Worst path of a run
    * - ``lnh_buf_bank``
-     - ``addr_i`` and ``req_i`` to ``grant_o``, through ``lnh_buf_arb``
-     - ``make pnr-unit UNIT=lnh_buf_bank``, worst setup path at WC (16 cells)
-   * - ``lnh_sched``
-     - ``speed_i`` to ``lmp_ready_o``
-     - ``make pnr-unit UNIT=lnh_sched``, worst setup path (9 cells)
-   * - ``lnh_hubctl``
-     - ``lmp_rx_valid_i`` to ``lmp_rx_ready_o``
-     - ``make pnr-unit UNIT=lnh_hubctl``, worst setup path at both corners (10 cells)
-   * - ``lnh_port`` (downstream)
-     - ``link_i`` to ``itp_ready_o``, which feeds ``lnh_itp``
-     - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=downstream``, worst setup path at both corners (11 cells)
+     - ``grant_o``
+     - ``addr_i``, ``ahead_i``, ``req_i``
+     - ``make pnr-unit UNIT=lnh_buf_bank`` at WC, ``addr_i`` to ``grant_o`` (16 cells)
+   * - ``lnh_buf_bank``
+     - ``late_o``
+     - ``addr_i``, ``ahead_i``
+     -
+   * - ``lnh_buf_reader``
+     - ``rd_req_ready_o``
+     - ``down_i``, ``rd_abort_i``, ``rd_req_i``, ``rd_req_valid_i``
+     -
+   * - ``lnh_buf_reader``
+     - ``start_o``
+     - ``down_i``, ``hint_valid_i``, ``rd_abort_i``, ``rd_req_valid_i``
+     - ``make synth-unit UNIT=lnh_buf_reader``, ``rd_req_valid_i`` to ``start_o`` (6 cells)
+   * - ``lnh_buf_reader``
+     - ``start_slot_o``
+     - ``down_i``, ``hint_slot_i``, ``rd_abort_i``, ``rd_req_i``, ``rd_req_valid_i``
+     -
    * - ``lnh_buf_slots``
-     - ``fill_slot_i`` to ``slot_stat_o``, which feeds every pool reader
-     - ``make synth-unit UNIT=lnh_buf_slots BUILD=large``, worst setup path at both corners (7 cells)
+     - ``slot_stat_o``
+     - ``fill_slot_i``, ``fill_valid_i``
+     - ``make synth-unit UNIT=lnh_buf_slots BUILD=large``, ``fill_slot_i`` to ``slot_stat_o`` (7 cells)
+   * - ``lnh_hubctl``
+     - ``lmp_rx_ready_o``
+     - ``lmp_rx_valid_i``
+     - ``make pnr-unit UNIT=lnh_hubctl`` (10 cells)
    * - ``lnh_itp``
-     - ``itp_valid_i`` to ``itp_valid_o``
-     - ``make synth-unit UNIT=lnh_itp BUILD=large``, worst setup path at both corners (3 cells)
+     - ``itp_valid_o``
+     - ``itp_valid_i``
+     - ``make synth-unit UNIT=lnh_itp BUILD=large`` (3 cells)
+   * - ``lnh_lmp``
+     - ``config_done_o``
+     - ``link_reset_i``, ``rx_i``, ``rx_valid_i``, and at port 0 ``link_reset_i``, ``rx_traffic_i``,
+       ``tx_ack_i``
+     -
+   * - ``lnh_router``
+     - ``ret_ready_o``
+     - ``ret_valid_i``
+     -
+   * - ``lnh_rx_ack``
+     - ``ack_valid_o``, ``crd_valid_o``
+     - ``u0_entry_i``
+     -
+   * - ``lnh_sched``
+     - ``pkt_valid_o``
+     - ``gate_i``, ``link_state_i``
+     -
+   * - ``lnh_sched``
+     - ``lmp_ready_o``, and ``itp_ready_o`` at ports 1 and up
+     - ``config_done_i``, ``credit_i``, ``flush_i``, ``gate_i``, ``link_state_i``, ``lmp_valid_i``, ``speed_i``,
+       ``type2_wait_i``, and ``itp_valid_i`` at ports 1 and up
+     - ``make pnr-unit UNIT=lnh_sched``, ``speed_i`` to ``lmp_ready_o`` (9 cells), and ``make pnr-unit
+       UNIT=lnh_port PORT_CONFIG=downstream``, ``link_i`` to ``itp_ready_o`` (11 cells)
+   * - ``lnh_tx_framer``
+     - ``hdr_sent_o``, ``pm_sent_o``
+     - ``sym_ready_i``
+     -
+   * - ``lnh_tx_itp_patch``
+     - ``sym_o``
+     - ``sym_i``
+     -
+   * - ``lnh_tx_replay``
+     - ``credit_o``
+     - ``speed_i``
+     -
+   * - ``lnh_tx_replay``
+     - ``pkt_ready_o``
+     - ``pkt_i``, ``speed_i``
+     -
 
 The worst internal paths of both hubs in ``make synth`` run between pool units, so no layout contains them. In
 the small hub they run from the line pointer of one ``lnh_buf_reader`` to the ``fill_q`` of another (32 cells,
@@ -1013,6 +1080,13 @@ include its nine macros.
      - 907.0
      - 27.3
      - 28.1
+   * - ``make pnr-unit UNIT=lnh_itp BUILD=large``
+     - 2,843
+     - 182
+     - 905.7
+     - 1,143.8
+     - 15.0
+     - 19.6
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
@@ -1162,6 +1236,13 @@ package fields that it reads are those of the present RTL.
      - not kept
      - not kept
      - not kept
+   * - ``lnh_itp`` (large)
+     - present
+     - 10.0
+     - 1,610.8
+     - 1,938.7
+     - 67.7
+     - 31.2
 
 ``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_hubctl`` (whole, with its
 counters, mailbox and ``lnh_hubctl_lmp``) and both configurations of ``lnh_port`` were laid out again on the
@@ -1222,12 +1303,16 @@ Runs that did not reach a routed design are listed below.
      - An earlier run on the RTL before the start hold ended with exit status 2 after 76 seconds. Its cause was
        not kept. The run on the present RTL is the one in the tables above.
 
-Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. Every run in
-the tables above is of the small build. No unit has been laid out in the configuration of the large build
-(``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the router, scheduler, ITP unit and
-controller serve eight ports, and port 0 has five receive buffers. The units of the pool are laid out one by one,
-the glue logic of the hubs (22,775 cells in the small hub and 47,159 in the large) has no layout of its own, and
-the paths between units are not timed after placement (see Paths between units).
+The layout of ``lnh_itp`` with ``BUILD=large`` ran on three cores of the shared machine at a load average near
+16. Its worst setup path at both corners runs from the ``itp_valid_i`` input to the ``itp_valid_o`` output (4
+cells), so it carries both port delays, and its worst hold path runs from ``rst_ni``.
+
+Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. Except
+``lnh_itp`` above, every run in the tables is of the small build. No other unit has been laid out in the
+configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
+router, scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers. The units of the
+pool are laid out one by one, the glue logic of the hubs (22,775 cells in the small hub and 47,159 in the large)
+has no layout of its own, and the paths between units are not timed after placement (see Paths between units).
 
 Gate-level simulation
 ---------------------

@@ -56,7 +56,7 @@ define lnh_signoff
 	@echo "PASS $(4)"
 endef
 
-.PHONY: synth synth-unit pnr pnr-unit syn-flow-home syn-unit-config
+.PHONY: synth synth-unit pnr pnr-unit syn-flow-home syn-unit-config unit-paths
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -96,3 +96,14 @@ pnr-unit: syn-flow-home syn-unit-config
 	$(call lnh_flow,$(UNIT),$(BUILD),$(unit_work),$(unit_params)) finish \
 		|| { echo "FAIL pnr-unit-$(unit_work): the flow stopped before the final report"; exit 1; }
 	$(call lnh_signoff,$(UNIT),$(BUILD),final,pnr-unit-$(unit_work),$(unit_work),$(unit_params))
+
+# combinational paths from an input to an output of each unit that a hub keeps as a module
+unit-paths:
+	@test -f "$(RTL_DIR)/lnh_$(BUILD).f" || { echo "FAIL unit-paths-$(BUILD): no file list for build $(BUILD)"; exit 1; }
+	@rm -rf $(SYN_WORK)/unit_paths_$(BUILD)
+	@mkdir -p $(SYN_WORK)/unit_paths_$(BUILD)
+	@LNH_RTL=$(RTL_DIR) LNH_BUILD=$(BUILD) LNH_WORK=$(SYN_WORK)/unit_paths_$(BUILD) TMPDIR=/tmp \
+		$(YOSYS) -q -l $(SYN_WORK)/unit_paths_$(BUILD)/yosys.log -c syn/lnh_unit_paths.tcl > /dev/null \
+		|| { echo "FAIL unit-paths-$(BUILD): yosys stopped, see $(SYN_WORK)/unit_paths_$(BUILD)/yosys.log"; exit 1; }
+	@cat $(SYN_WORK)/unit_paths_$(BUILD)/unit_paths.txt
+	@echo "unit-paths-$(BUILD): $$(wc -l < $(SYN_WORK)/unit_paths_$(BUILD)/unit_paths.txt) lines"
