@@ -376,17 +376,17 @@ done.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
 - `make pnr` is not passed, because no layout of a whole hub has been made (see Sign-off status). The glue
   logic of each hub and the paths that only a hub layout times (hub ports and the reset tree) are untimed.
-- The paths between units are not timed after placement. Each unit layout assumes 444 ps outside every port,
-  and no layout contains a path through two units, so each unit can pass with its share while the hub path is
-  longer than 2.22 ns. This matters most at the combinational unit boundaries, the 22 outputs of kept units that
-  `make unit-paths` finds to depend on an input of the same unit in the same cycle (on both builds). Among them
-  are `addr_i` and `req_i` to `grant_o` of `lnh_buf_bank`, `speed_i` to `lmp_ready_o` of `lnh_sched`,
-  `lmp_rx_valid_i` to `lmp_rx_ready_o` of `lnh_hubctl`, `fill_slot_i` to `slot_stat_o` of `lnh_buf_slots` and
-  `rd_req_valid_i` to `start_o` of `lnh_buf_reader`, and `link_i` to `itp_ready_o` of the downstream `lnh_port`
-  runs through the scheduler. The worst internal paths of both hubs in `make synth` also cross units, from one
-  pool reader's line pointer to another reader's `fill_q` (32 cells, small build) and from a pool writer's line
-  queue pointer through its window to a reader's `fill_q` (37 cells, large build). All of these are timed only
-  before placement, with ideal clocks and no wires (`doc/implementation.rst`, Paths between units).
+- The paths between units are not timed after placement. Each unit layout assumes 444 ps outside every port, and no
+  layout contains a path through two units, so each unit can pass with its share while the hub path is longer than
+  2.22 ns. This matters most at the combinational unit boundaries, the 20 outputs of 12 kept units that `make
+  unit-paths` finds to depend on an input of the same unit in the same cycle (on both builds). Among them are
+  `addr_i` and `req_i` to `grant_o` of `lnh_buf_bank`, `speed_i` to `lmp_ready_o` of `lnh_sched`, `lmp_rx_valid_i`
+  to `lmp_rx_ready_o` of `lnh_hubctl`, `fill_slot_i` to `slot_stat_o` of `lnh_buf_slots` and `rd_req_valid_i` to
+  `start_o` of `lnh_buf_reader`, and `link_i` to `itp_ready_o` of the downstream `lnh_port` runs through the
+  scheduler. The worst internal paths of both hubs in `make synth` also cross units, from one pool reader's line
+  pointer to another reader's `fill_q` (32 cells, small build) and from a pool writer's line queue pointer through
+  its window to a reader's `fill_q` (37 cells, large build). All of these are timed only before placement, with
+  ideal clocks and no wires (`doc/implementation.rst`, Paths between units).
 - Of the large build only `lnh_itp` has been laid out, and the large hub has the least synthesis margin
   (438.4 ps at WC, in the pool).
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
