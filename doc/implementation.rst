@@ -324,7 +324,8 @@ through the row.
    * - ``lnh_buf_slots``
      - ``slot_stat_o``
      - ``fill_slot_i``, ``fill_valid_i``
-     - ``make synth-unit UNIT=lnh_buf_slots BUILD=large``, ``fill_slot_i`` to ``slot_stat_o`` (7 cells)
+     - ``make synth-unit UNIT=lnh_buf_slots BUILD=large`` (7 cells) and ``make pnr-unit UNIT=lnh_buf_slots
+       BUILD=large`` (8 cells), ``fill_slot_i`` to ``slot_stat_o``
    * - ``lnh_hubctl``
      - ``lmp_rx_ready_o``
      - ``lmp_rx_valid_i``
@@ -332,7 +333,8 @@ through the row.
    * - ``lnh_itp``
      - ``itp_valid_o``
      - ``itp_valid_i``
-     - ``make synth-unit UNIT=lnh_itp BUILD=large`` (3 cells)
+     - ``make synth-unit UNIT=lnh_itp BUILD=large`` (3 cells) and ``make pnr-unit UNIT=lnh_itp BUILD=large``
+       (4 cells)
    * - ``lnh_lmp``
      - ``config_done_o``
      - ``link_reset_i``, ``rx_i``, ``rx_valid_i``, and at port 0 ``link_reset_i``, ``rx_traffic_i``,
@@ -341,7 +343,7 @@ through the row.
    * - ``lnh_router``
      - ``ret_ready_o``
      - ``ret_valid_i``
-     -
+     - ``make pnr-unit UNIT=lnh_router BUILD=large`` (9 cells)
    * - ``lnh_rx_ack``
      - ``ack_valid_o``, ``crd_valid_o``
      - ``u0_entry_i``
@@ -1087,6 +1089,20 @@ include its nine macros.
      - 1,143.8
      - 15.0
      - 19.6
+   * - ``make pnr-unit UNIT=lnh_router BUILD=large``
+     - 40,758
+     - 2,851
+     - 687.4
+     - 1,013.4
+     - 31.3
+     - 31.6
+   * - ``make pnr-unit UNIT=lnh_buf_slots BUILD=large``
+     - 20,311
+     - 675
+     - 828.9
+     - 1,091.1
+     - 29.0
+     - 27.8
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
@@ -1243,6 +1259,20 @@ package fields that it reads are those of the present RTL.
      - 1,938.7
      - 67.7
      - 31.2
+   * - ``lnh_router`` (large)
+     - present
+     - 48.5
+     - 871.1
+     - 1,593.1
+     - 87.8
+     - 39.2
+   * - ``lnh_buf_slots`` (large)
+     - present
+     - 33.2
+     - 1,651.4
+     - 1,962.0
+     - 82.1
+     - 36.6
 
 ``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_hubctl`` (whole, with its
 counters, mailbox and ``lnh_hubctl_lmp``) and both configurations of ``lnh_port`` were laid out again on the
@@ -1303,16 +1333,18 @@ Runs that did not reach a routed design are listed below.
      - An earlier run on the RTL before the start hold ended with exit status 2 after 76 seconds. Its cause was
        not kept. The run on the present RTL is the one in the tables above.
 
-The layout of ``lnh_itp`` with ``BUILD=large`` ran on three cores of the shared machine at a load average near
-16. Its worst setup path at both corners runs from the ``itp_valid_i`` input to the ``itp_valid_o`` output (4
-cells), so it carries both port delays, and its worst hold path runs from ``rst_ni``.
+The layouts with ``BUILD=large`` ran on three cores each of the shared machine at a load average near 16, two at
+a time. The worst setup path of each at both corners runs from an input to an output, so it carries both port
+delays: ``itp_valid_i`` to ``itp_valid_o`` in ``lnh_itp`` (4 cells), ``ret_valid_i`` to ``ret_ready_o`` in
+``lnh_router`` (9 cells) and ``fill_slot_i`` to ``slot_stat_o`` in ``lnh_buf_slots`` (8 cells). The worst hold
+path of each starts at ``rst_ni``.
 
-Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. Except
-``lnh_itp`` above, every run in the tables is of the small build. No other unit has been laid out in the
-configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
-router, scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers. The units of the
-pool are laid out one by one, the glue logic of the hubs (22,775 cells in the small hub and 47,159 in the large)
-has no layout of its own, and the paths between units are not timed after placement (see Paths between units).
+Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. Except the three
+units above, every run in the tables is of the small build. No other unit has been laid out in the configuration of
+the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the router,
+scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers. The units of the pool
+are laid out one by one, the glue logic of the hubs (22,775 cells in the small hub and 47,159 in the large) has no
+layout of its own, and the paths between units are not timed after placement (see Paths between units).
 
 Gate-level simulation
 ---------------------

@@ -222,7 +222,7 @@ this tree. The models read no RTL.
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | 1.0 |
 | Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | 1.0 |
 | Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | 1.0 |
-| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp` routed with no DRC violation and positive setup and hold slack at both corners, no other unit laid out | three cores of a shared machine, 10 minutes | present |
+| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router` and `lnh_buf_slots` routed with no DRC violation and positive setup and hold slack at both corners, no other unit laid out | three cores each of a shared machine, 10 to 49 minutes | present |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on a shared machine at a load average near 15, 80 minutes after synthesis | 1.0 |
 
@@ -233,17 +233,18 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
-laid out that way, and of the large build only `lnh_itp` has been laid out. `make pnr` of a whole hub has not been
-run for either build, so the paths between units are not timed after placement (see Known issues). After synthesis
-the hubs have 361,853 (small) and 629,344 (large) cells. The largest block laid out here, the upstream `lnh_port`,
-has about a tenth of the small hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and
-took 63 minutes (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for
-this machine (8 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the
-tables took 4 to 124 minutes each on a shared machine (`doc/implementation.rst`, Layout).
+laid out that way, and of the large build only `lnh_itp`, `lnh_router` and `lnh_buf_slots` have been laid out.
+`make pnr` of a whole hub has not been run for either build, so the paths between units are not timed after
+placement (see Known issues). After synthesis the hubs have 361,853 (small) and 629,344 (large) cells. The largest
+block laid out here, the upstream `lnh_port`, has about a tenth of the small hub's logic (90,570 cells after
+layout, tap, filler and buffer cells included) and took 63 minutes (`doc/implementation.rst`, Layout). A whole-hub
+run was judged too long and too large in memory for this machine (8 cores, 23 GB) and was not tried, so how long it
+would take is not known. The unit runs in the tables took 4 to 124 minutes each on a shared machine
+(`doc/implementation.rst`, Layout).
 
-Every layout below but that of `lnh_itp` in the large build was made on the RTL of release 1.0, and the units that
-Gen 2x2 changed (the deframer, framer, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_sched`, `lnh_lpm`, `lnh_hubctl`, the
-pool and `lnh_port`) have not been laid out again.
+Every layout below but those of the large build was made on the RTL of release 1.0, and the units that Gen 2x2
+changed (the deframer, framer, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_sched`, `lnh_lpm`, `lnh_hubctl`, the pool and
+`lnh_port`) have not been laid out again.
 
 - Laid out on the RTL of release 1.0, or on earlier RTL whose sources and package fields had not changed since:
   `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_tx_framer`, `lnh_sched`, `lnh_buf_slots`, `lnh_itp`,
@@ -252,7 +253,8 @@ pool and `lnh_port`) have not been laid out again.
 - `lnh_port` on the RTL of release 1.0, as the upstream port (`PORT_CONFIG=upstream`, 90,570 cells after layout in
   63 minutes) and as a downstream port (`PORT_CONFIG=downstream`, 82,414 cells in 40 minutes), the largest blocks
   laid out here.
-- Laid out in the configuration of the large build (`BUILD=large`) on the present RTL: `lnh_itp`.
+- Laid out in the configuration of the large build (`BUILD=large`) on the present RTL: `lnh_itp`, `lnh_router`
+  and `lnh_buf_slots`.
 - Not laid out: the glue logic of each hub, and every other unit in the configuration of the large build, in which
   each bank arbitrates 18 requesters instead of 12, the router, scheduler, ITP unit and controller serve eight
   ports, and port 0 has five receive buffers.
@@ -381,14 +383,15 @@ done.
   2.22 ns. This matters most at the combinational unit boundaries, the 20 outputs of 12 kept units that `make
   unit-paths` finds to depend on an input of the same unit in the same cycle (on both builds). Among them are
   `addr_i` and `req_i` to `grant_o` of `lnh_buf_bank`, `speed_i` to `lmp_ready_o` of `lnh_sched`, `lmp_rx_valid_i`
-  to `lmp_rx_ready_o` of `lnh_hubctl`, `fill_slot_i` to `slot_stat_o` of `lnh_buf_slots` and `rd_req_valid_i` to
-  `start_o` of `lnh_buf_reader`, and `link_i` to `itp_ready_o` of the downstream `lnh_port` runs through the
-  scheduler. The worst internal paths of both hubs in `make synth` also cross units, from one pool reader's line
-  pointer to another reader's `fill_q` (32 cells, small build) and from a pool writer's line queue pointer through
-  its window to a reader's `fill_q` (37 cells, large build). All of these are timed only before placement, with
-  ideal clocks and no wires (`doc/implementation.rst`, Paths between units).
-- Of the large build only `lnh_itp` has been laid out, and the large hub has the least synthesis margin
-  (438.4 ps at WC, in the pool).
+  to `lmp_rx_ready_o` of `lnh_hubctl`, `fill_slot_i` to `slot_stat_o` of `lnh_buf_slots`, `ret_valid_i` to
+  `ret_ready_o` of `lnh_router` and `rd_req_valid_i` to `start_o` of `lnh_buf_reader`, and `link_i` to
+  `itp_ready_o` of the downstream `lnh_port` runs through the scheduler. The worst internal paths of both hubs in
+  `make synth` also cross units, from one pool reader's line pointer to another reader's `fill_q` (32 cells, small
+  build) and from a pool writer's line queue pointer through its window to a reader's `fill_q` (37 cells, large
+  build). All of these are timed only before placement, with ideal clocks and no wires (`doc/implementation.rst`,
+  Paths between units).
+- Of the large build only `lnh_itp`, `lnh_router` and `lnh_buf_slots` have been laid out, and the large hub has the
+  least synthesis margin (438.4 ps at WC, in the pool).
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
