@@ -1103,6 +1103,13 @@ include its nine macros.
      - 1,091.1
      - 29.0
      - 27.8
+   * - ``make pnr-unit UNIT=lnh_hubctl_lmp BUILD=large``
+     - 20,792
+     - 1,061
+     - 438.7
+     - 904.9
+     - 22.6
+     - 25.5
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
@@ -1273,6 +1280,13 @@ package fields that it reads are those of the present RTL.
      - 1,962.0
      - 82.1
      - 36.6
+   * - ``lnh_hubctl_lmp`` (large)
+     - present
+     - 15.0
+     - 1,226.9
+     - 1,781.4
+     - 86.9
+     - 39.2
 
 ``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_hubctl`` (whole, with its
 counters, mailbox and ``lnh_hubctl_lmp``) and both configurations of ``lnh_port`` were laid out again on the
@@ -1336,10 +1350,11 @@ Runs that did not reach a routed design are listed below.
 The layouts with ``BUILD=large`` ran on three cores each of the shared machine at a load average near 16, two at
 a time. The worst setup path of each at both corners runs from an input to an output, so it carries both port
 delays: ``itp_valid_i`` to ``itp_valid_o`` in ``lnh_itp`` (4 cells), ``ret_valid_i`` to ``ret_ready_o`` in
-``lnh_router`` (9 cells) and ``fill_slot_i`` to ``slot_stat_o`` in ``lnh_buf_slots`` (8 cells). The worst hold
-path of each starts at ``rst_ni``.
+``lnh_router`` (9 cells), ``fill_slot_i`` to ``slot_stat_o`` in ``lnh_buf_slots`` (8 cells) and ``word_i`` to
+``rdata_o`` in ``lnh_hubctl_lmp`` (11 cells at WC). The last is a register read inside ``lnh_hubctl``, whose own
+layout contains it. The worst hold path of each starts at ``rst_ni``.
 
-Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. Except the three
+Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. Except the four
 units above, every run in the tables is of the small build. No other unit has been laid out in the configuration of
 the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the router,
 scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers. The units of the pool

@@ -222,7 +222,7 @@ this tree. The models read no RTL.
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | 1.0 |
 | Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | 1.0 |
 | Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | 1.0 |
-| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router` and `lnh_buf_slots` routed with no DRC violation and positive setup and hold slack at both corners, no other unit laid out | three cores each of a shared machine, 10 to 49 minutes | present |
+| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_buf_slots` and `lnh_hubctl_lmp` routed with no DRC violation and positive setup and hold slack at both corners, no other unit laid out | three cores each of a shared machine, 10 to 49 minutes | present |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on a shared machine at a load average near 15, 80 minutes after synthesis | 1.0 |
 
@@ -233,13 +233,13 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
-laid out that way, and of the large build only `lnh_itp`, `lnh_router` and `lnh_buf_slots` have been laid out.
-`make pnr` of a whole hub has not been run for either build, so the paths between units are not timed after
-placement (see Known issues). After synthesis the hubs have 361,853 (small) and 629,344 (large) cells. The largest
-block laid out here, the upstream `lnh_port`, has about a tenth of the small hub's logic (90,570 cells after
-layout, tap, filler and buffer cells included) and took 63 minutes (`doc/implementation.rst`, Layout). A whole-hub
-run was judged too long and too large in memory for this machine (8 cores, 23 GB) and was not tried, so how long it
-would take is not known. The unit runs in the tables took 4 to 124 minutes each on a shared machine
+laid out that way, and of the large build only `lnh_itp`, `lnh_router`, `lnh_buf_slots` and `lnh_hubctl_lmp` have
+been laid out. `make pnr` of a whole hub has not been run for either build, so the paths between units are not
+timed after placement (see Known issues). After synthesis the hubs have 361,853 (small) and 629,344 (large) cells.
+The largest block laid out here, the upstream `lnh_port`, has about a tenth of the small hub's logic (90,570 cells
+after layout, tap, filler and buffer cells included) and took 63 minutes (`doc/implementation.rst`, Layout). A
+whole-hub run was judged too long and too large in memory for this machine (8 cores, 23 GB) and was not tried, so
+how long it would take is not known. The unit runs in the tables took 4 to 124 minutes each on a shared machine
 (`doc/implementation.rst`, Layout).
 
 Every layout below but those of the large build was made on the RTL of release 1.0, and the units that Gen 2x2
@@ -253,8 +253,8 @@ changed (the deframer, framer, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_sched`, `lnh_
 - `lnh_port` on the RTL of release 1.0, as the upstream port (`PORT_CONFIG=upstream`, 90,570 cells after layout in
   63 minutes) and as a downstream port (`PORT_CONFIG=downstream`, 82,414 cells in 40 minutes), the largest blocks
   laid out here.
-- Laid out in the configuration of the large build (`BUILD=large`) on the present RTL: `lnh_itp`, `lnh_router`
-  and `lnh_buf_slots`.
+- Laid out in the configuration of the large build (`BUILD=large`) on the present RTL: `lnh_itp`, `lnh_router`,
+  `lnh_buf_slots` and `lnh_hubctl_lmp`.
 - Not laid out: the glue logic of each hub, and every other unit in the configuration of the large build, in which
   each bank arbitrates 18 requesters instead of 12, the router, scheduler, ITP unit and controller serve eight
   ports, and port 0 has five receive buffers.
@@ -390,8 +390,8 @@ done.
   build) and from a pool writer's line queue pointer through its window to a reader's `fill_q` (37 cells, large
   build). All of these are timed only before placement, with ideal clocks and no wires (`doc/implementation.rst`,
   Paths between units).
-- Of the large build only `lnh_itp`, `lnh_router` and `lnh_buf_slots` have been laid out, and the large hub has the
-  least synthesis margin (438.4 ps at WC, in the pool).
+- Of the large build only `lnh_itp`, `lnh_router`, `lnh_buf_slots` and `lnh_hubctl_lmp` have been laid out, and the
+  large hub has the least synthesis margin (438.4 ps at WC, in the pool).
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
