@@ -9,7 +9,8 @@ every target fails at once when it does not.
 
 The folder ``syn`` contains the flow configuration (``config.mk``), the constraints (``lnh.sdc``), the make rules
 (``rules.mk``), the timing script that produces the summaries (``lnh_sta.tcl``), a one-line floorplan hook
-(``lnh_unplaced.tcl``) and the list of units that a hub keeps as modules (``lnh_units.tcl``). One configuration
+(``lnh_unplaced.tcl``), the list of units that a hub keeps as modules (``lnh_units.tcl``) and the search for
+combinational paths through those units (``lnh_unit_paths.tcl``). One configuration
 and one SDC serve both builds and every unit.
 
 Targets
@@ -26,10 +27,10 @@ Targets
      - ``lnh_hub_small`` (default) or ``lnh_hub_large``
      - Synthesis, then static timing of the netlist at the WC and BC corners and the unit table. Fails on
        negative setup slack at either corner.
-   * - ``make synth-unit UNIT=name``
-     - one unit with its default parameters (small configuration)
+   * - ``make synth-unit UNIT=name [BUILD=small|large]``
+     - one unit in the configuration of the build (small by default), see Unit configurations
      - As ``synth``, for units such as ``lnh_tx_replay`` or ``lnh_buf``.
-   * - ``make synth-unit UNIT=lnh_port [PORT_CONFIG=upstream|downstream]``
+   * - ``make synth-unit UNIT=lnh_port [PORT_CONFIG=upstream|downstream] [BUILD=small|large]``
      - ``lnh_port`` as port 0 (``upstream``, the default) or as port 1 (``downstream``)
      - As ``synth-unit``.
    * - ``make pnr [BUILD=small|large]``
@@ -37,30 +38,86 @@ Targets
      - The flow up to its final report (floorplan, placement, clock tree, global and detailed routing, filler
        cells), then timing at both corners on the extracted parasitics. Fails on an unrouted net, a detailed
        router DRC violation, or negative setup or hold slack at either corner.
-   * - ``make pnr-unit UNIT=name``
-     - one unit, with ``PORT_CONFIG`` for ``lnh_port`` as above
+   * - ``make pnr-unit UNIT=name [BUILD=small|large]``
+     - one unit, with ``BUILD`` and ``PORT_CONFIG`` as for ``synth-unit``
      - As ``pnr``, for designs too large to lay out whole.
+   * - ``make unit-paths [BUILD=small|large]``
+     - ``lnh_hub_small`` (default) or ``lnh_hub_large``
+     - The RTL in Yosys, no flow. Lists every output of a kept unit that depends on an input of the unit in the
+       same cycle (see Paths between units), in ``build/syn/unit_paths_<build>/unit_paths.txt``. Fails only
+       when Yosys stops.
    * - ``make gls``
      - ``lnh_hub_small``
      - The flow's synthesis, then a check of the Verilator flip-flop models and simulation of the netlist (see
        Gate-level simulation). Fails when any of its four checks fails.
 
-Each top has its own work folder, ``build/syn/<top>``, with the flow's ``logs``, ``reports``, ``results`` and
-``objects`` below it. ``lnh_port`` is built in ``build/syn/lnh_port_upstream`` or ``build/syn/lnh_port_downstream``.
-The upstream port differs from a downstream one in its scheduler, its ITP time stamps, its framer and the
-direction of its link management and power management. The downstream ports differ from one another only in
-constants (their endpoint number and their first slot), so port 1 stands for all of them. The setting passes ``PORT`` to the flow in ``VERILOG_TOP_PARAMS``, and it is refused for any other unit. The flow runs on four cores (``SYN_CORES``). The timing script writes three files to the
-reports folder of the run. ``lnh_sta_<stage>.txt`` holds one line per figure and ends with ``PASS`` or with
-``FAIL`` and the reasons. ``lnh_paths_<stage>.txt`` holds the worst paths of each corner and check, a listing of
-the 20 worst endpoints, and the worst path between two registers. ``lnh_units_<stage>.txt`` holds the cells and
-registers of every unit instance, counted in the netlist (see Unit hierarchy). The stage is ``synth`` or
-``final``. The target prints the three files and then one line, ``PASS <target>`` or ``FAIL <target>: reason``.
-A missing summary or unit table is a failure.
+Each run has its own work folder with the flow's ``logs``, ``reports``, ``results`` and ``objects`` below it. A hub
+is built in ``build/syn/lnh_hub_<build>`` and a unit in ``build/syn/<unit>_<build>``, for example
+``build/syn/lnh_router_large``. ``lnh_port`` is built in ``build/syn/lnh_port_upstream_<build>`` or
+``build/syn/lnh_port_downstream_<build>``. The flow runs on four cores (``SYN_CORES``). The timing script writes
+three files to the reports folder of the run. ``lnh_sta_<stage>.txt`` holds one line per figure and ends with
+``PASS`` or with ``FAIL`` and the reasons. ``lnh_paths_<stage>.txt`` holds the worst paths of each corner and
+check, a listing of the 20 worst endpoints, and the worst path between two registers. ``lnh_units_<stage>.txt``
+holds the cells and registers of every unit instance, counted in the netlist (see Unit hierarchy). The stage is
+``synth`` or ``final``. The target prints the three files and then one line, ``PASS <target>`` or ``FAIL <target>:
+reason``. A missing summary or unit table is a failure.
 
 The summary gives the cell count, the register and macro counts, and for each corner and check the worst slack
 with its start point, end point and logic depth. Logic depth is the number of cells between the launching and
 capturing registers (or ports), buffers and inverters included. The worst path between two registers is listed
 separately (``setup-internal``), because the port delays are estimates.
+
+Unit configurations
+-------------------
+
+A unit target passes the parameters of the unit in the chosen build to the flow in ``VERILOG_TOP_PARAMS``, which
+the flow hands to slang as ``-G`` options. The file list of the build is read, and the unit's module is the top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Units
+     - ``BUILD=small``
+     - ``BUILD=large``
+   * - ``lnh_buf``, ``lnh_hubctl``, ``lnh_hubctl_lmp``, ``lnh_hubctl_mbx``, ``lnh_itp``, ``lnh_port``,
+       ``lnh_router``, ``lnh_rx_ack``, ``lnh_sched``
+     - ``CFG lnh_pkg::LNH_CFG_SMALL``
+     - ``CFG lnh_pkg::LNH_CFG_LARGE``
+   * - ``lnh_buf_writer``
+     - defaults
+     - ``ENDPOINT 0 NUM_PORTS 8 BANKS 4 LINES 7 BEAT_BYTES 8 FIRST_SLOT 0 OWN_SLOTS 5``
+   * - ``lnh_buf_reader``
+     - defaults
+     - ``ENDPOINT 0 NUM_SLOTS 27 BANKS 4 LINES 6 BEAT_BYTES 8``
+   * - ``lnh_buf_bank``
+     - defaults
+     - ``NUM_EP 9 BANKS 4 BANK 0``
+   * - ``lnh_buf_arb``
+     - defaults
+     - ``NUM_REQ 18 BANKS 4 BANK 0``
+   * - ``lnh_buf_hstore``
+     - defaults
+     - ``NUM_EP 9 NUM_SLOTS 27``
+   * - ``lnh_buf_slots``
+     - defaults
+     - ``NUM_PORTS 8 NUM_SLOTS 27 NUM_REL 18 PORT0_SLOTS 5``
+   * - every other unit
+     - defaults
+     - refused, because its parameters do not depend on the build
+
+The large values of the pool units are those that ``lnh_buf`` gives its instances in the large build, and they
+must be kept equal to them by hand. The writer and the reader are built as those of port 0, which hold the most
+lines and carry eight-byte beats. The defaults of the pool units are small sizes, but not exactly those of the
+small build. The default writer queues four lines of four-byte beats, where ``lnh_buf`` gives port 0's writer six
+lines of eight-byte beats and the other writers five of four. The default reader holds three lines of four-byte
+beats, as the readers of the downstream ports and the controller do, where port 0's reader holds four lines of
+eight-byte beats.
+
+``PORT_CONFIG`` adds ``PORT 0`` (``upstream``) or ``PORT 1`` (``downstream``) for ``lnh_port`` and is refused for
+any other unit. The upstream port differs from a downstream one in its scheduler, its ITP time stamps, its framer
+and the direction of its link management and power management. The downstream ports differ from one another only
+in constants (their endpoint number and their first slot), so port 1 stands for all of them.
 
 Configuration
 =============
@@ -73,8 +130,8 @@ Configuration
      - Value and reason
    * - Sources
      - The files of ``rtl/lnh_small.f`` or ``rtl/lnh_large.f``, expanded with ``-F`` rules (paths relative to
-       the list, nested lists followed), and ``rtl/common/lnh_fakeram_stubs.sv``. Units are read from the small
-       list.
+       the list, nested lists followed), and ``rtl/common/lnh_fakeram_stubs.sv``. A unit is read from the
+       list of its build.
    * - Front end
      - ``SYNTH_HDL_FRONTEND = slang``, with ``SYNTHESIS``, ``LNH_NO_SVA`` and ``LNH_FAKERAM`` defined.
    * - ``SYNTH_ARGS``
@@ -128,7 +185,8 @@ Constraints
 ===========
 
 ``lnh.sdc`` defines the clock ``clk_i`` with a period of 2,220 ps and gives every other port a separate minimum
-and maximum delay. Every port is assumed to meet a register of a neighbouring block on the same clock.
+and maximum delay. The delays assume that every port meets a register of a neighbouring block on the same clock,
+which does not hold at every port of a unit (see Paths between units).
 
 .. list-table::
    :header-rows: 1
@@ -204,18 +262,129 @@ There are no false paths, multicycle paths or clock groups. The following except
 - In synthesis timing of a hub, the timing arcs of the two flip-flops of the reset synchronizer
   (``u_hub.u_rst_sync``) are disabled, so the synchronized reset is ideal. It leaves the synchronizer on one net
   that reaches every unit, because each unit is a module of its own, and that net has no buffer tree until
-  placement. In the netlist of ``make synth BUILD=small`` on the present RTL it has 8,464 loads, counted on the
-  net by hand in OpenROAD (``u_hub.g_port[0].u_port.rst_ni``, driven by an inverter after ``rst_no``). Timed as it
-  was, on earlier RTL with 8,409 loads, it gave a setup slack of -44,970.6 ps at WC on a path of four cells into a
-  pool reader, and a false path from the synchronizer alone was not enough, because the transition of the net
-  still spread into every gate that it shares with data (392.3 ps at WC). That timing has not been repeated. The
-  summary names the exception in an ``ideal-reset`` line. ``make pnr`` times the reset with the rest.
+  placement. In the netlist of ``make synth BUILD=small`` on the RTL of release 1.0 it has 8,464 loads, counted
+  on the net by hand in OpenROAD (``u_hub.g_port[0].u_port.rst_ni``, driven by an inverter after ``rst_no``).
+  Timed as it was, on earlier RTL with 8,409 loads, it gave a setup slack of -44,970.6 ps at WC on a path of four
+  cells into a pool reader, and a false path from the synchronizer alone was not enough, because the transition
+  of the net still spread into every gate that it shares with data (392.3 ps at WC). That timing has not been
+  repeated. The summary names the exception in an ``ideal-reset`` line. ``make pnr`` times the reset with the
+  rest.
 - The fakeram macros have a single timing view, which is read at both corners. Paths through a macro are
   therefore not scaled between WC and BC.
 - Synthesis timing uses ideal clocks and no wire parasitics, so it is optimistic. Only ``make pnr`` gives
   sign-off figures, from parasitics extracted after detailed routing and with propagated clocks.
 - The FF library of the platform reports missing timing arcs for some XOR, XNOR and half-adder cells when it is
   matched to the SS library (STA-1111 warnings). BC figures on paths through these cells are less certain.
+
+Paths between units
+-------------------
+
+The paths between units are not timed after placement. A unit layout times each of its ports against the fixed
+444 ps of ``lnh.sdc`` outside the unit, and no layout contains a path that runs through two units, so every unit
+can pass its layout with its own share while the hub path through it is longer than 2.22 ns. The budget holds
+where a port meets a register in the neighbouring unit. It does not hold where an output of a unit depends on one
+of its inputs in the same cycle, because a path through that output then carries logic of three units.
+
+``make unit-paths [BUILD=small|large]`` lists these dependencies for every unit that a hub keeps as a module. The
+script ``syn/lnh_unit_paths.tcl`` reads the hub in Yosys with the RAM macros of synthesis, flattens each unit,
+maps its remaining arrays to flip-flops and follows the input cone of every output through combinational cells
+to the unit's inputs. A RAM macro is taken as clocked. The search is structural and runs before optimization, so
+it can list a dependency that synthesis removes. It gives the same rows for both builds, listed below, with the
+per-port rows holding for every port unless one is named. The last column names the runs whose worst path goes
+through the row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 36 26
+
+   * - Unit
+     - Output
+     - Inputs in its cone
+     - Worst path of a run
+   * - ``lnh_buf_bank``
+     - ``grant_o``
+     - ``addr_i``, ``ahead_i``, ``req_i``
+     - ``make pnr-unit UNIT=lnh_buf_bank`` at WC, ``addr_i`` to ``grant_o`` (16 cells)
+   * - ``lnh_buf_bank``
+     - ``late_o``
+     - ``addr_i``, ``ahead_i``
+     -
+   * - ``lnh_buf_reader``
+     - ``rd_req_ready_o``
+     - ``down_i``, ``rd_abort_i``, ``rd_req_i``, ``rd_req_valid_i``
+     -
+   * - ``lnh_buf_reader``
+     - ``start_o``
+     - ``down_i``, ``hint_valid_i``, ``rd_abort_i``, ``rd_req_valid_i``
+     - ``make synth-unit UNIT=lnh_buf_reader``, ``rd_req_valid_i`` to ``start_o`` (6 cells)
+   * - ``lnh_buf_reader``
+     - ``start_slot_o``
+     - ``down_i``, ``hint_slot_i``, ``rd_abort_i``, ``rd_req_i``, ``rd_req_valid_i``
+     -
+   * - ``lnh_buf_slots``
+     - ``slot_stat_o``
+     - ``fill_slot_i``, ``fill_valid_i``
+     - ``make synth-unit UNIT=lnh_buf_slots BUILD=large`` (7 cells) and ``make pnr-unit UNIT=lnh_buf_slots
+       BUILD=large`` (8 cells), ``fill_slot_i`` to ``slot_stat_o``
+   * - ``lnh_hubctl``
+     - ``lmp_rx_ready_o``
+     - ``lmp_rx_valid_i``
+     - ``make pnr-unit UNIT=lnh_hubctl`` (10 cells)
+   * - ``lnh_itp``
+     - ``itp_valid_o``
+     - ``itp_valid_i``
+     - ``make synth-unit UNIT=lnh_itp BUILD=large`` (3 cells) and ``make pnr-unit UNIT=lnh_itp BUILD=large``
+       (4 cells)
+   * - ``lnh_lmp``
+     - ``config_done_o``
+     - ``link_reset_i``, ``rx_i``, ``rx_valid_i``, and at port 0 ``link_reset_i``, ``rx_traffic_i``,
+       ``tx_ack_i``
+     -
+   * - ``lnh_router``
+     - ``ret_ready_o``
+     - ``ret_valid_i``
+     - ``make pnr-unit UNIT=lnh_router BUILD=large`` (9 cells)
+   * - ``lnh_rx_ack``
+     - ``ack_valid_o``, ``crd_valid_o``
+     - ``u0_entry_i``
+     -
+   * - ``lnh_sched``
+     - ``pkt_valid_o``
+     - ``gate_i``, ``link_state_i``
+     -
+   * - ``lnh_sched``
+     - ``lmp_ready_o``, and ``itp_ready_o`` at ports 1 and up
+     - ``config_done_i``, ``credit_i``, ``flush_i``, ``gate_i``, ``link_state_i``, ``lmp_valid_i``, ``speed_i``,
+       ``type2_wait_i``, and ``itp_valid_i`` at ports 1 and up
+     - ``make pnr-unit UNIT=lnh_sched``, ``speed_i`` to ``lmp_ready_o`` (9 cells), and ``make pnr-unit
+       UNIT=lnh_port PORT_CONFIG=downstream``, ``link_i`` to ``itp_ready_o`` (11 cells)
+   * - ``lnh_tx_framer``
+     - ``hdr_sent_o``, ``pm_sent_o``
+     - ``sym_ready_i``
+     -
+   * - ``lnh_tx_itp_patch``
+     - ``sym_o``
+     - ``sym_i``
+     -
+   * - ``lnh_tx_replay``
+     - ``credit_o``
+     - ``speed_i``
+     -
+   * - ``lnh_tx_replay``
+     - ``pkt_ready_o``
+     - ``pkt_i``, ``speed_i``
+     -
+
+The worst internal paths of both hubs in ``make synth`` run between pool units, so no layout contains them. In
+the small hub they run from the line pointer of one ``lnh_buf_reader`` to the ``fill_q`` of another (32 cells,
+725.2 ps at WC), and in the large hub from the read pointer of an ``lnh_buf_writer`` line queue through the
+writer's window to the ``fill_q`` of a reader (37 cells, 438.4 ps at WC). These figures come from the RTL of
+release 1.0 and are taken before placement, with ideal clocks and no wire parasitics. They are the only timing
+of these paths.
+
+Three ways would time them after placement: the pool laid out as one block, a register on every unit output that
+feeds another unit in the same cycle, or port budgets for each unit taken from the paths of the hub. None of them
+has been done.
 
 Results
 =======
@@ -228,7 +397,8 @@ fakeram macros.
 Hubs
 ----
 
-Both hubs were synthesized on the present RTL with the hierarchy described under Unit hierarchy. The small hub
+Both hubs were synthesized on the RTL of release 1.0, before Gen 2x2, with the hierarchy described under Unit
+hierarchy. The small hub
 took 31 minutes and the large hub 40 minutes, each on two cores of a shared machine at a load average near 15,
 timing included. On an earlier RTL with a lighter load they took about 14 and 23 minutes.
 
@@ -725,6 +895,18 @@ registers, on the RTL before the pool writer's window).
      - 965.6
      - 1,158.5
      - 1,405.2
+   * - ``make synth-unit UNIT=lnh_itp BUILD=large``
+     - 765
+     - 182
+     - 1,179.8
+     - 1,258.6
+     - 1,638.9
+   * - ``make synth-unit UNIT=lnh_buf_slots BUILD=large``
+     - 7,264
+     - 675
+     - 1,019.6
+     - 1,185.5
+     - 1,727.4
 
 A run of ``lnh_port`` is flat, because only hub runs keep units as modules. The netlist of the upstream
 configuration holds the slot time stamps of ``g_stamp``, and that of the downstream configuration does not. The
@@ -738,6 +920,14 @@ bytes of the DPP. The same target on the RTL just before that change gave 7,277 
 path from ``rd_req_valid_i`` to ``start_o``, which the change does not touch (5 cells before, 6 after), and the
 worst internal path starts at ``end_q``. The twelve added registers are the codeword flags of the three line
 buffers.
+
+The two runs with ``BUILD=large`` are on the present RTL, each under a minute, and check that the large
+parameters reach the unit. The netlist of ``lnh_itp`` has eight-bit ``itp_valid_o``, ``itp_ready_i`` and
+``config_done_i`` and 182 registers, as ``u_hub.u_itp`` has in the large hub. That of ``lnh_buf_slots`` has 9
+endpoints, 27 slots and 18 release inputs on its ports (``fill_slot_i`` of 45 bits, ``slot_free_o`` of 27 and
+``rel_valid_i`` of 18). Its 675 registers differ from the 625 of ``u_hub.u_buf.u_slots`` in the large hub, which
+was synthesized on the RTL of release 1.0, before Gen 2x2 changed the slot layout of the pool. The worst setup
+path of both runs is a combinational path from an input to an output (see Paths between units).
 
 Layout
 ------
@@ -892,6 +1082,34 @@ include its nine macros.
      - 907.0
      - 27.3
      - 28.1
+   * - ``make pnr-unit UNIT=lnh_itp BUILD=large``
+     - 2,843
+     - 182
+     - 905.7
+     - 1,143.8
+     - 15.0
+     - 19.6
+   * - ``make pnr-unit UNIT=lnh_router BUILD=large``
+     - 40,758
+     - 2,851
+     - 687.4
+     - 1,013.4
+     - 31.3
+     - 31.6
+   * - ``make pnr-unit UNIT=lnh_buf_slots BUILD=large``
+     - 20,311
+     - 675
+     - 828.9
+     - 1,091.1
+     - 29.0
+     - 27.8
+   * - ``make pnr-unit UNIT=lnh_hubctl_lmp BUILD=large``
+     - 20,792
+     - 1,061
+     - 438.7
+     - 904.9
+     - 22.6
+     - 25.5
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
@@ -1041,6 +1259,34 @@ package fields that it reads are those of the present RTL.
      - not kept
      - not kept
      - not kept
+   * - ``lnh_itp`` (large)
+     - present
+     - 10.0
+     - 1,610.8
+     - 1,938.7
+     - 67.7
+     - 31.2
+   * - ``lnh_router`` (large)
+     - present
+     - 48.5
+     - 871.1
+     - 1,593.1
+     - 87.8
+     - 39.2
+   * - ``lnh_buf_slots`` (large)
+     - present
+     - 33.2
+     - 1,651.4
+     - 1,962.0
+     - 82.1
+     - 36.6
+   * - ``lnh_hubctl_lmp`` (large)
+     - present
+     - 15.0
+     - 1,226.9
+     - 1,781.4
+     - 86.9
+     - 39.2
 
 ``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_hubctl`` (whole, with its
 counters, mailbox and ``lnh_hubctl_lmp``) and both configurations of ``lnh_port`` were laid out again on the
@@ -1101,15 +1347,25 @@ Runs that did not reach a routed design are listed below.
      - An earlier run on the RTL before the start hold ended with exit status 2 after 76 seconds. Its cause was
        not kept. The run on the present RTL is the one in the tables above.
 
-Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. The units of
-the pool are laid out one by one, and the glue logic of the hubs (22,775 cells in the small hub and 47,159 in
-the large) has no layout of its own.
+The layouts with ``BUILD=large`` ran on three cores each of the shared machine at a load average near 16, two at
+a time. The worst setup path of each at both corners runs from an input to an output, so it carries both port
+delays: ``itp_valid_i`` to ``itp_valid_o`` in ``lnh_itp`` (4 cells), ``ret_valid_i`` to ``ret_ready_o`` in
+``lnh_router`` (9 cells), ``fill_slot_i`` to ``slot_stat_o`` in ``lnh_buf_slots`` (8 cells) and ``word_i`` to
+``rdata_o`` in ``lnh_hubctl_lmp`` (11 cells at WC). The last is a register read inside ``lnh_hubctl``, whose own
+layout contains it. The worst hold path of each starts at ``rst_ni``.
+
+Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. Except the four
+units above, every run in the tables is of the small build. No other unit has been laid out in the configuration of
+the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the router,
+scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers. The units of the pool
+are laid out one by one, the glue logic of the hubs (22,775 cells in the small hub and 47,159 in the large) has no
+layout of its own, and the paths between units are not timed after placement (see Paths between units).
 
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the netlist of ``make synth BUILD=small`` on the present RTL (361,853 cells, 18 fakeram
-macros) with the platform's cell models in Icarus, with the flip-flop and latch models of
+``make gls`` simulates the netlist of ``make synth BUILD=small`` on the RTL of release 1.0 (361,853 cells, 18
+fakeram macros) with the platform's cell models in Icarus, with the flip-flop and latch models of
 ``dv/gls/lnh_gls_seq.v`` in Verilator, and with the macro models of ``dv/gls``. The checks and their simulators are described in
 ``doc/verification.rst`` (Gate-level simulation). ``make gls`` passed on this netlist, and its four checks are
 listed below.
