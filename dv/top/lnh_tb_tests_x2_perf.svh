@@ -1,32 +1,41 @@
 // throughput, DP spacing, forwarding latency and ITP cost with port 0 at gen 2x2
 
-// DP spacing at port 0's egress. A gap runs from the last symbol of a DPP to the first DPHP of the next start
-// set and counts the cycles in which tx_ready_i was set and no word was offered. It is counted only when the next
-// DP's whole DPP had reached the hub before the previous DPH started to leave, because a DPH into port 0 at x2
-// waits for its DPP, so a later DP is late at the source and not at the egress.
+// DP spacing at port 0's egress. A gap runs from the word that ends a DPP to the first word of the next start
+// set and counts the cycles in which tx_ready_i was set and nothing was offered. It is counted only when the next
+// DP's DPP had been whole on rx_sym_i of its ingress for at least 20 cycles when the previous DPP ended, because a
+// DPH into port 0 at x2 waits for its DPP. Each DPH is matched to its ingress by the origin field of its dw2.
+localparam int GapStored = 20;
+
 bit gap_watch;
 int gap_samples[$];
 int gap_skipped;
-int unsigned gap_dpps_in;
-int unsigned gap_dphs_out;
-int unsigned gap_in_then;
-int unsigned gap_out_then;
+int unsigned gap_whole_at[MaxPorts][$];
+int gap_end_run[MaxPorts];
 int gap_idle;
 bit gap_open;
-int gap_end_run[MaxPorts];
-int gap_start_run;
+int unsigned gap_end_at;
+bit gap_pending;
+int gap_pending_idle;
+int unsigned gap_pending_end;
+int unsigned gap_pending_start;
+int gap_set_left;
+int gap_header_byte;
+int gap_most;
+int unsigned gap_most_end;
+int unsigned gap_most_whole;
+int unsigned gap_most_start;
 
 task automatic gap_reset();
   gap_samples.delete();
   gap_skipped = 0;
-  gap_dpps_in = 0;
-  gap_dphs_out = 0;
-  gap_in_then = 0;
-  gap_out_then = 0;
+  foreach (gap_whole_at[p]) gap_whole_at[p].delete();
+  foreach (gap_end_run[p]) gap_end_run[p] = 0;
   gap_idle = 0;
   gap_open = 1'b0;
-  gap_start_run = 0;
-  foreach (gap_end_run[p]) gap_end_run[p] = 0;
+  gap_pending = 1'b0;
+  gap_set_left = 0;
+  gap_header_byte = -1;
+  gap_most = -1;
 endtask
 
 // END END END EPF closes a DPP, SKP may sit anywhere
@@ -44,28 +53,65 @@ function automatic bit gap_dpp_end(int p, lnh_kind_e kind);
   return 1'b0;
 endfunction
 
-function automatic void gap_egress(lnh_kind_e kind);
+// byte 11 of the header holds the origin port in its upper half
+function automatic void gap_origin(int origin);
+  int unsigned whole;
+  if (origin < 1 || origin >= NumPorts || gap_whole_at[origin].size() == 0) begin
+    fail($sformatf("%0d a DPH from port %0d left port 0 with no DPP of that port whole", lnh_tb_now, origin));
+    gap_pending = 1'b0;
+    return;
+  end
+  whole = gap_whole_at[origin].pop_front();
+  if (!gap_pending) return;
+  gap_pending = 1'b0;
+  if (whole + GapStored > gap_pending_end) begin
+    gap_skipped++;
+    return;
+  end
+  gap_samples.push_back(gap_pending_idle);
+  if (lnh_tb_debug) begin
+    $display("%0d dp gap of %0d idle cycles at port 0, DPP ended at %0d, next DP whole at %0d", gap_pending_start,
+             gap_pending_idle, gap_pending_end, whole);
+  end
+  if (gap_pending_idle > gap_most) begin
+    gap_most = gap_pending_idle;
+    gap_most_end = gap_pending_end;
+    gap_most_whole = whole;
+    gap_most_start = gap_pending_start;
+  end
+endfunction
+
+function automatic void gap_egress(lnh_kind_e kind, bit [7:0] data);
   if (gap_dpp_end(0, kind)) begin
     gap_open = 1'b1;
     gap_idle = 0;
+    gap_end_at = lnh_tb_now;
   end
-  if (kind != LNH_K_DPHP) begin
-    gap_start_run = 0;
+  if (gap_header_byte >= 0 && kind == LNH_K_DATA) begin
+    if (gap_header_byte == 11) begin
+      gap_header_byte = -1;
+      gap_origin(int'(data[7:4]));
+    end else begin
+      gap_header_byte++;
+    end
     return;
   end
-  if (gap_start_run++ != 0) return;
-  if (gap_open) begin
-    if (gap_in_then >= gap_out_then + 2) begin
-      gap_samples.push_back(gap_idle);
-      if (lnh_tb_debug) $display("%0d dp gap of %0d idle cycles at port 0", lnh_tb_now, gap_idle);
-    end else begin
-      gap_skipped++;
+  if (gap_set_left > 0) begin
+    if (kind == LNH_K_EPF) begin
+      gap_set_left = 0;
+      gap_header_byte = 0;
     end
+    return;
+  end
+  if (kind != LNH_K_DPHP) return;
+  gap_set_left = 3;
+  if (gap_open) begin
+    gap_pending = 1'b1;
+    gap_pending_idle = gap_idle;
+    gap_pending_end = gap_end_at;
+    gap_pending_start = lnh_tb_now;
   end
   gap_open = 1'b0;
-  gap_in_then = gap_dpps_in;
-  gap_out_then = gap_dphs_out;
-  gap_dphs_out++;
 endfunction
 
 always @(negedge clk) begin
@@ -73,38 +119,46 @@ always @(negedge clk) begin
     #2ps;
     for (int p = 1; p < NumPorts; p++) begin
       if (!rx_sym[p].valid) continue;
-      for (int lane = 0; lane < LNH_LANES; lane++) if (gap_dpp_end(p, rx_sym[p].word.kind[lane])) gap_dpps_in++;
+      for (int lane = 0; lane < LNH_LANES; lane++) begin
+        if (gap_dpp_end(p, rx_sym[p].word.kind[lane])) gap_whole_at[p].push_back(lnh_tb_now);
+      end
     end
     if (tx_sym[0].valid && tx_ready[0]) begin
-      for (int lane = 0; lane < int'(tx_sym[0].count); lane++) gap_egress(tx_sym[0].word.kind[lane]);
+      for (int lane = 0; lane < int'(tx_sym[0].count); lane++) begin
+        gap_egress(tx_sym[0].word.kind[lane], tx_sym[0].word.data[lane]);
+      end
     end else if (tx_ready[0] && gap_open) begin
       gap_idle++;
     end
   end
 end
 
-task automatic gap_report(bit checked);
+task automatic gap_report();
   int least;
-  int most;
   int over;
+  int histogram[int];
+  string text;
   least = gap_samples.size() != 0 ? gap_samples[0] : 0;
-  most = 0;
   over = 0;
   foreach (gap_samples[i]) begin
     if (gap_samples[i] < least) least = gap_samples[i];
-    if (gap_samples[i] > most) most = gap_samples[i];
     if (gap_samples[i] > 2) over++;
+    if (histogram.exists(gap_samples[i])) histogram[gap_samples[i]]++;
+    else histogram[gap_samples[i]] = 1;
   end
-  $display("dp gaps at port 0: %0d timed, min %0d, max %0d, %0d over 2 idle cycles, %0d with the next DP not yet stored",
-           gap_samples.size(), least, most, over, gap_skipped);
-  if (!checked) begin
-    $display("METRIC dp_gap_x2 %0d cycles 2 (checked by top_x2_perf_dp_gap)", most);
-    return;
+  text = "";
+  foreach (histogram[idle]) text = {text, $sformatf(" %0d:%0d", idle, histogram[idle])};
+  $display("dp gaps at port 0: %0d timed, min %0d, max %0d, %0d over 2 idle cycles, %0d with the next DP whole too late",
+           gap_samples.size(), least, gap_most, over, gap_skipped);
+  $display("dp gaps at port 0 by idle cycles (idle:count):%s", text);
+  if (gap_most >= 0) begin
+    $display("longest gap: DPP ended at %0d, next DP whole since %0d, its start set taken at %0d", gap_most_end,
+             gap_most_whole, gap_most_start);
   end
-  $display("METRIC dp_gap_x2 %0d cycles 2", most);
+  $display("METRIC dp_gap_x2 %0d cycles 2", gap_most);
   if (gap_samples.size() < 20) fail($sformatf("only %0d gaps between DPs were timed at port 0", gap_samples.size()));
-  if (most > 2) fail($sformatf("%0d of %0d gaps between DPs at port 0 exceed 2 idle cycles, the longest is %0d",
-                               over, gap_samples.size(), most));
+  if (gap_most > 2) fail($sformatf("%0d of %0d gaps between DPs at port 0 exceed 2 idle cycles, the longest is %0d",
+                                   over, gap_samples.size(), gap_most));
 endtask
 
 // port 0 at gen 2x2, the downstream ports at the speeds of the mask
@@ -135,7 +189,7 @@ endtask
 
 // Bulk IN from the first sources downstream ports, measured over a window that starts and ends with every
 // source queue full
-task automatic perf_bulk_in(int sources, string label, real target, bit gap_checked);
+task automatic perf_bulk_in(int sources, string label, real target);
   int transfers;
   int retries_before;
   int aborts_before;
@@ -148,21 +202,12 @@ task automatic perf_bulk_in(int sources, string label, real target, bit gap_chec
   aborts_before = sb.clean_aborts;
   perf_feed_in(sources, 8);
 
-  gap_reset();
-  gap_watch = sources > 1;
   bytes_before = sb.good_bytes;
   start_cycle = lnh_tb_now;
   perf_feed_in(sources, transfers);
   rate = real'(sb.good_bytes - bytes_before) / real'(lnh_tb_now - start_cycle) * 0.45;
-  gap_watch = 1'b0;
-
-  if (target > 0.0) begin
-    $display("METRIC %s %0.3f GB/s %0.2f", label, rate, target);
-    if (rate < target) fail($sformatf("%s %0.3f GB/s, target %0.2f", label, rate, target));
-  end else begin
-    $display("METRIC %s %0.3f GB/s 2.20 (checked by top_x2_perf_bulk_in2)", label, rate);
-  end
-  if (sources > 1) gap_report(gap_checked);
+  $display("METRIC %s %0.3f GB/s %0.2f", label, rate, target);
+  if (rate < target) fail($sformatf("%s %0.3f GB/s, target %0.2f", label, rate, target));
 
   wait_idle(1_000_000, label);
   if (sb.clean_aborts != aborts_before) fail($sformatf("%s: %0d DPPs ended bad on clean links", label,
@@ -172,6 +217,39 @@ task automatic perf_bulk_in(int sources, string label, real target, bit gap_chec
   check_partners(label);
   check_counters_zero(label);
   sb.check_drained(label);
+endtask
+
+// Ports 1 and 2 at Gen 2x1 each send 100 DPs of 1,024 bytes to the host, with no SKP toward the hub. The host
+// frees each of its seven buffers per class as soon as it takes the header, so that port 0's egress is limited
+// only by its link. The throughput is taken after the first eight DPs of each port.
+task automatic test_x2_perf_dp_gap();
+  int transfers;
+  int retries_before;
+  longint bytes_before;
+  int unsigned start_cycle;
+  real rate;
+  transfers = count > 0 ? count : 100;
+  perf_start(8'hff);
+  ports[0].link.process_cycles = 0;
+  for (int p = 1; p <= 2; p++) ports[p].pcs.skp_ppm = 0;
+  retries_before = total_retries();
+  gap_reset();
+  gap_watch = 1'b1;
+  perf_feed_in(2, 8);
+  bytes_before = sb.good_bytes;
+  start_cycle = lnh_tb_now;
+  perf_feed_in(2, transfers - 8);
+  rate = real'(sb.good_bytes - bytes_before) / real'(lnh_tb_now - start_cycle) * 0.45;
+  wait_idle(1_000_000, "DP spacing");
+  gap_watch = 1'b0;
+  $display("METRIC bulk_in_x2_from_two_gen2x1_no_skp %0.3f GB/s 2.20", rate);
+  if (rate < 2.20) fail($sformatf("bulk IN without SKP %0.3f GB/s, target 2.20", rate));
+  gap_report();
+  if (total_retries() != retries_before) fail($sformatf("DP spacing: %0d transfers were retried",
+                                                         total_retries() - retries_before));
+  check_partners("DP spacing");
+  check_counters_zero("DP spacing");
+  sb.check_drained("DP spacing");
 endtask
 
 // OUT from port 0 to the first sinks downstream ports, timed from the first transfer to the last good DPP
@@ -305,17 +383,17 @@ initial begin
   case (test)
     "top_x2_perf_bulk_in2": begin
       test_claimed = 1'b1;
-      perf_bulk_in(2, "bulk_in_x2_from_two_gen2x1", 2.20, 0);
+      perf_bulk_in(2, "bulk_in_x2_from_two_gen2x1", 2.20);
       tests_done = 1'b1;
     end
     "top_x2_perf_dp_gap": begin
       test_claimed = 1'b1;
-      perf_bulk_in(2, "bulk_in_x2_from_two_gen2x1", 0.0, 1);
+      test_x2_perf_dp_gap();
       tests_done = 1'b1;
     end
     "top_x2_perf_bulk_in1": begin
       test_claimed = 1'b1;
-      perf_bulk_in(1, "bulk_in_x2_from_one_gen2x1", 1.10, 0);
+      perf_bulk_in(1, "bulk_in_x2_from_one_gen2x1", 1.10);
       tests_done = 1'b1;
     end
     "top_x2_perf_out2": begin

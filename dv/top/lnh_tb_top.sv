@@ -757,6 +757,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_itpecc.svh"
   `include "lnh_tb_tests_x2.svh"
   `include "lnh_tb_tests_x2_perf.svh"
+  `include "lnh_tb_tests_targets.svh"
 
   initial begin
     void'($value$plusargs("name=%s", name));

@@ -192,6 +192,14 @@ $(foreach test,top_itp_gen1 top_lpm_faults top_ack_idle top_ingress_pause,$(eval
 TESTS += top_idle_stall
 $(eval $(call lnh_top_both,top_idle_stall,,+step=40))
 
+# DPH forwarding from a Gen 1 port to port 0 at Gen 1x1 with tx_ready_i at the link rate, and LGOOD_n and LBAD
+# latency on loaded links with port 0 at Gen 2 and at Gen 1 (speeds aa)
+TESTS += top_forward_gen1 top_ack_loaded top_ack_loaded_gen1
+$(foreach test,top_forward_gen1 top_ack_loaded,$(eval $(call lnh_top_both,$(test))))
+$(eval $(call lnh_top_both,top_ack_loaded_gen1,top_ack_loaded,+speeds=aa))
+FORWARD_GEN1_LONG := 300
+ACK_LOADED_LONG := 200000
+
 # pool and header store errors under traffic, and errors past the end of a stored DPP
 TESTS += top_ecc_load top_ecc_tail
 $(foreach test,top_ecc_load top_ecc_tail,$(eval $(call lnh_top_both,$(test))))
@@ -200,8 +208,9 @@ $(foreach test,top_ecc_load top_ecc_tail,$(eval $(call lnh_top_both,$(test))))
 -include $(DV_TOP_DIR)/rules_x2.mk
 -include $(DV_TOP_DIR)/rules_x2_perf.mk
 
-# the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick and a longer cut-through
-# stress, outside make test
+# the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick, a longer cut-through stress
+# and longer runs of top_forward_gen1 and top_ack_loaded, outside make test. The last two miss their listed
+# targets, so make test-long fails on them.
 .PHONY: test-long
 test-long: test-long-x2
 test-long: test-long-x2-perf
@@ -216,6 +225,14 @@ test-long: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	for build in small large; do \
 		$(DV_TOP_BUILD)/$$build/sim +name=top_cut_stress_long_$$build +test=top_cut_stress +count=$(CUT_STRESS_LONG) \
 			+seed=17 +watchdog=40000000 $(DV_TOP_RUN) $(call cov_file,top_cut_stress_long_$$build) || status=1; \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_forward_gen1_long_$$build +test=top_forward_gen1 \
+			+count=$(FORWARD_GEN1_LONG) +watchdog=10000000 $(DV_TOP_RUN) $(call cov_file,top_forward_gen1_long_$$build) \
+			|| status=1; \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_ack_loaded_long_$$build +test=top_ack_loaded +count=$(ACK_LOADED_LONG) \
+			+watchdog=40000000 $(DV_TOP_RUN) $(call cov_file,top_ack_loaded_long_$$build) || status=1; \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_ack_loaded_gen1_long_$$build +test=top_ack_loaded +speeds=aa \
+			+count=$(ACK_LOADED_LONG) +watchdog=40000000 $(DV_TOP_RUN) $(call cov_file,top_ack_loaded_gen1_long_$$build) \
+			|| status=1; \
 	done; \
 	exit $$status
 
