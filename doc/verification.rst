@@ -465,10 +465,27 @@ table in the design review document.
        port with the upstream link trained first. Every figure is checked against its target except the DPH
        from Gen 1 to Gen 2, which must wait for its whole DPP and is only printed.
      - Targets, R10, R11
+   * - top_forward_gen1
+     - Both builds, ports 0 and 2 at Gen 1x1. Port 2's partner sends no SKP, and port 0's PCS sets
+       ``tx_ready_i`` at the full Gen 1x1 word rate (250 words in 1,800 cycles). Thirty DPHs of 16 to 1,024
+       bytes, one at a time, go from port 2 to the host with random idle time between them. The latency from the
+       DPH's last symbol on ``rx_sym_i`` to the first symbol of its start set taken on ``tx_sym_o`` is asserted
+       at 40 cycles. ``make test-long`` runs 300 DPHs.
+     - Forwarding target
    * - top_ack_latency
      - Both builds, every link at Gen 2. Acknowledgment latency with every port loaded (worst case, and worst
        case with no packet in progress on that link) and LBAD latency with every port loaded (every other TP
        in each direction sent once with a bad CRC-16).
+     - Acknowledgment target, R9
+   * - top_ack_loaded, top_ack_loaded_gen1
+     - Both builds, port 0 at Gen 2 (top_ack_loaded) or at Gen 1 (top_ack_loaded_gen1, ``+speeds=aa``), the
+       downstream ports at Gen 2 and Gen 1 in turn from port 1. Every partner keeps 1,024-byte DPs queued, the
+       host to every downstream port and each device to the host, and sends a TP at random times while it holds
+       a credit for one, for 30,000 cycles. Then for another 30,000 cycles on the same load one header in 20
+       from every partner carries a bad CRC-16. The worst LGOOD_n of the first window and the worst LBAD of the
+       second, over the links of each speed, are asserted at 120 cycles and at the deadline of the
+       specification (675 cycles at Gen 2, 1,350 at Gen 1). ``make test-long`` runs both at 200,000 cycles a
+       window.
      - Acknowledgment target, R9
    * - top_ack_idle
      - Both builds, every link at Gen 2, with both phases of top_ack_latency. Every LGOOD_n and LBAD for a header
@@ -786,8 +803,13 @@ table in the design review document.
        1.10 GB/s, and OUT from port 0 to two Gen 2x1 ports, reported with port 0's Type 2 buffers as its limit.
      - Throughput at x2
    * - top_x2_perf_dp_gap
-     - The run of ``top_x2_perf_bulk_in2``. The idle cycles between a DPP's last symbol and the next DPH's start
-       set on port 0, when the next DP was stored before the previous DPH began to leave, asserted at 2.
+     - Ports 1 and 2 at Gen 2x1 each send 100 DPs of 1,024 bytes to port 0 at Gen 2x2 with no SKP, and the host
+       frees each of its seven buffers per class as soon as it takes the header. A gap counts the cycles with
+       ``tx_ready_i`` set and nothing offered on port 0 from the word that ends a DPP to the first word of the
+       next start set. It is counted only when the next DP's DPP had been whole on ``rx_sym_i`` of its ingress
+       for at least 20 cycles when the previous DPP ended, the DP being found by the origin in its DW2. Every
+       such gap is asserted at 2 idle cycles, and the throughput after the first eight DPs of each port at
+       2.20 GB/s.
      - G4
    * - top_x2_perf_forward
      - DPH and TP forwarding from port 0 at Gen 2x2 to Gen 2x1 and Gen 1x1 ports and back, asserted at 40 cycles.
@@ -835,6 +857,15 @@ the data bytes of DPPs that arrive with a good CRC-32, at 450 MHz.
    * - LBAD latency, every port loaded
      - 120 cycles
      - ``make test-top_ack_latency``
+   * - DPH forwarding latency from a Gen 1 port to port 0 at Gen 1x1
+     - 40 cycles
+     - ``make test-top_forward_gen1``
+   * - LGOOD_n and LBAD latency with every link loaded by 1,024-byte DPs, each link speed
+     - 120 cycles
+     - ``make test-top_ack_loaded``, ``make test-top_ack_loaded_gen1``
+   * - idle cycles between DPs at port 0's egress at Gen 2x2
+     - 2 cycles
+     - ``make test-top_x2_perf_dp_gap``
    * - bulk IN throughput
      - 1.10 GB/s
      - ``make test-top_perf``

@@ -162,14 +162,17 @@ Each target is the requirements' figure. The RTL column names the RTL a figure w
 | The same, DPH from Gen 2 to Gen 2 | 31 to 32, 30 to 31 | `make test-top_perf` | 1.0 | met |
 | The same, DPH from Gen 2 to Gen 1 | 31 to 33, 31 | `make test-top_perf` | 1.0 | met |
 | The same, DPH from Gen 1 to Gen 1 | 39 | `make test-top_perf` | 1.0 | met |
+| The same, DPH from a Gen 1 port to port 0 at Gen 1x1, `tx_ready_i` at the Gen 1x1 word rate, no SKP | 38 to 43 (offered within 39) over 300 DPHs | `make test-top_forward_gen1`, `make test-long` | present | **missed** |
 | The same, DPH from Gen 1 to Gen 2 | 962 to 965, 962 to 967 | `make test-top_perf` | 1.0 | **missed** |
-| LGOOD_n or LBAD within 120 cycles of the header's last symbol, every port loaded, worst LGOOD_n | 351, 390 | `make test-top_ack_latency` | 1.0 | **missed** |
-| The same, worst LBAD | 60, 100 | `make test-top_ack_latency` | 1.0 | met |
+| LGOOD_n or LBAD within 120 cycles of the header's last symbol, every link loaded with 1,024-byte DPs, worst LGOOD_n on Gen 2 links | 395, 390 | `make test-long` (`top_ack_loaded`, `top_ack_loaded_gen1`) | present | **missed** |
+| The same, worst LGOOD_n on Gen 1 links | 957, 956 | `make test-long` | present | **missed** |
+| The same, worst LBAD on Gen 2 links | 392, 391 | `make test-long` | present | **missed** |
+| The same, worst LBAD on Gen 1 links | 950, 936 | `make test-top_ack_loaded_gen1` (small), `make test-long` (large) | present | **missed** |
 | The same, worst LGOOD_n with no packet in progress on that link | 13, 14 | `make test-top_ack_latency` | 1.0 | met |
 | The same, worst LGOOD_n and LBAD for a header that arrives while its link is between packets | 14 (LGOOD_n), 11 (LBAD) | `make test-top_ack_idle` | 1.0 | met |
 | LGOOD_n or LBAD within 120 cycles, LBAD on idle links | 11 | `make test-top_perf` | 1.0 | met |
-| LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles), every port loaded | 351, 390 (LGOOD_n), 60, 100 (LBAD) | `make test-top_ack_latency` | 1.0 | met |
-| LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles) | not measured with every port loaded; worst LGOOD_n to the host 14 with the upstream port at Gen 1 | `make test-top_ingress_pause` | 1.0 | **not measured under load**, met in that test |
+| LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles), every link loaded | 395, 390 (LGOOD_n), 392, 391 (LBAD) | `make test-long` | present | met |
+| LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles), every link loaded | 957, 956 (LGOOD_n), 950, 936 (LBAD) | `make test-top_ack_loaded_gen1`, `make test-long` | present | met |
 | Bulk IN of 1,024-byte DPs from one Gen 2 port to the upstream port, at least 1.10 GB/s | 1.109 GB/s | `make test-top_perf` | 1.0 | met |
 | Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run, 20,000 transactions | 0.818 (1.578 GB/s clean, 1.291 GB/s with errors, 3,676 DPPs caught) | `make test-long` | 1.0 | met |
 | The same at the reduced count of `make test`, small build | 0.854 over 600 transfers | `make test-top_goodput` | 1.0 | met |
@@ -195,7 +198,8 @@ on the present RTL, from the tests named, on both builds unless one figure is gi
 | Bulk IN of 1,024-byte DPs from two Gen 2x1 ports at once, at least 2.20 GB/s | 2.255, 2.254 GB/s | `make test-top_x2_perf_bulk_in2` | met |
 | The same from one Gen 2x1 port, at least 1.10 GB/s | 1.123 GB/s | `make test-top_x2_perf_bulk_in1` | met |
 | OUT from port 0 to two Gen 2x1 ports at once, limited by port 0's Type 2 buffers (2 small, 4 large) | 2.167, 2.250 GB/s | `make test-top_x2_perf_out2` | reported |
-| At most two idle cycles between DPs at port 0's egress (review case G4) | 0, 0 | `make test-top_x2_perf_dp_gap` | met |
+| At most two idle cycles between DPs at port 0's egress (review case G4), next DP whole at least 20 cycles before the previous DPP ends | 8, 8 in one of 199 gaps, 0 in the other 198 | `make test-top_x2_perf_dp_gap` | **missed** |
+| Bulk IN in the same run, no SKP, host buffers freed at once, at least 2.20 GB/s | 2.288, 2.275 GB/s | `make test-top_x2_perf_dp_gap` | met |
 | Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run | 0.865, 0.867 over 600 transfers; 0.826 over 20,000 on the small build, run before the pool reader took a read behind another | `make test-top_x2_perf_goodput`, `make test-long` | met; the 20,000-transfer run was not repeated on the present RTL and not made on the large build |
 | PM_LC_TIMER of 8 µs and PM_ENTRY_TIMER of 16 µs at full length, 0 to +50 % | inside their windows at `US_CYCLES` 450 | `make test-long` (`test-long-x2`) | met |
 
@@ -262,8 +266,15 @@ done.
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
   writer's window (`doc/architecture.rst`, Cut-through forwarding).
 - The acknowledgment latency with every port loaded misses 120 cycles, because link commands cannot interrupt a
-  DP that is already leaving on the same link (review case R9). `top_ack_latency` measures it and is listed in
-  `dv/known_failing.txt`. With no packet in progress at the header's last symbol the target is met (see
+  DP that is already leaving on the same link (review case R9). An LBAD waits for the packet in progress in the
+  same way, so the loaded LBAD latency misses too. With every link carrying 1,024-byte DPs in both directions
+  the worst LGOOD_n was 395 (small) and 390 (large) cycles on Gen 2 links and 957 and 956 on Gen 1 links, and the
+  worst LBAD 392 and 391 on Gen 2 links and 950 and 936 on Gen 1 links, close to the length of one DP on that
+  link (about 394 and 960 cycles). The LBAD figures rest on few samples (one header in 20 is bad), so they vary
+  with the run: the small build's 950 on Gen 1 is from `make test-top_ack_loaded_gen1`, and its longer run in
+  `make test-long` reached only 28. `top_ack_loaded` and `top_ack_loaded_gen1` measure
+  it, with `top_ack_latency` as the earlier all-Gen 2 test, and all three are listed in `dv/known_failing.txt`.
+  The deadlines of 1.5 µs at Gen 2 and 3.0 µs at Gen 1 are met. With no packet in progress at the header's last symbol the target is met (see
   Results), because the framer starts no new packet while its receiver checks the header (review case A1). The
   specification leaves out two cases in which a packet can still go first: one the framer took before the
   header's first start symbol that waits behind a link command held by `tx_ready_i`, and one that goes once the
@@ -278,9 +289,17 @@ done.
   weak evidence that no other cause exists. `top_cut_stress`, `top_cut_replay` and `top_cut_idle` time every LUP
   and LDN when offered, and `top_idle_stall` holds `tx_ready_i` low across the end of the interval with nothing,
   a header, a link command or a DPP to send, on Gen 1 and Gen 2 links.
+- DPH forwarding from a Gen 1 port to port 0 at Gen 1x1 misses 40 cycles. With no SKP on the ingress and
+  `tx_ready_i` set at the Gen 1x1 word rate of port 0 (250 words in 1,800 cycles), the start set is offered
+  within 39 cycles of the DPH's last symbol, as the budget of `doc/architecture.rst` (Latency with the hub idle)
+  gives, but is then taken up to 7 cycles later, because an eight-symbol word at Gen 1x1 is taken only every 7.2
+  cycles. The budget's 0 to 3 cycles of `tx_ready_i` wait hold for a downstream Gen 1 egress only.
+  `top_forward_gen1` measured 38 to 43 cycles over 300 DPHs on each build (`make test-long`) and is listed in
+  `dv/known_failing.txt`. In one sample of `make test-top_forward_gen1` on the small build the last symbol was in
+  at cycle 28153, the start set offered at 28192 and taken at 28196.
 - The Gen 1 to Gen 1 DPH figure (35 to 39 cycles with the binaries of `make test-top_perf` at `+seed=2` to
-  `+seed=9`, `doc/architecture.rst`, Latency with the hub idle) holds for the PCS pattern of `dv/top`, which
-  sends single SKP symbols. Every SKP symbol between the DPH's last symbol and data byte 11 delays its start set,
+  `+seed=9`, `doc/architecture.rst`, Latency with the hub idle) holds for a downstream Gen 1 egress and for the
+  PCS pattern of `dv/top`, which sends single SKP symbols. Every SKP symbol between the DPH's last symbol and data byte 11 delays its start set,
   and a word of SKP there would give about 43 cycles. The 16-symbol SKP margin of the Rates section, spent
   between the threshold byte and data byte 11, would make the start set leave about 42 cycles after the
   threshold byte, past the 40 cycles of the Forwarding section. Both are estimates from the budget
@@ -390,6 +409,13 @@ Gen 2x2 on port 0:
 - `top_x2_errors` fails on the large build (listed in `dv/known_failing.txt`). After its random corruption phase
   the hub's LBAD_SENT counters read 0, although port 0's partner received 5 LBADs from the hub. The same seed
   passes on the RTL before the pool reader took a read behind another, and the cause is not yet found.
+- Review case G4 is not met in every gap. With ports 1 and 2 at Gen 2x1 each sending 100 DPs of 1,024 bytes to
+  port 0 at Gen 2x2, 198 of the 199 gaps between DPs at port 0 had no idle cycle, but the gap after the first DP
+  had 8 idle cycles, although the next DP had been whole in the hub for 24 cycles when the first DPP ended (small
+  build: DPP ended at cycle 2342, next DP whole since 2318, its start set taken at 2360). A DPH into port 0
+  at Gen 2x2 waits for its whole DPP, and this one took 42 cycles from whole to start set. The large build gave the
+  same gap. `top_x2_perf_dp_gap` is listed in `dv/known_failing.txt`. Only the first gap of the run meets a DP that
+  became whole so shortly before, so how often such gaps occur in other traffic was not measured.
 - A DPH from a downstream port into port 0 at Gen 2x2 waits for its whole DPP, as Gen 1 to Gen 2 does (review
   case R11), and misses the 40 cycles of forwarding: 414 cycles from a Gen 2x1 port and 962 from a Gen 1x1 port
   (`top_x2_perf_forward`).
