@@ -242,7 +242,12 @@ table in the design review document.
        against ``MISROUTE``.
      - Routing, R1 (contiguous DPH and DPP across speeds)
    * - top_errors
-     - Random corruption both ways, a lost TP followed by Type 2 DPs (``SEQ_ERR``), an LBAD during a replay (``REPLAY`` of 2 or
+     - Random corruption of 300 ppm both ways. Each PCS model counts the headers that its receiver must refuse:
+       in each U0 period, the first header whose 16 bytes took a hit, when that hit is the only one in the header,
+       its start set and its replica, no two hits of the period so far lie within 24 symbols, and the link then
+       stays in U0 for 20 µs. Each port's ``LBAD_SENT`` and each partner's LBADs must reach that count. Rounds of
+       40 TPs and empty DPs at 2,000 ppm follow, ten at most, until such a header has passed each way, and the test
+       fails if none has. Then a lost TP followed by Type 2 DPs (``SEQ_ERR``), an LBAD during a replay (``REPLAY`` of 2 or
        more), a lost LGOOD at the 15 to 0 wrap in each direction, commands with one bad copy (no Recovery) and
        with copies that disagree (``LCMD_DROP``), a Gen 2 DPH with a hit Length field and an intact replica
        (one LBAD, one ``HDR_ERR``), and a lost LRTY. Last, an LBAD from the hub during the host's replay: the

@@ -137,9 +137,7 @@ class lnh_tb_pcs_limit extends lnh_tb_pcs;
   endfunction
 
   function void pop_symbol(ref lnh_tb_sym_t source[$], output lnh_tb_sym_t sym);
-    sym = corrupt(source.pop_front(), corrupt_rx_ppm, corrupted_rx);
-    carried_rx++;
-    if (sym.mark != 0) marks.push_back(sym.mark);
+    sym = rx_symbol(source);
     if (lnh_tb_debug) begin
       if (sym.kind == LNH_K_SLC) command_bytes = 0;
       else if (command_bytes >= 0 && sym.kind == LNH_K_DATA) begin

@@ -281,6 +281,113 @@ package lnh_tb_pkg;
 
   typedef class lnh_tb_sb;
 
+  // Headers that a receiver must refuse, found on the stream before the PCS model damages it. One hit leaves every
+  // framing set recognized, so the first header after entry to U0 whose 16 bytes take the only hit must draw LBAD.
+  // A U0 period is passed over once two hits come within HitSpacing symbols, because they can break a set or a
+  // replica, and an LBAD is owed only if the link then stays in U0 for LbadAge cycles.
+  class lnh_tb_hit_track;
+    localparam int HitSpacing = 24;
+    localparam int LbadAge = 20 * CyclesPerUs;
+
+    int set_run;
+    lnh_kind_e set_kind;
+    int set_hits;
+    int body_left;
+    int body_hits;
+    int replica_left;
+    int other_hits;
+    int since_hit = HitSpacing;
+    bit doubt;
+    bit refused;
+    bit owed_open;
+    int unsigned owed_at;
+    int owed_closed;
+    int refusals;
+    int headers_hit;
+
+    function void symbol(lnh_tb_sym_t clean, bit hit);
+      if (hit) begin
+        if (since_hit < HitSpacing) doubt = 1;
+        since_hit = 0;
+      end else if (since_hit < HitSpacing) begin
+        since_hit++;
+      end
+
+      // header bytes, then the replica of a gen 2 DPH
+      if (body_left > 0) begin
+        body_hits += int'(hit);
+        body_left--;
+        if (body_left == 0 && replica_left == 0) header_end();
+        return;
+      end
+      if (replica_left > 0) begin
+        other_hits += int'(hit);
+        replica_left--;
+        if (replica_left == 0) header_end();
+        return;
+      end
+
+      // start set
+      if (clean.kind == LNH_K_EPF && set_run == 3) begin
+        body_left = 16;
+        body_hits = 0;
+        replica_left = set_kind == LNH_K_DPHP ? 4 : 0;
+        other_hits = set_hits + int'(hit);
+        set_run = 0;
+        return;
+      end
+      if (clean.kind inside {LNH_K_SHP, LNH_K_DPHP}) begin
+        if (clean.kind != set_kind || set_run == 3) set_run = 0;
+        if (set_run == 0) set_hits = 0;
+        set_kind = clean.kind;
+        set_run++;
+        set_hits += int'(hit);
+      end else begin
+        set_run = 0;
+      end
+    endfunction
+
+    // a hit in the start set alone, or in the replica of a good DPH, leaves the header good
+    function void header_end();
+      if (body_hits == 0 && other_hits == 0) return;
+      headers_hit++;
+      if (body_hits == 0 || refused) return;
+      refused = 1;
+      if (body_hits == 1 && other_hits == 0 && !doubt) begin
+        refusals++;
+        owed_open = 1;
+        owed_at = lnh_tb_now;
+      end
+    endfunction
+
+    function bit aged();
+      return owed_open && lnh_tb_now - owed_at >= LbadAge;
+    endfunction
+
+    // the link left U0
+    function void flush();
+      if (aged()) owed_closed++;
+      owed_open = 0;
+      doubt = 0;
+      refused = 0;
+      set_run = 0;
+      body_left = 0;
+      replica_left = 0;
+      since_hit = HitSpacing;
+    endfunction
+
+    function int owed();
+      return owed_closed + int'(aged());
+    endfunction
+
+    function void clear();
+      flush();
+      owed_closed = 0;
+      refusals = 0;
+      headers_hit = 0;
+    endfunction
+  endclass
+
   class lnh_tb_pcs;
     lnh_tb_rng rng;
     int lanes = LNH_LANES;
@@ -298,6 +405,8 @@ package lnh_tb_pkg;
     logic [4:0] marks[$];
     int carried_rx;
     int carried_tx;
+    lnh_tb_hit_track rx_hits = new();
+    lnh_tb_hit_track tx_hits = new();
 
     function new(longint unsigned seed);
       rng = new(seed);
@@ -338,6 +447,19 @@ package lnh_tb_pkg;
       marks.delete();
       rx_acc = 0;
       tx_acc = 0;
+      rx_hits.flush();
+      tx_hits.flush();
+    endfunction
+
+    function lnh_tb_sym_t rx_symbol(ref lnh_tb_sym_t source[$]);
+      lnh_tb_sym_t clean;
+      lnh_tb_sym_t sym;
+      clean = source.pop_front();
+      sym = corrupt(clean, corrupt_rx_ppm, corrupted_rx);
+      rx_hits.symbol(clean, sym != clean);
+      carried_rx++;
+      if (sym.mark != 0) marks.push_back(sym.mark);
+      return sym;
     endfunction
 
     // one received word toward the far side, drawn from the sender's symbol queue
@@ -354,9 +476,7 @@ package lnh_tb_pkg;
         if (source.size() == 0 || rng.chance_ppm(skp_ppm)) begin
           sym = '{kind: LNH_K_SKP, data: 8'h00, mark: 5'd0};
         end else begin
-          sym = corrupt(source.pop_front(), corrupt_rx_ppm, corrupted_rx);
-          carried_rx++;
-          if (sym.mark != 0) marks.push_back(sym.mark);
+          sym = rx_symbol(source);
         end
         word.word.data[lane] = sym.data;
         word.word.kind[lane] = sym.kind;
@@ -373,8 +493,11 @@ package lnh_tb_pkg;
     endfunction
 
     function lnh_tb_sym_t tx_symbol(lnh_tb_sym_t sym);
+      lnh_tb_sym_t damaged;
       carried_tx++;
-      return corrupt(sym, corrupt_tx_ppm, corrupted_tx);
+      damaged = corrupt(sym, corrupt_tx_ppm, corrupted_tx);
+      tx_hits.symbol(sym, damaged != sym);
+      return damaged;
     endfunction
   endclass
 

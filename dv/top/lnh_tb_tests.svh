@@ -103,9 +103,20 @@ task automatic test_routing();
   check_partners("routing");
 endtask
 
+// headers toward the hub (1) or from it (0) that a receiver had to refuse with LBAD
+function automatic int refusals(bit toward_hub);
+  int total = 0;
+  for (int p = 0; p < NumPorts; p++) begin
+    total += toward_hub ? ports[p].pcs.rx_hits.refusals : ports[p].pcs.tx_hits.refusals;
+  end
+  return total;
+endfunction
+
 task automatic test_errors();
   int value;
   int previous;
+  int owed_in;
+  int owed_out;
   lnh_tb_packet packet;
   lnh_tb_rng rng = new(64'(seed) + 5);
 
@@ -114,25 +125,54 @@ task automatic test_errors();
 
   // random header and link command corruption both ways
   for (int p = 0; p < NumPorts; p++) begin
+    ports[p].pcs.rx_hits.clear();
+    ports[p].pcs.tx_hits.clear();
     ports[p].pcs.corrupt_rx_ppm = 300;
     ports[p].pcs.corrupt_tx_ppm = 300;
   end
   random_traffic(rng, count > 0 ? count : 150, 600, 200);
   wait_idle(3_000_000, "random corruption");
+
+  // Short headers at 2,000 ppm until a header each way must be refused, so that the LBAD checks below are never
+  // empty. At 300 ppm a phase of 150 transfers refuses about one header each way, and often none.
+  for (int round = 0; round < 10 && (refusals(1) == 0 || refusals(0) == 0); round++) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      ports[p].pcs.corrupt_rx_ppm = 2000;
+      ports[p].pcs.corrupt_tx_ppm = 2000;
+    end
+    random_traffic(rng, 40, 0, 0);
+    wait_idle(3_000_000, "random corruption");
+    $display("random corruption: round %0d of short headers, %0d refused toward the hub, %0d from it", round + 1,
+             refusals(1), refusals(0));
+  end
   for (int p = 0; p < NumPorts; p++) begin
     ports[p].pcs.corrupt_rx_ppm = 0;
     ports[p].pcs.corrupt_tx_ppm = 0;
   end
   wait_idle(200_000, "random corruption");
-  previous = 0;
+  cycles(lnh_tb_hit_track::LbadAge);
+
+  // every refused header that opened its U0 period owes one LBAD
+  owed_in = 0;
+  owed_out = 0;
   for (int p = 0; p < NumPorts; p++) begin
     counter(p, CntLbadSent, value);
-    previous += value;
+    owed_in += ports[p].pcs.rx_hits.owed();
+    owed_out += ports[p].pcs.tx_hits.owed();
+    $display("port %0d: headers hit %0d in, %0d out, LBAD owed %0d in, %0d out, LBAD_SENT %0d, partner LBAD %0d", p,
+             ports[p].pcs.rx_hits.headers_hit, ports[p].pcs.tx_hits.headers_hit, ports[p].pcs.rx_hits.owed(),
+             ports[p].pcs.tx_hits.owed(), value, ports[p].link.lbad_sent);
+    if (value < ports[p].pcs.rx_hits.owed()) begin
+      fail($sformatf("port %0d: LBAD_SENT is %0d after %0d headers toward the hub that it had to refuse", p, value,
+                     ports[p].pcs.rx_hits.owed()));
+    end
+    if (ports[p].link.lbad_sent < ports[p].pcs.tx_hits.owed()) begin
+      fail($sformatf("partner of port %0d sent %0d LBAD after %0d headers from the hub that it had to refuse", p,
+                     ports[p].link.lbad_sent, ports[p].pcs.tx_hits.owed()));
+    end
   end
-  if (previous == 0) fail("corruption toward the hub drew no LBAD_SENT");
-  previous = 0;
-  for (int p = 0; p < NumPorts; p++) previous += ports[p].link.lbad_sent;
-  if (previous == 0) fail("corruption from the hub drew no LBAD at a partner");
+  if (owed_in == 0) fail("random corruption left no header toward the hub that the hub had to refuse");
+  if (owed_out == 0) fail("random corruption left no header from the hub that a partner had to refuse");
   sb.check_drained("random corruption");
   for (int p = 0; p < NumPorts; p++) counter(p, CntReplay, value);
 

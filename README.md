@@ -388,13 +388,6 @@ done.
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
 Gen 2x2 on port 0:
 
-- `top_x2_errors` fails on the large build (listed in `dv/known_failing.txt`), because its check that the random
-  corruption phase draws at least one LBAD_SENT rests on chance. At 300 ppm the partners corrupted five symbols
-  toward the hub in that phase on this seed: four DPP data bytes, each counted once in DPP_BAD, and one DPHP of a
-  start set, which the three-of-four rule accepts. No header was hit, so no LBAD was due, and the counters read 0
-  correctly. The five LBADs that port 0's partner received came from the directed steps after the check. Which
-  symbols are hit depends on the timing of the traffic, so a change of the RTL timing can move the test either
-  way.
 - A DPH from a downstream port into port 0 at Gen 2x2 waits for its whole DPP, as Gen 1 to Gen 2 does (review
   case R11), and misses the 40 cycles of forwarding: 414 cycles from a Gen 2x1 port and 962 from a Gen 1x1 port
   (`top_x2_perf_forward`).
