@@ -429,13 +429,6 @@ done.
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
 Gen 2x2 on port 0:
 
-- `top_x2_errors` fails on the large build (listed in `dv/known_failing.txt`), because its check that the random
-  corruption phase draws at least one LBAD_SENT rests on chance. At 300 ppm the partners corrupted five symbols
-  toward the hub in that phase on this seed: four DPP data bytes, each counted once in DPP_BAD, and one DPHP of a
-  start set, which the three-of-four rule accepts. No header was hit, so no LBAD was due, and the counters read 0
-  correctly. The five LBADs that port 0's partner received came from the directed steps after the check. Which
-  symbols are hit depends on the timing of the traffic, so a change of the RTL timing can move the test either
-  way.
 - Review case G4 is not met in every gap. With ports 1 and 2 at Gen 2x1 each sending 100 DPs of 1,024 bytes to
   port 0 at Gen 2x2, 198 of the 199 gaps between DPs at port 0 had no idle cycle, but the gap after the first DP
   had 8 idle cycles, although the next DP had been whole in the hub for 24 cycles when the first DPP ended (small
