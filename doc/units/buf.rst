@@ -199,8 +199,9 @@ cycle until the line is full or the stream ends. A line that the writer has comp
 take it, because the read started late or every buffer was in use, is read from the pool: from its bank when it
 is stored, or by an ahead request, which takes no part in arbitration and to which the bank hands the line in
 the cycle the writer's write is granted. Every line of a closed slot comes from the pool. A reader that left the
-window takes it up again when the next line it needs is the writer's open line. One pool request waits for a
-grant at a time, and the lines return in grant order.
+window takes it up again when the next line it needs is the writer's open line. The line that an empty last beat
+opens at a line boundary holds no byte of the stream and is never taken. One pool request waits for a grant at a
+time, and the lines return in grant order.
 
 An idle reader also starts on its own when its endpoint reads a primary descriptor of a live slot from the header
 store, which is the scheduler picking its next header. The lines are fetched while the header travels through
@@ -491,7 +492,8 @@ taken only with the previous read's end known and its lines all buffered (``a_fo
 only for a slot closed with data with no pick gone by and no ECC event owed (``a_follow_hint``), that an early
 start given up behind a read fetches and keeps nothing (``a_dropped_behind``), that each beat comes from a buffer
 of the read it belongs to (``a_out_own_read``, ``a_tail_lines_own``) and that the count of held buffers matches the
-ring (``a_owned_held``). That ``last``
+ring (``a_owned_held``). They also check that no buffer of a read holds a line at or past the end of its stream
+(``a_lines_in_stream``). That ``last``
 comes only after the end, that a bad end reaches
 the last beat and that every byte is sent exactly once are checked by the unit testbench's model, which compares
 every beat, its ``last`` and its ``bad`` with the stream it wrote, and not by an assertion, because inside the

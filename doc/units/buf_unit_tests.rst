@@ -164,7 +164,10 @@ Tests
    * - ``make test-buf_x2``
      - small
      - seed 3: every length class on every ingress, port 0's receive buffers all in use at once three times
-       over with long and short DPPs, single and double pool errors in port 0's slots read by egress 0 and a
+       over with long and short DPPs, 96 pairs of DPPs of port 0 read by egress 0, each a short DPP and then a DPP of
+       one to six whole lines with an empty final beat read from the window at ``cut_lines_i`` 1, with the short
+       DPP's read queued 8 to 38 cycles after its close so that it is asked for behind the long one (the test
+       fails with fewer than 20 reads taken behind), single and double pool errors in port 0's slots read by egress 0 and a
        downstream egress and in a downstream slot read by egress 0, a closed 1,024-byte DPP of port 0 read by
        egress 0 under full load, 6,000 cycles with every writer and every reader at its full rate (DPPs of 900
        to 1,024 bytes, port 0 at eight bytes a beat), then 6,000 cycles of DPPs of 0 to 40 bytes in a row on
@@ -209,20 +212,23 @@ from ``buf_random`` and the large build's from ``buf_random_large``, the line 1 
      - 3,124, 6 cycles
      - 2,469, 6 cycles
    * - first beats checked against the line 1 bound, least margin (``buf_x2``, ``buf_x2_large``)
-     - 2,521, 5 cycles
-     - 3,798, 15 cycles
+     - 2,705, 3 cycles
+     - 3,970, 15 cycles
    * - reads taken behind a read still sending, of them picked first (``buf_random``, ``buf_random_large``)
      - 245, 69
      - 81, 24
    * - closed 1,024-byte DPP of port 0 read by egress 0 under full load, first beat to last
      - 128 cycles
      - 128 cycles
+   * - reads taken behind a read of whole lines that ended with an empty beat (``buf_x2``, ``buf_x2_large``)
+     - 53 of 96
+     - 54 of 96
    * - streams in ``buf_x2``, ``buf_x2_large`` (full rate and short DPPs in a row, no assertion fired)
-     - 2,566
-     - 3,867
+     - 2,750
+     - 4,039
 
-``buf_directed`` checks 25 early starts, every one at 2 cycles, 844 window waits, worst 6 cycles, 430 first beats
-against the line 1 bound, least margin 4 cycles, and 199 first beats against the start threshold, worst 6 cycles
+``buf_directed`` checks 24 early starts, every one at 2 cycles, 792 window waits, worst 6 cycles, 435 first beats
+against the line 1 bound, least margin 6 cycles, and 201 first beats against the start threshold, worst 6 cycles
 after the threshold's beat. On the reader as it was before it left out the codewords past the end, which checked
 all four codewords of the last line, ``buf_directed`` fails in the case past the end of a DPP, with the last beat
 and the slot bad after a double flip there. The bank wait is inferred from the ports as the first-beat latency

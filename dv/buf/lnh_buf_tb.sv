@@ -310,6 +310,7 @@ module lnh_buf_tb;
   bit stream_picked[NE];
   int follow_taken = 0;
   int follow_picked_taken = 0;
+  int follow_empty_taken = 0;
   int follow_next = 0;
   int follow_gap_max = 0;
   int dry_events = 0;
@@ -1380,6 +1381,7 @@ module lnh_buf_tb;
         follow_start[e] = cycle;
         follow_taken++;
         if (follow_picked[e]) follow_picked_taken++;
+        if (plan[job[e].slot].empty_tail && stored_len(job[e].slot) % LineBytes == 0) follow_empty_taken++;
         read_pending[slot] = 0;
         read_busy[slot] = 1;
         reads_resolved[slot]++;
@@ -2748,6 +2750,42 @@ module lnh_buf_tb;
     wait_idle("port 0 slots", 40000);
   endtask
 
+  // Port 0 DPPs of whole lines that end with an empty beat, read from the window, each with a read of a short
+  // DPP of port 0 asked for behind it. The empty beat opens the next window line with no bytes, and the read
+  // behind must start from its own first line. The short DPP is closed before the long one starts, and the
+  // delay of its read moves the request across the long read.
+  task automatic case_follow_empty_line();
+    plan_t p;
+    int short_slot;
+    int taken;
+    traffic_on = 0;
+    wait_idle("before reads behind an empty last beat", 20000);
+    cut_lines_i = 3'd1;
+    short_slot = lnh_slot_base(Cfg, 0);
+    taken = follow_empty_taken;
+    for (int round = 0; round < 96; round++) begin
+      p = base_plan();
+      p.len = 16 + 8 * (round % 5);
+      p.rd_egress[0] = 0;
+      p.rd_delay[0] = 8 + 2 * (round % 16);
+      plan_queue[short_slot].push_back(p);
+      for (int t = 0; t < 2000 && !(slot_state[short_slot] != SlotIdle && closed_edge[short_slot] >= 0); t++) begin
+        @(posedge clk_i);
+      end
+      p = base_plan();
+      p.len = LineBytes * (1 + round / 16);
+      p.empty_tail = 1;
+      p.rd_egress[0] = 0;
+      p.rd_cut[0] = 1;
+      plan_queue[short_slot+1].push_back(p);
+      wait_idle($sformatf("read behind an empty last beat, round %0d", round), 20000);
+    end
+    cut_lines_i = 3'd2;
+    taken = follow_empty_taken - taken;
+    $display("%0d of 96 reads taken behind a read of whole lines that ended with an empty beat", taken);
+    if (taken < 20) error($sformatf("only %0d reads taken behind a read that ended with an empty beat", taken));
+  endtask
+
   task automatic run_random(int cycles);
     traffic_on = 1;
     random_hs = 1;
@@ -2833,6 +2871,7 @@ module lnh_buf_tb;
     end else if (mode == "x2") begin
       case_lengths();
       case_up_slots();
+      case_follow_empty_line();
       case_up_ecc();
       case_up_stream();
       case_full_rate(2, cycles / 2, "full rate");

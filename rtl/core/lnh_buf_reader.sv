@@ -229,9 +229,9 @@ module lnh_buf_reader
   assign keep = returned && active_q && !halt && !dropped_q && !drop_behind;
 
   // The next line comes from the window while the writer holds it open. A line the writer has completed
-  // before the reader could take it, because the reader started late or had no room, is read from the
-  // pool: the bank hands it over at its write when the write is still to come. Lines of a closed slot
-  // are all in the pool.
+  // before the reader could take it is read from the pool, where the bank hands it over at its write if
+  // that is still to come. Lines of a closed slot are all in the pool. An empty last beat opens a window
+  // line past the end, which is never taken, so that no buffer holds it when the next read follows.
   logic can_take;
   logic win_here;
   logic line_complete;
@@ -248,7 +248,7 @@ module lnh_buf_reader
   assign line_complete = (snap_closed_q && (next_line_q < snap_lines_q)) ||
       (!snap_closed_q && (snap_len_q >= next_first + LNH_LEN_W'(LNH_LINE_BYTES))) ||
       (win_match && ({1'b0, win_i.line} > next_line_q));
-  assign take_win = can_take && win_here && !bound_q;
+  assign take_win = can_take && win_here && !bound_q && (win_fill != '0);
   assign ahead = pending_q && ({1'b0, pending_line_q} >= snap_lines_q);
   assign take_pool = can_take && !win_here && line_complete && (!pending_q || grant_i);
 
@@ -796,6 +796,18 @@ module lnh_buf_reader
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(owned_q) == $countones(
       entry_held_q
   ));
+
+  // no buffer of the current read holds a line at or past the end of its stream
+  logic [LINES-1:0] past_end;
+
+  always_comb begin
+    for (int i = 0; i < LINES; i++) begin
+      past_end[i] = entry_current[i] && (LNH_LEN_W'({entry_line_q[i], 5'd0}) >= end_len);
+    end
+  end
+
+  a_lines_in_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_known |-> past_end == '0);
   a_start_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> int'(start_slot) < NUM_SLOTS);
   a_nothing_before_confirm :
