@@ -868,6 +868,13 @@ table in the design review document.
        hub's full advertisement again within 2,000 cycles of the end of each round, and after the last round
        traffic must pass on every port.
      - A link going down as a header is handed over
+   * - top_down_back_to_back
+     - Both builds. The rounds of ``top_down_at_handover`` run back to back, each starting once the header of the
+       round before has reached its egress or been discarded, with no wait for the partners' credits. Once every
+       transfer is closed, every partner must hold the hub's full advertisement within 2,000 cycles, and traffic
+       in both directions on every downstream port must then complete with full credits returned. That traffic
+       includes a 256-byte DPP from every downstream port to the host, which ends on a line boundary of the pool.
+     - Link loss at handover without pauses between rounds
 
 Metrics
 -------

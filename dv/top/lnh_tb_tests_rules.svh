@@ -351,7 +351,7 @@ function automatic bit rules_credits_back();
   return 1;
 endfunction
 
-task automatic handover_round(int ingress, int egress, bit is_dp, int delay);
+task automatic handover_round(int ingress, int egress, bit is_dp, int delay, bit back_to_back = 0);
   lnh_tb_packet packet;
   string where;
   where = $sformatf("%s to port %0d down %0d cycles after its last symbol", is_dp ? "DPH" : "TP", egress, delay);
@@ -367,6 +367,7 @@ task automatic handover_round(int ingress, int egress, bit is_dp, int delay);
   wait_ready(0, NumDs, 100_000);
   for (int waited = 0; open_transfers() != 0 && waited < 100_000; waited++) cycles(1);
   if (open_transfers() != 0) fail($sformatf("%s: %0d headers still open", where, open_transfers()));
+  if (back_to_back) return;
 
   // every buffer of the hub returns to its partner
   for (int waited = 0; !rules_credits_back() && waited < 2000; waited++) cycles(1);
@@ -389,6 +390,31 @@ task automatic test_down_at_handover();
   speed_traffic("traffic after the handovers");
   check_idle_credits("after the handovers");
   check_partners("handovers");
+  for (int p = 0; p < NumPorts; p++) begin
+    if (ports[p].sent_outside_u0 != 0) fail($sformatf("hub sent %0d words to port %0d outside U0", ports[p].sent_outside_u0, p));
+  end
+endtask
+
+// the same rounds with no wait for the credits in between
+task automatic test_down_back_to_back();
+  start_hub(8'hff);
+  rules_answers(0);
+  sb.clean = 0;
+  sb.tolerate_deferrals = 1;
+  for (int p = 0; p < NumPorts; p++) ports[p].ltssm.polling_cycles = 200;
+  for (int delay = 0; delay < 40; delay++) begin
+    handover_round(0, 1, 0, delay, 1);
+    handover_round(0, 1, 1, delay, 1);
+  end
+  for (int delay = 0; delay < 40; delay++) handover_round(1, 0, 1'(delay % 2), delay, 1);
+
+  wait_idle(300_000, "after the rounds");
+  for (int waited = 0; !rules_credits_back() && waited < 2000; waited++) cycles(1);
+  check_idle_credits("after the rounds");
+  rules_answers(1);
+  speed_traffic("traffic after the rounds");
+  check_idle_credits("after the traffic");
+  check_partners("back to back");
   for (int p = 0; p < NumPorts; p++) begin
     if (ports[p].sent_outside_u0 != 0) fail($sformatf("hub sent %0d words to port %0d outside U0", ports[p].sent_outside_u0, p));
   end
@@ -426,6 +452,11 @@ initial begin
     "top_down_at_handover": begin
       test_claimed = 1'b1;
       test_down_at_handover();
+      tests_done = 1'b1;
+    end
+    "top_down_back_to_back": begin
+      test_claimed = 1'b1;
+      test_down_back_to_back();
       tests_done = 1'b1;
     end
     default: ;
