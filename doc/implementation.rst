@@ -950,19 +950,19 @@ include its nine macros.
      - WC hold (ps)
      - BC hold (ps)
    * - ``make pnr-unit UNIT=lnh_rx_deframer``
-     - 18,621
-     - 853
-     - 875.0
-     - 1,459.2
-     - 27.4
-     - 25.2
+     - 23,965
+     - 803
+     - 223.0
+     - 1,304.6
+     - 38.2
+     - 30.8
    * - ``make pnr-unit UNIT=lnh_rx_ack``
-     - 9,119
-     - 689
-     - 961.7
-     - 1,155.5
-     - 24.8
-     - 25.8
+     - 9,100
+     - 692
+     - 1,001.3
+     - 1,189.6
+     - 35.7
+     - 27.1
    * - ``make pnr-unit UNIT=lnh_tx_replay``
      - 29,665
      - 1,949
@@ -1006,12 +1006,12 @@ include its nine macros.
      - 18.4
      - 20.0
    * - ``make pnr-unit UNIT=lnh_sched``
-     - 16,221
-     - 912
-     - 632.3
-     - 993.6
-     - 26.7
-     - 25.5
+     - 16,424
+     - 913
+     - 500.3
+     - 919.3
+     - 33.8
+     - 30.4
    * - ``make pnr-unit UNIT=lnh_itp``
      - 2,716
      - 173
@@ -1110,6 +1110,34 @@ include its nine macros.
      - 904.9
      - 22.6
      - 25.5
+   * - ``make pnr-unit UNIT=lnh_buf_writer BUILD=large``
+     - 41,629
+     - 3,003
+     - 787.1
+     - 1,262.8
+     - 26.6
+     - 25.6
+   * - ``make pnr-unit UNIT=lnh_sched BUILD=large``
+     - 28,672
+     - 1,562
+     - 487.4
+     - 933.4
+     - 34.0
+     - 28.4
+   * - ``make pnr-unit UNIT=lnh_buf_hstore BUILD=large``
+     - 56,378
+     - 4,088
+     - 710.1
+     - 1,227.9
+     - 37.2
+     - 34.7
+   * - ``make pnr-unit UNIT=lnh_rx_ack BUILD=large``
+     - 12,501
+     - 953
+     - 925.9
+     - 1,152.7
+     - 33.6
+     - 31.1
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
@@ -1128,18 +1156,18 @@ package fields that it reads are those of the present RTL.
      - BC hold internal (ps)
    * - ``lnh_rx_deframer``
      - present
-     - 17.7
-     - 875.0
-     - 1,630.6
-     - 89.3
-     - 40.3
+     - 35.2
+     - 223.0
+     - 1,304.6
+     - 88.7
+     - 39.4
    * - ``lnh_rx_ack``
      - present
-     - 8.4
-     - 1,273.9
-     - 1,774.5
-     - 67.9
-     - 30.5
+     - 10.1
+     - 1,389.2
+     - 1,851.5
+     - 62.4
+     - 27.8
    * - ``lnh_tx_replay``
      - present
      - 42.2
@@ -1184,11 +1212,11 @@ package fields that it reads are those of the present RTL.
      - 42.6
    * - ``lnh_sched``
      - present
-     - 14.1
-     - 1,170.1
-     - 1,758.1
-     - 89.8
-     - 40.5
+     - 17.7
+     - 1,178.3
+     - 1,734.4
+     - 88.4
+     - 39.2
    * - ``lnh_itp``
      - present
      - not kept
@@ -1287,6 +1315,34 @@ package fields that it reads are those of the present RTL.
      - 1,781.4
      - 86.9
      - 39.2
+   * - ``lnh_buf_writer`` (large)
+     - present
+     - 33.0
+     - 796.7
+     - 1,541.9
+     - 81.7
+     - 37.3
+   * - ``lnh_sched`` (large)
+     - present
+     - 24.8
+     - 950.9
+     - 1,629.1
+     - 99.2
+     - 40.1
+   * - ``lnh_buf_hstore`` (large)
+     - present
+     - 64.0
+     - 970.2
+     - 1,596.1
+     - 92.7
+     - 44.3
+   * - ``lnh_rx_ack`` (large)
+     - present
+     - 11.0
+     - 1,329.2
+     - 1,815.0
+     - 69.7
+     - 31.9
 
 ``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_hubctl`` (whole, with its
 counters, mailbox and ``lnh_hubctl_lmp``) and both configurations of ``lnh_port`` were laid out again on the
@@ -1347,19 +1403,25 @@ Runs that did not reach a routed design are listed below.
      - An earlier run on the RTL before the start hold ended with exit status 2 after 76 seconds. Its cause was
        not kept. The run on the present RTL is the one in the tables above.
 
-The layouts with ``BUILD=large`` ran on three cores each of the shared machine at a load average near 16, two at
-a time. The worst setup path of each at both corners runs from an input to an output, so it carries both port
-delays: ``itp_valid_i`` to ``itp_valid_o`` in ``lnh_itp`` (4 cells), ``ret_valid_i`` to ``ret_ready_o`` in
+The runs of ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_sched`` in the small build and every run with
+``BUILD=large`` were made on the present RTL, on two or three cores each of the shared machine at a load average
+of 10 to 20, two to four runs at a time. ``lnh_tx_replay`` and ``lnh_tx_credit`` have changed since their layout
+only in assertions, which synthesis leaves out. The worst setup path of ``lnh_itp``, ``lnh_router``,
+``lnh_buf_slots`` and ``lnh_hubctl_lmp`` in the large build runs from an input to an output, so it carries both
+port delays: ``itp_valid_i`` to ``itp_valid_o`` in ``lnh_itp`` (4 cells), ``ret_valid_i`` to ``ret_ready_o`` in
 ``lnh_router`` (9 cells), ``fill_slot_i`` to ``slot_stat_o`` in ``lnh_buf_slots`` (8 cells) and ``word_i`` to
 ``rdata_o`` in ``lnh_hubctl_lmp`` (11 cells at WC). The last is a register read inside ``lnh_hubctl``, whose own
-layout contains it. The worst hold path of each starts at ``rst_ni``.
+layout contains it. The worst hold path of each run starts at ``rst_ni``. The deframer is laid out at four lanes,
+its default, and its eight-lane instance of port 0 only inside ``lnh_port``.
 
-Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. Except the four
-units above, every run in the tables is of the small build. No other unit has been laid out in the configuration of
-the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the router,
-scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers. The units of the pool
-are laid out one by one, the glue logic of the hubs (22,775 cells in the small hub and 47,159 in the large) has no
-layout of its own, and the paths between units are not timed after placement (see Paths between units).
+Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. In the
+configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
+router, scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers, ``lnh_itp``,
+``lnh_router``, ``lnh_sched``, ``lnh_rx_ack``, ``lnh_buf_slots``, ``lnh_buf_hstore``, ``lnh_buf_writer`` (port
+0's) and ``lnh_hubctl_lmp`` are laid out. ``lnh_buf_bank``, ``lnh_buf_reader``, ``lnh_hubctl`` and both
+configurations of ``lnh_port`` are not laid out in it. The units of the pool are laid out one by one, the glue
+logic of the hubs (22,775 cells in the small hub and 47,159 in the large) has no layout of its own, and the paths
+between units are not timed after placement (see Paths between units).
 
 Gate-level simulation
 ---------------------

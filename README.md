@@ -237,31 +237,26 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
-laid out that way, and of the large build only `lnh_itp`, `lnh_router`, `lnh_buf_slots` and `lnh_hubctl_lmp` have
-been laid out. `make pnr` of a whole hub has not been run for either build, so the paths between units are not
-timed after placement (see Known issues). After synthesis the hubs have 361,853 (small) and 629,344 (large) cells.
-The largest block laid out here, the upstream `lnh_port`, has about a tenth of the small hub's logic (90,570 cells
-after layout, tap, filler and buffer cells included) and took 63 minutes (`doc/implementation.rst`, Layout). A
-whole-hub run was judged too long and too large in memory for this machine (8 cores, 23 GB) and was not tried, so
-how long it would take is not known. The unit runs in the tables took 4 to 124 minutes each on a shared machine
-(`doc/implementation.rst`, Layout).
+laid out that way, and eight units in the configuration of the large build. `make pnr` of a whole hub has not been
+run for either build, so the paths between units are not timed after placement (see Known issues). After synthesis
+the hubs have 361,853 (small) and 629,344 (large) cells. The largest block laid out here, the upstream `lnh_port`,
+has about a tenth of the small hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and
+took 63 minutes (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for
+this machine (8 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the
+tables took 4 to 124 minutes each on a shared machine (`doc/implementation.rst`, Layout).
 
-Every layout below but those of the large build was made on the RTL of release 1.0, and the units that Gen 2x2
-changed (the deframer, framer, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_sched`, `lnh_lpm`, `lnh_hubctl`, the pool and
-`lnh_port`) have not been laid out again.
-
-- Laid out on the RTL of release 1.0, or on earlier RTL whose sources and package fields had not changed since:
-  `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_tx_replay`, `lnh_tx_framer`, `lnh_sched`, `lnh_buf_slots`, `lnh_itp`,
-  `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_lpm`, `lnh_hubctl` (whole, with `lnh_hubctl_lmp`), `lnh_hubctl_lmp` on its
-  own, `lnh_router`, `lnh_buf_bank` (with `lnh_buf_arb`), `lnh_buf_writer`, `lnh_buf_reader` and `lnh_buf_hstore`.
-- `lnh_port` on the RTL of release 1.0, as the upstream port (`PORT_CONFIG=upstream`, 90,570 cells after layout in
-  63 minutes) and as a downstream port (`PORT_CONFIG=downstream`, 82,414 cells in 40 minutes), the largest blocks
-  laid out here.
-- Laid out in the configuration of the large build (`BUILD=large`) on the present RTL: `lnh_itp`, `lnh_router`,
-  `lnh_buf_slots` and `lnh_hubctl_lmp`.
-- Not laid out: the glue logic of each hub, and every other unit in the configuration of the large build, in which
-  each bank arbitrates 18 requesters instead of 12, the router, scheduler, ITP unit and controller serve eight
-  ports, and port 0 has five receive buffers.
+- Laid out on the present RTL in the small build: `lnh_rx_deframer` (at four lanes), `lnh_rx_ack` and `lnh_sched`.
+  `lnh_tx_replay` and `lnh_tx_credit` have changed since their layout only in assertions.
+- Laid out on the present RTL in the large build (`BUILD=large`): `lnh_itp`, `lnh_router`, `lnh_sched`,
+  `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer` (port 0's) and `lnh_hubctl_lmp`.
+- Laid out on the RTL of release 1.0, or on earlier RTL whose sources and package fields had not changed since, and
+  changed for Gen 2x2 or since without a new layout: `lnh_tx_replay`, `lnh_tx_framer`, `lnh_lpm`, `lnh_hubctl`,
+  `lnh_buf_bank`, `lnh_buf_writer` and `lnh_buf_reader` in the small build, and `lnh_port` as the upstream port
+  (90,570 cells after layout in 63 minutes) and as a downstream port (82,414 cells in 40 minutes).
+- Laid out on earlier RTL whose sources and package fields have not changed since: `lnh_buf_slots`, `lnh_itp`,
+  `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router` and `lnh_buf_hstore` in the small build.
+- Not laid out: the glue logic of each hub, and `lnh_buf_bank`, `lnh_buf_reader`, `lnh_hubctl` and `lnh_port` in
+  the configuration of the large build.
 
 ## Known issues
 
@@ -493,11 +488,3 @@ Gen 2x2 on port 0:
   classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
   link each class has credits of its own, so withheld credits would make one class ready first, and a full window
   of 15 would take 15 of the large build's 21 downstream buffers (`doc/verification.rst`, Arbitration check).
-- Six tests of single rules of `doc/interface.rst` fail on the present RTL and are listed in
-  `dv/known_failing.txt`. A DPH whose TT is in `TT_PERIODIC` and that arrived on a Gen 1 link leaves a Gen 2 link
-  on a Type 2 credit (`top_periodic_gen1`). The DPP skipped behind a Gen 2 DPH that failed its CRC-16 with a good
-  replica counts in `DPP_BAD` (`top_skipped_dpp`). A `HUB_DEPTH` above 4 is stored as 4, so the hub routes by it
-  instead of sending every TP and DPH from the host to the controller (`top_hub_depth`). A raised U1 request drops
-  to NONE while an LCRD_x leaves with the link still in U0 (`top_lpm_hold`). The assertion `a_x2_on_gen2` fails
-  when port 0 reports DOWN and a new speed in one cycle (`top_speed_at_down`), and `a_uncfg_lmp_only` fails when a
-  link goes down as its scheduler hands a header over (`top_down_at_handover`).
