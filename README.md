@@ -199,8 +199,8 @@ on the present RTL, from the tests named, on both builds unless one figure is gi
 | Bulk IN of 1,024-byte DPs from two Gen 2x1 ports at once, at least 2.20 GB/s | 2.255, 2.254 GB/s | `make test-top_x2_perf_bulk_in2` | met |
 | The same from one Gen 2x1 port, at least 1.10 GB/s | 1.123 GB/s | `make test-top_x2_perf_bulk_in1` | met |
 | OUT from port 0 to two Gen 2x1 ports at once, limited by port 0's Type 2 buffers (2 small, 4 large) | 2.167, 2.250 GB/s | `make test-top_x2_perf_out2` | reported |
-| At most two idle cycles between DPs at port 0's egress (review case G4), next DP whole at least 20 cycles before the previous DPP ends | 8, 8 in one of 199 gaps, 0 in the other 198 | `make test-top_x2_perf_dp_gap` | **missed** |
-| Bulk IN in the same run, no SKP, host buffers freed at once, at least 2.20 GB/s | 2.288, 2.275 GB/s | `make test-top_x2_perf_dp_gap` | met |
+| At most two idle cycles between DPs at port 0's egress (review case G4), next DP whole at least 20 cycles before the previous DPP ends | at most 1, 1 (1 and 2 of 199 gaps with one idle cycle) | `make test-top_x2_perf_dp_gap` | met |
+| Bulk IN in the same run, no SKP, host buffers freed at once, at least 2.20 GB/s | 2.289, 2.276 GB/s | `make test-top_x2_perf_dp_gap` | met |
 | Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run | 0.865, 0.867 over 600 transfers; 0.826 over 20,000 on the small build, run before the pool reader took a read behind another | `make test-top_x2_perf_goodput`, `make test-long` | met; the 20,000-transfer run was not repeated on the present RTL and not made on the large build |
 | PM_LC_TIMER of 8 µs and PM_ENTRY_TIMER of 16 µs at full length, 0 to +50 % | inside their windows at `US_CYCLES` 450 | `make test-long` (`test-long-x2`) | met |
 
@@ -219,7 +219,7 @@ this tree. The models read no RTL.
 | Elaboration | `make elab` | pass, both builds | `.ci/run` at eight jobs | present |
 | Tests | `make test` | pass, except the tests listed in `dv/known_failing.txt`, which are reported as KNOWN-FAIL | `.ci/run` at eight jobs | present |
 | Long tests | `make test-long` | not run as a whole on the present RTL. Its Gen 2x2 timer runs (`test-long-x2`) pass on both builds and its Gen 2x2 goodput run passes on the small build at 0.826 | by hand on a shared machine | present |
-| Mutants | `make mutants` | {MUTANT_COUNTS}, open as listed in `dv/mutants/open.txt` (M155, M164) | `.ci/run` at eight jobs | present |
+| Mutants | `make mutants` | pass, 161 rows: 138 killed, 20 proved equivalent, 1 waived, 2 open (M155, M164, listed in `dv/mutants/open.txt`) | `.ci/run` at eight jobs | present |
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 98.9 % of lines, 99.4 % of branch arms, 452 of 452 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` at eight jobs | present |
 | Formal | `make formal`, its jobs in `make ci` | pass, 27 jobs: 20 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` at eight jobs | present |
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
@@ -424,13 +424,13 @@ done.
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
 Gen 2x2 on port 0:
 
-- Review case G4 is not met in every gap. With ports 1 and 2 at Gen 2x1 each sending 100 DPs of 1,024 bytes to
-  port 0 at Gen 2x2, 198 of the 199 gaps between DPs at port 0 had no idle cycle, but the gap after the first DP
-  had 8 idle cycles, although the next DP had been whole in the hub for 24 cycles when the first DPP ended (small
-  build: DPP ended at cycle 2342, next DP whole since 2318, its start set taken at 2360). A DPH into port 0
-  at Gen 2x2 waits for its whole DPP, and this one took 42 cycles from whole to start set. The large build gave the
-  same gap. `top_x2_perf_dp_gap` is listed in `dv/known_failing.txt`. Only the first gap of the run meets a DP that
-  became whole so shortly before, so how often such gaps occur in other traffic was not measured.
+- `top_x2_lbad_replay` fails on the large build (listed in `dv/known_failing.txt`). An LBAD that arrives during
+  a replay with port 0 at Gen 2x2 is followed by two header starts before the LRTY, the second 6 cycles after the
+  LBAD's last symbol, where the test allows one packet in progress. At eight symbols a cycle two start sets can
+  both begin within the 5 cycles that the specification gives a packet in progress, so whether the hub or the
+  test's rule of one packet is wrong is not yet decided. Every header is still delivered once and in order. The
+  test passed before the pool reader took a read behind another and the scheduler let a local header wait behind
+  picked headers, and which of the two changes moved the timing is not known.
 - A DPH from a downstream port into port 0 at Gen 2x2 waits for its whole DPP, as Gen 1 to Gen 2 does (review
   case R11), and misses the 40 cycles of forwarding: 414 cycles from a Gen 2x1 port and 962 from a Gen 1x1 port
   (`top_x2_perf_forward`).
