@@ -1027,12 +1027,12 @@ include its nine macros.
      - 22.2
      - 22.8
    * - ``make pnr-unit UNIT=lnh_buf_reader``
-     - 20,081
-     - 1,019
-     - 701.9
-     - 1,055.1
-     - 44.2
-     - 31.0
+     - 21,243
+     - 1,041
+     - 536.2
+     - 960.5
+     - 28.6
+     - 24.1
    * - ``make pnr-unit UNIT=lnh_buf_bank``
      - 40,896
      - 1,450
@@ -1110,6 +1110,13 @@ include its nine macros.
      - 904.9
      - 22.6
      - 25.5
+   * - ``make pnr-unit UNIT=lnh_buf_reader BUILD=large``
+     - 40,848
+     - 1,926
+     - 376.0
+     - 869.3
+     - 15.8
+     - 20.0
    * - ``make pnr-unit UNIT=lnh_buf_writer BUILD=large``
      - 41,629
      - 3,003
@@ -1233,11 +1240,11 @@ package fields that it reads are those of the present RTL.
      - 37.6
    * - ``lnh_buf_reader``
      - present
-     - 23.1
-     - 901.1
-     - 1,590.4
-     - 98.3
-     - 42.9
+     - 25.4
+     - 748.9
+     - 1,524.7
+     - 84.1
+     - 38.3
    * - ``lnh_buf_bank``
      - present
      - 30.5
@@ -1315,6 +1322,13 @@ package fields that it reads are those of the present RTL.
      - 1,781.4
      - 86.9
      - 39.2
+   * - ``lnh_buf_reader`` (large)
+     - present
+     - 35.2
+     - 819.2
+     - 1,562.4
+     - 84.3
+     - 37.6
    * - ``lnh_buf_writer`` (large)
      - present
      - 33.0
@@ -1403,7 +1417,7 @@ Runs that did not reach a routed design are listed below.
      - An earlier run on the RTL before the start hold ended with exit status 2 after 76 seconds. Its cause was
        not kept. The run on the present RTL is the one in the tables above.
 
-The runs of ``lnh_rx_deframer``, ``lnh_rx_ack`` and ``lnh_sched`` in the small build and every run with
+The runs of ``lnh_rx_deframer``, ``lnh_rx_ack``, ``lnh_sched`` and ``lnh_buf_reader`` in the small build and every run with
 ``BUILD=large`` were made on the present RTL, on two or three cores each of the shared machine at a load average
 of 10 to 20, two to four runs at a time. ``lnh_tx_replay`` and ``lnh_tx_credit`` have changed since their layout
 only in assertions, which synthesis leaves out. The worst setup path of ``lnh_itp``, ``lnh_router``,
@@ -1417,8 +1431,8 @@ its default, and its eight-lane instance of port 0 only inside ``lnh_port``.
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. In the
 configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
 router, scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers, ``lnh_itp``,
-``lnh_router``, ``lnh_sched``, ``lnh_rx_ack``, ``lnh_buf_slots``, ``lnh_buf_hstore``, ``lnh_buf_writer`` (port
-0's) and ``lnh_hubctl_lmp`` are laid out. ``lnh_buf_bank``, ``lnh_buf_reader``, ``lnh_hubctl`` and both
+``lnh_router``, ``lnh_sched``, ``lnh_rx_ack``, ``lnh_buf_slots``, ``lnh_buf_hstore``, ``lnh_buf_writer`` and
+``lnh_buf_reader`` (both port 0's) and ``lnh_hubctl_lmp`` are laid out. ``lnh_buf_bank``, ``lnh_hubctl`` and both
 configurations of ``lnh_port`` are not laid out in it. The units of the pool are laid out one by one, the glue
 logic of the hubs (22,775 cells in the small hub and 47,159 in the large) has no layout of its own, and the paths
 between units are not timed after placement (see Paths between units).

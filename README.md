@@ -226,8 +226,8 @@ this tree. The models read no RTL.
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | 1.0 |
 | Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | 1.0 |
-| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | 1.0 |
-| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_buf_slots` and `lnh_hubctl_lmp` routed with no DRC violation and positive setup and hold slack at both corners, no other unit laid out | three cores each of a shared machine, 10 to 49 minutes | present |
+| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_sched` and `lnh_buf_reader`, 1.0 or earlier for the rest |
+| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader` and `lnh_hubctl_lmp` routed with no DRC violation and positive setup and hold slack at both corners, `lnh_buf_bank`, `lnh_hubctl` and `lnh_port` not laid out | two or three cores each of a shared machine, 10 to 64 minutes | present |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on a shared machine at a load average near 15, 80 minutes after synthesis | 1.0 |
 
@@ -238,7 +238,7 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
-laid out that way, and eight units in the configuration of the large build. `make pnr` of a whole hub has not been
+laid out that way, and nine units in the configuration of the large build. `make pnr` of a whole hub has not been
 run for either build, so the paths between units are not timed after placement (see Known issues). After synthesis
 the hubs have 361,853 (small) and 629,344 (large) cells. The largest block laid out here, the upstream `lnh_port`,
 has about a tenth of the small hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and
@@ -246,18 +246,19 @@ took 63 minutes (`doc/implementation.rst`, Layout). A whole-hub run was judged t
 this machine (8 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the
 tables took 4 to 124 minutes each on a shared machine (`doc/implementation.rst`, Layout).
 
-- Laid out on the present RTL in the small build: `lnh_rx_deframer` (at four lanes), `lnh_rx_ack` and `lnh_sched`.
-  `lnh_tx_replay` and `lnh_tx_credit` have changed since their layout only in assertions.
+- Laid out on the present RTL in the small build: `lnh_rx_deframer` (at four lanes), `lnh_rx_ack`, `lnh_sched` and
+  `lnh_buf_reader`. `lnh_tx_replay` and `lnh_tx_credit` have changed since their layout only in assertions.
 - Laid out on the present RTL in the large build (`BUILD=large`): `lnh_itp`, `lnh_router`, `lnh_sched`,
-  `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer` (port 0's) and `lnh_hubctl_lmp`.
+  `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer` and `lnh_buf_reader` (both port 0's) and
+  `lnh_hubctl_lmp`.
 - Laid out on the RTL of release 1.0, or on earlier RTL whose sources and package fields had not changed since, and
   changed for Gen 2x2 or since without a new layout: `lnh_tx_replay`, `lnh_tx_framer`, `lnh_lpm`, `lnh_hubctl`,
-  `lnh_buf_bank`, `lnh_buf_writer` and `lnh_buf_reader` in the small build, and `lnh_port` as the upstream port
+  `lnh_buf_bank` and `lnh_buf_writer` in the small build, and `lnh_port` as the upstream port
   (90,570 cells after layout in 63 minutes) and as a downstream port (82,414 cells in 40 minutes).
 - Laid out on earlier RTL whose sources and package fields have not changed since: `lnh_buf_slots`, `lnh_itp`,
   `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router` and `lnh_buf_hstore` in the small build.
-- Not laid out: the glue logic of each hub, and `lnh_buf_bank`, `lnh_buf_reader`, `lnh_hubctl` and `lnh_port` in
-  the configuration of the large build.
+- Not laid out: the glue logic of each hub, and `lnh_buf_bank`, `lnh_hubctl` and `lnh_port` in the configuration of
+  the large build.
 
 ## Known issues
 
