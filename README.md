@@ -124,9 +124,8 @@ around the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run t
 with three fewer tests, two fewer formal jobs and the older build rule of the top-level testbench took 52 minutes
 41 seconds and 105 CPU minutes in the same way, with less load on the other cores. How much of the difference
 comes from the load was not measured. On the present RTL, with 148 tests, 28 formal jobs and 161 mutant rows, a
-clean-clone `.ci/run` at eight jobs on an eight-core machine took 61 minutes and 191 CPU minutes (11,047 s user,
-392 s system) while unit layouts ran on the same machine at a load average of 13 to 20, with
-`top_x2_lbad_replay`, listed since, as its one failure. It was not timed on two cores.
+clean-clone `.ci/run` at eight jobs on an otherwise idle eight-core machine took 23 minutes 28 seconds and 177
+CPU minutes (10,242 s user, 393 s system) and passed. It was not timed on two cores.
 
 | Target | What it does |
 |---|---|
@@ -184,7 +183,7 @@ Each target is the requirements' figure. The RTL column names the RTL a figure w
 | PM_ENTRY_TIMER at full length, 0 to +50 % | 3,748 (Gen 1) and 3,835 (Gen 2) cycles from the wire at `US_CYCLES` 450 (3,601 to 5,400 allowed) | `make test-long` | 1.0 | met |
 | PM_LC_TIMER at full length, 0 to +50 % | inside its window, no figure recorded | `make test-top_lpm` | 1.0 | met |
 | `make ci` within half an hour on two cores | 76 minutes 35 seconds, 143 CPU minutes, with the other six cores loaded | `.ci/run` (`taskset -c 0,1`) | 1.0 | **missed** |
-| The same on the present RTL | not run on two cores; 61 minutes and 191 CPU minutes at eight jobs on a loaded machine | `.ci/run` | present | **missed** (191 CPU minutes exceed an hour on two cores) |
+| The same on the present RTL | not run on two cores; 23 minutes 28 seconds and 177 CPU minutes at eight jobs | `.ci/run` | present | **missed** (177 CPU minutes exceed an hour on two cores) |
 
 The figures of the table above were measured on the RTL of release 1.0, before Gen 2x2 was added. Their tests run
 again in `make test` on the present RTL and check the same targets. The figures below are with port 0 at Gen 2x2,
@@ -420,7 +419,7 @@ done.
   -44,970.6 ps of setup slack on earlier RTL. Its buffer tree and the paths from it are timed only in a hub
   layout, which has not been made.
 - `make ci` is above the requirements' half hour on two cores, at 76 minutes 35 seconds and 143 CPU minutes on
-  two cores of a loaded machine for release 1.0, and at 191 CPU minutes at eight jobs on the present RTL, which
+  two cores of a loaded machine for release 1.0, and at 177 CPU minutes at eight jobs on the present RTL, which
   cannot fit an hour on two cores (see Building and testing). The top-level testbench builds, the top-level runs with coverage counters, the mutant groups and the formal
   jobs take most of it (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a clean-clone
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
