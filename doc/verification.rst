@@ -179,9 +179,11 @@ Scoreboard checks
   (top_cut_stress, top_cut_replay, top_cut_idle) check the interval across such stalls. An interval that starts
   within 1,024 cycles of a write of ``US_CYCLES`` or ``IDLE_US`` is not watched either, because the specification
   does not say when a written value takes effect. The watch runs on every port in every top-level test.
-* In top_cut_replay and top_ingress_pause each partner checks the answer to its own LBAD. At most one header may
-  start after the cycle in which the LBAD's last symbol is on ``rx_sym_i`` and before LRTY, because the framer may
-  already hold one. LRTY must then follow within the window of Timer and register checks. After LRTY the partner
+* In top_cut_replay, top_ingress_pause and the replay tests of port 0 each partner checks the answer to its own
+  LBAD. A header that starts after the cycle in which the LBAD's last symbol is on ``rx_sym_i`` and before LRTY
+  must have the first symbol of its start set on ``tx_sym_o`` within 8 cycles of that cycle, not counting the
+  cycles in which ``tx_ready_i`` holds a word back, as the packet in progress of the specification does. At eight
+  symbols a cycle two headers can start in that time. LRTY must then follow within the window of Timer and register checks. After LRTY the partner
   must receive, in order and with DL set, every header from the damaged one up to LRTY (a header sent twice
   before LRTY counts once), and each DPH among them with its whole DPP, ended by DPPEND or by DPPABORT. Whether a DPP may end with DPPABORT is left to the DPP
   checks of the test.

@@ -63,8 +63,13 @@ class lnh_tb_link;
   int unsigned up_at;
   int unsigned window_at[$];
   int unsigned window_prev[$];
+  int unsigned window_held[$];
   int unsigned set_at;
   int unsigned set_prev;
+  int unsigned set_held;
+
+  // cycles in which the hub's PCS took no word, counted by the port
+  int unsigned held_cycles;
 
   // fault hooks, each used once
   int rx_corrupt_headers;
@@ -143,7 +148,9 @@ class lnh_tb_link;
   bit replay_dpp_open;
   int replays_checked;
   int unsigned lbad_in_at;
-  int lrty_starts;
+  int unsigned lbad_held_at;
+  int lbad_starts;
+  int lbad_start_worst;
   int lrty_samples;
   int lbad_windows;
 
@@ -552,7 +559,6 @@ class lnh_tb_link;
       replay_dpp.delete();
       replay_dpp_open = 0;
       lbad_in_at = 0;
-      lrty_starts = 0;
       rx_reset();
     end
     if (state == LNH_LS_DOWN || state == LNH_LS_POLLING) begin
@@ -624,19 +630,23 @@ class lnh_tb_link;
         rx_window.push_back(sym);
         window_at.push_back(lnh_tb_now);
         window_prev.push_back(previous);
+        window_held.push_back(held_cycles);
         if (rx_window.size() > 4) begin
           void'(rx_window.pop_front());
           void'(window_at.pop_front());
           void'(window_prev.pop_front());
+          void'(window_held.pop_front());
         end
         if (rx_window.size() == 4) begin
           set = match_set(rx_window[0], rx_window[1], rx_window[2], rx_window[3]);
           if (set >= 0) begin
             set_at = window_at[0];
             set_prev = window_prev[0];
+            set_held = window_held[0];
             rx_window.delete();
             window_at.delete();
             window_prev.delete();
+            window_held.delete();
             start_set(set);
           end
         end
@@ -660,11 +670,16 @@ class lnh_tb_link;
   endfunction
 
   function void start_set(int set);
+    int unsigned elapsed;
+    // A header may start after an LBAD only if the hub began it within 5 cycles, which puts its first symbol on
+    // tx_sym_o within 8 cycles of the LBAD, not counting cycles in which tx_ready_i held a word back.
     if (check_replay && lbad_in_at != 0 && set inside {int'(LNH_K_SHP), int'(LNH_K_DPHP)} && set_at > lbad_in_at) begin
-      lrty_starts++;
-      if (lrty_starts == 2 && sb != null) begin
-        sb.error($sformatf("%s: a second header started at %0d after the LBAD that reached the hub at %0d, before LRTY",
-                           name, set_at, lbad_in_at));
+      elapsed = (set_at - lbad_in_at) - (set_held - lbad_held_at);
+      lbad_starts++;
+      if (int'(elapsed) > lbad_start_worst) lbad_start_worst = int'(elapsed);
+      if (elapsed > LbadStartCycles && sb != null) begin
+        sb.error($sformatf("%s: a header started at %0d, %0d cycles with tx_ready_i set after the LBAD that reached the hub at %0d, before LRTY (at most %0d)",
+                           name, set_at, elapsed, lbad_in_at, LbadStartCycles));
       end
     end
     if (dpp_pending && set != int'(LNH_K_SDP)) begin
@@ -1020,7 +1035,6 @@ class lnh_tb_link;
       replay_recording = 0;
       if (lbad_in_at != 0) lrty_samples++;
       lbad_in_at = 0;
-      lrty_starts = 0;
     end else if (info[10:9] == 2'b01) begin
       lpm.command(info);
     end else if (info == LcLup || info == LcLdn) begin

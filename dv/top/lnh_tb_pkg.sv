@@ -184,6 +184,9 @@ package lnh_tb_pkg;
   // allows the acknowledgment target.
   localparam int LrtyCycles = 120;
 
+  // latest first symbol of a header start set on tx_sym_o after an LBAD, in cycles with tx_ready_i set
+  localparam int LbadStartCycles = 8;
+
   function automatic byte unsigned lnh_tb_payload(int unsigned id, int index);
     int unsigned mix;
     mix = id * 32'h9e3779b1 + 32'(index) * 32'h0001_0193;

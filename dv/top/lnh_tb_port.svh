@@ -136,7 +136,6 @@ class lnh_tb_port;
       if (mark == MarkLbad) begin
         if (link.lbad_in_at == 0) link.lbad_windows++;
         link.lbad_in_at = lnh_tb_now;
-        link.lrty_starts = 0;
         continue;
       end
       last_header_in_at = lnh_tb_now;
@@ -161,6 +160,8 @@ class lnh_tb_port;
   function void watch(bit valid, bit ready, bit hub_running);
     int unsigned most;
     if (valid) tx_valid_at = lnh_tb_now;
+    if (!ready) link.held_cycles++;
+    if (link.lbad_in_at == lnh_tb_now) link.lbad_held_at = link.held_cycles;
     link.header_in_taken();
     if (!hub_running || ltssm.state != LNH_LS_U0 || !mode_ok()) begin
       idle_from = 0;

@@ -620,6 +620,8 @@ task automatic test_x2_lbad_replay();
     x2_header_seqs(0, 1, x2_events[second_lrty].last_at, seqs);
     x2_check_seqs({where, ", second replay"}, seqs, first_seq + 4, total - 4);
   end
+  $display("%s: %0d headers started after an LBAD and before its LRTY, the latest %0d cycles after it", where,
+           ports[0].link.lbad_starts, ports[0].link.lbad_start_worst);
   if (ports[0].link.lbad_sent != 2) fail($sformatf("%s: the host sent %0d LBAD, expected 2", where,
                                                    ports[0].link.lbad_sent));
   if (ports[0].link.lrty_received != 2) fail($sformatf("%s: the host received %0d LRTY, expected 2", where,

@@ -425,13 +425,6 @@ done.
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
 Gen 2x2 on port 0:
 
-- `top_x2_lbad_replay` fails on the large build (listed in `dv/known_failing.txt`). An LBAD that arrives during
-  a replay with port 0 at Gen 2x2 is followed by two header starts before the LRTY, the second 6 cycles after the
-  LBAD's last symbol, where the test allows one packet in progress. At eight symbols a cycle two start sets can
-  both begin within the 5 cycles that the specification gives a packet in progress, so whether the hub or the
-  test's rule of one packet is wrong is not yet decided. Every header is still delivered once and in order. The
-  test passed before the pool reader took a read behind another and the scheduler let a local header wait behind
-  picked headers, and which of the two changes moved the timing is not known.
 - A DPH from a downstream port into port 0 at Gen 2x2 waits for its whole DPP, as Gen 1 to Gen 2 does (review
   case R11), and misses the 40 cycles of forwarding: 414 cycles from a Gen 2x1 port and 962 from a Gen 1x1 port
   (`top_x2_perf_forward`).
