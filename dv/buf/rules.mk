@@ -51,3 +51,18 @@ $(eval $(call lnh_buf_dv_run,buf_random,small,+mode=random +seed=1 +cycles=20000
 $(eval $(call lnh_buf_dv_run,buf_random_large,large,+mode=random +seed=1 +cycles=100000))
 $(eval $(call lnh_buf_dv_run,buf_x2,small,+mode=x2 +seed=3 +cycles=12000))
 $(eval $(call lnh_buf_dv_run,buf_x2_large,large,+mode=x2 +seed=3 +cycles=12000))
+
+# port 0's writer of the large build alone, in the environment of the line queue jobs of make formal
+BUF_WRITER_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
+	$(RTL_DIR)/core/lnh_buf_pkg.sv \
+	$(RTL_DIR)/common/lnh_fifo.sv \
+	$(RTL_DIR)/common/lnh_rr_arb.sv \
+	$(RTL_DIR)/core/lnh_buf_arb.sv \
+	$(RTL_DIR)/core/lnh_buf_writer.sv \
+	formal/lnh_buf_writer_fv.sv \
+	dv/buf/lnh_buf_writer_tb.sv
+
+$(eval $(call lnh_verilator_test,buf_line_queue,lnh_buf_writer_tb,$(BUF_WRITER_SRC),,+case=fill))
+$(eval $(call lnh_verilator_test,buf_line_queue_over,lnh_buf_writer_tb,$(BUF_WRITER_SRC),,+case=over))
+
+TESTS += buf_line_queue buf_line_queue_over
