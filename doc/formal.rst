@@ -979,7 +979,7 @@ once, or a long DPP in between, would not be found. At the budget each step past
 minutes of wall time at a load average near 26, which is why the depth is lower than the 40 cycles of the earlier
 harness with its fixed gap.
 
-The depths of the RTL are one line more than the queue that was found too small or full.
+The depths of the RTL are one line more than the queue that was found too small or full within 30 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -996,6 +996,15 @@ The depths of the RTL are one line more than the queue that was found too small 
      - full in cycle 18 (cover), and passes 30 cycles
    * - port 0, small build, 6 lines
      - passes 30 cycles
+
+The harness also runs in simulation, with the grants of the ``large_arbiters`` task and every other requester
+asking for every bank in every cycle, as the tests ``buf_line_queue`` and ``buf_line_queue_over``
+(``doc/units/buf_unit_tests.rst``, Writer line queue). In both, a gap inside a long DPP at port 0 of the large
+build makes a line wait 14 or 15 cycles for the writer's next cycle on its bank while short streams queue behind
+it. ``buf_line_queue`` fills the queue of seven lines and passes, and with a queue of six the assembler waits in
+cycle 50. In ``buf_line_queue_over`` the assembler waits in cycle 68 with the queue of seven full, so that depth
+is one line short under this harness (README.md, Known issues). Both waits come later than the 30 cycles of the
+jobs.
 
 ``make formal-buf_writer`` runs all seven tasks and fails while any of them does not pass, and none is listed in
 ``formal/known_failing.txt``. Each task was run once through its own rule (``make

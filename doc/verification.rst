@@ -2642,12 +2642,12 @@ of a due LUP or LDN on every word taken has made harmless (see Proof of M109). M
 cycle to requester 0, passed the earlier checks of ``buf_directed`` and is killed by the bank owner check added
 for it.
 
-Of the 35 rows M129 to M164 still in the table, 29 are killed, M137, M138, M142 and M162 are proved equivalent and
-two are open. M140, M146, M150, M153 and M161 survived at first and are killed by the change of test or the checks
-described in Survivors. The open rows are listed in ``dv/mutants/open.txt`` with their reasons. M155 changes a
-reset value that is expected to be overwritten before any read, but no proof covers ``lnh_buf``. M164 gives port
-0's writer a line queue one line shorter, which is the depth that the line queue jobs of ``make formal`` found
-full but never overflowing within their bound, so no stimulus is known that makes the assembler wait.
+Of the 35 rows M129 to M164 still in the table, 30 are killed, M137, M138, M142 and M162 are proved equivalent and
+one is open. M140, M146, M150, M153 and M161 survived at first and are killed by the change of test or the checks
+described in Survivors. M164, which gives port 0's writer a line queue one line shorter, survived ``buf_directed``
+and is killed by ``buf_line_queue``, in which the large build's queue of six makes the assembler wait in cycle 50
+(``doc/units/buf_unit_tests.rst``, Writer line queue). The open row is listed in ``dv/mutants/open.txt`` with its
+reason. M155 changes a reset value that is overwritten before any read, but no proof covers ``lnh_buf``.
 
 On a copy of its own, a row of ``rtl/common`` takes about 5 s of CPU time and a row of ``hubctl_regs`` or
 ``buf_directed`` 60 to 100 s, most of it in building the testbench, and the 113 rows take about 85 CPU minutes

@@ -175,6 +175,43 @@ Tests
    * - ``make test-buf_x2_large``
      - large
      - the same with port 0's five receive buffers
+   * - ``make test-buf_line_queue``
+     - large
+     - port 0's writer alone (``lnh_buf_writer_tb.sv``), see Writer line queue
+   * - ``make test-buf_line_queue_over``
+     - large
+     - the same with one queued entry more, listed in ``dv/known_failing.txt``
+
+Writer line queue
+-----------------
+
+The pool testbench cannot hold a bank away from port 0's writer for long, because its other requesters ask for
+one bank at a time. ``lnh_buf_writer_tb.sv`` therefore drives port 0's writer of the large build through the
+harness of the line queue jobs (``formal/lnh_buf_writer_fv.sv``, ``doc/formal.rst``, Pool writer line queue). The
+harness keeps the link budget and the limit of open streams, and its grants come from the bank arbiters of
+``lnh_buf`` with every other requester asking for every bank in every cycle, so the writer is granted only in
+its own cycles. The queue depth is taken from ``lnh_writer_lines``.
+
+Each case is a fixed beat pattern from reset. A gap inside a long DPP makes one of its lines ask for its bank just
+after the writer's cycle on that bank, which comes again 16 cycles later, so the line waits 14 cycles
+(``buf_line_queue``) or 15 (``buf_line_queue_over``). Meanwhile the end of that DPP (an empty last beat), a DPP
+without data, a DPP of one line with an empty last beat and two more without data queue behind it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Check
+   * - both
+     - every beat is taken in the cycle it is offered, the assembler never waits for the line queue, every line
+       and closing entry is committed in order with its line number, ``last`` and the stream length, and the
+       queue holds seven entries at its peak
+   * - ``buf_line_queue``
+     - the queue fills to seven entries, which the present depth holds
+   * - ``buf_line_queue_over``
+     - a long DPP of 224 bytes, whose empty last beat queues a closing entry of its own, so that seven entries
+       are queued when the next one arrives. It fails on the present RTL in cycle 68 (README.md, Known issues)
 
 Results
 -------

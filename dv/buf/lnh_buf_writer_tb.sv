@@ -51,8 +51,8 @@ module lnh_buf_writer_tb;
 
   // One character per cycle from the first cycle after reset: '.' offers nothing, 'M' a middle beat of eight
   // bytes, 'Z' an empty last beat, which ends the open stream or, with none open, is a stream without data.
-  // In both cases a gap inside a long stream makes one of its lines miss the writer's cycle on its bank by one
-  // cycle, so it waits 16 cycles, while the stream ends with an empty beat and a stream without data, a
+  // In both cases a gap inside a long stream makes one of its lines ask for its bank just after the writer's
+  // cycle on that bank, so it waits 14 or 15 cycles, while the stream's empty last beat, a stream without data, a
   // stream of one line with an empty last beat and two more without data queue behind it.
   function automatic string script_of(input string which);
     if (which == "over") return {"........................MM.MMMMMMMMMMMMMMMMMMM..MMMMM.MMZZM.MMMZZ.Z"};
@@ -61,10 +61,10 @@ module lnh_buf_writer_tb;
 
   // commits the writer owes, from the script
   typedef struct {
-    int  line;
-    bit  write;
-    bit  last;
-    int  len;
+    int line;
+    bit write;
+    bit last;
+    int len;
   } entry_t;
 
   entry_t expected[$];
@@ -100,12 +100,10 @@ module lnh_buf_writer_tb;
   function automatic void check_cycle(input byte token);
     entry_t want;
     if (token != "." && !env.beat_valid) begin
-      fail($sformatf("cycle %0d: beat not taken, so the budget or a bind holds it and the case is not as written",
-                     cycle));
+      fail($sformatf("cycle %0d: beat held back, so the case is not as written", cycle));
     end
     if (env.u_writer.cur_valid && env.u_writer.cur_accept && !env.u_writer.line_ready) begin
-      fail($sformatf("cycle %0d: the assembler waits for the line queue with %0d entries queued", cycle,
-                     env.u_writer.line_count));
+      fail($sformatf("cycle %0d: the assembler waits with %0d entries queued", cycle, env.u_writer.line_count));
     end
     if (int'(env.u_writer.line_count) > peak) peak = int'(env.u_writer.line_count);
     if (env.commit_valid) begin
@@ -114,11 +112,22 @@ module lnh_buf_writer_tb;
         fail($sformatf("cycle %0d: commit of line %0d that no stream owes", cycle, env.commit.line));
       end else begin
         want = expected.pop_front();
-        if (env.commit.write != want.write || env.commit.last != want.last || env.commit.bad ||
-            (want.write && int'(env.commit.line) != want.line) || (want.last && int'(env.commit.len) != want.len)) begin
-          fail($sformatf("cycle %0d: commit line %0d write %0d last %0d bad %0d len %0d, expected line %0d write %0d last %0d len %0d",
-                         cycle, env.commit.line, env.commit.write, env.commit.last, env.commit.bad,
-                         env.commit.len, want.line, want.write, want.last, want.len));
+        if (env.commit.write != want.write || env.commit.last != want.last || env.commit.bad) begin
+          fail($sformatf(
+               "cycle %0d: commit with write %0d, last %0d and bad %0d, expected %0d, %0d and 0",
+               cycle,
+               env.commit.write,
+               env.commit.last,
+               env.commit.bad,
+               want.write,
+               want.last
+               ));
+        end
+        if (want.write && int'(env.commit.line) != want.line) begin
+          fail($sformatf("cycle %0d: commit of line %0d, expected line %0d", cycle, env.commit.line, want.line));
+        end
+        if (want.last && int'(env.commit.len) != want.len) begin
+          fail($sformatf("cycle %0d: stream closed at %0d bytes, expected %0d", cycle, env.commit.len, want.len));
         end
       end
     end
@@ -135,7 +144,7 @@ module lnh_buf_writer_tb;
     rst_n = 1'b1;
 
     for (int i = 0; i < script.len(); i++) begin
-      beat_go = script[i] != ".";
+      beat_go   = script[i] != ".";
       beat_last = script[i] == "Z";
       #1;
       check_cycle(script[i]);
@@ -153,8 +162,9 @@ module lnh_buf_writer_tb;
     end
 
     if (expected.size() > 0) fail($sformatf("%0d commits missing after %0d cycles", expected.size(), cycle));
-    if (peak < int'(PeakEntries)) fail($sformatf("the line queue held at most %0d entries, the case needs %0d", peak,
-                                          PeakEntries));
+    if (peak < int'(PeakEntries)) begin
+      fail($sformatf("the line queue held at most %0d entries, the case needs %0d", peak, PeakEntries));
+    end
     $display("%s: case %s, line queue of %0d, at most %0d entries queued, %0d commits", name, which, Lines, peak,
              commits);
     $display("PASS %s", name);

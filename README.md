@@ -219,7 +219,7 @@ this tree. The models read no RTL.
 | Elaboration | `make elab` | pass, both builds | `.ci/run` at eight jobs | present |
 | Tests | `make test` | pass, except the tests listed in `dv/known_failing.txt`, which are reported as KNOWN-FAIL | `.ci/run` at eight jobs | present |
 | Long tests | `make test-long` | not run as a whole on the present RTL. Its Gen 2x2 timer runs (`test-long-x2`) pass on both builds and its Gen 2x2 goodput run passes on the small build at 0.826 | by hand on a shared machine | present |
-| Mutants | `make mutants` | pass, 161 rows: 138 killed, 20 proved equivalent, 1 waived, 2 open (M155, M164, listed in `dv/mutants/open.txt`) | `.ci/run` at eight jobs | present |
+| Mutants | `make mutants` | pass, 161 rows: 138 killed, 20 proved equivalent, 1 waived, 2 open (M155, M164, listed in `dv/mutants/open.txt`). M164 has since been given the test `buf_line_queue`, which kills it (`dv/mutants/run.sh M164`), and only M155 is open | `.ci/run` at eight jobs, M164 by hand | present |
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 98.9 % of lines, 99.4 % of branch arms, 452 of 452 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` at eight jobs | present |
 | Formal | `make formal`, its jobs in `make ci` | pass, 27 jobs: 20 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` at eight jobs | present |
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
@@ -479,12 +479,19 @@ Gen 2x2 on port 0:
   to spare at Gen 2 (3 in release 1.0), because the wait of the requesters other than port 0 grew to 13 cycles.
 - `PORT_STATE` has no free bit in the large build, so port 0's lane count is in `UP_LINK`, which repeats port 0's
   state and speed.
-- The mutant rows of `dv/mutants/open.txt` survive their tests and have no equivalence proof. M155 lets the pool
+- The mutant row of `dv/mutants/open.txt`, M155, survives its test and has no equivalence proof. It lets the pool
   write the unreset stream start registers of its writers into the slot bank table, which every slot's first
-  stream start is expected to overwrite before a read, but no proof covers `lnh_buf`. M164 moves a line of queue
-  depth from port 0's writer to the others, which only slows port 0's writer, and no test checks that it never
-  waits. M004 is proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an
+  stream start overwrites before a reader can ask for a line of the slot, but no proof covers `lnh_buf`. M004 is proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an
   out-of-range bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
+- Port 0's writer of the large build can make its assembler wait with its line queue of seven full.
+  `buf_line_queue_over` drives the writer through the harness of the line queue jobs, with beats within the link
+  budget and the receive buffers, and with grants only in the writer's own cycle on each bank, as the bank arbiters
+  give them when every other requester asks for every bank. A gap inside a long DPP makes a line wait 15 cycles
+  for its bank while the DPP's empty last beat, a DPP without data, a DPP of one line with an empty last beat and
+  two more without data queue behind it, and the assembler waits in cycle 68. A queue of eight passes the case
+  (tried on a copy of `rtl/`). The line queue jobs of `make formal` are bounded to 30 cycles and do not reach it.
+  Whether `lnh_hub` can give port 0's writer that pattern of beats and grants is not known, and the pool testbench
+  cannot, because its other requesters ask for one bank at a time.
 - `top_type2_wait` checks `TYPE2_WAIT` only with port 0 at Gen 1, where one credit class serves both header
   classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
   link each class has credits of its own, so withheld credits would make one class ready first, and a full window
