@@ -185,10 +185,10 @@ Tests
 Writer line queue
 -----------------
 
-The pool testbench cannot hold a bank away from port 0's writer for long, because its other requesters ask for
-one bank at a time. ``lnh_buf_writer_tb.sv`` therefore drives port 0's writer of the large build through the
-harness of the line queue jobs (``formal/lnh_buf_writer_fv.sv``, ``doc/formal.rst``, Pool writer line queue). The
-harness keeps the link budget and the limit of open streams, and its grants come from the bank arbiters of
+In the pool testbench each other requester asks for one bank at a time, and its traffic does not keep a bank from
+port 0's writer for as long as a line can wait (mutant M164, a queue one line shorter, passes ``buf_x2_large``).
+``lnh_buf_writer_tb.sv`` therefore drives port 0's writer of the large build through the harness of the line
+queue jobs (``formal/lnh_buf_writer_fv.sv``, ``doc/formal.rst``, Pool writer line queue). The harness keeps the link budget and the limit of open streams, and its grants come from the bank arbiters of
 ``lnh_buf`` with every other requester asking for every bank in every cycle, so the writer is granted only in
 its own cycles. The queue depth is taken from ``lnh_writer_lines``.
 

@@ -481,8 +481,9 @@ Gen 2x2 on port 0:
   state and speed.
 - The mutant row of `dv/mutants/open.txt`, M155, survives its test and has no equivalence proof. It lets the pool
   write the unreset stream start registers of its writers into the slot bank table, which every slot's first
-  stream start overwrites before a reader can ask for a line of the slot, but no proof covers `lnh_buf`. M004 is proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an
-  out-of-range bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
+  stream start overwrites before a reader can ask for a line of the slot, but no proof covers `lnh_buf`. M004 is
+  proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an out-of-range
+  bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
 - Port 0's writer of the large build can make its assembler wait with its line queue of seven full.
   `buf_line_queue_over` drives the writer through the harness of the line queue jobs, with beats within the link
   budget and the receive buffers, and with grants only in the writer's own cycle on each bank, as the bank arbiters
@@ -490,8 +491,8 @@ Gen 2x2 on port 0:
   for its bank while the DPP's empty last beat, a DPP without data, a DPP of one line with an empty last beat and
   two more without data queue behind it, and the assembler waits in cycle 68. A queue of eight passes the case
   (tried on a copy of `rtl/`). The line queue jobs of `make formal` are bounded to 30 cycles and do not reach it.
-  Whether `lnh_hub` can give port 0's writer that pattern of beats and grants is not known, and the pool testbench
-  cannot, because its other requesters ask for one bank at a time.
+  Whether `lnh_hub` can give port 0's writer that pattern of beats and grants is not known. The pool testbench does
+  not make it (mutant M164, whose queue of six fails `buf_line_queue`, passes `buf_x2_large`).
 - `top_type2_wait` checks `TYPE2_WAIT` only with port 0 at Gen 1, where one credit class serves both header
   classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
   link each class has credits of its own, so withheld credits would make one class ready first, and a full window
