@@ -55,8 +55,9 @@ module lnh_buf_writer_tb;
   // cycle on that bank, so it waits 14 or 15 cycles, while the stream's empty last beat, a stream without data, a
   // stream of one line with an empty last beat and two more without data queue behind it.
   function automatic string script_of(input string which);
-    if (which == "over") return {"........................MM.MMMMMMMMMMMMMMMMMMM..MMMMM.MMZZM.MMMZZ.Z"};
-    return {".........MMMMMMMMMMMMMMMMMMMM...MMMMMMZZMMMMZZ..Z"};
+    if (which == "fill") return ".........MMMMMMMMMMMMMMMMMMMM...MMMMMMZZMMMMZZ..Z";
+    if (which == "over") return "........................MM.MMMMMMMMMMMMMMMMMMM..MMMMM.MMZZM.MMMZZ.Z";
+    return "";
   endfunction
 
   // commits the writer owes, from the script
@@ -138,6 +139,7 @@ module lnh_buf_writer_tb;
     void'($value$plusargs("name=%s", name));
     void'($value$plusargs("case=%s", which));
     script = script_of(which);
+    if (script == "") fail($sformatf("no case %s", which));
     plan(script);
 
     repeat (3) @(negedge clk);
