@@ -25,7 +25,7 @@ lnh_buf_bank_params_large := NUM_EP 9 BANKS 4 BANK 0
 lnh_buf_hstore_params_large := NUM_EP 9 NUM_SLOTS 27
 lnh_buf_reader_params_large := ENDPOINT 0 NUM_SLOTS 27 BANKS 4 LINES 6 BEAT_BYTES 8
 lnh_buf_slots_params_large := NUM_PORTS 8 NUM_SLOTS 27 NUM_REL 18 PORT0_SLOTS 5
-lnh_buf_writer_params_large := ENDPOINT 0 NUM_PORTS 8 BANKS 4 LINES 7 BEAT_BYTES 8 FIRST_SLOT 0 OWN_SLOTS 5
+lnh_buf_writer_params_large := ENDPOINT 0 NUM_PORTS 8 BANKS 4 LINES 8 BEAT_BYTES 8 FIRST_SLOT 0 OWN_SLOTS 5
 
 unit_work = $(UNIT)$(if $(filter lnh_port,$(UNIT)),_$(PORT_CONFIG))_$(BUILD)
 unit_params = $(strip $(if $(filter lnh_port,$(UNIT)),$(lnh_port_params_$(PORT_CONFIG))) \

@@ -59,7 +59,7 @@ package lnh_buf_pkg;
   // owned cycle at most, and the depths are those the line queue jobs of make formal check against the
   // link budget below.
   function automatic int unsigned lnh_writer_lines(lnh_cfg_t cfg, int unsigned endpoint);
-    if (endpoint == 0) return (cfg.pool_banks > 2) ? 7 : 6;
+    if (endpoint == 0) return (cfg.pool_banks > 2) ? 8 : 6;
     return (cfg.pool_banks > 2) ? 6 : 5;
   endfunction
 
