@@ -979,7 +979,8 @@ once, or a long DPP in between, would not be found. At the budget each step past
 minutes of wall time at a load average near 26, which is why the depth is lower than the 40 cycles of the earlier
 harness with its fixed gap.
 
-The depths of the RTL are one line more than the queue that was found too small or full within 30 cycles.
+The depths of the small build are one line more than the queue that was found too small or full within 30
+cycles. Port 0 of the large build has eight lines, because of a case found in simulation (below).
 
 .. list-table::
    :header-rows: 1
@@ -1002,9 +1003,9 @@ asking for every bank in every cycle, as the tests ``buf_line_queue`` and ``buf_
 (``doc/units/buf_unit_tests.rst``, Writer line queue). In both, a gap inside a long DPP at port 0 of the large
 build makes a line wait 14 or 15 cycles for the writer's next cycle on its bank while short streams queue behind
 it. ``buf_line_queue`` fills the queue of seven lines and passes, and with a queue of six the assembler waits in
-cycle 50. In ``buf_line_queue_over`` the assembler waits in cycle 68 with the queue of seven full, so that depth
-is one line short under this harness (README.md, Known issues). Both waits come later than the 30 cycles of the
-jobs.
+cycle 50. In ``buf_line_queue_over`` a queue of seven is full and the assembler waits in cycle 68, and the eight
+lines of the RTL hold the case. Both waits come later than the 30 cycles of the jobs, and no depth is shown to
+cover every case.
 
 ``make formal-buf_writer`` runs all seven tasks and fails while any of them does not pass, and none is listed in
 ``formal/known_failing.txt``. Each task was run once through its own rule (``make
@@ -1049,7 +1050,7 @@ The times are wall time and, in parentheses, processor time.
      - 48 (51)
 
 ``large_owner`` takes about eight minutes of processor time, more than the other jobs, because port 0 of the
-large build has five open streams and a queue of seven lines to search. It stays in ``make formal`` because the
+large build has five open streams and a queue of eight lines to search. It stays in ``make formal`` because the
 large build's port 0 is the writer with the least slack.
 
 An unbounded proof was tried once more on this harness. ``abc pdr`` on ``small_owner`` with a queue of five lines

@@ -134,7 +134,7 @@ fill the same addresses in every bank whatever f is, and consecutive lines lie i
      - 18, 15 and 21 cycles
    * - line queue of port 0 and of the others
      - 6 and 5 lines
-     - 7 and 6 lines
+     - 8 and 6 lines
    * - reader lines of port 0 and of the others
      - 4 and 3
      - 6 and 4

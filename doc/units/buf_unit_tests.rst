@@ -180,7 +180,7 @@ Tests
      - port 0's writer alone (``lnh_buf_writer_tb.sv``), see Writer line queue
    * - ``make test-buf_line_queue_over``
      - large
-     - the same with one queued entry more, listed in ``dv/known_failing.txt``
+     - the same with one queued entry more
 
 Writer line queue
 -----------------
@@ -208,10 +208,11 @@ without data, a DPP of one line with an empty last beat and two more without dat
        and closing entry is committed in order with its line number, ``last`` and the stream length, and the
        queue holds seven entries at its peak
    * - ``buf_line_queue``
-     - the queue fills to seven entries, which the present depth holds
+     - the queue fills to seven entries, and a queue of six makes the assembler wait in cycle 50
    * - ``buf_line_queue_over``
      - a long DPP of 224 bytes, whose empty last beat queues a closing entry of its own, so that seven entries
-       are queued when the next one arrives. It fails on the present RTL in cycle 68 (README.md, Known issues)
+       are queued when the next one arrives. It needs the eighth line of port 0's queue, and with seven lines the
+       assembler waits in cycle 68
 
 Results
 -------

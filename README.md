@@ -428,7 +428,7 @@ Gen 2x2 on port 0:
 - A DPH from a downstream port into port 0 at Gen 2x2 waits for its whole DPP, as Gen 1 to Gen 2 does (review
   case R11), and misses the 40 cycles of forwarding: 414 cycles from a Gen 2x1 port and 962 from a Gen 1x1 port
   (`top_x2_perf_forward`).
-- The depths of the pool writers' line queues (six lines at port 0 and five elsewhere, seven and six in the
+- The depths of the pool writers' line queues (six lines at port 0 and five elsewhere, eight and six in the
   large build) rest on a link budget at each port's writer (`doc/units/buf.rst`, Bank arbitration). A DPP costs
   its bytes and 32 symbols of framing, the link carries a word a cycle, and the receive path may deliver a beat
   up to 2 cycles early. The assertion `a_link_budget` of `lnh_port` checks the budget in every
@@ -439,7 +439,10 @@ Gen 2x2 on port 0:
   depth covers the worst case is not shown. At the budget a step past 30 takes minutes, so the depth is lower
   than the 40 of the earlier harness, whose fixed gap between DPPs the receive path does not keep. An `abc pdr`
   run on the port 0 task did not finish in about 15 minutes. The writers' own assertions
-  (`a_line_queue_room`, `a_stage_no_overflow`) check the queue and the staging FIFO in every simulation.
+  (`a_line_queue_room`, `a_stage_no_overflow`) check the queue and the staging FIFO in every simulation. A beat
+  pattern past the bound made port 0's writer of the large build wait with seven lines, the depth it had until
+  then (`buf_line_queue_over`, `doc/formal.rst`, Pool writer line queue), so a longer pattern may need more than
+  the eight lines it now has.
 - The full proofs of `lnh_tx_replay` with the sixteen entries of port 0 (`tx_replay_x2_sixteen`,
   `tx_replay_switch_sixteen`) cover Gen 1 and Gen 2x2. At Gen 2x1 the sixteen-entry buffer is proved only for the
   window, credit and letter bounds (`tx_replay_x2_window`), and its order and release rules are checked in
@@ -477,15 +480,6 @@ Gen 2x2 on port 0:
   stream start overwrites before a reader can ask for a line of the slot, but no proof covers `lnh_buf`. M004 is
   proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an out-of-range
   bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
-- Port 0's writer of the large build can make its assembler wait with its line queue of seven full.
-  `buf_line_queue_over` drives the writer through the harness of the line queue jobs, with beats within the link
-  budget and the receive buffers, and with grants only in the writer's own cycle on each bank, as the bank arbiters
-  give them when every other requester asks for every bank. A gap inside a long DPP makes a line wait 15 cycles
-  for its bank while the DPP's empty last beat, a DPP without data, a DPP of one line with an empty last beat and
-  two more without data queue behind it, and the assembler waits in cycle 68. A queue of eight passes the case
-  (tried on a copy of `rtl/`). The line queue jobs of `make formal` are bounded to 30 cycles and do not reach it.
-  Whether `lnh_hub` can give port 0's writer that pattern of beats and grants is not known. The pool testbench does
-  not make it (mutant M164, whose queue of six fails `buf_line_queue`, passes `buf_x2_large`).
 - `top_type2_wait` checks `TYPE2_WAIT` only with port 0 at Gen 1, where one credit class serves both header
   classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
   link each class has credits of its own, so withheld credits would make one class ready first, and a full window
