@@ -1208,6 +1208,7 @@ module lnh_tx_replay_tb #(
     req_reset = 1'b1;
     step(6);
     if ($test$plusargs("random")) run_random();
+    else if ($test$plusargs("credit_lbad")) case_credit_timer_lbad();
     else if ($test$plusargs("x2")) run_x2();
     else if ($test$plusargs("ecc")) run_ecc();
     else run_directed();
@@ -2121,6 +2122,55 @@ module lnh_tx_replay_tb #(
     link_up(LNH_GEN2, 1'b1);
     expect_true(credit_o[0] == 7 && credit_o[1] == 7, "seven credits per class at x2 again");
     case_traffic(30);
+  endtask
+
+  // A resend after entry to U0 waits for a credit that never comes, and an LBAD for the resend ahead of it
+  // arrives meanwhile. The waiting header waits for its credit all along, so CREDIT_HP_TIMER counts from the
+  // first cycle of the wait and must expire no later than (T + 1) periods and 4 cycles after it.
+  task automatic case_credit_timer_lbad();
+    int period = 8;
+    int sent_before;
+    longint wait_cycle;
+    longint limit;
+    tick_period = period;
+    link_down();
+    link_up(LNH_GEN2, HDRS > LNH_TX_HDRS);
+    flush_sched();
+    sched_t2_pct = 0;
+    hdr_hold = 1'b1;
+    offer_headers(2);
+    flush_sched();
+    wait_mask = 1'b0;
+    p_keep[0] = partner_buffers() - 1;
+    p_keep[1] = partner_buffers();
+    start_recovery("credit timer across an LBAD");
+    wait_for("u0_entry", 400);
+    p_mute = 1'b1;
+    p_corrupt_next = 1'b1;
+    sent_before = m_handouts;
+    hdr_hold = 1'b0;
+    wait_handouts(sent_before + 1, 2000);
+    wait_cycle = cycle;
+    m_recovery_free = 1;
+    rty_hold = 1'b1;
+    wait_for("rty_valid", 2000);
+    step(100);
+    rty_hold = 1'b0;
+    wait_for("recovery", (CREDIT_US + 30) * period);
+    limit = longint'(CREDIT_US + 1) * period + 4;
+    if (last_recovery - wait_cycle > limit)
+      fail($sformatf(
+           "CREDIT_HP_TIMER across an LBAD expired %0d cycles after the wait began, limit %0d",
+           last_recovery - wait_cycle,
+           limit
+           ));
+    p_mute = 1'b0;
+    p_keep = '{0, 0};
+    wait_mask = 1'b1;
+    sched_t2_pct = 60;
+    m_recovery_free = 0;
+    settle("credit timer across an LBAD");
+    tick_period = 64;
   endtask
 
   task automatic run_x2();

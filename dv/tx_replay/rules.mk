@@ -78,3 +78,14 @@ test-tx_replay_x2_ecc: $(TX_REPLAY_X2_DIR)/sim
 	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_X2_DIR)/ecc.log \
 		|| echo "FAIL tx_replay_x2_ecc: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_X2_DIR)/ecc.log)"; \
 	grep -q '^PASS ' $(TX_REPLAY_X2_DIR)/ecc.log && [ $$status -eq 0 ]
+
+# a resend's credit wait across an LBAD, port 0 at Gen 2x2
+TESTS += tx_replay_x2_credit_lbad
+$(RESULTS)/tx_replay_x2_credit_lbad.rc: $(TX_REPLAY_X2_DIR)/sim
+
+.PHONY: test-tx_replay_x2_credit_lbad
+test-tx_replay_x2_credit_lbad: $(TX_REPLAY_X2_DIR)/sim
+	@$(TX_REPLAY_X2_DIR)/sim +name=tx_replay_x2_credit_lbad +credit_lbad +seed=1 $(TX_REPLAY_RUN_ARGS) $(call cov_file,tx_replay_x2_credit_lbad) > $(TX_REPLAY_X2_DIR)/credit_lbad.log 2>&1; \
+	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_X2_DIR)/credit_lbad.log \
+		|| echo "FAIL tx_replay_x2_credit_lbad: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_X2_DIR)/credit_lbad.log)"; \
+	grep -q '^PASS ' $(TX_REPLAY_X2_DIR)/credit_lbad.log && [ $$status -eq 0 ]

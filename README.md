@@ -489,3 +489,7 @@ Gen 2x2 on port 0:
   classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
   link each class has credits of its own, so withheld credits would make one class ready first, and a full window
   of 15 would take 15 of the large build's 21 downstream buffers (`doc/verification.rst`, Arbitration check).
+- `lnh_tx_replay` counts a resend's wait for a credit after entry to U0 only in its replay state, so an LBAD
+  during that replay stops CREDIT_HP_TIMER and the timer starts again from zero when the replay reaches the
+  waiting header again. The expiry then comes later than T + 1 ticks after the wait began, by the time from the
+  first wait to the restart. `tx_replay_x2_credit_lbad` shows it and is listed in `dv/known_failing.txt`.
