@@ -526,6 +526,9 @@ package lnh_tb_pkg;
     int pm_cycles = 20;
     int request_delay;
     int request_age;
+    // RETRAIN is acted on once it has been held for more than retrain_delay cycles
+    int retrain_delay;
+    int retrain_age;
     lnh_link_req_e aged_request = LNH_REQ_NONE;
     int recoveries;
     int hub_recoveries;
@@ -581,7 +584,10 @@ package lnh_tb_pkg;
       else request_age = 0;
       aged_request = req;
 
-      if (req == LNH_REQ_RETRAIN && state != LNH_LS_DOWN) begin
+      if (req == LNH_REQ_RETRAIN) retrain_age++;
+      else retrain_age = 0;
+
+      if (req == LNH_REQ_RETRAIN && state != LNH_LS_DOWN && retrain_age > retrain_delay) begin
         retrains++;
         go(LNH_LS_DOWN);
         return 1;

@@ -873,6 +873,44 @@ task automatic test_x2_gen1x2();
   check_partners(where);
 endtask
 
+// 9b: a core reset while port 0 reports Gen 1x2 in U0, to an LTSSM that acts on RETRAIN 40 cycles late. The
+// port must hold RETRAIN from the reset until its LTSSM reports DOWN, whatever the mode.
+
+task automatic test_x2_gen1x2_reset();
+  string where = "core reset at gen 1x2";
+  int unsigned dropped_at;
+  int waited;
+  x2_start();
+
+  x2_mode(0, 1, where, 0);
+  for (waited = 0; ports[0].ltssm.state != LNH_LS_U0 && waited < 20_000; waited++) cycles(1);
+  if (ports[0].ltssm.state != LNH_LS_U0) fail($sformatf("%s: the host model did not reach U0", where));
+  cycles(200);
+
+  ports[0].ltssm.retrain_delay = 40;
+  @(negedge clk);
+  rst_n <= 1'b0;
+  sb.flush_all();
+  cycles(2);
+  rst_n <= 1'b1;
+
+  dropped_at = 0;
+  for (waited = 0; ports[0].ltssm.state != LNH_LS_DOWN && waited < 400; waited++) begin
+    @(negedge clk);
+    if (link_req[0] != LNH_REQ_RETRAIN && dropped_at == 0) dropped_at = lnh_tb_now;
+  end
+  if (ports[0].ltssm.state != LNH_LS_DOWN)
+    fail($sformatf("%s: port 0 is still %s %0d cycles after the reset, request %s since cycle %0d", where,
+                   ports[0].ltssm.state.name(), waited, link_req[0].name(), dropped_at));
+  else if (dropped_at != 0)
+    fail($sformatf("%s: RETRAIN dropped at cycle %0d, before the LTSSM reported DOWN", where, dropped_at));
+
+  ports[0].ltssm.retrain_delay = 0;
+  configure(0, 1);
+  x2_mode(1, 1, where);
+  x2_expect_state(LNH_LS_U0, 1, 1, where);
+endtask
+
 // 10: forwarding and acknowledgment targets at x2
 
 // a packet from the hub is on the wire toward the host in this cycle
@@ -1105,6 +1143,11 @@ initial begin
     "top_x2_gen1x2": begin
       test_claimed = 1'b1;
       test_x2_gen1x2();
+      tests_done = 1'b1;
+    end
+    "top_x2_gen1x2_reset": begin
+      test_claimed = 1'b1;
+      test_x2_gen1x2_reset();
       tests_done = 1'b1;
     end
     "top_x2_targets": begin

@@ -26,3 +26,8 @@ test-top_x2_slow_egress: $(DV_TOP_BUILD)/small/sim
 	@$< +name=top_x2_slow_egress +test=top_slow_egress +up_mode=2x2 $(DV_TOP_RUN) $(call cov_file,top_x2_slow_egress)
 
 $(RESULTS)/top_x2_slow_egress.rc: $(DV_TOP_BUILD)/small/sim
+
+# a core reset while port 0 reports Gen 1x2, on the small build
+TESTS += top_x2_gen1x2_reset
+LATE_TESTS += top_x2_gen1x2_reset
+$(eval $(call lnh_top_test,top_x2_gen1x2_reset,small))
