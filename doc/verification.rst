@@ -802,6 +802,11 @@ table in the design review document.
      - Port 0's LTSSM reports Gen 1x2 in U0. No word is offered on port 0, ``UP_LINK`` shows U0, Gen 1 and x2,
        ``LMP_STATE`` stays IDLE, and traffic resumes when the port trains to Gen 2x2.
      - Unsupported mode
+   * - top_x2_gen1x2_reset
+     - A core reset of 2 cycles while port 0's LTSSM reports Gen 1x2 in U0 and acts on RETRAIN only after 40
+       cycles. ``RETRAIN`` must stay until the LTSSM reports DOWN. Small build only, listed in
+       ``dv/known_failing.txt``.
+     - Core reset in the unsupported mode
    * - top_x2_targets
      - Forwarding of a TP each way and of a DPH from port 0 to a Gen 2x1 port with the hub idle, asserted at 40
        cycles, and LGOOD_n and LBAD on an idle link, asserted at 120. The loaded acknowledgment figure is printed.

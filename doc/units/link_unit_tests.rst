@@ -213,6 +213,13 @@ Directed cases
      - tx_replay
      - expiry on the 5,001st tick after ``wait_credit_i`` rises with no credit of the class (tick of 8 cycles), on
        Gen 2 and on Gen 1 with a Type 2 head raising bit 1
+   * - CREDIT_HP_TIMER across an LBAD
+     - tx_replay
+     - port 0 build at Gen 2x2 (``make test-tx_replay_x2_credit_lbad``). After Recovery the partner gives one
+       Type 1 credit for two buffered headers, the first resend draws LBAD and the LRTY is held for 100 cycles.
+       The second resend waits for its credit throughout, so the expiry must come within 5,001 ticks and 4
+       cycles of the first cycle of that wait. It fails on the present RTL and is listed in
+       ``dv/known_failing.txt``.
    * - LBAD before the advertisement
      - tx_replay
      - an LBAD after entry to U0 and before the partner's LGOOD_n draws no LRTY
