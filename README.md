@@ -493,7 +493,7 @@ Gen 2x2 on port 0:
   during that replay stops CREDIT_HP_TIMER and the timer starts again from zero when the replay reaches the
   waiting header again. The expiry then comes later than T + 1 ticks after the wait began, by the time from the
   first wait to the restart. `tx_replay_x2_credit_lbad` shows it and is listed in `dv/known_failing.txt`.
-- After a core reset with port 0 in U0 at Gen 1x2, port 0 holds RETRAIN only while the reset lasts. `lnh_hub`
+- After a core reset with port 0 in U0 at Gen 1x2, port 0 holds RETRAIN only until a few cycles after the reset ends. `lnh_hub`
   shows port 0 as down in that mode, and `lnh_port` ends its hold when it sees that state, not when the LTSSM
   reports DOWN. An LTSSM that takes longer than the reset to act keeps the link up in Gen 1x2.
   `top_x2_gen1x2_reset` (small build) shows it with an LTSSM model that acts on RETRAIN 40 cycles late and is
