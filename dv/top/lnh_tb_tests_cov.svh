@@ -404,7 +404,7 @@ task automatic test_lpm_faults();
 endtask
 
 // bank schedule of port 0, at the arbiter of every bank
-
+`ifndef LNH_GLS
 for (genvar bank = 0; bank < int'(Cfg.pool_banks); bank++) begin : g_bank_cov
   always @(posedge clk) begin
     int reader_index;
@@ -430,6 +430,7 @@ for (genvar bank = 0; bank < int'(Cfg.pool_banks); bank++) begin : g_bank_cov
     end
   end
 end
+`endif
 
 // start sets of port 0's egress, in the order the partner takes the symbols
 
