@@ -493,3 +493,22 @@ Gen 2x2 on port 0:
   reports DOWN. An LTSSM that takes longer than the reset to act keeps the link up in Gen 1x2.
   `top_x2_gen1x2_reset` (small build) shows it with an LTSSM model that acts on RETRAIN 40 cycles late and is
   listed in `dv/known_failing.txt`.
+- A reading of the link layer RTL against the specification found the following, none of it shown by a test
+  yet. After an LAU that the hub gives whatever its traffic (LGO_U3 on the upstream port, or
+  `FORCE_PM_ACCEPT`), `lnh_port` raises U1, U2 or U3 after four quiet cycles on `tx_sym_o` without checking that
+  the headers taken before the entry gate have left, so a resend waiting for a credit or a DPH waiting for its
+  first pool beat could be cut off. `lnh_tx_replay` drops LGOOD_n and LCRD_x while it drains after link down, so a
+  return to U0 within the drain (up to 15 cycles) would lose the partner's advertisement. `lnh_rx_ack` takes a
+  header still in its receive pipeline when a Recovery of fewer than about 5 cycles ends as a header without a
+  credit.
+- The same reading names four paths that no layout has timed in their widest form: the consume loop of the
+  deframer at eight lanes (`lnh_rx_scan` into `lnh_rx_align`), the CRC-16 and CRC-5 of a header behind the byte
+  select of `lnh_rx_deframer`, the read of the Tx header buffer through its SECDED decoder into the credit check
+  of `lnh_tx_credit`, and `tx_ready_i`, which gates every register of the framer's output in the cycle it
+  arrives. In `make synth BUILD=small` the worst path of the hub is the first of these, in port 0's deframer.
+- Left in the RTL and to be removed: the unused inputs `tick_i` of `lnh_rx_ack` and `lnh_rx_deframer` and
+  `speed_i` of `lnh_tx_framer`, the second copy of the lane count in `lnh_tx_credit`, and the constant
+  `itp_miss` and `uncfg_drop` events of `lnh_port`, which `lnh_hub` overwrites. Several assertions restate the
+  logic they check and cannot fail: `a_no_new_header_in_replay` and `a_capacity` of `lnh_tx_replay`,
+  `a_lcrd_bad_only_checked` and three others of `lnh_tx_credit`, `a_ack_no_overflow` of `lnh_rx_ack`,
+  `a_ecc_retrain` of `lnh_port` and `a_request_in_u0_only` of `lnh_lpm`.
