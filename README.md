@@ -505,7 +505,7 @@ Gen 2x2 on port 0:
   deframer at eight lanes (`lnh_rx_scan` into `lnh_rx_align`), the CRC-16 and CRC-5 of a header behind the byte
   select of `lnh_rx_deframer`, the read of the Tx header buffer through its SECDED decoder into the credit check
   of `lnh_tx_credit`, and `tx_ready_i`, which gates every register of the framer's output in the cycle it
-  arrives. In `make synth BUILD=small` the worst path of the hub is the first of these, in port 0's deframer.
+  arrives. In `make synth BUILD=small` the worst path of the hub runs inside port 0's deframer (37 cells).
 - Left in the RTL and to be removed: the unused inputs `tick_i` of `lnh_rx_ack` and `lnh_rx_deframer` and
   `speed_i` of `lnh_tx_framer`, the second copy of the lane count in `lnh_tx_credit`, and the constant
   `itp_miss` and `uncfg_drop` events of `lnh_port`, which `lnh_hub` overwrites. Several assertions restate the
