@@ -459,22 +459,22 @@ The unit table of ``make synth BUILD=small``:
      - Registers
    * - ``u_hub.g_port[0].u_port.u_deframer``
      - 1
-     - 7,273
-     - 853
-     - 7,273
-     - 853
+     - 17,069
+     - 1,036
+     - 17,069
+     - 1,036
    * - ``u_hub.g_port[0].u_port.u_framer``
      - 1
-     - 4,857
-     - 665
-     - 4,857
-     - 665
+     - 12,475
+     - 930
+     - 12,475
+     - 930
    * - ``u_hub.g_port[0].u_port.u_itp_patch``
      - 1
-     - 909
-     - 79
-     - 909
-     - 79
+     - 1,313
+     - 55
+     - 1,313
+     - 55
    * - ``u_hub.g_port[0].u_port.u_lmp``
      - 1
      - 1,288
@@ -483,46 +483,46 @@ The unit table of ``make synth BUILD=small``:
      - 297
    * - ``u_hub.g_port[0].u_port.u_lpm``
      - 1
-     - 510
-     - 57
-     - 510
-     - 57
+     - 513
+     - 59
+     - 513
+     - 59
    * - ``u_hub.g_port[0].u_port.u_rx_ack``
      - 1
-     - 2,998
-     - 689
-     - 2,998
-     - 689
+     - 3,068
+     - 692
+     - 3,068
+     - 692
    * - ``u_hub.g_port[0].u_port.u_sched``
      - 1
-     - 5,965
-     - 912
-     - 5,965
-     - 912
+     - 5,972
+     - 913
+     - 5,972
+     - 913
    * - ``u_hub.g_port[0].u_port.u_tx_replay``
      - 1
-     - 11,343
-     - 1,949
-     - 11,343
-     - 1,949
+     - 20,206
+     - 3,449
+     - 20,206
+     - 3,449
    * - ``u_hub.g_port[1-4].u_port.u_deframer``
      - 4
-     - 7,154 to 7,182
-     - 850 to 853
-     - 28,700
-     - 3,409
+     - 9,297 to 9,753
+     - 803
+     - 38,156
+     - 3,212
    * - ``u_hub.g_port[1-4].u_port.u_framer``
      - 4
-     - 4,886 to 4,915
-     - 665
-     - 19,631
-     - 2,660
+     - 7,755 to 8,146
+     - 694
+     - 31,868
+     - 2,776
    * - ``u_hub.g_port[1-4].u_port.u_itp_patch``
      - 4
-     - 909 to 929
-     - 79
-     - 3,656
-     - 316
+     - 898
+     - 55
+     - 3,592
+     - 220
    * - ``u_hub.g_port[1-4].u_port.u_lmp``
      - 4
      - 1,224
@@ -531,88 +531,88 @@ The unit table of ``make synth BUILD=small``:
      - 1,156
    * - ``u_hub.g_port[1-4].u_port.u_lpm``
      - 4
-     - 502
-     - 60
-     - 2,008
-     - 240
+     - 534
+     - 62
+     - 2,136
+     - 248
    * - ``u_hub.g_port[1-4].u_port.u_rx_ack``
      - 4
-     - 3,045 to 3,166
-     - 690 to 694
-     - 12,326
-     - 2,770
+     - 2,947 to 3,090
+     - 693 to 697
+     - 12,170
+     - 2,782
    * - ``u_hub.g_port[1-4].u_port.u_sched``
      - 4
-     - 3,391 to 3,543
-     - 559
-     - 13,718
-     - 2,236
+     - 3,391 to 3,417
+     - 560
+     - 13,613
+     - 2,240
    * - ``u_hub.g_port[1-4].u_port.u_tx_replay``
      - 4
-     - 11,404 to 11,744
-     - 1,949
-     - 46,042
-     - 7,796
+     - 11,323 to 11,472
+     - 1,952
+     - 45,660
+     - 7,808
    * - ``u_hub.u_buf.g_bank[0-1].u_bank``
      - 2
-     - 10,359 to 10,417
-     - 1,450
-     - 20,776
-     - 2,900
+     - 10,379 to 10,412
+     - 1,453
+     - 20,791
+     - 2,906
    * - ``u_hub.u_buf.g_reader[0-5].u_reader``
      - 6
-     - 7,277 to 7,313
-     - 1,019
-     - 43,733
-     - 6,114
+     - 7,513 to 10,568
+     - 1,040 to 1,377
+     - 49,134
+     - 6,577
    * - ``u_hub.u_buf.g_writer[0-5].u_writer``
      - 6
-     - 9,989 to 10,146
-     - 1,840
-     - 60,442
-     - 11,040
+     - 10,937 to 14,294
+     - 2,144 to 2,713
+     - 69,784
+     - 13,433
    * - ``u_hub.u_buf.u_hstore``
      - 1
-     - 14,512
+     - 14,521
      - 2,588
-     - 14,512
+     - 14,521
      - 2,588
    * - ``u_hub.u_buf.u_slots``
      - 1
-     - 3,896
+     - 4,005
      - 400
-     - 3,896
+     - 4,005
      - 400
    * - ``u_hub.u_hubctl``
      - 1
-     - 18,526
-     - 2,973
-     - 18,526
-     - 2,973
+     - 18,627
+     - 3,007
+     - 18,627
+     - 3,007
    * - ``u_hub.u_itp``
      - 1
-     - 773
+     - 744
      - 173
-     - 773
+     - 744
      - 173
    * - ``u_hub.u_router``
      - 1
-     - 10,300
+     - 10,458
      - 2,087
-     - 10,300
+     - 10,458
      - 2,087
    * - ``lnh_hub_small``
      - 1
-     - 22,775
-     - 2,070
-     - 22,775
-     - 2,070
+     - 23,399
+     - 2,096
+     - 23,399
+     - 2,096
    * - total
      -
      -
      -
-     - 361,853
-     - 56,429
+     - 425,458
+     - 61,140
 
 The unit table of ``make synth BUILD=large``:
 
