@@ -5,6 +5,10 @@ DV_TOP_DEPS := $(DV_TOP_SV) $(wildcard $(DV_TOP_DIR)/*.svh) $(DV_TOP_DIR)/lnh_tb
 DV_TOP_FLAGS := --output-groups 0 -I$(DV_TOP_DIR) --x-assign unique --x-initial unique
 DV_TOP_RUN := +verilator+rand+reset+2 +verilator+seed+7 $(MUTANT_ARGS)
 CUT_STRESS_LONG := 100
+# make test runs top_random at 120 transfers a round and the cut-through stress at five DPs a stream and phase.
+# make test-long runs top_random at its default of 250 and top_cut_idle at its default of ten.
+RANDOM_COUNT := 120
+CUT_STRESS_COUNT := 5
 
 DV_TOP_TESTS := top_models_loopback top_smoke top_routing top_errors top_random top_reset top_defer top_perf \
 	top_goodput top_slow_egress top_timers top_idle top_irq top_egress_down top_type2_wait top_cut_lines
@@ -90,8 +94,8 @@ $(RESULTS)/top_random.rc: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 test-top_random: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	@status=0; \
 	for build in small large; do \
-		$(DV_TOP_BUILD)/$$build/sim +name=top_random_$$build +test=top_random +seed=3 $(DV_TOP_RUN) \
-			$(call cov_file,top_random_$$build) \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_random_$$build +test=top_random +seed=3 +count=$(RANDOM_COUNT) \
+			$(DV_TOP_RUN) $(call cov_file,top_random_$$build) \
 			> $(DV_TOP_BUILD)/top_random_$$build.log 2>&1 || status=1; \
 		grep -qx "PASS top_random_$$build" $(DV_TOP_BUILD)/top_random_$$build.log || status=1; \
 	done; \
@@ -177,20 +181,23 @@ test-regs_header: $(DV_TOP_DIR)/lnh_regs_check.c sw/include/lnh_regs.h
 	@$(DV_TOP_BUILD)/regs_check
 
 TESTS += top_ack_latency top_cut_stress top_cut_replay
-$(foreach test,top_perf top_ack_latency top_cut_stress top_cut_replay,$(eval $(call lnh_top_both,$(test))))
+$(foreach test,top_perf top_ack_latency top_cut_replay,$(eval $(call lnh_top_both,$(test))))
+$(eval $(call lnh_top_both,top_cut_stress,,+count=$(CUT_STRESS_COUNT)))
 
 # the cut-through stress at IDLE_US 1, whose interval of 450 to 900 cycles the egress stalls of up to 600 cycles
 # can outlast, so that LUP and LDN fall due while tx_ready_i holds a word
 TESTS += top_cut_idle
-$(eval $(call lnh_top_both,top_cut_idle,top_cut_stress,+idle_us=1))
+$(eval $(call lnh_top_both,top_cut_idle,top_cut_stress,+idle_us=1 +count=$(CUT_STRESS_COUNT)))
 
 TESTS += top_itp_gen1 top_lpm_faults top_ack_idle top_ingress_pause
 $(foreach test,top_itp_gen1 top_lpm_faults top_ack_idle top_ingress_pause,$(eval $(call lnh_top_both,$(test))))
 
-# LUP and LDN with tx_ready_i held low across the end of the interval, at IDLE_US 2 and US_CYCLES 100. Steps of
-# 40 cycles keep the large build near 25 CPU seconds, and the default of 25 doubles that.
+# LUP and LDN with tx_ready_i held low across the end of the interval, at IDLE_US 2 and US_CYCLES 100. make test
+# steps the offers by 80 cycles, which still holds every kind of item across the expiry on every port under
+# test, and make test-long by 40.
+IDLE_STALL_STEP := 80
 TESTS += top_idle_stall
-$(eval $(call lnh_top_both,top_idle_stall,,+step=40))
+$(eval $(call lnh_top_both,top_idle_stall,,+step=$(IDLE_STALL_STEP)))
 
 # DPH forwarding from a Gen 1 port to port 0 at Gen 1x1 with tx_ready_i at the link rate, and LGOOD_n and LBAD
 # latency on loaded links with port 0 at Gen 2 and at Gen 1 (speeds aa)
@@ -208,9 +215,9 @@ $(foreach test,top_ecc_load top_ecc_tail,$(eval $(call lnh_top_both,$(test))))
 -include $(DV_TOP_DIR)/rules_x2.mk
 -include $(DV_TOP_DIR)/rules_x2_perf.mk
 
-# the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick, a longer cut-through stress
-# and longer runs of top_forward_gen1 and top_ack_loaded, outside make test. The last two miss their listed
-# targets, so make test-long fails on them.
+# the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick, top_random, top_idle_stall and
+# top_cut_idle at their full length, a longer cut-through stress and longer runs of top_forward_gen1 and
+# top_ack_loaded, outside make test. The last two miss their listed targets, so make test-long fails on them.
 .PHONY: test-long
 test-long: test-long-x2
 test-long: test-long-x2-perf
@@ -223,6 +230,12 @@ test-long: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	$< +name=top_pm_timers_long +test=top_pm_timers +pm_us_cycles=450 $(DV_TOP_RUN) \
 		$(call cov_file,top_pm_timers_long) || status=1; \
 	for build in small large; do \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_random_long_$$build +test=top_random +seed=3 $(DV_TOP_RUN) \
+			$(call cov_file,top_random_long_$$build) || status=1; \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_idle_stall_long_$$build +test=top_idle_stall +step=40 $(DV_TOP_RUN) \
+			$(call cov_file,top_idle_stall_long_$$build) || status=1; \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_cut_idle_long_$$build +test=top_cut_stress +idle_us=1 $(DV_TOP_RUN) \
+			$(call cov_file,top_cut_idle_long_$$build) || status=1; \
 		$(DV_TOP_BUILD)/$$build/sim +name=top_cut_stress_long_$$build +test=top_cut_stress +count=$(CUT_STRESS_LONG) \
 			+seed=17 +watchdog=40000000 $(DV_TOP_RUN) $(call cov_file,top_cut_stress_long_$$build) || status=1; \
 		$(DV_TOP_BUILD)/$$build/sim +name=top_forward_gen1_long_$$build +test=top_forward_gen1 \
