@@ -54,7 +54,7 @@ on_schemata() {
   current=$(sed -n "${line}p" "$file" 2> /dev/null | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
   [[ $current == "$5" ]] || return 1
   timeout "$limit" make --no-print-directory "test-$test" RTL_DIR="$schemata/rtl" TEST_BUILD="$schemata/test" \
-    DV_TOP_OPT=-O0 MUTANT_ARGS="+mutant=$id" > "$schemata/$id.log" 2>&1
+    DV_TOP_OPT="${MUTANT_SCHEMATA_OPT:--O1}" MUTANT_ARGS="+mutant=$id" > "$schemata/$id.log" 2>&1
   status=$?
   if [[ $status == 124 ]] || grep -qE "^FAIL [^:]*: build (error|failed)" "$schemata/$id.log"; then
     return 1

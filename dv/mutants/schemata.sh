@@ -25,9 +25,12 @@ ids=$(awk -F'\t' '$2 == "schemata" { print $1 }' "$folder/rows.tsv")
 
 # The schemata must build and pass each test with no row chosen. Otherwise its rows run on their own copies.
 export MUTANT_SCHEMATA=$folder
+# A top-level schemata runs each test to the end with no row chosen and again for every surviving row, so it is
+# built at -O1, where a copy of rtl/ builds for one run and stays at -O0.
+export MUTANT_SCHEMATA_OPT=${MUTANT_SCHEMATA_OPT:--O1}
 for test in $tests; do
   timeout "$limit" make --no-print-directory "test-$test" RTL_DIR="$folder/rtl" TEST_BUILD="$folder/test" \
-    DV_TOP_OPT=-O0 MUTANT_ARGS=+mutant=M0 > "$folder/$test.log" 2>&1
+    DV_TOP_OPT="$MUTANT_SCHEMATA_OPT" MUTANT_ARGS=+mutant=M0 > "$folder/$test.log" 2>&1
   status=$?
   if [[ $status != 0 ]] || ! grep -qx "PASS $test" "$folder/$test.log"; then
     echo "note: the schemata of ${tests// /+} fails $test with no row chosen (see $folder/$test.log), so its rows run on their own copies"

@@ -374,7 +374,7 @@ done.
   with an output compared only where the unit's page defines it (M001, M013, M061), or on the one unit that a
   fault reaches (M162), as `doc/verification.rst` (Mutants) states row by row. Rows
   M107 and M108 (the entry gate and the configuration gating in `lnh_port`) are killed only by top-level tests, so
-  they share a top-level testbench of their own, built from the schemata at `-O0`. Row M128 is killed by an
+  they share a top-level testbench of their own, built from the schemata at `-O1`. Row M128 is killed by an
   assertion of `lnh_tx_replay`, not by a check of its testbench.
 - Set Link Function and U2 Inactivity Timeout reach the power unit only through the controller, which decodes the
   raw LMP and writes `LPM_CFG`, while the requirements have `lnh_lmp` pass them on. The reference digest gives no
