@@ -260,7 +260,8 @@ table in the design review document.
      - Required corner cases 1 to 4, R7, R8, R12
    * - top_random
      - Random traffic on fixed seeds with random speeds, backpressure, SKP insertion and slow partner buffers,
-       plus controller traffic and ITPs, in both builds.
+       plus controller traffic and ITPs, in both builds. Four rounds of 120 transfers in ``make test`` and of
+       250 in ``make test-long`` (top_random_long_small, top_random_long_large).
      - Ordering and credits under load, ITP under load
    * - top_reset
      - A link taken down in mid-traffic and two core resets in mid-traffic. Links retrain, traffic resumes, an
@@ -584,7 +585,7 @@ table in the design review document.
      - Both builds. Every downstream port streams 1,024-byte DPs to the host and receives them from it, in runs
        of one to four with random pauses of up to 2,500 cycles, so that streams start and stop in the middle of
        packets on other links. Three phases: a Gen 2 host with Gen 1 devices on the odd ports, a Gen 1 host
-       with the same devices, and Gen 2 throughout, ten DPs per stream and phase. The PCS models
+       with the same devices, and Gen 2 throughout, five DPs per stream and phase. The PCS models
        (``lnh_tb_pcs_limit``) hold the rate rules at their limits. ``tx_ready_i`` is set as often as the rule
        of at most ⌈n·R⌉ in any n cycles allows, between random stalls of up to 600 cycles. Inside each DPP the
        ingress spends the SKP margin on SKP lanes and empty cycles, in three DPPs of five as one burst at a
@@ -614,7 +615,8 @@ table in the design review document.
    * - top_cut_idle
      - Both builds. top_cut_stress at ``IDLE_US`` 1, so that an egress stall of up to 600 cycles can outlast the
        idle interval of 450 to 900 cycles while ``tx_ready_i`` holds a word. Its checks apply, and every LUP and
-       LDN must come at least ``IDLE_US`` ticks after the previous symbol from the hub.
+       LDN must come at least ``IDLE_US`` ticks after the previous symbol from the hub. ``make test-long`` runs
+       it with ten DPs per stream and phase (top_cut_idle_long_small, top_cut_idle_long_large).
      - A LUP or LDN that falls due during a stall (review case A2)
    * - top_wire_rate
      - Large build, every link at Gen 2 with its PCS in word-per-cycle mode and no SKP, so that every port
@@ -701,20 +703,21 @@ table in the design review document.
        must stay at zero. Traffic follows with the partners checking every LUP and LDN.
      - ``IDLE_US``, LUP, LDN
    * - top_idle_stall
-     - Both builds, ``IDLE_US`` 2 at ``US_CYCLES`` 100. Two phases, first with the upstream port at Gen 2,
-       device 1 at Gen 1 and device 2 at Gen 2, then with each of the three at the other speed. Ports 0, 1 and 2
-       run rounds in turn, each starting once the port's LUP or LDN has been taken. The PCS of the port then
-       holds ``tx_ready_i`` low for (``IDLE_US`` + 1) × ``US_CYCLES`` + 64 cycles, so that the interval ends
-       inside the hold. The rounds hold an idle link, a link that gets a header, a link command (the LGOOD_n of
-       a TP from its partner) or a DP of 512 bytes at steps of 40 cycles (``+step=``) on either side of the
-       expiry, and a link whose DPP is leaving, with the hold starting at steps of 80 cycles. A monitor parses the words taken and times every word offered. Each LUP and LDN
-       must be offered no earlier than ``IDLE_US`` × ``US_CYCLES`` + 1 and no later than (``IDLE_US`` + 1) ×
-       ``US_CYCLES`` + 4 cycles after the previous word was taken, where the 4 cycles are the allowance of the
-       Timers section of ``doc/interface.rst``, and after every word taken another word must be offered within
-       that upper limit. An LUP or LDN may not share a word with earlier symbols, and nothing but SDPSTART may
-       follow a DPH that is not deferred. Each port of each phase must see an LUP or LDN fall due during a hold,
-       and a header, a link command and a DPP each offered before the earliest expiry and held across it. The
-       scoreboard checks apply, and ``HDR_ERR``, ``NO_CREDIT`` and ``RECOVERY`` must read zero.
+     - Both builds, ``IDLE_US`` 2 at ``US_CYCLES`` 100. Two phases, first with the upstream port at Gen 2, device 1
+       at Gen 1 and device 2 at Gen 2, then with each of the three at the other speed. Ports 0, 1 and 2 run rounds
+       in turn, each starting once the port's LUP or LDN has been taken. The PCS of the port then holds
+       ``tx_ready_i`` low for (``IDLE_US`` + 1) × ``US_CYCLES`` + 64 cycles, so that the interval ends inside the
+       hold. The rounds hold an idle link, a link that gets a header, a link command (the LGOOD_n of a TP from its
+       partner) or a DP of 512 bytes at steps of 80 cycles (``+step=``, 40 in ``make test-long``) on either side of
+       the expiry, and a link whose DPP is leaving, with the hold starting at steps of twice that. A monitor parses
+       the words taken and times every word offered. Each LUP and LDN must be offered no earlier than ``IDLE_US`` ×
+       ``US_CYCLES`` + 1 and no later than (``IDLE_US`` + 1) × ``US_CYCLES`` + 4 cycles after the previous word was
+       taken, where the 4 cycles are the allowance of the Timers section of ``doc/interface.rst``, and after every
+       word taken another word must be offered within that upper limit. An LUP or LDN may not share a word with
+       earlier symbols, and nothing but SDPSTART may follow a DPH that is not deferred. Each port of each phase
+       must see an LUP or LDN fall due during a hold, and a header, a link command and a DPP each offered before
+       the earliest expiry and held across it. The scoreboard checks apply, and ``HDR_ERR``, ``NO_CREDIT`` and
+       ``RECOVERY`` must read zero.
      - LUP and LDN across a stalled PCS, a word held across the expiry (review case A2)
    * - top_irq
      - ``IRQ_ENABLE`` at reset, clear of ``IRQ_STATUS``, a Recovery request while masked (``irq_o`` must stay low
@@ -758,9 +761,10 @@ table in the design review document.
        top_ecc_tail, top_txecc and top_itpecc with ``+up_mode=2x2``, each on the binaries of its own test and on
        both builds, except top_x2_slow_egress, which runs on the small build like top_slow_egress. The checks of
        each test apply. top_x2_cut_stress and top_x2_cut_idle leave out the Gen 1 upstream phase, because with port
-       0 fixed at Gen 2x2 it would repeat the first phase. The speed pairs that must carry DPPs and early DPH
-       starts are taken from the speeds the links trained at. The Gen 1 rounds of top_x2_txecc train port 0 at
-       Gen 1x1.
+       0 fixed at Gen 2x2 it would repeat the first phase. top_x2_cut_idle runs five DPs a stream and phase, as
+       top_cut_idle does, and ten in ``make test-long-x2`` (top_x2_cut_idle_long_small and _large). The speed pairs
+       that must carry DPPs and early DPH starts are taken from the speeds the links trained at. The Gen 1 rounds
+       of top_x2_txecc train port 0 at Gen 1x1.
      - Cut-through, replay, LUP and LDN under stalls, a slow egress and ECC with port 0 at Gen 2x2
    * - top_window, top_x2_window
      - Large build, port 0 at Gen 2x1 and at Gen 2x2. The host holds its LGOOD_n while the devices fill every
@@ -1175,11 +1179,12 @@ the nine queued headers left as 121211111, 112112111, 111211121 and 111121112 (b
 as the rule gives. Without the wait for every credit of the host, the first round began with one LCRD_x still
 on its way, and only three of the four fill headers left.
 
-In top_idle_stall every port of each phase had 5 to 13 LUP or LDN fall due during a hold and held 3 to 9 headers,
-5 to 7 link commands and 2 to 8 DPPs across the expiry, with the same counts on both builds (``make
-test-top_idle_stall``). Before, the test read the held word into the four-lane type ``lnh_tx_sym_t``, which
-shifts every lane kind of the eight-lane word by one bit, so the link commands on every port and the headers on
-port 0 were not recognized and those checks failed.
+In top_idle_stall at steps of 40 cycles every port of each phase had 5 to 13 LUP or LDN fall due during a hold and
+held 3 to 9 headers, 5 to 7 link commands and 2 to 8 DPPs across the expiry, with the same counts on both builds.
+At steps of 80 cycles (``make test-top_idle_stall``) the counts were 4 to 9 LUP or LDN, 1 to 5 headers, 2 to 3 link
+commands and 1 to 4 DPPs, again the same on both builds. Before, the test read the held word into the four-lane
+type ``lnh_tx_sym_t``, which shifts every lane kind of the eight-lane word by one bit, so the link commands on
+every port and the headers on port 0 were not recognized and those checks failed.
 
 In top_egress_down
 exactly one DPP was cut off at each link loss, and the full advertisement was back on every idle link.
@@ -2008,8 +2013,8 @@ control rows. ``lnh_hubctl`` has no changed line of either class, ``lnh_hubctl_m
 takes no operator of the list, and ``lnh_sched`` and ``lnh_lpm`` no changed control line, so these files have
 no new control row.
 Each row runs the unit test of its file in ``make ci``, or ``top_lgo_gate-small`` or ``top_lmp-small`` for
-``lnh_hub``, ``lnh_port`` and ``lnh_pkg``. All of these tests already had rows, so the draw adds no schemata
-build.
+``lnh_hub`` and ``lnh_port``, and ``buf_directed`` for ``lnh_pkg``. All of these tests already had rows, so
+the draw adds no schemata build.
 
 Later draws must only add rows, and a row may leave the table only when it does not build or its line is gone.
 The rows that changed or left otherwise are listed in History of the table below. The ``unit`` column holds the
@@ -2048,6 +2053,10 @@ recorded that showed one of the others surviving.
 * The test of M107 and M108 was narrowed from ``top_lgo_gate`` and ``top_lmp``, which run on both builds, to
   their runs on the small build (``top_lgo_gate-small``, ``top_lmp-small``), so that the two rows share one
   top-level build.
+* The test of M158 was changed from ``top_lmp-small`` to ``buf_directed``. The row changes a line of
+  ``lnh_pkg``, so it runs on a copy of its own, and with ``buf_directed`` that copy builds the pool testbench
+  instead of the top-level one. ``buf_directed`` kills it (6 errors, the first at cycle 31,522, 17 reads
+  qualified for the early start check where at least 24 are expected).
 
 * M140 was drawn with ``link_loopback`` and run once with it, which it survived. Its test was changed to
   ``tx_link_lbad``, the unit test of the framer that withdraws pool reads.
@@ -2654,7 +2663,7 @@ On a copy of its own, a row of ``rtl/common`` takes about 5 s of CPU time and a 
 in all. On the schemata the group of ``deframer_directed`` and ``link_loopback`` (15 rows) took 107 CPU
 seconds, of which 73 went to its build. The schemata of ``buf_directed`` and ``hubctl_regs`` runs more slowly
 than ``rtl/``, because every wrapped copy is simulated, and its rows took 5 to 16 s each. The rows M107 and
-M108 of ``lnh_port`` are port connections in the line form and share one top-level build at ``-O0``. On the present table 13 rows run on copies of their own: M088, M106, M158 and M164 (a
+M108 of ``lnh_port`` are port connections in the line form and share one top-level build at ``-O1``. On the present table 13 rows run on copies of their own: M088, M106, M158 and M164 (a
 line of a package), M020, M032, M114, M129 and M159 (part of a statement over several lines), M055, M130 and
 M132 (a line that fits no line form or shares it with M056, in ``lnh_rx_scan``, which has no ``rst_ni``, or in
 ``lnh_rx_align``, which the deframer reaches into) and M157 (a parameter override in ``lnh_port``).
@@ -2858,16 +2867,108 @@ The following were tried and not kept:
 * ``buf_arb_large`` with ``smtbmc yices`` in place of ``abc pdr``. The induction step failed on
   ``p_wait_bound``, so the job ended undecided and is no proof.
 
+Shorter runs and cheaper mutant tests
+-------------------------------------
+
+The runs below were measured on the present tree, in a clean build folder of this work tree, with the other
+cores running layouts and the runs of other work trees at a load average between 19 and 39 on eight cores. The
+top-level binaries were built by ``make -j3 build/test/top/small/sim build/test/top/large/sim`` with
+``CCACHE_RECACHE=1``, so that every file was compiled, and took 1,147 CPU s for both (1,025 s user, 122 s
+system, under GNU time). Each test run is one run of those binaries with the plusargs of ``dv/top/rules.mk``
+before and after the change, its own coverage data file, and GNU time around it. Each mutant row was run with
+``make build/mutant_results/<id>.rc`` under GNU time and ``CCACHE_RECACHE=1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Change
+     - Before (CPU s)
+     - After (CPU s)
+     - Small and large build, or the runs
+   * - top_random at 120 transfers a round instead of 250
+     - 183.1
+     - 88.8
+     - 60.3 to 31.9, 122.8 to 56.9
+   * - top_cut_stress at five DPs a stream and phase instead of ten
+     - 129.5
+     - 65.9
+     - 28.7 to 15.2, 100.8 to 50.7
+   * - top_cut_idle at five DPs a stream and phase instead of ten
+     - 142.1
+     - 62.2
+     - 29.2 to 15.4, 112.9 to 46.7
+   * - top_idle_stall at steps of 80 cycles instead of 40
+     - 108.1
+     - 58.4
+     - 34.9 to 18.9, 73.1 to 39.6
+   * - top_x2_cut_idle at five DPs a stream and phase instead of ten
+     - 54.7
+     - 30.5
+     - 12.4 to 11.1, 42.3 to 19.4
+   * - M158 on its own copy with ``buf_directed`` instead of ``top_lmp-small``
+     - 366.2, a top-level build at ``-O0`` and the run
+     - 72.7, a pool testbench build and the run
+     - killed by both tests
+   * - The group ``top_lgo_gate-small+top_lmp-small`` built at ``-O1`` instead of ``-O0``
+       (``MUTANT_SCHEMATA_OPT`` in ``dv/mutants/schemata.sh``)
+     - 758.5
+     - 558.9
+     - the build, both runs with no row chosen and M107, M108 and M162, with the same results
+
+Together the five tests take 311 CPU s less, M158 294 s less and the top-level group 200 s less, about 13 CPU
+minutes at the measured load. The group was run with ``make BUILD_DIR=build/grpO0
+build/grpO0/mutant_results/top_lgo_gate-small+top_lmp-small.group`` and the same at ``-O1``, side by side. Both
+killed M107 and M108 and left M162 surviving as proved equivalent, and both passed their tests with no row chosen.
+The copy of M157 still builds at ``-O0``, because it builds for a single run.
+
+Every run passed. The full lengths stay in ``make test-long`` (top_random_long_small and _large,
+top_idle_stall_long_small and _large, top_cut_idle_long_small and _large, top_x2_cut_idle_long_small and _large),
+and top_cut_stress_long runs 100 DPs a stream and phase there as before. No assertion or check of the tests was
+changed.
+
+The shortened runs still reach their cases. In top_cut_stress and top_cut_idle every pair that may cut through had
+DPHs that left before their DPP was in (3 to 17 per pair on the small build and 8 to 23 on the large build), and
+top_cut_idle still had 47 and 87 words offered before the earliest expiry and taken after it (99 and 213 at ten
+DPs), top_x2_cut_idle 35 and 44 (56 and 99). top_idle_stall held a header, a link command and a DPP across the
+expiry on every port of both phases, with the counts given with its results above.
+
+The coverage data of the runs before the change was compared with that of the runs of the new ``make ci`` that were
+made here, counted as ``dv/coverage/report.sh`` counts them: a line by file and line, a branch arm by file, line,
+column and arm, a cover statement by file and name over every instance, and a covergroup bin by name. The runs
+after the change were the five shortened tests on both builds, and, unchanged, top_random_lpm, top_x2_random and
+top_x2_cut_stress on both builds, top_goodput_lpm, top_lgo_gate, top_lmp, top_u3_stranded and top_u3_picked on the
+small build, and hubctl_regs and hubctl_regs_large. Of the 1,909 points that the old runs of the five tests hit,
+every one was hit by these runs. On its own, each shortened test lost a few of its points: top_random one line of
+``lnh_hubctl_mbx`` on the large build (hit by hubctl_regs), top_idle_stall a cover statement of ``lnh_buf_reader``
+and a branch arm of ``lnh_buf_bank``, and top_cut_idle a branch arm and two cover statements of ``lnh_buf_reader``
+on the large build, and top_x2_cut_idle two bins of ``cg_up_header_gap`` and two cover statements of
+``lnh_buf_reader``. The other runs hit each of them. top_cut_stress lost none. The merge of a whole ``make ci`` was
+not made.
+
+The following were measured and not kept:
+
+* top_random_lpm at 75 transfers a round lost 25 points on the large build (lines and branch arms of the
+  deframer, the scanner and ``lnh_rx_ack``, and covergroup bins of link commands and handshakes), for 53 to 35
+  and 100 to 65 CPU s. top_goodput_lpm at 75 transfers lost 21 points on the small build for 31 to 17 CPU s,
+  and its goodput ratio is a figure of the README at 150 transfers. top_x2_random at 60 transfers and
+  top_x2_cut_stress at five DPs each lost bins of ``cg_up_header_gap`` and cover statements of
+  ``lnh_buf_reader``, for 21 to 12 and 35 to 23 CPU s (top_x2_random) and 15 to 10 and 40 to 22 CPU s
+  (top_x2_cut_stress). Other tests may hit these points, but the runs that would show it were not made.
+* A shorter watchdog of the controller testbench for M045, which ended at the watchdog in an earlier tree. On
+  the present tree ``make build/mutant_results/M045.rc`` kills it with ``pslverr`` on a read in 59 CPU s, so
+  there is nothing to gain.
+
 Estimate for two cores
 ----------------------
 
-The order of the job pool is the only change to ``make ci`` on the present tree, and it leaves the CPU time as it
-was. The 126 CPU minutes of the eight-job run above are 63 minutes of two fully used cores, so ``make ci`` is not
-expected to finish within an hour on a two-core machine. The two-core run of release 1.0 below kept its cores
-busy for 1.87 CPU seconds of every wall second (8,596 CPU s in 4,595 s), and at that rate the present tree would
-take about 67 minutes. This figure is an estimate from the eight-job run and was not measured on two cores. A
-two-core run within an hour, with room for more tests and mutant rows, needs the CPU time cut to about 80
-minutes, which none of the changes tried above gives.
+The clean-clone run at eight jobs on the present RTL took 177 CPU minutes (``README.md``, Building and
+testing), which are 89 minutes of two fully used cores. The two-core run of release 1.0 below kept its cores
+busy for 1.87 CPU seconds of every wall second, and at that rate the present tree would take about 95 minutes.
+An hour on two cores needs the CPU time cut by about 40 %, to below about 105 CPU minutes. The changes of
+Shorter runs and cheaper mutant tests save about 13 CPU minutes at the load of their measurement, and less
+on an idle machine, so ``make ci`` is still not expected to finish within an hour on two cores. These figures
+are estimates. No whole run of ``make ci`` was made with the changes, on two cores or on eight.
 
 Parts of the run on release 1.0
 -------------------------------
