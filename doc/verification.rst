@@ -761,8 +761,8 @@ table in the design review document.
        top_ecc_tail, top_txecc and top_itpecc with ``+up_mode=2x2``, each on the binaries of its own test and on
        both builds, except top_x2_slow_egress, which runs on the small build like top_slow_egress. The checks of
        each test apply. top_x2_cut_stress and top_x2_cut_idle leave out the Gen 1 upstream phase, because with port
-       0 fixed at Gen 2x2 it would repeat the first phase. top_x2_cut_idle runs five DPs a stream and phase, as
-       top_cut_idle does, and ten in ``make test-long-x2`` (top_x2_cut_idle_long_small and _large). The speed pairs
+       0 fixed at Gen 2x2 it would repeat the first phase. Both run five DPs a stream and phase, as top_cut_stress
+       does, and ten in ``make test-long-x2`` (top_x2_cut_stress_long_* and top_x2_cut_idle_long_*). The speed pairs
        that must carry DPPs and early DPH starts are taken from the speeds the links trained at. The Gen 1 rounds
        of top_x2_txecc train port 0 at Gen 1x1.
      - Cut-through, replay, LUP and LDN under stalls, a slow egress and ECC with port 0 at Gen 2x2
@@ -2902,6 +2902,10 @@ before and after the change, its own coverage data file, and GNU time around it.
      - 108.1
      - 58.4
      - 34.9 to 18.9, 73.1 to 39.6
+   * - top_x2_cut_stress at five DPs a stream and phase instead of ten
+     - 55.7
+     - 31.2
+     - 15.4 to 9.6, 40.3 to 21.5
    * - top_x2_cut_idle at five DPs a stream and phase instead of ten
      - 54.7
      - 30.5
@@ -2916,45 +2920,46 @@ before and after the change, its own coverage data file, and GNU time around it.
      - 558.9
      - the build, both runs with no row chosen and M107, M108 and M162, with the same results
 
-Together the five tests take 311 CPU s less, M158 294 s less and the top-level group 200 s less, about 13 CPU
+Together the six tests take 336 CPU s less, M158 294 s less and the top-level group 200 s less, about 14 CPU
 minutes at the measured load. The group was run with ``make BUILD_DIR=build/grpO0
 build/grpO0/mutant_results/top_lgo_gate-small+top_lmp-small.group`` and the same at ``-O1``, side by side. Both
 killed M107 and M108 and left M162 surviving as proved equivalent, and both passed their tests with no row chosen.
 The copy of M157 still builds at ``-O0``, because it builds for a single run.
 
-Every run passed. The full lengths stay in ``make test-long`` (top_random_long_small and _large,
-top_idle_stall_long_small and _large, top_cut_idle_long_small and _large, top_x2_cut_idle_long_small and _large),
-and top_cut_stress_long runs 100 DPs a stream and phase there as before. No assertion or check of the tests was
-changed.
+Every run passed. The full lengths stay in ``make test-long`` (top_random_long_*, top_idle_stall_long_*,
+top_cut_idle_long_*, top_x2_cut_stress_long_* and top_x2_cut_idle_long_*, each on the small and the large
+build), and top_cut_stress_long runs 100 DPs a stream and phase there as before. No assertion or check of the
+tests was changed.
 
 The shortened runs still reach their cases. In top_cut_stress and top_cut_idle every pair that may cut through had
-DPHs that left before their DPP was in (3 to 17 per pair on the small build and 8 to 23 on the large build), and
+DPHs that left before their DPP was in (3 to 17 per pair on the small build and 8 to 23 on the large build), and so
+did top_x2_cut_stress and top_x2_cut_idle (4 to 12 per pair on the small build and 7 to 21 on the large build).
 top_cut_idle still had 47 and 87 words offered before the earliest expiry and taken after it (99 and 213 at ten
-DPs), top_x2_cut_idle 35 and 44 (56 and 99). top_idle_stall held a header, a link command and a DPP across the
+DPs), and top_x2_cut_idle 35 and 44 (56 and 99). top_idle_stall held a header, a link command and a DPP across the
 expiry on every port of both phases, with the counts given with its results above.
 
-The coverage data of the runs before the change was compared with that of the runs of the new ``make ci`` that were
-made here, counted as ``dv/coverage/report.sh`` counts them: a line by file and line, a branch arm by file, line,
-column and arm, a cover statement by file and name over every instance, and a covergroup bin by name. The runs
-after the change were the five shortened tests on both builds, and, unchanged, top_random_lpm, top_x2_random and
-top_x2_cut_stress on both builds, top_goodput_lpm, top_lgo_gate, top_lmp, top_u3_stranded and top_u3_picked on the
-small build, and hubctl_regs and hubctl_regs_large. Of the 1,909 points that the old runs of the five tests hit,
-every one was hit by these runs. On its own, each shortened test lost a few of its points: top_random one line of
-``lnh_hubctl_mbx`` on the large build (hit by hubctl_regs), top_idle_stall a cover statement of ``lnh_buf_reader``
-and a branch arm of ``lnh_buf_bank``, and top_cut_idle a branch arm and two cover statements of ``lnh_buf_reader``
-on the large build, and top_x2_cut_idle two bins of ``cg_up_header_gap`` and two cover statements of
-``lnh_buf_reader``. The other runs hit each of them. top_cut_stress lost none. The merge of a whole ``make ci`` was
-not made.
+The coverage data of the runs before the change was compared with that of the runs of the new ``make ci`` that
+were made here, counted as ``dv/coverage/report.sh`` counts them: a line by file and line, a branch arm by file,
+line, column and arm, a cover statement by file and name over every instance, and a covergroup bin by name. The
+runs after the change were the six shortened tests on both builds, and, unchanged, top_random_lpm,
+top_x2_random and top_x2_cut_replay on both builds, top_goodput_lpm, top_lgo_gate, top_lmp, top_u3_stranded,
+top_u3_picked, top_x2_perf_bulk_in2, top_x2_perf_out2 and top_x2_perf_dp_gap on the small build, and
+hubctl_regs and hubctl_regs_large. Of the 1,909 points that the old runs of the six tests hit, every one was hit
+by these runs. On its own, each shortened test lost a few of its points: top_random one line of
+``lnh_hubctl_mbx`` on the large build (hit by hubctl_regs), top_idle_stall a cover statement of
+``lnh_buf_reader`` and a branch arm of ``lnh_buf_bank``, top_cut_idle a branch arm and two cover statements of
+``lnh_buf_reader`` on the large build, and top_x2_cut_stress and top_x2_cut_idle two bins of
+``cg_up_header_gap`` and two cover statements of ``lnh_buf_reader`` each. The other runs hit each of them.
+top_cut_stress lost none. The merge of a whole ``make ci`` was not made.
 
 The following were measured and not kept:
 
 * top_random_lpm at 75 transfers a round lost 25 points on the large build (lines and branch arms of the
   deframer, the scanner and ``lnh_rx_ack``, and covergroup bins of link commands and handshakes), for 53 to 35
   and 100 to 65 CPU s. top_goodput_lpm at 75 transfers lost 21 points on the small build for 31 to 17 CPU s,
-  and its goodput ratio is a figure of the README at 150 transfers. top_x2_random at 60 transfers and
-  top_x2_cut_stress at five DPs each lost bins of ``cg_up_header_gap`` and cover statements of
-  ``lnh_buf_reader``, for 21 to 12 and 35 to 23 CPU s (top_x2_random) and 15 to 10 and 40 to 22 CPU s
-  (top_x2_cut_stress). Other tests may hit these points, but the runs that would show it were not made.
+  and its goodput ratio is a figure of the README at 150 transfers. top_x2_random at 60 transfers, for 21 to
+  12 and 35 to 23 CPU s, left the bin ``correction_saturated`` of ``cg_itp`` unhit by the runs above. Another
+  test may hit it, but the run that would show it was not made.
 * A shorter watchdog of the controller testbench for M045, which ended at the watchdog in an earlier tree. On
   the present tree ``make build/mutant_results/M045.rc`` kills it with ``pslverr`` on a read in 59 CPU s, so
   there is nothing to gain.
@@ -2966,7 +2971,7 @@ The clean-clone run at eight jobs on the present RTL took 177 CPU minutes (``REA
 testing), which are 89 minutes of two fully used cores. The two-core run of release 1.0 below kept its cores
 busy for 1.87 CPU seconds of every wall second, and at that rate the present tree would take about 95 minutes.
 An hour on two cores needs the CPU time cut by about 40 %, to below about 105 CPU minutes. The changes of
-Shorter runs and cheaper mutant tests save about 13 CPU minutes at the load of their measurement, and less
+Shorter runs and cheaper mutant tests save about 14 CPU minutes at the load of their measurement, and less
 on an idle machine, so ``make ci`` is still not expected to finish within an hour on two cores. These figures
 are estimates. No whole run of ``make ci`` was made with the changes, on two cores or on eight.
 

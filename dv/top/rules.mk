@@ -5,8 +5,9 @@ DV_TOP_DEPS := $(DV_TOP_SV) $(wildcard $(DV_TOP_DIR)/*.svh) $(DV_TOP_DIR)/lnh_tb
 DV_TOP_FLAGS := --output-groups 0 -I$(DV_TOP_DIR) --x-assign unique --x-initial unique
 DV_TOP_RUN := +verilator+rand+reset+2 +verilator+seed+7 $(MUTANT_ARGS)
 CUT_STRESS_LONG := 100
-# make test runs top_random at 120 transfers a round, and top_cut_stress, top_cut_idle and top_x2_cut_idle at five
-# DPs a stream and phase. make test-long runs top_random at its default of 250 and the two idle runs at ten.
+# make test runs top_random at 120 transfers a round, and top_cut_stress, top_cut_idle and their runs with port 0
+# at Gen 2x2 at five DPs a stream and phase. make test-long runs top_random at its default of 250 and the other
+# three at ten.
 RANDOM_COUNT := 120
 CUT_STRESS_COUNT := 5
 

@@ -5,22 +5,25 @@ TESTS += $(DV_TOP_X2_TESTS)
 LATE_TESTS += $(DV_TOP_X2_TESTS)
 $(foreach test,$(DV_TOP_X2_TESTS),$(eval $(call lnh_top_both,$(test))))
 
-# PM_LC_TIMER and PM_ENTRY_TIMER and top_x2_cut_idle at full length, outside make test
+# PM_LC_TIMER and PM_ENTRY_TIMER, top_x2_cut_stress and top_x2_cut_idle at full length, outside make test
 .PHONY: test-long-x2
 test-long-x2: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	@status=0; \
 	for build in small large; do \
 		$(DV_TOP_BUILD)/$$build/sim +name=top_x2_pm_timers_long_$$build +test=top_x2_pm_timers $(DV_TOP_RUN) \
 			$(call cov_file,top_x2_pm_timers_long_$$build) || status=1; \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_x2_cut_stress_long_$$build +test=top_cut_stress +up_mode=2x2 \
+			$(DV_TOP_RUN) $(call cov_file,top_x2_cut_stress_long_$$build) || status=1; \
 		$(DV_TOP_BUILD)/$$build/sim +name=top_x2_cut_idle_long_$$build +test=top_cut_stress +up_mode=2x2 +idle_us=1 \
 			$(DV_TOP_RUN) $(call cov_file,top_x2_cut_idle_long_$$build) || status=1; \
 	done; \
 	exit $$status
 
 # the cut-through stress, slow-egress and pool ECC tests with port 0 at gen 2x2, on the binaries of their own tests
-DV_TOP_X2_LOAD := cut_stress cut_replay ecc_load ecc_tail txecc itpecc
-TESTS += $(DV_TOP_X2_LOAD:%=top_x2_%) top_x2_cut_idle top_x2_slow_egress
+DV_TOP_X2_LOAD := cut_replay ecc_load ecc_tail txecc itpecc
+TESTS += $(DV_TOP_X2_LOAD:%=top_x2_%) top_x2_cut_stress top_x2_cut_idle top_x2_slow_egress
 $(foreach test,$(DV_TOP_X2_LOAD),$(eval $(call lnh_top_both,top_x2_$(test),top_$(test),+up_mode=2x2)))
+$(eval $(call lnh_top_both,top_x2_cut_stress,top_cut_stress,+up_mode=2x2 +count=$(CUT_STRESS_COUNT)))
 $(eval $(call lnh_top_both,top_x2_cut_idle,top_cut_stress,+up_mode=2x2 +idle_us=1 +count=$(CUT_STRESS_COUNT)))
 
 .PHONY: test-top_x2_slow_egress
