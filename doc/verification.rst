@@ -875,6 +875,59 @@ table in the design review document.
        in both directions on every downstream port must then complete with full credits returned. That traffic
        includes a 256-byte DPP from every downstream port to the host, which ends on a line boundary of the pool.
      - Link loss at handover without pauses between rounds
+   * - top_lr_pending, top_lr_pending_2x1, top_lr_pending_1x1
+     - Both builds, port 0 at Gen 2x2, Gen 2x1 and Gen 1x1, ``US_CYCLES`` 45. PENDING_HP_TIMER of port 0 read
+       from the wire. The host withholds the LGOOD_n of a header, and the Recovery request must follow the word
+       that held the header's last symbol by 10 × ``US_CYCLES`` + 1 to 11 × ``US_CYCLES`` + 4 cycles. The host
+       lets the LGOOD_n of the first of two headers go 5 ticks after it left, and the request must follow that
+       LGOOD_n by the same window, with 20 cycles allowed for decoding it. The host takes a header as damaged
+       and its PCS then takes no word from the hub until 13 ticks after the header left, so no Recovery may
+       follow (the timer is stopped from LBAD until the resend leaves), and one LRTY and one resend must come.
+       Last, the host damages its advertisement after a Recovery of its own, and the request must follow the
+       entry to U0 by 10 to 11 ticks (20 cycles allowed). ``RECOVERY`` 3, ``LCMD_DROP`` 1 and ``REPLAY`` 1.
+     - PENDING_HP_TIMER of port 0 in every mode
+   * - top_lr_lbad_idle, top_lr_lbad_idle_2x1, top_lr_lbad_idle_1x1
+     - Both builds, port 0 in the three modes. Three times the host sends LBAD while nothing is unacknowledged
+       toward it. Each must draw exactly one LRTY and no resend, ``REPLAY`` 1 and no Recovery, and traffic both
+       ways must follow.
+     - LBAD with nothing unacknowledged
+   * - top_lr_entry, top_lr_entry_2x1, top_lr_entry_1x1
+     - Both builds, port 0 in the three modes, each round after a Recovery started by the host. The host sends
+       its LCRD_x ahead of its advertisement, and the hub must take them and fill every host buffer. A TP from
+       the host waits in the hub's Type 1 buffer while device 2 holds its LGOOD_n, which it lets go during the
+       Recovery or 300 cycles after the entry to U0. The hub must then send exactly one LCRD_x per buffer in
+       that stay in U0 (the advertisement without the taken buffer in the second case). Last, the host takes
+       the first of two headers as damaged, starts Recovery before its LBAD leaves, and advertises a sequence
+       number outside the two unacknowledged headers. Both must be resent with DL in order. ``RECOVERY``,
+       ``LCMD_DROP`` and ``NO_CREDIT`` stay at zero.
+     - Entry to U0: credits before the advertisement, a buffer freed outside U0, an advertisement outside the
+       window
+   * - top_lr_order, top_lr_order_2x1, top_lr_order_1x1
+     - Both builds, port 0 in the three modes. While a 1,024-byte DPP leaves toward the host with 80 % of the
+       ``tx_ready_i`` slots dropped, the host sends a TP to device 2 and, once the device has it, an LBAD. At
+       the end of the DPP the hub must send the TP's LGOOD_n, then LRTY, then the LCRD1_x of the freed buffer,
+       before any other packet. Two rounds.
+     - Order of link commands at a packet boundary
+   * - top_lr_framing, top_lr_framing_2x1, top_lr_framing_1x1
+     - Both builds, port 0 in the three modes. TPs and DPs from the host with one symbol of four changed to a
+       data symbol in HPSTART or DPHSTART, SDPSTART and DPPEND, each position in turn, must pass whole without
+       an LBAD, a retry, ``HDR_ERR`` or ``DPP_BAD``. A DPP ended by END END EPF EPF must reach its device ended
+       with DPPABORT and count one ``DPP_BAD``. At Gen 1x1 a DPH framed by DPHSTART must pass as one framed by
+       HPSTART. Every header from the hub toward the host is checked for its start set: DPHSTART for a DPH
+       that is not deferred on a Gen 2 link, HPSTART for every other header, a DPH deferred from a port that is
+       down included.
+     - Framing sets with three of four symbols, the early DPPEND, DPHSTART on Gen 1
+   * - top_lr_mode
+     - Both builds. Port 0 goes from Gen 2x2 to Gen 2x1, back to Gen 2x2 and then to Gen 1x1 through link down,
+       each time with eight headers unacknowledged toward the host and its credits spent. After each entry from
+       Polling the hub's first LGOOD_n must be LGOOD_15 at Gen 2 and LGOOD_7 at Gen 1, its advertisement one
+       LCRD1_x and ``up_type2`` LCRD2_x at Gen 2 and three LCRD1_x and no LCRD2_x at Gen 1, and its headers must
+       carry 0, 1, 2 and so on. The hub must fill every host buffer, keep its LCRD_x letters in the order of the
+       mode, and with every LGOOD_n held and the host's LCRD_x flowing send exactly as many headers as the
+       window allows (7 at Gen 1, 15 at Gen 2 in the large build, the twelve sources of the small build at
+       Gen 2). An LCRD_x over the maximum of the mode and one out of its letter order (a letter of E or later
+       in x1) must each request Recovery.
+     - Change of mode across an entry to U0 with headers and credits outstanding
 
 Metrics
 -------

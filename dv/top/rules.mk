@@ -247,3 +247,10 @@ DV_TOP_RULES_SMALL := top_skipped_dpp top_hub_depth top_lpm_hold top_speed_at_do
 TESTS += $(DV_TOP_RULES_BOTH) $(DV_TOP_RULES_SMALL)
 $(foreach test,$(DV_TOP_RULES_BOTH),$(eval $(call lnh_top_both,$(test))))
 $(foreach test,$(DV_TOP_RULES_SMALL),$(eval $(call lnh_top_test,$(test),small)))
+
+# link layer rules of port 0 at Gen 2x2, Gen 2x1 and Gen 1x1, and changes of mode between them
+DV_TOP_LINK_RULES := top_lr_pending top_lr_lbad_idle top_lr_entry top_lr_order top_lr_framing top_lr_receive
+TESTS += $(DV_TOP_LINK_RULES) $(DV_TOP_LINK_RULES:%=%_2x1) $(DV_TOP_LINK_RULES:%=%_1x1) top_lr_mode
+$(foreach test,$(DV_TOP_LINK_RULES),$(eval $(call lnh_top_both,$(test),,+up_mode=2x2)))
+$(foreach mode,2x1 1x1,$(foreach test,$(DV_TOP_LINK_RULES),$(eval $(call lnh_top_both,$(test)_$(mode),$(test),+up_mode=$(mode)))))
+$(eval $(call lnh_top_both,top_lr_mode))
