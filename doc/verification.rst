@@ -918,7 +918,8 @@ table in the design review document.
        down included.
      - Framing sets with three of four symbols, the early DPPEND, DPHSTART on Gen 1
    * - top_lr_mode
-     - Both builds. Port 0 goes from Gen 2x2 to Gen 2x1, back to Gen 2x2 and then to Gen 1x1 through link down,
+     - Small build, and the large build through ``make test-top_lr_mode-large``, whose run takes about three
+       times as long. Port 0 goes from Gen 2x2 to Gen 2x1, back to Gen 2x2 and then to Gen 1x1 through link down,
        each time with eight headers unacknowledged toward the host and its credits spent. After each entry from
        Polling the hub's first LGOOD_n must be LGOOD_15 at Gen 2 and LGOOD_7 at Gen 1, its advertisement one
        LCRD1_x and ``up_type2`` LCRD2_x at Gen 2 and three LCRD1_x and no LCRD2_x at Gen 1, and its headers must

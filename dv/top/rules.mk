@@ -253,4 +253,7 @@ DV_TOP_LINK_RULES := top_lr_pending top_lr_lbad_idle top_lr_entry top_lr_order t
 TESTS += $(DV_TOP_LINK_RULES) $(DV_TOP_LINK_RULES:%=%_2x1) $(DV_TOP_LINK_RULES:%=%_1x1) top_lr_mode
 $(foreach test,$(DV_TOP_LINK_RULES),$(eval $(call lnh_top_both,$(test),,+up_mode=2x2)))
 $(foreach mode,2x1 1x1,$(foreach test,$(DV_TOP_LINK_RULES),$(eval $(call lnh_top_both,$(test)_$(mode),$(test),+up_mode=$(mode)))))
-$(eval $(call lnh_top_both,top_lr_mode))
+# The large build's run of top_lr_mode takes about three times the small build's, so make test runs the small
+# build and make test-top_lr_mode-large the large.
+$(eval $(call lnh_top_test,top_lr_mode,small))
+$(eval $(call lnh_top_one,top_lr_mode,large))
