@@ -875,6 +875,45 @@ table in the design review document.
        in both directions on every downstream port must then complete with full credits returned. That traffic
        includes a 256-byte DPP from every downstream port to the host, which ends on a line boundary of the pool.
      - Link loss at handover without pauses between rounds
+   * - top_fwd_cut
+     - Both builds, port 1 at Gen 2 and port 2 at Gen 1, port 0 at Gen 2x2, then Gen 2x1, then Gen 1x1. A DP of
+       320 bytes each way between port 0 and each of the two ports, at ``CUT_LINES`` 0 and 3 (Gen 2x1 at 0 only).
+       Where the ingress runs at least at the egress rate in symbols per cycle, the DPH must leave 1 to 40 cycles
+       after byte 8 of its DPP, or byte 96 at ``CUT_LINES`` 3, is on ``rx_sym_i``. Every other DPH, which includes
+       every DPH into port 0 at Gen 2x2, must leave after the last CRC-32 byte of its DPP is on ``rx_sym_i``.
+     - Start threshold per speed pair, store-and-forward into a faster egress
+   * - top_fwd_bad_dpp
+     - Both builds, speeds as in top_fwd_cut. DPs with a bad CRC-32 and DPs ended with DPPABORT, of 0 to 512 bytes,
+       each way between port 0 and ports 1 and 2, at Gen 2x2, Gen 2x1 and Gen 1x1 on port 0. Each DPH must reach
+       its egress once with its DPP ended by DPPABORT, and ``DPP_BAD`` of the ingress and ``TX_EDB`` of the egress
+       must each read 1 once the agents' clean retry has passed. At Gen 2x2 also a DPP of 1,030 bytes to port 2
+       (DPPABORT, ``DPP_BAD`` and ``TX_EDB`` 1), a DP with a bad CRC-32 to the controller (``MBX_RX_INFO`` DPP bad,
+       ``DPP_BAD`` 1), and a 1,024-byte DPP that device 1 holds back after its DPH until the link enters
+       Recovery (``DPP_BAD`` 1) or goes down (``DPP_BAD`` 0). In both the DPH must reach the host once, with
+       DPPABORT, and ``TX_EDB`` of port 0 must read 1.
+     - Bad DPPs forwarded, ``DPP_BAD``, ``TX_EDB``
+   * - top_fwd_route
+     - Both builds, port 0 at Gen 2x2, Hub Depth 1. A TP for every nibble from 1 to 15, a DP to every downstream
+       port, a TP to the hub address and a DP to another address at nibble 0, a TP with a Route String from every
+       downstream port and a DP from the controller. Then a header for port 1 with ``DEPTH_VALID`` 0 and one at
+       ``HUB_DEPTH`` 5. ``MISROUTE`` must equal the reference model's count, which must be 16 - N, and the
+       controller must get three headers.
+     - Routing, ``MISROUTE`` and depths above 4 on both builds
+   * - top_fwd_release
+     - Both builds, port 0 at Gen 2x2. The egress partner holds its LGOOD_n for a 64-byte DP from the host to port
+       1, from port 1 to the host and from the host to port 2 (Gen 1). The ingress partner must hold one Type 2
+       credit less in each of the 1,500 cycles after the DPP has arrived at the egress, and must get it back within
+       2,000 cycles of the LGOOD_n.
+     - Packet release after the egress acknowledgment
+   * - top_fwd_down_queued
+     - Both builds, port 0 at Gen 2x2 and then at Gen 1x1. Three rounds, each with the partner of the egress
+       keeping every buffer it fills, so that headers the hub has acknowledged wait in its buffers of the ingress:
+       port 0 goes down with headers queued for port 1, port 1 goes down with headers from it queued for port 0,
+       and port 1 goes down with headers queued for it. The headers queued for a port that goes down, and those
+       from port 0 when it goes down, must never arrive, the headers from port 1 must reach the host with good
+       DPPs, and every partner must hold the hub's full advertisement after each round. Traffic both ways on
+       every downstream port follows.
+     - Links going down with packets queued for them or arriving from them
 
 Metrics
 -------

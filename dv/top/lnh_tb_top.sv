@@ -759,6 +759,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_x2_perf.svh"
   `include "lnh_tb_tests_rules.svh"
   `include "lnh_tb_tests_targets.svh"
+  `include "lnh_tb_tests_fwdrules.svh"
 
   initial begin
     void'($value$plusargs("name=%s", name));

@@ -247,3 +247,8 @@ DV_TOP_RULES_SMALL := top_skipped_dpp top_hub_depth top_lpm_hold top_speed_at_do
 TESTS += $(DV_TOP_RULES_BOTH) $(DV_TOP_RULES_SMALL)
 $(foreach test,$(DV_TOP_RULES_BOTH),$(eval $(call lnh_top_both,$(test))))
 $(foreach test,$(DV_TOP_RULES_SMALL),$(eval $(call lnh_top_test,$(test),small)))
+
+# forwarding, routing, packet release and link loss with port 0 at Gen 2x2, Gen 2x1 and Gen 1x1
+DV_TOP_FWD_TESTS := top_fwd_cut top_fwd_bad_dpp top_fwd_route top_fwd_release top_fwd_down_queued
+TESTS += $(DV_TOP_FWD_TESTS)
+$(foreach test,$(DV_TOP_FWD_TESTS),$(eval $(call lnh_top_both,$(test))))
