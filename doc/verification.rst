@@ -883,7 +883,7 @@ table in the design review document.
        every DPH into port 0 at Gen 2x2, must leave after the last CRC-32 byte of its DPP is on ``rx_sym_i``.
      - Start threshold per speed pair, store-and-forward into a faster egress
    * - top_fwd_bad_dpp
-     - Both builds, speeds as in top_fwd_cut. DPs with a bad CRC-32 and DPs ended with DPPABORT, of 0 to 512 bytes,
+     - Both builds, speeds as in top_fwd_cut. DPs with a bad CRC-32 and DPs ended with DPPABORT, of 0 to 1,024 bytes,
        each way between port 0 and ports 1 and 2, at Gen 2x2, Gen 2x1 and Gen 1x1 on port 0. Each DPH must reach
        its egress once with its DPP ended by DPPABORT, and ``DPP_BAD`` of the ingress and ``TX_EDB`` of the egress
        must each read 1 once the agents' clean retry has passed. At Gen 2x2 also a DPP of 1,030 bytes to port 2
@@ -914,6 +914,10 @@ table in the design review document.
        DPPs, and every partner must hold the hub's full advertisement after each round. Traffic both ways on
        every downstream port follows.
      - Links going down with packets queued for them or arriving from them
+   * - top_init_values
+     - top_smoke on both builds with the random initial values of ``+verilator+seed+4``, ``11`` and ``13`` instead of
+       the fixed ``+verilator+seed+7`` of every other test. Listed in ``dv/known_failing.txt``.
+     - The core reset from other initial values
 
 Metrics
 -------
@@ -3163,9 +3167,10 @@ Not covered
 * ``TYPE2_WAIT`` is checked only at 1 to 4, at the upstream egress on a Gen 1 link, in the large build, and with
   seven Type 1 and two Type 2 headers waiting. Values above 4, a Gen 2 upstream link and a downstream egress are
   not checked.
-* The start threshold and ``CUT_LINES`` are checked only between Gen 2 ports of the small build and only on the
-  time of the DPH, not on a Gen 1 egress or with a slower ingress, where the DPH must wait for the whole DPP.
-  top_cut_stress checks that cut-through DPHs occur on every pair that may cut through, not the byte they start
+* The start threshold and ``CUT_LINES`` are checked only on the time of the DPH, at ``CUT_LINES`` 0 to 3 and 7
+  between Gen 2 ports of the small build (top_cut_lines), and at 0 and 3 between port 0 in each of its modes and a
+  Gen 2 and a Gen 1 port on both builds (top_fwd_cut), where a DPH into a faster egress must follow its last
+  CRC-32 byte. top_cut_stress checks that cut-through DPHs occur on every pair that may cut through, not the byte they start
   at. An ingress that pauses between a DPH and its SDPSTART, which the rate rules do not bound, is provoked only
   in top_ingress_pause, from a Gen 1 device, and there the pause always ends with the link leaving U0, never with
   the DPP following late.

@@ -257,6 +257,13 @@ task automatic test_fwd_bad_dpp();
   fwd_bad_case(0, 1, 0, FaultDppData, where);
   fwd_bad_case(1, 0, 300, FaultDppData, where);
   fwd_bad_case(2, 0, 40, FaultDppAbort, where);
+
+  // lengths that end a DPP in different lanes of port 0's eight-symbol word
+  fwd_bad_case(0, 1, 1, FaultDppData, where);
+  fwd_bad_case(0, 1, 33, FaultDppAbort, where);
+  fwd_bad_case(0, 1, 1024, FaultDppData, where);
+  fwd_bad_case(0, 2, 7, FaultDppAbort, where);
+  fwd_bad_case(1, 0, 1024, FaultDppAbort, where);
   fwd_long_case(2, where);
   fwd_mailbox_case(where);
   fwd_pause_case(0, where);

@@ -252,3 +252,21 @@ $(foreach test,$(DV_TOP_RULES_SMALL),$(eval $(call lnh_top_test,$(test),small)))
 DV_TOP_FWD_TESTS := top_fwd_cut top_fwd_bad_dpp top_fwd_route top_fwd_release top_fwd_down_queued
 TESTS += $(DV_TOP_FWD_TESTS)
 $(foreach test,$(DV_TOP_FWD_TESTS),$(eval $(call lnh_top_both,$(test))))
+
+# the smoke test from other random initial values than the fixed seed of DV_TOP_RUN, on both builds
+INIT_VALUE_SEEDS := 4 11 13
+TESTS += top_init_values
+$(RESULTS)/top_init_values.rc: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
+
+.PHONY: test-top_init_values
+test-top_init_values: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
+	@status=0; \
+	for build in small large; do for init in $(INIT_VALUE_SEEDS); do \
+		log=$(DV_TOP_BUILD)/top_init_values_$${build}_$$init.log; \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_init_values_$${build}_$$init +test=top_smoke +verilator+rand+reset+2 \
+			+verilator+seed+$$init > $$log 2>&1 || status=1; \
+		grep -qx "PASS top_init_values_$${build}_$$init" $$log || status=1; \
+	done; done; \
+	if [ $$status = 0 ]; then echo "PASS top_init_values"; else \
+		reason=$$(grep -h -m1 -E "^FAIL|%Error" $(DV_TOP_BUILD)/top_init_values_*.log | head -1); \
+		echo "FAIL top_init_values: $${reason:-no result line, see $(DV_TOP_BUILD)/top_init_values_*.log}"; exit 1; fi

@@ -489,3 +489,7 @@ Gen 2x2 on port 0:
   classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
   link each class has credits of its own, so withheld credits would make one class ready first, and a full window
   of 15 would take 15 of the large build's 21 downstream buffers (`doc/verification.rst`, Arbitration check).
+- `top_init_values` fails on both builds (listed in `dv/known_failing.txt`). With the random initial values of
+  `+verilator+seed+4`, `11` or `13`, the assertion `a_crc_count` of `lnh_tx_fr_tail` fails on one port at the
+  first clock edge, while `rst_ni` is low, before any symbol is sent. Every other test of the hub runs with the
+  initial values of `+verilator+seed+7` only, which do not show it.
