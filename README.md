@@ -512,3 +512,10 @@ Gen 2x2 on port 0:
   logic they check and cannot fail: `a_no_new_header_in_replay` and `a_capacity` of `lnh_tx_replay`,
   `a_lcrd_bad_only_checked` and three others of `lnh_tx_credit`, `a_ack_no_overflow` of `lnh_rx_ack`,
   `a_ecc_retrain` of `lnh_port` and `a_request_in_u0_only` of `lnh_lpm`.
+- `top_init_values` fails on both builds (listed in `dv/known_failing.txt`). With the random initial values of
+  `+verilator+seed+4`, `11` or `13`, the assertion `a_crc_count` of `lnh_tx_fr_tail` fails on one port at the
+  first clock edge, while `rst_ni` is low, before any symbol is sent. Every other test of the hub runs with the
+  initial values of `+verilator+seed+7` only, which do not show it. The testbench takes `rst_ni` low with an
+  edge 100 ps after the start, so every register with an asynchronous reset is cleared before that clock edge.
+  `lnh_tx_fr_tail` has no reset input and its assertion is not disabled in reset, and which register without a
+  reset drives its `item_valid_i` there has not been traced.
