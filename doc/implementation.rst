@@ -978,12 +978,12 @@ include its nine macros.
      - 23.2
      - 27.1
    * - ``make pnr-unit UNIT=lnh_lpm``
-     - 1,602
-     - 60
-     - 1,114.4
-     - 1,471.2
-     - 41.5
-     - 30.9
+     - 1,640
+     - 62
+     - 1,118.4
+     - 1,481.4
+     - 36.1
+     - 32.1
    * - ``make pnr-unit UNIT=lnh_lmp``
      - 4,374
      - 297
@@ -1191,11 +1191,11 @@ package fields that it reads are those of the present RTL.
      - 35.1
    * - ``lnh_lpm``
      - present
-     - 3.8
-     - 1,542.8
-     - 1,912.0
-     - 85.6
-     - 38.7
+     - 3.6
+     - 1,475.4
+     - 1,881.5
+     - 85.9
+     - 38.6
    * - ``lnh_lmp``
      - present
      - not kept
