@@ -375,12 +375,12 @@ through the row.
      - ``pkt_i``, ``speed_i``
      -
 
-The worst internal paths of both hubs in ``make synth`` run between pool units, so no layout contains them. In
-the small hub they run from the line pointer of one ``lnh_buf_reader`` to the ``fill_q`` of another (32 cells,
-725.2 ps at WC), and in the large hub from the read pointer of an ``lnh_buf_writer`` line queue through the
-writer's window to the ``fill_q`` of a reader (37 cells, 438.4 ps at WC). These figures come from the RTL of
-release 1.0 and are taken before placement, with ideal clocks and no wire parasitics. They are the only timing
-of these paths.
+The worst path of the large hub in ``make synth BUILD=large`` runs between pool units, from the read pointer of an
+``lnh_buf_writer`` line queue through the writer's window to the ``fill_q`` of a reader (39 cells, 391.6 ps of
+slack at WC), so no layout contains it. In the small hub the worst path lies inside port 0's deframer, and the
+run reports no path between units on its own. On the RTL of release 1.0 the worst internal path of the small hub
+ran from the line pointer of one reader to the ``fill_q`` of another (32 cells). These figures are taken before
+placement, with ideal clocks and no wire parasitics, and they are the only timing of these paths.
 
 Three ways would time them after placement: the pool laid out as one block, a register on every unit output that
 feeds another unit in the same cycle, or port budgets for each unit taken from the paths of the hub. None of them
@@ -397,10 +397,11 @@ fakeram macros.
 Hubs
 ----
 
-Both hubs were synthesized on the RTL of release 1.0, before Gen 2x2, with the hierarchy described under Unit
-hierarchy. The small hub
-took 31 minutes and the large hub 40 minutes, each on two cores of a shared machine at a load average near 15,
-timing included. On an earlier RTL with a lighter load they took about 14 and 23 minutes.
+Both hubs were synthesized on the present RTL with the hierarchy described under Unit hierarchy. The small hub
+took 36 minutes on two cores and the large hub 52 minutes on three, on a shared machine at a load average near
+30 with unit layouts beside them, timing included. The small hub was synthesized from the tree before port 0's
+writer of the large build was given its eighth line, a change that leaves the small build's parameters as they
+were.
 
 .. list-table::
    :header-rows: 1
@@ -415,28 +416,26 @@ timing included. On an earlier RTL with a lighter load they took about 14 and 23
      - WC internal (ps)
      - BC internal (ps)
    * - ``make synth BUILD=small``
-     - 361,853
-     - 56,429
+     - 425,458
+     - 61,140
      - 18
-     - 650.7
-     - 1,168.7
-     - 725.2
-     - 1,509.8
+     - 379.1
+     - 1,169.7
+     - 379.1
+     - 1,346.4
    * - ``make synth BUILD=large``
-     - 629,344
-     - 92,601
+     - 735,644
+     - 100,331
      - 36
-     - 438.4
-     - 1,147.9
-     - 438.4
-     - 1,360.0
+     - 391.6
+     - 1,143.8
+     - 391.6
+     - 1,335.2
 
-The worst path of the small hub at WC is a port path, which carries the estimated 444 ps input delay. It runs
-from ``link_i`` into the ``ready_q`` register of port 4's ``lnh_tx_replay`` (21 cells). Its worst internal paths at
-both corners run from the line pointer of one pool reader to the ``fill_q`` of another (32 cells). In the large hub
-the worst path at both corners runs from the read pointer of one pool writer's line queue to the ``fill_q`` of a
-pool reader (37 cells), through the writer's window. At BC the worst path of both hubs is a
-port path from ``link_i`` to ``link_req_o`` (8 cells).
+The worst path of the small hub at both corners runs inside port 0's deframer, from its ``index_q`` register to
+another of its registers (37 cells). In the large hub the worst path at both corners runs from the read pointer of
+a pool writer's line queue, through the writer's window, to the ``fill_q`` of a pool reader (39 cells), a path
+between two units. At BC the worst path of both hubs is a port path from ``link_i`` to ``link_req_o`` (8 cells).
 
 The unit tables below were written by ``syn/lnh_units_fold.py`` from the ``lnh_units_synth.txt`` of each run,
 which the timing script counts in the netlist (``python3 syn/lnh_units_fold.py <reports>/lnh_units_synth.txt``).
@@ -628,22 +627,22 @@ The unit table of ``make synth BUILD=large``:
      - Registers
    * - ``u_hub.g_port[0].u_port.u_deframer``
      - 1
-     - 7,341
-     - 853
-     - 7,341
-     - 853
+     - 17,469
+     - 1,036
+     - 17,469
+     - 1,036
    * - ``u_hub.g_port[0].u_port.u_framer``
      - 1
-     - 4,788
-     - 665
-     - 4,788
-     - 665
+     - 12,723
+     - 930
+     - 12,723
+     - 930
    * - ``u_hub.g_port[0].u_port.u_itp_patch``
      - 1
-     - 934
-     - 79
-     - 934
-     - 79
+     - 1,296
+     - 55
+     - 1,296
+     - 55
    * - ``u_hub.g_port[0].u_port.u_lmp``
      - 1
      - 1,288
@@ -652,46 +651,46 @@ The unit table of ``make synth BUILD=large``:
      - 297
    * - ``u_hub.g_port[0].u_port.u_lpm``
      - 1
-     - 510
-     - 57
-     - 510
-     - 57
+     - 532
+     - 59
+     - 532
+     - 59
    * - ``u_hub.g_port[0].u_port.u_rx_ack``
      - 1
-     - 3,022
-     - 689
-     - 3,022
-     - 689
+     - 4,377
+     - 953
+     - 4,377
+     - 953
    * - ``u_hub.g_port[0].u_port.u_sched``
      - 1
-     - 8,676
-     - 1,155
-     - 8,676
-     - 1,155
+     - 11,064
+     - 1,562
+     - 11,064
+     - 1,562
    * - ``u_hub.g_port[0].u_port.u_tx_replay``
      - 1
-     - 11,508
-     - 1,949
-     - 11,508
-     - 1,949
+     - 20,267
+     - 3,449
+     - 20,267
+     - 3,449
    * - ``u_hub.g_port[1-7].u_port.u_deframer``
      - 7
-     - 7,011 to 7,187
-     - 853
-     - 49,395
-     - 5,971
+     - 9,310 to 9,586
+     - 803
+     - 66,362
+     - 5,621
    * - ``u_hub.g_port[1-7].u_port.u_framer``
      - 7
-     - 4,774 to 4,837
-     - 665
-     - 33,481
-     - 4,655
+     - 7,966 to 8,130
+     - 694
+     - 56,186
+     - 4,858
    * - ``u_hub.g_port[1-7].u_port.u_itp_patch``
      - 7
-     - 900 to 934
-     - 79
-     - 6,504
-     - 553
+     - 1,038
+     - 55
+     - 7,266
+     - 385
    * - ``u_hub.g_port[1-7].u_port.u_lmp``
      - 7
      - 1,224
@@ -700,64 +699,64 @@ The unit table of ``make synth BUILD=large``:
      - 2,023
    * - ``u_hub.g_port[1-7].u_port.u_lpm``
      - 7
-     - 521
-     - 60
-     - 3,647
-     - 420
+     - 501
+     - 62
+     - 3,507
+     - 434
    * - ``u_hub.g_port[1-7].u_port.u_rx_ack``
      - 7
-     - 3,028 to 3,066
-     - 690 to 698
-     - 21,294
-     - 4,859
+     - 2,836 to 3,111
+     - 693 to 701
+     - 21,187
+     - 4,877
    * - ``u_hub.g_port[1-7].u_port.u_sched``
      - 7
-     - 3,645 to 3,962
-     - 559
-     - 25,864
-     - 3,913
+     - 4,087 to 4,163
+     - 623
+     - 28,942
+     - 4,361
    * - ``u_hub.g_port[1-7].u_port.u_tx_replay``
      - 7
-     - 11,374 to 11,496
-     - 1,949
-     - 80,056
-     - 13,643
+     - 11,402 to 11,491
+     - 1,952
+     - 80,197
+     - 13,664
    * - ``u_hub.u_buf.g_bank[0-3].u_bank``
      - 4
-     - 11,708 to 12,921
-     - 1,452
-     - 49,125
-     - 5,808
+     - 12,092 to 13,125
+     - 1,455
+     - 50,471
+     - 5,820
    * - ``u_hub.u_buf.g_reader[0-8].u_reader``
      - 9
-     - 10,636 to 10,734
-     - 1,291
-     - 96,252
-     - 11,619
+     - 11,051 to 14,808
+     - 1,313 to 1,926
+     - 103,462
+     - 12,430
    * - ``u_hub.u_buf.g_writer[0-8].u_writer``
      - 9
-     - 10,938 to 11,284
-     - 2,122
-     - 101,017
-     - 19,098
+     - 12,558 to 17,402
+     - 2,433 to 3,286
+     - 120,286
+     - 22,750
    * - ``u_hub.u_buf.u_hstore``
      - 1
-     - 21,552
-     - 3,818
-     - 21,552
-     - 3,818
+     - 21,952
+     - 4,088
+     - 21,952
+     - 4,088
    * - ``u_hub.u_buf.u_slots``
      - 1
-     - 6,828
-     - 625
-     - 6,828
-     - 625
+     - 7,295
+     - 675
+     - 7,295
+     - 675
    * - ``u_hub.u_hubctl``
      - 1
-     - 24,632
-     - 3,828
-     - 24,632
-     - 3,828
+     - 24,911
+     - 3,862
+     - 24,911
+     - 3,862
    * - ``u_hub.u_itp``
      - 1
      - 798
@@ -766,22 +765,22 @@ The unit table of ``make synth BUILD=large``:
      - 182
    * - ``u_hub.u_router``
      - 1
-     - 15,105
+     - 15,844
      - 2,851
-     - 15,105
+     - 15,844
      - 2,851
    * - ``lnh_hub_large``
      - 1
-     - 47,159
-     - 2,991
-     - 47,159
-     - 2,991
+     - 49,394
+     - 3,109
+     - 49,394
+     - 3,109
    * - total
      -
      -
      -
-     - 629,344
-     - 92,601
+     - 735,644
+     - 100,331
 
 Units
 -----
