@@ -284,14 +284,14 @@ ahead of the gate beat.
      - 26 to 27
      - 9 + 4 + 5 = 18
      - 26..27 + 4 + 0..1 = 30 to 32 cycles
-     - 31 to 32
-     - 30 to 31
+     - 31 to 33
+     - 31 to 33
    * - Gen 2 to Gen 1
      - 26 to 27
      - 18
      - 26..27 + 4 + 0..3 = 30 to 34 cycles
-     - 31 to 33
-     - 31
+     - 31 to 34
+     - 31 to 35
    * - Gen 1 to Gen 1
      - 31 to 32
      - 18 + 4 + 5 = 27
@@ -303,11 +303,14 @@ ahead of the gate beat.
      - whole DPP
      - about 960 cycles, a listed miss
      - 962 to 965
-     - 962 to 967
+     - 962
 
-The measured figures are from ``make test-top_perf_small`` and ``make test-top_perf_large``, two samples per
-pair. The same binaries run with ``+seed=2`` to ``+seed=9`` gave 35 to 39 cycles on Gen 1 to Gen 1, 31 to 34 on
-Gen 2 to Gen 1 and 31 to 32 on Gen 2 to Gen 2 on both builds.
+The measured figures are from ``make test-top_perf_small`` and ``make test-top_perf_large`` on the present RTL,
+two samples per pair. The DPH from port 0 takes 1 cycle more than the budget in two of them: 33 cycles from Gen 2
+to Gen 2 on both builds and 35 from Gen 2 to Gen 1 on the large build. Where the extra cycle is spent has not been
+traced. On the RTL before the pool reader took a read behind another, the same binaries run with ``+seed=2`` to
+``+seed=9`` gave 35 to 39 cycles on Gen 1 to Gen 1, 31 to 34 on Gen 2 to Gen 1 and 31 to 32 on Gen 2 to Gen 2 on
+both builds. That sweep was not repeated on the present RTL.
 
 Neither path depends on the build, because the window has no bank in it. The figures hold for the PCS pattern
 of ``dv/top``, which sends words at the link rate and puts in single SKP symbols at random (5,000 per million
@@ -418,7 +421,7 @@ ready, and the framer sends it with a DPPABORT.
 A DPH picked at its bind, before its first beat, made ``make test-top_goodput`` fall to a ratio of 0.791,
 because an LBAD on a loaded egress more often found a DPH waiting in the framer and its LRTY then followed that
 DPH's whole DPP. That figure was measured before the framer withdrew a header that has not begun when it takes
-an LRTY. With the pick after the first beat from every port the ratio is 0.854.
+an LRTY. With the pick after the first beat from every port the ratio is 0.873 on the present RTL.
 
 A reader that leaves the window for the pool takes up the window again when the next line it needs is the
 writer's open line. No read holds a line from both sources, and a read stopped by ``rd_abort_i`` or port down
@@ -463,9 +466,10 @@ the ``tx_ready_i`` wait, a link command the generator had already taken and the 
 still queued, each of two words. The acknowledgment channel has the first priority among link commands.
 
 The hold costs a packet start at most 48 cycles, and only while the partner sends headers. Forwarding latency
-with the hub idle is unchanged, because no header arrives on the egress link then. Bulk IN pays for it. ``make
-test-top_perf`` measures 1.109 GB/s on both builds against 1.132 GB/s without the hold, most likely because the
-host's acknowledgment TPs reach the upstream port near the ends of its DPs. That was not traced.
+with the hub idle is unchanged, because no header arrives on the egress link then. On earlier RTL bulk IN paid
+for it, and ``make test-top_perf`` measured 1.109 GB/s on both builds against 1.132 GB/s without the hold, most
+likely because the host's acknowledgment TPs reached the upstream port near the ends of its DPs. That was not
+traced. On the present RTL it measures 1.132 GB/s on both builds with the hold.
 
 .. include:: units/link_framing.rst
 .. include:: units/rx_ack.rst

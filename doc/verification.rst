@@ -1067,8 +1067,8 @@ figures are given (small, large), with the per-test random initial state of ``dv
 given as ingress to egress. Every cut-through DPH figure includes the time to receive SDPSTART and the first 16
 bytes of its DPP, about 18 cycles at Gen 1 and 9 at Gen 2, because the start threshold of 8 bytes is in the
 writer once the deframer has released them. The figures of top_perf, top_ack_latency, top_ack_idle and
-top_ingress_pause were last measured on the present RTL, with the binaries of ``make test-long`` and the plusargs
-of ``dv/top/rules.mk``.
+top_ingress_pause were measured on the present RTL by their make targets, with the plusargs of
+``dv/top/rules.mk``.
 
 .. list-table::
    :header-rows: 1
@@ -1081,15 +1081,15 @@ of ``dv/top/rules.mk``.
      - Target
    * - TP forwarding latency (cycles)
      - 24
-     - 23, 23 to 24
-     - 23, 23 to 25
      - 23 to 24
+     - 23 to 24, 24
+     - 23 to 24, 23 to 25
      - 40
    * - DPH forwarding latency (cycles)
      - 39
-     - 962 to 965, 962 to 967
-     - 31 to 33, 31
-     - 31 to 32, 30 to 31
+     - 962 to 965, 962
+     - 31 to 34, 31 to 35
+     - 31 to 33
      - 40
 
 .. list-table::
@@ -1104,19 +1104,19 @@ of ``dv/top/rules.mk``.
      - 120 cycles
      - ``make test-top_perf``
    * - bulk IN throughput
-     - 1.109 GB/s (1.132 before the start hold)
+     - 1.132 GB/s
      - 1.10 GB/s
      - ``make test-top_perf``
    * - acknowledgment latency, every port loaded, worst case
-     - 351, 390 cycles (348, 391 before the pick after the first beat)
+     - 392, 383 cycles
      - 120 cycles
      - ``make test-top_ack_latency``
    * - the same with no packet in progress on that link
-     - 13, 14 cycles (13, 399 before the start hold)
+     - 13, 14 cycles
      - 120 cycles
      - ``make test-top_ack_latency``
    * - LBAD latency, every port loaded, worst case
-     - 60, 100 cycles (61, 88 before the pick after the first beat, 61, 90 before the start hold)
+     - 61, 60 cycles
      - 120 cycles
      - ``make test-top_ack_latency``
 
@@ -1127,8 +1127,8 @@ the framer held new starts for a header being checked, the worst such LGOOD_n on
 after the start set of a cut-through DPH had left on the same link and waited for that DPH's DPP (review case A1).
 In the same runs every header was delivered exactly once and in order.
 
-top_goodput gives a goodput ratio of 0.854 against its target of 0.80 on its reduced count (0.853 before the pick
-after the first beat, 0.847 before the start hold, 0.851 before the window with the same seed). top_stream's gen
+top_goodput gives a goodput ratio of 0.873 against its target of 0.80 on its reduced count (``make
+test-top_goodput``, 62 CPU s in 115 s of wall time on a loaded machine). top_stream's gen
 1 phase ended DPPs with DPPABORT while its PCS models exceeded the SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
 builds (240 DPPs small, 420 large), and top_cut_replay and top_ack_idle pass on both in ``make ci``. Neither is in
 ``dv/known_failing.txt``. Every other top-level test passes in ``make ci`` on the present RTL. On the RTL before the last writer fix the goodput run of ``make test-long`` found bytes
@@ -1234,9 +1234,9 @@ ITP counts of top_goodput are cumulative over the test.
      - 121 ITPs, 414 copies, 70 replaced (each counted in ``ITP_MISS``), residence 19 to 1,067 cycles
      - 117 ITPs, 795 copies, 24 replaced, residence 19 to 1,910 cycles
    * - top_goodput
-     - clean links: 62 ITPs, 248 copies, none replaced, residence 19 to 44 cycles. With errors: 135 ITPs and
-       540 copies, none replaced, residence 19 to 45 cycles. Goodput ratio 0.851, on the RTL before the
-       writer's window (0.854 on the present RTL, see above)
+     - clean links: 62 ITPs, 248 copies, none resent or replaced, residence 19 to 49 cycles. With errors: 134
+       ITPs and 536 copies, none resent or replaced, residence 19 to 49 cycles. 1.531 GB/s clean and 1.336 GB/s
+       with errors (99 symbols corrupted, 82 DPPs caught), goodput ratio 0.873
      - not run
    * - top_stream, Gen 2 host then Gen 1 host, before the window and before its SKP was held to the margin
      - 48 and 48 good DPPs, 1.414 and 0.707 GB/s through the hub, no DPPABORT
@@ -1347,9 +1347,9 @@ top_cut_replay and top_ack_idle below are those of that RTL. Both tests pass on 
      - The same as the small build.
 
 ``make test-top_ack_idle`` measured a worst LGOOD_n of 14 cycles and a worst LBAD of 11 cycles for a header that
-arrives while its link is between packets (target 120), on both builds of the present RTL (509 LGOOD_n and 34 LBAD
-on the small build, 900 and 56 on the large). ``make test-top_ingress_pause`` passed all four rounds on both
-builds of the present RTL, with LGOOD_n to the host within 11 cycles with the upstream port at Gen 2 and 14 at
+arrives while its link is between packets (target 120), on both builds of the present RTL (520 LGOOD_n and 35 LBAD
+on the small build, 909 and 62 on the large). ``make test-top_ingress_pause`` passed all four rounds on both
+builds of the present RTL, with LGOOD_n to the host within 11 cycles with the upstream port at Gen 2 and 10 at
 Gen 1.
 
 A corrected single-bit error counts ``ECC_CORR`` once for every word read, so a DP of 1,024 bytes with one error
@@ -1411,6 +1411,8 @@ The large-build runs used a testbench without the ``ITP_UNIT`` 0 round of top_it
 was built before that round was added.
 
 ``make test-top_random_lpm`` and ``make test-top_goodput_lpm`` gave the figures below, and all four runs passed.
+top_goodput_lpm was run on the present RTL, and top_random_lpm on earlier RTL, before the writer's line queues
+were sized against the link budget.
 Entries count moves from U0 to U1 and to U2, and moves from U1 to U2 are counted with U2. In every run
 ``LPM_ENTRY`` and ``LPM_REJECT`` equalled the partner's counts on every port and no link command was lost whole.
 
@@ -1429,10 +1431,10 @@ Entries count moves from U0 to U1 and to U2, and moves from U1 to U2 are counted
        U2 2 to 4 times each, once from U1 on the inactivity timeout. Each port saw 12 to 68 LXU, most of them
        devices refusing the hub's LGO_Ux. Three replies of the host were sent again after an ERDY.
    * - top_goodput_lpm
-     - Clean 1.469 GB/s, with power transitions and errors 0.639 GB/s (0.435 of clean). Port 0 entered U1
-       once and U2 7 times. 12 replies of the host were sent again after an ERDY.
-     - Clean 1.497 GB/s, with power transitions and errors 0.735 GB/s (0.491 of clean). Port 0 entered U2
-       twice and never U1. 8 replies of the host were sent again after an ERDY.
+     - Clean 1.461 GB/s, with power transitions and errors 0.604 GB/s (0.413 of clean). Port 0 entered U1
+       once and U2 4 times. 13 replies of the host were sent again after an ERDY.
+     - Clean 1.498 GB/s, with power transitions and errors 0.615 GB/s (0.410 of clean). Port 0 entered U1
+       twice and U2 twice. 14 replies of the host were sent again after an ERDY.
 
 Common cells
 ============
@@ -2738,12 +2740,13 @@ With port 0 at Gen 2x2 added, 135 tests, 27 formal jobs and 126 mutant rows, a c
 jobs on an eight-core machine took 17 minutes of wall time and 126 CPU minutes (7,345 s user, 193 s system) and
 passed. It was not timed on two cores (see Estimate for two cores).
 
-Parts of the run on the present tree
-------------------------------------
+Parts of the run
+----------------
 
-The parts below were measured on the present tree, pinned to two cores (``taskset -c 6,7``, ``make -j2``), in a
-clean build folder with an empty ccache. A wrapper given as ``SHELL`` put ``/usr/bin/time`` around every
-recipe, and CPU time is the user and system time of a recipe and its children. The other six cores ran
+The parts below were measured on earlier RTL, before the pool writers' line queues were sized against the link
+budget and before the pool reader took a read behind another, except where the present RTL is named. They were
+pinned to two cores (``taskset -c 6,7``, ``make -j2``), in a clean build folder with an empty ccache. A wrapper
+given as ``SHELL`` put ``/usr/bin/time`` around every recipe, and CPU time is the user and system time of a recipe and its children. The other six cores ran
 layouts and the builds of other work trees, whose unpinned jobs also ran on cores 6 and 7, at a load average
 between 14 and 29 on eight cores. A recipe got between a quarter and a half of a core, so the wall times are
 several times those of an idle machine and the CPU times are longer as well. The figures compare parts with
@@ -2767,10 +2770,13 @@ each other and are not summed to a whole run.
      - the same two recipes
    * - Top-level runs on both builds, the longest
      - top_random 169, top_lgo_gate 165, top_random_lpm 143, top_cut_idle 116, top_cut_stress 112,
-       top_x2_perf_goodput 105, top_idle_stall 94, top_goodput_lpm 84, top_lpm_faults 83, top_lpm 75
+       top_x2_perf_goodput 105, top_idle_stall 94, top_goodput_lpm 84, top_lpm_faults 83, top_lpm 75. On the
+       present RTL, unpinned at a load average near 30, top_x2_perf_goodput took 144 and top_goodput_lpm 95
+       (``make test-top_x2_perf_goodput``, ``make test-top_goodput_lpm``)
      - ``make -j2 test``, the recipe of ``build/results/<test>.rc``
    * - Top-level run on the small build
-     - top_goodput 56
+     - top_goodput 56, and 62 on the present RTL, unpinned at a load average near 30 (``make
+       test-top_goodput``)
      - the same
    * - Unit testbench builds with coverage
      - rx_ack 60, rx_ack_x2_small 58, rx_ack_x2_large 66, bufdv small 57, hubctl 32, hubctl_large 34,

@@ -159,24 +159,24 @@ Each target is the requirements' figure. The RTL column names the RTL a figure w
 
 | Target | Measured | Make target | RTL | Result |
 |---|---|---|---|---|
-| Forwarding latency at most 40 cycles, TP, every speed pair | 23 to 25 | `make test-top_perf` | 1.0 | met |
-| The same, DPH from Gen 2 to Gen 2 | 31 to 32, 30 to 31 | `make test-top_perf` | 1.0 | met |
-| The same, DPH from Gen 2 to Gen 1 | 31 to 33, 31 | `make test-top_perf` | 1.0 | met |
-| The same, DPH from Gen 1 to Gen 1 | 39 | `make test-top_perf` | 1.0 | met |
+| Forwarding latency at most 40 cycles, TP, every speed pair | 23 to 25 | `make test-top_perf` | present | met |
+| The same, DPH from Gen 2 to Gen 2 | 31 to 33 | `make test-top_perf` | present | met |
+| The same, DPH from Gen 2 to Gen 1 | 31 to 34, 31 to 35 | `make test-top_perf` | present | met |
+| The same, DPH from Gen 1 to Gen 1 | 39 | `make test-top_perf` | present | met |
 | The same, DPH from a Gen 1 port to port 0 at Gen 1x1, `tx_ready_i` at the Gen 1x1 word rate, no SKP | 38 to 43 (offered within 39) over 300 DPHs | `make test-top_forward_gen1`, `make test-long` | present | **missed** |
-| The same, DPH from Gen 1 to Gen 2 | 962 to 965, 962 to 967 | `make test-top_perf` | 1.0 | **missed** |
+| The same, DPH from Gen 1 to Gen 2 | 962 to 965, 962 | `make test-top_perf` | present | **missed** |
 | LGOOD_n or LBAD within 120 cycles of the header's last symbol, every link loaded with 1,024-byte DPs, worst LGOOD_n on Gen 2 links | 395, 390 | `make test-long` (`top_ack_loaded`, `top_ack_loaded_gen1`) | present | **missed** |
 | The same, worst LGOOD_n on Gen 1 links | 957, 956 | `make test-long` | present | **missed** |
 | The same, worst LBAD on Gen 2 links | 392, 391 | `make test-long` | present | **missed** |
 | The same, worst LBAD on Gen 1 links | 950, 936 | `make test-top_ack_loaded_gen1` (small), `make test-long` (large) | present | **missed** |
-| The same, worst LGOOD_n with no packet in progress on that link | 13, 14 | `make test-top_ack_latency` | 1.0 | met |
-| The same, worst LGOOD_n and LBAD for a header that arrives while its link is between packets | 14 (LGOOD_n), 11 (LBAD) | `make test-top_ack_idle` | 1.0 | met |
-| LGOOD_n or LBAD within 120 cycles, LBAD on idle links | 11 | `make test-top_perf` | 1.0 | met |
+| The same, worst LGOOD_n with no packet in progress on that link | 13, 14 | `make test-top_ack_latency` | present | met |
+| The same, worst LGOOD_n and LBAD for a header that arrives while its link is between packets | 14 (LGOOD_n), 11 (LBAD) | `make test-top_ack_idle` | present | met |
+| LGOOD_n or LBAD within 120 cycles, LBAD on idle links | 11 | `make test-top_perf` | present | met |
 | LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles), every link loaded | 395, 390 (LGOOD_n), 392, 391 (LBAD) | `make test-long` | present | met |
 | LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles), every link loaded | 957, 956 (LGOOD_n), 950, 936 (LBAD) | `make test-top_ack_loaded_gen1`, `make test-long` | present | met |
-| Bulk IN of 1,024-byte DPs from one Gen 2 port to the upstream port, at least 1.10 GB/s | 1.109 GB/s | `make test-top_perf` | 1.0 | met |
+| Bulk IN of 1,024-byte DPs from one Gen 2 port to the upstream port, at least 1.10 GB/s | 1.132 GB/s | `make test-top_perf` | present | met |
 | Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run, 20,000 transactions | 0.818 (1.578 GB/s clean, 1.291 GB/s with errors, 3,676 DPPs caught) | `make test-long` | 1.0 | met |
-| The same at the reduced count of `make test`, small build | 0.854 over 600 transfers | `make test-top_goodput` | 1.0 | met |
+| The same at the reduced count of `make test`, small build | 0.873 over 600 transfers | `make test-top_goodput` | present | met |
 | No header lost, duplicated or reordered, and every corrupted DPP caught by CRC-32 or DPPABORT, in the same runs | none lost, duplicated or reordered, every corrupted DPP caught | `make test-long`, `make test-top_goodput` | as above | met |
 | PENDING_HP_TIMER of 10 µs, 0 to +50 % | 4,805 cycles at `US_CYCLES` 450 (4,500 to 4,970 allowed) | `make test-long` | 1.0 | met |
 | CREDIT_HP_TIMER of 5,000 µs at full length, 0 to +50 % | 2,250,290 cycles at `US_CYCLES` 450 (2,250,000 to 2,250,490 allowed) | `make test-long` | 1.0 | met |
@@ -185,9 +185,9 @@ Each target is the requirements' figure. The RTL column names the RTL a figure w
 | `make ci` within half an hour on two cores | 76 minutes 35 seconds, 143 CPU minutes, with the other six cores loaded | `.ci/run` (`taskset -c 0,1`) | 1.0 | **missed** |
 | The same on the present RTL | not run on two cores; 23 minutes 28 seconds and 177 CPU minutes at eight jobs | `.ci/run` | present | **missed** (177 CPU minutes exceed an hour on two cores) |
 
-The figures of the table above were measured on the RTL of release 1.0, before Gen 2x2 was added. Their tests run
-again in `make test` on the present RTL and check the same targets. The figures below are with port 0 at Gen 2x2,
-on the present RTL, from the tests named, on both builds unless one figure is given for each.
+The figures of the table above marked 1.0 were measured on the RTL of release 1.0, before Gen 2x2 was added.
+Their tests run again in `make test` on the present RTL and check the same targets. The figures below are with
+port 0 at Gen 2x2, on the present RTL, from the tests named, on both builds unless one figure is given for each.
 
 | Target at Gen 2x2 on port 0 | Measured | Make target | Result |
 |---|---|---|---|
@@ -195,17 +195,17 @@ on the present RTL, from the tests named, on both builds unless one figure is gi
 | The same, DPH from port 0 to a Gen 2x1 and a Gen 1x1 port | 29, 32 | `make test-top_x2_perf_forward` | met |
 | The same, DPH from a Gen 2x1 and a Gen 1x1 port into port 0 | 414, 962 | `make test-top_x2_perf_forward` | **missed**, the DPH waits for its DPP (as review case R11) |
 | LGOOD_n or LBAD within 120 cycles with no packet in progress on the reverse link | 10 | `make test-top_x2_targets` | met |
-| The same, every port loaded (review case R9) | 200, 197 | `make test-top_x2_targets` | reported, the listed miss of R9 |
-| Bulk IN of 1,024-byte DPs from two Gen 2x1 ports at once, at least 2.20 GB/s | 2.255, 2.254 GB/s | `make test-top_x2_perf_bulk_in2` | met |
+| The same, every port loaded (review case R9) | 197, 195 | `make test-top_x2_targets` | reported, the listed miss of R9 |
+| Bulk IN of 1,024-byte DPs from two Gen 2x1 ports at once, at least 2.20 GB/s | 2.259 GB/s | `make test-top_x2_perf_bulk_in2` | met |
 | The same from one Gen 2x1 port, at least 1.10 GB/s | 1.123 GB/s | `make test-top_x2_perf_bulk_in1` | met |
 | OUT from port 0 to two Gen 2x1 ports at once, limited by port 0's Type 2 buffers (2 small, 4 large) | 2.167, 2.250 GB/s | `make test-top_x2_perf_out2` | reported |
 | At most two idle cycles between DPs at port 0's egress (review case G4), next DP whole at least 20 cycles before the previous DPP ends | at most 1, 1 (1 and 2 of 199 gaps with one idle cycle) | `make test-top_x2_perf_dp_gap` | met |
 | Bulk IN in the same run, no SKP, host buffers freed at once, at least 2.20 GB/s | 2.289, 2.276 GB/s | `make test-top_x2_perf_dp_gap` | met |
-| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run | 0.865, 0.867 over 600 transfers; 0.826 over 20,000 on the small build, run before the pool reader took a read behind another | `make test-top_x2_perf_goodput`, `make test-long` | met; the 20,000-transfer run was not repeated on the present RTL and not made on the large build |
+| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run | 0.862, 0.845 over 600 transfers; 0.826 over 20,000 on the small build, run before the pool reader took a read behind another | `make test-top_x2_perf_goodput`, `make test-long` | met; the 20,000-transfer run was not repeated on the present RTL and not made on the large build |
 | PM_LC_TIMER of 8 µs and PM_ENTRY_TIMER of 16 µs at full length, 0 to +50 % | inside their windows at `US_CYCLES` 450 | `make test-long` (`test-long-x2`) | met |
 
-With power transitions on every link (`make test-top_goodput_lpm`, 150 transfers) the goodput ratio was 0.435 on
-the small build and 0.491 on the large build, on earlier RTL. The requirements set no target for it, because the
+With power transitions on every link (`make test-top_goodput_lpm`, 150 transfers) the goodput ratio is 0.413 on
+the small build and 0.410 on the large build. The requirements set no target for it, because the
 0.80 applies to links held in U0.
 
 ## Sign-off status
@@ -302,7 +302,8 @@ done.
   `dv/known_failing.txt`. In one sample of `make test-top_forward_gen1` on the small build the last symbol was in
   at cycle 28153, the start set offered at 28192 and taken at 28196.
 - The Gen 1 to Gen 1 DPH figure (35 to 39 cycles with the binaries of `make test-top_perf` at `+seed=2` to
-  `+seed=9`, `doc/architecture.rst`, Latency with the hub idle) holds for a downstream Gen 1 egress and for the
+  `+seed=9` on the RTL before the pool reader took a read behind another, 39 at the default seed on the present
+  RTL, `doc/architecture.rst`, Latency with the hub idle) holds for a downstream Gen 1 egress and for the
   PCS pattern of `dv/top`, which sends single SKP symbols. Every SKP symbol between the DPH's last symbol and data byte 11 delays its start set,
   and a word of SKP there would give about 43 cycles. The 16-symbol SKP margin of the Rates section, spent
   between the threshold byte and data byte 11, would make the start set leave about 42 cycles after the
