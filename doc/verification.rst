@@ -1250,7 +1250,8 @@ ITP counts of top_goodput are cumulative over the test.
        each double-bit round, every other port 0. RETRAIN 13 cycles after the partner's LBAD was let go, DOWN in
        the cycle the LTSSM model saw it. Measured on the RTL before the assertion ``a_ecc_retrain`` on that
        RETRAIN request was added to ``lnh_port``, which has since held in the top_txecc runs of ``make ci``. Seeds
-       2 to 5 (``+seed=``) were also run once on both builds and passed. First transmissions, on the present RTL: ``ECC_CORR`` 1 on port 2 (3
+       2 to 5 (``+seed=``) were also run once on both builds and passed. First transmissions, on the RTL before the
+       pool writers' line queues were sized against the link budget: ``ECC_CORR`` 1 on port 2 (3
        held) at Gen 2 and Gen 1, 6 on port 0 (8 held) at Gen 2 and 2 (4 held) at Gen 1, so N − 2 in every
        round. In each double-bit round one held header began before DOWN and RETRAIN came 10 to 16 cycles
        after ``tx_ready_i`` rose. The run took 25 s on the small build and 62 s on the large one.
@@ -1285,10 +1286,10 @@ of the ``ECC_UNCORR`` and ``ECC_CORR`` counts fell on port 0, because a downstre
 from the writer's window and so rarely reads a hit line from the pool. That reason is inferred, not traced in a
 waveform.
 
-``make test-top_cut_stress`` and ``make test-top_cut_replay`` gave the figures below on the small build, with
-the writer's window and, where named, with the design before it (the same testbench, six DPs per stream and the
-replay phase still part of top_cut_stress). The table gives the small build, and both tests run on both builds
-in ``make ci``.
+``make test-top_cut_stress`` and ``make test-top_cut_replay`` gave the figures below on the small build, on
+earlier RTL with the writer's window, before its line queues were sized against the link budget, and, where
+named, with the design before it (the same testbench, six DPs per stream and the replay phase still part of
+top_cut_stress). The table gives the small build, and both tests run on both builds in ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -1356,12 +1357,52 @@ A corrected single-bit error counts ``ECC_CORR`` once for every word read, so a 
 in each of its lines and in its header counted 33 on port 1. ``make test-top_timers`` measured 4,766 cycles for
 PENDING_HP_TIMER with the advertisement missing (allowed 4,500 to 4,970).
 
-The long tests were run on the present RTL from the binaries that ``make -j2 test-long`` built. That target
-ran top_goodput_long, top_timers_long and top_pm_timers_long, and top_timers_long, top_pm_timers_long and both
-cut-through runs were also started by hand beside it with the target's plusargs, because the machine was loaded
-(load average near 15). All five passed: top_goodput_long, top_timers_long, top_pm_timers_long,
-top_cut_stress_long_small and top_cut_stress_long_large. top_goodput_long ran 20,000 transfers with every header
-delivered exactly once and in order. Its figures and those of the timer runs are below.
+``make -j2 test-long`` was run on the present RTL on a shared machine at a load average of 13 to 38. It built
+both binaries and passed ``test-long-x2`` (top_x2_pm_timers_long on both builds) and the small build of
+``test-long-x2-perf``. The target's own recipe starts only after those two prerequisites and makes its runs one
+after another, so its runs were started by hand beside it from the same binaries with the target's plusargs and
+run names. The target itself was stopped during top_x2_perf_goodput_long_large, after 18 minutes and 1,026 CPU s
+of its run, so ``make test-long`` has not finished as a whole on the present RTL. The runs gave these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Run
+     - Result
+     - Note
+   * - top_x2_pm_timers_long_small, top_x2_pm_timers_long_large
+     - pass
+     - in ``make -j2 test-long``
+   * - top_x2_perf_goodput_long_small
+     - pass
+     - in ``make -j2 test-long``, 1,474 CPU s in 4,620 s of wall time
+   * - top_x2_perf_goodput_long_large
+     - not run to the end
+     - stopped by hand, at a pace that would have needed about 40 more minutes
+   * - top_timers_long, top_pm_timers_long
+     - pass
+     - 480 and 10 CPU s
+   * - top_ack_loaded_long_small, top_ack_loaded_long_large, top_ack_loaded_gen1_long_small,
+       top_ack_loaded_gen1_long_large
+     - fail
+     - the listed miss of R9 (``dv/known_failing.txt``, top_ack_loaded and top_ack_loaded_gen1), 84 to 208 CPU s
+   * - top_forward_gen1_long_small, top_forward_gen1_long_large
+     - fail
+     - the listed miss of top_forward_gen1, 128 of 300 DPHs over 40 cycles on each build, 174 and 371 CPU s
+   * - top_cut_stress_long_large
+     - pass
+     - 1,180 CPU s in 3,027 s of wall time, 821 LUP and LDN timed, the closest 4,505 cycles after the word before
+       it (4,501 allowed)
+   * - top_cut_stress_long_small
+     - pass
+     - 315 CPU s in 324 s of wall time, 135 LUP and LDN timed, the closest 4,510 cycles after the word before it
+   * - top_goodput_long
+     - not run to the end
+     - stopped by hand after 345 CPU s, at a pace that would have needed about two more hours
+
+No run failed other than the listed misses. The figures of the table below come from these runs, except the
+goodput of top_goodput_long, which is from the RTL of release 1.0 and was not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -1370,36 +1411,57 @@ delivered exactly once and in order. Its figures and those of the timer runs are
    * - Figure (``make test-long``)
      - Measured
      - Target or allowed
-   * - goodput, clean links
+   * - goodput, clean links (top_goodput_long, release 1.0)
      - 1.578 GB/s
      - none
-   * - goodput at one symbol in 10^4
+   * - goodput at one symbol in 10^4 (release 1.0)
      - 1.291 GB/s
      - none
-   * - goodput ratio
+   * - goodput ratio (release 1.0)
      - 0.818
      - 0.80
-   * - symbols corrupted, DPPs caught by CRC-32 or EDB
+   * - symbols corrupted, DPPs caught by CRC-32 or EDB (release 1.0)
      - 4,507 symbols, 3,676 DPPs
      - none
-   * - ITPs, clean links and with errors
+   * - ITPs, clean links and with errors (release 1.0)
      - 2,081 and 4,626, residence 19 to 54 and 19 to 438 cycles, 5 resent, none replaced
      - none
+   * - goodput with port 0 at Gen 2x2, clean links and at one symbol in 10^4 (top_x2_perf_goodput_long_small)
+     - 2.347 GB/s and 1.944 GB/s, ratio 0.828, 4,562 symbols corrupted, 3,700 DPPs caught
+     - 0.80
+   * - ITPs of the same run, clean links and with errors
+     - 1,399 and 3,089, residence 19 to 632 and 19 to 641 cycles, 4 resent, none replaced
+     - none
    * - PENDING_HP_TIMER at ``US_CYCLES`` 450 (top_timers_long)
-     - 4,805 cycles
+     - 4,803 cycles
      - 4,500 to 4,970
    * - CREDIT_HP_TIMER at ``US_CYCLES`` 450 (top_timers_long)
      - 2,250,290 cycles
      - 2,250,000 to 2,250,490
    * - PENDING_HP_TIMER with the advertisement missing (top_timers_long)
-     - 4,812 cycles
+     - 4,815 cycles
      - 4,500 to 4,970
    * - PENDING_HP_TIMER from the wire (top_pm_timers_long)
-     - 4,690 cycles (Gen 1, port 1), 4,700 (Gen 2, port 0)
+     - 4,687 cycles (Gen 1, port 1), 4,700 (Gen 2, port 0)
      - 4,501 to 4,954
    * - PM_ENTRY_TIMER (top_pm_timers_long)
-     - 3,748 cycles (Gen 1, port 1), 3,835 (Gen 2, port 2)
+     - 3,745 cycles (Gen 1, port 1), 3,832 (Gen 2, port 2)
      - 3,601 to 5,400
+   * - PM_LC_TIMER with port 0 at Gen 2x2 (top_x2_pm_timers_long, both builds)
+     - 4,041 cycles
+     - 3,601 to 4,054
+   * - PM_ENTRY_TIMER with port 0 at Gen 2x2 (the same runs)
+     - 7,425 cycles
+     - 7,201 to 10,800
+   * - worst LGOOD_n, every link loaded (top_ack_loaded_long, top_ack_loaded_gen1_long)
+     - 395, 390 cycles on Gen 2 links, 957, 956 on Gen 1 links
+     - 120, and 675 (Gen 2) or 1,350 (Gen 1) by the deadline
+   * - worst LBAD in the same runs
+     - 392, 391 cycles on Gen 2 links, 28, 936 on Gen 1 links
+     - the same
+   * - DPH from a Gen 1 port to port 0 at Gen 1x1 (top_forward_gen1_long)
+     - 38 to 43 cycles to the take, offered within 39, on each build
+     - 40
 
 ``make test-top_lost_advertisement`` measured PENDING_HP_TIMER with the advertisement missing at 4,573 to
 4,698 cycles over its four rounds on both builds (allowed 4,500 to 4,970), and the hub sent no LGO_U1 and

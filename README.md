@@ -175,12 +175,12 @@ Each target is the requirements' figure. The RTL column names the RTL a figure w
 | LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles), every link loaded | 395, 390 (LGOOD_n), 392, 391 (LBAD) | `make test-long` | present | met |
 | LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles), every link loaded | 957, 956 (LGOOD_n), 950, 936 (LBAD) | `make test-top_ack_loaded_gen1`, `make test-long` | present | met |
 | Bulk IN of 1,024-byte DPs from one Gen 2 port to the upstream port, at least 1.10 GB/s | 1.132 GB/s | `make test-top_perf` | present | met |
-| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run, 20,000 transactions | 0.818 (1.578 GB/s clean, 1.291 GB/s with errors, 3,676 DPPs caught) | `make test-long` | 1.0 | met |
+| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run, 20,000 transactions | 0.818 (1.578 GB/s clean, 1.291 GB/s with errors, 3,676 DPPs caught) | `make test-long` | 1.0 | met; on the present RTL the run was stopped before its end |
 | The same at the reduced count of `make test`, small build | 0.873 over 600 transfers | `make test-top_goodput` | present | met |
 | No header lost, duplicated or reordered, and every corrupted DPP caught by CRC-32 or DPPABORT, in the same runs | none lost, duplicated or reordered, every corrupted DPP caught | `make test-long`, `make test-top_goodput` | as above | met |
-| PENDING_HP_TIMER of 10 µs, 0 to +50 % | 4,805 cycles at `US_CYCLES` 450 (4,500 to 4,970 allowed) | `make test-long` | 1.0 | met |
-| CREDIT_HP_TIMER of 5,000 µs at full length, 0 to +50 % | 2,250,290 cycles at `US_CYCLES` 450 (2,250,000 to 2,250,490 allowed) | `make test-long` | 1.0 | met |
-| PM_ENTRY_TIMER at full length, 0 to +50 % | 3,748 (Gen 1) and 3,835 (Gen 2) cycles from the wire at `US_CYCLES` 450 (3,601 to 5,400 allowed) | `make test-long` | 1.0 | met |
+| PENDING_HP_TIMER of 10 µs, 0 to +50 % | 4,803 cycles at `US_CYCLES` 450 (4,500 to 4,970 allowed) | `make test-long` | present | met |
+| CREDIT_HP_TIMER of 5,000 µs at full length, 0 to +50 % | 2,250,290 cycles at `US_CYCLES` 450 (2,250,000 to 2,250,490 allowed) | `make test-long` | present | met |
+| PM_ENTRY_TIMER at full length, 0 to +50 % | 3,745 (Gen 1) and 3,832 (Gen 2) cycles from the wire at `US_CYCLES` 450 (3,601 to 5,400 allowed) | `make test-long` | present | met |
 | PM_LC_TIMER at full length, 0 to +50 % | inside its window, no figure recorded | `make test-top_lpm` | 1.0 | met |
 | `make ci` within half an hour on two cores | 76 minutes 35 seconds, 143 CPU minutes, with the other six cores loaded | `.ci/run` (`taskset -c 0,1`) | 1.0 | **missed** |
 | The same on the present RTL | not run on two cores; 23 minutes 28 seconds and 177 CPU minutes at eight jobs | `.ci/run` | present | **missed** (177 CPU minutes exceed an hour on two cores) |
@@ -201,8 +201,8 @@ port 0 at Gen 2x2, on the present RTL, from the tests named, on both builds unle
 | OUT from port 0 to two Gen 2x1 ports at once, limited by port 0's Type 2 buffers (2 small, 4 large) | 2.167, 2.250 GB/s | `make test-top_x2_perf_out2` | reported |
 | At most two idle cycles between DPs at port 0's egress (review case G4), next DP whole at least 20 cycles before the previous DPP ends | at most 1, 1 (1 and 2 of 199 gaps with one idle cycle) | `make test-top_x2_perf_dp_gap` | met |
 | Bulk IN in the same run, no SKP, host buffers freed at once, at least 2.20 GB/s | 2.289, 2.276 GB/s | `make test-top_x2_perf_dp_gap` | met |
-| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run | 0.862, 0.845 over 600 transfers; 0.826 over 20,000 on the small build, run before the pool reader took a read behind another | `make test-top_x2_perf_goodput`, `make test-long` | met; the 20,000-transfer run was not repeated on the present RTL and not made on the large build |
-| PM_LC_TIMER of 8 µs and PM_ENTRY_TIMER of 16 µs at full length, 0 to +50 % | inside their windows at `US_CYCLES` 450 | `make test-long` (`test-long-x2`) | met |
+| Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run | 0.862, 0.845 over 600 transfers; 0.828 over 20,000 on the small build (2.347 GB/s clean, 1.944 GB/s with errors, 3,700 DPPs caught) | `make test-top_x2_perf_goodput`, `make test-long` | met; the 20,000-transfer run on the large build was stopped before its end |
+| PM_LC_TIMER of 8 µs and PM_ENTRY_TIMER of 16 µs at full length, 0 to +50 % | 4,041 cycles (3,601 to 4,054 allowed) and 7,425 cycles (7,201 to 10,800 allowed) at `US_CYCLES` 450 | `make test-long` (`test-long-x2`) | met |
 
 With power transitions on every link (`make test-top_goodput_lpm`, 150 transfers) the goodput ratio is 0.413 on
 the small build and 0.410 on the large build. The requirements set no target for it, because the
@@ -218,7 +218,7 @@ this tree. The models read no RTL.
 | Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone at eight jobs | present |
 | Elaboration | `make elab` | pass, both builds | `.ci/run` at eight jobs | present |
 | Tests | `make test` | pass, except the tests listed in `dv/known_failing.txt`, which are reported as KNOWN-FAIL | `.ci/run` at eight jobs | present |
-| Long tests | `make test-long` | not run as a whole on the present RTL. Its Gen 2x2 timer runs (`test-long-x2`) pass on both builds and its Gen 2x2 goodput run passes on the small build at 0.826 | by hand on a shared machine | present |
+| Long tests | `make test-long` | not finished as a whole. `make -j2 test-long` passed `test-long-x2` and the small build of `test-long-x2-perf` (0.828) and was stopped in its large build. Of the recipe's runs, made by hand from its binaries, top_timers_long, top_pm_timers_long and both top_cut_stress long runs pass, the four top_ack_loaded and top_ack_loaded_gen1 long runs and both top_forward_gen1 long runs fail as the listed misses of Known issues, and top_goodput_long was stopped before its end (`doc/verification.rst`, Results) | `make -j2 test-long` and hand runs on a shared machine at a load average of 13 to 38 | present |
 | Mutants | `make mutants` | pass, 161 rows: 138 killed, 20 proved equivalent, 1 waived, 2 open (M155, M164, listed in `dv/mutants/open.txt`) | `.ci/run` at eight jobs | present |
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 98.9 % of lines, 99.4 % of branch arms, 452 of 452 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` at eight jobs | present |
 | Formal | `make formal`, its jobs in `make ci` | pass, 27 jobs: 20 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` at eight jobs | present |
@@ -278,6 +278,8 @@ done.
   with the run: the small build's 950 on Gen 1 is from `make test-top_ack_loaded_gen1`, and its longer run in
   `make test-long` reached only 28. `top_ack_loaded` and `top_ack_loaded_gen1` measure
   it, with `top_ack_latency` as the earlier all-Gen 2 test, and all three are listed in `dv/known_failing.txt`.
+  Their long runs in `make test-long` (`top_ack_loaded_long_small`, `top_ack_loaded_long_large`,
+  `top_ack_loaded_gen1_long_small`, `top_ack_loaded_gen1_long_large`) fail on these figures.
   The deadlines of 1.5 µs at Gen 2 and 3.0 µs at Gen 1 are met. With no packet in progress at the header's last symbol the target is met (see
   Results), because the framer starts no new packet while its receiver checks the header (review case A1). The
   specification leaves out two cases in which a packet can still go first: one the framer took before the
@@ -298,8 +300,9 @@ done.
   within 39 cycles of the DPH's last symbol, as the budget of `doc/architecture.rst` (Latency with the hub idle)
   gives, but is then taken up to 7 cycles later, because an eight-symbol word at Gen 1x1 is taken only every 7.2
   cycles. The budget's 0 to 3 cycles of `tx_ready_i` wait hold for a downstream Gen 1 egress only.
-  `top_forward_gen1` measured 38 to 43 cycles over 300 DPHs on each build (`make test-long`) and is listed in
-  `dv/known_failing.txt`. In one sample of `make test-top_forward_gen1` on the small build the last symbol was in
+  `top_forward_gen1` measured 38 to 43 cycles over 300 DPHs on each build, 128 of them over 40, so its long runs
+  in `make test-long` (`top_forward_gen1_long_small`, `top_forward_gen1_long_large`) fail, and the test is listed
+  in `dv/known_failing.txt`. In one sample of `make test-top_forward_gen1` on the small build the last symbol was in
   at cycle 28153, the start set offered at 28192 and taken at 28196.
 - The Gen 1 to Gen 1 DPH figure (35 to 39 cycles with the binaries of `make test-top_perf` at `+seed=2` to
   `+seed=9` on the RTL before the pool reader took a read behind another, 39 at the default seed on the present
