@@ -1175,8 +1175,8 @@ figures are given (small, large), with the per-test random initial state of ``dv
 given as ingress to egress. Every cut-through DPH figure includes the time to receive SDPSTART and the first 16
 bytes of its DPP, about 18 cycles at Gen 1 and 9 at Gen 2, because the start threshold of 8 bytes is in the
 writer once the deframer has released them. The figures of top_perf, top_ack_latency, top_ack_idle and
-top_ingress_pause were last measured on the present RTL, with the binaries of ``make test-long`` and the plusargs
-of ``dv/top/rules.mk``.
+top_ingress_pause were measured on the present RTL by their make targets, with the plusargs of
+``dv/top/rules.mk``.
 
 .. list-table::
    :header-rows: 1
@@ -1189,15 +1189,15 @@ of ``dv/top/rules.mk``.
      - Target
    * - TP forwarding latency (cycles)
      - 24
-     - 23, 23 to 24
-     - 23, 23 to 25
      - 23 to 24
+     - 23 to 24, 24
+     - 23 to 24, 23 to 25
      - 40
    * - DPH forwarding latency (cycles)
      - 39
-     - 962 to 965, 962 to 967
-     - 31 to 33, 31
-     - 31 to 32, 30 to 31
+     - 962 to 965, 962
+     - 31 to 34, 31 to 35
+     - 31 to 33
      - 40
 
 .. list-table::
@@ -1212,19 +1212,19 @@ of ``dv/top/rules.mk``.
      - 120 cycles
      - ``make test-top_perf``
    * - bulk IN throughput
-     - 1.109 GB/s (1.132 before the start hold)
+     - 1.132 GB/s
      - 1.10 GB/s
      - ``make test-top_perf``
    * - acknowledgment latency, every port loaded, worst case
-     - 351, 390 cycles (348, 391 before the pick after the first beat)
+     - 392, 383 cycles
      - 120 cycles
      - ``make test-top_ack_latency``
    * - the same with no packet in progress on that link
-     - 13, 14 cycles (13, 399 before the start hold)
+     - 13, 14 cycles
      - 120 cycles
      - ``make test-top_ack_latency``
    * - LBAD latency, every port loaded, worst case
-     - 60, 100 cycles (61, 88 before the pick after the first beat, 61, 90 before the start hold)
+     - 61, 60 cycles
      - 120 cycles
      - ``make test-top_ack_latency``
 
@@ -1235,8 +1235,8 @@ the framer held new starts for a header being checked, the worst such LGOOD_n on
 after the start set of a cut-through DPH had left on the same link and waited for that DPH's DPP (review case A1).
 In the same runs every header was delivered exactly once and in order.
 
-top_goodput gives a goodput ratio of 0.854 against its target of 0.80 on its reduced count (0.853 before the pick
-after the first beat, 0.847 before the start hold, 0.851 before the window with the same seed). top_stream's gen
+top_goodput gives a goodput ratio of 0.873 against its target of 0.80 on its reduced count (``make
+test-top_goodput``, 62 CPU s in 115 s of wall time on a loaded machine). top_stream's gen
 1 phase ended DPPs with DPPABORT while its PCS models exceeded the SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
 builds (240 DPPs small, 420 large), and top_cut_replay and top_ack_idle pass on both in ``make ci``. Neither is in
 ``dv/known_failing.txt``. Every other top-level test passes in ``make ci`` on the present RTL. On the RTL before the last writer fix the goodput run of ``make test-long`` found bytes
@@ -1343,9 +1343,9 @@ ITP counts of top_goodput are cumulative over the test.
      - 121 ITPs, 414 copies, 70 replaced (each counted in ``ITP_MISS``), residence 19 to 1,067 cycles
      - 117 ITPs, 795 copies, 24 replaced, residence 19 to 1,910 cycles
    * - top_goodput
-     - clean links: 62 ITPs, 248 copies, none replaced, residence 19 to 44 cycles. With errors: 135 ITPs and
-       540 copies, none replaced, residence 19 to 45 cycles. Goodput ratio 0.851, on the RTL before the
-       writer's window (0.854 on the present RTL, see above)
+     - clean links: 62 ITPs, 248 copies, none resent or replaced, residence 19 to 49 cycles. With errors: 134
+       ITPs and 536 copies, none resent or replaced, residence 19 to 49 cycles. 1.531 GB/s clean and 1.336 GB/s
+       with errors (99 symbols corrupted, 82 DPPs caught), goodput ratio 0.873
      - not run
    * - top_stream, Gen 2 host then Gen 1 host, before the window and before its SKP was held to the margin
      - 48 and 48 good DPPs, 1.414 and 0.707 GB/s through the hub, no DPPABORT
@@ -1359,7 +1359,8 @@ ITP counts of top_goodput are cumulative over the test.
        each double-bit round, every other port 0. RETRAIN 13 cycles after the partner's LBAD was let go, DOWN in
        the cycle the LTSSM model saw it. Measured on the RTL before the assertion ``a_ecc_retrain`` on that
        RETRAIN request was added to ``lnh_port``, which has since held in the top_txecc runs of ``make ci``. Seeds
-       2 to 5 (``+seed=``) were also run once on both builds and passed. First transmissions, on the present RTL: ``ECC_CORR`` 1 on port 2 (3
+       2 to 5 (``+seed=``) were also run once on both builds and passed. First transmissions, on the RTL before the
+       pool writers' line queues were sized against the link budget: ``ECC_CORR`` 1 on port 2 (3
        held) at Gen 2 and Gen 1, 6 on port 0 (8 held) at Gen 2 and 2 (4 held) at Gen 1, so N − 2 in every
        round. In each double-bit round one held header began before DOWN and RETRAIN came 10 to 16 cycles
        after ``tx_ready_i`` rose. The run took 25 s on the small build and 62 s on the large one.
@@ -1394,10 +1395,10 @@ of the ``ECC_UNCORR`` and ``ECC_CORR`` counts fell on port 0, because a downstre
 from the writer's window and so rarely reads a hit line from the pool. That reason is inferred, not traced in a
 waveform.
 
-``make test-top_cut_stress`` and ``make test-top_cut_replay`` gave the figures below on the small build, with
-the writer's window and, where named, with the design before it (the same testbench, six DPs per stream and the
-replay phase still part of top_cut_stress). The table gives the small build, and both tests run on both builds
-in ``make ci``.
+``make test-top_cut_stress`` and ``make test-top_cut_replay`` gave the figures below on the small build, on
+earlier RTL with the writer's window, before its line queues were sized against the link budget, and, where
+named, with the design before it (the same testbench, six DPs per stream and the replay phase still part of
+top_cut_stress). The table gives the small build, and both tests run on both builds in ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -1456,21 +1457,61 @@ top_cut_replay and top_ack_idle below are those of that RTL. Both tests pass on 
      - The same as the small build.
 
 ``make test-top_ack_idle`` measured a worst LGOOD_n of 14 cycles and a worst LBAD of 11 cycles for a header that
-arrives while its link is between packets (target 120), on both builds of the present RTL (509 LGOOD_n and 34 LBAD
-on the small build, 900 and 56 on the large). ``make test-top_ingress_pause`` passed all four rounds on both
-builds of the present RTL, with LGOOD_n to the host within 11 cycles with the upstream port at Gen 2 and 14 at
+arrives while its link is between packets (target 120), on both builds of the present RTL (520 LGOOD_n and 35 LBAD
+on the small build, 909 and 62 on the large). ``make test-top_ingress_pause`` passed all four rounds on both
+builds of the present RTL, with LGOOD_n to the host within 11 cycles with the upstream port at Gen 2 and 10 at
 Gen 1.
 
 A corrected single-bit error counts ``ECC_CORR`` once for every word read, so a DP of 1,024 bytes with one error
 in each of its lines and in its header counted 33 on port 1. ``make test-top_timers`` measured 4,766 cycles for
 PENDING_HP_TIMER with the advertisement missing (allowed 4,500 to 4,970).
 
-The long tests were run on the present RTL from the binaries that ``make -j2 test-long`` built. That target
-ran top_goodput_long, top_timers_long and top_pm_timers_long, and top_timers_long, top_pm_timers_long and both
-cut-through runs were also started by hand beside it with the target's plusargs, because the machine was loaded
-(load average near 15). All five passed: top_goodput_long, top_timers_long, top_pm_timers_long,
-top_cut_stress_long_small and top_cut_stress_long_large. top_goodput_long ran 20,000 transfers with every header
-delivered exactly once and in order. Its figures and those of the timer runs are below.
+``make -j2 test-long`` was run on the present RTL on a shared machine at a load average of 13 to 38. It built
+both binaries and passed ``test-long-x2`` (top_x2_pm_timers_long on both builds) and the small build of
+``test-long-x2-perf``. The target's own recipe starts only after those two prerequisites and makes its runs one
+after another, so its runs were started by hand beside it from the same binaries with the target's plusargs and
+run names. The target itself was stopped during top_x2_perf_goodput_long_large, after 18 minutes and 1,026 CPU s
+of its run, so ``make test-long`` has not finished as a whole on the present RTL. The runs gave these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Run
+     - Result
+     - Note
+   * - top_x2_pm_timers_long_small, top_x2_pm_timers_long_large
+     - pass
+     - in ``make -j2 test-long``
+   * - top_x2_perf_goodput_long_small
+     - pass
+     - in ``make -j2 test-long``, 1,474 CPU s in 4,620 s of wall time
+   * - top_x2_perf_goodput_long_large
+     - not run to the end
+     - stopped by hand, at a pace that would have needed about 40 more minutes
+   * - top_timers_long, top_pm_timers_long
+     - pass
+     - 480 and 10 CPU s
+   * - top_ack_loaded_long_small, top_ack_loaded_long_large, top_ack_loaded_gen1_long_small,
+       top_ack_loaded_gen1_long_large
+     - fail
+     - the listed miss of R9 (``dv/known_failing.txt``, top_ack_loaded and top_ack_loaded_gen1), 84 to 208 CPU s
+   * - top_forward_gen1_long_small, top_forward_gen1_long_large
+     - fail
+     - the listed miss of top_forward_gen1, 128 of 300 DPHs over 40 cycles on each build, 174 and 371 CPU s
+   * - top_cut_stress_long_large
+     - pass
+     - 1,180 CPU s in 3,027 s of wall time, 821 LUP and LDN timed, the closest 4,505 cycles after the word before
+       it (4,501 allowed)
+   * - top_cut_stress_long_small
+     - pass
+     - 315 CPU s in 324 s of wall time, 135 LUP and LDN timed, the closest 4,510 cycles after the word before it
+   * - top_goodput_long
+     - not run to the end
+     - stopped by hand after 345 CPU s, at a pace that would have needed about two more hours
+
+No run failed other than the listed misses. The figures of the table below come from these runs, except the
+goodput of top_goodput_long, which is from the RTL of release 1.0 and was not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -1479,36 +1520,57 @@ delivered exactly once and in order. Its figures and those of the timer runs are
    * - Figure (``make test-long``)
      - Measured
      - Target or allowed
-   * - goodput, clean links
+   * - goodput, clean links (top_goodput_long, release 1.0)
      - 1.578 GB/s
      - none
-   * - goodput at one symbol in 10^4
+   * - goodput at one symbol in 10^4 (release 1.0)
      - 1.291 GB/s
      - none
-   * - goodput ratio
+   * - goodput ratio (release 1.0)
      - 0.818
      - 0.80
-   * - symbols corrupted, DPPs caught by CRC-32 or EDB
+   * - symbols corrupted, DPPs caught by CRC-32 or EDB (release 1.0)
      - 4,507 symbols, 3,676 DPPs
      - none
-   * - ITPs, clean links and with errors
+   * - ITPs, clean links and with errors (release 1.0)
      - 2,081 and 4,626, residence 19 to 54 and 19 to 438 cycles, 5 resent, none replaced
      - none
+   * - goodput with port 0 at Gen 2x2, clean links and at one symbol in 10^4 (top_x2_perf_goodput_long_small)
+     - 2.347 GB/s and 1.944 GB/s, ratio 0.828, 4,562 symbols corrupted, 3,700 DPPs caught
+     - 0.80
+   * - ITPs of the same run, clean links and with errors
+     - 1,399 and 3,089, residence 19 to 632 and 19 to 641 cycles, 4 resent, none replaced
+     - none
    * - PENDING_HP_TIMER at ``US_CYCLES`` 450 (top_timers_long)
-     - 4,805 cycles
+     - 4,803 cycles
      - 4,500 to 4,970
    * - CREDIT_HP_TIMER at ``US_CYCLES`` 450 (top_timers_long)
      - 2,250,290 cycles
      - 2,250,000 to 2,250,490
    * - PENDING_HP_TIMER with the advertisement missing (top_timers_long)
-     - 4,812 cycles
+     - 4,815 cycles
      - 4,500 to 4,970
    * - PENDING_HP_TIMER from the wire (top_pm_timers_long)
-     - 4,690 cycles (Gen 1, port 1), 4,700 (Gen 2, port 0)
+     - 4,687 cycles (Gen 1, port 1), 4,700 (Gen 2, port 0)
      - 4,501 to 4,954
    * - PM_ENTRY_TIMER (top_pm_timers_long)
-     - 3,748 cycles (Gen 1, port 1), 3,835 (Gen 2, port 2)
+     - 3,745 cycles (Gen 1, port 1), 3,832 (Gen 2, port 2)
      - 3,601 to 5,400
+   * - PM_LC_TIMER with port 0 at Gen 2x2 (top_x2_pm_timers_long, both builds)
+     - 4,041 cycles
+     - 3,601 to 4,054
+   * - PM_ENTRY_TIMER with port 0 at Gen 2x2 (the same runs)
+     - 7,425 cycles
+     - 7,201 to 10,800
+   * - worst LGOOD_n, every link loaded (top_ack_loaded_long, top_ack_loaded_gen1_long)
+     - 395, 390 cycles on Gen 2 links, 957, 956 on Gen 1 links
+     - 120, and 675 (Gen 2) or 1,350 (Gen 1) by the deadline
+   * - worst LBAD in the same runs
+     - 392, 391 cycles on Gen 2 links, 28, 936 on Gen 1 links
+     - the same
+   * - DPH from a Gen 1 port to port 0 at Gen 1x1 (top_forward_gen1_long)
+     - 38 to 43 cycles to the take, offered within 39, on each build
+     - 40
 
 ``make test-top_lost_advertisement`` measured PENDING_HP_TIMER with the advertisement missing at 4,573 to
 4,698 cycles over its four rounds on both builds (allowed 4,500 to 4,970), and the hub sent no LGO_U1 and
@@ -1520,6 +1582,8 @@ The large-build runs used a testbench without the ``ITP_UNIT`` 0 round of top_it
 was built before that round was added.
 
 ``make test-top_random_lpm`` and ``make test-top_goodput_lpm`` gave the figures below, and all four runs passed.
+top_goodput_lpm was run on the present RTL, and top_random_lpm on earlier RTL, before the writer's line queues
+were sized against the link budget.
 Entries count moves from U0 to U1 and to U2, and moves from U1 to U2 are counted with U2. In every run
 ``LPM_ENTRY`` and ``LPM_REJECT`` equalled the partner's counts on every port and no link command was lost whole.
 
@@ -1538,10 +1602,10 @@ Entries count moves from U0 to U1 and to U2, and moves from U1 to U2 are counted
        U2 2 to 4 times each, once from U1 on the inactivity timeout. Each port saw 12 to 68 LXU, most of them
        devices refusing the hub's LGO_Ux. Three replies of the host were sent again after an ERDY.
    * - top_goodput_lpm
-     - Clean 1.469 GB/s, with power transitions and errors 0.639 GB/s (0.435 of clean). Port 0 entered U1
-       once and U2 7 times. 12 replies of the host were sent again after an ERDY.
-     - Clean 1.497 GB/s, with power transitions and errors 0.735 GB/s (0.491 of clean). Port 0 entered U2
-       twice and never U1. 8 replies of the host were sent again after an ERDY.
+     - Clean 1.461 GB/s, with power transitions and errors 0.604 GB/s (0.413 of clean). Port 0 entered U1
+       once and U2 4 times. 13 replies of the host were sent again after an ERDY.
+     - Clean 1.498 GB/s, with power transitions and errors 0.615 GB/s (0.410 of clean). Port 0 entered U1
+       twice and U2 twice. 14 replies of the host were sent again after an ERDY.
 
 Common cells
 ============
@@ -2851,12 +2915,13 @@ With port 0 at Gen 2x2 added, 135 tests, 27 formal jobs and 126 mutant rows, a c
 jobs on an eight-core machine took 17 minutes of wall time and 126 CPU minutes (7,345 s user, 193 s system) and
 passed. It was not timed on two cores (see Estimate for two cores).
 
-Parts of the run on the present tree
-------------------------------------
+Parts of the run
+----------------
 
-The parts below were measured on the present tree, pinned to two cores (``taskset -c 6,7``, ``make -j2``), in a
-clean build folder with an empty ccache. A wrapper given as ``SHELL`` put ``/usr/bin/time`` around every
-recipe, and CPU time is the user and system time of a recipe and its children. The other six cores ran
+The parts below were measured on earlier RTL, before the pool writers' line queues were sized against the link
+budget and before the pool reader took a read behind another, except where the present RTL is named. They were
+pinned to two cores (``taskset -c 6,7``, ``make -j2``), in a clean build folder with an empty ccache. A wrapper
+given as ``SHELL`` put ``/usr/bin/time`` around every recipe, and CPU time is the user and system time of a recipe and its children. The other six cores ran
 layouts and the builds of other work trees, whose unpinned jobs also ran on cores 6 and 7, at a load average
 between 14 and 29 on eight cores. A recipe got between a quarter and a half of a core, so the wall times are
 several times those of an idle machine and the CPU times are longer as well. The figures compare parts with
@@ -2880,10 +2945,13 @@ each other and are not summed to a whole run.
      - the same two recipes
    * - Top-level runs on both builds, the longest
      - top_random 169, top_lgo_gate 165, top_random_lpm 143, top_cut_idle 116, top_cut_stress 112,
-       top_x2_perf_goodput 105, top_idle_stall 94, top_goodput_lpm 84, top_lpm_faults 83, top_lpm 75
+       top_x2_perf_goodput 105, top_idle_stall 94, top_goodput_lpm 84, top_lpm_faults 83, top_lpm 75. On the
+       present RTL, unpinned at a load average near 30, top_x2_perf_goodput took 144 and top_goodput_lpm 95
+       (``make test-top_x2_perf_goodput``, ``make test-top_goodput_lpm``)
      - ``make -j2 test``, the recipe of ``build/results/<test>.rc``
    * - Top-level run on the small build
-     - top_goodput 56
+     - top_goodput 56, and 62 on the present RTL, unpinned at a load average near 30 (``make
+       test-top_goodput``)
      - the same
    * - Unit testbench builds with coverage
      - rx_ack 60, rx_ack_x2_small 58, rx_ack_x2_large 66, bufdv small 57, hubctl 32, hubctl_large 34,
