@@ -223,8 +223,8 @@ this tree. The models read no RTL.
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 98.9 % of lines, 99.4 % of branch arms, 452 of 452 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` at eight jobs | present |
 | Formal | `make formal`, its jobs in `make ci` | pass, 27 jobs: 20 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` at eight jobs | present |
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
-| Synthesis, small build | `make synth BUILD=small` | pass, 361,853 cells, 56,429 registers and 18 RAM macros, setup slack 650.7 ps (WC) and 1,168.7 ps (BC) | two cores of a shared machine at a load average near 15, 31 minutes | 1.0 |
-| Synthesis, large build | `make synth BUILD=large` | pass, 629,344 cells, 92,601 registers and 36 RAM macros, setup slack 438.4 ps (WC) and 1,147.9 ps (BC) | two cores of a shared machine at a load average near 15, 40 minutes | 1.0 |
+| Synthesis, small build | `make synth BUILD=small` | pass, 425,458 cells, 61,140 registers and 18 RAM macros, setup slack 379.1 ps (WC) and 1,169.7 ps (BC) | two cores of a shared machine at a load average near 30, 36 minutes | present (on the tree before port 0's writer of the large build got its eighth line, which the small build does not read) |
+| Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present |
 | Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_sched` and `lnh_buf_reader`, 1.0 or earlier for the rest |
 | Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader` and `lnh_hubctl_lmp` routed with no DRC violation and positive setup and hold slack at both corners, `lnh_buf_bank`, `lnh_hubctl` and `lnh_port` not laid out | two or three cores each of a shared machine, 10 to 64 minutes | present |
 | Hub layout | `make pnr` | not run | | |
