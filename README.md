@@ -26,8 +26,8 @@ an APB4 register block for the hub's embedded controller.
 ```
 
 This is release 1.0 of the block with Gen 2x2 on the upstream port added. Gen 2x2 is built, wired into both hubs
-and tested at the top level, and its sign-off (synthesis, layout, gate level, new mutants) is not yet done, as
-Sign-off status states row by row. The conditions the block does not yet meet are listed in Known issues. The
+and tested at the top level. Both hubs are synthesized on the present RTL, and its unit layouts and gate-level
+run are done in part, as Sign-off status states row by row. The conditions the block does not yet meet are listed in Known issues. The
 specification is `doc/interface.rst`.
 
 | Document | Contents |
@@ -239,7 +239,7 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
 laid out that way, and nine units in the configuration of the large build. `make pnr` of a whole hub has not been
 run for either build, so the paths between units are not timed after placement (see Known issues). After synthesis
-the hubs have 361,853 (small) and 629,344 (large) cells. The largest block laid out here, the upstream `lnh_port`,
+the hubs have 425,458 (small) and 735,644 (large) cells. The largest block laid out here, the upstream `lnh_port`,
 has about a tenth of the small hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and
 took 63 minutes (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for
 this machine (8 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the
@@ -262,9 +262,8 @@ tables took 4 to 124 minutes each on a shared machine (`doc/implementation.rst`,
 ## Known issues
 
 The block misses two targets of the requirements and the half hour of `make ci`, and `make pnr` is not passed,
-because no hub has been laid out whole. Gen 2x2 on port 0 adds the items at the end of this list, and its
-sign-off (synthesis, unit layouts, gate level, a new mutant draw and coverage exclusions for its lines) is not
-done.
+because no hub has been laid out whole. Gen 2x2 on port 0 adds the items at the end of this list, and the
+units that it changed are not all laid out again (see Sign-off status).
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
