@@ -1147,7 +1147,8 @@ include its nine macros.
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
-package fields that it reads are those of the present RTL.
+package fields that it reads are those of the present RTL, and "1.0" that they are those of release 1.0 and have
+changed since. The run of ``lnh_buf_writer`` in the large build was made with a line queue of seven at port 0.
 
 .. list-table::
    :header-rows: 1
@@ -1175,14 +1176,14 @@ package fields that it reads are those of the present RTL.
      - 62.4
      - 27.8
    * - ``lnh_tx_replay``
-     - present
+     - 1.0
      - 42.2
      - 997.7
      - 1,649.9
      - 81.1
      - 36.3
    * - ``lnh_tx_framer``
-     - present
+     - 1.0
      - 12.4
      - 1,320.3
      - 1,814.9
@@ -1231,7 +1232,7 @@ package fields that it reads are those of the present RTL.
      - not kept
      - not kept
    * - ``lnh_buf_writer``
-     - present
+     - 1.0
      - 52.6
      - 924.5
      - 1,610.2
@@ -1245,7 +1246,7 @@ package fields that it reads are those of the present RTL.
      - 84.1
      - 38.3
    * - ``lnh_buf_bank``
-     - present
+     - 1.0
      - 30.5
      - 757.8
      - 1,501.0
@@ -1266,21 +1267,21 @@ package fields that it reads are those of the present RTL.
      - 80.7
      - 36.5
    * - ``lnh_hubctl``
-     - present
+     - 1.0
      - 124.4
      - 1,158.4
      - 1,767.8
      - 77.7
      - 33.5
    * - ``lnh_port`` (upstream)
-     - present
+     - 1.0
      - 63.0
      - 861.3
      - 1,603.1
      - 65.8
      - 31.7
    * - ``lnh_port`` (downstream)
-     - present
+     - 1.0
      - 39.9
      - 938.2
      - 1,643.9
@@ -1329,7 +1330,7 @@ package fields that it reads are those of the present RTL.
      - 84.3
      - 37.6
    * - ``lnh_buf_writer`` (large)
-     - present
+     - before port 0's eighth line
      - 33.0
      - 796.7
      - 1,541.9
