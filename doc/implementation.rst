@@ -1054,12 +1054,12 @@ include its nine macros.
      - 22.9
      - 23.8
    * - ``make pnr-unit UNIT=lnh_hubctl``
-     - 54,449
-     - 2,973
-     - 606.5
-     - 985.0
-     - 25.2
-     - 23.6
+     - 54,750
+     - 3,007
+     - 541.3
+     - 957.3
+     - 16.8
+     - 19.2
    * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=upstream``
      - 90,570
      - 5,668
@@ -1267,12 +1267,12 @@ changed since. The run of ``lnh_buf_writer`` in the large build was made with a 
      - 80.7
      - 36.5
    * - ``lnh_hubctl``
-     - 1.0
-     - 124.4
-     - 1,158.4
-     - 1,767.8
-     - 77.7
-     - 33.5
+     - present
+     - 123.3
+     - 1,137.8
+     - 1,701.2
+     - 63.4
+     - 28.4
    * - ``lnh_port`` (upstream)
      - 1.0
      - 63.0
