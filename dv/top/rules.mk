@@ -279,6 +279,7 @@ $(foreach test,$(DV_TOP_FWD_TESTS),$(eval $(call lnh_top_both,$(test))))
 # the smoke test from other random initial values than the fixed seed of DV_TOP_RUN, on both builds
 INIT_VALUE_SEEDS := 4 11 13
 TESTS += top_init_values
+cov_runs_top_init_values := $(foreach build,small large,$(INIT_VALUE_SEEDS:%=top_init_values_$(build)_%))
 $(RESULTS)/top_init_values.rc: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 
 .PHONY: test-top_init_values
@@ -287,7 +288,7 @@ test-top_init_values: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	for build in small large; do for init in $(INIT_VALUE_SEEDS); do \
 		log=$(DV_TOP_BUILD)/top_init_values_$${build}_$$init.log; \
 		$(DV_TOP_BUILD)/$$build/sim +name=top_init_values_$${build}_$$init +test=top_smoke +verilator+rand+reset+2 \
-			+verilator+seed+$$init > $$log 2>&1 || status=1; \
+			+verilator+seed+$$init $(call cov_file,top_init_values_$${build}_$$init) > $$log 2>&1 || status=1; \
 		grep -qx "PASS top_init_values_$${build}_$$init" $$log || status=1; \
 	done; done; \
 	if [ $$status = 0 ]; then echo "PASS top_init_values"; else \
