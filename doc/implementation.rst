@@ -304,7 +304,8 @@ through the row.
    * - ``lnh_buf_bank``
      - ``grant_o``
      - ``addr_i``, ``ahead_i``, ``req_i``
-     - ``make pnr-unit UNIT=lnh_buf_bank`` at WC, ``addr_i`` to ``grant_o`` (16 cells)
+     - ``make pnr-unit UNIT=lnh_buf_bank`` at WC, ``addr_i`` to ``grant_o`` (16 cells), and ``make pnr-unit
+       UNIT=lnh_buf_bank BUILD=large`` at WC, the same (17 cells, 25.4 ps of slack)
    * - ``lnh_buf_bank``
      - ``late_o``
      - ``addr_i``, ``ahead_i``
@@ -1109,6 +1110,13 @@ include its nine macros.
      - 904.9
      - 22.6
      - 25.5
+   * - ``make pnr-unit UNIT=lnh_buf_bank BUILD=large``
+     - 47,419
+     - 1,455
+     - 25.4
+     - 701.8
+     - 35.5
+     - 8.4
    * - ``make pnr-unit UNIT=lnh_buf_reader BUILD=large``
      - 40,848
      - 1,926
@@ -1322,6 +1330,13 @@ changed since. The run of ``lnh_buf_writer`` in the large build was made with a 
      - 1,781.4
      - 86.9
      - 39.2
+   * - ``lnh_buf_bank`` (large)
+     - present
+     - 131.0
+     - 561.5
+     - 1,425.4
+     - 94.9
+     - 8.4
    * - ``lnh_buf_reader`` (large)
      - present
      - 35.2
