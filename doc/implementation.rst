@@ -1432,25 +1432,34 @@ Runs that did not reach a routed design are listed below.
      - An earlier run on the RTL before the start hold ended with exit status 2 after 76 seconds. Its cause was
        not kept. The run on the present RTL is the one in the tables above.
 
-The runs of ``lnh_rx_deframer``, ``lnh_rx_ack``, ``lnh_sched`` and ``lnh_buf_reader`` in the small build and every run with
-``BUILD=large`` were made on the present RTL, on two or three cores each of the shared machine at a load average
-of 10 to 20, two to four runs at a time. ``lnh_tx_replay`` and ``lnh_tx_credit`` have changed since their layout
-only in assertions, which synthesis leaves out. The worst setup path of ``lnh_itp``, ``lnh_router``,
+The runs marked present were made on the present RTL, on two or three cores each of the shared machine at a
+load average of 10 to 35, two to five runs at a time. Some of them were paused for minutes while the machine ran
+short of memory, which their wall times include. ``lnh_tx_replay`` and ``lnh_tx_credit`` have changed since
+their layout only in assertions, which synthesis leaves out. The worst setup path of ``lnh_itp``, ``lnh_router``,
 ``lnh_buf_slots`` and ``lnh_hubctl_lmp`` in the large build runs from an input to an output, so it carries both
 port delays: ``itp_valid_i`` to ``itp_valid_o`` in ``lnh_itp`` (4 cells), ``ret_valid_i`` to ``ret_ready_o`` in
 ``lnh_router`` (9 cells), ``fill_slot_i`` to ``slot_stat_o`` in ``lnh_buf_slots`` (8 cells) and ``word_i`` to
 ``rdata_o`` in ``lnh_hubctl_lmp`` (11 cells at WC). The last is a register read inside ``lnh_hubctl``, whose own
-layout contains it. The worst hold path of each run starts at ``rst_ni``. The deframer is laid out at four lanes,
-its default, and its eight-lane instance of port 0 only inside ``lnh_port``.
+layout contains it. The worst setup path of ``lnh_buf_bank`` in the large build runs from ``addr_i`` to
+``grant_o`` (17 cells) with 25.4 ps to spare at WC, against the budget of 444 ps outside the unit at each end. The
+worst hold path of each run starts at ``rst_ni``.
+
+The deframer is laid out at four lanes, its default. Its eight-lane instance at port 0, which holds the worst path
+of ``make synth BUILD=small``, has no layout, because the layouts of ``lnh_port`` were made on the RTL of release
+1.0, before Gen 2x2. The layouts of both configurations of ``lnh_port`` in both builds, of ``lnh_buf_bank`` and
+``lnh_buf_writer`` in the small build, of ``lnh_buf_writer`` in the large build with its queue of eight lines, and
+of ``lnh_tx_replay`` and ``lnh_tx_framer`` on the present RTL were started and stopped before detailed routing
+ended, to give the machine's memory to the other runs.
 
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. In the
 configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
 router, scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers, ``lnh_itp``,
-``lnh_router``, ``lnh_sched``, ``lnh_rx_ack``, ``lnh_buf_slots``, ``lnh_buf_hstore``, ``lnh_buf_writer`` and
-``lnh_buf_reader`` (both port 0's) and ``lnh_hubctl_lmp`` are laid out. ``lnh_buf_bank``, ``lnh_hubctl`` and both
-configurations of ``lnh_port`` are not laid out in it. The units of the pool are laid out one by one, the glue
-logic of the hubs (22,775 cells in the small hub and 47,159 in the large) has no layout of its own, and the paths
-between units are not timed after placement (see Paths between units).
+``lnh_router``, ``lnh_sched``, ``lnh_rx_ack``, ``lnh_buf_slots``, ``lnh_buf_hstore``, ``lnh_buf_reader`` (port
+0's), ``lnh_buf_bank`` and ``lnh_hubctl_lmp`` are laid out, and ``lnh_buf_writer`` (port 0's) with the queue of
+seven lines it had before. ``lnh_hubctl`` and both configurations of ``lnh_port`` are not laid out in it. The units
+of the pool are laid out one by one, the glue logic of the hubs (23,399 cells in the small hub and 49,394 in the
+large) has no layout of its own, and the paths between units are not timed after placement (see Paths between
+units).
 
 Gate-level simulation
 ---------------------
