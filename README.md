@@ -225,8 +225,8 @@ this tree. The models read no RTL.
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 425,458 cells, 61,140 registers and 18 RAM macros, setup slack 379.1 ps (WC) and 1,169.7 ps (BC) | two cores of a shared machine at a load average near 30, 36 minutes | present (on the tree before port 0's writer of the large build got its eighth line, which the small build does not read) |
 | Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present |
-| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_rx_deframer`, `lnh_rx_ack`, `lnh_sched` and `lnh_buf_reader`, 1.0 or earlier for the rest |
-| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader` and `lnh_hubctl_lmp` routed with no DRC violation and positive setup and hold slack at both corners, `lnh_buf_bank`, `lnh_hubctl` and `lnh_port` not laid out | two or three cores each of a shared machine, 10 to 64 minutes | present |
+| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_lpm` and `lnh_hubctl`, 1.0 for `lnh_tx_replay`, `lnh_tx_framer`, `lnh_buf_bank`, `lnh_buf_writer` and `lnh_port`, earlier RTL with the present sources for the rest |
+| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank` and `lnh_hubctl_lmp` routed with no DRC violation and positive setup and hold slack at both corners, `lnh_hubctl` and `lnh_port` not laid out | two or three cores each of a shared machine, 10 to 131 minutes | present, except `lnh_buf_writer`, laid out with port 0's queue of seven lines |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on a shared machine at a load average near 15, 80 minutes after synthesis | 1.0 |
 
@@ -245,19 +245,20 @@ took 63 minutes (`doc/implementation.rst`, Layout). A whole-hub run was judged t
 this machine (8 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the
 tables took 4 to 124 minutes each on a shared machine (`doc/implementation.rst`, Layout).
 
-- Laid out on the present RTL in the small build: `lnh_rx_deframer` (at four lanes), `lnh_rx_ack`, `lnh_sched` and
-  `lnh_buf_reader`. `lnh_tx_replay` and `lnh_tx_credit` have changed since their layout only in assertions.
+- Laid out on the present RTL in the small build: `lnh_rx_deframer` (at four lanes), `lnh_rx_ack`, `lnh_sched`,
+  `lnh_buf_reader`, `lnh_lpm` and `lnh_hubctl`. `lnh_tx_replay` and `lnh_tx_credit` have changed since their
+  layout only in assertions.
 - Laid out on the present RTL in the large build (`BUILD=large`): `lnh_itp`, `lnh_router`, `lnh_sched`,
-  `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer` and `lnh_buf_reader` (both port 0's) and
-  `lnh_hubctl_lmp`.
-- Laid out on the RTL of release 1.0, or on earlier RTL whose sources and package fields had not changed since, and
-  changed for Gen 2x2 or since without a new layout: `lnh_tx_replay`, `lnh_tx_framer`, `lnh_lpm`, `lnh_hubctl`,
-  `lnh_buf_bank` and `lnh_buf_writer` in the small build, and `lnh_port` as the upstream port
-  (90,570 cells after layout in 63 minutes) and as a downstream port (82,414 cells in 40 minutes).
+  `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_reader` (port 0's), `lnh_buf_bank` and
+  `lnh_hubctl_lmp`. Port 0's `lnh_buf_writer` was laid out with the line queue of seven it had before.
+- Laid out on the RTL of release 1.0 and changed for Gen 2x2 or since without a new layout: `lnh_tx_replay`,
+  `lnh_tx_framer`, `lnh_buf_bank` and `lnh_buf_writer` in the small build, and `lnh_port` as the upstream port
+  (90,570 cells after layout in 63 minutes) and as a downstream port (82,414 cells in 40 minutes). The eight-lane
+  deframer of port 0 has therefore no layout.
 - Laid out on earlier RTL whose sources and package fields have not changed since: `lnh_buf_slots`, `lnh_itp`,
   `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router` and `lnh_buf_hstore` in the small build.
-- Not laid out: the glue logic of each hub, and `lnh_buf_bank`, `lnh_hubctl` and `lnh_port` in the configuration of
-  the large build.
+- Not laid out: the glue logic of each hub, and `lnh_hubctl` and `lnh_port` in the configuration of the large
+  build.
 
 ## Known issues
 
