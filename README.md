@@ -405,13 +405,17 @@ units that it changed are not all laid out again (see Sign-off status).
   `addr_i` and `req_i` to `grant_o` of `lnh_buf_bank`, `speed_i` to `lmp_ready_o` of `lnh_sched`, `lmp_rx_valid_i`
   to `lmp_rx_ready_o` of `lnh_hubctl`, `fill_slot_i` to `slot_stat_o` of `lnh_buf_slots`, `ret_valid_i` to
   `ret_ready_o` of `lnh_router` and `rd_req_valid_i` to `start_o` of `lnh_buf_reader`, and `link_i` to
-  `itp_ready_o` of the downstream `lnh_port` runs through the scheduler. The worst internal paths of both hubs in
-  `make synth` also cross units, from one pool reader's line pointer to another reader's `fill_q` (32 cells, small
-  build) and from a pool writer's line queue pointer through its window to a reader's `fill_q` (37 cells, large
-  build). All of these are timed only before placement, with ideal clocks and no wires (`doc/implementation.rst`,
-  Paths between units).
-- Of the large build only `lnh_itp`, `lnh_router`, `lnh_buf_slots` and `lnh_hubctl_lmp` have been laid out, and the
-  large hub has the least synthesis margin (438.4 ps at WC, in the pool).
+  `itp_ready_o` of the downstream `lnh_port` runs through the scheduler. The worst path of the large hub in
+  `make synth` also crosses units, from a pool writer's line queue pointer through its window to a reader's
+  `fill_q` (39 cells, 391.6 ps at WC). All of these are timed only before placement, with ideal clocks and no
+  wires (`doc/implementation.rst`, Paths between units).
+- The units that Gen 2x2 and later fixes changed are not all laid out again. `lnh_port` in both configurations,
+  and with it the eight-lane deframer and the link units of port 0, has no layout on the present RTL in either
+  build, and neither have `lnh_hubctl` in the large build, `lnh_buf_bank` and `lnh_buf_writer` in the small build,
+  port 0's `lnh_buf_writer` of the large build with its eight lines, `lnh_tx_replay` and `lnh_tx_framer`. Their
+  runs were started and stopped before their routes ended, because three detailed routes of 5 to 8 GB each filled
+  the machine's 23 GB. The worst path of `make synth BUILD=small` lies in the eight-lane deframer (37 cells, 379.1
+  ps to spare at WC before placement), so that deframer is the first unit to lay out.
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
