@@ -1464,11 +1464,16 @@ units).
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the netlist of ``make synth BUILD=small`` on the RTL of release 1.0 (361,853 cells, 18
-fakeram macros) with the platform's cell models in Icarus, with the flip-flop and latch models of
-``dv/gls/lnh_gls_seq.v`` in Verilator, and with the macro models of ``dv/gls``. The checks and their simulators are described in
-``doc/verification.rst`` (Gate-level simulation). ``make gls`` passed on this netlist, and its four checks are
-listed below.
+``make gls`` simulates the netlist of ``make synth BUILD=small`` (425,458 cells, 18 fakeram macros, present RTL)
+with the platform's cell models in Icarus, with the flip-flop and latch models of ``dv/gls/lnh_gls_seq.v`` in
+Verilator, and with the macro models of ``dv/gls``. The checks and their simulators are described in
+``doc/verification.rst`` (Gate-level simulation). On the present netlist ``gls-cells`` and ``gls-xcheck`` passed
+(15 minutes with the synthesis result in place). The top-level tests on the netlist (``gls-top_smoke``,
+``gls-top_errors`` and ``gls-top_x2_smoke``) have not run on it. Their first build stopped because the bank
+schedule cover of the top-level testbench reached into the arbiter hierarchy, which the gate-level build now
+leaves out, and the second and third were ended, once by the machine running out of memory and once for lack of
+time, in Verilator's conversion of the netlist. On the netlist of release 1.0 (361,853 cells) all four checks
+passed, with the figures below.
 
 .. list-table::
    :header-rows: 1

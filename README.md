@@ -228,7 +228,7 @@ this tree. The models read no RTL.
 | Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_lpm` and `lnh_hubctl`, 1.0 for `lnh_tx_replay`, `lnh_tx_framer`, `lnh_buf_bank`, `lnh_buf_writer` and `lnh_port`, earlier RTL with the present sources for the rest |
 | Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank` and `lnh_hubctl_lmp` routed with no DRC violation and positive setup and hold slack at both corners, `lnh_hubctl` and `lnh_port` not laid out | two or three cores each of a shared machine, 10 to 131 minutes | present, except `lnh_buf_writer`, laid out with port 0's queue of seven lines |
 | Hub layout | `make pnr` | not run | | |
-| Gate-level simulation | `make gls` | pass, `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke` and `gls-top_errors` | `make -j2 gls` on a shared machine at a load average near 15, 80 minutes after synthesis | 1.0 |
+| Gate-level simulation | `make gls` | `gls-cells` and `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's) pass on the present netlist of the small build. `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` have not run on it (`doc/implementation.rst`, Gate-level simulation); `gls-top_smoke` and `gls-top_errors` passed on the netlist of release 1.0 | `make -j2 gls` on a shared machine, 15 minutes after synthesis for the two checks that ran | present for `gls-cells` and `gls-xcheck`, 1.0 for the top-level tests |
 
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
