@@ -416,6 +416,9 @@ units that it changed are not all laid out again (see Sign-off status).
   runs were started and stopped before their routes ended, because three detailed routes of 5 to 8 GB each filled
   the machine's 23 GB. The worst path of `make synth BUILD=small` lies in the eight-lane deframer (37 cells, 379.1
   ps to spare at WC before placement), so that deframer is the first unit to lay out.
+- The top-level tests on the gate-level netlist (`gls-top_smoke`, `gls-top_errors`, `gls-top_x2_smoke`) have not
+  run on the present RTL, only `gls-cells` and `gls-xcheck`. Verilator's conversion of the small hub's netlist
+  takes about 55 minutes and 7 GB, and it did not finish beside the unit layouts.
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
