@@ -1125,12 +1125,12 @@ include its nine macros.
      - 15.8
      - 20.0
    * - ``make pnr-unit UNIT=lnh_buf_writer BUILD=large``
-     - 41,629
-     - 3,003
-     - 787.1
-     - 1,262.8
-     - 26.6
-     - 25.6
+     - 45,605
+     - 3,286
+     - 592.0
+     - 1,182.2
+     - 23.6
+     - 23.6
    * - ``make pnr-unit UNIT=lnh_sched BUILD=large``
      - 28,672
      - 1,562
@@ -1156,7 +1156,8 @@ include its nine macros.
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
 package fields that it reads are those of the present RTL, and "1.0" that they are those of release 1.0 and have
-changed since. The run of ``lnh_buf_writer`` in the large build was made with a line queue of seven at port 0.
+changed since. The run of ``lnh_buf_writer`` in the large build, with port 0's queue of eight lines, was stopped in
+global routing and resumed from there, and its time is the sum of both parts.
 
 .. list-table::
    :header-rows: 1
@@ -1345,12 +1346,12 @@ changed since. The run of ``lnh_buf_writer`` in the large build was made with a 
      - 84.3
      - 37.6
    * - ``lnh_buf_writer`` (large)
-     - before port 0's eighth line
-     - 33.0
-     - 796.7
-     - 1,541.9
-     - 81.7
-     - 37.3
+     - present
+     - 79.4
+     - 754.7
+     - 1,496.3
+     - 86.2
+     - 39.1
    * - ``lnh_sched`` (large)
      - present
      - 24.8
@@ -1447,16 +1448,15 @@ worst hold path of each run starts at ``rst_ni``.
 The deframer is laid out at four lanes, its default. Its eight-lane instance at port 0, which holds the worst path
 of ``make synth BUILD=small``, has no layout, because the layouts of ``lnh_port`` were made on the RTL of release
 1.0, before Gen 2x2. The layouts of both configurations of ``lnh_port`` in both builds, of ``lnh_buf_bank`` and
-``lnh_buf_writer`` in the small build, of ``lnh_buf_writer`` in the large build with its queue of eight lines, and
-of ``lnh_tx_replay`` and ``lnh_tx_framer`` on the present RTL were started and stopped before detailed routing
-ended, to give the machine's memory to the other runs.
+``lnh_buf_writer`` in the small build, and of ``lnh_tx_replay`` and ``lnh_tx_framer`` on the present RTL were
+started and stopped before detailed routing ended, to give the machine's memory to the other runs.
 
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. In the
 configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
 router, scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers, ``lnh_itp``,
 ``lnh_router``, ``lnh_sched``, ``lnh_rx_ack``, ``lnh_buf_slots``, ``lnh_buf_hstore``, ``lnh_buf_reader`` (port
-0's), ``lnh_buf_bank`` and ``lnh_hubctl_lmp`` are laid out, and ``lnh_buf_writer`` (port 0's) with the queue of
-seven lines it had before. ``lnh_hubctl`` and both configurations of ``lnh_port`` are not laid out in it. The units
+0's), ``lnh_buf_writer`` (port 0's, with its queue of eight lines), ``lnh_buf_bank`` and ``lnh_hubctl_lmp`` are
+laid out. ``lnh_hubctl`` and both configurations of ``lnh_port`` are not laid out in it. The units
 of the pool are laid out one by one, the glue logic of the hubs (23,399 cells in the small hub and 49,394 in the
 large) has no layout of its own, and the paths between units are not timed after placement (see Paths between
 units).
