@@ -1742,8 +1742,10 @@ between two simulators.
 Results
 -------
 
-The netlist of the present RTL comes from ``make synth BUILD=small`` (361,853 cells and 18 ``fakeram7_256x32``
-macros). ``make -j2 gls`` passed all four checks on it in 80 minutes on shared cores at a load average near 15,
+On the netlist of the present RTL (``make synth BUILD=small``, 425,458 cells and 18 ``fakeram7_256x32`` macros)
+``gls-cells`` and ``gls-xcheck`` passed with the comparison count and the unknown outputs of the table below, and
+the top-level tests have not run (``doc/implementation.rst``, Gate-level simulation). On the netlist of release
+1.0 (361,853 cells) ``make -j2 gls`` passed all four checks in 80 minutes on shared cores at a load average near 15,
 after the synthesis, of which Verilator's conversion of the netlist took 55 minutes on one thread and 6.7 GB. It
 printed the same comparison count, unknown outputs and mailbox counts as the table below, and top_smoke and
 top_errors took 2.3 and 52.3 CPU seconds. The other figures of the table come from the netlist before the check bits (349,251 cells, of
