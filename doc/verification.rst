@@ -1744,7 +1744,9 @@ Results
 
 On the netlist of the present RTL (``make synth BUILD=small``, 425,458 cells and 18 ``fakeram7_256x32`` macros)
 ``gls-cells`` and ``gls-xcheck`` passed with the comparison count and the unknown outputs of the table below, and
-the top-level tests have not run (``doc/implementation.rst``, Gate-level simulation). On the netlist of release
+the top-level tests have not run (``doc/implementation.rst``, Gate-level simulation). Its netlist run of
+``gls-xcheck`` reports 175 words sent by port 0, 116 by port 1 and 26 by port 2, and the mailbox DW0 23 times and
+the DPP word 46 times on port 0. On the netlist of release
 1.0 (361,853 cells) ``make -j2 gls`` passed all four checks in 80 minutes on shared cores at a load average near 15,
 after the synthesis, of which Verilator's conversion of the netlist took 55 minutes on one thread and 6.7 GB. It
 printed the same comparison count, unknown outputs and mailbox counts as the table below, and top_smoke and
@@ -1790,8 +1792,8 @@ SECDED codewords and their check bits were X, so the reader's ``corr`` and ``unc
 over all four codewords, were X, and with them the bad flag of the DPP's last beat and the framer's choice
 between END and DPPABORT. The writer now starts every line from zeros. The reader also leaves out the
 codewords of a DPP's last line that hold none of its bytes (``doc/interface.rst``, Errors), so a double error
-there no longer marks a good DPP bad. The run on the netlist of the present RTL, described above, includes both
-changes and shows no X there.
+there no longer marks a good DPP bad. The runs on the netlists of release 1.0 and of the present RTL, described
+above, include both changes and show no X there.
 
 Coverage
 ========
