@@ -330,7 +330,7 @@ through the row.
    * - ``lnh_hubctl``
      - ``lmp_rx_ready_o``
      - ``lmp_rx_valid_i``
-     - ``make pnr-unit UNIT=lnh_hubctl`` (10 cells)
+     - ``make pnr-unit UNIT=lnh_hubctl`` (10 cells) and ``make pnr-unit UNIT=lnh_hubctl BUILD=large`` (11 cells)
    * - ``lnh_itp``
      - ``itp_valid_o``
      - ``itp_valid_i``
@@ -1110,6 +1110,13 @@ include its nine macros.
      - 904.9
      - 22.6
      - 25.5
+   * - ``make pnr-unit UNIT=lnh_hubctl BUILD=large``
+     - 72,100
+     - 3,862
+     - 517.7
+     - 941.5
+     - 21.0
+     - 19.9
    * - ``make pnr-unit UNIT=lnh_buf_bank BUILD=large``
      - 47,419
      - 1,455
@@ -1156,8 +1163,9 @@ include its nine macros.
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
 package fields that it reads are those of the present RTL, and "1.0" that they are those of release 1.0 and have
-changed since. The run of ``lnh_buf_writer`` in the large build, with port 0's queue of eight lines, was stopped in
-global routing and resumed from there, and its time is the sum of both parts.
+changed since. The runs of ``lnh_buf_writer`` (port 0's queue of eight lines) and ``lnh_hubctl`` in the large
+build were stopped in global and detailed routing and resumed from their last finished step, and their times are
+the sums of both parts.
 
 .. list-table::
    :header-rows: 1
@@ -1331,6 +1339,13 @@ global routing and resumed from there, and its time is the sum of both parts.
      - 1,781.4
      - 86.9
      - 39.2
+   * - ``lnh_hubctl`` (large)
+     - present
+     - 144.4
+     - 1,091.9
+     - 1,672.9
+     - 67.5
+     - 28.2
    * - ``lnh_buf_bank`` (large)
      - present
      - 131.0
@@ -1455,8 +1470,8 @@ Each hub has more than 40,000 cells, so its layout must be made at reduced sizes
 configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
 router, scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers, ``lnh_itp``,
 ``lnh_router``, ``lnh_sched``, ``lnh_rx_ack``, ``lnh_buf_slots``, ``lnh_buf_hstore``, ``lnh_buf_reader`` (port
-0's), ``lnh_buf_writer`` (port 0's, with its queue of eight lines), ``lnh_buf_bank`` and ``lnh_hubctl_lmp`` are
-laid out. ``lnh_hubctl`` and both configurations of ``lnh_port`` are not laid out in it. The units
+0's), ``lnh_buf_writer`` (port 0's, with its queue of eight lines), ``lnh_buf_bank``, ``lnh_hubctl`` and
+``lnh_hubctl_lmp`` are laid out. Neither configuration of ``lnh_port`` is laid out in it. The units
 of the pool are laid out one by one, the glue logic of the hubs (23,399 cells in the small hub and 49,394 in the
 large) has no layout of its own, and the paths between units are not timed after placement (see Paths between
 units).
