@@ -237,13 +237,13 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
-laid out that way, and nine units in the configuration of the large build. `make pnr` of a whole hub has not been
+laid out that way, and eleven units in the configuration of the large build. `make pnr` of a whole hub has not been
 run for either build, so the paths between units are not timed after placement (see Known issues). After synthesis
 the hubs have 425,458 (small) and 735,644 (large) cells. The largest block laid out here, the upstream `lnh_port`,
 has about a tenth of the small hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and
 took 63 minutes (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for
 this machine (8 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the
-tables took 4 to 124 minutes each on a shared machine (`doc/implementation.rst`, Layout).
+tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`, Layout).
 
 - Laid out on the present RTL in the small build: `lnh_rx_deframer` (at four lanes), `lnh_rx_ack`, `lnh_sched`,
   `lnh_buf_reader`, `lnh_lpm` and `lnh_hubctl`. `lnh_tx_replay` and `lnh_tx_credit` have changed since their
