@@ -86,7 +86,7 @@ the flow hands to slang as ``-G`` options. The file list of the build is read, a
      - ``CFG lnh_pkg::LNH_CFG_LARGE``
    * - ``lnh_buf_writer``
      - defaults
-     - ``ENDPOINT 0 NUM_PORTS 8 BANKS 4 LINES 7 BEAT_BYTES 8 FIRST_SLOT 0 OWN_SLOTS 5``
+     - ``ENDPOINT 0 NUM_PORTS 8 BANKS 4 LINES 8 BEAT_BYTES 8 FIRST_SLOT 0 OWN_SLOTS 5``
    * - ``lnh_buf_reader``
      - defaults
      - ``ENDPOINT 0 NUM_SLOTS 27 BANKS 4 LINES 6 BEAT_BYTES 8``
@@ -1020,11 +1020,11 @@ include its nine macros.
      - 42.8
      - 31.7
    * - ``make pnr-unit UNIT=lnh_buf_writer``
-     - 26,141
-     - 1,840
-     - 566.6
-     - 1,180.3
-     - 22.2
+     - 25,717
+     - 1,861
+     - 763.7
+     - 1,256.6
+     - 21.4
      - 22.8
    * - ``make pnr-unit UNIT=lnh_buf_reader``
      - 21,243
@@ -1163,9 +1163,9 @@ include its nine macros.
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
 package fields that it reads are those of the present RTL, and "1.0" that they are those of release 1.0 and have
-changed since. The runs of ``lnh_buf_writer`` (port 0's queue of eight lines) and ``lnh_hubctl`` in the large
-build were stopped in global and detailed routing and resumed from their last finished step, and their times are
-the sums of both parts.
+changed since. The runs of ``lnh_buf_writer`` in both builds (port 0's queue of eight lines in the large build)
+and of ``lnh_hubctl`` in the large build were stopped in global or detailed routing and resumed from their last
+finished step, and their times are the sums of both parts.
 
 .. list-table::
    :header-rows: 1
@@ -1249,12 +1249,12 @@ the sums of both parts.
      - not kept
      - not kept
    * - ``lnh_buf_writer``
-     - 1.0
-     - 52.6
-     - 924.5
-     - 1,610.2
-     - 84.8
-     - 37.6
+     - present
+     - 108.8
+     - 876.9
+     - 1,597.1
+     - 84.7
+     - 37.5
    * - ``lnh_buf_reader``
      - present
      - 25.4
@@ -1462,9 +1462,9 @@ worst hold path of each run starts at ``rst_ni``.
 
 The deframer is laid out at four lanes, its default. Its eight-lane instance at port 0, which holds the worst path
 of ``make synth BUILD=small``, has no layout, because the layouts of ``lnh_port`` were made on the RTL of release
-1.0, before Gen 2x2. The layouts of both configurations of ``lnh_port`` in both builds, of ``lnh_buf_bank`` and
-``lnh_buf_writer`` in the small build, and of ``lnh_tx_replay`` and ``lnh_tx_framer`` on the present RTL were
-started and stopped before detailed routing ended, to give the machine's memory to the other runs.
+1.0, before Gen 2x2. The layouts of both configurations of ``lnh_port`` in both builds, of ``lnh_buf_bank`` in
+the small build, and of ``lnh_tx_replay`` and ``lnh_tx_framer`` on the present RTL were started and stopped before
+detailed routing ended, to give the machine's memory to the other runs.
 
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. In the
 configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
