@@ -450,9 +450,8 @@ Gen 2x2 on port 0:
   than the 40 of the earlier harness, whose fixed gap between DPPs the receive path does not keep. An `abc pdr`
   run on the port 0 task did not finish in about 15 minutes. The writers' own assertions
   (`a_line_queue_room`, `a_stage_no_overflow`) check the queue and the staging FIFO in every simulation. A beat
-  pattern past the bound made port 0's writer of the large build wait with seven lines, the depth it had until
-  then (`buf_line_queue_over`, `doc/formal.rst`, Pool writer line queue), so a longer pattern may need more than
-  the eight lines it now has.
+  pattern past the bound fills seven lines of port 0's writer in the large build and needs the eighth
+  (`buf_line_queue_over`, `doc/formal.rst`, Pool writer line queue), so a longer pattern may need more lines.
 - The full proofs of `lnh_tx_replay` with the sixteen entries of port 0 (`tx_replay_x2_sixteen`,
   `tx_replay_switch_sixteen`) cover Gen 1 and Gen 2x2. At Gen 2x1 the sixteen-entry buffer is proved only for the
   window, credit and letter bounds (`tx_replay_x2_window`), and its order and release rules are checked in
