@@ -304,8 +304,8 @@ through the row.
    * - ``lnh_buf_bank``
      - ``grant_o``
      - ``addr_i``, ``ahead_i``, ``req_i``
-     - ``make pnr-unit UNIT=lnh_buf_bank`` at WC, ``addr_i`` to ``grant_o`` (16 cells), and ``make pnr-unit
-       UNIT=lnh_buf_bank BUILD=large`` at WC, the same (17 cells, 25.4 ps of slack)
+     - ``make pnr-unit UNIT=lnh_buf_bank`` at WC, ``addr_i`` to ``grant_o`` (15 cells, 146.0 ps of slack), and
+       ``make pnr-unit UNIT=lnh_buf_bank BUILD=large`` at WC, the same (17 cells, 25.4 ps)
    * - ``lnh_buf_bank``
      - ``late_o``
      - ``addr_i``, ``ahead_i``
@@ -1034,12 +1034,12 @@ include its nine macros.
      - 28.6
      - 24.1
    * - ``make pnr-unit UNIT=lnh_buf_bank``
-     - 40,896
-     - 1,450
-     - 130.8
-     - 758.4
-     - 37.7
-     - 3.0
+     - 40,482
+     - 1,453
+     - 146.0
+     - 760.5
+     - 67.1
+     - 0.9
    * - ``make pnr-unit UNIT=lnh_buf_hstore``
      - 37,283
      - 2,588
@@ -1163,9 +1163,9 @@ include its nine macros.
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
 package fields that it reads are those of the present RTL, and "1.0" that they are those of release 1.0 and have
-changed since. The runs of ``lnh_buf_writer`` in both builds (port 0's queue of eight lines in the large build)
-and of ``lnh_hubctl`` in the large build were stopped in global or detailed routing and resumed from their last
-finished step, and their times are the sums of both parts.
+changed since. The runs of ``lnh_buf_writer`` in both builds (port 0's queue of eight lines in the large build),
+of ``lnh_buf_bank`` in the small build and of ``lnh_hubctl`` in the large build were stopped in global or detailed
+routing and resumed from their last finished step, and their times are the sums of both parts.
 
 .. list-table::
    :header-rows: 1
@@ -1263,12 +1263,12 @@ finished step, and their times are the sums of both parts.
      - 84.1
      - 38.3
    * - ``lnh_buf_bank``
-     - 1.0
-     - 30.5
-     - 757.8
-     - 1,501.0
-     - 68.7
-     - 3.0
+     - present
+     - 129.5
+     - 799.7
+     - 1,512.1
+     - 87.0
+     - 0.9
    * - ``lnh_buf_hstore``
      - present
      - 108.6
@@ -1414,7 +1414,7 @@ WC setup slack 626.6 ps, 72 minutes) and 78,530 cells (downstream, 442.5 ps, 96 
 The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (9 cells),
 so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
 ``lnh_buf_arb`` and nine ``fakeram7_256x32`` macros) at WC also runs from an input (``addr_i``) to an output
-(``grant_o``, 16 cells), and its worst hold path at BC ends at a data input of a macro with 3.0 ps. The worst
+(``grant_o``, 15 cells), and its worst hold path at BC ends at a data input of a macro with 0.9 ps. The worst
 setup path of ``lnh_hubctl`` at both corners runs from its ``lmp_rx_valid_i`` input to its ``lmp_rx_ready_o``
 output (10 cells), so it carries both port delays.
 
@@ -1462,9 +1462,9 @@ worst hold path of each run starts at ``rst_ni``.
 
 The deframer is laid out at four lanes, its default. Its eight-lane instance at port 0, which holds the worst path
 of ``make synth BUILD=small``, has no layout, because the layouts of ``lnh_port`` were made on the RTL of release
-1.0, before Gen 2x2. The layouts of both configurations of ``lnh_port`` in both builds, of ``lnh_buf_bank`` in
-the small build, and of ``lnh_tx_replay`` and ``lnh_tx_framer`` on the present RTL were started and stopped before
-detailed routing ended, to give the machine's memory to the other runs.
+1.0, before Gen 2x2. The layouts of both configurations of ``lnh_port`` in both builds on the present RTL were
+started and stopped in global routing, to give the machine's memory to the other runs, and those of
+``lnh_tx_replay`` and ``lnh_tx_framer``, which ``lnh_port`` contains, were not started.
 
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. In the
 configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
