@@ -17,14 +17,19 @@ $(TX_REPLAY_DIR)/sim: $(TX_REPLAY_SRC)
 		$(TX_REPLAY_SRC) > $(TX_REPLAY_DIR)/build.log 2>&1 \
 		|| { echo "FAIL tx_replay: build failed, see $(TX_REPLAY_DIR)/build.log"; exit 1; }
 
+# $(call lnh_tx_replay_one,name,build folder variable,plusargs,log name): one run of seed 1
+define lnh_tx_replay_one
+test-$(1): $$($(2))/sim
+	@$$($(2))/sim +name=$(1) $(3) +seed=1 $$(TX_REPLAY_RUN_ARGS) $$(call cov_file,$(1)) > $$($(2))/$(4).log 2>&1; \
+	status=$$$$?; grep -E '^(PASS|FAIL) ' $$($(2))/$(4).log \
+		|| echo "FAIL $(1): no result, $$$$(grep -m1 -E '%Error' $$($(2))/$(4).log)"; \
+	grep -q '^PASS ' $$($(2))/$(4).log && [ $$$$status -eq 0 ]
+endef
+
 # the random test runs three fixed seeds, a failing seed leaves its log
 cov_runs_tx_replay_random := tx_replay_random_11 tx_replay_random_23 tx_replay_random_37
 .PHONY: test-tx_replay_directed test-tx_replay_random test-tx_replay_ecc
-test-tx_replay_directed: $(TX_REPLAY_DIR)/sim
-	@$(TX_REPLAY_DIR)/sim +name=tx_replay_directed +seed=1 $(TX_REPLAY_RUN_ARGS) $(call cov_file,tx_replay_directed) > $(TX_REPLAY_DIR)/directed.log 2>&1; \
-	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_DIR)/directed.log \
-		|| echo "FAIL tx_replay_directed: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_DIR)/directed.log)"; \
-	grep -q '^PASS ' $(TX_REPLAY_DIR)/directed.log && [ $$status -eq 0 ]
+$(eval $(call lnh_tx_replay_one,tx_replay_directed,TX_REPLAY_DIR,,directed))
 
 test-tx_replay_random: $(TX_REPLAY_DIR)/sim
 	@status=0; for seed in 11 23 37; do \
@@ -37,11 +42,7 @@ test-tx_replay_random: $(TX_REPLAY_DIR)/sim
 	if [ $$status -eq 0 ]; then echo "PASS tx_replay_random"; else echo "FAIL tx_replay_random: a seed failed, see $(TX_REPLAY_DIR)"; fi; \
 	exit $$status
 
-test-tx_replay_ecc: $(TX_REPLAY_DIR)/sim
-	@$(TX_REPLAY_DIR)/sim +name=tx_replay_ecc +ecc +seed=1 $(TX_REPLAY_RUN_ARGS) $(call cov_file,tx_replay_ecc) > $(TX_REPLAY_DIR)/ecc.log 2>&1; \
-	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_DIR)/ecc.log \
-		|| echo "FAIL tx_replay_ecc: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_DIR)/ecc.log)"; \
-	grep -q '^PASS ' $(TX_REPLAY_DIR)/ecc.log && [ $$status -eq 0 ]
+$(eval $(call lnh_tx_replay_one,tx_replay_ecc,TX_REPLAY_DIR,+ecc,ecc))
 
 # port 0 build: sixteen entries, x2 cases and random traffic with x2 links
 TX_REPLAY_X2_DIR := $(TEST_BUILD)/tx_replay_x2
@@ -56,11 +57,7 @@ $(TX_REPLAY_X2_DIR)/sim: $(TX_REPLAY_SRC)
 
 cov_runs_tx_replay_x2_random := tx_replay_x2_random_11 tx_replay_x2_random_23 tx_replay_x2_random_37
 .PHONY: test-tx_replay_x2 test-tx_replay_x2_random test-tx_replay_x2_ecc
-test-tx_replay_x2: $(TX_REPLAY_X2_DIR)/sim
-	@$(TX_REPLAY_X2_DIR)/sim +name=tx_replay_x2 +x2 +seed=1 $(TX_REPLAY_RUN_ARGS) $(call cov_file,tx_replay_x2) > $(TX_REPLAY_X2_DIR)/x2.log 2>&1; \
-	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_X2_DIR)/x2.log \
-		|| echo "FAIL tx_replay_x2: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_X2_DIR)/x2.log)"; \
-	grep -q '^PASS ' $(TX_REPLAY_X2_DIR)/x2.log && [ $$status -eq 0 ]
+$(eval $(call lnh_tx_replay_one,tx_replay_x2,TX_REPLAY_X2_DIR,+x2,x2))
 
 test-tx_replay_x2_random: $(TX_REPLAY_X2_DIR)/sim
 	@status=0; for seed in 11 23 37; do \
@@ -73,19 +70,11 @@ test-tx_replay_x2_random: $(TX_REPLAY_X2_DIR)/sim
 	if [ $$status -eq 0 ]; then echo "PASS tx_replay_x2_random"; else echo "FAIL tx_replay_x2_random: a seed failed, see $(TX_REPLAY_X2_DIR)"; fi; \
 	exit $$status
 
-test-tx_replay_x2_ecc: $(TX_REPLAY_X2_DIR)/sim
-	@$(TX_REPLAY_X2_DIR)/sim +name=tx_replay_x2_ecc +ecc +seed=1 $(TX_REPLAY_RUN_ARGS) $(call cov_file,tx_replay_x2_ecc) > $(TX_REPLAY_X2_DIR)/ecc.log 2>&1; \
-	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_X2_DIR)/ecc.log \
-		|| echo "FAIL tx_replay_x2_ecc: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_X2_DIR)/ecc.log)"; \
-	grep -q '^PASS ' $(TX_REPLAY_X2_DIR)/ecc.log && [ $$status -eq 0 ]
+$(eval $(call lnh_tx_replay_one,tx_replay_x2_ecc,TX_REPLAY_X2_DIR,+ecc,ecc))
 
 # a resend's credit wait across an LBAD, port 0 at Gen 2x2
 TESTS += tx_replay_x2_credit_lbad
 $(RESULTS)/tx_replay_x2_credit_lbad.rc: $(TX_REPLAY_X2_DIR)/sim
 
 .PHONY: test-tx_replay_x2_credit_lbad
-test-tx_replay_x2_credit_lbad: $(TX_REPLAY_X2_DIR)/sim
-	@$(TX_REPLAY_X2_DIR)/sim +name=tx_replay_x2_credit_lbad +credit_lbad +seed=1 $(TX_REPLAY_RUN_ARGS) $(call cov_file,tx_replay_x2_credit_lbad) > $(TX_REPLAY_X2_DIR)/credit_lbad.log 2>&1; \
-	status=$$?; grep -E '^(PASS|FAIL) ' $(TX_REPLAY_X2_DIR)/credit_lbad.log \
-		|| echo "FAIL tx_replay_x2_credit_lbad: no result, $$(grep -m1 -E '%Error' $(TX_REPLAY_X2_DIR)/credit_lbad.log)"; \
-	grep -q '^PASS ' $(TX_REPLAY_X2_DIR)/credit_lbad.log && [ $$status -eq 0 ]
+$(eval $(call lnh_tx_replay_one,tx_replay_x2_credit_lbad,TX_REPLAY_X2_DIR,+credit_lbad,credit_lbad))
