@@ -392,8 +392,6 @@ units that it changed are not all laid out again (see Sign-off status).
 - The Rumur model of the power management handshake (`make model-lnh_lpm`) checks that at most one of two
   crossing requests succeeds, but that exactly one does only without traffic or a lost command during the
   crossing, because the rules refuse both when a header arrives meanwhile.
-- No test checks the bound on the first beat of a pool read that waits for line 1 (review case P1), because
-  `buf_random` checks only the contention and early start bounds.
 - `make gls` simulates the netlist of the small build only.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
 - `make pnr` is not passed, because no layout of a whole hub has been made (see Sign-off status). The glue
