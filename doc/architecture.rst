@@ -221,11 +221,12 @@ Terms
      - ingress and egress rate in words per cycle
      - 1210/1800 (Gen 2), 500/1800 (Gen 1)
    * - D
-     - deframer: beat j of a DPP (bytes 4j to 4j+3) is on ``dpp_i`` of ``lnh_buf`` this many cycles after the
-       word that holds symbol 4j+11 of the DPP's bytes is on ``rx_sym_i``. The bytes are counted on through the
-       CRC-32 and the DPPEND set, because the CRC-32 strip holds four bytes back and the deframer four more
-       symbols, so the final beat, which carries ``last`` and ``bad``, leaves with the DPPEND set
-     - 4 (measured, ``make test-top_perf`` traced)
+     - deframer: beat j of a DPP is on ``dpp_i`` of ``lnh_buf`` this many cycles after the word that holds data
+       byte 4j+11 is on ``rx_sym_i`` on a downstream port, whose beats carry bytes 4j to 4j+3, and data byte
+       8j+15 on port 0, whose beats carry bytes 8j to 8j+7. The bytes are counted on through the CRC-32 and the
+       DPPEND set, because the CRC-32 strip holds four bytes back and the deframer four more symbols, so the
+       final beat, which carries ``last`` and ``bad``, leaves with the DPPEND set
+     - 4 (measured on both kinds of port, ``make test-top_perf`` traced)
    * - P_w
      - window path, from the cycle a beat is on ``dpp_i`` to the cycle the framer can take it: writer input
        register, staging FIFO, assembler (count and line), window register in ``lnh_buf``, reader line buffer,
@@ -243,12 +244,12 @@ Terms
        header word is generated while the output is still empty)
      - 5 (Gen 2), 4 (Gen 1)
    * - H
-     - header path at idle: last header symbol to the scheduler's header store request, 13 cycles for a TP and
-       3 cycles after the DPP's first beat is on ``dpp_i`` for a DPH (16 to 17 from a Gen 2 port, 21 to 22 from a
-       Gen 1 port), then the header store, the prefetch buffer and ``lnh_tx_replay`` to the framer (7), the framer's
-       read request and the reader's confirmation of its early start (2), then the first beat as in G
-     - the first beat can leave 26 to 27 (Gen 2 port) or 31 to 32 (Gen 1 port) cycles after the last header
-       symbol
+     - header path of a DPH at idle, from its first beat on ``dpp_i``: the header store's grant of the
+       scheduler's request (6: writer 3, the scheduler's registered ready flag, its request register, the
+       grant), the header store, the prefetch buffer and ``lnh_tx_replay`` to the framer (7), the framer's read
+       request (2), the reader's first beat (2), and the framer's skid buffer, item register and output register
+       (3). A TP reaches the header store request 13 cycles after its last symbol
+     - the start set is offered 20 cycles after the first beat is on ``dpp_i``
    * - W
      - bank wait bound of a reader other than port 0's, M + ⌈M/3⌉ - 1 with M = 2·NE-2
      - 13 (small), 21 (large)
@@ -263,65 +264,120 @@ Terms
 Latency with the hub idle
 -------------------------
 
-The start set is offered 4 cycles after the first beat leaves the reader, which is the later of the header path
-and the gate path, and taken at the first ``tx_ready_i`` from then on, 0 or 1 cycle later on Gen 2 and 0 to 3
-on Gen 1. The gate opens D + 5 cycles after the word with symbol x+7 (data byte 15) is on ``rx_sym_i``. After
-the last header symbol, that word comes after 24 symbols on Gen 2 (the replica, SDPSTART, 16 bytes) and 20 on
-Gen 1 (SDPSTART, 16 bytes), which the PCS models of ``dv/top`` deliver 9 and 18 cycles later. The header path
-of a DPH starts from its first beat, which is on ``dpp_i`` D cycles after the word with data byte 11, one word
-ahead of the gate beat.
+Every DPH that cuts through goes to or from port 0. With the hub idle the header path sets its latency, because
+the gate beat is in before the header reaches the framer. The start set is offered D + H = 24 cycles after the
+word that holds the byte the first beat waits for, data byte 11 from a downstream port and data byte 15 from
+port 0, and it is taken at the first ``tx_ready_i`` from then on. After the last header symbol that word comes
+20 symbols later from a Gen 2 port (the replica, SDPSTART and 12 bytes, five words) and 16 later from a Gen 1
+port (four words). From port 0 it comes 24 symbols later at Gen 2 (three words of eight) and 20 later at Gen 1x1,
+which is two words when the header ends in lanes 0 to 3 of its word and three when it ends in lanes 4 to 7.
+
+The budget assumes words at the link rate R in both directions, no SKP, and words spaced as evenly as the rate
+allows, as the PCS models of ``dv/top`` deliver and take them. Then n words arrive within ⌈n/R⌉ cycles, and the
+wait for ``tx_ready_i`` is at most ⌈1/R⌉ - 1 cycles: 1 on a Gen 2 port, 3 on a Gen 1 port, 2 on port 0 at Gen
+2x1 and 7 at Gen 1x1. A link command or a header arriving on either link during the forwarding is outside it.
+Nothing in the path depends on the build, because the window has no bank in it.
 
 .. list-table::
    :header-rows: 1
 
    * - Ingress to egress
-     - Header path to the first beat
-     - Gate path to the first beat
-     - Start set, budget (both builds)
+     - First beat on ``dpp_i``
+     - Start set offered
+     - ``tx_ready_i`` wait
+     - Start set taken, bound
      - Measured, small
      - Measured, large
-   * - Gen 2 to Gen 2
-     - 26 to 27
-     - 9 + 4 + 5 = 18
-     - 26..27 + 4 + 0..1 = 30 to 32 cycles
-     - 31 to 33
-     - 31 to 33
-   * - Gen 2 to Gen 1
-     - 26 to 27
-     - 18
-     - 26..27 + 4 + 0..3 = 30 to 34 cycles
-     - 31 to 34
-     - 31 to 35
-   * - Gen 1 to Gen 1
+   * - port 0 at Gen 2x1 to a Gen 2 port
+     - 12 to 13
+     - 32 to 33
+     - 0 to 1
+     - 34
+     - 33
+     - 33
+   * - a Gen 2 port to port 0 at Gen 2x1
+     - 11 to 12
      - 31 to 32
-     - 18 + 4 + 5 = 27
-     - 31..32 + 4 + 0..3 = 35 to 39 cycles
+     - 0 to 2
+     - 34
+     - 31
+     - 31
+   * - port 0 at Gen 2x1 to a Gen 1 port
+     - 12 to 13
+     - 32 to 33
+     - 0 to 3
+     - 36
+     - 34
+     - 35
+   * - a Gen 2 port to port 0 at Gen 1x1
+     - 11 to 12
+     - 31 to 32
+     - 0 to 7
+     - 39
+     - 31
+     - 31
+   * - port 0 at Gen 1x1 to a Gen 1 port
+     - 18 to 19, or 25 to 26 for a header that ends in lanes 4 to 7
+     - 38 to 39, or 45 to 46
+     - 0 to 3
+     - 42, or 49
      - 39
      - 39
-   * - Gen 1 to Gen 2
+   * - a Gen 1 port to port 0 at Gen 1x1
+     - 18 to 19
+     - 38 to 39
+     - 0 to 7
+     - 46
+     - 39, and 38 to 43
+     - 39, and 38 to 43
+   * - port 0 at Gen 2x2 to a Gen 2 port
+     - 8 to 9
+     - 28 to 29
+     - 0 to 1
+     - 30
+     - 29
+     - 29
+   * - port 0 at Gen 2x2 to a Gen 1 port
+     - 8 to 9
+     - 28 to 29
+     - 0 to 3
+     - 32
+     - 32
+     - 32
+   * - Gen 1 to Gen 2, and a downstream port to port 0 at Gen 2x2
      - not cut through
-     - whole DPP
-     - about 960 cycles, a listed miss
-     - 962 to 965
-     - 962
+     - after the whole DPP
+     - as above
+     - none, a listed miss
+     - 962 to 965 (Gen 1 to Gen 2)
+     - 962 (Gen 1 to Gen 2)
 
-The measured figures are from ``make test-top_perf_small`` and ``make test-top_perf_large`` on the present RTL,
-two samples per pair. The DPH from port 0 takes 1 cycle more than the budget in two of them: 33 cycles from Gen 2
-to Gen 2 on both builds and 35 from Gen 2 to Gen 1 on the large build. Where the extra cycle is spent has not been
-traced. On the RTL before the pool reader took a read behind another, the same binaries run with ``+seed=2`` to
-``+seed=9`` gave 35 to 39 cycles on Gen 1 to Gen 1, 31 to 34 on Gen 2 to Gen 1 and 31 to 32 on Gen 2 to Gen 2 on
-both builds. That sweep was not repeated on the present RTL.
+Cycles count from the last header symbol on ``rx_sym_i``. The measured figures are samples, one per direction
+and speed pair from ``make test-top_perf_small`` and ``make test-top_perf_large``, the Gen 2x2 rows from ``make
+test-top_x2_perf_forward``, and the range of 30 DPHs per build from ``make test-top_forward_gen1``.
 
-Neither path depends on the build, because the window has no bank in it. The figures hold for the PCS pattern
-of ``dv/top``, which sends words at the link rate and puts in single SKP symbols at random (5,000 per million
-lanes), as ``make test-top_perf`` measures them. Because the header path of a DPH follows its first beat, every
-SKP symbol between the last header symbol and data byte 11 delays the start set, by about 0.4 cycles on Gen 2
-and 0.9 on Gen 1. A word of SKP there would take Gen 1 to Gen 1 to about 43 cycles, so the 40-cycle figure for
-that pair holds only without an SKP word or ordered set in those 16 symbols. The start set of that pair leaves
-about 28 cycles after the threshold byte (data byte 7). If the 16-symbol SKP margin of the Rates section is spent
-between that byte and data byte 11, it leaves about 42 cycles after it, past the 40 cycles of the Forwarding
-section. Both are estimates from this budget, and no test provokes them. Gen 1 to Gen 2 cannot cut through,
-because the egress would drain the DPP faster than it arrives, and it waits for its whole DPP.
+Port 0's eight-symbol word is what separates these pairs. As an egress it is taken at half the word rate of a
+downstream port at Gen 2x1 and a quarter at Gen 1x1 (a word every 3.0 and 7.2 cycles), so the start set waits
+up to 2 or 7 cycles for ``tx_ready_i`` instead of 1 or 3. As an ingress its deframer passes eight-byte beats, so
+the first beat waits for data byte 15. At Gen 2x1 that word comes 8 to 9 cycles after the last header symbol,
+against 7 to 8 for data byte 11 from a Gen 2 port, and at Gen 1x1 it comes a whole word later when the header
+ends in lanes 4 to 7. The rest of the path, from the first beat to the offer, is 20 cycles in every traced sample
+on both kinds of port.
+
+Two pairs exceed the 40 cycles of the Forwarding section. From a Gen 1 port to port 0 at Gen 1x1 the start set
+is offered within 39 cycles and taken within 46, the listed miss of ``top_forward_gen1``. From port 0 at Gen 1x1
+to a Gen 1 port it is taken within 42 cycles, or 49 when the header ends in lanes 4 to 7. No test has shown the
+second pair past 40, because the models start every header in lane 0 and the one sample per build was taken
+with no wait for ``tx_ready_i``.
+
+Each SKP symbol between the last header symbol and the byte the first beat waits for delays the start set by
+about 0.4 cycles at Gen 2 and 0.9 at Gen 1, and on port 0 at Gen 1x1 it can push that byte into the next word,
+7.2 cycles later. The PCS models put single SKP symbols in at random (5,000 per million lanes), except where a
+test turns them off. The start set from a Gen 1 port is offered about 28 cycles after the threshold byte (data
+byte 7). If the 16-symbol SKP margin of the Rates section is spent between that byte and data byte 11, it is
+offered about 42 cycles after it, past the 40 cycles of the Forwarding section. Both are estimates from this
+budget, and no test provokes them. Gen 1 to Gen 2 cannot cut through, because the egress would drain the DPP
+faster than it arrives, and it waits for its whole DPP.
 
 Window path under load
 ----------------------
@@ -464,6 +520,59 @@ start symbol is at least four cycles ahead of T, so every start that the hold do
 and so in progress, before T. A header that finds the link idle at T therefore gets its command at T + 9 plus
 the ``tx_ready_i`` wait, a link command the generator had already taken and the acknowledgments of earlier headers
 still queued, each of two words. The acknowledgment channel has the first priority among link commands.
+
+With a packet in progress the command waits in the framer's holding register from T + 6 and, because its channel
+comes first, is generated right after the packet's last item, so its first symbol leaves in the word that
+carries the packet's last symbol or in the next one. The bound below lets the longest packet start as late as
+T + 6, the last cycle before the command reaches the generator, behind at most one item and the symbols left
+over from the word before (2W - 1 symbols with W symbols a word). It therefore covers a packet in progress at T
+and both cases the specification leaves out. The command's first symbol then has at most 2W - 1 + N symbols
+ahead of it, where N is the packet's length, and is taken by T + 7 + ⌈n/R⌉ - 1 with n = ⌊(2W - 1 + N)/W⌋ + 1.
+The longest packet is a DPH with 1,024 bytes of DPP: 20 symbols of header, 4 of replica on Gen 2, SDPSTART,
+the bytes, the CRC-32 and DPPEND, 1,060 symbols on Gen 2 and 1,056 on Gen 1. The bound assumes ``tx_ready_i`` at
+the link rate with evenly spaced words, so that n words are taken within ⌈n/R⌉ cycles, and partners that send
+at the link rate. A header then takes longer to arrive than an acknowledgment ahead of it takes to leave, so a
+header that finds an earlier acknowledgment still waiting is acknowledged sooner after its own last symbol than
+that one was. The path to T + 9 of the idle case lies inside the packet's time and adds nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Longest packet
+     - Packet time at R
+     - Bound, first symbol
+     - Bound, whole command
+   * - Gen 2 port
+     - 1,060 symbols, 265 words
+     - 394.2 cycles
+     - 404 cycles
+     - 407 cycles
+   * - Gen 1 port
+     - 1,056 symbols, 264 words
+     - 950.4 cycles
+     - 964 cycles
+     - 971 cycles
+   * - port 0 at Gen 2x1
+     - 1,060 symbols, 132.5 words
+     - 394.2 cycles
+     - 408 cycles
+     - 411 cycles
+   * - port 0 at Gen 2x2
+     - 1,060 symbols, 132.5 words
+     - 197.1 cycles
+     - 207 cycles
+     - 209 cycles
+   * - port 0 at Gen 1x1
+     - 1,056 symbols, 132 words
+     - 950.4 cycles
+     - 971 cycles
+     - 978 cycles
+
+The first-symbol column is the latency as ``doc/interface.rst`` counts it and the figure of the listed miss.
+The last column counts to the last symbol of the command, as the tests do. LBAD takes the same path as LGOOD_n
+and has the same bound. Every bound is within the deadlines of 675 cycles at Gen 2 and 1,350 at Gen 1. The
+latency with no packet in progress has no bound derived here. Its samples are 11 to 14 cycles (README, Results).
 
 The hold costs a packet start at most 48 cycles, and only while the partner sends headers. Forwarding latency
 with the hub idle is unchanged, because no header arrives on the egress link then. On earlier RTL bulk IN paid

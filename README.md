@@ -155,26 +155,30 @@ are for the small and the large build, and one figure holds for both. Forwarding
 last symbol of a header in to the first symbol of its start set out, with the hub idle and both links in U0.
 Acknowledgment latency is counted to the cycle in which the partner model holds the whole LGOOD_n or LBAD, which
 is later than the first symbol on `tx_sym_o` that the specification counts, so those figures are upper bounds.
+A bound is derived from the mechanism in `doc/architecture.rst` (Latency with the hub idle, Acknowledgment
+latency) under the conditions named there, and is given as the specification counts. The measured figures beside
+it are samples.
 Each target is the requirements' figure. The RTL column names the RTL a figure was measured on, 1.0 for release
 1.0 before Gen 2x2 was added (see Sign-off status), and the details are in `doc/verification.rst` (Metrics, Results).
 
 | Target | Measured | Make target | RTL | Result |
 |---|---|---|---|---|
 | Forwarding latency at most 40 cycles, TP, every speed pair | 23 to 25 | `make test-top_perf` | present | met |
-| The same, DPH from Gen 2 to Gen 2 | 31 to 33 | `make test-top_perf` | present | met |
-| The same, DPH from Gen 2 to Gen 1 | 31 to 34, 31 to 35 | `make test-top_perf` | present | met |
-| The same, DPH from Gen 1 to Gen 1 | 39 | `make test-top_perf` | present | met |
-| The same, DPH from a Gen 1 port to port 0 at Gen 1x1, `tx_ready_i` at the Gen 1x1 word rate, no SKP | 38 to 43 (offered within 39) over 300 DPHs | `make test-top_forward_gen1`, `make test-long` | present | **missed** |
+| The same, DPH between port 0 at Gen 2x1 and a Gen 2 port | bound 34 both ways, samples 33 from port 0 and 31 to it | `make test-top_perf` | present | met |
+| The same, DPH from port 0 at Gen 2x1 to a Gen 1 port | bound 36, samples 34, 35 | `make test-top_perf` | present | met |
+| The same, DPH from a Gen 2 port to port 0 at Gen 1x1 | bound 39, samples 31 | `make test-top_perf` | present | met |
+| The same, DPH from port 0 at Gen 1x1 to a Gen 1 port | bound 42, and 49 for a header that ends in lanes 4 to 7 of port 0's word, samples 39 | `make test-top_perf` | present | **missed** by the bound, not shown by a test |
+| The same, DPH from a Gen 1 port to port 0 at Gen 1x1, `tx_ready_i` at the Gen 1x1 word rate, no SKP | bound 46, samples 38 to 43 over 300 DPHs | `make test-top_forward_gen1`, `make test-long` | present | **missed** |
 | The same, DPH from Gen 1 to Gen 2 | 962 to 965, 962 | `make test-top_perf` | present | **missed** |
-| LGOOD_n or LBAD within 120 cycles of the header's last symbol, every link loaded with 1,024-byte DPs, worst LGOOD_n on Gen 2 links | 395, 390 | `make test-long` (`top_ack_loaded`, `top_ack_loaded_gen1`) | present | **missed** |
-| The same, worst LGOOD_n on Gen 1 links | 957, 956 | `make test-long` | present | **missed** |
-| The same, worst LBAD on Gen 2 links | 392, 391 | `make test-long` | present | **missed** |
-| The same, worst LBAD on Gen 1 links | 950, 936 | `make test-top_ack_loaded_gen1` (small), `make test-long` (large) | present | **missed** |
+| LGOOD_n or LBAD within 120 cycles of the header's last symbol, every link loaded with 1,024-byte DPs, worst LGOOD_n on Gen 2 links | bound 408 on port 0 at Gen 2x1 and 404 on a Gen 2 port, samples 395, 390 | `make test-long` (`top_ack_loaded`, `top_ack_loaded_gen1`) | present | **missed** |
+| The same, worst LGOOD_n on Gen 1 links | bound 971 on port 0 at Gen 1x1 and 964 on a Gen 1 port, samples 957, 956 | `make test-long` | present | **missed** |
+| The same, worst LBAD on Gen 2 links | bound as for LGOOD_n, samples 392, 391 | `make test-long` | present | **missed** |
+| The same, worst LBAD on Gen 1 links | bound as for LGOOD_n, samples 950, 936 | `make test-top_ack_loaded_gen1` (small), `make test-long` (large) | present | **missed** |
 | The same, worst LGOOD_n with no packet in progress on that link | 13, 14 | `make test-top_ack_latency` | present | met |
 | The same, worst LGOOD_n and LBAD for a header that arrives while its link is between packets | 14 (LGOOD_n), 11 (LBAD) | `make test-top_ack_idle` | present | met |
 | LGOOD_n or LBAD within 120 cycles, LBAD on idle links | 11 | `make test-top_perf` | present | met |
-| LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles), every link loaded | 395, 390 (LGOOD_n), 392, 391 (LBAD) | `make test-long` | present | met |
-| LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles), every link loaded | 957, 956 (LGOOD_n), 950, 936 (LBAD) | `make test-top_ack_loaded_gen1`, `make test-long` | present | met |
+| LGOOD_n and LBAD within 1.5 µs at Gen 2 (675 cycles), every link loaded | bound 408, samples 395, 390 (LGOOD_n), 392, 391 (LBAD) | `make test-long` | present | met |
+| LGOOD_n and LBAD within 3.0 µs at Gen 1 (1,350 cycles), every link loaded | bound 971, samples 957, 956 (LGOOD_n), 950, 936 (LBAD) | `make test-top_ack_loaded_gen1`, `make test-long` | present | met |
 | Bulk IN of 1,024-byte DPs from one Gen 2 port to the upstream port, at least 1.10 GB/s | 1.132 GB/s | `make test-top_perf` | present | met |
 | Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run, 20,000 transactions | 0.818 (1.578 GB/s clean, 1.291 GB/s with errors, 3,676 DPPs caught) | `make test-long` | 1.0 | met; on the present RTL the run was stopped before its end |
 | The same at the reduced count of `make test`, small build | 0.873 over 600 transfers | `make test-top_goodput` | present | met |
@@ -193,14 +197,14 @@ port 0 at Gen 2x2, on the present RTL, from the tests named, on both builds unle
 | Target at Gen 2x2 on port 0 | Measured | Make target | Result |
 |---|---|---|---|
 | Forwarding latency at most 40 cycles, TP from port 0 and to port 0 | 23 both ways (Gen 2x1), 25 and 24 (Gen 1x1) | `make test-top_x2_perf_forward` | met |
-| The same, DPH from port 0 to a Gen 2x1 and a Gen 1x1 port | 29, 32 | `make test-top_x2_perf_forward` | met |
+| The same, DPH from port 0 to a Gen 2x1 and a Gen 1x1 port | bound 30 and 32, samples 29, 32 | `make test-top_x2_perf_forward` | met |
 | The same, DPH from a Gen 2x1 and a Gen 1x1 port into port 0 | 414, 962 | `make test-top_x2_perf_forward` | **missed**, the DPH waits for its DPP (as review case R11) |
 | LGOOD_n or LBAD within 120 cycles with no packet in progress on the reverse link | 10 | `make test-top_x2_targets` | met |
-| The same, every port loaded (review case R9) | 197, 195 | `make test-top_x2_targets` | reported, the listed miss of R9 |
+| The same, every port loaded (review case R9) | bound 207 on port 0 and 404 on a Gen 2x1 port, samples 197, 195 | `make test-top_x2_targets` | reported, the listed miss of R9 |
 | Bulk IN of 1,024-byte DPs from two Gen 2x1 ports at once, at least 2.20 GB/s | 2.259 GB/s | `make test-top_x2_perf_bulk_in2` | met |
 | The same from one Gen 2x1 port, at least 1.10 GB/s | 1.123 GB/s | `make test-top_x2_perf_bulk_in1` | met |
 | OUT from port 0 to two Gen 2x1 ports at once, limited by port 0's Type 2 buffers (2 small, 4 large) | 2.167, 2.250 GB/s | `make test-top_x2_perf_out2` | reported |
-| At most two idle cycles between DPs at port 0's egress (review case G4), next DP whole at least 20 cycles before the previous DPP ends | at most 1, 1 (1 and 2 of 199 gaps with one idle cycle) | `make test-top_x2_perf_dp_gap` | met |
+| At most two idle cycles between DPs at port 0's egress (review case G4), next DP whole at least 20 cycles before the previous DPP ends | samples only, no bound derived, at most 1 on each build (1 and 2 of 199 gaps with one idle cycle), and at most 1 on the small build with `+seed=1` to `+seed=6` | `make test-top_x2_perf_dp_gap` | met in these runs |
 | Bulk IN in the same run, no SKP, host buffers freed at once, at least 2.20 GB/s | 2.289, 2.276 GB/s | `make test-top_x2_perf_dp_gap` | met |
 | Goodput at one corrupted symbol in 10^4 on every link, at least 0.80 of the clean run | 0.862, 0.845 over 600 transfers; 0.828 over 20,000 on the small build (2.347 GB/s clean, 1.944 GB/s with errors, 3,700 DPPs caught) | `make test-top_x2_perf_goodput`, `make test-long` | met; the 20,000-transfer run on the large build was stopped before its end |
 | PM_LC_TIMER of 8 µs and PM_ENTRY_TIMER of 16 µs at full length, 0 to +50 % | 4,041 cycles (3,601 to 4,054 allowed) and 7,425 cycles (7,201 to 10,800 allowed) at `US_CYCLES` 450 | `make test-long` (`test-long-x2`) | met |
@@ -271,20 +275,22 @@ units that it changed are not all laid out again (see Sign-off status).
   writer's window (`doc/architecture.rst`, Cut-through forwarding).
 - The acknowledgment latency with every port loaded misses 120 cycles, because link commands cannot interrupt a
   DP that is already leaving on the same link (review case R9). An LBAD waits for the packet in progress in the
-  same way, so the loaded LBAD latency misses too. With every link carrying 1,024-byte DPs in both directions
-  the worst LGOOD_n was 395 (small) and 390 (large) cycles on Gen 2 links and 957 and 956 on Gen 1 links, and the
-  worst LBAD 392 and 391 on Gen 2 links and 950 and 936 on Gen 1 links, close to the length of one DP on that
-  link (about 394 and 960 cycles). The LBAD figures rest on few samples (one header in 20 is bad), so they vary
-  with the run: the small build's 950 on Gen 1 is from `make test-top_ack_loaded_gen1`, and its longer run in
-  `make test-long` reached only 28. `top_ack_loaded` and `top_ack_loaded_gen1` measure
-  it, with `top_ack_latency` as the earlier all-Gen 2 test, and all three are listed in `dv/known_failing.txt`.
-  Their long runs in `make test-long` (`top_ack_loaded_long_small`, `top_ack_loaded_long_large`,
-  `top_ack_loaded_gen1_long_small`, `top_ack_loaded_gen1_long_large`) fail on these figures.
-  The deadlines of 1.5 µs at Gen 2 and 3.0 µs at Gen 1 are met. With no packet in progress at the header's last symbol the target is met (see
-  Results), because the framer starts no new packet while its receiver checks the header (review case A1). The
-  specification leaves out two cases in which a packet can still go first: one the framer took before the
-  header's first start symbol that waits behind a link command held by `tx_ready_i`, and one that goes once the
-  hold of 48 cycles is used up. No test provokes either on purpose.
+  same way, so the loaded LBAD latency misses too. The bound, the time the longest DP on that link takes to
+  leave when it starts as late as 6 cycles after the header's last symbol, plus the word that carries the
+  command, is 404 cycles on a Gen 2 port and 964 on a Gen 1 port, and 408, 207 and 971 on port 0 at Gen 2x1,
+  Gen 2x2 and Gen 1x1, for LGOOD_n and LBAD alike, with `tx_ready_i` and the partners at the link rate
+  (`doc/architecture.rst`, Acknowledgment latency). It covers the two cases that the specification leaves out, a
+  packet the framer took before the header's first start symbol that waits behind a link command held by
+  `tx_ready_i`, and one that goes once the hold of 48 cycles is used up, which no test provokes on purpose. With
+  every link carrying 1,024-byte DPs in both directions the samples stay below the bound (see Results). The LBAD
+  samples are few (one header in 20 is bad), so they vary with the run: the small build's 950 on Gen 1 is from
+  `make test-top_ack_loaded_gen1`, and its longer run in `make test-long` reached only 28. `top_ack_loaded` and
+  `top_ack_loaded_gen1` measure it, with `top_ack_latency` as the earlier all-Gen 2 test, and all three are listed
+  in `dv/known_failing.txt`. Their long runs in `make test-long` (`top_ack_loaded_long_small`,
+  `top_ack_loaded_long_large`, `top_ack_loaded_gen1_long_small`, `top_ack_loaded_gen1_long_large`) fail on these
+  figures. The deadlines of 1.5 µs at Gen 2 and 3.0 µs at Gen 1 are met by the bound. With no packet in progress
+  at the header's last symbol the target is met in every sample (see Results), because the framer starts no new
+  packet while its receiver checks the header (review case A1), and no bound is derived for that case.
 - An early LDN, 4 cycles after the previous symbol from the hub, was seen once in a run of `top_cut_stress` at
   `IDLE_US` 10. It was not seen again in seeds 1 to 36, nor in seeds 37 to 59 on each build, in which every LUP
   and LDN was also timed when offered (1,850 timed, the closest 4,505 cycles after the word before it against
@@ -295,23 +301,19 @@ units that it changed are not all laid out again (see Sign-off status).
   weak evidence that no other cause exists. `top_cut_stress`, `top_cut_replay` and `top_cut_idle` time every LUP
   and LDN when offered, and `top_idle_stall` holds `tx_ready_i` low across the end of the interval with nothing,
   a header, a link command or a DPP to send, on Gen 1 and Gen 2 links.
-- DPH forwarding from a Gen 1 port to port 0 at Gen 1x1 misses 40 cycles. With no SKP on the ingress and
-  `tx_ready_i` set at the Gen 1x1 word rate of port 0 (250 words in 1,800 cycles), the start set is offered
-  within 39 cycles of the DPH's last symbol, as the budget of `doc/architecture.rst` (Latency with the hub idle)
-  gives, but is then taken up to 7 cycles later, because an eight-symbol word at Gen 1x1 is taken only every 7.2
-  cycles. The budget's 0 to 3 cycles of `tx_ready_i` wait hold for a downstream Gen 1 egress only.
-  `top_forward_gen1` measured 38 to 43 cycles over 300 DPHs on each build, 128 of them over 40, so its long runs
-  in `make test-long` (`top_forward_gen1_long_small`, `top_forward_gen1_long_large`) fail, and the test is listed
-  in `dv/known_failing.txt`. In one sample of `make test-top_forward_gen1` on the small build the last symbol was in
-  at cycle 28153, the start set offered at 28192 and taken at 28196.
-- The Gen 1 to Gen 1 DPH figure (35 to 39 cycles with the binaries of `make test-top_perf` at `+seed=2` to
-  `+seed=9` on the RTL before the pool reader took a read behind another, 39 at the default seed on the present
-  RTL, `doc/architecture.rst`, Latency with the hub idle) holds for a downstream Gen 1 egress and for the
-  PCS pattern of `dv/top`, which sends single SKP symbols. Every SKP symbol between the DPH's last symbol and data byte 11 delays its start set,
-  and a word of SKP there would give about 43 cycles. The 16-symbol SKP margin of the Rates section, spent
-  between the threshold byte and data byte 11, would make the start set leave about 42 cycles after the
-  threshold byte, past the 40 cycles of the Forwarding section. Both are estimates from the budget
-  (`doc/architecture.rst`, Latency with the hub idle), and no test provokes either.
+- DPH forwarding between port 0 at Gen 1x1 and a Gen 1 port misses 40 cycles by the budget of
+  `doc/architecture.rst` (Latency with the hub idle), which holds with words at the link rate and no SKP. From a
+  Gen 1 port the start set is offered within 39 cycles of the DPH's last symbol and taken within 46, because port
+  0 takes an eight-symbol word at Gen 1x1 only every 7.2 cycles. `top_forward_gen1` measured 38 to 43 cycles over
+  300 DPHs on each build, 128 of them over 40, so its long runs in `make test-long` (`top_forward_gen1_long_small`,
+  `top_forward_gen1_long_large`) fail, and the test is listed in `dv/known_failing.txt`. From port 0 to a Gen 1
+  port the start set is taken within 42 cycles, or 49 when the header ends in lanes 4 to 7 of port 0's word,
+  because port 0's first beat waits for data byte 15. `make test-top_perf` measured 39 on both builds, with every
+  header starting in lane 0, and no test shows that pair past 40. Every SKP symbol before the byte the first beat
+  waits for adds about 0.9 cycles at Gen 1 and can cost a whole word of port 0 (7.2 cycles). The 16-symbol SKP
+  margin of the Rates section, spent between the threshold byte and data byte 11, would make the start set leave
+  about 42 cycles after the threshold byte, past the 40 cycles of the Forwarding section. These are estimates
+  from the budget, and no test provokes them.
 - A PCS outside the rate rules of `doc/interface.rst` (Rates), with more than the 16-symbol SKP margin inside a
   DPP or a `tx_ready_i` above the link rate, can make a cut-through DPP end with DPPABORT. `make test-top_stream`
   ended some Gen 1 to Gen 1 DPPs with DPPABORT on both builds while its PCS models put more SKP symbols into a
