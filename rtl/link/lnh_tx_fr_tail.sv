@@ -5,6 +5,7 @@ module lnh_tx_fr_tail
     parameter int unsigned COUNTW = 3
 ) (
     input  logic                        clk_i,
+    input  logic                        rst_ni,
     input  logic                        advance_i,
     input  logic                        item_valid_i,
     input  logic                        seed_i,
@@ -81,11 +82,13 @@ module lnh_tx_fr_tail
   end
 
 `ifndef LNH_NO_SVA
+  // Only these checks read rst_ni. A reset that starts low has no edge in simulation, so the item register of
+  // the framer keeps its initial value until the first clock edge.
   a_crc_count :
-  assert property (@(posedge clk_i) item_valid_i && (data_i || last_i || seed_i) |->
-      crc_count_i <= 4'(LANES));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      item_valid_i && (data_i || last_i || seed_i) |-> crc_count_i <= 4'(LANES));
   a_one_role :
-  assert property (@(posedge clk_i) $onehot0({seed_i, data_i, last_i, tail_i}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({seed_i, data_i, last_i, tail_i}));
 `endif
 
 endmodule

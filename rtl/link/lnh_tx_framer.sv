@@ -643,6 +643,7 @@ module lnh_tx_framer
       .COUNTW(CountW)
   ) u_tail (
       .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .advance_i    (advance),
       .item_valid_i (item_q.kind != ItNone),
       .seed_i       (item_q.kind == ItSdp),

@@ -32,6 +32,7 @@ module lnh_tx_fr_tail_miter
       .COUNTW(CountW)
   ) gold (
       .clk_i        (clk_i),
+      .rst_ni       (1'b1),
       .advance_i    (advance_i),
       .item_valid_i (item_valid_i),
       .seed_i       (seed_i),
@@ -54,6 +55,7 @@ module lnh_tx_fr_tail_miter
       .COUNTW(CountW)
   ) mutant (
       .clk_i        (clk_i),
+      .rst_ni       (1'b1),
       .advance_i    (advance_i),
       .item_valid_i (item_valid_i),
       .seed_i       (seed_i),
