@@ -520,11 +520,12 @@ Gen 2x2 on port 0:
   `itp_miss` and `uncfg_drop` events of `lnh_port`, which `lnh_hub` overwrites. Several assertions restate the
   logic they check and cannot fail: `a_no_new_header_in_replay` and `a_capacity` of `lnh_tx_replay`,
   `a_lcrd_bad_only_checked` and three others of `lnh_tx_credit`, `a_ack_no_overflow` of `lnh_rx_ack`,
-  `a_ecc_retrain` of `lnh_port` and `a_request_in_u0_only` of `lnh_lpm`.
-- `top_init_values` fails on both builds (listed in `dv/known_failing.txt`). With the random initial values of
-  `+verilator+seed+4`, `11` or `13`, the assertion `a_crc_count` of `lnh_tx_fr_tail` fails on one port at the
-  first clock edge, while `rst_ni` is low, before any symbol is sent. Every other test of the hub runs with the
-  initial values of `+verilator+seed+7` only, which do not show it. The testbench takes `rst_ni` low with an
-  edge 100 ps after the start, so every register with an asynchronous reset is cleared before that clock edge.
-  `lnh_tx_fr_tail` has no reset input and its assertion is not disabled in reset, and which register without a
-  reset drives its `item_valid_i` there has not been traced.
+  `a_ecc_retrain` of `lnh_port`, `a_request_in_u0_only` of `lnh_lpm` and `a_one_role` of `lnh_tx_fr_tail`.
+- The address checks of the RAM wrappers `lnh_ram_1r1w` and `lnh_ram_1p` are not disabled in reset, because
+  neither wrapper has a reset input. The core reset leaves `lnh_rst_sync`, whose output can start low, and then
+  has no falling edge in simulation, so every register of the core keeps its random initial value until the
+  first clock edge. From the initial values of `+verilator+seed+50`, `62` and `145`, `top_smoke` on the large
+  build fails at that edge on `a_waddr_in_range` of the header store's RAM (`u_buf.u_hstore.u_ram`), whose write
+  enable and slot come from such registers. These runs were made by hand from the binaries of
+  `make test-top_init_values` over the seeds 1 to 200 on both builds, and no other run failed. No test runs
+  these seeds. `lnh_buf_hstore` makes the same slot check in `a_write_slot`, which is disabled in reset.
