@@ -2278,13 +2278,14 @@ each with its reason.
 such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor fails ``make mutants``.
 
 ``make mutant-proofs`` reruns every proof and is not part of ``make ci``. For each row of ``equivalent.txt``, and
-for each row of ``waived.txt`` or ``open.txt`` that has a job in ``dv/mutants/equiv`` (M084), ``dv/mutants/equiv/prove.sh`` first
+for each row of ``waived.txt`` or ``open.txt`` that has a job in ``dv/mutants/equiv`` (M084, M155), ``dv/mutants/equiv/prove.sh`` first
 makes the copy with ``run.sh``, which must report the row as proved equivalent, waived or open. It then runs the row's
 eqy or SymbiYosys job and every further job of the row (``<id>_<name>.sby``, such as the neighbour jobs of M059
 and M138). The target prints one PASS or FAIL line per row and the number of each. A row fails when one of its jobs
 fails, ends undecided or is stopped by ``timeout``, which allows 1,200 s for the job of ``prove_reset.sh`` and
 3,600 s for any other job (``PROOF_TIMEOUT``). A row of ``equivalent.txt`` without a job and a job whose row is in
-none of the lists fail as well. The job of M084 proves the unit only, so that row stays waived when it passes. The jobs
+none of the lists fail as well. The job of M084 proves the unit only, so that row stays waived when it passes, and the jobs of M155 prove only
+part of that row, which stays open. The jobs
 name ``build/mutants``, ``build/eqy`` and ``build/equiv`` directly, and these folders do not follow ``BUILD_DIR``.
 
 A row of ``equivalent.txt`` whose test still fails on its copy only because of the simulator is listed in
@@ -2314,6 +2315,47 @@ zeros and as ones (``M162_lanes.sv``). The three nets that carry the whole word 
 alignment stage are left unmatched. A run that matched them failed on their 48 bits of lanes 4 to 7 each (144
 partitions) and on no other partition. The path from ``lnh_hub`` to the deframer was read and is not part of the
 proof.
+
+M155 sets ``first_valid_q`` of ``lnh_buf_writer`` in reset, so in the first cycle after reset ``lnh_buf`` writes
+the unreset ``first_bank_q`` of every writer into ``slot_bank_q`` at its unreset ``first_slot_q``. The table is
+read only by the readers, each of which takes its slot's entry into ``snap_bank_q`` and sends it as the bank of a
+pool request while ``pending_q`` is set. The row is proved in three parts, and a fourth part is not proved, so it
+stays in ``open.txt``. The jobs are listed below. The readers, banks and header store of ``M155_slots_fv.sv`` are
+the black boxes of ``M155_boxes.sv``, whose outputs are free (``cutpoint -blackbox``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Jobs
+     - Claim
+   * - ``M155.sby``, ``M155_down.sby``, ``M155_large.sby``, ``M155_large_down.sby``
+     - The original and the mutated writer at endpoint 0 and 1 of both builds, side by side from a shared
+       power-up state and reset with every input free, have equal outputs in every cycle, except
+       ``first_valid_o`` in the first cycle after a reset, in which the original never sets it (k-induction,
+       depth 1). The other endpoints differ from endpoint 1 only in ``FIRST_SLOT`` and ``OWN_SLOTS``, which only
+       the assertions read.
+   * - ``M155_slots.sby``, ``M155_slots_large.sby``
+     - In ``lnh_buf`` with every input free, a slot whose entry of ``slot_bank_q`` has not been written since reset
+       has no lines, a length of zero, and no valid window at any reader (k-induction, depth 1, with the line
+       queue of every writer and the window select as invariants).
+   * - ``M155_reader.sby``, ``M155_reader_down.sby``, ``M155_reader_large.sby``, ``M155_reader_large_down.sby``
+     - ``lnh_buf_reader`` at endpoint 0 and 1 of both builds, with every input free under the rule of the slot
+       job, has ``pending_q`` set only while ``snap_bank_q`` was taken from a written entry or from a slot number
+       past the last slot, or while a request that waited into the start of the next read is held (abc pdr).
+
+The step from the writers' outputs to ``slot_bank_q`` and from ``req_bank_o`` to the banks, where it is routed
+only with ``req_valid_o``, was read and is not part of the proof. The part not proved is the request carried into
+the next read. With the reader's inputs free it occurs in 13 steps: the window reports the stream ended at 0 bytes
+after a line was asked for, the read ends with the request waiting, and the next read starts on a slot whose entry
+was never written. In ``lnh_buf`` the end of a read cannot fall below a line already asked for while the slot is
+not bound again during its read, and ``a_req_stable`` of the reader fails in any simulation in which a request is
+carried to another slot, because its address changes. A proof needs the rules that the binds of ``lnh_buf`` name
+only free slots and that the banks return only granted lines. A reader job with one final length per read as a
+model of the slot state was run once and was not decided by abc pdr within 20 minutes. A run of the writer miter
+with ``first_valid_o`` compared in every cycle fails in its base case, the reader job fails in step 5 without the
+rule on the length, and a bounded run of the slot job that leaves endpoint 0 out of the written entries fails on
+the window.
 
 M137 and M142 are new rows of the framer that change a default or a reset value. M137 is proved by eqy on
 ``lnh_tx_pack`` at the three widths of the framer (``M137_widths.sv``). ``M142_miter.sv`` is the framer miter of
@@ -2499,6 +2541,9 @@ present table.
      - PASS
    * - M162
      - ``M162.eqy``
+     - PASS
+   * - M155
+     - the ten jobs of Survivors, with the row open in ``open.txt``
      - PASS
 
 Results
@@ -2828,7 +2873,8 @@ one is open. M140, M146, M150, M153 and M161 survived at first and are killed by
 described in Survivors. M164, which gives port 0's writer a line queue one line shorter, survived ``buf_directed``
 and is killed by ``buf_line_queue``, in which the large build's queue of six makes the assembler wait in cycle 50
 (``doc/units/buf_unit_tests.rst``, Writer line queue). The open row is listed in ``dv/mutants/open.txt`` with its
-reason. M155 changes a reset value that is overwritten before any read, but no proof covers ``lnh_buf``.
+reason. M155 changes a reset value that is overwritten before any read, and its proof covers every step but
+the case of a pool request carried into the next read (Survivors).
 
 On a copy of its own, a row of ``rtl/common`` takes about 5 s of CPU time and a row of ``hubctl_regs`` or
 ``buf_directed`` 60 to 100 s, most of it in building the testbench, and the 113 rows take about 85 CPU minutes
