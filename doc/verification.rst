@@ -745,6 +745,22 @@ table in the design review document.
        the host before the release, and the classes that reach it after must follow the arbitration rule for
        ``TYPE2_WAIT`` 1, 2, 3 and 4 (see Arbitration check).
      - ``TYPE2_WAIT``
+   * - top_type2_wait_2x1, top_type2_wait_2x2
+     - Both builds, port 0 at Gen 2x1 and at Gen 2x2. Port 0 trains again, the host holds back its Port
+       Configuration until the hub's Port Capability is acknowledged, and then holds the LGOOD_n of the hub's
+       Response. Meanwhile every downstream port sends two Type 2 DPs and then one TP, the controller sends a TP, and
+       the host withholds every LCRD_x after its advertisement. The LGOOD_n then configures port 0 with every header
+       stored and the host's whole advertisement at the hub. The classes that reach the host must follow the
+       arbitration rule for ``TYPE2_WAIT`` 1, 2, 3 and 4 until the credits of a class run out, and every header must
+       arrive once the host lets its LCRD_x go (see Arbitration check).
+     - ``TYPE2_WAIT`` on a Gen 2 upstream link
+   * - top_type2_wait_down
+     - Both builds, port 2 at Gen 2x1. Port 2 sends LGO_U1 at a U1 timeout of 1 µs, which the device does not
+       receive. While the entry gate holds, the host sends the port's Type 2 buffers of DPs to device 2, an ITP and a
+       TP, and the controller an LMP. The device then sends LXU, and the classes it receives must follow the
+       arbitration rule for ``TYPE2_WAIT`` 1 to 4. At ``TYPE2_WAIT`` 1 the round is repeated without the ITP and
+       without the LMP.
+     - ``TYPE2_WAIT`` at a downstream Gen 2 egress
    * - top_cut_lines
      - ``CUT_LINES`` reads 0 after reset. A 1,024-byte DP from the host to port 1 and from port 2 to the host, Gen 2
        throughout, at ``CUT_LINES`` 0, 1, 3, 7 and 2, and a 100-byte DP at 7. The DPH must leave after the cycle in
@@ -1089,10 +1105,26 @@ hub picks one of them for its transmit window. A header counts as sent when it i
 states. The headers must follow this rule: a Type 1 header goes next while Type 1 headers remain and either no
 Type 2 header remains or fewer than ``TYPE2_WAIT`` Type 1 headers have gone since the last Type 2 header, and
 otherwise a Type 2 header goes. A fill header still unsent at the release would be skipped while it leads, and the
-test fails if the fill did not use up every credit or a queued header arrived before the release. A Gen 2
-upstream link is not used, because there each class gets its credits from LCRD_x of its own, so a withheld credit
-would make one class ready ahead of the other, and a full window of 15 would take 15 of the large build's 21
-downstream buffers before any header could queue behind it.
+test fails if the fill did not use up every credit or a queued header arrived before the release.
+
+On a Gen 2 link each class has LCRD_x of its own, and they reach the hub one link command at a time, so a withheld
+credit would make one class ready ahead of the other, and the hub may pick a header on a credit received before the
+advertisement. The Gen 2 tests therefore hold the headers behind a condition that ends in one cycle for both
+classes. At the upstream egress this is the configuration of port 0, which ends with the host's LGOOD_n for the
+Response, since a header queued for the upstream port waits until the port is configured. The Response is picked
+before any header is queued, so no reading of the rule can count it. At a downstream egress it is the entry gate of
+the port's own LGO_U1, which ends with the device's LXU. A header is ready while it is queued and its class holds a
+credit, and the expected order is computed from the numbers of headers and credits of each class (function
+``type2_expected`` of ``dv/top/lnh_tb_tests_type2.svh``). Each Type 1 pick made while a Type 2 header is ready adds
+one to the run, and each Type 2 pick clears it. A Type 1 header goes next when it is ready and either no Type 2
+header is ready or the run is below ``TYPE2_WAIT``, and otherwise a Type 2 header goes. The host withholds its
+LCRD_x, so the order is checked until both classes have no header or no credit. With 4 credits a class at Gen 2x1
+the hub runs out of Type 1 credits after four Type 1 headers, so ``TYPE2_WAIT`` 4 is told apart from strict
+priority only at Gen 2x2 (7 credits a class), where 8 Type 1 headers wait in the large build and 5 in the small
+build. At a downstream egress port 0 holds at most one TP for it in its one Type 1 buffer, so the LMP and the ITP
+copy bring the Type 1 headers to three. The LMP goes ahead of every header and counts as a Type 1 header, and the
+order of the ITP copy and the TP is free, so only the classes are compared. ``TYPE2_WAIT`` 3 and 4 give the same
+order there.
 
 ECC backdoor
 ------------
@@ -1282,6 +1314,17 @@ In top_type2_wait every fill header left before the release, no queued header re
 the nine queued headers left as 121211111, 112112111, 111211121 and 111121112 (by type) for ``TYPE2_WAIT`` 1 to 4,
 as the rule gives. Without the wait for every credit of the host, the first round began with one LCRD_x still
 on its way, and only three of the four fill headers left.
+
+In top_type2_wait_2x1 no queued header reached the host before its LGOOD_n, and the first eight headers left as
+12121212, 11211222, 11121222 and 11112222 (by type) for ``TYPE2_WAIT`` 1 to 4 on both builds. In
+top_type2_wait_2x2 they left as 121212121222, 112112122222, 111211222222 and 111121222222 on the small build and
+as 12121212121212, 11211211212222, 11121112122222 and 11112111222222 on the large build, as the rule gives, and
+every header arrived once the host let its LCRD_x go. top_type2_wait_down fails on both builds at ``TYPE2_WAIT``
+1, where the device received LMP, DPH, ITP copy, TP and DPH (classes 12112 on the small build, 1211222 on the
+large), so two Type 1 headers left in a row while a Type 2 header was ready, and the rule gives 12121 and 1212122.
+The start sets were taken 17, 28, 47, 66 and 84 cycles after the LXU was queued on the small build. At
+``TYPE2_WAIT`` 2, 3 and 4, and at 1 with only the LMP or only the ITP beside the TP (1212 on the small build and
+121222 on the large), the order followed the rule. Each run of the three tests ends within about 31,000 cycles.
 
 In top_idle_stall at steps of 40 cycles every port of each phase had 5 to 13 LUP or LDN fall due during a hold and
 held 3 to 9 headers, 5 to 7 link commands and 2 to 8 DPPs across the expiry, with the same counts on both builds.
@@ -3405,9 +3448,13 @@ Not covered
 * A Recovery that the partner starts is not checked as an interrupt cause. Whether ``MBX_RX`` can be cleared
   while a packet still waits is not specified and not tested.
   The delay of one cycle from status to ``irq_o`` is checked only as "within two cycles of the write".
-* ``TYPE2_WAIT`` is checked only at 1 to 4, at the upstream egress on a Gen 1 link, in the large build, and with
-  seven Type 1 and two Type 2 headers waiting. Values above 4, a Gen 2 upstream link and a downstream egress are
-  not checked.
+* ``TYPE2_WAIT`` is checked only at 1 to 4. On a Gen 1 upstream link it is checked in the large build with
+  seven Type 1 and two Type 2 headers waiting, on a Gen 2 upstream link with one advertisement of the host's
+  credits and no credit returned during the check, and at a downstream egress only on port 2, with at most three
+  Type 1 headers, so ``TYPE2_WAIT`` 4 is told apart from strict priority only with port 0 at Gen 2x2 and not at a
+  downstream egress. Values above 4, a downstream Gen 1 egress and credits that return while the classes compete
+  are not checked. The Gen 2 tests make both classes ready at once through the configuration of port 0 and the
+  entry gate of port 2, not through LCRD_x, because LCRD_x reach the hub one at a time.
 * The start threshold and ``CUT_LINES`` are checked only on the time of the DPH, at ``CUT_LINES`` 0 to 3 and 7
   between Gen 2 ports of the small build (top_cut_lines), and at 0 and 3 between port 0 in each of its modes and a
   Gen 2 and a Gen 1 port on both builds (top_fwd_cut), where a DPH into a faster egress must follow its last

@@ -124,6 +124,7 @@ class lnh_tb_link;
   bit record_idle;
   int rx_classes[$];
   int unsigned rx_ids[$];
+  int unsigned rx_times[$];
   bit record_classes;
   int header_in_now[$];
   bit header_in_open[16];
@@ -842,6 +843,7 @@ class lnh_tb_link;
     if (record_classes) begin
       rx_classes.push_back(packet.cls);
       rx_ids.push_back(packet.id());
+      rx_times.push_back(packet.start_at);
     end
 
     lpm.header_seen(packet);

@@ -148,6 +148,12 @@ LATE_TESTS += top_x2_random top_x2_lpm
 $(foreach test,$(DV_TOP_X2_VARIANTS),$(eval $(call lnh_top_both,top_x2_$(test),top_$(test),+up_mode=2x2 +seed=5)))
 $(eval $(call lnh_top_both,top_x2_random,top_random,+up_mode=2x2 +seed=5 +count=120))
 
+# TYPE2_WAIT on Gen 2 links, where each class has credits of its own: at the upstream egress with port 0 at
+# Gen 2x1 and Gen 2x2, and at the egress of port 2
+TESTS += top_type2_wait_2x1 top_type2_wait_2x2 top_type2_wait_down
+$(foreach mode,2x1 2x2,$(eval $(call lnh_top_both,top_type2_wait_$(mode),top_type2_wait_gen2,+up_mode=$(mode))))
+$(eval $(call lnh_top_both,top_type2_wait_down))
+
 # the hub's sequence window toward the host at Gen 2x1 and Gen 2x2, which only the large build's buffers can fill
 TESTS += top_window top_x2_window
 $(eval $(call lnh_top_test,top_window,large))

@@ -489,10 +489,15 @@ Gen 2x2 on port 0:
   stream start overwrites before a reader can ask for a line of the slot, but no proof covers `lnh_buf`. M004 is
   proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an out-of-range
   bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
-- `top_type2_wait` checks `TYPE2_WAIT` only with port 0 at Gen 1, where one credit class serves both header
-  classes, so that the host's withheld LCRD_x hold both classes until the same credit makes them ready. On a Gen 2
-  link each class has credits of its own, so withheld credits would make one class ready first, and a full window
-  of 15 would take 15 of the large build's 21 downstream buffers (`doc/verification.rst`, Arbitration check).
+- At a downstream Gen 2 egress with an LMP, an ITP copy, a TP and Type 2 DPHs waiting, the hub sent the ITP copy and
+  the TP in a row after a Type 2 DPH at `TYPE2_WAIT` 1 while another DPH was ready, so a Type 2 header waited for two
+  Type 1 headers where one is allowed. With only the LMP or only the ITP copy beside the TP, and at `TYPE2_WAIT` 2 to
+  4, the order followed the rule. `top_type2_wait_down` shows it on both builds and is listed in
+  `dv/known_failing.txt`.
+- `TYPE2_WAIT` 4 is told apart from strict Type 1 priority only at the upstream egress with port 0 at Gen 2x2,
+  because a Gen 2x1 link holds four credits of a class and port 0 holds at most one Type 1 header for a downstream
+  port, so the tests cannot make five Type 1 headers ready against a Type 2 header elsewhere
+  (`doc/verification.rst`, Arbitration check).
 - `lnh_tx_replay` counts a resend's wait for a credit after entry to U0 only in its replay state, so an LBAD
   during that replay stops CREDIT_HP_TIMER and the timer starts again from zero when the replay reaches the
   waiting header again. The expiry then comes later than T + 1 ticks after the wait began, by the time from the
