@@ -26,6 +26,9 @@ class lnh_tb_lpm;
   bit send_lpma = 1;
   bit refuse_while_waiting;
 
+  // a resend may follow the hub's LAU or LGO_Ux, because its header was taken before the entry gate
+  bit resend_passes_gate;
+
   // wire faults and crossings made on purpose
   int lose_count;
   bit [10:0] lose_info;
@@ -304,7 +307,7 @@ class lnh_tb_lpm;
 
   // a header from the hub
   function void header_seen(lnh_tb_packet packet);
-    if (!hub_gate) return;
+    if (!hub_gate || (resend_passes_gate && packet.dl)) return;
     gate_violations++;
     error($sformatf("header %08h arrived after the hub sent %s and before the link left U0 or the request was refused",
                     packet.id(), hub_gate_lau ? "LAU" : "LGO_Ux"));

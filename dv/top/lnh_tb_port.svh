@@ -26,6 +26,10 @@ class lnh_tb_port;
   int requests_timed;
   int lpma_timed;
 
+  // the partner starts Recovery this many cycles after the next header's last symbol, once
+  int recovery_after_header = -1;
+  int recovery_countdown = -1;
+
   function new(int port_index, bit is_host, lnh_tb_sb board, longint unsigned seed, bit behind_hub);
     index = port_index;
     sb = board;
@@ -109,6 +113,8 @@ class lnh_tb_port;
       request_timing(request);
     end
     last_request = request;
+    if (recovery_countdown == 0) ltssm.partner_recovery = 1;
+    if (recovery_countdown >= 0) recovery_countdown--;
     link.lpm.cycle(request);
     if (ltssm.step(request, old)) notify(old, ltssm.state);
     link.cycle();
@@ -139,6 +145,10 @@ class lnh_tb_port;
         continue;
       end
       last_header_in_at = lnh_tb_now;
+      if (recovery_after_header >= 0) begin
+        recovery_countdown = recovery_after_header;
+        recovery_after_header = -1;
+      end
       link.header_in(int'(mark) - 1, link.receiving());
     end
     return word;
