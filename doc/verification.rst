@@ -983,6 +983,29 @@ table in the design review document.
      - top_smoke on both builds with the random initial values of ``+verilator+seed+4``, ``11`` and ``13`` instead of
        the fixed ``+verilator+seed+7`` of every other test. Listed in ``dv/known_failing.txt``.
      - The core reset from other initial values
+   * - top_lpm_resend
+     - Both builds. The partner takes a TP from the hub as damaged and starts Recovery before its LBAD leaves, then
+       advertises no buffer of the TP's class, so the hub's resend waits for a credit. The partner sends LGO_U3 on
+       port 0, and LGO_U1 on port 1 with ``FORCE_PM_ACCEPT`` set and U1_TIMEOUT 00h. The hub must answer LAU, and
+       after the partner returns its buffers 600 cycles after the LAU, the resend must leave with DL set before
+       ``link_req_o`` shows U3 or U1, which must follow within 2,000 cycles. The TP must arrive exactly once, and
+       ``NO_CREDIT`` and ``RECOVERY`` stay 0. Listed in ``dv/known_failing.txt``.
+     - Headers taken before the entry gate after an LAU given whatever the traffic
+   * - top_fast_retrain
+     - Both builds, ``US_CYCLES`` 100. The host holds its LGOOD_n while TPs and DPs from every device wait in port
+       0's replay buffer (12 on the small build, 15 on the large), then port 0 reports DOWN and Polling for 1 and
+       1, 1 and 4, and 2 and 6 cycles at Gen 2x1, and 1 and 1 and 2 and 6 cycles at Gen 2x2, so that the host's
+       advertisement is on ``rx_sym_i`` fewer cycles after DOWN than headers were outstanding. Port 0 must request
+       no Recovery in the 15 ticks after the entry to U0, must send a header in them, and must then fill every
+       buffer the host advertised. Listed in ``dv/known_failing.txt``.
+     - The partner's advertisement right after link down
+   * - top_short_recovery
+     - Both builds. The partner of port 1 and then of port 0 sends a TP and reports Recovery 1 to 3 cycles after
+       the cycle of the TP's last symbol, for 1 to 6 cycles, then U0 (36 rounds). The hub must count no
+       ``NO_CREDIT``, request no Recovery and leave the partner holding exactly one credit per buffer of the hub
+       once idle, and the TP must reach its egress exactly once, whether the hub acknowledges it or the partner
+       resends it. Listed in ``dv/known_failing.txt``.
+     - A header in the receive path at a short Recovery
 
 Metrics
 -------
@@ -3423,6 +3446,11 @@ Not covered
   upstream port's own LGO_U2 is seen only in the quiet window at ``US_CYCLES`` 45 with the ITP stream held, and
   the partners of the power mix refuse LGO_Ux while they wait for a reply, so a device in U1 with a reply on its
   way is rare there.
+* top_lpm_resend builds the header that an LAU given whatever the traffic must let leave first only as a resend
+  waiting for a credit. A DPH waiting for its first pool beat is not built, because the rate rules let no pool
+  read or cut-through DPP wait as long as the LAU and LPMA take on the wire.
+* top_fast_retrain and top_short_recovery rest on Polling and Recovery of a few cycles, which the interface
+  allows but a real LTSSM never reports.
 * R5 is checked through the credits the partners hold and through later full-size traffic. Pool lines are not
   visible at the ports, so a leak that leaves the credits whole and stays below the traffic's needs is not seen.
 

@@ -761,6 +761,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_targets.svh"
   `include "lnh_tb_tests_linkrules.svh"
   `include "lnh_tb_tests_fwdrules.svh"
+  `include "lnh_tb_tests_edges.svh"
 
   initial begin
     void'($value$plusargs("name=%s", name));

@@ -276,6 +276,11 @@ DV_TOP_FWD_TESTS := top_fwd_cut top_fwd_bad_dpp top_fwd_route top_fwd_release to
 TESTS += $(DV_TOP_FWD_TESTS)
 $(foreach test,$(DV_TOP_FWD_TESTS),$(eval $(call lnh_top_both,$(test))))
 
+# a forced LAU ahead of a resend, a return to U0 right after link down and a short Recovery behind a header
+DV_TOP_EDGE_TESTS := top_lpm_resend top_fast_retrain top_short_recovery
+TESTS += $(DV_TOP_EDGE_TESTS)
+$(foreach test,$(DV_TOP_EDGE_TESTS),$(eval $(call lnh_top_both,$(test))))
+
 # the smoke test from other random initial values than the fixed seed of DV_TOP_RUN, on both builds
 INIT_VALUE_SEEDS := 4 11 13
 TESTS += top_init_values
