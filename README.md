@@ -502,18 +502,33 @@ Gen 2x2 on port 0:
   reports DOWN. An LTSSM that takes longer than the reset to act keeps the link up in Gen 1x2.
   `top_x2_gen1x2_reset` (small build) shows it with an LTSSM model that acts on RETRAIN 40 cycles late and is
   listed in `dv/known_failing.txt`.
-- A reading of the link layer RTL against the specification found the following, none of it shown by a test
-  yet. After an LAU that the hub gives whatever its traffic (LGO_U3 on the upstream port, or
-  `FORCE_PM_ACCEPT`), `lnh_port` raises U1, U2 or U3 after four quiet cycles on `tx_sym_o` without checking that
-  the headers taken before the entry gate have left, so a resend waiting for a credit or a DPH waiting for its
-  first pool beat could be cut off. `lnh_tx_replay` drops LGOOD_n and LCRD_x while it drains after link down, so a
-  return to U0 within the drain (up to 15 cycles) would lose the partner's advertisement. `lnh_rx_ack` takes a
-  header still in its receive pipeline when a Recovery of fewer than about 5 cycles ends as a header without a
-  credit.
-- The same reading names four paths that no layout has timed in their widest form: the consume loop of the
-  deframer at eight lanes (`lnh_rx_scan` into `lnh_rx_align`), the CRC-16 and CRC-5 of a header behind the byte
-  select of `lnh_rx_deframer`, the read of the Tx header buffer through its SECDED decoder into the credit check
-  of `lnh_tx_credit`, and `tx_ready_i`, which gates every register of the framer's output in the cycle it
+- After an LAU that the hub gives whatever its traffic (LGO_U3 on the upstream port, or `FORCE_PM_ACCEPT`), a
+  port raises U1, U2 or U3 four quiet cycles after its LPMA leaves, whether or not the headers taken before the
+  entry gate have left. `top_lpm_resend` shows it on both builds with a TP that the partner must have resent
+  after a Recovery and for which it withholds the credit. Port 0 raises U3 and port 1 raises U1, each 9 cycles
+  after the LAU reaches the partner and before the resend has left. The TP is not lost, because it is resent
+  once the link is back in U0, but the port enters the state with a header unsent, and port 0 waits in U3 for
+  the host to wake it. A DPH waiting for its first pool beat is not built as a case, because the rate rules let
+  no read wait as long as the LAU and LPMA take. The test is listed in `dv/known_failing.txt`.
+- Port 0 loses the host's advertisement when the link goes down with headers unacknowledged and is back in U0
+  within a few cycles. `top_fast_retrain` takes port 0 down with 12 (small build) or 15 (large build) headers
+  outstanding and reports DOWN and Polling for 2 to 8 cycles in all. Port 0 then sends nothing and requests
+  Recovery, either 11 to 18 cycles after the entry to U0 while the host's LCRD_x arrive, or on PENDING_HP_TIMER
+  expiry, and the host's buffers are used only after that Recovery. A return 8 cycles after DOWN passes on the
+  small build with 12 headers outstanding and fails on the large build with 15. The interface sets no shortest
+  Polling, but a real LTSSM takes far longer. The test is listed in `dv/known_failing.txt`.
+- A header whose last symbol arrives just before a short Recovery is mishandled when U0 returns 3 to 5 cycles
+  after that symbol. `top_short_recovery` sends a TP on port 1 and on port 0 and reports Recovery for 1 to 6
+  cycles, starting 1 to 3 cycles after the TP's last symbol. With U0 back 3 cycles after it, the hub's
+  advertisement names the header before the TP and returns the TP's buffer, and the hub then acknowledges the
+  TP, so the partner holds two Type 1 credits for the one Type 1 buffer. With U0 back 4 or 5 cycles after it,
+  the TP draws `NO_CREDIT` and Recovery. At 2 cycles the TP is dropped and resent without a fault, and from 6
+  cycles it is acknowledged in the advertisement. The results are the same on both ports and both builds. The
+  test is listed in `dv/known_failing.txt`.
+- A reading of the link layer RTL names four paths that no layout has timed in their widest form: the consume loop
+  of the deframer at eight lanes (`lnh_rx_scan` into `lnh_rx_align`), the CRC-16 and CRC-5 of a header behind the
+  byte select of `lnh_rx_deframer`, the read of the Tx header buffer through its SECDED decoder into the credit
+  check of `lnh_tx_credit`, and `tx_ready_i`, which gates every register of the framer's output in the cycle it
   arrives. In `make synth BUILD=small` the worst path of the hub runs inside port 0's deframer (37 cells).
 - Left in the RTL and to be removed: the unused inputs `tick_i` of `lnh_rx_ack` and `lnh_rx_deframer` and
   `speed_i` of `lnh_tx_framer`, the second copy of the lane count in `lnh_tx_credit`, and the constant
