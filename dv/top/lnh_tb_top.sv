@@ -762,6 +762,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_linkrules.svh"
   `include "lnh_tb_tests_fwdrules.svh"
   `include "lnh_tb_tests_type2.svh"
+  `include "lnh_tb_tests_edges.svh"
 
   initial begin
     void'($value$plusargs("name=%s", name));
