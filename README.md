@@ -267,8 +267,13 @@ tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`,
 ## Known issues
 
 The block misses two targets of the requirements and the half hour of `make ci`, and `make pnr` is not passed,
-because no hub has been laid out whole. Gen 2x2 on port 0 adds the items at the end of this list, and the
-units that it changed are not all laid out again (see Sign-off status).
+because no hub has been laid out whole. Six faults of the RTL are shown by listed tests and not yet mended, so
+this is not a release: `top_short_recovery` (a partner can be given two credits for one buffer after a short
+Recovery), `top_fast_retrain` (the advertisement is lost after a fast return to U0), `top_lpm_resend` (a power
+state is requested before a waiting resend has left), `top_type2_wait_down` (the Type 2 rule is broken at
+`TYPE2_WAIT` 1), `tx_replay_x2_credit_lbad` (CREDIT_HP_TIMER restarts after an LBAD) and `top_x2_gen1x2_reset`
+(RETRAIN dropped after a core reset at Gen 1x2). Gen 2x2 on port 0 adds the items at the end of this list, and
+the units that it changed are not all laid out again (see Sign-off status).
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
