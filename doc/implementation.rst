@@ -1062,19 +1062,19 @@ include its nine macros.
      - 16.8
      - 19.2
    * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=upstream``
-     - 90,570
-     - 5,668
-     - 554.2
-     - 983.6
-     - 18.7
-     - 19.0
+     - 120,406
+     - 7,155
+     - 234.3
+     - 992.0
+     - 14.4
+     - 15.5
    * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=downstream``
-     - 82,414
-     - 5,065
-     - 334.6
-     - 828.3
-     - 29.3
-     - 27.8
+     - 92,965
+     - 5,055
+     - 221.5
+     - 817.2
+     - 16.6
+     - 17.8
    * - ``make pnr-unit UNIT=lnh_hubctl_lmp``
      - 16,994
      - 998
@@ -1159,6 +1159,13 @@ include its nine macros.
      - 1,152.7
      - 33.6
      - 31.1
+   * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=upstream BUILD=large``
+     - 143,028
+     - 8,113
+     - 222.0
+     - 923.5
+     - 9.9
+     - 17.0
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
@@ -1291,19 +1298,19 @@ routing and resumed from their last finished step, and their times are the sums 
      - 63.4
      - 28.4
    * - ``lnh_port`` (upstream)
-     - 1.0
-     - 63.0
-     - 861.3
-     - 1,603.1
-     - 65.8
-     - 31.7
+     - present
+     - about 74
+     - 234.3
+     - 1,330.2
+     - 52.8
+     - 22.1
    * - ``lnh_port`` (downstream)
-     - 1.0
-     - 39.9
-     - 938.2
-     - 1,643.9
-     - 69.7
-     - 30.2
+     - present
+     - about 79
+     - 221.5
+     - 1,284.5
+     - 69.9
+     - 31.8
    * - ``lnh_hubctl_lmp``
      - present
      - not kept
@@ -1388,12 +1395,19 @@ routing and resumed from their last finished step, and their times are the sums 
      - 1,815.0
      - 69.7
      - 31.9
+   * - ``lnh_port`` (upstream, large)
+     - present
+     - 115
+     - 345.1
+     - 1,376.3
+     - 63.5
+     - 29.6
 
 ``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_hubctl`` (whole, with its
-counters, mailbox and ``lnh_hubctl_lmp``) and both configurations of ``lnh_port`` were laid out again on the
-RTL with the check bits of the Tx header buffer and the bank's error flags of one per codeword, and
-``lnh_buf_writer`` once more after its rule for rejected streams. The layouts of ``lnh_tx_replay`` and
-``lnh_port`` were made before the header buffer moved into ``lnh_tx_hdr_buf`` and have not been repeated since.
+counters, mailbox and ``lnh_hubctl_lmp``) were laid out again on the RTL with the check bits of the Tx header
+buffer and the bank's error flags of one per codeword, and ``lnh_buf_writer`` once more after its rule for
+rejected streams. The separate layout of ``lnh_tx_replay`` was made before the header buffer moved into
+``lnh_tx_hdr_buf``.
 The other units were laid out on RTL whose
 sources and package fields have not changed since. The runs of ``lnh_buf_hstore``, ``lnh_hubctl`` and
 ``lnh_buf_writer`` shared the machine at a load average near 15, which explains their times. The header store
@@ -1403,13 +1417,25 @@ cells and 648.9 ps of WC setup slack then, in 41.1 minutes. Before its rule for 
 ``lnh_itp``, ``lnh_tx_itp_patch``, ``lnh_lmp`` and ``lnh_hubctl_lmp`` were laid out with the unit rule of
 Constraints, and clock tree synthesis of each of these four found no hold violation.
 
-``lnh_port`` contains every link unit of the port with its scheduler and is the largest block laid out here. As
-the upstream port (``PORT_CONFIG=upstream``, port 0) it has 90,570 cells after layout with the tap, filler and
-buffer cells, and its worst setup path at WC runs from the ``link_i`` input into the tag storage of its
-``lnh_sched`` (21 cells). As a downstream port (``PORT_CONFIG=downstream``, port 1) it has 82,414 cells, and its
-worst setup path at both corners runs from the ``link_i`` input to the ``itp_ready_o`` output (11 cells), so it
-carries both port delays. On the RTL before the check bits the two configurations had 85,421 cells (upstream,
-WC setup slack 626.6 ps, 72 minutes) and 78,530 cells (downstream, 442.5 ps, 96 minutes), and both passed.
+``lnh_port`` contains every link unit of the port with its scheduler, so its runs also lay out
+``lnh_rx_deframer`` at eight lanes (port 0) and ``lnh_tx_replay``, ``lnh_tx_framer``, ``lnh_rx_ack`` and
+``lnh_sched`` as each port has them. It is the largest block laid out here. As the upstream port
+(``PORT_CONFIG=upstream``, port 0) it has 120,406 cells after layout with the tap, filler and buffer cells, and
+143,028 in the large build, where port 0 has five receive buffers. In the small build its worst setup path at WC
+runs inside the eight-lane deframer, from ``index_q`` to ``skip_left_q`` (28 cells, 234.3 ps to spare), the path
+that is also the worst of ``make synth BUILD=small``. In the large build the worst setup path at WC runs from the
+``link_i`` input to the request register of ``lnh_sched`` (25 cells, 222.0 ps), and the worst internal path is
+again in the deframer (26 cells, 345.1 ps). As a downstream port (``PORT_CONFIG=downstream``, port 1) it has
+92,965 cells, and its worst setup path at WC runs inside the four-lane deframer, from ``index_q`` to
+``skip_left_q`` (29 cells, 221.5 ps). At BC the worst setup paths of all three runs are port paths, from
+``link_i`` to ``config_done_o``, ``link_req_o`` and ``itp_ready_o``.
+
+These three runs shared the machine with test builds and with each other. The detailed route of ``lnh_port``
+takes 11 to 16 GB, so two of them at once exceeded the machine's 23 GB, and the kernel stopped the small upstream
+run's detailed route twice before a third finished alone. Its time in the table counts the steps that finished
+(27 minutes to global routing, 47 for the last detailed route and the final report). The small downstream run
+routed while a second copy of the same step ran for 40 minutes beside it, and resumed from its routed design for
+the final report after the copy was stopped.
 
 The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (9 cells),
 so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
@@ -1460,18 +1486,17 @@ layout contains it. The worst setup path of ``lnh_buf_bank`` in the large build 
 ``grant_o`` (17 cells) with 25.4 ps to spare at WC, against the budget of 444 ps outside the unit at each end. The
 worst hold path of each run starts at ``rst_ni``.
 
-The deframer is laid out at four lanes, its default. Its eight-lane instance at port 0, which holds the worst path
-of ``make synth BUILD=small``, has no layout, because the layouts of ``lnh_port`` were made on the RTL of release
-1.0, before Gen 2x2. The layouts of both configurations of ``lnh_port`` in both builds on the present RTL were
-started and stopped in global routing, to give the machine's memory to the other runs, and those of
-``lnh_tx_replay`` and ``lnh_tx_framer``, which ``lnh_port`` contains, were not started.
+The run of ``lnh_rx_deframer`` lays it out at four lanes, its default, and its eight-lane instance is laid out
+inside the upstream ``lnh_port``. The separate runs of ``lnh_tx_replay`` and ``lnh_tx_framer`` in the table are
+of release 1.0 and were not repeated, because both units are laid out on the present RTL inside ``lnh_port``.
+``lnh_port`` as a downstream port of the large build has no layout on the present RTL.
 
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. In the
 configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
 router, scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers, ``lnh_itp``,
 ``lnh_router``, ``lnh_sched``, ``lnh_rx_ack``, ``lnh_buf_slots``, ``lnh_buf_hstore``, ``lnh_buf_reader`` (port
 0's), ``lnh_buf_writer`` (port 0's, with its queue of eight lines), ``lnh_buf_bank``, ``lnh_hubctl`` and
-``lnh_hubctl_lmp`` are laid out. Neither configuration of ``lnh_port`` is laid out in it. The units
+``lnh_hubctl_lmp`` are laid out, and ``lnh_port`` as the upstream port. The units
 of the pool are laid out one by one, the glue logic of the hubs (23,399 cells in the small hub and 49,394 in the
 large) has no layout of its own, and the paths between units are not timed after placement (see Paths between
 units).

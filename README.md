@@ -230,8 +230,8 @@ this tree. The models read no RTL.
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 425,458 cells, 61,140 registers and 18 RAM macros, setup slack 379.1 ps (WC) and 1,169.7 ps (BC) | two cores of a shared machine at a load average near 30, 36 minutes | present (on the tree before port 0's writer of the large build got its eighth line, which the small build does not read) |
 | Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present |
-| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for `lnh_tx_replay`, `lnh_tx_framer` and `lnh_port`, earlier RTL with the present sources for the rest |
-| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl` and `lnh_hubctl_lmp` routed with no DRC violation and positive setup and hold slack at both corners, `lnh_port` not laid out | two or three cores each of a shared machine, 10 to 144 minutes | present |
+| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit inside), `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL with the present sources for the rest |
+| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and the upstream `lnh_port` routed with no DRC violation and positive setup and hold slack at both corners, the downstream `lnh_port` not laid out | two or three cores each of a shared machine, 10 to 144 minutes | present |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | `gls-cells` and `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's) pass on the present netlist of the small build. `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` have not run on it (`doc/implementation.rst`, Gate-level simulation); `gls-top_smoke` and `gls-top_errors` passed on the netlist of release 1.0 | `make -j2 gls` on a shared machine, 15 minutes after synthesis for the two checks that ran | present for `gls-cells` and `gls-xcheck`, 1.0 for the top-level tests |
 
@@ -242,27 +242,28 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
-laid out that way, and eleven units in the configuration of the large build. `make pnr` of a whole hub has not been
+laid out that way, and twelve units in the configuration of the large build. `make pnr` of a whole hub has not been
 run for either build, so the paths between units are not timed after placement (see Known issues). After synthesis
-the hubs have 425,458 (small) and 735,644 (large) cells. The largest block laid out here, the upstream `lnh_port`,
-has about a tenth of the small hub's logic (90,570 cells after layout, tap, filler and buffer cells included) and
-took 63 minutes (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and too large in memory for
-this machine (8 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the
+the hubs have 425,458 (small) and 735,644 (large) cells. The largest block laid out here, the upstream `lnh_port`
+of the large build, has 143,028 cells after layout (tap, filler and buffer cells included), took 115 minutes and
+needed up to 16 GB in detailed routing (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and
+too large in memory for this machine (8 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the
 tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`, Layout).
 
-- Laid out on the present RTL in the small build: `lnh_rx_deframer` (at four lanes), `lnh_rx_ack`, `lnh_sched`,
-  `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`. `lnh_tx_replay` and `lnh_tx_credit` have changed since their
-  layout only in assertions.
-- Laid out on the present RTL in the large build (`BUILD=large`): `lnh_itp`, `lnh_router`, `lnh_sched`,
-  `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_reader` and `lnh_buf_writer` (both port 0's, the
-  writer with its eight lines), `lnh_buf_bank`, `lnh_hubctl` and `lnh_hubctl_lmp`.
-- Laid out on the RTL of release 1.0 and changed for Gen 2x2 or since without a new layout: `lnh_tx_replay` and
-  `lnh_tx_framer` in the small build, and `lnh_port` as the upstream port
-  (90,570 cells after layout in 63 minutes) and as a downstream port (82,414 cells in 40 minutes). The eight-lane
-  deframer of port 0 has therefore no layout.
+- Laid out on the present RTL in the small build: `lnh_port` as the upstream port (120,406 cells, its worst path
+  inside the eight-lane deframer with 234.3 ps to spare at WC) and as a downstream port (92,965 cells), which
+  contain every link unit of a port, and `lnh_rx_deframer` (at four lanes), `lnh_rx_ack`, `lnh_sched`,
+  `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`.
+- Laid out on the present RTL in the large build (`BUILD=large`): `lnh_port` as the upstream port, `lnh_itp`,
+  `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_reader` and
+  `lnh_buf_writer` (both port 0's, the writer with its eight lines), `lnh_buf_bank`, `lnh_hubctl` and
+  `lnh_hubctl_lmp`.
+- Laid out on the RTL of release 1.0 in separate runs, and on the present RTL only inside `lnh_port`:
+  `lnh_tx_replay` and `lnh_tx_framer` in the small build.
 - Laid out on earlier RTL whose sources and package fields have not changed since: `lnh_buf_slots`, `lnh_itp`,
   `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router` and `lnh_buf_hstore` in the small build.
-- Not laid out: the glue logic of each hub, and `lnh_port` in the configuration of the large build.
+- Not laid out: the glue logic of each hub, the pool as one block, and `lnh_port` as a downstream port of the
+  large build.
 
 ## Known issues
 
@@ -414,12 +415,8 @@ the units that it changed are not all laid out again (see Sign-off status).
   `make synth` also crosses units, from a pool writer's line queue pointer through its window to a reader's
   `fill_q` (39 cells, 391.6 ps at WC). All of these are timed only before placement, with ideal clocks and no
   wires (`doc/implementation.rst`, Paths between units).
-- The units that Gen 2x2 and later fixes changed are not all laid out again. `lnh_port` in both configurations,
-  and with it the eight-lane deframer and the link units of port 0, has no layout on the present RTL in either
-  build, and neither have `lnh_tx_replay` and `lnh_tx_framer`. The four runs of `lnh_port` were stopped in global
-  routing, because three detailed routes of 5 to 8 GB each filled the machine's 23 GB and no time was left for
-  theirs, and the runs of `lnh_tx_replay` and `lnh_tx_framer`, which `lnh_port` contains, were not started. The worst path of `make synth BUILD=small` lies in the eight-lane deframer (37 cells, 379.1
-  ps to spare at WC before placement), so that deframer is the first unit to lay out.
+- `lnh_port` as a downstream port of the large build has no layout on the present RTL. Its run was started after the other three `lnh_port` runs and did not finish in the time left, because the
+  detailed route of `lnh_port` takes 11 to 16 GB and only one fits the machine at a time.
 - The top-level tests on the gate-level netlist (`gls-top_smoke`, `gls-top_errors`, `gls-top_x2_smoke`) have not
   run on the present RTL, only `gls-cells` and `gls-xcheck`. Verilator's conversion of the small hub's netlist
   takes about 55 minutes and 7 GB, and it did not finish beside the unit layouts.
