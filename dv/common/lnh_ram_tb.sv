@@ -29,6 +29,7 @@ module lnh_ram_tb #(
       .DEPTH(DEPTH)
   ) dut (
       .clk_i  (clk),
+      .rst_ni (1'b1),
       .we_i   (we),
       .waddr_i(waddr),
       .wdata_i(wdata),
@@ -43,6 +44,7 @@ module lnh_ram_tb #(
       .DEPTH(DEPTH)
   ) dut (
       .clk_i  (clk),
+      .rst_ni (1'b1),
       .en_i   (en),
       .we_i   (we),
       .addr_i (waddr),

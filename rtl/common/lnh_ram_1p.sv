@@ -3,6 +3,7 @@ module lnh_ram_1p #(
     parameter int unsigned DEPTH = 256
 ) (
     input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     input  logic                                       en_i,
     input  logic                                       we_i,
     input  logic [(DEPTH > 1 ? $clog2(DEPTH) : 1)-1:0] addr_i,
@@ -112,12 +113,15 @@ module lnh_ram_1p #(
 `endif
 
 `ifndef LNH_NO_SVA
+  // Only these checks read rst_ni. A reset that starts low has no edge in simulation, so the registers
+  // driving the controls keep their initial values until the first clock edge.
   if (DEPTH != 2 ** AddrWidth) begin : g_addr_in_range
     a_addr_in_range :
-    assert property (@(posedge clk_i) en_i |-> addr_i < AddrWidth'(DEPTH));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) en_i |-> addr_i < AddrWidth'(DEPTH));
   end
   a_controls_known :
-  assert property (@(posedge clk_i) !$isunknown(en_i) && (!en_i || !$isunknown(we_i)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown(en_i) && (!en_i || !$isunknown(we_i)));
 `endif
 
 endmodule

@@ -3,6 +3,7 @@ module lnh_ram_1r1w #(
     parameter int unsigned DEPTH = 64
 ) (
     input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     input  logic                                       we_i,
     input  logic [(DEPTH > 1 ? $clog2(DEPTH) : 1)-1:0] waddr_i,
     input  logic [                          WIDTH-1:0] wdata_i,
@@ -148,16 +149,18 @@ module lnh_ram_1r1w #(
 `endif
 
 `ifndef LNH_NO_SVA
+  // Only these checks read rst_ni. A reset that starts low has no edge in simulation, so the registers
+  // driving the controls keep their initial values until the first clock edge.
   if (DEPTH != 2 ** AddrWidth) begin : g_waddr_in_range
     a_waddr_in_range :
-    assert property (@(posedge clk_i) we_i |-> waddr_i < AddrWidth'(DEPTH));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> waddr_i < AddrWidth'(DEPTH));
   end
   if (DEPTH != 2 ** AddrWidth) begin : g_raddr_in_range
     a_raddr_in_range :
-    assert property (@(posedge clk_i) re_i |-> raddr_i < AddrWidth'(DEPTH));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> raddr_i < AddrWidth'(DEPTH));
   end
   a_controls_known :
-  assert property (@(posedge clk_i) !$isunknown(we_i) && !$isunknown(re_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(we_i) && !$isunknown(re_i));
 `endif
 
 endmodule

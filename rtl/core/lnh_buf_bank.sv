@@ -157,6 +157,7 @@ module lnh_buf_bank
       .DEPTH(LNH_BANK_LINES)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (sel_valid_q),
       .we_i   (sel_write_q),
       .addr_i (sel_addr_q),

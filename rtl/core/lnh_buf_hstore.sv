@@ -83,6 +83,7 @@ module lnh_buf_hstore
       .DEPTH(NUM_SLOTS)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (hs_wr_valid_i),
       .waddr_i(AddrWidth'(hs_wr_slot_i)),
       .wdata_i(wcode),

@@ -113,6 +113,7 @@ module lnh_tx_hdr_buf
       .DEPTH(Depth)
   ) u_buffer (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write_i),
       .waddr_i(write_index_i),
       .wdata_i(wr_code),
