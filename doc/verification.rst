@@ -980,8 +980,8 @@ table in the design review document.
        every downstream port follows.
      - Links going down with packets queued for them or arriving from them
    * - top_init_values
-     - top_smoke on both builds with the random initial values of ``+verilator+seed+4``, ``11`` and ``13`` instead of
-       the fixed ``+verilator+seed+7`` of every other test.
+     - top_smoke on both builds with the random initial values of ``+verilator+seed+4``, ``11``, ``13``, ``50``,
+       ``62`` and ``145`` instead of the fixed ``+verilator+seed+7`` of every other test.
      - The core reset from other initial values
 
 Metrics

@@ -277,7 +277,7 @@ TESTS += $(DV_TOP_FWD_TESTS)
 $(foreach test,$(DV_TOP_FWD_TESTS),$(eval $(call lnh_top_both,$(test))))
 
 # the smoke test from other random initial values than the fixed seed of DV_TOP_RUN, on both builds
-INIT_VALUE_SEEDS := 4 11 13
+INIT_VALUE_SEEDS := 4 11 13 50 62 145
 TESTS += top_init_values
 cov_runs_top_init_values := $(foreach build,small large,$(INIT_VALUE_SEEDS:%=top_init_values_$(build)_%))
 $(RESULTS)/top_init_values.rc: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim

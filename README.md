@@ -521,11 +521,3 @@ Gen 2x2 on port 0:
   logic they check and cannot fail: `a_no_new_header_in_replay` and `a_capacity` of `lnh_tx_replay`,
   `a_lcrd_bad_only_checked` and three others of `lnh_tx_credit`, `a_ack_no_overflow` of `lnh_rx_ack`,
   `a_ecc_retrain` of `lnh_port`, `a_request_in_u0_only` of `lnh_lpm` and `a_one_role` of `lnh_tx_fr_tail`.
-- The address checks of the RAM wrappers `lnh_ram_1r1w` and `lnh_ram_1p` are not disabled in reset, because
-  neither wrapper has a reset input. The core reset leaves `lnh_rst_sync`, whose output can start low, and then
-  has no falling edge in simulation, so every register of the core keeps its random initial value until the
-  first clock edge. From the initial values of `+verilator+seed+50`, `62` and `145`, `top_smoke` on the large
-  build fails at that edge on `a_waddr_in_range` of the header store's RAM (`u_buf.u_hstore.u_ram`), whose write
-  enable and slot come from such registers. These runs were made by hand from the binaries of
-  `make test-top_init_values` over the seeds 1 to 200 on both builds, and no other run failed. No test runs
-  these seeds. `lnh_buf_hstore` makes the same slot check in `a_write_slot`, which is disabled in reset.
