@@ -42,8 +42,7 @@ module lnh_rx_ack_fv
     input logic [     10:0] lc_info_i,
     input logic             gap_i,
     input logic [Slots-1:0] free_choice_i,
-    input logic             pkt_ready_choice_i,
-    input logic             tick_choice_i
+    input logic             pkt_ready_choice_i
 );
 
   localparam logic [LNH_SLOT_W-1:0] FirstSlot = LNH_SLOT_W'(lnh_slot_base(CFG, PORT));
@@ -225,7 +224,6 @@ module lnh_rx_ack_fv
       .u0_entry_i   (u0_entry),
       .speed_i      (speed),
       .x2_i         (x2),
-      .tick_i       (tick_choice_i),
       .hdr_i        (hdr),
       .hdr_valid_i  (hdr_valid),
       .lc_i         (lc),

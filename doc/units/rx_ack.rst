@@ -50,9 +50,6 @@ Ports
    * - ``x2_i``
      - in
      - the port runs Gen 2x2, constant while the link is up (port 0 only, tied low elsewhere)
-   * - ``tick_i``
-     - in
-     - not used, because nothing here waits on a timer
    * - ``hdr_i``, ``hdr_valid_i``
      - in
      - header record from the deframer

@@ -65,7 +65,6 @@ module lnh_rx_ack_sva_tb;
     logic gap;
     logic [Slots-1:0] free_choice;
     logic pkt_ready_choice;
-    logic tick_choice;
 
     // partner sequence guess, so that most headers arrive in sequence
     logic [3:0] partner_seq;
@@ -103,8 +102,7 @@ module lnh_rx_ack_sva_tb;
         .lc_info_i           (lc_info),
         .gap_i               (gap),
         .free_choice_i       (free_choice),
-        .pkt_ready_choice_i  (pkt_ready_choice),
-        .tick_choice_i       (tick_choice)
+        .pkt_ready_choice_i  (pkt_ready_choice)
     );
 
     // new choices after each rising edge
@@ -134,7 +132,6 @@ module lnh_rx_ack_sva_tb;
       gap <= chance(60);
       free_choice <= Slots'($urandom) & {Slots{chance(20)}};
       pkt_ready_choice <= chance(70);
-      tick_choice <= chance(5);
     end
 
     // follow the acknowledgments like a partner that resends from the last LGOOD_n

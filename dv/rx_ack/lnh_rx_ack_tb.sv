@@ -72,7 +72,6 @@ module lnh_rx_ack_tb
       .u0_entry_i   (u0_entry_i),
       .speed_i      (speed_i),
       .x2_i         (x2_i),
-      .tick_i       (1'b0),
       .hdr_i        (hdr_i),
       .hdr_valid_i  (hdr_valid_i),
       .lc_i         (lc_i),

@@ -49,7 +49,6 @@ module lnh_rx_ack_smoke_tb;
       .u0_entry_i   (u0_entry),
       .speed_i      (speed),
       .x2_i         (1'b0),
-      .tick_i       (1'b0),
       .hdr_i        (hdr),
       .hdr_valid_i  (hdr_valid),
       .lc_i         (lc),

@@ -11,10 +11,6 @@ module lnh_rx_ack
     input  logic                     u0_entry_i,
     input  lnh_speed_e               speed_i,
     input  logic                     x2_i,
-    // acknowledgments leave at once, so no timer is kept here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                     tick_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  lnh_rx_hdr_t              hdr_i,
     input  logic                     hdr_valid_i,
     input  lnh_lc_info_t             lc_i,

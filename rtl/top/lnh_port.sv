@@ -183,7 +183,6 @@ module lnh_port
       .rst_ni       (rst_ni),
       .link_reset_i (link_reset),
       .u0_entry_i   (u0_entry),
-      .tick_i       (tick_i),
       .speed_i      (link_i.speed),
       .x2_i         (x2),
       .periodic_tt_i(cfg_i.periodic_tt),
