@@ -1357,8 +1357,7 @@ ITP counts of top_goodput are cumulative over the test.
    * - top_txecc
      - ``ECC_CORR`` 3 on port 2 and 6 on port 0 for the single-bit rounds, ``ECC_UNCORR`` 1 on the hit port for
        each double-bit round, every other port 0. RETRAIN 13 cycles after the partner's LBAD was let go, DOWN in
-       the cycle the LTSSM model saw it. Measured on the RTL before the assertion ``a_ecc_retrain`` on that
-       RETRAIN request was added to ``lnh_port``, which has since held in the top_txecc runs of ``make ci``. Seeds
+       the cycle the LTSSM model saw it. Seeds
        2 to 5 (``+seed=``) were also run once on both builds and passed. First transmissions, on the RTL before the
        pool writers' line queues were sized against the link budget: ``ECC_CORR`` 1 on port 2 (3
        held) at Gen 2 and Gen 1, 6 on port 0 (8 held) at Gen 2 and 2 (4 held) at Gen 1, so N − 2 in every

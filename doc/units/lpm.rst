@@ -150,7 +150,9 @@ Assertions
 ``lnh_lpm`` asserts that LGO_Ux and LAU are offered only with the gate set, that LGO_U3 is taken only with
 ``inflight_i`` low and never on the upstream port, that an offer is held until taken, that each PM timer runs
 only in its own state, that PM_LC_TIMER and PM_ENTRY_TIMER start only in the cycle LGO_Ux or LAU is reported
-on the wire, and that ``x2_i`` does not change while the link stays in U0. ``lnh_port`` asserts that no header store request is issued after a cycle with the gate set
+on the wire, that ``x2_i`` does not change while the link stays in U0, and that U1, U2 and U3 are requested from
+U0 only for the state of the last LGO_Ux that an LAU answered since the link entered U0 (``a_request_agreed``).
+The assertion follows the LGO_Ux, LAU and LXU taken on the pm channel and received on ``rx_lc_i``. ``lnh_port`` asserts that no header store request is issued after a cycle with the gate set
 (the scheduler starts no header), that no header starts from the LGO_U1 or LGO_U2 it sent until the gate falls, and
 that LGO_U3 leaves with ``lnh_tx_replay`` idle.
 

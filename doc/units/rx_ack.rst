@@ -253,8 +253,6 @@ Assertions
      - Property
    * - ``a_rx_buffer_room``
      - an accepted header always finds room in the Rx header buffer
-   * - ``a_ack_no_overflow``, ``a_ack_bound``
-     - the acknowledgment queue never overflows
    * - ``a_held_not_advertised``
      - no slot is held and advertised at once
    * - ``a_x2_on_gen2``

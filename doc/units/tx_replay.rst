@@ -422,27 +422,23 @@ Assertions
 
    * - Property
      - Checks
-   * - ``a_buffer_bound``, ``a_capacity``
-     - at most ``HDRS`` entries, and none accepted at the limit of the mode
+   * - ``a_buffer_bound``
+     - at most ``HDRS`` entries
    * - ``a_window``
      - outside the drain, the unacknowledged count never exceeds the sequence window of the speed
    * - ``a_pointer_order``, ``a_replay_end_order``
      - pointer order from O
    * - ``a_credit_bound_t1``, ``a_credit_bound_t2`` (``lnh_tx_credit``)
      - credit counts stay at or below the maximum of the mode
-   * - ``a_letter_bound`` (``lnh_tx_credit``)
-     - the expected letters stay within the letters of the mode
+   * - ``a_letter_counts`` (``lnh_tx_credit``)
+     - the expected letter of each class is its count plus the credits consumed since the last clear, modulo the
+       letters of the mode
    * - ``a_consume_with_credit_t1``, ``a_consume_with_credit_t2`` (``lnh_tx_credit``)
      - a credit is only consumed when the count is above zero
    * - ``a_gen1_one_class`` (``lnh_tx_credit``)
      - class 1 stays at zero on Gen 1
-   * - ``a_lcrd_bad_only_checked`` (``lnh_tx_credit``)
-     - an invalid LCRD_x is reported only for an LCRD_x that acts
-   * - ``a_one_consume``, ``a_ready_with_credit_t1``, ``a_ready_with_credit_t2`` (``lnh_tx_credit``)
-     - a new header and a paid resend never consume from the same class in one cycle, and a set acceptance flag
-       has a credit behind it
-   * - ``a_no_new_header_in_replay``
-     - a header is accepted only in NORMAL
+   * - ``a_one_consume`` (``lnh_tx_credit``)
+     - a new header and a paid resend never consume from the same class in one cycle
    * - ``a_sequence_order``
      - headers leave in sequence order, starting at the oldest entry after each restart
    * - ``a_buffered_once``, ``a_release_live``, ``a_empty_none_live``
@@ -460,10 +456,10 @@ Assertions
    * - ``a_ecc_stop_quiet``, ``a_ecc_stop_until_reset`` (``lnh_tx_hdr_buf``), ``a_ecc_stop_no_accept``
      - after an uncorrectable error no read starts, nothing is offered and nothing is accepted until ``link_reset_i``
 
-``a_capacity`` is not checked while ``link_reset_i`` is high, and ``a_gen1_one_class`` and
-``a_ready_with_credit_t2`` are not checked while the credit counts are cleared. The speed may change in the cycle
-in which the link goes down, and a header may still be accepted in that cycle, while the counts clear one cycle
-later.
+``a_gen1_one_class`` is not checked while the credit counts are cleared, because the speed may change in the cycle
+in which the link goes down and the counts clear one cycle later. The limit of accepted headers is checked by
+``a_window`` and by the checker of ``make test-tx_replay_sva`` (``a_capacity_accept``), which counts the headers
+accepted and acknowledged on the unit's ports.
 
 Verification
 ------------

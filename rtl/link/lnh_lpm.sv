@@ -535,9 +535,56 @@ module lnh_lpm
       pm_entry_running && !entry_running_q |-> lau_left_q);
   a_mode_stable_in_u0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_u0 && last_u0_q |-> $stable(x2_i));
-  a_request_in_u0_only :
+
+  // the state that the last LAU agreed in this U0 period, from the commands taken and received
+  function automatic lnh_link_req_e lgo_state(lnh_lc_kind_e kind);
+    unique case (kind)
+      LNH_LC_K_LGO_U1: return LNH_REQ_U1;
+      LNH_LC_K_LGO_U2: return LNH_REQ_U2;
+      LNH_LC_K_LGO_U3: return LNH_REQ_U3;
+      default:         return LNH_REQ_NONE;
+    endcase
+  endfunction
+
+  lnh_link_req_e sent_lgo_q;
+  lnh_link_req_e heard_lgo_q;
+  lnh_link_req_e agreed_q;
+  lnh_lc_kind_e  taken_kind;
+  logic          pm_take;
+
+  assign pm_take = pm_valid_o && pm_ready_i && in_u0;
+  assign taken_kind = lnh_lc_kind(pm_lc_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_lgo_q  <= LNH_REQ_NONE;
+      heard_lgo_q <= LNH_REQ_NONE;
+      agreed_q    <= LNH_REQ_NONE;
+    end else if (!in_u0) begin
+      sent_lgo_q  <= LNH_REQ_NONE;
+      heard_lgo_q <= LNH_REQ_NONE;
+      agreed_q    <= LNH_REQ_NONE;
+    end else begin
+      if (rx_lau) begin
+        agreed_q   <= sent_lgo_q;
+        sent_lgo_q <= LNH_REQ_NONE;
+      end
+      if (rx_lxu) sent_lgo_q <= LNH_REQ_NONE;
+      if (pm_take && taken_kind == LNH_LC_K_LAU) begin
+        agreed_q    <= heard_lgo_q;
+        heard_lgo_q <= LNH_REQ_NONE;
+      end
+      if (pm_take && taken_kind == LNH_LC_K_LXU) heard_lgo_q <= LNH_REQ_NONE;
+      if (pm_take && lgo_state(taken_kind) != LNH_REQ_NONE) sent_lgo_q <= lgo_state(taken_kind);
+      if (rx_lgo) heard_lgo_q <= lgo_state(rx_kind);
+    end
+  end
+
+  // U1, U2 and U3 are requested from U0 only for the state that an LAU agreed since the link entered U0
+  a_request_agreed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_o inside {LNH_REQ_U1, LNH_REQ_U3} |-> last_u0_q);
+      last_u0_q && req_o inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3} |-> req_o == agreed_q)
+  else $error("request %s in U0, agreed %s", req_o.name(), agreed_q.name());
 
   if (UPSTREAM) begin : g_upstream_sva
     a_no_lgo_u3 :

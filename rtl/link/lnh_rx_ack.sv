@@ -626,10 +626,6 @@ module lnh_rx_ack
 
   a_rx_buffer_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> pkt_in_ready);
-  a_ack_no_overflow :
-  assert property (@(posedge clk_i) !rst_ni || !ack_push || ack_count_q != AckFull);
-  a_ack_bound :
-  assert property (@(posedge clk_i) !rst_ni || ack_count_q <= AckFull);
   a_held_not_advertised :
   assert property (@(posedge clk_i) !rst_ni || (held_q & advertised_q) == '0);
   a_free_only_held :

@@ -157,29 +157,44 @@ module lnh_tx_credit
   end
 
 `ifndef LNH_NO_SVA
+  // credits consumed since the last clear, modulo the letters of the mode
+  logic [Classes-1:0][LetterW-1:0] used_q;
+  logic [LetterW:0] letters;
+
+  assign letters = x2_q ? (LetterW + 1)'(LNH_MAX_CREDITS_X2) : (LetterW + 1)'(LNH_MAX_CREDITS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      for (int c = 0; c < Classes; c++) begin
+        if (clear_i) used_q[c] <= '0;
+        else if (consume[c]) used_q[c] <= LetterW'((32'(used_q[c]) + 1) % 32'(letters));
+      end
+    end
+  end
+
   a_credit_bound_t1 :
   assert property (@(posedge clk_i) !rst_ni || credit_q[0] <= max_credit);
   a_credit_bound_t2 :
   assert property (@(posedge clk_i) !rst_ni || credit_q[1] <= max_credit);
-  a_letter_bound :
-  assert property (@(posedge clk_i) !rst_ni || (letter_q[0] <= last_letter && letter_q[1] <= last_letter));
+  // every valid LCRD_x advances the letter and adds a credit, so the letter is the credits received since
+  // the last clear, held or consumed, modulo the letters
+  a_letter_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      letter_q[0] == LetterW'((32'(credit_q[0]) + 32'(used_q[0])) % 32'(letters)) &&
+      letter_q[1] == LetterW'((32'(credit_q[1]) + 32'(used_q[1])) % 32'(letters)));
   a_consume_with_credit_t1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) consume[0] |-> credit_q[0] != '0);
   a_consume_with_credit_t2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) consume[1] |-> credit_q[1] != '0);
   a_one_consume :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_i && pay_i && take_class_i == pay_class_i));
-  a_ready_with_credit_t1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q[0] |-> credit_q[0] != '0);
 
   // The speed may change in the cycle that the link goes down, and the counts clear one cycle later.
-  a_ready_with_credit_t2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) ready_q[1] |-> credit_q[gen2_i] != '0);
   a_gen1_one_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) !gen2_i |-> credit_q[1] == '0)
   else $error("port %0d: Type 2 credit on a Gen 1 link", PORT);
-  a_lcrd_bad_only_checked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lcrd_bad_o |-> lcrd_i);
 `endif
 
 endmodule

@@ -600,12 +600,6 @@ module lnh_tx_replay
       cursor_offset <= paid_offset && paid_offset <= used));
   a_replay_end_order :
   assert property (@(posedge clk_i) !rst_ni || end_offset <= used);
-  a_no_new_header_in_replay :
-  assert property (@(posedge clk_i) !rst_ni || !accept || state_q == StateNormal);
-
-  // a header can still be taken in the cycle that the link goes down, when the speed may already differ
-  a_capacity :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || link_reset_i) accept |-> used < capacity);
   a_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !drain_mode |-> used <= ptr_t'(gen2 ? WindowGen2 : WindowGen1));

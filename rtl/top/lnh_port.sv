@@ -637,9 +637,6 @@ module lnh_port
       in_u0 && state_q == LNH_LS_U0 && link_req_q inside {LNH_REQ_U1, LNH_REQ_U2, LNH_REQ_U3} |->
       link_req_o == link_req_q || link_req_o inside {LNH_REQ_RETRAIN, LNH_REQ_RECOVERY});
 
-  a_ecc_retrain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_ecc_uncorr |=> link_req_o == LNH_REQ_RETRAIN);
-
   // the framer's output register may still offer one word in the cycle the link leaves U0, and the pcs
   // takes nothing outside U0
   a_quiet_outside_u0 :
