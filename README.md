@@ -515,12 +515,13 @@ Gen 2x2 on port 0:
   select of `lnh_rx_deframer`, the read of the Tx header buffer through its SECDED decoder into the credit check
   of `lnh_tx_credit`, and `tx_ready_i`, which gates every register of the framer's output in the cycle it
   arrives. In `make synth BUILD=small` the worst path of the hub runs inside port 0's deframer (37 cells).
-- Left in the RTL and to be removed: the unused inputs `tick_i` of `lnh_rx_ack` and `lnh_rx_deframer` and
-  `speed_i` of `lnh_tx_framer`, the second copy of the lane count in `lnh_tx_credit`, and the constant
-  `itp_miss` and `uncfg_drop` events of `lnh_port`, which `lnh_hub` overwrites. Several assertions restate the
-  logic they check and cannot fail: `a_no_new_header_in_replay` and `a_capacity` of `lnh_tx_replay`,
-  `a_lcrd_bad_only_checked` and three others of `lnh_tx_credit`, `a_ack_no_overflow` of `lnh_rx_ack`,
-  `a_ecc_retrain` of `lnh_port` and `a_request_in_u0_only` of `lnh_lpm`.
+- Left in the RTL, because removing them changes the synthesized `lnh_port` while its layout runs on the present
+  RTL: the unused input `tick_i` of `lnh_rx_deframer` and `speed_i` of `lnh_tx_framer`, the second copy of the
+  lane count in `lnh_tx_credit` (the register `x2_q`, which repeats the one of `lnh_port`), and the constant
+  `itp_miss` and `uncfg_drop` events of `lnh_port`, which `lnh_hub` overwrites. With either input removed,
+  `make synth-unit UNIT=lnh_port PORT_CONFIG=upstream` gave 47,975 or 47,426 cells
+  instead of 47,654. The lane count copy is a register of the netlist, and the two event bits are output
+  ports of `lnh_port`, each with its own buffer cell.
 - `top_init_values` fails on both builds (listed in `dv/known_failing.txt`). With the random initial values of
   `+verilator+seed+4`, `11` or `13`, the assertion `a_crc_count` of `lnh_tx_fr_tail` fails on one port at the
   first clock edge, while `rst_ni` is low, before any symbol is sent. Every other test of the hub runs with the
