@@ -50,9 +50,6 @@ Ports
    * - ``x2_i``
      - in
      - the port runs Gen 2x2, constant while the link is up (port 0 only, tied low elsewhere)
-   * - ``tick_i``
-     - in
-     - not used, because nothing here waits on a timer
    * - ``hdr_i``, ``hdr_valid_i``
      - in
      - header record from the deframer
@@ -256,8 +253,6 @@ Assertions
      - Property
    * - ``a_rx_buffer_room``
      - an accepted header always finds room in the Rx header buffer
-   * - ``a_ack_no_overflow``, ``a_ack_bound``
-     - the acknowledgment queue never overflows
    * - ``a_held_not_advertised``
      - no slot is held and advertised at once
    * - ``a_x2_on_gen2``

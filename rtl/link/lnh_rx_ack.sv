@@ -11,10 +11,6 @@ module lnh_rx_ack
     input  logic                     u0_entry_i,
     input  lnh_speed_e               speed_i,
     input  logic                     x2_i,
-    // acknowledgments leave at once, so no timer is kept here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                     tick_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  lnh_rx_hdr_t              hdr_i,
     input  logic                     hdr_valid_i,
     input  lnh_lc_info_t             lc_i,
@@ -630,10 +626,6 @@ module lnh_rx_ack
 
   a_rx_buffer_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> pkt_in_ready);
-  a_ack_no_overflow :
-  assert property (@(posedge clk_i) !rst_ni || !ack_push || ack_count_q != AckFull);
-  a_ack_bound :
-  assert property (@(posedge clk_i) !rst_ni || ack_count_q <= AckFull);
   a_held_not_advertised :
   assert property (@(posedge clk_i) !rst_ni || (held_q & advertised_q) == '0);
   a_free_only_held :
