@@ -1430,6 +1430,13 @@ again in the deframer (26 cells, 345.1 ps). As a downstream port (``PORT_CONFIG=
 ``skip_left_q`` (29 cells, 221.5 ps). At BC the worst setup paths of all three runs are port paths, from
 ``link_i`` to ``config_done_o``, ``link_req_o`` and ``itp_ready_o``.
 
+The three runs were made on a tree whose synthesized ``lnh_port`` is that of the present RTL. The sources
+have changed since only in assertions, in the reset inputs of ``lnh_tx_fr_tail`` and the RAM wrappers, which only
+assertions read, and in the removed input ``tick_i`` of ``lnh_rx_ack``, which drove no logic. ``make synth-unit
+UNIT=lnh_port PORT_CONFIG=upstream`` gave the same cell histogram (47,654 cells) before and after that removal,
+and Yosys proved the framer, the Tx header buffer, the header store and the bank equivalent before and after
+their reset inputs.
+
 These three runs shared the machine with test builds and with each other. The detailed route of ``lnh_port``
 takes 11 to 16 GB, so two of them at once exceeded the machine's 23 GB, and the kernel stopped the small upstream
 run's detailed route twice before a third finished alone. Its time in the table counts the steps that finished
