@@ -1514,13 +1514,13 @@ Gate-level simulation
 ``make gls`` simulates the netlist of ``make synth BUILD=small`` (425,458 cells, 18 fakeram macros, present RTL)
 with the platform's cell models in Icarus, with the flip-flop and latch models of ``dv/gls/lnh_gls_seq.v`` in
 Verilator, and with the macro models of ``dv/gls``. The checks and their simulators are described in
-``doc/verification.rst`` (Gate-level simulation). On the present netlist ``gls-cells`` and ``gls-xcheck`` passed
-(15 minutes with the synthesis result in place). The top-level tests on the netlist (``gls-top_smoke``,
-``gls-top_errors`` and ``gls-top_x2_smoke``) have not run on it. Their first build stopped because the bank
-schedule cover of the top-level testbench reached into the arbiter hierarchy, which the gate-level build now
-leaves out, and the second and third were ended, once by the machine running out of memory and once for lack of
-time, in Verilator's conversion of the netlist. On the netlist of release 1.0 (361,853 cells) all four checks
-passed, with the figures below.
+``doc/verification.rst`` (Gate-level simulation). On the present netlist ``gls-cells`` and ``gls-xcheck``
+passed, and so did the three top-level tests on the netlist (``gls-top_smoke``, ``gls-top_errors`` and
+``gls-top_x2_smoke``), with the figures below. The netlist was synthesized from the tree of the ``lnh_port``
+layouts (see Layout), whose sources differ from the present ones only in assertions, in reset inputs that only
+assertions read, and in the unused input ``tick_i`` of ``lnh_rx_ack``. Verilator's conversion of the netlist and
+its C++ build took 1 hour 45 minutes on one core beside two detailed routes, after a first conversion had been
+stopped by the kernel at 7.8 GB for lack of memory.
 
 .. list-table::
    :header-rows: 1
@@ -1535,8 +1535,7 @@ passed, with the figures below.
    * - ``make gls-xcheck``
      - ``PASS gls-xcheck``
      - Icarus 13, 2,035 cycles from X. No unknown output after reset, and every output matches the RTL run.
-   * - ``make gls-top_smoke``, ``make gls-top_errors``
-     - ``PASS gls-top_smoke``, ``PASS gls-top_errors``
+   * - ``make gls-top_smoke``, ``make gls-top_errors``, ``make gls-top_x2_smoke``
+     - ``PASS gls-top_smoke``, ``PASS gls-top_errors``, ``PASS gls-top_x2_smoke``
      - The netlist under the top-level testbench in Verilator, from random initial values (see
-       ``doc/verification.rst``). The whole of ``make -j2 gls`` took 80 minutes after synthesis on a loaded
-       machine, of which Verilator's conversion of the netlist took 55 minutes on one thread and 6.7 GB.
+       ``doc/verification.rst``), 7, 144 and 7 µs of simulated time, 1 to 26 s each.

@@ -233,7 +233,7 @@ this tree. The models read no RTL.
 | Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit inside), `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL with the present sources for the rest |
 | Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and the upstream `lnh_port` routed with no DRC violation and positive setup and hold slack at both corners, the downstream `lnh_port` not laid out | two or three cores each of a shared machine, 10 to 144 minutes | present |
 | Hub layout | `make pnr` | not run | | |
-| Gate-level simulation | `make gls` | `gls-cells` and `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's) pass on the present netlist of the small build. `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` have not run on it (`doc/implementation.rst`, Gate-level simulation); `gls-top_smoke` and `gls-top_errors` passed on the netlist of release 1.0 | `make -j2 gls` on a shared machine, 15 minutes after synthesis for the two checks that ran | present for `gls-cells` and `gls-xcheck`, 1.0 for the top-level tests |
+| Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 2 hours after synthesis, most of it Verilator's conversion of the netlist | present |
 
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
@@ -417,9 +417,6 @@ the units that it changed are not all laid out again (see Sign-off status).
   wires (`doc/implementation.rst`, Paths between units).
 - `lnh_port` as a downstream port of the large build has no layout on the present RTL. Its run was started after the other three `lnh_port` runs and did not finish in the time left, because the
   detailed route of `lnh_port` takes 11 to 16 GB and only one fits the machine at a time.
-- The top-level tests on the gate-level netlist (`gls-top_smoke`, `gls-top_errors`, `gls-top_x2_smoke`) have not
-  run on the present RTL, only `gls-cells` and `gls-xcheck`. Verilator's conversion of the small hub's netlist
-  takes about 55 minutes and 7 GB, and it did not finish beside the unit layouts.
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
