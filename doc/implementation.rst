@@ -1166,6 +1166,13 @@ include its nine macros.
      - 923.5
      - 9.9
      - 17.0
+   * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=downstream BUILD=large``
+     - 94,610
+     - 5,122
+     - 233.2
+     - 798.4
+     - 16.9
+     - 17.5
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
@@ -1402,6 +1409,13 @@ routing and resumed from their last finished step, and their times are the sums 
      - 1,376.3
      - 63.5
      - 29.6
+   * - ``lnh_port`` (downstream, large)
+     - present
+     - about 60
+     - 233.2
+     - 1,304.7
+     - 72.4
+     - 32.9
 
 ``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_hubctl`` (whole, with its
 counters, mailbox and ``lnh_hubctl_lmp``) were laid out again on the RTL with the check bits of the Tx header
@@ -1426,23 +1440,25 @@ runs inside the eight-lane deframer, from ``index_q`` to ``skip_left_q`` (28 cel
 that is also the worst of ``make synth BUILD=small``. In the large build the worst setup path at WC runs from the
 ``link_i`` input to the request register of ``lnh_sched`` (25 cells, 222.0 ps), and the worst internal path is
 again in the deframer (26 cells, 345.1 ps). As a downstream port (``PORT_CONFIG=downstream``, port 1) it has
-92,965 cells, and its worst setup path at WC runs inside the four-lane deframer, from ``index_q`` to
-``skip_left_q`` (29 cells, 221.5 ps). At BC the worst setup paths of all three runs are port paths, from
-``link_i`` to ``config_done_o``, ``link_req_o`` and ``itp_ready_o``.
+92,965 cells (94,610 in the large build), and its worst setup path at WC runs inside the four-lane deframer, from
+``index_q`` to ``skip_left_q`` (29 cells, 221.5 ps, and 27 cells, 233.2 ps, in the large build). At BC the worst
+setup paths of all four runs are port paths, from ``link_i`` to ``config_done_o``, ``link_req_o`` and
+``itp_ready_o``.
 
-The three runs were made on a tree whose synthesized ``lnh_port`` is that of the present RTL. The sources
+The four runs were made on a tree whose synthesized ``lnh_port`` is that of the present RTL. The sources
 have changed since only in assertions, in the reset inputs of ``lnh_tx_fr_tail`` and the RAM wrappers, which only
 assertions read, and in the removed input ``tick_i`` of ``lnh_rx_ack``, which drove no logic. ``make synth-unit
 UNIT=lnh_port PORT_CONFIG=upstream`` gave the same cell histogram (47,654 cells) before and after that removal,
 and Yosys proved the framer, the Tx header buffer, the header store and the bank equivalent before and after
 their reset inputs.
 
-These three runs shared the machine with test builds and with each other. The detailed route of ``lnh_port``
+These runs shared the machine with test builds and with each other. The detailed route of ``lnh_port``
 takes 11 to 16 GB, so two of them at once exceeded the machine's 23 GB, and the kernel stopped the small upstream
 run's detailed route twice before a third finished alone. Its time in the table counts the steps that finished
 (27 minutes to global routing, 47 for the last detailed route and the final report). The small downstream run
 routed while a second copy of the same step ran for 40 minutes beside it, and resumed from its routed design for
-the final report after the copy was stopped.
+the final report after the copy was stopped. The downstream run of the large build routed alone once the others
+had ended.
 
 The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (9 cells),
 so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
@@ -1496,14 +1512,13 @@ worst hold path of each run starts at ``rst_ni``.
 The run of ``lnh_rx_deframer`` lays it out at four lanes, its default, and its eight-lane instance is laid out
 inside the upstream ``lnh_port``. The separate runs of ``lnh_tx_replay`` and ``lnh_tx_framer`` in the table are
 of release 1.0 and were not repeated, because both units are laid out on the present RTL inside ``lnh_port``.
-``lnh_port`` as a downstream port of the large build has no layout on the present RTL.
 
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. In the
 configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
 router, scheduler, ITP unit and controller serve eight ports, and port 0 has five receive buffers, ``lnh_itp``,
 ``lnh_router``, ``lnh_sched``, ``lnh_rx_ack``, ``lnh_buf_slots``, ``lnh_buf_hstore``, ``lnh_buf_reader`` (port
 0's), ``lnh_buf_writer`` (port 0's, with its queue of eight lines), ``lnh_buf_bank``, ``lnh_hubctl`` and
-``lnh_hubctl_lmp`` are laid out, and ``lnh_port`` as the upstream port. The units
+``lnh_hubctl_lmp`` are laid out, and ``lnh_port`` in both configurations. The units
 of the pool are laid out one by one, the glue logic of the hubs (23,399 cells in the small hub and 49,394 in the
 large) has no layout of its own, and the paths between units are not timed after placement (see Paths between
 units).

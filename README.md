@@ -231,7 +231,7 @@ this tree. The models read no RTL.
 | Synthesis, small build | `make synth BUILD=small` | pass, 425,458 cells, 61,140 registers and 18 RAM macros, setup slack 379.1 ps (WC) and 1,169.7 ps (BC) | two cores of a shared machine at a load average near 30, 36 minutes | present (on the tree before port 0's writer of the large build got its eighth line, which the small build does not read) |
 | Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present |
 | Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit inside), `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL with the present sources for the rest |
-| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and the upstream `lnh_port` routed with no DRC violation and positive setup and hold slack at both corners, the downstream `lnh_port` not laid out | two or three cores each of a shared machine, 10 to 144 minutes | present |
+| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | two or three cores each of a shared machine, 10 to 144 minutes | present |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 2 hours after synthesis, most of it Verilator's conversion of the netlist | present |
 
@@ -242,7 +242,7 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
-laid out that way, and twelve units in the configuration of the large build. `make pnr` of a whole hub has not been
+laid out that way, and twelve units in the configuration of the large build, `lnh_port` in both configurations. `make pnr` of a whole hub has not been
 run for either build, so the paths between units are not timed after placement (see Known issues). After synthesis
 the hubs have 425,458 (small) and 735,644 (large) cells. The largest block laid out here, the upstream `lnh_port`
 of the large build, has 143,028 cells after layout (tap, filler and buffer cells included), took 115 minutes and
@@ -254,7 +254,7 @@ tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`,
   inside the eight-lane deframer with 234.3 ps to spare at WC) and as a downstream port (92,965 cells), which
   contain every link unit of a port, and `lnh_rx_deframer` (at four lanes), `lnh_rx_ack`, `lnh_sched`,
   `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`.
-- Laid out on the present RTL in the large build (`BUILD=large`): `lnh_port` as the upstream port, `lnh_itp`,
+- Laid out on the present RTL in the large build (`BUILD=large`): `lnh_port` in both configurations, `lnh_itp`,
   `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_reader` and
   `lnh_buf_writer` (both port 0's, the writer with its eight lines), `lnh_buf_bank`, `lnh_hubctl` and
   `lnh_hubctl_lmp`.
@@ -262,8 +262,7 @@ tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`,
   `lnh_tx_replay` and `lnh_tx_framer` in the small build.
 - Laid out on earlier RTL whose sources and package fields have not changed since: `lnh_buf_slots`, `lnh_itp`,
   `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router` and `lnh_buf_hstore` in the small build.
-- Not laid out: the glue logic of each hub, the pool as one block, and `lnh_port` as a downstream port of the
-  large build.
+- Not laid out: the glue logic of each hub and the pool as one block.
 
 ## Known issues
 
@@ -415,8 +414,6 @@ the units that it changed are not all laid out again (see Sign-off status).
   `make synth` also crosses units, from a pool writer's line queue pointer through its window to a reader's
   `fill_q` (39 cells, 391.6 ps at WC). All of these are timed only before placement, with ideal clocks and no
   wires (`doc/implementation.rst`, Paths between units).
-- `lnh_port` as a downstream port of the large build has no layout on the present RTL. Its run was started after the other three `lnh_port` runs and did not finish in the time left, because the
-  detailed route of `lnh_port` takes 11 to 16 GB and only one fits the machine at a time.
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
