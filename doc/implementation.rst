@@ -1445,12 +1445,14 @@ again in the deframer (26 cells, 345.1 ps). As a downstream port (``PORT_CONFIG=
 setup paths of all four runs are port paths, from ``link_i`` to ``config_done_o``, ``link_req_o`` and
 ``itp_ready_o``.
 
-The four runs were made on a tree whose synthesized ``lnh_port`` is that of the present RTL. The sources
-have changed since only in assertions, in the reset inputs of ``lnh_tx_fr_tail`` and the RAM wrappers, which only
-assertions read, and in the removed input ``tick_i`` of ``lnh_rx_ack``, which drove no logic. ``make synth-unit
-UNIT=lnh_port PORT_CONFIG=upstream`` gave the same cell histogram (47,654 cells) before and after that removal,
-and Yosys proved the framer, the Tx header buffer, the header store and the bank equivalent before and after
-their reset inputs.
+The four runs were made on an earlier tree. The sources have changed since only in assertions, in reset inputs
+of ``lnh_tx_fr_tail`` and the RAM wrappers that only assertions read, and in the removed input ``tick_i`` of
+``lnh_rx_ack``, which drove no logic. Yosys proved the framer, the Tx header buffer, the header store and the
+bank equivalent before and after their reset inputs, and ``make synth-unit UNIT=lnh_port PORT_CONFIG=upstream``
+gave the same netlist before and after the removal of ``tick_i``. The reset inputs do change the mapping, though:
+the same target gives 47,930 cells on the present sources against 47,654 on the tree of the layouts. The layouts
+are therefore of a netlist with the same logic as the present RTL but another cell mapping, and the present
+mapping has not been laid out.
 
 These runs shared the machine with test builds and with each other. The detailed route of ``lnh_port``
 takes 11 to 16 GB, so two of them at once exceeded the machine's 23 GB, and the kernel stopped the small upstream
@@ -1532,8 +1534,7 @@ Verilator, and with the macro models of ``dv/gls``. The checks and their simulat
 ``doc/verification.rst`` (Gate-level simulation). On the present netlist ``gls-cells`` and ``gls-xcheck``
 passed, and so did the three top-level tests on the netlist (``gls-top_smoke``, ``gls-top_errors`` and
 ``gls-top_x2_smoke``), with the figures below. The netlist was synthesized from the tree of the ``lnh_port``
-layouts (see Layout), whose sources differ from the present ones only in assertions, in reset inputs that only
-assertions read, and in the unused input ``tick_i`` of ``lnh_rx_ack``. Verilator's conversion of the netlist and
+layouts, so it has the logic of the present RTL with another cell mapping (see Layout). Verilator's conversion of the netlist and
 its C++ build took 1 hour 45 minutes on one core beside two detailed routes, after a first conversion had been
 stopped by the kernel at 7.8 GB for lack of memory.
 
