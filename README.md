@@ -252,7 +252,8 @@ tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`,
 
 - Laid out on the present RTL in the small build: `lnh_port` as the upstream port (120,406 cells, its worst path
   inside the eight-lane deframer with 234.3 ps to spare at WC) and as a downstream port (92,965 cells), which
-  contain every link unit of a port, and `lnh_rx_deframer` (at four lanes), `lnh_rx_ack`, `lnh_sched`,
+  contain every link unit of a port (both with the present logic in the cell mapping of an earlier tree,
+  `doc/implementation.rst`, Layout), and `lnh_rx_deframer` (at four lanes), `lnh_rx_ack`, `lnh_sched`,
   `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`.
 - Laid out on the present RTL in the large build (`BUILD=large`): `lnh_port` in both configurations, `lnh_itp`,
   `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_reader` and
