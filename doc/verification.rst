@@ -3026,9 +3026,9 @@ The top-level tests cannot start before their builds, so make starts them after 
 first (``LATE_TESTS``). The long mutant groups and formal jobs are thus started early and the pool ends on the
 shorter top-level tests.
 
-On the present tree, with 182 tests, 28 formal jobs and 161 mutant rows, a clean-clone ``.ci/run`` restricted to
-three cores (``taskset -c 5,6,7``, so ``make -j3 ci``) took 59 minutes 14 seconds of wall time and 161 CPU minutes
-(9,299 s user, 386 s system) and passed, while unit layouts ran on the other cores at a load average of 2 to 8.
+On the present tree, with 188 tests, 28 formal jobs and 161 mutant rows, a clean-clone ``.ci/run`` restricted to
+three cores (``taskset -c 5,6,7``, so ``make -j3 ci``) took 55 minutes 25 seconds of wall time and 164 CPU minutes
+(9,539 s user, 329 s system) and passed, while a unit layout and a gate-level build ran on the other cores.
 It was not timed on two cores (see Estimate for two cores). Earlier, with port 0 at Gen 2x2 added, 135 tests, 27
 formal jobs and 126 mutant rows, a clean-clone run at eight jobs took 17 minutes and 126 CPU minutes.
 
