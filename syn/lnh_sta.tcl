@@ -18,6 +18,12 @@ if {$stage eq "synth"} {
   if {[llength $reset_sync] > 0} {
     set_disable_timing $reset_sync
   }
+} elseif {$stage eq "place"} {
+  # Placed but not clock-tree built, so the clock stays ideal, wires are
+  # estimated from placement and hold waits for the clock tree.
+  load_design 3_place.odb 3_place.sdc
+  estimate_parasitics -placement
+  set checks {max}
 } else {
   load_design 6_final.odb 6_final.sdc
   set_propagated_clock [all_clocks]
@@ -145,8 +151,49 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# paths between units
+# A path that runs through two kept units is timed whole only in a hub run, so
+# the worst endpoints are searched for one. When none of them crosses units,
+# the last endpoint's slack bounds every crossing path.
+set crossing_count 2000
+if {$stage ne "synth" && [string match lnh_hub_* $::env(DESIGN_NAME)]} {
+  foreach corner $::env(CORNERS) {
+    set path_ends [find_timing_paths -path_delay max -scenes $corner \
+      -group_path_count $crossing_count -endpoint_path_count 1 -sort_by_slack]
+    set crossing {}
+    foreach path_end $path_ends {
+      set path_units {}
+      foreach point [get_property $path_end points] {
+        set pin [get_property $point pin]
+        if {[get_property $pin is_port]} {
+          continue
+        }
+        set unit [lnh_unit [get_full_name [get_cells -of_objects $pin]]]
+        if {[lsearch -exact $path_units $unit] < 0} {
+          lappend path_units $unit
+        }
+      }
+      if {[llength $path_units] > 1} {
+        lappend crossing [list $path_end $path_units]
+      }
+    }
+    lnh_record "crossing-searched $corner" [llength $path_ends]
+    lnh_record "crossing-found $corner" [llength $crossing]
+    if {[llength $path_ends] > 0} {
+      lnh_record "crossing-bound $corner" [format %.1f [get_property [lindex $path_ends end] slack]]
+    }
+    if {[llength $crossing] > 0} {
+      lassign [lindex $crossing 0] worst path_units
+      lnh_record_path "setup-crossing" $corner $worst
+      lnh_record "setup-crossing-units $corner" [join $path_units " "]
+      report_checks -path_delay max -scenes $corner -fields {fanout} -digits 1 \
+        -to [get_property $worst endpoint] >> $paths_file
+    }
+  }
+}
+
 # routing
-if {$stage ne "synth"} {
+if {$stage ne "synth" && $stage ne "place"} {
   set unrouted 0
   foreach net [$block getNets] {
     if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {

@@ -56,7 +56,7 @@ define lnh_signoff
 	@echo "PASS $(4)"
 endef
 
-.PHONY: synth synth-unit pnr pnr-unit syn-flow-home syn-unit-config unit-paths
+.PHONY: synth synth-unit place pnr pnr-unit syn-flow-home syn-unit-config unit-paths
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -84,6 +84,13 @@ synth-unit: syn-flow-home syn-unit-config
 	$(call lnh_flow,$(UNIT),$(BUILD),$(unit_work),$(unit_params)) synth \
 		|| { echo "FAIL synth-unit-$(unit_work): the flow stopped in synthesis"; exit 1; }
 	$(call lnh_signoff,$(UNIT),$(BUILD),synth,synth-unit-$(unit_work),$(unit_work),$(unit_params))
+
+# a hub placed but not routed, for the timing of the paths between units
+place: syn-flow-home
+	@test -f "$(RTL_DIR)/lnh_$(BUILD).f" || { echo "FAIL place-$(BUILD): no file list for build $(BUILD)"; exit 1; }
+	$(call lnh_flow,lnh_hub_$(BUILD),$(BUILD)) place \
+		|| { echo "FAIL place-$(BUILD): the flow stopped before the end of placement"; exit 1; }
+	$(call lnh_signoff,lnh_hub_$(BUILD),$(BUILD),place,place-$(BUILD))
 
 pnr: syn-flow-home
 	@test -f "$(RTL_DIR)/lnh_$(BUILD).f" || { echo "FAIL pnr-$(BUILD): no file list for build $(BUILD)"; exit 1; }
