@@ -85,10 +85,12 @@ synth-unit: syn-flow-home syn-unit-config
 		|| { echo "FAIL synth-unit-$(unit_work): the flow stopped in synthesis"; exit 1; }
 	$(call lnh_signoff,$(UNIT),$(BUILD),synth,synth-unit-$(unit_work),$(unit_work),$(unit_params))
 
-# a hub placed but not routed, for the timing of the paths between units
+# A hub placed but not routed, for the timing of the paths between units. Timing- and routability-driven
+# global placement took 28 minutes for lnh_buf alone, a quarter of the small hub, so the hub is placed for wire
+# length only.
 place: syn-flow-home
 	@test -f "$(RTL_DIR)/lnh_$(BUILD).f" || { echo "FAIL place-$(BUILD): no file list for build $(BUILD)"; exit 1; }
-	$(call lnh_flow,lnh_hub_$(BUILD),$(BUILD)) place \
+	$(call lnh_flow,lnh_hub_$(BUILD),$(BUILD)) place GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 \
 		|| { echo "FAIL place-$(BUILD): the flow stopped before the end of placement"; exit 1; }
 	$(call lnh_signoff,lnh_hub_$(BUILD),$(BUILD),place,place-$(BUILD))
 
