@@ -121,7 +121,8 @@ module lnh_buf_reader_bank_fv
   always_ff @(posedge clk_i) snap_written_q <= written_all[dut.slot_q];
 
   // A pool request that still waits when the next read starts then asks for a line of the new slot. With
-  // every input free the reader does this, so that case is set apart here and is not proved.
+  // every input free the reader does this, so that case is set apart here. M155_carry_fv.sv proves that it
+  // does not occur while four assertions of the reader hold.
   logic carried_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
