@@ -2343,15 +2343,15 @@ each with its reason.
 such rows as SURVIVED or KNOWN-SURVIVED and passes them, and any other survivor fails ``make mutants``.
 
 ``make mutant-proofs`` reruns every proof and is not part of ``make ci``. For each row of ``equivalent.txt``, and
-for each row of ``waived.txt`` or ``open.txt`` that has a job in ``dv/mutants/equiv`` (M084, M155), ``dv/mutants/equiv/prove.sh`` first
-makes the copy with ``run.sh``, which must report the row as proved equivalent, waived or open. It then runs the row's
-eqy or SymbiYosys job and every further job of the row (``<id>_<name>.sby``, such as the neighbour jobs of M059
-and M138). The target prints one PASS or FAIL line per row and the number of each. A row fails when one of its jobs
-fails, ends undecided or is stopped by ``timeout``, which allows 1,200 s for the job of ``prove_reset.sh`` and
-3,600 s for any other job (``PROOF_TIMEOUT``). A row of ``equivalent.txt`` without a job and a job whose row is in
-none of the lists fail as well. The job of M084 proves the unit only, so that row stays waived when it passes, and the jobs of M155 prove only
-part of that row, which stays open. The jobs
-name ``build/mutants``, ``build/eqy`` and ``build/equiv`` directly, and these folders do not follow ``BUILD_DIR``.
+for each row of ``waived.txt`` or ``open.txt`` that has a job in ``dv/mutants/equiv`` (M084),
+``dv/mutants/equiv/prove.sh`` first makes the copy with ``run.sh``, which must report the row as proved equivalent,
+waived or open. It then runs the row's eqy or SymbiYosys job and every further job of the row
+(``<id>_<name>.sby``, such as the neighbour jobs of M059 and M138). The target prints one PASS or FAIL line per row
+and the number of each. A row fails when one of its jobs fails, ends undecided or is stopped by ``timeout``, which
+allows 1,200 s for the job of ``prove_reset.sh`` and 3,600 s for any other job (``PROOF_TIMEOUT``). A row of
+``equivalent.txt`` without a job and a job whose row is in none of the lists fail as well. The job of M084 proves
+the unit only, so that row stays waived when it passes. The jobs name ``build/mutants``, ``build/eqy`` and
+``build/equiv`` directly, and these folders do not follow ``BUILD_DIR``.
 
 A row of ``equivalent.txt`` whose test still fails on its copy only because of the simulator is listed in
 ``dv/mutants/simulator_kills.txt`` with its reason. ``run.sh`` reports such a row as killed and counts it so, a
@@ -2384,9 +2384,10 @@ proof.
 M155 sets ``first_valid_q`` of ``lnh_buf_writer`` in reset, so in the first cycle after reset ``lnh_buf`` writes
 the unreset ``first_bank_q`` of every writer into ``slot_bank_q`` at its unreset ``first_slot_q``. The table is
 read only by the readers, each of which takes its slot's entry into ``snap_bank_q`` and sends it as the bank of a
-pool request while ``pending_q`` is set. The row is proved in three parts, and a fourth part is not proved, so it
-stays in ``open.txt``. The jobs are listed below. The readers, banks and header store of ``M155_slots_fv.sv`` are
-the black boxes of ``M155_boxes.sv``, whose outputs are free (``cutpoint -blackbox``).
+pool request while ``pending_q`` is set. The row is proved equivalent in four parts, and the last part assumes four
+assertions of ``lnh_buf_reader`` that are checked in simulation and not proved. The jobs are listed below. The
+readers, banks and header store of ``M155_slots_fv.sv`` are the black boxes of ``M155_boxes.sv``, whose outputs are
+free (``cutpoint -blackbox``).
 
 .. list-table::
    :header-rows: 1
@@ -2408,19 +2409,39 @@ the black boxes of ``M155_boxes.sv``, whose outputs are free (``cutpoint -blackb
      - ``lnh_buf_reader`` at endpoint 0 and 1 of both builds, with every input free under the rule of the slot
        job, has ``pending_q`` set only while ``snap_bank_q`` was taken from a written entry or from a slot number
        past the last slot, or while a request that waited into the start of the next read is held (abc pdr).
+   * - ``M155_carry.sby``, ``M155_carry_down.sby``, ``M155_carry_large.sby``, ``M155_carry_large_down.sby``
+     - ``lnh_buf_reader`` at endpoint 0 and 1 of both builds, with every input free while ``a_lines_in_stream``,
+       ``a_return_expected``, ``a_window_grows`` and ``a_tail_known`` hold, never has a pool request waiting
+       when the next read starts (k-induction, depth 2, with the order of the line buffers, the lines in flight
+       and the read position as invariants).
+   * - ``M155_carry_cover.sby``, ``M155_carry_cover_down.sby``
+     - Under the same assumptions at endpoint 0 and 1 of the small build, the reader ends a read after a line
+       from the pool, takes the next read behind a whole read, and ends that previous read while a request of the
+       next one waits (cover, depth 40, all reached within 8 steps).
 
 The step from the writers' outputs to ``slot_bank_q`` and from ``req_bank_o`` to the banks, where it is routed
-only with ``req_valid_o``, was read and is not part of the proof. The part not proved is the request carried into
-the next read. With the reader's inputs free it occurs in 13 steps: the window reports the stream ended at 0 bytes
-after a line was asked for, the read ends with the request waiting, and the next read starts on a slot whose entry
-was never written. In ``lnh_buf`` the end of a read cannot fall below a line already asked for while the slot is
-not bound again during its read, and ``a_req_stable`` of the reader fails in any simulation in which a request is
-carried to another slot, because its address changes. A proof needs the rules that the binds of ``lnh_buf`` name
-only free slots and that the banks return only granted lines. A reader job with one final length per read as a
-model of the slot state was run once and was not decided by abc pdr within 20 minutes. A run of the writer miter
-with ``first_valid_o`` compared in every cycle fails in its base case, the reader job fails in step 5 without the
-rule on the length, and a bounded run of the slot job that leaves endpoint 0 out of the written entries fails on
-the window.
+only with ``req_valid_o``, was read and is not part of the proof. The reader and carry jobs hold of each reader of
+``lnh_buf``, so a pending request always takes its bank from an entry written since reset, which is the same in
+both copies.
+
+The carry jobs rest on four assertions of ``lnh_buf_reader``, rebuilt in ``M155_carry_fv.sv`` because the jobs read
+the reader without its assertions. ``a_lines_in_stream`` says that no buffer of the current read holds a line at or
+past the end of its stream, ``a_return_expected`` that pool data comes back only while a line is in flight,
+``a_window_grows`` that the window never shows fewer bytes of the bound line than its buffer holds, and
+``a_tail_known`` that a previous read still sending has never sent more than its length. Every simulation of
+``lnh_buf`` checks them, and ``buf_directed``, ``buf_random``, ``buf_random_large``, ``buf_x2`` and ``buf_x2_large``
+pass. No proof shows that the slot state, the windows and the banks of ``lnh_buf`` keep them for every input, so
+the row rests on simulation for these four rules.
+
+With the reader's inputs free a request is carried into the next read in 13 steps, in which the window reports the
+stream ended at 0 bytes after a line was asked for. A bounded run of the carry job at endpoint 1 without
+``a_lines_in_stream`` and without the invariants finds a carried request in 8 steps, in which the slot state shows
+the stream closed at 8 bytes after line 1 was asked for from the pool. A run of the writer miter with
+``first_valid_o`` compared in every cycle fails in its base case, the reader job fails in step 5 without the rule on
+the length, and a bounded run of the slot job that leaves endpoint 0 out of the written entries fails on the window.
+Before the carry jobs, abc pdr did not decide a reader job with one final length per read as a model of the slot
+state within 20 minutes, nor the carry job without its invariants within 12 minutes at endpoint 0 and 22 minutes at
+endpoint 1.
 
 M137 and M142 are new rows of the framer that change a default or a reset value. M137 is proved by eqy on
 ``lnh_tx_pack`` at the three widths of the framer (``M137_widths.sv``). ``M142_miter.sv`` is the framer miter of
@@ -2608,7 +2629,7 @@ present table.
      - ``M162.eqy``
      - PASS
    * - M155
-     - the ten jobs of Survivors, with the row open in ``open.txt``
+     - the sixteen jobs of Survivors
      - PASS
 
 Results
@@ -2689,9 +2710,9 @@ killed (Survivors).
      - 5
      - 3
      - 3
-     - 1
+     - 2
      - 0
-     - 1
+     - 0
    * - ``lnh_fifo``
      - 1
      - 1
@@ -2920,9 +2941,9 @@ killed (Survivors).
      - 161
      - 93
      - 137
-     - 21
+     - 22
      - 1
-     - 2
+     - 1
 
 Of the 18 survivors among the rows before M129, ten change the reset value of a register that no port shows while it matters, or a default
 that is overwritten wherever it is read. The one exception is M013, whose tag does reach a port but is read
@@ -2933,13 +2954,13 @@ of a due LUP or LDN on every word taken has made harmless (see Proof of M109). M
 cycle to requester 0, passed the earlier checks of ``buf_directed`` and is killed by the bank owner check added
 for it.
 
-Of the 35 rows M129 to M164 still in the table, 30 are killed, M137, M138, M142 and M162 are proved equivalent and
-one is open. M140, M146, M150, M153 and M161 survived at first and are killed by the change of test or the checks
+Of the 35 rows M129 to M164 still in the table, 30 are killed and M137, M138, M142, M155 and M162 are proved
+equivalent. M140, M146, M150, M153 and M161 survived at first and are killed by the change of test or the checks
 described in Survivors. M164, which gives port 0's writer a line queue one line shorter, survived ``buf_directed``
 and is killed by ``buf_line_queue``, in which the large build's queue of six makes the assembler wait in cycle 50
-(``doc/units/buf_unit_tests.rst``, Writer line queue). The open row is listed in ``dv/mutants/open.txt`` with its
-reason. M155 changes a reset value that is overwritten before any read, and its proof covers every step but
-the case of a pool request carried into the next read (Survivors).
+(``doc/units/buf_unit_tests.rst``, Writer line queue). M155 changes a reset value that is overwritten before any
+read, and the last part of its proof assumes four assertions of the pool reader that simulation checks
+(Survivors).
 
 On a copy of its own, a row of ``rtl/common`` takes about 5 s of CPU time and a row of ``hubctl_regs`` or
 ``buf_directed`` 60 to 100 s, most of it in building the testbench, and the 113 rows take about 85 CPU minutes
