@@ -137,7 +137,7 @@ gate-level build. It was not timed on two cores.
 | `make test-long` | The goodput test at 20,000 transactions, the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 without its PM_LC_TIMER cases, the cut-through stress test with 100 DPs a stream and phase, at `IDLE_US` 1 with ten, and `top_random` at 250 transfers a round on both builds, and with port 0 at Gen 2x2 the goodput test at 20,000 transactions, PM_LC_TIMER and PM_ENTRY_TIMER at full length and `top_x2_cut_stress` and `top_x2_cut_idle` at ten DPs a stream and phase (`test-long-x2-perf`, `test-long-x2`). |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, a table of deliberate one-line test faults, run against its test on one schemata build per test group (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants`. |
-| `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M059 and M138, the unit proof of the waived row M084 and the partial proof of the open row M155, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed in 44 minutes at `-j2` on two shared cores on the table before rows M129 to M164 were drawn, and has not been run as a whole on the present table (`doc/verification.rst`, Survivors). |
+| `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M059 and M138, and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed in 44 minutes at `-j2` on two shared cores on the table before rows M129 to M164 were drawn, and has not been run as a whole on the present table (`doc/verification.rst`, Survivors). |
 | `make coverage` | `make test` and then the merge of line, branch and functional coverage of `rtl/` from its runs, the step that also ends `make ci`. It fails below 98 % of lines or 95 % of branch arms, or with a covergroup bin or cover statement neither hit nor excluded. |
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack` and `lnh_tx_replay` (with x2 jobs at seven credits per class and the sequence window), the pool's bank arbiter, the pool's slot state (`lnh_buf_slots`) and the pool writer's line queue (`buf_writer_*`, bounded to depth 30), failing on any undecided or timed-out proof. Its jobs also run in `make ci`, except the two full proofs of `lnh_tx_replay` with the sixteen entries of port 0 (`tx_replay_x2_sixteen`, `tx_replay_switch_sixteen`), which also run alone with `make formal-tx_replay_sixteen`. `make formal-buf_slots_large` proves the slot state at the large build, `make formal-buf_writer` runs the line queue jobs alone, and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
 | `make model` | The Rumur models of the link protocol (with the sequence window runs of Gen 1 and Gen 2x2), the replay pipeline and the power management handshake, seven runs, each limited to 300 s of wall time. |
@@ -481,12 +481,10 @@ Gen 2x2 on port 0:
   to spare at Gen 2 (3 in release 1.0), because the wait of the requesters other than port 0 grew to 13 cycles.
 - `PORT_STATE` has no free bit in the large build, so port 0's lane count is in `UP_LINK`, which repeats port 0's
   state and speed.
-- The mutant row of `dv/mutants/open.txt`, M155, survives its test and is proved equivalent only in part. It lets
-  the pool write the unreset stream start registers of its writers into the slot bank table in the first cycle
-  after reset. Its jobs prove that only entries not yet written differ, that a slot shows no lines, length or
-  window before its entry is written, and that a reader's pool request takes its bank from a written entry unless
-  the request still waits when the next read starts. With the reader's inputs free that case occurs, and no proof
-  shows that the slot state and the banks of `lnh_buf` rule it out (`doc/verification.rst`, Survivors). M004 is
+- The mutant row M155 lets the pool write the unreset stream start registers of its writers into the slot bank
+  table in the first cycle after reset. It is proved equivalent only under four assertions of `lnh_buf_reader`
+  (`a_lines_in_stream`, `a_return_expected`, `a_window_grows`, `a_tail_known`), which every simulation checks and
+  no proof covers for the inputs that `lnh_buf` gives the reader (`doc/verification.rst`, Survivors). M004 is
   proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an out-of-range
   bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
 - At a downstream Gen 2 egress with an LMP, an ITP copy, a TP and Type 2 DPHs waiting, the hub sent the ITP copy and
