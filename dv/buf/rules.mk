@@ -63,6 +63,12 @@ BUF_WRITER_SRC := $(RTL_DIR)/pkg/lnh_pkg.sv \
 	dv/buf/lnh_buf_writer_tb.sv
 
 $(eval $(call lnh_verilator_test,buf_line_queue,lnh_buf_writer_tb,$(BUF_WRITER_SRC),,+case=fill))
-$(eval $(call lnh_verilator_test,buf_line_queue_over,lnh_buf_writer_tb,$(BUF_WRITER_SRC),,+case=over))
+
+# the overflow case runs on the binary of buf_line_queue
+.PHONY: test-buf_line_queue_over
+test-buf_line_queue_over: $(TEST_BUILD)/buf_line_queue/sim
+	@$< +name=buf_line_queue_over +verilator+quiet +case=over $(MUTANT_ARGS) $(call cov_file,buf_line_queue_over)
+
+$(RESULTS)/buf_line_queue_over.rc: $(TEST_BUILD)/buf_line_queue/sim
 
 TESTS += buf_line_queue buf_line_queue_over
