@@ -8,7 +8,9 @@ large
 mode prove
 
 [engines]
-abc pdr
+# scorr keeps the reachable behaviour, so the proof holds for the plain model
+~large: abc pdr
+large: abc scleanup; dc2; scorr; dc2; pdr
 
 [script]
 four_bank0: read_slang -DLNH_NO_SVA -DLNH_FORMAL -G NUM_REQ=4 -G BANKS=2 -G BANK=0 --top lnh_buf_arb_fv lnh_rr_arb.sv lnh_buf_arb.sv lnh_buf_arb_sva.sv lnh_buf_arb_fv.sv
