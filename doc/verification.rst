@@ -3253,16 +3253,72 @@ The following were measured and not kept:
   the present tree ``make build/mutant_results/M045.rc`` kills it with ``pslverr`` on a read in 59 CPU s, so
   there is nothing to gain.
 
+Formal engines and shared binaries
+----------------------------------
+
+The runs below were made on the present tree in a clean build folder of this work tree, at a load average
+between 12 and 20 on eight cores, with layouts and the builds of other work trees on the same cores. CPU time is
+that of GNU time around the command, or the process time that SymbiYosys reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Change
+     - Before (CPU s)
+     - After (CPU s)
+     - Measured by
+   * - ``buf_arb_large`` runs ``scleanup``, ``dc2`` and ``scorr`` of ABC ahead of ``abc pdr``
+     - 542
+     - 143, and 381 in a later run at a higher load
+     - ``sby`` on copies of ``formal/`` and ``rtl/``, both side by side, and ``make build/formal/buf_arb_large.line``
+       for the later run, each proved unbounded
+   * - ``buf_line_queue_over`` runs on the binary of ``buf_line_queue``
+     - 26.3 for its own build, of which 21.6 in the Verilator runtime
+     - none
+     - ``make build/test/buf_line_queue/sim`` with an empty ccache
+
+``scorr`` merges only the signals that it proves equal by induction in every state reachable from reset, and
+``scleanup`` and ``dc2`` keep the function of every output, so a proof on the reduced model holds for the model
+that ``sby`` writes. The other three jobs of ``formal/lnh_buf_arb.sby`` keep plain ``abc pdr`` and passed with it
+in this folder. ``abc pdr`` gives up on a property for a while after a time limit and comes back to it later, so
+its CPU time depends on the load, which is why the two runs of the changed job differ. In ``make ci`` the
+Verilator runtime of a unit build comes from ccache after the first build, so the shared binary saves about
+5 CPU s.
+
+The two top-level builds took 1,866 CPU s in this folder without ccache (the Verilator front end 107 s for the
+small build and 149 s for the large build, their C++ 720 s and 890 s), by ``make -j2 build/test/top/small/sim
+build/test/top/large/sim``. That is more than the 1,147 s of Shorter runs and cheaper mutant tests, because of
+the load.
+
+The following were measured and not kept:
+
+* The same three commands ahead of ``abc bmc3`` in the line queue jobs, with ``bmc3`` on glucose (``-g``). On the
+  model that ``sby`` wrote for ``buf_writer_small_owner`` (2,680 AND gates and 163 latches, 1,776 and 160 after
+  the commands), ``yosys-abc`` took 101.8 CPU s to depth 30 against 162.8 s for the command of ``make ci``, both
+  side by side. Through their rules, with the change, ``buf_writer_large_owner`` and
+  ``buf_writer_large_arbiters`` ran past their limit of 1,800 s of wall time at depths 27 and 25, after about
+  340 CPU s each in ABC, and failed. The large jobs were not run side by side without the change, so the change
+  was left out.
+* Glucose alone, or the three commands alone, on the same model of ``buf_writer_small_owner``. They took 117
+  and 119 CPU s, at another load than the side-by-side runs.
+* ``btor btormc`` in place of ``abc bmc3`` on ``buf_writer_small_owner``. It had reached depth 9 when ``abc
+  bmc3`` beside it had reached depth 18, and was stopped.
+* Compiling the C++ files of a top-level build in groups, with one file that includes several. A file with only
+  the precompiled header takes 0.9 CPU s to compile, but 12 of the files compiled at ``DV_TOP_OPT`` took 43.8
+  CPU s one by one and 43.7 s as one file, and 20 files of the slow list took 42.3 s one by one and 44.2 s as one
+  file.
+
 Estimate for two cores
 ----------------------
 
-The clean-clone run at eight jobs on the present RTL took 177 CPU minutes (``README.md``, Building and
-testing), which are 89 minutes of two fully used cores. The two-core run of release 1.0 below kept its cores
-busy for 1.87 CPU seconds of every wall second, and at that rate the present tree would take about 95 minutes.
-An hour on two cores needs the CPU time cut by about 40 %, to below about 105 CPU minutes. The changes of
-Shorter runs and cheaper mutant tests save about 14 CPU minutes at the load of their measurement, and less
-on an idle machine, so ``make ci`` is still not expected to finish within an hour on two cores. These figures
-are estimates. No whole run of ``make ci`` was made with the changes, on two cores or on eight.
+The clean-clone run on three cores on the present tree took 164 CPU minutes (Run time of make ci), which are 82
+minutes of two fully used cores. An hour on two cores needs the CPU time below about 100 CPU minutes, so about 64
+CPU minutes must go. The changes of Formal engines and shared binaries save about 400 CPU s of
+``buf_arb_large`` at the load of their side-by-side run, and less on a quieter machine, where the job took
+253 CPU s before the change, and about 5 CPU s of unit builds. That is under 7 CPU minutes, so ``make ci`` is still not expected to finish
+within an hour on two cores. These figures are estimates. No whole run of ``make ci`` was made with the
+changes, on two cores or on eight.
 
 Parts of the run on release 1.0
 -------------------------------
