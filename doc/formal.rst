@@ -657,12 +657,15 @@ reached exactly (13 and 21 cycles for the others, 7 and 15 for port 0).
      - proved unbounded
    * - ``buf_arb_large``
      - 18, 4, 3 (the large build)
-     - abc pdr
+     - abc pdr after ``scleanup``, ``dc2`` and ``scorr``
      - proved unbounded
 
 On the present RTL each job was run once through its own rule (``make build/formal/buf_arb_small.line`` and so
 on), at a load average near 15 on eight cores. They took 0 s (``buf_arb_four_bank0``, ``buf_arb_four_bank1``),
-19 s (``buf_arb_small``) and 338 s (``buf_arb_large``) of wall time.
+19 s (``buf_arb_small``) and 338 s (``buf_arb_large``) of wall time. ``buf_arb_large`` now reduces the model
+first, merging only signals proved equal from reset, so the proof holds for the model as written. Side by side
+on one tree the reduced job took 143 CPU s against 542 (``doc/verification.rst``, Formal engines and shared
+binaries).
 
 The wait bounds say how long one request waits. The pace of a requester that is behind, a line every four cycles
 for port 0, follows from the order of the owned cycles over the banks (``doc/units/buf.rst``, Bank arbitration),
