@@ -28,7 +28,6 @@ module lnh_itp_record_lag_tb
       .link_reset_i(link_reset),
       .u0_entry_i  (u0_entry),
       .speed_i     (LNH_GEN2),
-      .tick_i      (1'b0),
       .sym_i       (sym),
       .hdr_o       (hdr),
       .hdr_valid_o (hdr_valid),

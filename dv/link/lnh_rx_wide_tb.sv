@@ -155,7 +155,6 @@ module lnh_rx_wide_tb;
       .link_reset_i(link_reset),
       .u0_entry_i  (u0_entry),
       .speed_i     (speed),
-      .tick_i      (tick),
       .sym_i       (rx_sym),
       .hdr_o       (hdr),
       .hdr_valid_o (hdr_valid),

@@ -59,7 +59,6 @@ module lnh_tx_idle_tb
       .rst_ni        (rst_n),
       .link_reset_i  (1'b0),
       .u0_entry_i    (u0_entry),
-      .speed_i       (LNH_GEN2),
       .tick_i        (tick),
       .link_state_i  (LNH_LS_U0),
       .ack_lc_i      (ack_lc),

@@ -95,7 +95,6 @@ module lnh_tx_link_tb;
       .rst_ni        (rst_n),
       .link_reset_i  (link_reset),
       .u0_entry_i    (u0_entry),
-      .speed_i       (speed),
       .tick_i        (1'b0),
       .link_state_i  (link_state),
       .ack_lc_i      ('0),

@@ -65,7 +65,6 @@ module lnh_tx_wide_tb
       .rst_ni        (rst_n),
       .link_reset_i  (link_reset),
       .u0_entry_i    (u0_entry),
-      .speed_i       (LNH_GEN2),
       .tick_i        (tick),
       .link_state_i  (link_state),
       .ack_lc_i      (lc_in[0]),

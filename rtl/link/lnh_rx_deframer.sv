@@ -9,7 +9,6 @@ module lnh_rx_deframer
     input  logic          link_reset_i,
     input  logic          u0_entry_i,
     input  lnh_speed_e    speed_i,
-    input  logic          tick_i,
     input  sym_t          sym_i,
     output lnh_rx_hdr_t   hdr_o,
     output logic          hdr_valid_o,
@@ -50,10 +49,6 @@ module lnh_rx_deframer
   function automatic logic [PosW-1:0] min_pos(logic [PosW-1:0] a, logic [PosW-1:0] b);
     return (a < b) ? a : b;
   endfunction
-
-  // common port signals this unit has no use for
-  logic unused_inputs;
-  assign unused_inputs = tick_i;
 
   // nothing arrives outside U0, so a packet cut off by the exit from U0 is dropped at the next entry
   logic restart;

@@ -9,7 +9,6 @@ module lnh_tx_framer
     input  logic                   rst_ni,
     input  logic                   link_reset_i,
     input  logic                   u0_entry_i,
-    input  lnh_speed_e             speed_i,
     input  logic                   tick_i,
     input  lnh_link_state_e        link_state_i,
     input  lnh_lc_info_t           ack_lc_i,
@@ -188,8 +187,8 @@ module lnh_tx_framer
   logic [31:0] crc_word_q;
 
   // resend is already folded into dl by the replay buffer
-  logic unused_inputs;
-  assign unused_inputs = speed_i ^ hdr_q.resend;
+  logic unused_resend;
+  assign unused_resend = hdr_q.resend;
 
   assign hdr_accept = hdr_valid_i && hdr_ready_q;
   assign hdr_ready_o = hdr_ready_q;

@@ -56,7 +56,6 @@ module lnh_tx_framer_crc_check
       .rst_ni        (rst_ni),
       .link_reset_i  (link_reset_i),
       .u0_entry_i    (u0_entry_i),
-      .speed_i       (speed_i),
       .tick_i        (tick_i),
       .link_state_i  (link_state_i),
       .ack_lc_i      (ack_lc_i),

@@ -42,7 +42,6 @@ module lnh_rx_deframer_lanes
       .link_reset_i(link_reset_i),
       .u0_entry_i  (u0_entry_i),
       .speed_i     (speed_i),
-      .tick_i      (tick_i),
       .sym_i       (port_sym),
       .hdr_o       (hdr_o),
       .hdr_valid_o (hdr_valid_o),

@@ -536,10 +536,8 @@ Gen 2x2 on port 0:
   check of `lnh_tx_credit`, and `tx_ready_i`, which gates every register of the framer's output in the cycle it
   arrives. In `make synth BUILD=small` the worst path of the hub runs inside port 0's deframer (37 cells).
 - Left in the RTL, because removing them changes the synthesized `lnh_port` while its layout runs on the present
-  RTL: the unused input `tick_i` of `lnh_rx_deframer` and `speed_i` of `lnh_tx_framer`, the second copy of the
-  lane count in `lnh_tx_credit` (the register `x2_q`, which repeats the one of `lnh_port`), and the constant
-  `itp_miss` and `uncfg_drop` events of `lnh_port`, which `lnh_hub` overwrites. With either input removed,
-  `make synth-unit UNIT=lnh_port PORT_CONFIG=upstream` gave 47,975 or 47,426 cells
-  instead of 47,654. The lane count copy is a register of the netlist, and the two event bits are output
-  ports of `lnh_port`, each with its own buffer cell.
+  RTL: the second copy of the lane count in `lnh_tx_credit` (the register `x2_q`, which repeats the one of
+  `lnh_port`), and the constant `itp_miss` and `uncfg_drop` events of `lnh_port`, which `lnh_hub` overwrites.
+  The lane count copy is a register of the netlist, and the two event bits are output ports of `lnh_port`, each
+  with its own buffer cell.
 - The assertion `a_one_role` of `lnh_tx_fr_tail` restates the logic it checks and cannot fail.
