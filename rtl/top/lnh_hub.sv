@@ -366,6 +366,8 @@ module lnh_hub
         .tick_i           (tick),
         .cfg_i            (cfg),
         .retrain_i        (retrain[p]),
+        .itp_miss_i       (itp_miss[p]),
+        .uncfg_drop_i     (uncfg_drop[p]),
         .evt_o            (unit_evt[p]),
         .hs_drop_o        (hs_drop[p]),
         .pkt_o            (rx_pkt[p]),
@@ -427,8 +429,6 @@ module lnh_hub
       port_evt[p] = unit_evt[p];
       port_evt[p].ecc_corr = ecc_corr[p] || unit_evt[p].ecc_corr;
       port_evt[p].ecc_uncorr = ecc_uncorr[p] || unit_evt[p].ecc_uncorr;
-      port_evt[p].itp_miss = itp_miss[p];
-      port_evt[p].uncfg_drop = uncfg_drop[p];
     end
 
     assign ecc_second[p] = {

@@ -28,6 +28,8 @@ module lnh_port
     input  lnh_core_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          retrain_i,
+    input  logic          itp_miss_i,
+    input  logic          uncfg_drop_i,
     output lnh_port_evt_t evt_o,
     output logic          hs_drop_o,
 
@@ -606,8 +608,8 @@ module lnh_port
   assign evt_o.dpp_bad = dpp_bad;
   assign evt_o.ecc_corr = tx_ecc_corr;
   assign evt_o.ecc_uncorr = tx_ecc_uncorr;
-  assign evt_o.itp_miss = 1'b0;
-  assign evt_o.uncfg_drop = 1'b0;
+  assign evt_o.itp_miss = itp_miss_i;
+  assign evt_o.uncfg_drop = uncfg_drop_i;
 
 `ifndef LNH_NO_SVA
   // until configuration completes only lmps leave, besides link commands. The framer can still take a

@@ -535,9 +535,7 @@ Gen 2x2 on port 0:
   byte select of `lnh_rx_deframer`, the read of the Tx header buffer through its SECDED decoder into the credit
   check of `lnh_tx_credit`, and `tx_ready_i`, which gates every register of the framer's output in the cycle it
   arrives. In `make synth BUILD=small` the worst path of the hub runs inside port 0's deframer (37 cells).
-- Left in the RTL, because removing them changes the synthesized `lnh_port` while its layout runs on the present
+- Left in the RTL, because removing it changes the synthesized `lnh_port` while its layout runs on the present
   RTL: the second copy of the lane count in `lnh_tx_credit` (the register `x2_q`, which repeats the one of
-  `lnh_port`), and the constant `itp_miss` and `uncfg_drop` events of `lnh_port`, which `lnh_hub` overwrites.
-  The lane count copy is a register of the netlist, and the two event bits are output ports of `lnh_port`, each
-  with its own buffer cell.
+  `lnh_port`). The lane count copy is a register of the netlist.
 - The assertion `a_one_role` of `lnh_tx_fr_tail` restates the logic it checks and cannot fail.
