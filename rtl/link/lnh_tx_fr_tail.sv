@@ -87,8 +87,27 @@ module lnh_tx_fr_tail
   a_crc_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       item_valid_i && (data_i || last_i || seed_i) |-> crc_count_i <= 4'(LANES));
-  a_one_role :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({seed_i, data_i, last_i, tail_i}));
+
+  // item order of a dpp
+  logic crc_open_q;
+  logic tail_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_open_q  <= 1'b0;
+      tail_open_q <= 1'b0;
+    end else if (advance_i) begin
+      if (item_valid_i && seed_i) crc_open_q <= 1'b1;
+      else if (item_valid_i && last_i) crc_open_q <= 1'b0;
+      tail_open_q <= item_valid_i && (last_i || tail_i);
+    end
+  end
+
+  a_crc_after_seed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && item_valid_i && (data_i || last_i) |-> crc_open_q);
+  a_tail_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i && item_valid_i && tail_i |-> tail_open_q);
 `endif
 
 endmodule

@@ -538,4 +538,3 @@ Gen 2x2 on port 0:
 - Left in the RTL, because removing it changes the synthesized `lnh_port` while its layout runs on the present
   RTL: the second copy of the lane count in `lnh_tx_credit` (the register `x2_q`, which repeats the one of
   `lnh_port`). The lane count copy is a register of the netlist.
-- The assertion `a_one_role` of `lnh_tx_fr_tail` restates the logic it checks and cannot fail.
