@@ -157,7 +157,8 @@ type, and a downstream port's deframer and framer, built with ``LANES`` at 4, us
        DPP faster than it arrives.
 
 ``lnh_port`` takes the lane count at each entry to U0 and holds it while the link is up. ``lnh_hub`` shows port
-0 to every unit as down while it reports Gen 1x2, and shows the reported state and mode only to the register block.
+0 to every unit as down while it reports Gen 1x2, and shows the reported state and mode only to the register block
+and to the RETRAIN hold of ``lnh_port``, which ends when the LTSSM reports ``DOWN``.
 The pool side of the mode, the bank schedule that gives port 0 a line every four cycles, is described under
 Buffers and credits.
 

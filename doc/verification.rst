@@ -826,8 +826,7 @@ table in the design review document.
      - Unsupported mode
    * - top_x2_gen1x2_reset
      - A core reset of 2 cycles while port 0's LTSSM reports Gen 1x2 in U0 and acts on RETRAIN only after 40
-       cycles. ``RETRAIN`` must stay until the LTSSM reports DOWN. Small build only, listed in
-       ``dv/known_failing.txt``.
+       cycles. ``RETRAIN`` must stay until the LTSSM reports DOWN. Small build only.
      - Core reset in the unsupported mode
    * - top_x2_targets
      - Forwarding of a TP each way and of a DPH from port 0 to a Gen 2x1 port with the hub idle, asserted at 40

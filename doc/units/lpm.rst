@@ -139,7 +139,8 @@ U3. A wake is kept through Recovery until U0. Otherwise it is U2 for a link in U
 port kinds, and otherwise the target of the REQUEST state. ``lnh_port`` gives RETRAIN, link-layer RECOVERY
 (PM_LC_TIMER expiry included) and the router's wake precedence over ``req_o``. It holds RETRAIN from the core
 reset, and from the cycle after ``ecc_uncorr_o`` of ``lnh_tx_replay``, until the LTSSM reports ``DOWN``, and while
-the port's ``PORT_RETRAIN`` bit is set. It passes U1, U2 and U3 in U0 on
+the port's ``PORT_RETRAIN`` bit is set. The hold ends on ``reported_down_i``, the state as the LTSSM reports it,
+because ``lnh_hub`` shows port 0 as down while it reports Gen 1x2. It passes U1, U2 and U3 in U0 on
 to ``link_req_o`` only once the pm channel's holding register is empty and ``tx_sym_o`` has been quiet for 4
 cycles, so LPMA is on the wire before the LTSSM can act. From then on the request stays on ``link_req_o`` until
 the link leaves U0, also while link commands such as LCRD_x leave, so an LTSSM that samples it late still sees it.

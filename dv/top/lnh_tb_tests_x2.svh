@@ -899,7 +899,10 @@ task automatic test_x2_gen1x2_reset();
   dropped_at = 0;
   for (waited = 0; ports[0].ltssm.state != LNH_LS_DOWN && waited < 400; waited++) begin
     @(negedge clk);
-    if (link_req[0] != LNH_REQ_RETRAIN && dropped_at == 0) dropped_at = lnh_tb_now;
+    // the models step at this edge too, possibly after this check, so a drop counts only while the state seen
+    // last is not DOWN
+    if (link_req[0] != LNH_REQ_RETRAIN && ports[0].ltssm.state != LNH_LS_DOWN && dropped_at == 0)
+      dropped_at = lnh_tb_now;
   end
   if (ports[0].ltssm.state != LNH_LS_DOWN)
     fail($sformatf("%s: port 0 is still %s %0d cycles after the reset, request %s since cycle %0d", where,

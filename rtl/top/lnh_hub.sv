@@ -363,6 +363,7 @@ module lnh_hub
         .clk_i            (clk_i),
         .rst_ni           (rst_n),
         .link_i           (link_i[p]),
+        .reported_down_i  (link_reported[p].state == LNH_LS_DOWN),
         .tick_i           (tick),
         .cfg_i            (cfg),
         .retrain_i        (retrain[p]),

@@ -18,6 +18,7 @@ module lnh_port
     output tx_sym_t          tx_sym_o,
     input  logic             tx_ready_i,
     input  lnh_link_status_t link_i,
+    input  logic             reported_down_i,
     input  logic             x2_i,
     output lnh_link_req_e    link_req_o,
 
@@ -581,7 +582,8 @@ module lnh_port
       recovery_q <= 1'b0;
       wake_q <= 1'b0;
     end else begin
-      if (link_i.state == LNH_LS_DOWN) retrain_hold_q <= 1'b0;
+      // lnh_hub shows port 0 as down in Gen 1x2, so only the state the LTSSM reports ends the hold
+      if (reported_down_i) retrain_hold_q <= 1'b0;
       // a header that cannot be sent leaves a gap in the sequence numbers, so the link is taken down
       if (tx_ecc_uncorr) retrain_hold_q <= 1'b1;
 

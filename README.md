@@ -502,11 +502,6 @@ Gen 2x2 on port 0:
   during that replay stops CREDIT_HP_TIMER and the timer starts again from zero when the replay reaches the
   waiting header again. The expiry then comes later than T + 1 ticks after the wait began, by the time from the
   first wait to the restart. `tx_replay_x2_credit_lbad` shows it and is listed in `dv/known_failing.txt`.
-- After a core reset with port 0 in U0 at Gen 1x2, port 0 holds RETRAIN only until a few cycles after the reset ends. `lnh_hub`
-  shows port 0 as down in that mode, and `lnh_port` ends its hold when it sees that state, not when the LTSSM
-  reports DOWN. An LTSSM that takes longer than the reset to act keeps the link up in Gen 1x2.
-  `top_x2_gen1x2_reset` (small build) shows it with an LTSSM model that acts on RETRAIN 40 cycles late and is
-  listed in `dv/known_failing.txt`.
 - After an LAU that the hub gives whatever its traffic (LGO_U3 on the upstream port, or `FORCE_PM_ACCEPT`), a
   port raises U1, U2 or U3 four quiet cycles after its LPMA leaves, whether or not the headers taken before the
   entry gate have left. `top_lpm_resend` shows it on both builds with a TP that the partner must have resent
