@@ -1004,7 +1004,7 @@ table in the design review document.
        port 0, and LGO_U1 on port 1 with ``FORCE_PM_ACCEPT`` set and U1_TIMEOUT 00h. The hub must answer LAU, and
        after the partner returns its buffers 600 cycles after the LAU, the resend must leave with DL set before
        ``link_req_o`` shows U3 or U1, which must follow within 2,000 cycles. The TP must arrive exactly once, and
-       ``NO_CREDIT`` and ``RECOVERY`` stay 0. Listed in ``dv/known_failing.txt``.
+       ``NO_CREDIT`` and ``RECOVERY`` stay 0.
      - Headers taken before the entry gate after an LAU given whatever the traffic
    * - top_fast_retrain
      - Both builds, ``US_CYCLES`` 100. The host holds its LGOOD_n while TPs and DPs from every device wait in port

@@ -502,14 +502,6 @@ Gen 2x2 on port 0:
   during that replay stops CREDIT_HP_TIMER and the timer starts again from zero when the replay reaches the
   waiting header again. The expiry then comes later than T + 1 ticks after the wait began, by the time from the
   first wait to the restart. `tx_replay_x2_credit_lbad` shows it and is listed in `dv/known_failing.txt`.
-- After an LAU that the hub gives whatever its traffic (LGO_U3 on the upstream port, or `FORCE_PM_ACCEPT`), a
-  port raises U1, U2 or U3 four quiet cycles after its LPMA leaves, whether or not the headers taken before the
-  entry gate have left. `top_lpm_resend` shows it on both builds with a TP that the partner must have resent
-  after a Recovery and for which it withholds the credit. Port 0 raises U3 and port 1 raises U1, each 9 cycles
-  after the LAU reaches the partner and before the resend has left. The TP is not lost, because it is resent
-  once the link is back in U0, but the port enters the state with a header unsent, and port 0 waits in U3 for
-  the host to wake it. A DPH waiting for its first pool beat is not built as a case, because the rate rules let
-  no read wait as long as the LAU and LPMA take. The test is listed in `dv/known_failing.txt`.
 - Port 0 loses the host's advertisement when the link goes down with headers unacknowledged and is back in U0
   within a few cycles. `top_fast_retrain` takes port 0 down with 12 (small build) or 15 (large build) headers
   outstanding and reports DOWN and Polling for 2 to 8 cycles in all. Port 0 then sends nothing and requests
