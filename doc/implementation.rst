@@ -398,7 +398,8 @@ fakeram macros.
 Hubs
 ----
 
-Both hubs were synthesized on the present RTL with the hierarchy described under Unit hierarchy. The small hub
+Both hubs were synthesized with the hierarchy described under Unit hierarchy, on the present RTL except for the
+later changes to ``lnh_port`` listed under Layout. The small hub
 took 36 minutes on two cores and the large hub 52 minutes on three, on a shared machine at a load average near
 30 with unit layouts beside them, timing included. The small hub was synthesized from the tree before port 0's
 writer of the large build was given its eighth line, a change that leaves the small build's parameters as they
@@ -1451,8 +1452,12 @@ of ``lnh_tx_fr_tail`` and the RAM wrappers that only assertions read, and in the
 bank equivalent before and after their reset inputs, and ``make synth-unit UNIT=lnh_port PORT_CONFIG=upstream``
 gave the same netlist before and after the removal of ``tick_i``. The reset inputs do change the mapping, though:
 the same target gives 47,930 cells on the present sources against 47,654 on the tree of the layouts. The layouts
-are therefore of a netlist with the same logic as the present RTL but another cell mapping, and the present
-mapping has not been laid out.
+are therefore of a netlist with another cell mapping, and the present mapping has not been laid out. The logic
+of ``lnh_port`` has changed since as well. Its U1, U2 and U3 requests wait until every header of ``lnh_tx_replay``
+has been handed to the framer, its RETRAIN hold ends on the ``DOWN`` that the LTSSM reports, it passes on the
+ITP_MISS and UNCFG_DROP events of ``lnh_itp`` and ``lnh_router``, and the unused inputs ``tick_i`` of
+``lnh_rx_deframer`` and ``speed_i`` of ``lnh_tx_framer`` are removed. Neither the layouts, the hub syntheses nor
+the netlist of ``make gls`` have this logic, and it has not been synthesized.
 
 These runs shared the machine with test builds and with each other. The detailed route of ``lnh_port``
 takes 11 to 16 GB, so two of them at once exceeded the machine's 23 GB, and the kernel stopped the small upstream
@@ -1534,7 +1539,7 @@ Verilator, and with the macro models of ``dv/gls``. The checks and their simulat
 ``doc/verification.rst`` (Gate-level simulation). On the present netlist ``gls-cells`` and ``gls-xcheck``
 passed, and so did the three top-level tests on the netlist (``gls-top_smoke``, ``gls-top_errors`` and
 ``gls-top_x2_smoke``), with the figures below. The netlist was synthesized from the tree of the ``lnh_port``
-layouts, so it has the logic of the present RTL with another cell mapping (see Layout). Verilator's conversion of the netlist and
+layouts, so it has another cell mapping and the earlier logic of ``lnh_port`` (see Layout). Verilator's conversion of the netlist and
 its C++ build took 1 hour 45 minutes on one core beside two detailed routes, after a first conversion had been
 stopped by the kernel at 7.8 GB for lack of memory.
 

@@ -26,8 +26,8 @@ an APB4 register block for the hub's embedded controller.
 ```
 
 This is release 1.0 of the block with Gen 2x2 on the upstream port added. Gen 2x2 is built, wired into both hubs
-and tested at the top level. Both hubs are synthesized on the present RTL, and its unit layouts and gate-level
-run are done in part, as Sign-off status states row by row. The conditions the block does not yet meet are listed in Known issues. The
+and tested at the top level. Both hubs are synthesized on the present RTL but for later changes to `lnh_port`, and
+its unit layouts and gate-level run are done in part, as Sign-off status states row by row. The conditions the block does not yet meet are listed in Known issues. The
 specification is `doc/interface.rst`.
 
 | Document | Contents |
@@ -228,12 +228,12 @@ this tree. The models read no RTL.
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.0 % of lines, 99.4 % of branch arms, 471 of 471 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` on a clean clone on three cores | present |
 | Formal | `make formal`, its jobs in `make ci` | pass, 28 jobs: 21 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` on a clean clone on three cores | present |
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
-| Synthesis, small build | `make synth BUILD=small` | pass, 425,458 cells, 61,140 registers and 18 RAM macros, setup slack 379.1 ps (WC) and 1,169.7 ps (BC) | two cores of a shared machine at a load average near 30, 36 minutes | present (on the tree before port 0's writer of the large build got its eighth line, which the small build does not read) |
-| Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present |
-| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit inside), `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL with the present sources for the rest. The `lnh_port` runs are of a tree whose logic is that of the present RTL but whose cell mapping differs (`doc/implementation.rst`, Layout) |
-| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | two or three cores each of a shared machine, 10 to 144 minutes | present, `lnh_port` with another cell mapping as in the small build |
+| Synthesis, small build | `make synth BUILD=small` | pass, 425,458 cells, 61,140 registers and 18 RAM macros, setup slack 379.1 ps (WC) and 1,169.7 ps (BC) | two cores of a shared machine at a load average near 30, 36 minutes | present but for the later changes to `lnh_port` (`doc/implementation.rst`, Layout), on the tree before port 0's writer of the large build got its eighth line, which the small build does not read |
+| Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present but for the later changes to `lnh_port` |
+| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit inside), `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL with the present sources for the rest. The `lnh_port` runs are of a tree with an earlier cell mapping and with the logic before the changes to its link requests, its RETRAIN hold and its unused inputs (`doc/implementation.rst`, Layout) |
+| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | two or three cores each of a shared machine, 10 to 144 minutes | present, `lnh_port` with another cell mapping and earlier logic as in the small build |
 | Hub layout | `make pnr` | not run | | |
-| Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 2 hours after synthesis, most of it Verilator's conversion of the netlist | present logic, synthesized from the tree of the `lnh_port` layouts |
+| Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 2 hours after synthesis, most of it Verilator's conversion of the netlist | earlier logic of `lnh_port`, synthesized from the tree of the `lnh_port` layouts |
 
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
