@@ -26,8 +26,8 @@ an APB4 register block for the hub's embedded controller.
 ```
 
 This is release 1.0 of the block with Gen 2x2 on the upstream port added. Gen 2x2 is built, wired into both hubs
-and tested at the top level. Both hubs are synthesized on the present RTL, and its unit layouts and gate-level
-run are done in part, as Sign-off status states row by row. The conditions the block does not yet meet are listed in Known issues. The
+and tested at the top level. Both hubs are synthesized on the present RTL but for later changes to `lnh_port`, and
+its unit layouts and gate-level run are done in part, as Sign-off status states row by row. The conditions the block does not yet meet are listed in Known issues. The
 specification is `doc/interface.rst`.
 
 | Document | Contents |
@@ -228,12 +228,12 @@ this tree. The models read no RTL.
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.0 % of lines, 99.4 % of branch arms, 471 of 471 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` on a clean clone on three cores | present |
 | Formal | `make formal`, its jobs in `make ci` | pass, 28 jobs: 21 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` on a clean clone on three cores | present |
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
-| Synthesis, small build | `make synth BUILD=small` | pass, 425,458 cells, 61,140 registers and 18 RAM macros, setup slack 379.1 ps (WC) and 1,169.7 ps (BC) | two cores of a shared machine at a load average near 30, 36 minutes | present (on the tree before port 0's writer of the large build got its eighth line, which the small build does not read) |
-| Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present |
-| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit inside), `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL with the present sources for the rest. The `lnh_port` runs are of a tree whose logic is that of the present RTL but whose cell mapping differs (`doc/implementation.rst`, Layout) |
-| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | two or three cores each of a shared machine, 10 to 144 minutes | present, `lnh_port` with another cell mapping as in the small build |
+| Synthesis, small build | `make synth BUILD=small` | pass, 425,458 cells, 61,140 registers and 18 RAM macros, setup slack 379.1 ps (WC) and 1,169.7 ps (BC) | two cores of a shared machine at a load average near 30, 36 minutes | present but for the later changes to `lnh_port` (`doc/implementation.rst`, Layout), on the tree before port 0's writer of the large build got its eighth line, which the small build does not read |
+| Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present but for the later changes to `lnh_port` |
+| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit inside), `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL with the present sources for the rest. The `lnh_port` runs are of a tree with an earlier cell mapping and with the logic before the changes to its link requests, its RETRAIN hold and its unused inputs (`doc/implementation.rst`, Layout) |
+| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | two or three cores each of a shared machine, 10 to 144 minutes | present, `lnh_port` with another cell mapping and earlier logic as in the small build |
 | Hub layout | `make pnr` | not run | | |
-| Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 2 hours after synthesis, most of it Verilator's conversion of the netlist | present logic, synthesized from the tree of the `lnh_port` layouts |
+| Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 2 hours after synthesis, most of it Verilator's conversion of the netlist | earlier logic of `lnh_port`, synthesized from the tree of the `lnh_port` layouts |
 
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
@@ -500,19 +500,6 @@ Gen 2x2 on port 0:
   during that replay stops CREDIT_HP_TIMER and the timer starts again from zero when the replay reaches the
   waiting header again. The expiry then comes later than T + 1 ticks after the wait began, by the time from the
   first wait to the restart. `tx_replay_x2_credit_lbad` shows it and is listed in `dv/known_failing.txt`.
-- After a core reset with port 0 in U0 at Gen 1x2, port 0 holds RETRAIN only until a few cycles after the reset ends. `lnh_hub`
-  shows port 0 as down in that mode, and `lnh_port` ends its hold when it sees that state, not when the LTSSM
-  reports DOWN. An LTSSM that takes longer than the reset to act keeps the link up in Gen 1x2.
-  `top_x2_gen1x2_reset` (small build) shows it with an LTSSM model that acts on RETRAIN 40 cycles late and is
-  listed in `dv/known_failing.txt`.
-- After an LAU that the hub gives whatever its traffic (LGO_U3 on the upstream port, or `FORCE_PM_ACCEPT`), a
-  port raises U1, U2 or U3 four quiet cycles after its LPMA leaves, whether or not the headers taken before the
-  entry gate have left. `top_lpm_resend` shows it on both builds with a TP that the partner must have resent
-  after a Recovery and for which it withholds the credit. Port 0 raises U3 and port 1 raises U1, each 9 cycles
-  after the LAU reaches the partner and before the resend has left. The TP is not lost, because it is resent
-  once the link is back in U0, but the port enters the state with a header unsent, and port 0 waits in U3 for
-  the host to wake it. A DPH waiting for its first pool beat is not built as a case, because the rate rules let
-  no read wait as long as the LAU and LPMA take. The test is listed in `dv/known_failing.txt`.
 - Port 0 loses the host's advertisement when the link goes down with headers unacknowledged and is back in U0
   within a few cycles. `top_fast_retrain` takes port 0 down with 12 (small build) or 15 (large build) headers
   outstanding and reports DOWN and Polling for 2 to 8 cycles in all. Port 0 then sends nothing and requests
@@ -533,11 +520,6 @@ Gen 2x2 on port 0:
   byte select of `lnh_rx_deframer`, the read of the Tx header buffer through its SECDED decoder into the credit
   check of `lnh_tx_credit`, and `tx_ready_i`, which gates every register of the framer's output in the cycle it
   arrives. In `make synth BUILD=small` the worst path of the hub runs inside port 0's deframer (37 cells).
-- Left in the RTL, because removing them changes the synthesized `lnh_port` while its layout runs on the present
-  RTL: the unused input `tick_i` of `lnh_rx_deframer` and `speed_i` of `lnh_tx_framer`, the second copy of the
-  lane count in `lnh_tx_credit` (the register `x2_q`, which repeats the one of `lnh_port`), and the constant
-  `itp_miss` and `uncfg_drop` events of `lnh_port`, which `lnh_hub` overwrites. With either input removed,
-  `make synth-unit UNIT=lnh_port PORT_CONFIG=upstream` gave 47,975 or 47,426 cells
-  instead of 47,654. The lane count copy is a register of the netlist, and the two event bits are output
-  ports of `lnh_port`, each with its own buffer cell.
-- The assertion `a_one_role` of `lnh_tx_fr_tail` restates the logic it checks and cannot fail.
+- Left in the RTL, because removing it changes the synthesized `lnh_port` while its layout runs on the present
+  RTL: the second copy of the lane count in `lnh_tx_credit` (the register `x2_q`, which repeats the one of
+  `lnh_port`). The lane count copy is a register of the netlist.
