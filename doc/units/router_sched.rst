@@ -151,9 +151,12 @@ Arbitration
 ~~~~~~~~~~~
 
 Type 1 goes before Type 2. A counter of Type 1 picks made while a Type 2 head is eligible holds its value while no
-Type 2 head is eligible and clears on every Type 2 pick. Once it reaches ``type2_wait_i``, the next pick is Type 2,
-so an eligible Type 2 head waits for at most ``type2_wait_i`` Type 1 picks. The register block never passes 0, which
-would give Type 2 priority whenever it is eligible. Within a class a round-robin arbiter over the sources grants
+Type 2 head is eligible and clears on every Type 2 pick. A DPH that moves up to the head of its queue behind a
+popped head can be picked only one cycle later, once its registered slot status has caught up. In that first
+cycle it counts as eligible for the counter when its slot status already allows the pick, because it was queued
+and ready before. Once the counter reaches ``type2_wait_i``, the next pick is Type 2, so an eligible Type 2 head
+waits for at most ``type2_wait_i`` Type 1 picks. The register block never passes 0, which would give Type 2
+priority whenever it is eligible. Within a class a round-robin arbiter over the sources grants
 every source that stays eligible within as many picks of that class as there are sources. Local headers take part
 in the Type 1 class as described below.
 

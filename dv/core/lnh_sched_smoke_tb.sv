@@ -843,6 +843,48 @@ module lnh_sched_smoke_tb;
       expect_seq(DN, want, "itp and type 2 wait");
     end
 
+    // a dph that moves up behind a picked one is ready at once for the type 2 wait, so after an lmp and a dph
+    // only one of the itp copy and the tp goes before the second dph
+    begin
+      restart();
+      type2_wait = 8'd1;
+      link_state[DN] = LNH_LS_U1;
+      put(DN, 1, LNH_CLS_T2, 0, 0, 1);
+      put(DN, 2, LNH_CLS_T2, 0, 0, 1);
+      slot_stat[1].closed = 1'b1;
+      slot_stat[2].closed = 1'b1;
+      itp_q[DN].push_back(make_local(1, 23));
+      settle(3);
+      put(DN, 0, LNH_CLS_T1, 0);
+      lmp_q[DN].push_back(make_local(0, 24));
+      settle(3);
+      link_state[DN] = LNH_LS_U0;
+      settle(40);
+      want = '{-1, 1, -1, 2, 0};
+      expect_seq(DN, want, "lmp, itp and type 2 wait");
+      check_local(DN, 0, make_local(0, 24), "lmp, itp and type 2 wait");
+      check_local(DN, 2, make_local(1, 23), "lmp, itp and type 2 wait");
+    end
+
+    // the same at the upstream egress with an lmp and type 1 headers of two ports
+    begin
+      restart();
+      type2_wait = 8'd1;
+      link_state[UP] = LNH_LS_U1;
+      put(UP, 4, LNH_CLS_T2, 1, 0, 1);
+      put(UP, 5, LNH_CLS_T2, 1, 0, 1);
+      slot_stat[4].closed = 1'b1;
+      slot_stat[5].closed = 1'b1;
+      put(UP, 6, LNH_CLS_T1, 2);
+      put(UP, 9, LNH_CLS_T1, 3);
+      lmp_q[UP].push_back(make_local(0, 25));
+      settle(3);
+      link_state[UP] = LNH_LS_U0;
+      settle(60);
+      want = '{-1, 4, 6, 5, 9};
+      expect_seq(UP, want, "lmp, type 1 queues and type 2 wait");
+    end
+
     // a picked copy survives Recovery and is lost in U1, U2 and U3, an lmp waits them out
     begin
       restart();

@@ -105,6 +105,7 @@ module lnh_sched
   logic [1:0][NumSources-1:0] drain_pop;
   logic [1:0][NumSources-1:0] pop;
   logic [1:0][NumSources-1:0] qualified;
+  logic [NumSources-1:0] t2_refill;
   logic unused_counts;
 
   // only the port 0 type 1 count is read, for itp order
@@ -115,6 +116,7 @@ module lnh_sched
       logic dph_ready_now;
       logic dph_ready_q;
       logic stable_q;
+      logic popped_q;
       logic cut_allowed;
       lnh_speed_e src_speed;
       logic [LNH_SLOT_W-1:0] slot;
@@ -169,14 +171,25 @@ module lnh_sched
         if (!rst_ni) begin
           dph_ready_q <= 1'b0;
           stable_q    <= 1'b0;
+          popped_q    <= 1'b0;
         end else begin
           dph_ready_q <= dph_ready_now;
           stable_q    <= head_valid[c][i] && !pop[c][i];
+          popped_q    <= pop[c][i];
         end
       end
 
       assign qualified[c][i] = head_valid[c][i] &&
           (!head[c][i].has_dpp || (dph_ready_q && stable_q));
+
+      // A dph that moves up behind a popped head cannot be picked for a cycle, but it was queued and ready
+      // before, so a type 1 pick in that cycle still counts towards the type 2 wait.
+      if (c == 1) begin : g_refill
+        assign t2_refill[i] = head_valid[c][i] && popped_q && head[c][i].has_dpp && dph_ready_now;
+      end else begin : g_no_refill
+        logic unused_popped;
+        assign unused_popped = popped_q;
+      end
     end
   end
 
@@ -307,6 +320,7 @@ module lnh_sched
   logic [7:0] t1_streak_q;
   logic local_any;
   logic t1_any;
+  logic t2_ready;
   logic pick;
   logic pick_t2;
   logic pick_queue;
@@ -345,6 +359,7 @@ module lnh_sched
     grant[1] & {NumSources{class_take[1]}}, grant[0] & {NumSources{class_take[0]}}
   };
   assign picked = head[pick_t2][grant_idx[pick_t2]];
+  assign t2_ready = class_any[1] || (|t2_refill && credit_ok[1] && link_ok);
 
   // type 2 waits for at most type2_wait_i type 1 picks while it is eligible
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,7 +368,7 @@ module lnh_sched
     end else if (pick) begin
       if (pick_t2) begin
         t1_streak_q <= '0;
-      end else if (class_any[1] && t1_streak_q != '1) begin
+      end else if (t2_ready && t1_streak_q != '1) begin
         t1_streak_q <= t1_streak_q + 1'b1;
       end
     end
