@@ -1342,12 +1342,12 @@ In top_type2_wait_2x1 no queued header reached the host before its LGOOD_n, and 
 12121212, 11211222, 11121222 and 11112222 (by type) for ``TYPE2_WAIT`` 1 to 4 on both builds. In
 top_type2_wait_2x2 they left as 121212121222, 112112122222, 111211222222 and 111121222222 on the small build and
 as 12121212121212, 11211211212222, 11121112122222 and 11112111222222 on the large build, as the rule gives, and
-every header arrived once the host let its LCRD_x go. top_type2_wait_down fails on both builds at ``TYPE2_WAIT``
-1, where the device received LMP, DPH, ITP copy, TP and DPH (classes 12112 on the small build, 1211222 on the
-large), so two Type 1 headers left in a row while a Type 2 header was ready, and the rule gives 12121 and 1212122.
-The start sets were taken 17, 28, 47, 66 and 84 cycles after the LXU was queued on the small build. At
-``TYPE2_WAIT`` 2, 3 and 4, and at 1 with only the LMP or only the ITP beside the TP (1212 on the small build and
-121222 on the large), the order followed the rule. Each run of the three tests ends within about 31,000 cycles.
+every header arrived once the host let its LCRD_x go. In top_type2_wait_down the device received LMP, DPH, ITP
+copy, DPH and TP at ``TYPE2_WAIT`` 1 (classes 12121 on the small build and 1212122 on the large), with the start
+sets taken 17, 28, 47, 66 and 86 cycles after the LXU was queued on the small build. At ``TYPE2_WAIT`` 2, 3 and 4,
+and at 1 with only the LMP or only the ITP beside the TP (1212 on the small build and 121222 on the large), the
+order also followed the rule. Before the scheduler counted a Type 1 pick made while a stored DPH moved up behind
+a popped one, the ITP copy and the TP left in a row at ``TYPE2_WAIT`` 1 (12112 and 1211222). Each run of the three tests ends within about 31,000 cycles.
 
 In top_idle_stall at steps of 40 cycles every port of each phase had 5 to 13 LUP or LDN fall due during a hold and
 held 3 to 9 headers, 5 to 7 link commands and 2 to 8 DPPs across the expiry, with the same counts on both builds.

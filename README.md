@@ -268,12 +268,11 @@ tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`,
 ## Known issues
 
 The block misses two targets of the requirements and the half hour of `make ci`, and `make pnr` is not passed,
-because no hub has been laid out whole. Six faults of the RTL are shown by listed tests and not yet mended, so
+because no hub has been laid out whole. Five faults of the RTL are shown by listed tests and not yet mended, so
 this is not a release: `top_short_recovery` (a partner can be given two credits for one buffer after a short
 Recovery), `top_fast_retrain` (the advertisement is lost after a fast return to U0), `top_lpm_resend` (a power
-state is requested before a waiting resend has left), `top_type2_wait_down` (the Type 2 rule is broken at
-`TYPE2_WAIT` 1), `tx_replay_x2_credit_lbad` (CREDIT_HP_TIMER restarts after an LBAD) and `top_x2_gen1x2_reset`
-(RETRAIN dropped after a core reset at Gen 1x2). Gen 2x2 on port 0 adds the items at the end of this list, and
+state is requested before a waiting resend has left), `tx_replay_x2_credit_lbad` (CREDIT_HP_TIMER restarts after
+an LBAD) and `top_x2_gen1x2_reset` (RETRAIN dropped after a core reset at Gen 1x2). Gen 2x2 on port 0 adds the items at the end of this list, and
 the units that it changed are not all laid out again (see Sign-off status).
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
@@ -471,10 +470,19 @@ Gen 2x2 on port 0:
   `top_x2_ecc_tail`, `top_x2_txecc`, `top_x2_itpecc`), and `top_x2_slow_egress` on the small build only.
   `top_txecc` flips all sixteen entries of port 0's Tx header buffer.
 - An ITP copy lengthens a loaded OUT window by about 51 cycles on the small build and 40 on the large
-  (`make test-top_x2_perf_itp`), against 5 cycles on the wire, and copies stay in the hub for up to 635 and
-  1,465 cycles. The figures are the same to a tenth of a cycle whether a local header waits until nothing is
-  outstanding at its egress or, as now, only until the headers picked before it have left, so the cause lies
-  elsewhere and is not yet known. The large figure is within the spread of two runs without ITPs.
+  (`make test-top_x2_perf_itp`), against 5 cycles on the wire. A trace of port 1 on both builds puts the cost at
+  the egress and not in the wait of the copy. Port 1 sends the 1,024-byte DPs in one of two patterns. In the
+  first they start about 400 cycles apart and the next DPH leaves 7 to 9 cycles after the end of a DPP. In the
+  second they start about 415 cycles apart, and the next DPH leaves 3 cycles after an LGOOD_n that goes to the
+  device 16 cycles after the end of the DPP. That timing fits the receive hold of `lnh_tx_framer`
+  (`doc/units/link_framing.rst`, Transmit framer), which keeps a DPH back while a header from the device is
+  arriving, but the hold itself was not traced. The device answers each DP at the same distance from its end, so
+  the second pattern keeps itself going until a DPH happens to start first. Every window begins in the second
+  pattern, for 9 to 23 DPs in the runs without ITPs, which is why the two windows without ITPs differ by 218
+  cycles on the large build. After a copy has left between two DPs, the egress stays in the second pattern for
+  up to five DPs, about 15 cycles each. Copies stay in the hub for up to 635 cycles on the small build and 1,465
+  on the large, about 1.6 and 3.7 DP times, which fits a copy that leaves behind the DPHs that `lnh_tx_replay`
+  has already taken, as the ordering rules require. Neither `lnh_sched` nor `lnh_itp` was changed for this.
 - At eight lanes the deframer can report two bad DPP events in one cycle. The second pulse of `dpp_bad_o` follows
   a cycle later, up to three wait, and a run of two stray sets in every cycle loses pulses beyond that.
 - In the small build a downstream reader that falls back to the pool with a full buffer gets its line with 1 cycle
@@ -489,11 +497,6 @@ Gen 2x2 on port 0:
   shows that the slot state and the banks of `lnh_buf` rule it out (`doc/verification.rst`, Survivors). M004 is
   proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an out-of-range
   bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
-- At a downstream Gen 2 egress with an LMP, an ITP copy, a TP and Type 2 DPHs waiting, the hub sent the ITP copy and
-  the TP in a row after a Type 2 DPH at `TYPE2_WAIT` 1 while another DPH was ready, so a Type 2 header waited for two
-  Type 1 headers where one is allowed. With only the LMP or only the ITP copy beside the TP, and at `TYPE2_WAIT` 2 to
-  4, the order followed the rule. `top_type2_wait_down` shows it on both builds and is listed in
-  `dv/known_failing.txt`.
 - `TYPE2_WAIT` 4 is told apart from strict Type 1 priority only at the upstream egress with port 0 at Gen 2x2,
   because a Gen 2x1 link holds four credits of a class and port 0 holds at most one Type 1 header for a downstream
   port, so the tests cannot make five Type 1 headers ready against a Type 2 header elsewhere
