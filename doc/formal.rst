@@ -76,7 +76,8 @@ The receive harness assumes the following.
   fields are otherwise free: CRC results, K errors, sequence number, type, TT, DL, DF, depth and the replica.
   On Gen 1 the sequence number is below 8 and ``dph_start`` is 0. ``dph_start`` with a good header is only set
   for a DPH with DF clear. Header records can come in consecutive cycles, which covers the headers two and
-  three cycles apart of Gen 2x2.
+  three cycles apart of Gen 2x2. With four cycles out of U0 before each entry, no record or link command is in
+  the unit at an entry, so the discard of those that are is checked only in simulation (``top_short_recovery``).
 * LRTY arrives only after the framer has taken an LBAD since the last LRTY. Every other link command code,
   known or not, can arrive at any time.
 * The framer takes link commands only between packets and takes LGOOD_n and LBAD before LCRD_x, so it takes no

@@ -142,10 +142,8 @@ Each header record is decided by the first row that applies. A good header is on
 
    * - Condition
      - Outcome
-   * - link down, or ignore state set
+   * - link down, ignore state set, or record taken in or before the cycle of ``u0_entry_i``
      - discarded
-   * - ``u0_entry_i`` in the same cycle
-     - dropped, ``no_credit_o``, Recovery
    * - not good, Gen 2 DPHSTART, replica not valid
      - ``hdr_err_o``, Recovery
    * - not good, or sequence number not the expected one
@@ -203,8 +201,8 @@ Link commands
 -------------
 
 Every accepted link command except LRTY is passed on ``rx_lc_o`` one cycle after it arrives. LRTY clears the
-ignore state. Commands with unknown codes are dropped. Link commands are still processed while headers are
-ignored.
+ignore state. Commands with unknown codes are dropped, and so is every command that arrives in the cycle of
+``u0_entry_i``. Link commands are still processed while headers are ignored.
 
 Credit return
 -------------
@@ -223,6 +221,15 @@ On ``u0_entry_i`` the ignore state and the failure count are cleared. The acknow
 loaded with LGOOD_n for n one below the expected number (modulus minus one after Polling). Every slot that is not
 held becomes owed, and the letters of both classes restart at A. Commands queued before the entry are discarded,
 because a late LGOOD_n or LCRD_x would be taken as part of the new advertisement.
+
+Nothing arrives during Recovery, so a header record or link command that reaches the unit in the cycle of
+``u0_entry_i``, or is still in its two pipeline stages then, was received before the link left U0. Such a record
+is discarded without an event, and a DPH among them receives its reject bind. The advertisement therefore names
+the last header decided before the entry and returns the slot that the discarded header would have taken, and
+the partner resends the header after the advertisement. A header decided before the entry, during Recovery
+included, is acknowledged by the advertisement. Without the discard a header decided just after the entry would
+meet the new credit state and either draw ``NO_CREDIT`` or take the slot that the advertisement had just
+returned.
 
 The framer may already see U0 in the cycle of ``u0_entry_i``. ``ack_valid_o`` and ``crd_valid_o`` are therefore
 held low in that cycle by a direct gate, the only path from an input to an output of this unit. A register cannot

@@ -96,6 +96,8 @@ module lnh_rx_ack
 
   assign lc_kind = lnh_lc_kind(lc_i);
 
+  // A record or link command still in these stages at U0 entry arrived before the link left U0. It is
+  // discarded, because it would otherwise meet the new advertisement, and the partner resends the header.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_s1_q <= 1'b0;
@@ -103,8 +105,8 @@ module lnh_rx_ack
       lrty_s1_q      <= 1'b0;
     end else begin
       rec_valid_s1_q <= hdr_valid_i;
-      drop_s1_q      <= link_reset_i;
-      lrty_s1_q      <= lc_valid_i && (lc_kind == LNH_LC_K_LRTY) && !link_reset_i;
+      drop_s1_q      <= link_reset_i || u0_entry_i;
+      lrty_s1_q      <= lc_valid_i && (lc_kind == LNH_LC_K_LRTY) && !link_reset_i && !u0_entry_i;
     end
   end
 
@@ -175,8 +177,8 @@ module lnh_rx_ack
       lrty_s2_q      <= 1'b0;
     end else begin
       rec_valid_s2_q <= rec_valid_s1_q;
-      drop_s2_q      <= drop_s1_q || link_reset_i;
-      lrty_s2_q      <= lrty_s1_q && !link_reset_i;
+      drop_s2_q      <= drop_s1_q || link_reset_i || u0_entry_i;
+      lrty_s2_q      <= lrty_s1_q && !link_reset_i && !u0_entry_i;
     end
   end
 
@@ -243,14 +245,8 @@ module lnh_rx_ack
     if (rec_valid_s2_q) begin
       reject = dph_s2_q;
 
-      if (drop_s2_q || link_reset_i || ignore_base) begin
+      if (drop_s2_q || link_reset_i || u0_entry_i || ignore_base) begin
         // discarded, a dph still gets its reject bind
-      end else if (u0_entry_i) begin
-        // the entry cycle owns the acknowledgment queue, and the partner holds no credit yet.
-        no_credit   = 1'b1;
-        recovery    = 1'b1;
-        ignore_next = 1'b1;
-
       end else if (!hdr_ok_s2_q && fatal_s2_q) begin
         hdr_err     = 1'b1;
         recovery    = 1'b1;
@@ -531,7 +527,7 @@ module lnh_rx_ack
       rx_lc_q       <= '0;
     end else begin
       rx_lc_valid_q <= lc_valid_i && !link_reset_i &&
-          !(lc_kind inside {LNH_LC_K_LRTY, LNH_LC_K_UNKNOWN});
+          !u0_entry_i && !(lc_kind inside {LNH_LC_K_LRTY, LNH_LC_K_UNKNOWN});
       if (lc_valid_i) begin
         rx_lc_q <= lc_i;
       end
