@@ -396,7 +396,8 @@ The transmit invariants are the following.
      - the state code is one of the seven in use, DRAIN, ADV_WAIT and ADV_DROP and the held U0 entry equal the
        model's state, S is the model's count of starts since the restart, the drop end lies within the started
        entries, an awaited advertisement names a started entry or the one before the oldest, OFF never follows a
-       cycle in U0, and no link command waits to act in DRAIN
+       cycle in U0, no LBAD waits to act in DRAIN, and no LGOOD_n or LCRD_x waits there before the U0 entry that
+       the drain holds, and the kept advertisement of the drain equals the model's
    * - ``i_pointers``
      - S ≤ C ≤ P ≤ W and E ≤ W from O, at most one header in the read stage and the output register together,
        LRTY offered exactly in the LRTY state, an LBAD behind LRTY, and an LBAD waiting for its LRTY only in
@@ -419,8 +420,10 @@ The transmit invariants are the following.
        of the two counts, and a header in flight has the resend flag exactly as ``p_resend_dl`` requires when it
        is offered
    * - ``i_credit``
-     - the letters and the sampled mode in ``lnh_tx_credit`` equal the checker's, and per class the credit granted less the headers taken in this U0
-       period equals the count plus the entries that consumed a credit and have not yet been taken. A header held
+     - the letters in ``lnh_tx_credit`` and, while the link is up after its entry, the lane count on ``x2_i``
+       equal the checker's, and per class the credit granted less the headers taken in this U0
+       period equals the count plus the entries that consumed a credit and have not yet been taken. In DRAIN
+       the credit granted equals the count, and both are zero before the held U0 entry. A header held
        by the framer was taken in this U0 period. A ready flag implies a credit, NORMAL and room.
    * - ``i_framer``
      - a header held by the framer is the entry at S, C - S is the number held or in flight in NORMAL and REPLAY

@@ -113,7 +113,8 @@ module lnh_tx_replay_fv
   id_t acked;
   logic [3:0] oldest_seq;
   logic advance;
-  logic unused_drain;
+  logic model_drain;
+  logic unused_drain_open;
   logic unused_adv;
   logic unused_release_valid;
   id_t unused_release;
@@ -143,7 +144,8 @@ module lnh_tx_replay_fv
       .accepted_o     (accepted),
       .acked_o        (acked),
       .oldest_seq_o   (oldest_seq),
-      .drain_o        (unused_drain),
+      .drain_o        (model_drain),
+      .drain_open_o   (unused_drain_open),
       .adv_o          (unused_adv),
       .advance_o      (advance),
       .release_valid_o(unused_release_valid),
@@ -181,7 +183,8 @@ module lnh_tx_replay_fv
   assign pkt_valid = pkt_choice_i;
 
   // the partner acknowledges only headers whose start set has begun to leave, so an LGOOD_n names
-  // the sequence number of such an entry or the one before the oldest entry
+  // the sequence number of such an entry or the one before the oldest entry. During the drain after a
+  // link reset the partner has lost its window, so it names only the one before the oldest.
   logic [3:0] wire_ahead_q;
   logic taken_valid_q;
   id_t taken_id_q;
@@ -189,7 +192,7 @@ module lnh_tx_replay_fv
   logic [3:0] taken_seq_q;
   logic lgood_ok;
 
-  assign lgood_ok = lgood_offset_i <= wire_ahead_q;
+  assign lgood_ok = lgood_offset_i <= (model_drain ? 4'd0 : wire_ahead_q);
 
   always_comb begin
     case (lc_kind_choice_i)
@@ -467,6 +470,7 @@ module lnh_tx_replay_fv
       u_ref.oldest_seq_q == `LNH_TX_CHECKER.u_ref.oldest_seq_q &&
       u_ref.started_q == `LNH_TX_CHECKER.u_ref.started_q &&
       u_ref.u0_pending_q == `LNH_TX_CHECKER.u_ref.u0_pending_q &&
+      u_ref.drain_adv_q == `LNH_TX_CHECKER.u_ref.drain_adv_q &&
       u_ref.lgood_q == `LNH_TX_CHECKER.u_ref.lgood_q && u_ref.lc_seq_q == `LNH_TX_CHECKER.u_ref.lc_seq_q &&
       u_ref.release_valid_q == `LNH_TX_CHECKER.u_ref.release_valid_q &&
       u_ref.release_q == `LNH_TX_CHECKER.u_ref.release_q &&
@@ -492,7 +496,9 @@ module lnh_tx_replay_fv
   assign inv_mode = unit_state != 3'd5 && (unit_state != StOff || state_prev_q != LNH_LS_U0) &&
       (state_prev_q != LNH_LS_DOWN || unit_state inside {StDrain, StOff}) &&
       (unit_state != StDrain || state_prev_q == LNH_LS_DOWN || u_dut.u0_pending_q) &&
-      (unit_state != StDrain || (!u_dut.lc_lgood_q && !u_dut.lc_lbad_q && !u_dut.lc_lcrd_q)) &&
+      (unit_state != StDrain || !u_dut.lc_lbad_q) &&
+      (unit_state != StDrain || u_dut.u0_pending_q || (!u_dut.lc_lgood_q && !u_dut.lc_lcrd_q)) &&
+      u_dut.drain_adv_q == u_ref.drain_adv_q && (unit_state != StDrain || !u_dut.drain_adv_q || u_dut.u0_pending_q) &&
       (unit_state == StDrain) == (u_ref.mode_q == 2'd1) &&
       (unit_state == StAdvWait) == (u_ref.mode_q == 2'd2) && (unit_state == StAdvDrop) == (u_ref.mode_q == 2'd3) &&
       u_dut.u0_pending_q == u_ref.u0_pending_q && 4'(u_ref.started_q) == started_offset &&
@@ -614,14 +620,16 @@ module lnh_tx_replay_fv
   end
   assign inv_credit = `LNH_TX_CHECKER.letter_q[0] == u_dut.u_credit.letter_q[0] &&
       `LNH_TX_CHECKER.letter_q[1] == u_dut.u_credit.letter_q[1] &&
-      u_dut.u_credit.x2_q == `LNH_TX_CHECKER.x2_q &&
+      (link_reset || u0_entry || x2 == `LNH_TX_CHECKER.x2_q) &&
       session <= used && session <= sent &&
       started_offset <= session && (!reading || cursor_offset - 4'(held) <= session) &&
       (!taken_valid_q || 4'(taken_id_q - acked) < session) &&
       (unit_state == StDrain ||
        (session <= paid_offset && credit_sum_ok == 2'b11)) &&
       (unit_state != StDrain ||
-       (`LNH_TX_CHECKER.advance_q == '0 && u_dut.u_credit.credit_q == '0)) &&
+       (`LNH_TX_CHECKER.advance_q[0] == $signed({3'b000, u_dut.u_credit.credit_q[0]}) &&
+        `LNH_TX_CHECKER.advance_q[1] == $signed({3'b000, u_dut.u_credit.credit_q[1]}) &&
+        (u_dut.u0_pending_q || u_dut.u_credit.credit_q == '0))) &&
       (gen2 || (u_dut.u_credit.credit_q[1] == '0 && `LNH_TX_CHECKER.advance_q[1] == '0 && u_dut.u_credit.letter_q[1] == '0 &&
                 u_dut.ready_q[1] == u_dut.ready_q[0])) &&
       (!u_dut.ready_q[0] || (u_dut.u_credit.credit_q[0] != '0 && unit_state == StNormal && used < (gen2 ? PtrW'(CapacityGen2) : PtrW'(CapacityGen1)))) &&

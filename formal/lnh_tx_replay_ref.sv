@@ -22,6 +22,7 @@ module lnh_tx_replay_ref
     output logic            [LNH_DESC_W-1:0] acked_o,
     output logic            [           3:0] oldest_seq_o,
     output logic                             drain_o,
+    output logic                             drain_open_o,
     output logic                             adv_o,
     output logic                             advance_o,
     output logic                             release_valid_o,
@@ -59,6 +60,7 @@ module lnh_tx_replay_ref
   logic [3:0] oldest_seq_q;
   logic [3:0] started_q;
   logic u0_pending_q;
+  logic drain_adv_q;
   logic lgood_q;
   logic [3:0] lc_seq_q;
   logic release_valid_q;
@@ -72,6 +74,8 @@ module lnh_tx_replay_ref
 
   id_t buffered;
   logic drain_mode;
+  logic drain_open;
+  logic drain_adv_d;
   logic act_enable;
   logic table_enable;
   logic lgood_act;
@@ -87,6 +91,10 @@ module lnh_tx_replay_ref
 
   assign buffered = accepted_q - acked_q;
   assign drain_mode = link_reset_i || mode_q == RefDrain;
+  // after a U0 entry during the drain the advertisement and LCRD_x are taken, and the drain ends in
+  // the normal state once the advertisement has come
+  assign drain_open = mode_q == RefDrain && !link_reset_i && !u0_entry_i;
+  assign drain_adv_d = drain_open && (drain_adv_q || lgood_q);
   assign act_enable = !drain_mode && !u0_entry_i;
   assign table_enable = act_enable && in_u0;
   assign lgood_act = lgood_q && act_enable;
@@ -104,7 +112,7 @@ module lnh_tx_replay_ref
     mode_d = mode_q;
     if (drain_mode) begin
       if (!link_reset_i && acked_d == accepted_q) begin
-        mode_d = (u0_entry_i || u0_pending_q) ? RefAdvWait : RefOther;
+        mode_d = (u0_entry_i || u0_pending_q) && !drain_adv_d ? RefAdvWait : RefOther;
       end else begin
         mode_d = RefDrain;
       end
@@ -137,6 +145,7 @@ module lnh_tx_replay_ref
       oldest_seq_q <= '0;
       started_q <= '0;
       u0_pending_q <= 1'b0;
+      drain_adv_q <= 1'b0;
       lgood_q <= 1'b0;
       lc_seq_q <= '0;
       release_valid_q <= 1'b0;
@@ -153,7 +162,8 @@ module lnh_tx_replay_ref
       oldest_seq_q <= drain_mode ? 4'd0 : (oldest_seq_q + 4'(advance)) & seq_mask;
       started_q <= restart ? 4'd0 : started_q + 4'(hdr_start_i) - 4'(lgood_ok);
       u0_pending_q <= mode_d == RefDrain && (u0_pending_q || u0_entry_i);
-      lgood_q <= rx_lc_valid_i && !drain_mode && !u0_entry_i && lnh_lc_kind(
+      drain_adv_q <= drain_adv_d;
+      lgood_q <= rx_lc_valid_i && !link_reset_i && !u0_entry_i && lnh_lc_kind(
           rx_lc_i
       ) == LNH_LC_K_LGOOD;
       if (rx_lc_valid_i) lc_seq_q <= rx_lc_i[3:0];
@@ -176,6 +186,7 @@ module lnh_tx_replay_ref
   assign acked_o = acked_q;
   assign oldest_seq_o = oldest_seq_q;
   assign drain_o = drain_mode;
+  assign drain_open_o = drain_open;
   assign adv_o = mode_q == RefAdvWait || mode_q == RefAdvDrop;
   assign advance_o = advance;
   assign release_valid_o = release_valid_q;

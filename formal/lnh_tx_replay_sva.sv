@@ -92,6 +92,7 @@ module lnh_tx_replay_sva
   id_t ack_count;
   logic [3:0] oldest_seq;
   logic draining;
+  logic drain_open;
   logic adv_mode;
   logic advance;
   logic release_expected;
@@ -123,6 +124,7 @@ module lnh_tx_replay_sva
       .acked_o        (ack_count),
       .oldest_seq_o   (oldest_seq),
       .drain_o        (draining),
+      .drain_open_o   (drain_open),
       .adv_o          (adv_mode),
       .advance_o      (advance),
       .release_valid_o(release_expected),
@@ -152,10 +154,12 @@ module lnh_tx_replay_sva
   id_t last_id_q;
 
   // received link commands act one cycle after they arrive, and those that arrive or would act during
-  // the drain or in the cycle of U0 entry are discarded
+  // the drain or in the cycle of U0 entry are discarded. LCRD_x is also taken in the drain after a U0
+  // entry.
 
   lnh_lc_info_t act_lc_q;
   logic act_valid_q;
+  logic act_credit_q;
   logic act_enable;
   logic act_lbad;
   logic act_lcrd;
@@ -165,7 +169,8 @@ module lnh_tx_replay_sva
   assign act_lbad   = act_enable && lnh_lc_kind(act_lc_q) == LNH_LC_K_LBAD;
   // an LBAD is ignored while the advertisement is awaited or applied, and otherwise withdraws every offer
   assign lbad_withdraw = act_lbad && in_u0 && !adv_mode;
-  assign act_lcrd   = act_enable && lnh_lc_kind(act_lc_q) == LNH_LC_K_LCRD;
+  assign act_lcrd   = act_credit_q && !u0_entry_i && (!draining || drain_open) &&
+      lnh_lc_kind(act_lc_q) == LNH_LC_K_LCRD;
   assign act_class  = gen2 && act_lc_q[3];
 
   logic [1:0][2:0] letter_q;
@@ -206,6 +211,7 @@ module lnh_tx_replay_sva
       last_id_q <= '0;
       act_lc_q <= '0;
       act_valid_q <= 1'b0;
+      act_credit_q <= 1'b0;
       letter_q <= '0;
       advance_q <= '0;
       lbad_pending_q <= 1'b0;
@@ -242,6 +248,7 @@ module lnh_tx_replay_sva
 
       act_lc_q <= rx_lc_i;
       act_valid_q <= rx_lc_valid_i && !draining && !u0_entry_i;
+      act_credit_q <= rx_lc_valid_i && !link_reset_i && !u0_entry_i;
 
       for (int unsigned c = 0; c < 2; c++) begin
         advance_q[c] <= advance_q[c] + credit_t'(lcrd_good[c]) - credit_t'(session_new && hdr_class == c[0]);

@@ -136,7 +136,7 @@ module lnh_tx_replay_window_fv
   assign window = speed_q == LNH_GEN2 ? ptr_t'(15) : ptr_t'(7);
   assign capacity = window < ptr_t'(HDRS) ? window : ptr_t'(HDRS);
   assign accept = pkt_valid_i && pkt_ready;
-  assign max_credit = u_dut.u_credit.x2_q ? 3'(LNH_MAX_CREDITS_X2) : 3'(LNH_MAX_CREDITS);
+  assign max_credit = x2 ? 3'(LNH_MAX_CREDITS_X2) : 3'(LNH_MAX_CREDITS);
 
   // start in reset, then stay out of it
   logic started_q = 1'b0;

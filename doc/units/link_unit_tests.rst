@@ -218,8 +218,7 @@ Directed cases
      - port 0 build at Gen 2x2 (``make test-tx_replay_x2_credit_lbad``). After Recovery the partner gives one
        Type 1 credit for two buffered headers, the first resend draws LBAD and the LRTY is held for 100 cycles.
        The second resend waits for its credit throughout, so the expiry must come within 5,001 ticks and 4
-       cycles of the first cycle of that wait. It fails on the present RTL and is listed in
-       ``dv/known_failing.txt``.
+       cycles of the first cycle of that wait.
    * - LBAD before the advertisement
      - tx_replay
      - an LBAD after entry to U0 and before the partner's LGOOD_n draws no LRTY

@@ -47,8 +47,8 @@ Ports
      - link speed, link state and the microsecond tick
    * - ``x2_i``
      - in
-     - the link runs x2. ``lnh_port`` samples it at U0 entry and holds it while the link is up. The unit
-       takes it again at each ``u0_entry_i``.
+     - the link runs x2. ``lnh_port`` connects the lane count it takes at each U0 entry and holds while the link
+       is up, which shows the new value from the cycle after ``u0_entry_i``.
    * - ``pkt_i``, ``pkt_valid_i``, ``pkt_ready_o``
      - in, in, out
      - new header and its descriptor from ``lnh_sched`` (``lnh_tx_pkt_t``)
@@ -165,7 +165,8 @@ an expected letter per class. Gen 1 uses class 0 for every header and every LCRD
    * - OFF
      - link not in U0 (reset state). No header is read out.
    * - DRAIN
-     - link reset. One descriptor is released per cycle until the buffer is empty.
+     - link reset. One descriptor is released per cycle until the buffer is empty. After a U0 entry in this
+       state, LCRD_x and the advertisement are taken (see Entry to U0).
    * - ADV_WAIT
      - entered at U0 entry, waiting for the partner's LGOOD_n
    * - ADV_DROP
@@ -256,8 +257,9 @@ not lost.
 Remote credits
 --------------
 
-``lnh_tx_credit`` keeps a count and an expected letter per class. It takes ``x2_i`` at each U0 entry, and that
-sample sets the maximum count and the number of letters until the next entry.
+``lnh_tx_credit`` keeps a count and an expected letter per class. ``x2_i`` sets the maximum count and the number
+of letters. The unit keeps no copy of the lane count, because ``lnh_port`` holds it from each U0 entry until the
+link goes down, and the counts are cleared in the cycle of the entry, where the earlier value still shows.
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +280,7 @@ the letter then advance, and the letter returns to A after the last one. Every o
 past the last of the mode (E to H at x1, H at x2), pulses ``recovery_o`` and changes nothing. The check uses the
 count at the start of the cycle, so an LCRD_x that arrives at the maximum is an error even when a credit is
 consumed in the same cycle. A credit received and one consumed in the same cycle leave the count unchanged. At U0
-entry and during the drain the counts return to zero and the letters to A. The partner's advertisement of k
+entry and while the link is down the counts return to zero and the letters to A. The partner's advertisement of k
 buffers therefore leaves the next letter of the class at k modulo the number of letters.
 
 The module also registers the acceptance flag of each class, set when ``lnh_tx_replay`` opens acceptance for the
@@ -293,10 +295,10 @@ next cycle and the count after this cycle is not zero, and holds the two CREDIT_
      - Use
    * - ``clear_i``
      - in
-     - drain or U0 entry, counts and letters return to zero
-   * - ``u0_entry_i``, ``x2_i``
+     - link reset or U0 entry, counts and letters return to zero
+   * - ``x2_i``
      - in
-     - the mode is taken from ``x2_i`` when ``u0_entry_i`` is high
+     - the link runs x2, held by ``lnh_port`` while the link is up
    * - ``gen2_i``
      - in
      - Gen 2 link. On Gen 1 every LCRD_x is of class 0.
@@ -313,10 +315,10 @@ next cycle and the count after this cycle is not zero, and holds the two CREDIT_
    * - ``open_i``
      - in
      - acceptance is open in the next cycle (NORMAL, in U0, below the limit, no uncorrectable error)
-   * - ``watch_i``, ``pay_wait_i``, ``wait_credit_i[1:0]``, ``tick_i``
+   * - ``watch_i``, ``pay_wait_i``, ``wait_class_i``, ``wait_credit_i[1:0]``, ``tick_i``
      - in
-     - CREDIT_HP_TIMER conditions: in U0 and not OFF or DRAIN, a resend waits for a credit of the cursor class,
-       ``wait_credit_i`` of the unit, and the microsecond tick
+     - CREDIT_HP_TIMER conditions: in U0 and not OFF or DRAIN, the resend at P waits for a credit, the class
+       of that resend, ``wait_credit_i`` of the unit, and the microsecond tick
    * - ``ready_o[1:0]``
      - out
      - registered acceptance flag per class. On Gen 1 both follow the one count.
@@ -361,14 +363,19 @@ class from the new advertisement in order, so a resend that waits for a credit h
 An LBAD while the advertisement is awaited or applied is ignored, because nothing has been sent in this U0 period.
 
 If the link goes down while entries are buffered, ``link_reset_i`` releases them one per cycle from O. Sequence
-numbers restart at 0. A U0 entry that arrives before the release is complete is held until it is.
+numbers restart at 0. A U0 entry that arrives before the release is complete is held until it is. The partner
+sends its advertisement only once, so during the rest of the drain each LCRD_x is checked and counted as in
+ADV_WAIT, and the first LGOOD_n is kept as the advertisement. The buffer is empty when the drain ends, so that
+advertisement acknowledges nothing and the state goes to NORMAL. Without it the state goes to ADV_WAIT. A
+second LGOOD_n during the drain pulses ``recovery_o``, and an LBAD there is ignored.
 
 Timers
 ------
 
 Both timers count ``tick_i`` in ``lnh_tick_timer`` instances and fire on the T+1-th tick after they start.
 
-PENDING_HP_TIMER (10 µs) starts at U0 entry and stops when the advertisement arrives. In NORMAL and REPLAY it
+PENDING_HP_TIMER (10 µs) starts at U0 entry, also when the entry comes during the drain, and stops when the
+advertisement arrives. In NORMAL and REPLAY it
 starts with the first ``hdr_sent_i`` while it is stopped. The framer holds one header and can still be sending
 the end of the one before, so a two-bit count keeps the started headers that have not yet left, and a second
 count marks those still there when LRTY is passed on as left before the LBAD, so their ``hdr_sent_i`` starts
@@ -378,7 +385,10 @@ resend has left. It is stopped whenever the link is not in U0.
 
 CREDIT_HP_TIMER (5,000 µs) runs per class while the class has no credit and either ``wait_credit_i`` is set for it
 or a resend after U0 entry waits for a credit of that class. It starts when this condition rises and stops when it
-falls. On Gen 1 either bit of ``wait_credit_i`` counts for the one class.
+falls. On Gen 1 either bit of ``wait_credit_i`` counts for the one class. The resend at P waits from the first
+cycle in which the read-out stops at it in REPLAY until it is paid. An LBAD in that time sends C back to O, and
+the entries before P are resent without a credit, but the entry at P still waits, so the timer runs on through
+LRTY and the new replay and expires T + 1 ticks after the wait began.
 
 Expiry of either timer pulses ``recovery_o``.
 

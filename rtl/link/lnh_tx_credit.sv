@@ -8,7 +8,6 @@ module lnh_tx_credit
     input  logic            clk_i,
     input  logic            rst_ni,
     input  logic            clear_i,
-    input  logic            u0_entry_i,
     input  logic            x2_i,
     input  logic            gen2_i,
     input  logic            tick_i,
@@ -21,6 +20,7 @@ module lnh_tx_credit
     input  logic            open_i,
     input  logic            watch_i,
     input  logic            pay_wait_i,
+    input  logic            wait_class_i,
     input  logic [1:0]      wait_credit_i,
     output logic [1:0]      ready_o,
     output logic [1:0][2:0] credit_o,
@@ -39,21 +39,12 @@ module lnh_tx_credit
   typedef logic [CreditW-1:0] credit_t;
   typedef logic [LetterW-1:0] letter_t;
 
-  // mode taken at u0 entry
+  // credit maximum and letters
 
-  logic x2_q;
   credit_t max_credit;
   letter_t last_letter;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      x2_q <= 1'b0;
-    end else if (u0_entry_i) begin
-      x2_q <= x2_i;
-    end
-  end
-
-  assign max_credit  = x2_q ? MaxCreditX2 : MaxCreditX1;
+  assign max_credit  = x2_i ? MaxCreditX2 : MaxCreditX1;
   assign last_letter = letter_t'(max_credit - credit_t'(1));
 
   // lcrd check
@@ -123,12 +114,12 @@ module lnh_tx_credit
 
   // credit_hp_timer per class
 
-  logic [Classes-1:0] wait_class;
+  logic [Classes-1:0] sched_class;
   logic [Classes-1:0] waiting;
   logic [Classes-1:0] waiting_q;
   logic [Classes-1:0] unused_running;
 
-  assign wait_class = gen2_i ? wait_credit_i : {1'b0, |wait_credit_i};
+  assign sched_class = gen2_i ? wait_credit_i : {1'b0, |wait_credit_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,7 +131,7 @@ module lnh_tx_credit
 
   for (genvar c = 0; c < Classes; c++) begin : g_timer
     assign waiting[c] = watch_i && (credit_q[c] == '0) &&
-        (wait_class[c] || (pay_wait_i && (pay_class_i == 1'(c))));
+        (sched_class[c] || (pay_wait_i && (wait_class_i == 1'(c))));
 
     lnh_tick_timer #(
         .WIDTH(CreditTimerW)
@@ -161,7 +152,7 @@ module lnh_tx_credit
   logic [Classes-1:0][LetterW-1:0] used_q;
   logic [LetterW:0] letters;
 
-  assign letters = x2_q ? (LetterW + 1)'(LNH_MAX_CREDITS_X2) : (LetterW + 1)'(LNH_MAX_CREDITS);
+  assign letters = x2_i ? (LetterW + 1)'(LNH_MAX_CREDITS_X2) : (LetterW + 1)'(LNH_MAX_CREDITS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

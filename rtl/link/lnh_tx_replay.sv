@@ -160,9 +160,9 @@ module lnh_tx_replay
       lc_lcrd_q  <= 1'b0;
       lc_low_q   <= '0;
     end else begin
-      lc_lgood_q <= rx_lc_valid_i && !drain_mode && !u0_entry_i && (rx_kind == LNH_LC_K_LGOOD);
+      lc_lgood_q <= rx_lc_valid_i && !link_reset_i && !u0_entry_i && (rx_kind == LNH_LC_K_LGOOD);
       lc_lbad_q  <= rx_lc_valid_i && !drain_mode && !u0_entry_i && (rx_kind == LNH_LC_K_LBAD);
-      lc_lcrd_q  <= rx_lc_valid_i && !drain_mode && !u0_entry_i && (rx_kind == LNH_LC_K_LCRD);
+      lc_lcrd_q  <= rx_lc_valid_i && !link_reset_i && !u0_entry_i && (rx_kind == LNH_LC_K_LCRD);
       if (rx_lc_valid_i) begin
         lc_low_q <= rx_lc_i[SeqW-1:0];
       end
@@ -181,16 +181,25 @@ module lnh_tx_replay
   logic lcrd_bad;
   seq_t advert_distance;
   logic advert_drops;
+  logic drain_open;
+  logic drain_adv_q;
+  logic drain_adv_d;
+
+  // A U0 entry can come while the drain after a link reset still runs. The partner's advertisement and
+  // LCRD_x are taken during the rest of the drain, because they do not come again. The buffer is empty
+  // when the drain ends, so the advertisement acknowledges nothing.
+  assign drain_open = (state_q == StateDrain) && !link_reset_i && !u0_entry_i;
+  assign drain_adv_d = drain_open && (drain_adv_q || lc_lgood_q);
 
   assign lc_seq = lc_low_q;
   assign lgood_act = lc_lgood_q && act_enable;
   assign advert = lgood_act && (state_q == StateAdvWait);
   assign lgood_ok = lgood_act && !advert && (started_q != oldest_q) && (lc_seq == oldest_seq_q);
-  assign lgood_bad = lgood_act && !advert && !lgood_ok;
+  assign lgood_bad = (lgood_act && !advert && !lgood_ok) || (lc_lgood_q && drain_open && drain_adv_q);
   assign lbad_act = lc_lbad_q && table_enable &&
       ((state_q == StateNormal) || (state_q == StateReplay));
 
-  assign lcrd_act = lc_lcrd_q && act_enable;
+  assign lcrd_act = lc_lcrd_q && (act_enable || drain_open);
 
   assign advert_distance = (lc_seq - oldest_seq_q) & seq_mask;
   assign advert_drops = (ptr_t'(advert_distance) < used);
@@ -287,7 +296,11 @@ module lnh_tx_replay
     state_d = state_q;
     if (drain_mode) begin
       if (!link_reset_i && (oldest_d == write_q)) begin
-        state_d = (u0_entry_i || u0_pending_q) ? StateAdvWait : StateOff;
+        if (drain_adv_d) begin
+          state_d = StateNormal;
+        end else begin
+          state_d = (u0_entry_i || u0_pending_q) ? StateAdvWait : StateOff;
+        end
       end else begin
         state_d = StateDrain;
       end
@@ -343,6 +356,7 @@ module lnh_tx_replay
     if (!rst_ni) begin
       state_q      <= StateOff;
       u0_pending_q <= 1'b0;
+      drain_adv_q  <= 1'b0;
       oldest_q     <= '0;
       started_q    <= '0;
       cursor_q     <= '0;
@@ -355,6 +369,7 @@ module lnh_tx_replay
     end else begin
       state_q      <= state_d;
       u0_pending_q <= (state_d == StateDrain) && (u0_pending_q || u0_entry_i);
+      drain_adv_q  <= drain_adv_d;
       oldest_q     <= oldest_d;
       started_q    <= started_d;
       cursor_q     <= cursor_d;
@@ -371,6 +386,27 @@ module lnh_tx_replay
 
   logic [Classes-1:0] credit_expired;
   logic accept_open;
+  logic pay_wait;
+  logic pay_hold_q;
+  logic pay_hold_class_q;
+  logic pay_wait_class;
+
+  // A resend that found no credit keeps waiting while an LBAD sends the replay back to O, so that
+  // CREDIT_HP_TIMER runs on from the first wait. The wait ends when the entry at P is paid.
+  assign pay_wait = (state_q == StateReplay) && need_credit;
+  assign pay_wait_class = pay_hold_q ? pay_hold_class_q : cursor_class;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pay_hold_q       <= 1'b0;
+      pay_hold_class_q <= 1'b0;
+    end else if (flush || (read_issue && need_credit)) begin
+      pay_hold_q <= 1'b0;
+    end else if (pay_wait) begin
+      pay_hold_q       <= 1'b1;
+      pay_hold_class_q <= cursor_class;
+    end
+  end
 
   assign accept_open = (state_d == StateNormal) && in_u0 && !link_reset_i && !u0_entry_i &&
       !ecc_stop_d && ((write_d - oldest_d) < capacity);
@@ -380,8 +416,7 @@ module lnh_tx_replay
   ) u_credit (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .clear_i      (drain_mode || u0_entry_i),
-      .u0_entry_i   (u0_entry_i),
+      .clear_i      (link_reset_i || u0_entry_i),
       .x2_i         (x2_i),
       .gen2_i       (gen2),
       .tick_i       (tick_i),
@@ -393,7 +428,8 @@ module lnh_tx_replay
       .pay_class_i  (cursor_class),
       .open_i       (accept_open),
       .watch_i      (in_u0 && !drain_mode && (state_q != StateOff)),
-      .pay_wait_i   ((state_q == StateReplay) && need_credit),
+      .pay_wait_i   (pay_wait || pay_hold_q),
+      .wait_class_i (pay_wait_class),
       .wait_credit_i(wait_credit_i),
       .ready_o      (ready_q),
       .credit_o     (credit_o),
@@ -506,23 +542,23 @@ module lnh_tx_replay
 
   // pending_hp_timer
 
-  logic enter_wait;
   logic pending_start;
   logic pending_stop;
   logic pending_running;
   logic pending_expired;
   logic sending_state;
 
-  assign enter_wait = (state_d == StateAdvWait) && (u0_entry_i || (state_q == StateDrain));
   assign sending_state = (state_q == StateNormal) || (state_q == StateReplay);
 
   always_comb begin
     pending_start = 1'b0;
     pending_stop  = 1'b0;
-    if (enter_wait) begin
+    if (u0_entry_i) begin
       pending_start = 1'b1;
-    end else if (drain_mode || !in_u0) begin
+    end else if (link_reset_i || !in_u0) begin
       pending_stop = 1'b1;
+    end else if (drain_open) begin
+      pending_stop = lc_lgood_q;
     end else if (lbad_act || (advert && table_enable)) begin
       pending_stop = 1'b1;
     end else if (lgood_ok && sending_state) begin

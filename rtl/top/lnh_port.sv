@@ -332,7 +332,7 @@ module lnh_port
       .u0_entry_i     (u0_entry),
       .link_state_i   (link_i.state),
       .speed_i        (link_i.speed),
-      .x2_i           (x2),
+      .x2_i           (x2_q),
       .tick_i         (tick_i),
       .pkt_i          (sched_pkt),
       .pkt_valid_i    (sched_pkt_valid),
