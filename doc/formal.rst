@@ -101,7 +101,8 @@ The transmit harness assumes the following.
 * Link commands arrive only in U0 and never in the cycle of ``u0_entry_i``. LBAD, LCRD_x with any letter and
   class, and unrelated codes arrive at any time. LGOOD_n names the sequence number of an entry whose start set has
   begun to leave or the number just before the oldest entry, because a partner can only acknowledge what it has
-  received. On Gen 1 LCRD_x carries the Type 1 encoding.
+  received. During the drain after a link reset it names only the number before the oldest entry, because the
+  partner has lost its window with the link. On Gen 1 LCRD_x carries the Type 1 encoding.
 * The framer holds at most one header. It takes a header only when it holds none and starts it
   (``hdr_start_i``) in a later cycle. The first symbol of the start set leaves in the cycle of the start or in
   any later one, and the framer takes its next header no earlier than three cycles after that symbol. LRTY is

@@ -1451,8 +1451,12 @@ of ``lnh_tx_fr_tail`` and the RAM wrappers that only assertions read, and in the
 bank equivalent before and after their reset inputs, and ``make synth-unit UNIT=lnh_port PORT_CONFIG=upstream``
 gave the same netlist before and after the removal of ``tick_i``. The reset inputs do change the mapping, though:
 the same target gives 47,930 cells on the present sources against 47,654 on the tree of the layouts. The layouts
-are therefore of a netlist with the same logic as the present RTL but another cell mapping, and the present
-mapping has not been laid out.
+are therefore of a netlist with the same logic as that RTL but another cell mapping, and the present
+mapping has not been laid out. Since then the link layer has changed in its logic. ``lnh_rx_ack`` discards the
+records still in its pipeline at U0 entry, ``lnh_tx_replay`` takes the partner's advertisement and LCRD_x during
+the drain after a link reset and keeps a resend's credit wait across an LBAD, and ``lnh_tx_credit`` no longer
+keeps its own copy of the lane count but takes the register of ``lnh_port``. These changes have not been
+synthesized or laid out.
 
 These runs shared the machine with test builds and with each other. The detailed route of ``lnh_port``
 takes 11 to 16 GB, so two of them at once exceeded the machine's 23 GB, and the kernel stopped the small upstream

@@ -1013,14 +1013,14 @@ table in the design review document.
        1, 1 and 4, and 2 and 6 cycles at Gen 2x1, and 1 and 1 and 2 and 6 cycles at Gen 2x2, so that the host's
        advertisement is on ``rx_sym_i`` fewer cycles after DOWN than headers were outstanding. Port 0 must request
        no Recovery in the 15 ticks after the entry to U0, must send a header in them, and must then fill every
-       buffer the host advertised. Listed in ``dv/known_failing.txt``.
+       buffer the host advertised.
      - The partner's advertisement right after link down
    * - top_short_recovery
      - Both builds. The partner of port 1 and then of port 0 sends a TP and reports Recovery 1 to 3 cycles after
        the cycle of the TP's last symbol, for 1 to 6 cycles, then U0 (36 rounds). The hub must count no
        ``NO_CREDIT``, request no Recovery and leave the partner holding exactly one credit per buffer of the hub
        once idle, and the TP must reach its egress exactly once, whether the hub acknowledges it or the partner
-       resends it. Listed in ``dv/known_failing.txt``.
+       resends it.
      - A header in the receive path at a short Recovery
 
 Metrics

@@ -235,6 +235,12 @@ this tree. The models read no RTL.
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 2 hours after synthesis, most of it Verilator's conversion of the netlist | present logic, synthesized from the tree of the `lnh_port` layouts |
 
+Every run of the table came before the link-layer changes of `lnh_rx_ack`, `lnh_tx_replay` and `lnh_tx_credit`
+(the discard of records at U0 entry, the advertisement taken during the drain after a link reset, the credit wait
+of a resend across an LBAD and the removal of the lane count copy), so a row marked present is of the RTL before
+them. Those changes alter the logic of `lnh_port` and of `lnh_rx_ack`, and they have not been synthesized or laid
+out.
+
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
 Synthesis timing is taken before placement with ideal clocks and reset and without wire parasitics, at the
@@ -268,12 +274,10 @@ tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`,
 ## Known issues
 
 The block misses two targets of the requirements and the half hour of `make ci`, and `make pnr` is not passed,
-because no hub has been laid out whole. Six faults of the RTL are shown by listed tests and not yet mended, so
-this is not a release: `top_short_recovery` (a partner can be given two credits for one buffer after a short
-Recovery), `top_fast_retrain` (the advertisement is lost after a fast return to U0), `top_lpm_resend` (a power
-state is requested before a waiting resend has left), `top_type2_wait_down` (the Type 2 rule is broken at
-`TYPE2_WAIT` 1), `tx_replay_x2_credit_lbad` (CREDIT_HP_TIMER restarts after an LBAD) and `top_x2_gen1x2_reset`
-(RETRAIN dropped after a core reset at Gen 1x2). Gen 2x2 on port 0 adds the items at the end of this list, and
+because no hub has been laid out whole. Three faults of the RTL are shown by listed tests and not yet mended, so
+this is not a release: `top_lpm_resend` (a power state is requested before a waiting resend has left),
+`top_type2_wait_down` (the Type 2 rule is broken at `TYPE2_WAIT` 1) and `top_x2_gen1x2_reset` (RETRAIN dropped
+after a core reset at Gen 1x2). Gen 2x2 on port 0 adds the items at the end of this list, and
 the units that it changed are not all laid out again (see Sign-off status).
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
@@ -498,10 +502,6 @@ Gen 2x2 on port 0:
   because a Gen 2x1 link holds four credits of a class and port 0 holds at most one Type 1 header for a downstream
   port, so the tests cannot make five Type 1 headers ready against a Type 2 header elsewhere
   (`doc/verification.rst`, Arbitration check).
-- `lnh_tx_replay` counts a resend's wait for a credit after entry to U0 only in its replay state, so an LBAD
-  during that replay stops CREDIT_HP_TIMER and the timer starts again from zero when the replay reaches the
-  waiting header again. The expiry then comes later than T + 1 ticks after the wait began, by the time from the
-  first wait to the restart. `tx_replay_x2_credit_lbad` shows it and is listed in `dv/known_failing.txt`.
 - After a core reset with port 0 in U0 at Gen 1x2, port 0 holds RETRAIN only until a few cycles after the reset ends. `lnh_hub`
   shows port 0 as down in that mode, and `lnh_port` ends its hold when it sees that state, not when the LTSSM
   reports DOWN. An LTSSM that takes longer than the reset to act keeps the link up in Gen 1x2.
@@ -515,31 +515,17 @@ Gen 2x2 on port 0:
   once the link is back in U0, but the port enters the state with a header unsent, and port 0 waits in U3 for
   the host to wake it. A DPH waiting for its first pool beat is not built as a case, because the rate rules let
   no read wait as long as the LAU and LPMA take. The test is listed in `dv/known_failing.txt`.
-- Port 0 loses the host's advertisement when the link goes down with headers unacknowledged and is back in U0
-  within a few cycles. `top_fast_retrain` takes port 0 down with 12 (small build) or 15 (large build) headers
-  outstanding and reports DOWN and Polling for 2 to 8 cycles in all. Port 0 then sends nothing and requests
-  Recovery, either 11 to 18 cycles after the entry to U0 while the host's LCRD_x arrive, or on PENDING_HP_TIMER
-  expiry, and the host's buffers are used only after that Recovery. A return 8 cycles after DOWN passes on the
-  small build with 12 headers outstanding and fails on the large build with 15. The interface sets no shortest
-  Polling, but a real LTSSM takes far longer. The test is listed in `dv/known_failing.txt`.
-- A header whose last symbol arrives just before a short Recovery is mishandled when U0 returns 3 to 5 cycles
-  after that symbol. `top_short_recovery` sends a TP on port 1 and on port 0 and reports Recovery for 1 to 6
-  cycles, starting 1 to 3 cycles after the TP's last symbol. With U0 back 3 cycles after it, the hub's
-  advertisement names the header before the TP and returns the TP's buffer, and the hub then acknowledges the
-  TP, so the partner holds two Type 1 credits for the one Type 1 buffer. With U0 back 4 or 5 cycles after it,
-  the TP draws `NO_CREDIT` and Recovery. At 2 cycles the TP is dropped and resent without a fault, and from 6
-  cycles it is acknowledged in the advertisement. The results are the same on both ports and both builds. The
-  test is listed in `dv/known_failing.txt`.
 - A reading of the link layer RTL names four paths that no layout has timed in their widest form: the consume loop
   of the deframer at eight lanes (`lnh_rx_scan` into `lnh_rx_align`), the CRC-16 and CRC-5 of a header behind the
   byte select of `lnh_rx_deframer`, the read of the Tx header buffer through its SECDED decoder into the credit
   check of `lnh_tx_credit`, and `tx_ready_i`, which gates every register of the framer's output in the cycle it
   arrives. In `make synth BUILD=small` the worst path of the hub runs inside port 0's deframer (37 cells).
 - Left in the RTL, because removing them changes the synthesized `lnh_port` while its layout runs on the present
-  RTL: the unused input `tick_i` of `lnh_rx_deframer` and `speed_i` of `lnh_tx_framer`, the second copy of the
-  lane count in `lnh_tx_credit` (the register `x2_q`, which repeats the one of `lnh_port`), and the constant
+  RTL: the unused input `tick_i` of `lnh_rx_deframer` and `speed_i` of `lnh_tx_framer`, and the constant
   `itp_miss` and `uncfg_drop` events of `lnh_port`, which `lnh_hub` overwrites. With either input removed,
   `make synth-unit UNIT=lnh_port PORT_CONFIG=upstream` gave 47,975 or 47,426 cells
-  instead of 47,654. The lane count copy is a register of the netlist, and the two event bits are output
-  ports of `lnh_port`, each with its own buffer cell.
+  instead of 47,654. The two event bits are output ports of `lnh_port`, each with its own buffer cell. The
+  second copy of the lane count in `lnh_tx_credit` has been removed, and `lnh_tx_replay` now takes the register
+  of `lnh_port`, so the laid-out netlist of `lnh_port` holds one register more than the present RTL
+  (`doc/implementation.rst`, Layout).
 - The assertion `a_one_role` of `lnh_tx_fr_tail` restates the logic it checks and cannot fail.
