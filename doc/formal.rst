@@ -76,7 +76,8 @@ The receive harness assumes the following.
   fields are otherwise free: CRC results, K errors, sequence number, type, TT, DL, DF, depth and the replica.
   On Gen 1 the sequence number is below 8 and ``dph_start`` is 0. ``dph_start`` with a good header is only set
   for a DPH with DF clear. Header records can come in consecutive cycles, which covers the headers two and
-  three cycles apart of Gen 2x2.
+  three cycles apart of Gen 2x2. With four cycles out of U0 before each entry, no record or link command is in
+  the unit at an entry, so the discard of those that are is checked only in simulation (``top_short_recovery``).
 * LRTY arrives only after the framer has taken an LBAD since the last LRTY. Every other link command code,
   known or not, can arrive at any time.
 * The framer takes link commands only between packets and takes LGOOD_n and LBAD before LCRD_x, so it takes no
@@ -100,7 +101,8 @@ The transmit harness assumes the following.
 * Link commands arrive only in U0 and never in the cycle of ``u0_entry_i``. LBAD, LCRD_x with any letter and
   class, and unrelated codes arrive at any time. LGOOD_n names the sequence number of an entry whose start set has
   begun to leave or the number just before the oldest entry, because a partner can only acknowledge what it has
-  received. On Gen 1 LCRD_x carries the Type 1 encoding.
+  received. During the drain after a link reset it names only the number before the oldest entry, because the
+  partner has lost its window with the link. On Gen 1 LCRD_x carries the Type 1 encoding.
 * The framer holds at most one header. It takes a header only when it holds none and starts it
   (``hdr_start_i``) in a later cycle. The first symbol of the start set leaves in the cycle of the start or in
   any later one, and the framer takes its next header no earlier than three cycles after that symbol. LRTY is
@@ -395,7 +397,8 @@ The transmit invariants are the following.
      - the state code is one of the seven in use, DRAIN, ADV_WAIT and ADV_DROP and the held U0 entry equal the
        model's state, S is the model's count of starts since the restart, the drop end lies within the started
        entries, an awaited advertisement names a started entry or the one before the oldest, OFF never follows a
-       cycle in U0, and no link command waits to act in DRAIN
+       cycle in U0, no LBAD waits to act in DRAIN, and no LGOOD_n or LCRD_x waits there before the U0 entry that
+       the drain holds, and the kept advertisement of the drain equals the model's
    * - ``i_pointers``
      - S ≤ C ≤ P ≤ W and E ≤ W from O, at most one header in the read stage and the output register together,
        LRTY offered exactly in the LRTY state, an LBAD behind LRTY, and an LBAD waiting for its LRTY only in
@@ -418,8 +421,10 @@ The transmit invariants are the following.
        of the two counts, and a header in flight has the resend flag exactly as ``p_resend_dl`` requires when it
        is offered
    * - ``i_credit``
-     - the letters and the sampled mode in ``lnh_tx_credit`` equal the checker's, and per class the credit granted less the headers taken in this U0
-       period equals the count plus the entries that consumed a credit and have not yet been taken. A header held
+     - the letters in ``lnh_tx_credit`` and, while the link is up after its entry, the lane count on ``x2_i``
+       equal the checker's, and per class the credit granted less the headers taken in this U0
+       period equals the count plus the entries that consumed a credit and have not yet been taken. In DRAIN
+       the credit granted equals the count, and both are zero before the held U0 entry. A header held
        by the framer was taken in this U0 period. A ready flag implies a credit, NORMAL and room.
    * - ``i_framer``
      - a header held by the framer is the entry at S, C - S is the number held or in flight in NORMAL and REPLAY

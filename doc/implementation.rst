@@ -1456,8 +1456,11 @@ are therefore of a netlist with another cell mapping, and the present mapping ha
 of ``lnh_port`` has changed since as well. Its U1, U2 and U3 requests wait until every header of ``lnh_tx_replay``
 has been handed to the framer, its RETRAIN hold ends on the ``DOWN`` that the LTSSM reports, it passes on the
 ITP_MISS and UNCFG_DROP events of ``lnh_itp`` and ``lnh_router``, and the unused inputs ``tick_i`` of
-``lnh_rx_deframer`` and ``speed_i`` of ``lnh_tx_framer`` are removed. Neither the layouts, the hub syntheses nor
-the netlist of ``make gls`` have this logic, and it has not been synthesized.
+``lnh_rx_deframer`` and ``speed_i`` of ``lnh_tx_framer`` are removed. ``lnh_rx_ack`` discards the records still
+in its pipeline at U0 entry, ``lnh_tx_replay`` takes the partner's advertisement and LCRD_x during the drain after
+a link reset and keeps a resend's credit wait across an LBAD, ``lnh_tx_credit`` takes the lane count register of
+``lnh_port`` instead of a copy of its own, and ``lnh_sched`` counts a Type 1 pick against a Type 2 DPH that moves
+up behind a picked one. Neither the layouts, the hub syntheses nor the netlist of ``make gls`` have this logic.
 
 These runs shared the machine with test builds and with each other. The detailed route of ``lnh_port``
 takes 11 to 16 GB, so two of them at once exceeded the machine's 23 GB, and the kernel stopped the small upstream
