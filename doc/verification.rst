@@ -1021,6 +1021,36 @@ table in the design review document.
        once idle, and the TP must reach its egress exactly once, whether the hub acknowledges it or the partner
        resends it.
      - A header in the receive path at a short Recovery
+   * - top_pm_forward
+     - Both builds, port 1 at Gen 2 with a 256-byte DP and port 2 at Gen 1 with a 128-byte DP from the host, the
+       device sending no reply and its LTSSM model acting on a U2 request only after 40 cycles. The device sends
+       LGO_U2 at offsets from 20 cycles before the DPH is due on ``tx_sym_o`` (timed by a round without a request)
+       to 20 cycles after its DPP ends, in about 25 steps. Each round is classed by where the LGO_U2's last symbol
+       found the DP: before the DPH, with the DPH unacknowledged, with the DPP leaving, or after it, and every
+       class must be reached, with at least one LXU while the DPH was unacknowledged. Once the DPH's LGOOD_n has
+       reached the hub the answer must be LAU, because nothing is queued, picked or unacknowledged. After an LAU
+       every header started on the link must have had its LGOOD_n in before the LAU left, the LAU must follow
+       the end of the DPP, the link must reach U2 once and ``link_req_o`` must hold U2 until it does. After an LXU
+       the link stays in U0. The DP must arrive exactly once, directly or as a deferred copy, and ``LPM_ENTRY``
+       and ``LPM_REJECT`` must equal the LAU and LXU the devices saw.
+     - Required corner case of a downstream port entering U2 while a header is forwarded to it
+   * - top_pm_queued
+     - Both builds, port 1 at Gen 2 and port 2 at Gen 1. The device withholds its LCRD_x while four TPs use up
+       the hub's Type 1 credits, so that a header for the port waits for a credit. An ITP copy waiting so does not
+       make the port busy: the device's LGO_U1 must be accepted, the link must stay in U1 for 2,000 cycles, and
+       after the device's wake the copy must never arrive and ``ITP_MISS`` must stay 0. The same with ``U3_REQ``,
+       which must reach U3 with the copy queued. A TP and then a controller LMP waiting so must draw LXU, and
+       with ``FORCE_PM_ACCEPT`` LAU, after which the port must wake its link from U1 on its own and send the
+       header. An LMP waiting at ``U3_REQ`` must not hold back U3 or wake the link, and must arrive after
+       RESUME. On port 0 an LMP waiting for the host's credit must draw LXU to LGO_U1 and LAU to LGO_U3, and
+       must arrive after the host's wake. The LPM counters are checked as in top_pm_forward.
+     - Entry with an ITP copy, an LMP or a TP waiting for a credit
+   * - top_pm_replay
+     - Both builds, ports 1 (Gen 2) and 2 (Gen 1). The device takes the first of three 512-byte DPs as damaged,
+       and sends LGO_U1 once the hub's LRTY has arrived. The hub must answer LXU, and with ``FORCE_PM_ACCEPT``
+       LAU, after which every resend must reach the device before the link enters U1. Every DP must arrive
+       exactly once.
+     - Entry during a replay
 
 Metrics
 -------

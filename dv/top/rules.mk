@@ -287,6 +287,12 @@ DV_TOP_EDGE_TESTS := top_lpm_resend top_fast_retrain top_short_recovery
 TESTS += $(DV_TOP_EDGE_TESTS)
 $(foreach test,$(DV_TOP_EDGE_TESTS),$(eval $(call lnh_top_both,$(test))))
 
+# power management entry while a DP is forwarded to the port, while headers wait for a credit of it and during
+# a replay
+DV_TOP_PM_ENTRY_TESTS := top_pm_forward top_pm_queued top_pm_replay
+TESTS += $(DV_TOP_PM_ENTRY_TESTS)
+$(foreach test,$(DV_TOP_PM_ENTRY_TESTS),$(eval $(call lnh_top_both,$(test))))
+
 # the smoke test from other random initial values than the fixed seed of DV_TOP_RUN, on both builds
 INIT_VALUE_SEEDS := 4 11 13 50 62 145
 TESTS += top_init_values
