@@ -18,7 +18,6 @@ class lnh_tb_link;
   lnh_tb_packet outq_t2[$];
   lnh_tb_packet unacked[$];
   bit replay_active;
-  bit replay_needs_credit;
   int replay_index;
   bit [3:0] tx_seq;
   int remote[2];
@@ -41,6 +40,18 @@ class lnh_tb_link;
   bit back_to_back;
   int credit_max = LNH_MAX_CREDITS;
   int seq_window = 15;
+
+  // credits the hub has given since the entry to U0, less those spent on them, against its buffers
+  int given[2];
+  int forged_spent;
+  bit given_loose;
+  int given_peak[2];
+  int given_checks;
+  int advertisements;
+
+  // the last header from the hub whose 16 bytes are in
+  int unsigned header_done_at;
+  int unsigned header_done_id;
 
   // receive state
   int capacity[2] = '{4, 4};
@@ -198,6 +209,54 @@ class lnh_tb_link;
 
   function int pool_of(lnh_tb_packet packet);
     return gen2 ? packet.cls : 0;
+  endfunction
+
+  // a credit the hub did not give was placed in remote by a test
+  function void spend(lnh_tb_packet packet, int pool);
+    remote[pool]--;
+    packet.charged = 1;
+    packet.backed = given[pool] > 0;
+    if (given[pool] > 0) given[pool]--;
+    else forged_spent++;
+  endfunction
+
+  function int charged_in(int pool);
+    int total = 0;
+    foreach (unacked[i]) if (unacked[i].backed && pool_of(unacked[i]) == pool) total++;
+    return total;
+  endfunction
+
+  // Every credit the partner holds and every header it sent on one stands for a buffer of that class. Once an
+  // LGOOD_n may have been lost, the header it named is counted until the next entry to U0, so only the held
+  // credits are then bounded.
+  function void check_given(int pool);
+    int buffers;
+    int charged;
+    buffers = lnh_ref_hub_credits(port, int'(gen2), pool);
+    charged = given_loose ? 0 : charged_in(pool);
+    given_checks++;
+    if (given[pool] + charged > given_peak[pool]) given_peak[pool] = given[pool] + charged;
+    if (sb == null) return;
+    if (given[pool] < 0) sb.error($sformatf("%s: the hub's credits of class %0d fell to %0d", name, pool + 1, given[pool]));
+    if (given[pool] + charged > buffers) begin
+      sb.error($sformatf("%s: the hub gave LCRD_x for %0d buffers of class %0d at Gen %0dx%0d, with %0d credits held and %0d headers sent on them unacknowledged, where the hub has %0d",
+                         name, given[pool] + charged, pool + 1, gen2 ? 2 : 1, x2 ? 2 : 1, given[pool], charged,
+                         buffers));
+    end
+  endfunction
+
+  // The hub's advertisement names the last header it received correctly. That is the one before the oldest
+  // unacknowledged header, or an unacknowledged header that reached the hub whole.
+  function void check_advertisement(bit [3:0] seq, int found);
+    bit [3:0] previous;
+    advertisements++;
+    previous = 4'(((unacked.size() != 0 ? int'(unacked[0].seq) : int'(tx_seq)) + modulus() - 1) % modulus());
+    if (seq == previous || (found >= 0 && unacked[found].in_at.size() != 0)) return;
+    if (sb != null) begin
+      sb.error($sformatf("%s: the hub's advertisement LGOOD_%0d names %s, where the last header acknowledged is %0d",
+                         name, seq, found < 0 ? "no header of the window" : "a header that never reached it whole",
+                         previous));
+    end
   endfunction
 
   function void request_recovery();
@@ -375,9 +434,9 @@ class lnh_tb_link;
       if (replay_index < unacked.size()) begin
         packet = unacked[replay_index];
         pool = pool_of(packet);
-        if (replay_needs_credit) begin
+        if (!packet.charged) begin
           if (remote[pool] == 0) return 0;
-          remote[pool]--;
+          spend(packet, pool);
           if (remote[pool] == 0 && sb != null) sb.cov.credits(port, 0, pool, 0);
         end
         packet.dl = 1;
@@ -396,7 +455,7 @@ class lnh_tb_link;
     if (unacked.size() >= seq_window || pm_gate) return 0;
     packet = lmp.next_ready();
     if (packet != null && remote[0] != 0) begin
-      remote[0]--;
+      spend(packet, 0);
       lmp.taken(packet);
       packet.seq = tx_seq;
       packet.dl = 0;
@@ -424,7 +483,7 @@ class lnh_tb_link;
       if (remote[pool] == 0) continue;
       if (c == 0) void'(outq_t1.pop_front());
       else void'(outq_t2.pop_front());
-      remote[pool]--;
+      spend(packet, pool);
       if (remote[pool] == 0 && sb != null) sb.cov.credits(port, 0, pool, 0);
       packet.seq = tx_seq;
       packet.dl = 0;
@@ -447,6 +506,10 @@ class lnh_tb_link;
     header_in_busy[seq] = busy;
     if (header_in_now.size() < 16) header_in_now.push_back(seq);
     foreach (unacked[i]) if (int'(unacked[i].seq) == seq) unacked[i].in_at.push_back(lnh_tb_now);
+  endfunction
+
+  function int header_bytes_in();
+    return rx_state == RxHeader ? rx_body.size() : -1;
   endfunction
 
   function int dpp_bytes_in();
@@ -528,6 +591,8 @@ class lnh_tb_link;
     rx_expect = 0;
     remote = '{0, 0};
     remote_letter = '{0, 0};
+    given = '{0, 0};
+    given_loose = 0;
     lcrd_pending = '{0, 0};
     lcrd_letter = '{0, 0};
     free_buffers = capacity;
@@ -597,6 +662,12 @@ class lnh_tb_link;
     lcrd_letter = '{0, 0};
     remote = '{0, 0};
     remote_letter = '{0, 0};
+    given = '{0, 0};
+    given_loose = 0;
+    foreach (unacked[i]) begin
+      unacked[i].charged = 0;
+      unacked[i].backed = 0;
+    end
     awaiting_entry = 1;
   endfunction
 
@@ -710,6 +781,8 @@ class lnh_tb_link;
       if (rx_body[i].kind != LNH_K_DATA) held_kerr = 1;
     end
     rx_body.delete();
+    header_done_at = lnh_tb_now;
+    header_done_id = {held_bytes[11], held_bytes[10], held_bytes[9], held_bytes[8]};
     if (rx_dph_start) begin
       rx_state = RxReplica;
     end else begin
@@ -943,10 +1016,17 @@ class lnh_tb_link;
     second_ok = lnh_tb_lc_ok(second) && rx_body[2].kind == LNH_K_DATA && rx_body[3].kind == LNH_K_DATA;
     rx_body.delete();
     rx_state = RxIdle;
-    if (first_ok && second_ok && first != second) lcmd_drops++;
-    else if (first_ok) take_command(first[10:0]);
-    else if (second_ok) take_command(second[10:0]);
-    else lcmd_drops++;
+    if (first_ok && second_ok && first != second) begin
+      lcmd_drops++;
+      given_loose = 1;
+    end else if (first_ok) begin
+      take_command(first[10:0]);
+    end else if (second_ok) begin
+      take_command(second[10:0]);
+    end else begin
+      lcmd_drops++;
+      given_loose = 1;
+    end
   endfunction
 
   // LUP comes from the upstream port and LDN from a downstream port, each after the idle interval
@@ -978,19 +1058,20 @@ class lnh_tb_link;
       if (rx_drop_lgood == int'(info[3:0])) begin
         if (sb != null) sb.cov.lgood_lost(port, 0, int'(info[3:0]));
         rx_drop_lgood = -1;
+        foreach (unacked[i]) if (unacked[i].seq == info[3:0]) unacked[i].backed = 0;
         return;
       end
       last_lgood_at = lnh_tb_now;
       if (awaiting_entry) begin
         found = -1;
         foreach (unacked[i]) if (found < 0 && unacked[i].seq == info[3:0]) found = i;
+        check_advertisement(info[3:0], found);
         for (int i = 0; i <= found; i++) lmp.acknowledged(unacked.pop_front());
         awaiting_entry = 0;
         pending_timer = 0;
         if (unacked.size() != 0) begin
           replay_active = 1;
           replay_index = 0;
-          replay_needs_credit = 1;
         end
       end else if (unacked.size() != 0 && unacked[0].seq == info[3:0]) begin
         if (measure_acks && header_in_at[info[3:0]] != 0) begin
@@ -1014,12 +1095,14 @@ class lnh_tb_link;
         pending_timer = 0;
       end else begin
         lgood_errors++;
+        given_loose = 1;
         request_recovery();
       end
     end else if (info[10:7] == 4'b0001 && info[6:4] == 3'd0) begin
       pool = gen2 ? int'(info[3]) : 0;
       if (!gen2 && info[3]) begin
         lcrd_errors++;
+        if (sb != null) sb.error($sformatf("%s: the hub sent a Type 2 LCRD_x on a Gen 1 link", name));
         request_recovery();
       end else if (int'(info[2:0]) != remote_letter[pool] || remote[pool] >= credit_max) begin
         lcrd_errors++;
@@ -1027,6 +1110,8 @@ class lnh_tb_link;
       end else begin
         if (sb != null) sb.cov.letter(port, 0, pool, int'(info[2:0]));
         remote[pool]++;
+        given[pool]++;
+        check_given(pool);
         if (remote[pool] == lnh_ref_hub_credits(port, int'(gen2), pool) && sb != null) sb.cov.credits(port, 0, pool, 1);
         if (remote[pool] > max_remote[pool]) max_remote[pool] = remote[pool];
         remote_letter[pool] = (remote_letter[pool] + 1) % credit_max;
@@ -1067,7 +1152,6 @@ class lnh_tb_link;
         replays++;
         replay_active = 1;
         replay_index = 0;
-        replay_needs_credit = 0;
         pending_stopped = 1;
       end
     end

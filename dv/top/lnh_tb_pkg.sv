@@ -242,6 +242,9 @@ package lnh_tb_pkg;
     int unsigned sent_at;
     int unsigned in_at[$];
     int unsigned start_at;
+    // a credit of the present entry to U0 was spent on it, and the hub gave that credit
+    bit charged;
+    bit backed;
 
     function bit [4:0] kind();
       return dw0[4:0];

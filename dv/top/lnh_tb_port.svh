@@ -25,10 +25,31 @@ class lnh_tb_port;
   lnh_link_req_e last_request;
   int requests_timed;
   int lpma_timed;
+  int tx_damage_seen;
 
   // the partner starts Recovery this many cycles after the next header's last symbol, once
   int recovery_after_header = -1;
   int recovery_countdown = -1;
+
+  // Recovery, or DOWN with cut_down, reported cut_offset cycles after the cycle in which the last symbol of a
+  // header is on rx_sym_i (cut_to_hub, header cut_id) or is taken from tx_sym_o (the next header from the hub).
+  // Toward the hub an offset of 0 or less is found ahead in the partner's queue, which needs a PCS word in
+  // every cycle and no SKP. From the hub it counts words, so -k is the cycle after the word that leaves more
+  // than 4k and at most 4 (k + 1) of the header's 16 bytes unsent. With cut_after_lbad the header is the one
+  // resent after the next LBAD (toward the hub) or the first after the next LRTY (from the hub).
+  bit cut_armed;
+  bit cut_to_hub;
+  bit cut_down;
+  bit cut_after_lbad;
+  int cut_offset;
+  int unsigned cut_id;
+  int cut_countdown = -1;
+  int cut_events;
+  bit cut_release;
+  bit cut_missed;
+  bit cut_filled;
+  int unsigned cut_last_at;
+  int unsigned cut_at;
 
   function new(int port_index, bit is_host, lnh_tb_sb board, longint unsigned seed, bit behind_hub);
     index = port_index;
@@ -115,12 +136,85 @@ class lnh_tb_port;
     last_request = request;
     if (recovery_countdown == 0) ltssm.partner_recovery = 1;
     if (recovery_countdown >= 0) recovery_countdown--;
+    if (cut_release && ltssm.state == LNH_LS_DOWN) begin
+      ltssm.hold_down = 0;
+      cut_release = 0;
+    end
+    if (cut_armed && cut_to_hub && cut_after_lbad && !cut_filled && cut_ready()) cut_fill();
+    if (cut_armed && cut_to_hub && cut_offset <= 0) cut_look_ahead();
+    if (cut_countdown == 0) cut_fire();
+    if (cut_countdown >= 0) cut_countdown--;
     link.lpm.cycle(request);
     if (ltssm.step(request, old)) notify(old, ltssm.state);
     link.cycle();
     if (hub_side && link.lmp.enabled && link.lmp.hub_configured != ref_configured) begin
       ref_configured = link.lmp.hub_configured;
       lnh_ref_configured(index, int'(ref_configured));
+    end
+  endfunction
+
+  // Two idle commands ahead of the header, LUP from a device and LDN from the host, place its last symbol deep
+  // enough in the queue for three cycles of look-ahead at eight symbols a word.
+  function void cut_fill();
+    bit [15:0] word;
+    word = lnh_tb_lc_word(index == 0 ? LcLdn : LcLup);
+    repeat (4) link.inject.push_back(word);
+    cut_filled = 1;
+  endfunction
+
+  function bit cut_ready();
+    return !cut_after_lbad || link.lbad_received + link.lrty_received > cut_events;
+  endfunction
+
+  function void cut_fire();
+    cut_armed = 0;
+    cut_at = lnh_tb_now;
+    if (ltssm.state != LNH_LS_U0) begin
+      cut_missed = 1;
+      return;
+    end
+    if (cut_down) begin
+      ltssm.hold_down = 1;
+      cut_release = 1;
+    end else begin
+      ltssm.partner_recovery = 1;
+    end
+  endfunction
+
+  // the symbol at position i of the partner's queue is on rx_sym_i i / lanes cycles from now
+  function void cut_look_ahead();
+    int seq = -1;
+    if (!cut_ready() || ltssm.state != LNH_LS_U0) return;
+    foreach (link.unacked[i]) if (link.unacked[i].id() == cut_id) seq = int'(link.unacked[i].seq);
+    if (seq < 0) return;
+    foreach (link.txq[i]) begin
+      if (link.txq[i].mark != 5'(seq + 1)) continue;
+      if (i / pcs.lanes > -cut_offset) return;
+      cut_last_at = lnh_tb_now + 32'(i / pcs.lanes);
+      if (i / pcs.lanes < -cut_offset) begin
+        cut_armed = 0;
+        cut_missed = 1;
+        return;
+      end
+      cut_fire();
+      return;
+    end
+  endfunction
+
+  // a header's last symbol reached the partner from the hub, or body bytes of it so far
+  function void cut_from_hub(int body, bit done, int unsigned id);
+    if (!cut_armed || cut_to_hub || !cut_ready() || cut_countdown >= 0) return;
+    if (done) begin
+      if (cut_id != 0 && id != cut_id) return;
+      cut_last_at = lnh_tb_now;
+      if (cut_offset > 0) begin
+        cut_countdown = cut_offset - 1;
+      end else begin
+        cut_armed = 0;
+        cut_missed = 1;
+      end
+    end else if (cut_offset <= 0 && 16 - body <= 4 * (1 - cut_offset) && 16 - body > -4 * cut_offset) begin
+      cut_countdown = 0;
     end
   endfunction
 
@@ -145,6 +239,14 @@ class lnh_tb_port;
         continue;
       end
       last_header_in_at = lnh_tb_now;
+      if (cut_armed && cut_to_hub && cut_offset > 0 && cut_ready() && cut_countdown < 0) begin
+        foreach (link.unacked[i]) begin
+          if (link.unacked[i].id() == cut_id && int'(link.unacked[i].seq) == int'(mark) - 1) begin
+            cut_last_at = lnh_tb_now;
+            cut_countdown = cut_offset - 1;
+          end
+        end
+      end
       if (recovery_after_header >= 0) begin
         recovery_countdown = recovery_after_header;
         recovery_after_header = -1;
@@ -232,6 +334,7 @@ class lnh_tb_port;
   endfunction
 
   function void take(lnh_up_sym_word_t word, int count);
+    lnh_tb_sym_t sym;
     if (ltssm.state != LNH_LS_U0 || !mode_ok()) begin
       sent_outside_u0++;
       if (sent_outside_u0 == 1) begin
@@ -252,7 +355,17 @@ class lnh_tb_port;
       if (first_header_out_at == 0 && (word.kind[lane] == LNH_K_SHP || word.kind[lane] == LNH_K_DPHP)) begin
         first_header_out_at = lnh_tb_now;
       end
-      link.rx_sym(pcs.tx_symbol('{kind: word.kind[lane], data: word.data[lane], mark: 5'd0}));
+      sym = pcs.tx_symbol('{kind: word.kind[lane], data: word.data[lane], mark: 5'd0});
+      // a damaged LGOOD_n can leave its header counted against the hub's credits
+      if (pcs.corrupted_tx != tx_damage_seen) begin
+        tx_damage_seen = pcs.corrupted_tx;
+        link.given_loose = 1;
+      end
+      link.rx_sym(sym);
+    end
+    if (cut_armed && !cut_to_hub) begin
+      if (link.header_done_at == lnh_tb_now) cut_from_hub(16, 1, link.header_done_id);
+      else if (link.header_bytes_in() >= 0) cut_from_hub(link.header_bytes_in(), 0, 0);
     end
   endfunction
 endclass
