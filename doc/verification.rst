@@ -1022,6 +1022,30 @@ table in the design review document.
        once idle, and the TP must reach its egress exactly once, whether the hub acknowledges it or the partner
        resends it. Listed in ``dv/known_failing.txt``.
      - A header in the receive path at a short Recovery
+   * - top_recovery_edges, top_recovery_edges_1x1, top_recovery_edges_2x2
+     - Both builds. A TP, a DPH with a 128-byte DPP and a Vendor Device Test LMP, each sent to the hub by the
+       partner and sent by the hub to the partner, with the link reporting Recovery (40 cycles) or DOWN at every
+       offset from 3 cycles before to 3 cycles after the cycle of the header's last symbol, and Recovery once more
+       with the offset taken on the resend after an LBAD and LRTY. top_recovery_edges covers port 1 at Gen 1x1,
+       port 2 at Gen 2x1 and port 0 at Gen 2x1, the other two port 0 at Gen 1x1 and Gen 2x2 (126 rounds a port).
+       Toward the hub the partner's PCS delivers a word in every cycle without SKP, so offsets of 0 and less are
+       found ahead in its queue and the hub sees a cut header. From the hub they are counted in words of the
+       header, and an offset that falls between two of the hub's words is listed, not failed. The header must
+       reach its egress once after a Recovery and at most once after DOWN, a DPH resent by the partner must bring
+       a good DPP, a DPP cut behind an acknowledged DPH must end with DPPABORT and count once in ``DPP_BAD``, no
+       ``DPP_BAD`` may count at DOWN or for a cut header, and ``NO_CREDIT``, Recovery requests and the partners'
+       LGOOD_n and LCRD_x errors stay at zero. Each round ends with the partner holding exactly the hub's
+       buffers as credits.
+     - Recovery and DOWN at a header's edges, on every kind of port and in each mode of port 0
+
+Every top-level test also runs two checks in the partner model. Each accepted LCRD_x raises the partner's count
+of the hub's credits in its class, and each new header it sends on one of them is counted until its LGOOD_n.
+Their sum may never exceed the hub's buffers of that class for that port, build and mode (one Type 1 and two
+Type 2 on a downstream Gen 2 link, three on a Gen 1 link, one Type 1 and the build's ``up_type2`` Type 2 on port
+0 at Gen 2x1 and Gen 2x2). After an LGOOD_n that may have been lost (a dropped or damaged command, one out of
+order, a damaged symbol from the hub) only the held credits are bounded until the next entry to U0. A Type 2
+LCRD_x on a Gen 1 link fails the test. The hub's advertisement LGOOD_n at each entry to U0 must name the header
+before the partner's oldest unacknowledged one, or an unacknowledged header that reached the hub whole.
 
 Metrics
 -------

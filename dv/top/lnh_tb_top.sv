@@ -763,6 +763,7 @@ module lnh_tb_top;
   `include "lnh_tb_tests_fwdrules.svh"
   `include "lnh_tb_tests_type2.svh"
   `include "lnh_tb_tests_edges.svh"
+  `include "lnh_tb_tests_recovery.svh"
 
   initial begin
     void'($value$plusargs("name=%s", name));

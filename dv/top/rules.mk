@@ -305,3 +305,9 @@ test-top_init_values: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 	if [ $$status = 0 ]; then echo "PASS top_init_values"; else \
 		reason=$$(grep -h -m1 -E "^FAIL|%Error" $(DV_TOP_BUILD)/top_init_values_*.log | head -1); \
 		echo "FAIL top_init_values: $${reason:-no result line, see $(DV_TOP_BUILD)/top_init_values_*.log}"; exit 1; fi
+
+# Recovery and DOWN from three cycles before to three after a header's last symbol, both ways on port 1 at Gen 1x1,
+# port 2 at Gen 2x1 and port 0 at Gen 2x1, then on port 0 alone at Gen 1x1 and Gen 2x2
+TESTS += top_recovery_edges top_recovery_edges_1x1 top_recovery_edges_2x2
+$(eval $(call lnh_top_both,top_recovery_edges,,+up_mode=2x1 +watchdog=40000000))
+$(foreach mode,1x1 2x2,$(eval $(call lnh_top_both,top_recovery_edges_$(mode),top_recovery_edges,+up_mode=$(mode) +cut_ports=1 +watchdog=20000000)))
