@@ -1034,8 +1034,9 @@ table in the design review document.
        reach its egress once after a Recovery and at most once after DOWN, a DPH resent by the partner must bring
        a good DPP, a DPP cut behind an acknowledged DPH must end with DPPABORT and count once in ``DPP_BAD``, no
        ``DPP_BAD`` may count at DOWN or for a cut header, and ``NO_CREDIT``, Recovery requests and the partners'
-       LGOOD_n and LCRD_x errors stay at zero. Each round ends with the partner holding exactly the hub's
-       buffers as credits.
+       LGOOD_n and LCRD_x errors stay at zero. The LMP, which the scoreboard does not follow, is given 3,000
+       cycles after the round settles to arrive and as long again for a second copy. Each round ends with the
+       partner holding exactly the hub's buffers as credits.
      - Recovery and DOWN at a header's edges, on every kind of port and in each mode of port 0
 
 Every top-level test also runs two checks in the partner model. Each accepted LCRD_x raises the partner's count
@@ -3567,6 +3568,15 @@ Not covered
   read or cut-through DPP wait as long as the LAU and LPMA take on the wire.
 * top_fast_retrain and top_short_recovery rest on Polling and Recovery of a few cycles, which the interface
   allows but a real LTSSM never reports.
+* top_recovery_edges times a cut from the hub in words of the header, not in cycles, because the hub chooses
+  when it offers each word. On port 0, whose words hold eight symbols, the offsets -3 and -1 from the hub fall
+  between two words and are listed in the test's output, not run. Toward the hub every offset is run, with the
+  PCS model delivering a word in every cycle and no SKP. Which of a DPP cut behind an unacknowledged DPH counts
+  in ``DPP_BAD`` is not checked, because the specification does not say whether a DPH whose last symbol came in
+  just before the cut was accepted.
+* The partner model's credit bound counts an LMP against the hub until its LGOOD_n, although the hub releases its
+  buffer on receipt. This holds while the hub sends that LGOOD_n ahead of the LCRD_x of the same buffer, which
+  the order of link commands at a packet boundary gives whenever both wait together.
 * R5 is checked through the credits the partners hold and through later full-size traffic. Pool lines are not
   visible at the ports, so a leak that leaves the credits whole and stays below the traffic's needs is not seen.
 

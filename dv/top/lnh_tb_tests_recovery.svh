@@ -5,6 +5,7 @@ localparam int CutFirstOffset = -3;
 localparam int CutLastOffset = 3;
 localparam int CutDppBytes = 128;
 localparam int CutReachLimit = 20_000;
+localparam int CutLmpWait = 3000;
 localparam int CutTp = 0;
 localparam int CutDph = 1;
 localparam int CutLmp = 2;
@@ -59,13 +60,15 @@ task automatic cut_round(int port, bit to_hub, int kind, bit down, bit replay, i
   int dpp_bad;
   bit [2:0][31:0] payload;
   bit acked;
+  int unsigned since;
 
   model = ports[port];
   partner = model.link;
   cut_rounds++;
-  where = $sformatf("port %0d at Gen %0dx%0d, %s %s the hub, %s %0d cycles after its last symbol%s", port,
+  where = $sformatf("port %0d at Gen %0dx%0d, %s %s the hub, %s %0d cycles after its last symbol", port,
                     partner.gen2 ? 2 : 1, partner.x2 ? 2 : 1, cut_kind_name(kind), to_hub ? "to" : "from",
-                    down ? "DOWN" : "Recovery", offset, replay ? ", on its resend" : "");
+                    down ? "DOWN" : "Recovery", offset);
+  if (replay) where = {where, ", on its resend"};
   if (lnh_tb_debug) $display("%0d round: %s", lnh_tb_now, where);
   edge_settle(100_000, where);
   lmp_rx_drain(entries);
@@ -161,14 +164,20 @@ task automatic cut_round(int port, bit to_hub, int kind, bit down, bit replay, i
   acked = partner.resends == resends + int'(replay && to_hub);
   if (!acked && to_hub) cut_resent++;
 
-  // the header once, and its DPP whole when it was sent whole after the cut
+  // the header once, and its DPP whole when it was sent whole after the cut. An LMP is not in the scoreboard, so
+  // its resend is awaited here, and a second copy is given as long again to arrive.
   if (kind == CutLmp) begin
-    seen = 0;
-    if (to_hub) begin
-      lmp_rx_drain(entries);
-      foreach (entries[i]) if (entries[i].port == port && entries[i].dw[2] == target.dw2) seen++;
-    end else begin
-      foreach (partner.lmp.received[i]) if (partner.lmp.received[i].dw2 == target.dw2) seen++;
+    since = lnh_tb_now;
+    while (lnh_tb_now < since + 2 * CutLmpWait) begin
+      seen = 0;
+      if (to_hub) begin
+        lmp_rx_drain(entries);
+        foreach (entries[i]) if (entries[i].port == port && entries[i].dw[2] == target.dw2) seen++;
+      end else begin
+        foreach (partner.lmp.received[i]) if (partner.lmp.received[i].dw2 == target.dw2) seen++;
+      end
+      if (seen > 1 || (seen == 0 && lnh_tb_now >= since + CutLmpWait)) break;
+      cycles(1);
     end
   end else begin
     seen = egress.watch_headers;
