@@ -3571,7 +3571,7 @@ Not covered
 * top_recovery_edges times a cut from the hub in words of the header, not in cycles, because the hub chooses
   when it offers each word. On port 0, whose words hold eight symbols, the offsets -3 and -1 from the hub fall
   between two words and are listed in the test's output, not run. Toward the hub every offset is run, with the
-  PCS model delivering a word in every cycle and no SKP. Which of a DPP cut behind an unacknowledged DPH counts
+  PCS model delivering a word in every cycle and no SKP. Whether a DPP cut behind an unacknowledged DPH counts
   in ``DPP_BAD`` is not checked, because the specification does not say whether a DPH whose last symbol came in
   just before the cut was accepted.
 * The partner model's credit bound counts an LMP against the hub until its LGOOD_n, although the hub releases its
