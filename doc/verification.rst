@@ -1051,6 +1051,31 @@ table in the design review document.
        LAU, after which every resend must reach the device before the link enters U1. Every DP must arrive
        exactly once.
      - Entry during a replay
+   * - top_recovery_edges, top_recovery_edges_1x1, top_recovery_edges_2x2
+     - Both builds. A TP, a DPH with a 128-byte DPP and a Vendor Device Test LMP, each sent to the hub by the
+       partner and sent by the hub to the partner, with the link reporting Recovery (40 cycles) or DOWN at every
+       offset from 3 cycles before to 3 cycles after the cycle of the header's last symbol, and Recovery once more
+       with the offset taken on the resend after an LBAD and LRTY. top_recovery_edges covers port 1 at Gen 1x1,
+       port 2 at Gen 2x1 and port 0 at Gen 2x1, the other two port 0 at Gen 1x1 and Gen 2x2 (126 rounds a port).
+       Toward the hub the partner's PCS delivers a word in every cycle without SKP, so offsets of 0 and less are
+       found ahead in its queue and the hub sees a cut header. From the hub they are counted in words of the
+       header, and an offset that falls between two of the hub's words is listed, not failed. The header must
+       reach its egress once after a Recovery and at most once after DOWN, a DPH resent by the partner must bring
+       a good DPP, a DPP cut behind an acknowledged DPH must end with DPPABORT and count once in ``DPP_BAD``, no
+       ``DPP_BAD`` may count at DOWN or for a cut header, and ``NO_CREDIT``, Recovery requests and the partners'
+       LGOOD_n and LCRD_x errors stay at zero. The LMP, which the scoreboard does not follow, is given 3,000
+       cycles after the round settles to arrive and as long again for a second copy. Each round ends with the
+       partner holding exactly the hub's buffers as credits.
+     - Recovery and DOWN at a header's edges, on every kind of port and in each mode of port 0
+
+Every top-level test also runs two checks in the partner model. Each accepted LCRD_x raises the partner's count
+of the hub's credits in its class, and each new header it sends on one of them is counted until its LGOOD_n.
+Their sum may never exceed the hub's buffers of that class for that port, build and mode (one Type 1 and two
+Type 2 on a downstream Gen 2 link, three on a Gen 1 link, one Type 1 and the build's ``up_type2`` Type 2 on port
+0 at Gen 2x1 and Gen 2x2). After an LGOOD_n that may have been lost (a dropped or damaged command, one out of
+order, a damaged symbol from the hub) only the held credits are bounded until the next entry to U0. A Type 2
+LCRD_x on a Gen 1 link fails the test. The hub's advertisement LGOOD_n at each entry to U0 must name the header
+before the partner's oldest unacknowledged one, or an unacknowledged header that reached the hub whole.
 
 Metrics
 -------
@@ -3649,6 +3674,15 @@ Not covered
   read or cut-through DPP wait as long as the LAU and LPMA take on the wire.
 * top_fast_retrain and top_short_recovery rest on Polling and Recovery of a few cycles, which the interface
   allows but a real LTSSM never reports.
+* top_recovery_edges times a cut from the hub in words of the header, not in cycles, because the hub chooses
+  when it offers each word. On port 0, whose words hold eight symbols, the offsets -3 and -1 from the hub fall
+  between two words and are listed in the test's output, not run. Toward the hub every offset is run, with the
+  PCS model delivering a word in every cycle and no SKP. Whether a DPP cut behind an unacknowledged DPH counts
+  in ``DPP_BAD`` is not checked, because the specification does not say whether a DPH whose last symbol came in
+  just before the cut was accepted.
+* The partner model's credit bound counts an LMP against the hub until its LGOOD_n, although the hub releases its
+  buffer on receipt. This holds while the hub sends that LGOOD_n ahead of the LCRD_x of the same buffer, which
+  the order of link commands at a packet boundary gives whenever both wait together.
 * R5 is checked through the credits the partners hold and through later full-size traffic. Pool lines are not
   visible at the ports, so a leak that leaves the credits whole and stays below the traffic's needs is not seen.
 
