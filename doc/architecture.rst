@@ -98,8 +98,8 @@ deferral makes.
      - 27 KiB of 32 KiB
      - 4 x 256 lines
 
-Port 0 owns one buffer more than the other ports in each Gen 2 credit class of the large build (five in all),
-which uses 2 KiB of the pool that the other buffers leave free. Buffer s holds pool lines 32s to 32s+31. With B
+In the large build port 0 owns two Type 2 buffers more than the other ports (one Type 1 and four Type 2, five in
+all), which use 2 KiB of the pool that the other buffers leave free. Buffer s holds pool lines 32s to 32s+31. With B
 banks, line L of buffer s sits at address (32s + L) / B of bank (f + L) mod B, where f is the bank that the
 buffer's writer chose for line 0, the bank after the last line that writer wrote before. Consecutive lines of a
 packet, and the lines a writer writes one after another, therefore fall in consecutive banks. Each line is stored
