@@ -279,9 +279,10 @@ There are no false paths, multicycle paths or clock groups. The following except
 Paths between units
 -------------------
 
-The paths between units are not timed after placement. A unit layout times each of its ports against the fixed
-444 ps of ``lnh.sdc`` outside the unit, and no layout contains a path that runs through two units, so every unit
-can pass its layout with its own share while the hub path through it is longer than 2.22 ns. The budget holds
+A unit layout times each of its ports against the fixed 444 ps of ``lnh.sdc`` outside the unit, and no unit
+layout contains a path that runs through two units, so every unit can pass its layout with its own share while the
+hub path through it is longer than 2.22 ns. Such paths are timed after placement only by ``make place``
+(see Hub placement below). The budget holds
 where a port meets a register in the neighbouring unit. It does not hold where an output of a unit depends on one
 of its inputs in the same cycle, because a path through that output then carries logic of three units.
 
@@ -381,11 +382,57 @@ The worst path of the large hub in ``make synth BUILD=large`` runs between pool 
 slack at WC), so no layout contains it. In the small hub the worst path lies inside port 0's deframer, and the
 run reports no path between units on its own. On the RTL of release 1.0 the worst internal path of the small hub
 ran from the line pointer of one reader to the ``fill_q`` of another (32 cells). These figures are taken before
-placement, with ideal clocks and no wire parasitics, and they are the only timing of these paths.
+placement, with ideal clocks and no wire parasitics.
 
-Three ways would time them after placement: the pool laid out as one block, a register on every unit output that
-feeds another unit in the same cycle, or port budgets for each unit taken from the paths of the hub. None of them
-has been done.
+Hub placement
+-------------
+
+``make place [BUILD=small|large]`` takes a hub through the flow of ``make pnr`` to the end of detailed placement,
+with the config and SDC of every other run, and times it at both corners with wire parasitics estimated from the
+placement (``syn/lnh_sta.tcl``, stage ``place``). The clock is still ideal, because no clock tree has been built,
+so the run checks setup and recovery and leaves hold to a routed layout. Global placement is driven by wire length
+only (``GPL_TIMING_DRIVEN=0``, ``GPL_ROUTABILITY_DRIVEN=0``), because the timing- and routability-driven mode took
+28 minutes for ``lnh_buf`` alone, a quarter of the small hub. The reset leaves the synchronizer on the net that
+the flow buffers during placement, so its tree is timed here too. Besides the worst paths, the summary searches
+the 2,000 worst endpoints of each path group for paths that run through more than one kept unit or through the
+glue logic, and names the worst of them with the units it crosses.
+
+``make place BUILD=small`` was run once, on the tree before the changes to ``lnh_port``, ``lnh_hub`` and
+``lnh_sched`` that Layout names. Of these only ``lnh_hub`` lies on a failing path, and its change is three new
+inputs of ``lnh_port`` that the path does not pass through. Synthesis took 28
+minutes and the floorplan about 15 on a shared machine, and the steps from global placement to the end of the
+timing 73 minutes, with at most 4.4 GB. It failed setup at WC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Check of ``make place BUILD=small``
+     - Slack (ps)
+     - Path
+   * - WC setup, every path
+     - -235.2
+     - From the hub port ``up_link_i`` through the glue logic of ``lnh_hub`` and port 0's ``lnh_buf_reader``
+       (its ``down_i``) to ``slot_free_o`` of ``lnh_buf_slots`` (25 cells). The 20 worst endpoints are all
+       ``slot_free_o`` and ``held_q`` registers of ``lnh_buf_slots``, the twentieth at -136.0 ps.
+   * - WC setup, register to register
+     - -35.3
+     - From the line queue read pointer of the writer of port 2 through its window to the ``fill_q`` of the
+       reader of port 4 (36 cells), the path that ``make synth BUILD=large`` names before placement.
+   * - WC recovery, the reset tree
+     - 50.1
+     - From the reset synchronizer to the ``itp_patch`` registers of port 0.
+   * - BC setup, every path
+     - 734.8
+     - From ``up_link_i`` to ``slot_free_o`` of ``lnh_buf_slots`` (27 cells).
+   * - BC setup, register to register
+     - 777.3
+     - The reset tree into port 0's ``itp_patch``.
+
+Of the 4,000 worst endpoints at WC, 3,916 end a path that crosses units. The hub has 452,360 cells after
+placement, 60,704 registers and 18 macros. The two failing paths want a change of the RTL, a register on the
+readers' ``down_i`` and a register between the writer's window and the reader's fill logic, and neither has been
+made. The large hub has not been placed.
 
 Results
 =======

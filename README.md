@@ -142,6 +142,7 @@ gate-level build. It was not timed on two cores.
 | `make formal` | The SymbiYosys proofs of `lnh_rx_ack` and `lnh_tx_replay` (with x2 jobs at seven credits per class and the sequence window), the pool's bank arbiter, the pool's slot state (`lnh_buf_slots`) and the pool writer's line queue (`buf_writer_*`, bounded to depth 30), failing on any undecided or timed-out proof. Its jobs also run in `make ci`, except the two full proofs of `lnh_tx_replay` with the sixteen entries of port 0 (`tx_replay_x2_sixteen`, `tx_replay_switch_sixteen`), which also run alone with `make formal-tx_replay_sixteen`. `make formal-buf_slots_large` proves the slot state at the large build, `make formal-buf_writer` runs the line queue jobs alone, and `make formal-tx_replay_ecc_single` proves the single-error read job of `lnh_tx_replay`, which can take longer than a job of `make ci` may. |
 | `make model` | The Rumur models of the link protocol (with the sequence window runs of Gen 1 and Gen 2x2), the replay pipeline and the power management handshake, seven runs, each limited to 300 s of wall time. |
 | `make synth [BUILD=small\|large]`, `make synth-unit UNIT=name [BUILD=small\|large]` | Synthesis and timing of a hub or a unit at both corners. A unit is built in the configuration of `BUILD` (small by default, `doc/implementation.rst`, Unit configurations). `UNIT=lnh_port` takes `PORT_CONFIG=upstream` (the default) or `downstream`. |
+| `make place [BUILD=small\|large]` | A hub through detailed placement, timed at both corners with wires estimated from the placement and an ideal clock, with the worst paths between units listed (`doc/implementation.rst`, Hub placement). |
 | `make pnr [BUILD=small\|large]`, `make pnr-unit UNIT=name [BUILD=small\|large]` | The OpenROAD flow to a routed design, for a hub or a unit, with `BUILD` and `PORT_CONFIG` as for `synth-unit`. |
 | `make unit-paths [BUILD=small\|large]` | The outputs of every unit kept as a module in a hub that depend on an input of the unit in the same cycle, found in the RTL by Yosys. |
 | `make gls` | Synthesis of `lnh_hub_small`, a check of Verilator's flip-flop models against the platform's, the netlist from X in Icarus against the RTL, and top_smoke and top_errors on the netlist in Verilator. |
@@ -249,7 +250,8 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
 laid out that way, and twelve units in the configuration of the large build, `lnh_port` in both configurations. `make pnr` of a whole hub has not been
-run for either build, so the paths between units are not timed after placement (see Known issues). After synthesis
+run for either build. `make place BUILD=small` placed the small hub whole and timed the paths between units after
+placement, and it fails setup at WC by 235.2 ps (see Known issues). After synthesis
 the hubs have 425,458 (small) and 735,644 (large) cells. The largest block laid out here, the upstream `lnh_port`
 of the large build, has 143,028 cells after layout (tap, filler and buffer cells included), took 115 minutes and
 needed up to 16 GB in detailed routing (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and
@@ -405,18 +407,17 @@ is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
 - `make gls` simulates the netlist of the small build only.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
 - `make pnr` is not passed, because no layout of a whole hub has been made (see Sign-off status). The glue
-  logic of each hub and the paths that only a hub layout times (hub ports and the reset tree) are untimed.
-- The paths between units are not timed after placement. Each unit layout assumes 444 ps outside every port, and no
-  layout contains a path through two units, so each unit can pass with its share while the hub path is longer than
-  2.22 ns. This matters most at the combinational unit boundaries, the 20 outputs of 12 kept units that `make
-  unit-paths` finds to depend on an input of the same unit in the same cycle (on both builds). Among them are
-  `addr_i` and `req_i` to `grant_o` of `lnh_buf_bank`, `speed_i` to `lmp_ready_o` of `lnh_sched`, `lmp_rx_valid_i`
-  to `lmp_rx_ready_o` of `lnh_hubctl`, `fill_slot_i` to `slot_stat_o` of `lnh_buf_slots`, `ret_valid_i` to
-  `ret_ready_o` of `lnh_router` and `rd_req_valid_i` to `start_o` of `lnh_buf_reader`, and `link_i` to
-  `itp_ready_o` of the downstream `lnh_port` runs through the scheduler. The worst path of the large hub in
-  `make synth` also crosses units, from a pool writer's line queue pointer through its window to a reader's
-  `fill_q` (39 cells, 391.6 ps at WC). All of these are timed only before placement, with ideal clocks and no
-  wires (`doc/implementation.rst`, Paths between units).
+  logic of each hub, the hub ports and the reset tree are timed only after placement, in the small hub.
+- The small hub fails setup at WC after placement (`make place BUILD=small`, wires estimated from the placement,
+  ideal clock). The worst path, -235.2 ps, runs from the hub port `up_link_i` through the glue logic and port 0's
+  pool reader (`down_i`) into the slot state of `lnh_buf_slots` (25 cells), and the 20 worst endpoints are all
+  slot state registers. The worst path between two registers, -35.3 ps, runs from a pool writer's line queue
+  pointer through its window to another port's reader `fill_q` (36 cells). Both want a register in the RTL, and
+  neither has been added. The reset tree meets recovery with 50.1 ps, and BC has 734.8 ps to spare. The placement
+  was made on the tree before the present changes to `lnh_port`, `lnh_hub` and `lnh_sched`, and the large hub has
+  not been placed. The unit layouts do not time these paths, because each assumes 444 ps outside every port, and
+  `make unit-paths` lists the 20 outputs of 12 kept units that depend on an input of the same unit in the same
+  cycle (`doc/implementation.rst`, Paths between units, Hub placement).
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
@@ -425,8 +426,8 @@ is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
   not been made.
 - The timing of `make synth` treats the synchronized reset of a hub as ideal. Because each unit is a module of
   its own, the reset leaves the synchronizer on one unbuffered net (8,464 loads in the small hub), which gave
-  -44,970.6 ps of setup slack on earlier RTL. Its buffer tree and the paths from it are timed only in a hub
-  layout, which has not been made.
+  -44,970.6 ps of setup slack on earlier RTL. The buffer tree that placement gives it meets recovery with 50.1 ps
+  at WC in `make place BUILD=small`, with an ideal clock. The large hub's reset tree is not timed.
 - `make ci` is above the requirements' half hour on two cores, at 76 minutes 35 seconds and 143 CPU minutes on
   two cores of a loaded machine for release 1.0, and at 164 CPU minutes on three cores on the present RTL, which
   cannot fit an hour on two cores (see Building and testing). The top-level testbench builds, the top-level runs with coverage counters, the mutant groups and the formal
