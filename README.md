@@ -406,6 +406,12 @@ is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
   crossing, because the rules refuse both when a header arrives meanwhile.
 - `make gls` simulates the netlist of the small build only.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
+- `top_pm_replay` fails on both builds. With `FORCE_PM_ACCEPT` set, the device sends LGO_U1 after the hub's LRTY
+  during a replay of three DPs, and after the hub's LAU a DPH without DL reaches it while the link is still in U0.
+  The partner model excuses only resends with DL after an LAU, but the entry gate rule of `doc/interface.rst`
+  (Power management) lets every header that the link layer took before the gate leave, first sends included, so
+  the check of the model is the likely fault. Which headers the hub had taken is not seen on the wire, so the
+  check has not been rewritten, and the test is listed in `dv/known_failing.txt`.
 - `make pnr` is not passed, because no layout of a whole hub has been made (see Sign-off status). The glue
   logic of each hub, the hub ports and the reset tree are timed only after placement, in the small hub.
 - The small hub fails setup at WC after placement (`make place BUILD=small`, wires estimated from the placement,
