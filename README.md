@@ -406,7 +406,7 @@ is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
   crossing, because the rules refuse both when a header arrives meanwhile.
 - `make gls` simulates the netlist of the small build only.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
-- `top_pm_replay` fails on both builds. With `FORCE_PM_ACCEPT` set, the device sends LGO_U1 after the hub's LRTY
+- `top_pm_replay` fails on the small build, and the large build was not run on the present tree. With `FORCE_PM_ACCEPT` set, the device sends LGO_U1 after the hub's LRTY
   during a replay of three DPs, and after the hub's LAU a DPH without DL reaches it while the link is still in U0.
   The partner model excuses only resends with DL after an LAU, but the entry gate rule of `doc/interface.rst`
   (Power management) lets every header that the link layer took before the gate leave, first sends included, so
