@@ -143,12 +143,10 @@ the port's ``PORT_RETRAIN`` bit is set. The hold ends on ``reported_down_i``, th
 because ``lnh_hub`` shows port 0 as down while it reports Gen 1x2. It passes U1, U2 and U3 in U0 on to
 ``link_req_o`` only once the pm channel's holding register and the framer's header register are empty, every
 header of ``lnh_tx_replay`` has been handed to the framer, and ``tx_sym_o`` has been quiet for 4 cycles since, so
-LPMA and every header taken before the entry gate are on the wire before the LTSSM can act. Every header has been
-handed over while ``lnh_tx_replay`` is idle, and otherwise once the framer has taken the newest header since the
-last entry to U0 or LRTY, because a replay sends its headers in sequence order. ``lnh_port`` numbers the headers
-that ``lnh_tx_replay`` takes as it does, from 0 after link down and modulo 8 or 16, to tell the newest one. This
-matters after an LAU given whatever the traffic, when a resend may still wait for a credit. From then on the
-request stays on ``link_req_o`` until the link leaves U0, also while link commands such as LCRD_x leave, so an
+LPMA and every header taken before the entry gate are on the wire before the LTSSM can act. ``lnh_tx_replay``
+reports the handover on ``handed_over_o``, and ``lnh_port`` also holds the request while an LBAD arrives or LRTY
+waits. This matters after an LAU given whatever the traffic, when a resend may still wait for a credit. From then on
+the request stays on ``link_req_o`` until the link leaves U0, also while link commands such as LCRD_x leave, so an
 LTSSM that samples it late still sees it.
 
 Assertions

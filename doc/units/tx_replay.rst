@@ -82,6 +82,9 @@ Ports
    * - ``idle_o``
      - out
      - nothing buffered, nothing read out and no LRTY pending
+   * - ``handed_over_o``
+     - out
+     - every buffered header has been handed to the framer and no replay or resend is due
    * - ``local_ack_o``
      - out
      - pulse, an LMP made by ``lnh_lmp`` has been acknowledged
@@ -192,6 +195,11 @@ has a credit. The header read is formatted into the output register. The link co
 number, DF and depth from the entry, and DL from the entry or set when the read was a resend. ``dph_start`` is set
 for a DPH that is not deferred on a Gen 2 link, and the slot is the descriptor divided by two. Every header read out
 is counted in C, and every ``hdr_start_i`` advances S.
+
+``handed_over_o`` is high when C equals W, no read is in flight, the output register is empty, no captured LBAD
+waits and no uncorrectable error has stopped the reads, in NORMAL or with an empty buffer in any state except LRTY.
+In REPLAY, LRTY and the states after U0 entry a non-empty buffer still holds headers that will be sent again, and
+in NORMAL C equals P, so no resend waits for a credit. The output is decoded from registers only.
 
 While the link is out of U0, at U0 entry and during link reset, ``hdr_valid_o`` and ``rty_valid_o`` are withdrawn
 and the read in flight is discarded. In U0 an offered header is held until the framer takes it or an LBAD
@@ -465,6 +473,9 @@ Assertions
      - ``ecc_corr_o`` and ``ecc_uncorr_o`` never pulse together, and ``ecc_uncorr_o`` comes with the stop
    * - ``a_ecc_stop_quiet``, ``a_ecc_stop_until_reset`` (``lnh_tx_hdr_buf``), ``a_ecc_stop_no_accept``
      - after an uncorrectable error no read starts, nothing is offered and nothing is accepted until ``link_reset_i``
+   * - ``a_handed_over_offsets``, ``a_handed_over_stays_out``
+     - with ``handed_over_o`` high, C and P sit at W counted from O, no resend is due, no LRTY is offered and a
+       non-empty buffer is in NORMAL, and nothing is offered or read in the next cycle
 
 ``a_gen1_one_class`` is not checked while the credit counts are cleared, because the speed may change in the cycle
 in which the link goes down and the counts clear one cycle later. The limit of accepted headers is checked by

@@ -35,6 +35,7 @@ module lnh_tx_replay
     output logic                                  recovery_o,
     output logic                                  replay_o,
     output logic                                  idle_o,
+    output logic                                  handed_over_o,
     output logic                                  local_ack_o,
     input  lnh_corr_wr_t                          corr_wr_i,
     input  logic                                  corr_wr_valid_i,
@@ -615,6 +616,15 @@ module lnh_tx_replay
     end
   end
 
+  // handed over
+
+  // Nothing waits for the framer once the cursor has reached the newest header with no read or output
+  // register in use and no LBAD captured. Outside normal operation only an empty buffer counts, because
+  // the other states restart the cursor for a replay. An uncorrectable read withholds its header, so it
+  // never counts.
+  assign handed_over_o = (cursor_q == write_q) && !read_pending && !hdr_valid_o && !ecc_stop &&
+      !lc_lbad_q && ((state_q == StateNormal) || ((oldest_q == write_q) && (state_q != StateLrty)));
+
   assign recovery_o = recovery_q;
   assign replay_o = replay_q;
   assign idle_o = idle_q;
@@ -652,6 +662,12 @@ module lnh_tx_replay
   a_rty_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rty_valid_o && !rty_ready_i && !flush |=> rty_valid_o);
+  a_handed_over_offsets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handed_over_o |->
+      cursor_offset == used && paid_offset == used && !read_resend && !rty_valid_o &&
+      (used == '0 || state_q == StateNormal));
+  a_handed_over_stays_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handed_over_o |=> !hdr_valid_o && !read_pending);
   a_one_release_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {lgood_ok, drop_step, drain_step}

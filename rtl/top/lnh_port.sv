@@ -275,6 +275,7 @@ module lnh_port
   logic                    rty_ready;
   logic                    tx_recovery;
   logic                    tx_idle;
+  logic                    tx_handed;
   logic                    pending;
   logic                    lpm_gate;
 
@@ -356,6 +357,7 @@ module lnh_port
       .recovery_o     (tx_recovery),
       .replay_o       (evt_o.replay),
       .idle_o         (tx_idle),
+      .handed_over_o  (tx_handed),
       .local_ack_o    (local_ack),
       .corr_wr_i      (corr_wr),
       .corr_wr_valid_i(corr_wr_valid),
@@ -542,46 +544,13 @@ module lnh_port
   // link requests
 
   // After an LAU given whatever the traffic, headers that tx_replay took before the entry gate must leave
-  // ahead of the request, resends that wait for a credit included. A replay sends its headers in sequence
-  // order from each restart, so all have been handed to the framer once the newest one has been taken
-  // since the last entry to U0 or LRTY.
-  localparam int unsigned SeqLsb = 16;
-  localparam int unsigned SeqW = 4;
+  // ahead of the request, resends that wait for a credit included. An LBAD is followed by LRTY and a
+  // replay, so it holds the request back until tx_replay reports the replay handed over.
+  logic peer_lbad;
+  logic tx_handed_over;
 
-  logic [SeqW-1:0] seq_mask;
-  logic [SeqW-1:0] next_seq_q;
-  logic [SeqW-1:0] take_seq;
-  logic            hdr_accept;
-  logic            hdr_take;
-  logic            newest_take;
-  logic            newest_taken_q;
-  logic            peer_lbad;
-  logic            tx_handed_over;
-
-  assign seq_mask = (link_i.speed == LNH_GEN2) ? SeqW'(4'hf) : SeqW'(4'h7);
-  assign take_seq = tx_hdr.hdr[3][SeqLsb+:SeqW];
-  assign hdr_accept = sched_pkt_valid && sched_pkt_ready;
-  assign hdr_take = tx_hdr_valid && tx_hdr_ready;
-  assign newest_take = hdr_take && ((take_seq + 1'b1) & seq_mask) == next_seq_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_seq_q <= '0;
-      newest_taken_q <= 1'b0;
-    end else begin
-      if (link_reset) next_seq_q <= '0;
-      else if (hdr_accept) next_seq_q <= (next_seq_q + 1'b1) & seq_mask;
-
-      // the framer keeps a header taken in the cycle it takes LRTY, as the first of the replay
-      if (!in_u0 || u0_entry || hdr_accept) newest_taken_q <= 1'b0;
-      else if (newest_take) newest_taken_q <= 1'b1;
-      else if (rty_valid && rty_ready) newest_taken_q <= 1'b0;
-    end
-  end
-
-  // an LBAD is followed by LRTY and a replay, so it holds the request back until the replay is handed over
   assign peer_lbad = peer_lc_valid && lnh_lc_kind(peer_lc) == LNH_LC_K_LBAD;
-  assign tx_handed_over = (tx_idle || newest_taken_q) && !peer_lbad && !rty_valid;
+  assign tx_handed_over = tx_handed && !peer_lbad && !rty_valid;
 
   // LPMA and the last header leave the framer a few cycles after they are taken, so U1, U2 and U3 are held
   // back until the pm holding register and the framer's header register are empty, every header has been
