@@ -1508,6 +1508,9 @@ in its pipeline at U0 entry, ``lnh_tx_replay`` takes the partner's advertisement
 a link reset and keeps a resend's credit wait across an LBAD, ``lnh_tx_credit`` takes the lane count register of
 ``lnh_port`` instead of a copy of its own, and ``lnh_sched`` counts a Type 1 pick against a Type 2 DPH that moves
 up behind a picked one. Neither the layouts, the hub syntheses nor the netlist of ``make gls`` have this logic.
+``make synth-unit UNIT=lnh_port`` on this logic, before ``lnh_tx_replay`` was given its handover output, gave
+47,765 cells and 679.7 ps of WC setup slack (760.6 ps between registers, inside the deframer). The tree with that
+output has not been synthesized.
 
 These runs shared the machine with test builds and with each other. The detailed route of ``lnh_port``
 takes 11 to 16 GB, so two of them at once exceeded the machine's 23 GB, and the kernel stopped the small upstream
