@@ -505,6 +505,16 @@ Gen 2x2 on port 0:
   no proof covers for the inputs that `lnh_buf` gives the reader (`doc/verification.rst`, Survivors). M004 is
   proved equivalent by eqy but counted as killed by `make mutants`, because Verilator 5.052 writes an out-of-range
   bit select into bit 0, so `make mutant-proofs` fails on that row. M042 is killed the same way.
+- A Type 2 DPH that arrives in an empty queue of the scheduler can be picked only a cycle later, when its slot
+  status is registered. If the Type 1 count has reached `TYPE2_WAIT` in that cycle, one more Type 1 header can
+  leave ahead of it. Counting it would put the slot status lookup on the pick path, so it is left as it is, and no
+  test builds the case.
+- `doc/interface.rst` gives both that a Type 2 header goes next after `TYPE2_WAIT` Type 1 headers and that an LMP
+  goes ahead of every header not yet picked. The scheduler lets the LMP win, so with LMPs waiting a Type 2 header
+  can wait for more than `TYPE2_WAIT` Type 1 headers.
+- A U1, U2 or U3 request that a port has raised stays up when an LBAD arrives after it. The handover output of
+  `lnh_tx_replay` that holds the request back is checked by its assertions in simulation only, and no formal job
+  proves it.
 - `TYPE2_WAIT` 4 is told apart from strict Type 1 priority only at the upstream egress with port 0 at Gen 2x2,
   because a Gen 2x1 link holds four credits of a class and port 0 holds at most one Type 1 header for a downstream
   port, so the tests cannot make five Type 1 headers ready against a Type 2 header elsewhere
