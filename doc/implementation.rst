@@ -434,6 +434,11 @@ placement, 60,704 registers and 18 macros. The two failing paths want a change o
 readers' ``down_i`` and a register between the writer's window and the reader's fill logic, and neither has been
 made. The large hub has not been placed.
 
+``make pnr-unit UNIT=lnh_buf`` (the pool as one block, small build) was started once. It reached detailed
+routing after about three and a half hours on a shared machine and used 16 GB a tenth of the way through the
+first routing pass, when the machine ran out of memory and the run was stopped. The pool has no layout as one
+block.
+
 Results
 =======
 
