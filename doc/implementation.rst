@@ -435,8 +435,9 @@ readers' ``down_i`` and a register between the writer's window and the reader's 
 made. The large hub has not been placed.
 
 ``make pnr-unit UNIT=lnh_buf`` (the pool as one block, small build) was started once. It reached detailed
-routing after about three and a half hours on a shared machine and used 16 GB a tenth of the way through the
-first routing pass, when the machine ran out of memory and the run was stopped. The pool has no layout as one
+routing after 2 hours 50 minutes on a shared machine (global placement 36 minutes, global routing 58) and used
+16 GB a tenth of the way through the first routing pass, 53 minutes later, when the machine ran out of memory and
+the run was stopped. The pool has no layout as one
 block.
 
 Results

@@ -272,7 +272,7 @@ tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`,
 - Laid out on earlier RTL whose sources and package fields have not changed since: `lnh_buf_slots`, `lnh_itp`,
   `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router` and `lnh_buf_hstore` in the small build.
 - Not laid out: the glue logic of each hub and the pool as one block. `make pnr-unit UNIT=lnh_buf` (small build)
-  reached detailed routing after about three and a half hours beside other jobs, used 16 GB at a tenth of its
+  reached detailed routing after 2 hours 50 minutes beside other jobs, used 16 GB at a tenth of its
   first routing pass and was stopped there, because the machine ran out of memory. The small hub is placed whole
   by `make place` (see Known issues).
 
