@@ -233,14 +233,17 @@ this tree. The models read no RTL.
 | Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present but for the later changes to `lnh_port` |
 | Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit inside), `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL with the present sources for the rest. The `lnh_port` runs are of a tree with an earlier cell mapping and with the logic before the changes to its link requests, its RETRAIN hold and its unused inputs (`doc/implementation.rst`, Layout) |
 | Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | two or three cores each of a shared machine, 10 to 144 minutes | present, `lnh_port` with another cell mapping and earlier logic as in the small build |
+| Hub placement, small build | `make place` | fail, setup slack -235.2 ps (WC, a hub port path into the pool's slot state) and -35.3 ps between registers (a pool writer's window into another port's reader), recovery 50.1 ps (WC), setup 734.8 ps (BC), 452,360 cells (`doc/implementation.rst`, Hub placement) | shared machine, 73 minutes after synthesis and floorplan | earlier logic of `lnh_port`, `lnh_hub` and `lnh_sched` |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 2 hours after synthesis, most of it Verilator's conversion of the netlist | earlier logic of `lnh_port`, synthesized from the tree of the `lnh_port` layouts |
 
-Every run of the table came before the link-layer changes of `lnh_rx_ack`, `lnh_tx_replay` and `lnh_tx_credit`
-(the discard of records at U0 entry, the advertisement taken during the drain after a link reset, the credit wait
-of a resend across an LBAD and the removal of the lane count copy), so a row marked present is of the RTL before
-them. Those changes alter the logic of `lnh_port` and of `lnh_rx_ack`, and they have not been synthesized or laid
-out.
+The rows of synthesis, layout, hub placement and gate-level simulation came before the present changes to
+`lnh_port` and the units inside it, `lnh_hub` and `lnh_sched`: the discard of receive records at U0 entry, the
+advertisement taken during the drain after a link reset, the credit wait of a resend across an LBAD, the handover
+output of `lnh_tx_replay` that holds back U1, U2 and U3, the RETRAIN hold on the reported DOWN, the Type 2 count
+of the scheduler and the removal of unused inputs and of the lane count copy. `make synth-unit UNIT=lnh_port` on
+these changes, before the handover output, gave 47,765 cells and 679.7 ps of WC setup slack
+(`doc/implementation.rst`, Layout). None of them has been laid out.
 
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
