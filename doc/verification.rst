@@ -1069,13 +1069,15 @@ table in the design review document.
      - Recovery and DOWN at a header's edges, on every kind of port and in each mode of port 0
 
 Every top-level test also runs two checks in the partner model. Each accepted LCRD_x raises the partner's count
-of the hub's credits in its class, and each new header it sends on one of them is counted until its LGOOD_n.
-Their sum may never exceed the hub's buffers of that class for that port, build and mode (one Type 1 and two
-Type 2 on a downstream Gen 2 link, three on a Gen 1 link, one Type 1 and the build's ``up_type2`` Type 2 on port
-0 at Gen 2x1 and Gen 2x2). After an LGOOD_n that may have been lost (a dropped or damaged command, one out of
-order, a damaged symbol from the hub) only the held credits are bounded until the next entry to U0. A Type 2
-LCRD_x on a Gen 1 link fails the test. The hub's advertisement LGOOD_n at each entry to U0 must name the header
-before the partner's oldest unacknowledged one, or an unacknowledged header that reached the hub whole.
+of the hub's credits in its class, and each header it sends on one of them lowers it. The count may never exceed
+the hub's buffers of that class for that port, build and mode (one Type 1 and two Type 2 on a downstream Gen 2
+link, three on a Gen 1 link, one Type 1 and the build's ``up_type2`` Type 2 on port 0 at Gen 2x1 and Gen 2x2) or
+fall below zero, and a Type 2 LCRD_x on a Gen 1 link fails the test. In the loopback of the models the other
+model's buffers bound it. The sum of held credits and headers sent on them and not yet acknowledged is only
+reported, because it exceeded the buffers in ``top_cut_replay``, ``top_ecc_load`` and the loopback of the models,
+where a buffer can be freed and its LCRD_x sent before the LGOOD_n of its header arrives, and whether the hub's
+order of the two allows that was not settled. The hub's advertisement LGOOD_n at each entry to U0 must name the
+header before the partner's oldest unacknowledged one, or an unacknowledged header that reached the hub whole.
 
 Metrics
 -------

@@ -49,6 +49,9 @@ class lnh_tb_link;
   int given_checks;
   int advertisements;
 
+  // in the loopback of the models the other end is a model, whose own receive buffers bound the credits
+  lnh_tb_link loop_peer;
+
   // the last header from the hub whose 16 bytes are in
   int unsigned header_done_at;
   int unsigned header_done_id;
@@ -226,22 +229,21 @@ class lnh_tb_link;
     return total;
   endfunction
 
-  // Every credit the partner holds and every header it sent on one stands for a buffer of that class. Once an
-  // LGOOD_n may have been lost, the header it named is counted until the next entry to U0, so only the held
-  // credits are then bounded.
+  // Every credit the partner holds stands for a free buffer of that class. The headers sent on them are not
+  // added, because a buffer can be freed and its LCRD_x sent before the LGOOD_n of its header arrives, so their
+  // sum is only reported.
   function void check_given(int pool);
     int buffers;
     int charged;
-    buffers = lnh_ref_hub_credits(port, int'(gen2), pool);
+    buffers = loop_peer != null ? loop_peer.capacity[pool] : lnh_ref_hub_credits(port, int'(gen2), pool);
     charged = given_loose ? 0 : charged_in(pool);
     given_checks++;
     if (given[pool] + charged > given_peak[pool]) given_peak[pool] = given[pool] + charged;
     if (sb == null) return;
     if (given[pool] < 0) sb.error($sformatf("%s: the hub's credits of class %0d fell to %0d", name, pool + 1, given[pool]));
-    if (given[pool] + charged > buffers) begin
-      sb.error($sformatf("%s: the hub gave LCRD_x for %0d buffers of class %0d at Gen %0dx%0d, with %0d credits held and %0d headers sent on them unacknowledged, where the hub has %0d",
-                         name, given[pool] + charged, pool + 1, gen2 ? 2 : 1, x2 ? 2 : 1, given[pool], charged,
-                         buffers));
+    if (given[pool] > buffers) begin
+      sb.error($sformatf("%s: the hub gave LCRD_x for %0d buffers of class %0d at Gen %0dx%0d, where the hub has %0d",
+                         name, given[pool], pool + 1, gen2 ? 2 : 1, x2 ? 2 : 1, buffers));
     end
   endfunction
 

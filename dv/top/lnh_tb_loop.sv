@@ -344,6 +344,8 @@ module lnh_tb_loop;
     device.ltssm = host.ltssm;
     device.link.ltssm = host.ltssm;
     device.link.lpm.ltssm = host.ltssm;
+    host.link.loop_peer = device.link;
+    device.link.loop_peer = host.link;
     host.agent.depth = 0;
     stepping = 1'b1;
 
