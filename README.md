@@ -412,6 +412,11 @@ is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
   crossing, because the rules refuse both when a header arrives meanwhile.
 - `make gls` simulates the netlist of the small build only.
 - Further gaps of the tests are listed in `doc/verification.rst` (Not covered).
+- The partner model bounds the credits it holds by the hub's buffers in every top-level test. The stronger bound on
+  held credits plus headers sent on them and not yet acknowledged is only reported, because it fired in
+  `top_cut_replay`, `top_ecc_load` and the loopback of the models. Whether the hub may send the LCRD_x of a
+  freed buffer before the LGOOD_n of its header reaches the partner, or the bound's accounting is wrong, was not
+  settled (`doc/verification.rst`, Test plan).
 - `top_pm_replay` fails on the small build, and the large build was not run on the present tree. With `FORCE_PM_ACCEPT` set, the device sends LGO_U1 after the hub's LRTY
   during a replay of three DPs, and after the hub's LAU a DPH without DL reaches it while the link is still in U0.
   The partner model excuses only resends with DL after an LAU, but the entry gate rule of `doc/interface.rst`
