@@ -3106,7 +3106,10 @@ shorter top-level tests.
 On the present tree, with 188 tests, 28 formal jobs and 161 mutant rows, a clean-clone ``.ci/run`` restricted to
 three cores (``taskset -c 5,6,7``, so ``make -j3 ci``) took 55 minutes 25 seconds of wall time and 164 CPU minutes
 (9,539 s user, 329 s system) and passed, while a unit layout and a gate-level build ran on the other cores.
-It was not timed on two cores (see Estimate for two cores). Earlier, with port 0 at Gen 2x2 added, 135 tests, 27
+It was not timed on two cores (see Estimate for two cores). On the tree with the Recovery edge, power management entry and credit bound tests (194 tests), a clean-clone
+``.ci/run`` on all eight cores of an otherwise idle machine took 52 minutes 6 seconds and 336 CPU minutes
+(19,763 s user, 399 s system) and passed, of which the top-level runs took 117 CPU minutes, as the Verilator
+lines of their logs give. Earlier, with port 0 at Gen 2x2 added, 135 tests, 27
 formal jobs and 126 mutant rows, a clean-clone run at eight jobs took 17 minutes and 126 CPU minutes.
 
 Parts of the run

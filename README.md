@@ -123,10 +123,12 @@ test jobs at a load average near 15, and passed with the results of Sign-off sta
 around the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run time of make ci). An earlier tree
 with three fewer tests, two fewer formal jobs and the older build rule of the top-level testbench took 52 minutes
 41 seconds and 105 CPU minutes in the same way, with less load on the other cores. How much of the difference
-comes from the load was not measured. On the present RTL, with 188 tests, 28 formal jobs and 161 mutant rows, a
-clean-clone `.ci/run` restricted to three cores (`taskset -c 5,6,7`, so `make -j3 ci`) took 55 minutes 25 seconds
-and 164 CPU minutes (9,539 s user, 329 s system) and passed, while the other cores ran a unit layout and a
-gate-level build. It was not timed on two cores.
+comes from the load was not measured. On the present RTL, with 194 tests, 28 formal jobs and 161 mutant rows, a
+clean-clone `.ci/run` on all eight cores of an otherwise idle machine (`make -j8 ci`) took 52 minutes 6 seconds
+and 336 CPU minutes (19,763 s user, 399 s system) and passed. The top-level runs took 117 of those CPU minutes,
+24 of them the six runs of `top_recovery_edges`, `top_recovery_edges_1x1` and `top_recovery_edges_2x2`. An
+earlier tree with 188 tests took 164 CPU minutes on three cores. How much of the difference comes from eight jobs
+sharing the machine was not measured. It was not timed on two cores.
 
 | Target | What it does |
 |---|---|
@@ -189,7 +191,7 @@ Each target is the requirements' figure. The RTL column names the RTL a figure w
 | PM_ENTRY_TIMER at full length, 0 to +50 % | 3,745 (Gen 1) and 3,832 (Gen 2) cycles from the wire at `US_CYCLES` 450 (3,601 to 5,400 allowed) | `make test-long` | present | met |
 | PM_LC_TIMER at full length, 0 to +50 % | inside its window, no figure recorded | `make test-top_lpm` | 1.0 | met |
 | `make ci` within half an hour on two cores | 76 minutes 35 seconds, 143 CPU minutes, with the other six cores loaded | `.ci/run` (`taskset -c 0,1`) | 1.0 | **missed** |
-| The same on the present RTL | not run on two cores; 55 minutes 25 seconds and 164 CPU minutes on three cores | `.ci/run` (`taskset -c 5,6,7`) | present | **missed** (164 CPU minutes exceed an hour on two cores) |
+| The same on the present RTL | not run on two cores; 52 minutes 6 seconds and 336 CPU minutes on eight cores | `.ci/run` (all eight cores) | present | **missed** (336 CPU minutes exceed an hour on two cores) |
 
 The figures of the table above marked 1.0 were measured on the RTL of release 1.0, before Gen 2x2 was added.
 Their tests run again in `make test` on the present RTL and check the same targets. The figures below are with
@@ -221,13 +223,13 @@ this tree. The models read no RTL.
 
 | Check | Make target | Result | Where it was run | RTL |
 |---|---|---|---|---|
-| Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone on three cores | present |
-| Elaboration | `make elab` | pass, both builds | `.ci/run` on a clean clone on three cores | present |
-| Tests | `make test` | pass, 178 tests, and the 10 tests listed in `dv/known_failing.txt` reported as KNOWN-FAIL | `.ci/run` on a clean clone on three cores | present |
+| Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone on eight cores | present |
+| Elaboration | `make elab` | pass, both builds | `.ci/run` on a clean clone on eight cores | present |
+| Tests | `make test` | pass, 189 tests, and the 5 tests listed in `dv/known_failing.txt` reported as KNOWN-FAIL | `.ci/run` on a clean clone on eight cores | present |
 | Long tests | `make test-long` | not finished as a whole. `make -j2 test-long` passed `test-long-x2` and the small build of `test-long-x2-perf` (0.828) and was stopped in its large build. Of the recipe's runs, made by hand from its binaries, top_timers_long, top_pm_timers_long and both top_cut_stress long runs pass, the four top_ack_loaded and top_ack_loaded_gen1 long runs and both top_forward_gen1 long runs fail as the listed misses of Known issues, and top_goodput_long was stopped before its end (`doc/verification.rst`, Results) | `make -j2 test-long` and hand runs on a shared machine at a load average of 13 to 38 | present |
-| Mutants | `make mutants` | pass, 161 rows: 139 killed, 20 proved equivalent, 1 waived, 1 open (M155, listed in `dv/mutants/open.txt`) | `.ci/run` on a clean clone on three cores | present |
-| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.0 % of lines, 99.4 % of branch arms, 471 of 471 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` on a clean clone on three cores | present |
-| Formal | `make formal`, its jobs in `make ci` | pass, 28 jobs: 21 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` on a clean clone on three cores | present |
+| Mutants | `make mutants` | pass, 161 rows: 139 killed, 21 proved equivalent, 1 waived | `.ci/run` on a clean clone on eight cores | present |
+| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.4 % of branch arms, 471 of 471 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` on a clean clone on eight cores | present |
+| Formal | `make formal`, its jobs in `make ci` | pass, 28 jobs: 21 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` on a clean clone on eight cores | present |
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 425,458 cells, 61,140 registers and 18 RAM macros, setup slack 379.1 ps (WC) and 1,169.7 ps (BC) | two cores of a shared machine at a load average near 30, 36 minutes | present but for the later changes to `lnh_port` (`doc/implementation.rst`, Layout), on the tree before port 0's writer of the large build got its eighth line, which the small build does not read |
 | Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present but for the later changes to `lnh_port` |
@@ -446,8 +448,9 @@ is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
   -44,970.6 ps of setup slack on earlier RTL. The buffer tree that placement gives it meets recovery with 50.1 ps
   at WC in `make place BUILD=small`, with an ideal clock. The large hub's reset tree is not timed.
 - `make ci` is above the requirements' half hour on two cores, at 76 minutes 35 seconds and 143 CPU minutes on
-  two cores of a loaded machine for release 1.0, and at 164 CPU minutes on three cores on the present RTL, which
-  cannot fit an hour on two cores (see Building and testing). The top-level testbench builds, the top-level runs with coverage counters, the mutant groups and the formal
+  two cores of a loaded machine for release 1.0, and at 336 CPU minutes on eight cores on the present RTL, which
+  cannot fit an hour on two cores (see Building and testing). The runs of `top_recovery_edges` at their full
+  length take 24 of those minutes and have no shorter form in `make test` yet. The top-level testbench builds, the top-level runs with coverage counters, the mutant groups and the formal
   jobs take most of it (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a clean-clone
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
 Gen 2x2 on port 0:
