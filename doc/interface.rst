@@ -957,7 +957,8 @@ together. When both report in the same cycle, the counter advances by two.
      - ``RECOVERY``
    * - DPP CRC-32 fails, DPPABORT, DPP framing lost, over 1,024 bytes. A DPP cut off by its link leaving U0, or
        owed to an accepted DPH at that moment, is closed bad at the next entry to U0 and counts as framing lost.
-       It is not counted when the link goes down first.
+       It is not counted when the link goes down first. A DPP whose header failed a check or was not accepted,
+       and a DPP that arrives while the receiver ignores headers and DPPs until LRTY, is not counted.
      - DPP marked bad, ended with DPPABORT at the egress
      - ``DPP_BAD``
    * - egress overtakes its ingress, bad DPP at the egress

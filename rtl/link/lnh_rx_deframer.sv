@@ -10,6 +10,10 @@ module lnh_rx_deframer
     input  logic          u0_entry_i,
     input  lnh_speed_e    speed_i,
     input  sym_t          sym_i,
+    input  logic          bind_valid_i,
+    input  logic [LNH_TAG_W-1:0] bind_tag_i,
+    input  logic          bind_accept_i,
+    input  logic          ignore_set_i,
     output lnh_rx_hdr_t   hdr_o,
     output logic          hdr_valid_o,
     output lnh_lc_info_t  lc_o,
@@ -246,7 +250,12 @@ module lnh_rx_deframer
   logic [LNH_TAG_W-1:0] ev_tag_d;
   logic [LANES-1:0][7:0] ev_data_d;
   logic [1:0] drop_set;
+  logic [1:0] drop_count;
   logic pulse_first;
+  logic ignore_q;
+  logic ignore;
+  logic rec_failed;
+  logic lrty_seen;
 
   always_comb begin
     state = state_q;
@@ -360,6 +369,10 @@ module lnh_rx_deframer
         (speed_i == LNH_GEN2) && (replica_a == replica_b) && lnh_lc_word_ok(replica_a);
     rec_next.replica_len = dph_start_q ? replica_a[LNH_LEN_W-1:0] : '0;
     rec_next.tag = tag_q;
+
+    // a header that fails its check starts the wait for LRTY at once, rx_ack reports the other causes later
+    rec_failed = !rec_next.crc16_ok || !rec_next.crc5_ok || rec_next.k_err;
+    ignore = ignore_q || ignore_set_i || (rec_issue && rec_failed);
 
     if (rec_issue) begin
       tag = tag_q + 1'b1;
@@ -497,10 +510,14 @@ module lnh_rx_deframer
       end
     end
 
+    // no dpp is counted while the receiver ignores headers and dpps until LRTY
+    lrty_seen = lc_issue && (lnh_lc_kind(lc_next) == LNH_LC_K_LRTY);
+    drop_count = (ignore && !lrty_seen) ? 2'b00 : drop_set;
+
     // a drop in the set that also ends a stream gives one pulse with it, a drop in another set its own
-    ev_drop_d  = |drop_set;
-    ev_extra_d = pulse_first && drop_set[1];
-    if (ev_extra_d) ev_drop_d = drop_set[0];
+    ev_drop_d  = |drop_count;
+    ev_extra_d = pulse_first && drop_count[1];
+    if (ev_extra_d) ev_drop_d = drop_count[0];
 
     // a restart closes whatever stream is owed or open
     if (restart) begin
@@ -535,6 +552,7 @@ module lnh_rx_deframer
       byte_count_q <= '0;
       dph_start_q  <= 1'b0;
       tag_q        <= '0;
+      ignore_q     <= 1'b0;
     end else if (restart) begin
       state_q      <= StHunt;
       index_q      <= '0;
@@ -545,6 +563,7 @@ module lnh_rx_deframer
       owed_tag_q   <= '0;
       byte_count_q <= '0;
       dph_start_q  <= 1'b0;
+      ignore_q     <= 1'b0;
       if (link_reset_i) tag_q <= '0;
     end else begin
       state_q      <= state;
@@ -557,6 +576,7 @@ module lnh_rx_deframer
       byte_count_q <= byte_count;
       dph_start_q  <= dph_start;
       tag_q        <= tag;
+      ignore_q     <= ignore && !lrty_seen;
     end
   end
 
@@ -675,6 +695,9 @@ module lnh_rx_deframer
       .ev_drop_i  (ev_drop_q),
       .ev_extra_i (ev_extra_q),
       .ev_tag_i   (ev_tag_q),
+      .bind_valid_i (bind_valid_i),
+      .bind_tag_i   (bind_tag_i),
+      .bind_accept_i(bind_accept_i),
       .dpp_o      (dpp_o),
       .dpp_valid_o(dpp_valid_o),
       .dpp_bad_o  (dpp_bad_o)
@@ -722,6 +745,22 @@ module lnh_rx_deframer
   a_restart_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u0_entry_i |=> state_q == StHunt && count == '0 && !owed_q);
+
+  // the verdict on a bad stream reads the bind of the stream's own record
+  logic [2**LNH_TAG_W-1:0] bound_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q <= '0;
+    end else begin
+      if (rec_issue) bound_q[tag_q] <= 1'b0;
+      if (bind_valid_i) bound_q[bind_tag_i] <= 1'b1;
+    end
+  end
+
+  a_verdict_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_strip.verdict_q[u_strip.VerdictLag-1] |-> bound_q[u_strip.verdict_tag_q[u_strip.VerdictLag-1]]);
 
   a_skip_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

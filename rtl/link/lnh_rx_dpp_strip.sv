@@ -16,6 +16,9 @@ module lnh_rx_dpp_strip
     input  logic                               ev_drop_i,
     input  logic                               ev_extra_i,
     input  logic          [LNH_TAG_W-1:0]      ev_tag_i,
+    input  logic                               bind_valid_i,
+    input  logic          [LNH_TAG_W-1:0]      bind_tag_i,
+    input  logic                               bind_accept_i,
     output lnh_dpp_beat_t                      dpp_o,
     output logic                               dpp_valid_o,
     output logic                               dpp_bad_o
@@ -28,6 +31,9 @@ module lnh_rx_dpp_strip
   localparam int unsigned HoldW = $clog2(JoinBytes + 1);
   localparam int unsigned BeatCountW = 4;
   localparam int unsigned PendW = 2;
+  // rx_ack binds a record four cycles after the deframer issues it, and a stream ends a cycle later at the
+  // earliest
+  localparam int unsigned VerdictLag = 4;
 
   // four bytes stay behind until the end shows whether they are the crc
 
@@ -64,6 +70,12 @@ module lnh_rx_dpp_strip
   logic [HoldBytes-1:0][7:0] hold_d;
   logic [HoldW-1:0] hold_count_d;
   logic bad_event;
+  logic stream_bad;
+  logic drop_alone;
+  logic verdict;
+  logic [2**LNH_TAG_W-1:0] accept_q;
+  logic [VerdictLag-1:0] verdict_q;
+  logic [VerdictLag-1:0][LNH_TAG_W-1:0] verdict_tag_q;
   logic [PendW:0] pulses;
   logic [PendW-1:0] pending_q;
   logic [PendW-1:0] pending_d;
@@ -144,8 +156,14 @@ module lnh_rx_dpp_strip
     end
 
 
-    // a second bad stream or drop in the same event is reported in a later cycle
-    pulses = (PendW + 1)'(bad_event || (ev_valid_i && ev_drop_i)) +
+    // A bad stream counts only if rx_ack accepted its header, so it waits for the bind. A drop in the set
+    // that ends the stream goes with the stream.
+    stream_bad = bad_event || (ev_valid_i && ev_stop_i && ev_drop_i);
+    drop_alone = ev_valid_i && ev_drop_i && !ev_stop_i;
+    verdict = verdict_q[VerdictLag-1] && accept_q[verdict_tag_q[VerdictLag-1]];
+
+    // a second bad stream or drop in the same cycle is reported in a later cycle
+    pulses = (PendW + 1)'(verdict) + (PendW + 1)'(drop_alone) +
         (PendW + 1)'(ev_valid_i && ev_extra_i) + (PendW + 1)'(pending_q);
     if (pulses == '0) pending_d = '0;
     else if (pulses > (PendW + 1)'(2 ** PendW)) pending_d = '1;
@@ -155,6 +173,7 @@ module lnh_rx_dpp_strip
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q    <= '0;
+      verdict_q    <= '0;
       open_q       <= 1'b0;
       first_q      <= 1'b0;
       kerr_q       <= 1'b0;
@@ -164,6 +183,7 @@ module lnh_rx_dpp_strip
       dpp_bad_o    <= 1'b0;
     end else begin
       pending_q    <= pending_d;
+      verdict_q    <= {verdict_q[VerdictLag-2:0], stream_bad};
       open_q       <= open_d;
       first_q      <= first_d;
       kerr_q       <= kerr_d;
@@ -178,6 +198,8 @@ module lnh_rx_dpp_strip
     crc_q  <= crc_d;
     hold_q <= hold_d;
     if (ev_valid_i && ev_start_i) tag_q <= ev_tag_i;
+    verdict_tag_q <= {verdict_tag_q[VerdictLag-2:0], tag_base};
+    if (bind_valid_i) accept_q[bind_tag_i] <= bind_accept_i;
     if (tail_valid_d) tail_q <= tail_d;
     if (beat_valid) begin
       dpp_o <= beat;

@@ -144,6 +144,7 @@ module lnh_port
   logic         lcmd_drop;
   logic         dpp_bad;
   logic         hdr_arriving;
+  logic         rx_ignore;
 
   lnh_rx_deframer #(
       .LANES(LANES),
@@ -155,6 +156,10 @@ module lnh_port
       .u0_entry_i  (u0_entry),
       .speed_i     (link_i.speed),
       .sym_i       (rx_sym_i),
+      .bind_valid_i (bind_valid_o),
+      .bind_tag_i   (bind_o.tag),
+      .bind_accept_i(bind_o.accept),
+      .ignore_set_i(rx_ignore),
       .hdr_o       (rx_hdr),
       .hdr_valid_o (rx_hdr_valid),
       .lc_o        (rx_lc),
@@ -176,6 +181,7 @@ module lnh_port
   logic         peer_lc_valid;
   logic         rx_recovery;
   logic         hdr_checking;
+  logic         lbad_sent;
 
   lnh_rx_ack #(
       .CFG (CFG),
@@ -209,10 +215,13 @@ module lnh_port
       .recovery_o   (rx_recovery),
       .hdr_err_o    (evt_o.hdr_err),
       .seq_err_o    (evt_o.seq_err),
-      .lbad_sent_o  (evt_o.lbad_sent),
+      .lbad_sent_o  (lbad_sent),
       .no_credit_o  (evt_o.no_credit),
       .check_busy_o (hdr_checking)
   );
+
+  // the deframer also stops counting dpps after an LBAD for a sequence error and after a Recovery request
+  assign rx_ignore = lbad_sent || rx_recovery;
 
   // itp time and port 0's stamps
 
@@ -618,6 +627,7 @@ module lnh_port
   // events
 
   assign evt_o.recovery = (rx_recovery || tx_recovery || lpm_recovery) && in_u0 && !recovery_q;
+  assign evt_o.lbad_sent = lbad_sent;
   assign evt_o.lcmd_drop = lcmd_drop;
   assign evt_o.dpp_bad = dpp_bad;
   assign evt_o.ecc_corr = tx_ecc_corr;

@@ -11,7 +11,11 @@ module lnh_rx_deframer_pair
     input logic       u0_entry_i,
     input lnh_speed_e speed_i,
     input logic       tick_i,
-    input sym_t       sym_i
+    input sym_t       sym_i,
+    input logic       bind_valid_i,
+    input logic [LNH_TAG_W-1:0] bind_tag_i,
+    input logic       bind_accept_i,
+    input logic       ignore_set_i
 );
 
   lnh_rx_hdr_t   gold_hdr;
@@ -44,6 +48,10 @@ module lnh_rx_deframer_pair
       .u0_entry_i  (u0_entry_i),
       .speed_i     (speed_i),
       .sym_i       (sym_i),
+      .bind_valid_i (bind_valid_i),
+      .bind_tag_i   (bind_tag_i),
+      .bind_accept_i(bind_accept_i),
+      .ignore_set_i(ignore_set_i),
       .hdr_o       (gold_hdr),
       .hdr_valid_o (gold_hdr_valid),
       .lc_o        (gold_lc),
@@ -65,6 +73,10 @@ module lnh_rx_deframer_pair
       .u0_entry_i  (u0_entry_i),
       .speed_i     (speed_i),
       .sym_i       (sym_i),
+      .bind_valid_i (bind_valid_i),
+      .bind_tag_i   (bind_tag_i),
+      .bind_accept_i(bind_accept_i),
+      .ignore_set_i(ignore_set_i),
       .hdr_o       (mutant_hdr),
       .hdr_valid_o (mutant_hdr_valid),
       .lc_o        (mutant_lc),
@@ -204,7 +216,11 @@ module lnh_rx_deframer_miter
     input lnh_speed_e     speed_i,
     input logic           tick_i,
     input lnh_rx_sym_t    sym_i,
-    input lnh_up_rx_sym_t up_sym_i
+    input lnh_up_rx_sym_t up_sym_i,
+    input logic           bind_valid_i,
+    input logic [LNH_TAG_W-1:0] bind_tag_i,
+    input logic           bind_accept_i,
+    input logic           ignore_set_i
 );
 
   // reset in the first cycle
@@ -229,7 +245,11 @@ module lnh_rx_deframer_miter
         .u0_entry_i  (u0_entry_i),
         .speed_i     (speed_i),
         .tick_i      (tick_i),
-        .sym_i       (up_sym_i)
+        .sym_i       (up_sym_i),
+        .bind_valid_i (bind_valid_i),
+        .bind_tag_i   (bind_tag_i),
+        .bind_accept_i(bind_accept_i),
+        .ignore_set_i(ignore_set_i)
     );
   end else begin : g_word
     lnh_rx_deframer_pair #(
@@ -243,7 +263,11 @@ module lnh_rx_deframer_miter
         .u0_entry_i  (u0_entry_i),
         .speed_i     (speed_i),
         .tick_i      (tick_i),
-        .sym_i       (sym_i)
+        .sym_i       (sym_i),
+        .bind_valid_i (bind_valid_i),
+        .bind_tag_i   (bind_tag_i),
+        .bind_accept_i(bind_accept_i),
+        .ignore_set_i(ignore_set_i)
     );
   end
 

@@ -16,7 +16,10 @@ module lnh_rx_dpp_strip_miter
     input logic                      ev_quiet_i,
     input logic                      ev_drop_i,
     input logic                      ev_extra_i,
-    input logic [LNH_TAG_W-1:0]      ev_tag_i
+    input logic [LNH_TAG_W-1:0]      ev_tag_i,
+    input logic                      bind_valid_i,
+    input logic [LNH_TAG_W-1:0]      bind_tag_i,
+    input logic                      bind_accept_i
 );
 
   localparam int unsigned HoldBytes = LANES + 3;
@@ -45,6 +48,9 @@ module lnh_rx_dpp_strip_miter
       .ev_drop_i  (ev_drop_i),
       .ev_extra_i (ev_extra_i),
       .ev_tag_i   (ev_tag_i),
+      .bind_valid_i (bind_valid_i),
+      .bind_tag_i   (bind_tag_i),
+      .bind_accept_i(bind_accept_i),
       .dpp_o      (gold_dpp),
       .dpp_valid_o(gold_dpp_valid),
       .dpp_bad_o  (gold_dpp_bad)
@@ -66,6 +72,9 @@ module lnh_rx_dpp_strip_miter
       .ev_drop_i  (ev_drop_i),
       .ev_extra_i (ev_extra_i),
       .ev_tag_i   (ev_tag_i),
+      .bind_valid_i (bind_valid_i),
+      .bind_tag_i   (bind_tag_i),
+      .bind_accept_i(bind_accept_i),
       .dpp_o      (mutant_dpp),
       .dpp_valid_o(mutant_dpp_valid),
       .dpp_bad_o  (mutant_dpp_bad)
