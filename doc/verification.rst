@@ -901,6 +901,22 @@ table in the design review document.
        in both directions on every downstream port must then complete with full credits returned. That traffic
        includes a 256-byte DPP from every downstream port to the host, which ends on a line boundary of the pool.
      - Link loss at handover without pauses between rounds
+   * - top_dpp_bad_ignore
+     - Both builds, port 2 at Gen 1x1 and the other ports at Gen 2x1, then the host at Gen 2x2. Each round reads
+       the ingress port's counters over APB before and after. A DPH of 0 to 1,024 bytes from port 2 fails its
+       CRC-16 because Type bit 2 is flipped (08h reads 0Ch), or its CRC-5 because DF is flipped, and its DPP of
+       good CRC-32 follows. An ITP from the host fails its CRC-16 because Type bit 2 is flipped, so that it reads
+       as a DPH with DF clear, and no DPP follows. A TP with one bit of DW2 flipped is followed at once by a DPH
+       whose DPP fails its CRC-32 on the first transmission only, from port 1 at Gen 2x1 and from port 2 at
+       Gen 1x1. The DPH and ITP rounds and the TP rounds run again from the host at Gen 2x2, and a DPH that fails
+       its CRC-16 with a good replica runs from port 1 at Gen 2x1 and from the host at Gen 2x2. Every round must
+       draw one LBAD and count one ``HDR_ERR`` and no ``DPP_BAD``, ``SEQ_ERR`` or ``RECOVERY``, and the resends
+       must reach their egress once with a good DPP and no retry. A good DPH with a bad CRC-32 from each ingress
+       and mode must count exactly one ``DPP_BAD``. Listed in ``dv/known_failing.txt``, because on both builds the
+       present RTL counts one ``DPP_BAD`` in every DPH, ITP and TP round at Gen 1x1 and Gen 2x1 and in the ITP and
+       TP rounds at Gen 2x2. The DPH rounds at Gen 2x2 and the good-replica rounds count none, and every other
+       check passes.
+     - No ``DPP_BAD`` for a DPP ignored after a failed header
    * - top_lr_pending, top_lr_pending_2x1, top_lr_pending_1x1
      - Both builds, port 0 at Gen 2x2, Gen 2x1 and Gen 1x1, ``US_CYCLES`` 45. PENDING_HP_TIMER of port 0 read
        from the wire. The host withholds the LGOOD_n of a header, and the Recovery request must follow the word

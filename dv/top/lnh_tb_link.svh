@@ -319,6 +319,8 @@ class lnh_tb_link;
         if (gen2 && packet.has_dpp() && sb != null) sb.cov.length_hit(port);
       end
       FaultLcwCrc: bytes[14] ^= 8'h01;
+      FaultTypeBit: bytes[0] ^= 8'h04;
+      FaultDeferBit: bytes[15] ^= 8'h04;
       FaultHeaderKind: kinds[5] = LNH_K_EDB;
       default: ;
     endcase

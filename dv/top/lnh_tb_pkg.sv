@@ -159,6 +159,8 @@ package lnh_tb_pkg;
   localparam int FaultDppAbort = 5;
   localparam int FaultLength = 6;
   localparam int FaultStartSet = 7;
+  localparam int FaultTypeBit = 8;
+  localparam int FaultDeferBit = 9;
 
   // mark is the header sequence number plus one on the last byte of a header
   typedef struct packed {

@@ -420,6 +420,181 @@ task automatic test_down_back_to_back();
   end
 endtask
 
+// 7: no DPP_BAD for a DPP the receiver ignores
+
+// Reading the counters of the ingress clears them. The partner's LBAD and the ingress agent's retries are kept.
+task automatic ignore_before(int ingress, output int lbads, output int retries);
+  int value;
+  counter(ingress, CntDppBad, value);
+  counter(ingress, CntHdrErr, value);
+  counter(ingress, CntSeqErr, value);
+  counter(ingress, CntLbadSent, value);
+  counter(ingress, CntRecovery, value);
+  lbads = ports[ingress].link.lbad_received;
+  retries = ports[ingress].agent.retries;
+endtask
+
+function automatic void ignore_watch(int egress, lnh_tb_packet packet);
+  ports[egress].link.watch_id = packet.id();
+  ports[egress].link.watch_headers = 0;
+  ports[egress].link.watch_dpp_status = DppNone;
+endfunction
+
+// A round with a failed header draws one LBAD and counts one HDR_ERR, and its watched DPH reaches the egress
+// once with a good DPP. A control round fails no header and counts its one bad DPP.
+task automatic ignore_after(int ingress, int lbads, int retries, bit control, int egress, string where);
+  int dpp_bad;
+  int hdr_err;
+  int seq_err;
+  int lbad_sent;
+  int recovery;
+  int drawn;
+
+  counter(ingress, CntDppBad, dpp_bad);
+  counter(ingress, CntHdrErr, hdr_err);
+  counter(ingress, CntSeqErr, seq_err);
+  counter(ingress, CntLbadSent, lbad_sent);
+  counter(ingress, CntRecovery, recovery);
+  drawn = ports[ingress].link.lbad_received - lbads;
+  $display("%s: DPP_BAD of port %0d %0d, expected %0d (HDR_ERR %0d, SEQ_ERR %0d, LBAD_SENT %0d, LBAD at the partner %0d)",
+           where, ingress, dpp_bad, control ? 1 : 0, hdr_err, seq_err, lbad_sent, drawn);
+
+  if (dpp_bad != (control ? 1 : 0)) begin
+    fail($sformatf("%s: DPP_BAD of port %0d is %0d, expected %0d", where, ingress, dpp_bad, control ? 1 : 0));
+  end
+  if (hdr_err != (control ? 0 : 1)) fail($sformatf("%s: HDR_ERR of port %0d is %0d", where, ingress, hdr_err));
+  if (seq_err != 0) fail($sformatf("%s: SEQ_ERR of port %0d is %0d", where, ingress, seq_err));
+  if (lbad_sent != (control ? 0 : 1) || drawn != lbad_sent) begin
+    fail($sformatf("%s: LBAD_SENT of port %0d is %0d and its partner received %0d LBAD", where, ingress, lbad_sent,
+                   drawn));
+  end
+  if (recovery != 0) fail($sformatf("%s: RECOVERY of port %0d is %0d", where, ingress, recovery));
+
+  if (egress >= 0) begin
+    if (ports[egress].link.watch_headers != 1 ||
+        ports[egress].link.watch_dpp_status != (control ? DppAbort : DppGood)) begin
+      fail($sformatf("%s: the DPH reached port %0d %0d times, DPP outcome %0d, expected %0d", where, egress,
+                     ports[egress].link.watch_headers, ports[egress].link.watch_dpp_status,
+                     control ? DppAbort : DppGood));
+    end
+    ports[egress].link.watch_id = 0;
+  end
+  if (!control && ports[ingress].agent.retries != retries) begin
+    fail($sformatf("%s: %0d transfers from port %0d were retried", where, ports[ingress].agent.retries - retries,
+                   ingress));
+  end
+endtask
+
+function automatic int ignore_dest(int ingress);
+  return ingress == 0 ? 1 : 0;
+endfunction
+
+// a good DPH whose DPP fails its CRC-32, to show that the counter moves
+task automatic ignore_control(int ingress, string where);
+  int lbads;
+  int retries;
+  lnh_tb_packet packet;
+  ignore_before(ingress, lbads, retries);
+  sb.clean = 0;
+  packet = ports[ingress].agent.start(1, ignore_dest(ingress), 300);
+  packet.fault = FaultDppData;
+  ignore_watch(ignore_dest(ingress), packet);
+  wait_idle(200_000, where);
+  sb.clean = 1;
+  ignore_after(ingress, lbads, retries, 1, ignore_dest(ingress), where);
+endtask
+
+// a DPH that fails its check, with its DPP of good CRC-32 behind it, and the clean resend after LRTY
+task automatic ignore_dph(int ingress, int length, int fault, string where);
+  int lbads;
+  int retries;
+  lnh_tb_packet packet;
+  where = $sformatf("%s, %0d bytes", where, length);
+  ignore_before(ingress, lbads, retries);
+  packet = ports[ingress].agent.start(1, ignore_dest(ingress), length);
+  packet.fault = fault;
+  ignore_watch(ignore_dest(ingress), packet);
+  wait_idle(200_000, where);
+  if (packet.in_at.size() != 2) fail($sformatf("%s: the DPH reached the hub %0d times, expected 2", where,
+                                               packet.in_at.size()));
+  ignore_after(ingress, lbads, retries, 0, ignore_dest(ingress), where);
+endtask
+
+// An ITP from the host with Type bit 2 flipped reads as a DPH with DF clear, and no DPP follows. Its resend
+// reaches every downstream port.
+task automatic ignore_itp(string where);
+  int lbads;
+  int retries;
+  int earlier;
+  lnh_tb_packet packet;
+  ignore_before(0, lbads, retries);
+  earlier = sb.itp.windows;
+  packet = itp_send(12'h200, FaultTypeBit);
+  itp_settle(where);
+  wait_idle(100_000, where);
+  if (packet.in_at.size() != 2) fail($sformatf("%s: the ITP reached the hub %0d times, expected 2", where,
+                                               packet.in_at.size()));
+  itp_expect_windows(where, earlier, NumDs);
+  ignore_after(0, lbads, retries, 0, -1, where);
+endtask
+
+// A TP fails its CRC-16 and a DPH right behind it carries a bad CRC-32 on this transmission only. The DPH
+// arrives while the receiver ignores until LRTY, and both are resent clean.
+task automatic ignore_pair(int ingress, int length, string where);
+  int lbads;
+  int retries;
+  lnh_tb_packet tp;
+  lnh_tb_packet dph;
+  where = $sformatf("%s, %0d bytes", where, length);
+  ignore_before(ingress, lbads, retries);
+  tp = ports[ingress].agent.start(0, ignore_dest(ingress), 0);
+  tp.fault = FaultHeaderCrc;
+  dph = ports[ingress].agent.start(1, ignore_dest(ingress), length);
+  dph.fault = FaultDppData;
+  ignore_watch(ignore_dest(ingress), dph);
+  wait_idle(200_000, where);
+  if (tp.in_at.size() != 2 || dph.in_at.size() != 2) begin
+    fail($sformatf("%s: case not reached, the TP reached the hub %0d times and the DPH %0d, expected 2 each", where,
+                   tp.in_at.size(), dph.in_at.size()));
+  end
+  ignore_after(ingress, lbads, retries, 0, ignore_dest(ingress), where);
+endtask
+
+task automatic test_dpp_bad_ignore();
+  int lengths[6] = '{0, 1, 16, 200, 513, 1024};
+  int pair_lengths[2] = '{16, 1024};
+
+  // port 2 at Gen 1x1, every other port at Gen 2x1
+  start_hub(8'b1111_1011);
+  ignore_control(2, "control, device 2 at Gen 1x1");
+  ignore_control(1, "control, device 1 at Gen 2x1");
+  ignore_control(0, "control, host at Gen 2x1");
+
+  foreach (lengths[i]) ignore_dph(2, lengths[i], FaultTypeBit, "case 1, DPH read as Type 0Ch, device 2 at Gen 1x1");
+  foreach (lengths[i]) ignore_dph(2, lengths[i], FaultDeferBit, "case 2, DPH with DF flipped, device 2 at Gen 1x1");
+  ignore_itp("case 3, ITP read as a DPH, host at Gen 2x1");
+  foreach (pair_lengths[i]) begin
+    ignore_pair(1, pair_lengths[i], "case 4, bad TP then DPH, device 1 at Gen 2x1");
+    ignore_pair(2, pair_lengths[i], "case 4, bad TP then DPH, device 2 at Gen 1x1");
+  end
+  foreach (pair_lengths[i]) begin
+    ignore_dph(1, pair_lengths[i], FaultHeaderCrc, "skip control, DPH with a good replica, device 1 at Gen 2x1");
+  end
+
+  // the same from the host at Gen 2x2, where every DPH carries a replica
+  x2_mode(1, 1, "host to Gen 2x2");
+  ignore_control(0, "control, host at Gen 2x2");
+  foreach (lengths[i]) ignore_dph(0, lengths[i], FaultTypeBit, "case 5, DPH read as Type 0Ch, host at Gen 2x2");
+  ignore_itp("case 5, ITP read as a DPH, host at Gen 2x2");
+  foreach (pair_lengths[i]) ignore_pair(0, pair_lengths[i], "case 5, bad TP then DPH, host at Gen 2x2");
+  foreach (pair_lengths[i]) begin
+    ignore_dph(0, pair_lengths[i], FaultHeaderCrc, "skip control, DPH with a good replica, host at Gen 2x2");
+  end
+
+  sb.check_drained("DPP_BAD around failed headers");
+  check_partners("DPP_BAD around failed headers");
+endtask
+
 // rules group
 initial begin
   wait (tests_go);
@@ -457,6 +632,11 @@ initial begin
     "top_down_back_to_back": begin
       test_claimed = 1'b1;
       test_down_back_to_back();
+      tests_done = 1'b1;
+    end
+    "top_dpp_bad_ignore": begin
+      test_claimed = 1'b1;
+      test_dpp_bad_ignore();
       tests_done = 1'b1;
     end
     default: ;
