@@ -344,8 +344,11 @@ Verification
 
 The first two tests use one testbench (``dv/link/lnh_link_tb.sv``) built with Verilator ``--timing --assert``, with fixed
 seeds and a cycle watchdog. In both, ``hdr_busy_o`` must be set in the cycle after every SHP or DPHP symbol on
-``sym_i`` and in every cycle of a record. They run the deframer and the framer at four lanes. The deframer at
-eight lanes has a testbench of its own (``dv/link/lnh_rx_wide_tb.sv``), described in ``doc/units/link_unit_tests.rst``.
+``sym_i`` and in every cycle of a record. They run the deframer and the framer at four lanes. The testbench binds
+every record three cycles after ``hdr_valid_o`` as ``lnh_rx_ack`` does, accepting it when the header was sent
+intact and its receiver model is not waiting for LRTY, and it expects ``dpp_bad_o`` by the rule above from that
+model. The deframer at eight lanes has a testbench of its own (``dv/link/lnh_rx_wide_tb.sv``), built the same way and
+described in ``doc/units/link_unit_tests.rst`` together with the bind cases that both run.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -359,8 +362,12 @@ eight lanes has a testbench of its own (``dv/link/lnh_rx_wide_tb.sv``), describe
        replica with a good header, a CRC-32 error, a K symbol in a DPP, DPPABORT, 1,025 and 1,030 data bytes,
        framing sets with each one of their four symbols hit, SHP and DPHP start sets with only two good
        symbols, a K symbol inside a header, SDPSTART without a DPH,
-       a DPH without SDPSTART, ``link_reset_i`` in mid-DPP, and a Gen 1 section. Then 400 (Gen 2) and 200
-       (Gen 1) random packets with corruptions whose outcome the encoder predicts.
+       a DPH without SDPSTART, ``link_reset_i`` in mid-DPP, and a Gen 1 section, with an LRTY after each group
+       with a failed header. The bind cases at Gen 2 and at Gen 1: DPHs whose Type or DF is hit ahead of their
+       DPPs, headers hit so that they read as a DPH, a TP hit ahead of a DPH with a bad DPP, stray SDPSTARTs in
+       the wait and after LRTY, a sequence error with ``ignore_set_i``, and two controls that count. Then 400
+       (Gen 2) and 200 (Gen 1) random packets with corruptions whose outcome the encoder predicts, where an LRTY
+       follows a packet with a chance of 3 in 4 while the receiver waits for one.
    * - ``make test-deframer_wide_directed``
      - The deframer at eight lanes: every start lane for headers, link commands and DPP sets, SKP runs inside
        every kind of item, back-to-back headers and link commands at the full word rate, replica and DPP ending

@@ -350,6 +350,15 @@ the testbench builds the symbol stream and the expected records, link commands a
 CRC-32 are computed by bit-serial models in the testbench, not by the package functions. One binary serves both
 tests, and each run takes under a second.
 
+The testbench stands in for ``lnh_rx_ack``. For every record it drives a bind with the record's tag three cycles
+after ``hdr_valid_o``, and ``bind_accept_i`` is set when the encoder sent the header with good CRC-16, CRC-5 and
+symbols and its own receiver model is not waiting for LRTY. That model starts the wait at every header that the
+encoder corrupted and ends it at every LRTY that the copy rule passes, at ``link_reset_i`` and at ``u0_entry_i``.
+``ignore_set_i`` is low except in the sequence error case, where it pulses with the bind of the header. The
+expected ``dpp_bad_o`` count follows the rule of ``doc/units/link_framing.rst`` from the same model, never from the
+records. The testbench also keeps the count that the rule before the bind would give, and a case written to tell
+the two apart fails when both counts are equal.
+
 .. list-table:: Line model
    :header-rows: 1
    :widths: 24 76
@@ -381,8 +390,8 @@ tests, and each run takes under a second.
      - one stream per ``dph`` record with the record's tag, its data and its ``bad`` flag. Every beat but the last
        carries eight bytes, and none carries more.
    * - ``dpp_bad_o``
-     - the count of pulses, one per bad ending or dropped DPP, none for the skip after a bad header with a valid
-       replica
+     - the count of pulses in each section, one per bad ending of a stream whose header was accepted and one per
+       DPP dropped outside the wait for LRTY, none for the skip after a bad header with a valid replica
    * - ``hdr_busy_o``
      - set in the cycle after every SHP or DPHP symbol on ``sym_i`` and in every cycle of a record
 
@@ -406,13 +415,29 @@ tests, and each run takes under a second.
        in every lane with a good header, a CRC-16 error and a K symbol, replicas of 0 and 1,024, DPPs of 0 to 15
        bytes clean and with a CRC-32 error, a K symbol and DPPABORT, DPPs of 1,023, 1,024, 1,025 and 1,030 bytes, a
        DPH and DPP whose sets each have one symbol hit, start sets with two good symbols, a K symbol in a header, and
-       stray SDPSTART, DPPEND and DPPABORT sets directly behind other sets, so that two sets share a word. Then ``link_reset_i`` in
-       mid-DPP, packets cut off by ``u0_entry_i``, and a Gen 1 section.
+       stray SDPSTART, DPPEND and DPPABORT sets directly behind other sets, so that two sets share a word. An LRTY
+       follows each group with a failed header, so the counts of these cases are those of the rule before the
+       bind. Then ``link_reset_i`` in mid-DPP, the bind cases at Gen 2, packets cut off by ``u0_entry_i``, a Gen 1
+       section and the bind cases at Gen 1.
+   * - bind cases (in ``deframer_wide_directed`` and ``deframer_directed``, at each speed)
+     - Each case is a section of its own, and every one but the two plain controls must count less than the rule
+       before the bind would. A DPH sent with HPSTART whose Type bit 2 is hit (reads 0Ch, CRC-16 fails) or whose
+       DF bit is hit (CRC-5 fails), its DPP of 0, 4 or 1,024 bytes or of 64 bytes with a bad CRC-32 right behind,
+       then LRTY and the clean resend, no count. An ITP with Type bit 2 hit and an LMP with Type bit 3 hit, which
+       read as a DPH with DF clear, another header next and no DPP, no count. A TP with a bit of DW2 hit, at once
+       a good DPH whose DPP has a bad CRC-32 or ends with DPPABORT, then LRTY and the resend, no count. Controls:
+       a bad DPP of an accepted header and a stray SDPSTART outside the wait count one each, and a stray
+       SDPSTART with DPPEND just ahead of an LRTY is not counted while the one just behind it is (at eight lanes
+       with the LRTY in every lane). A sequence error case: a DPH with a bad DPP bound as not accepted, with
+       ``ignore_set_i`` pulsed, then a stray SDPSTART and a DPH with a bad DPP, no count, and after an LRTY the
+       same two count one each.
    * - ``make test-deframer_wide_random``
      - Six phases of 150 random packets (link commands with hit copies, TPs, DPHs with or without DPHSTART, DPPs
        of 0 to 1,024 bytes, stray DPPs and the corruptions of the directed test), two in full rate, two in full
        rate with inserted SKP runs and two in the random mode. The last phase runs at Gen 1. Each phase ends with
-       a comparison and a link reset.
+       a comparison and a link reset. While the receiver model waits for LRTY, an LRTY follows each packet with a
+       chance of 3 in 4, so most waits end at the next packet and some span several packets, whose bad DPPs and
+       stray SDPSTARTs are expected uncounted.
 
 The deframer's own assertions are compiled in, among them the buffer bound and ``a_record_lag``.
 
@@ -422,13 +447,21 @@ The deframer's own assertions are compiled in, among them the buffer bound and `
    * - Make target
      - Result on the present RTL
    * - ``make test-deframer_wide_directed``
-     - pass, seed 11. 707 records, 350 of them with the lag checked, 217 link commands and 525 streams.
+     - pass, seed 11. 791 records, 427 of them with the lag checked, 296 link commands and 561 streams.
    * - ``make test-deframer_wide_random``
-     - pass, seed 37. 662 records, 468 with the lag checked.
+     - pass, seed 37. 670 records, 462 with the lag checked.
    * - ``make test-deframer_directed`` (four lanes)
      - pass, seed 11
+   * - ``make test-link_loopback`` (four lanes)
+     - pass, seed 23
 
-Seeds 1 to 8 of both eight-lane tests and seeds 1 to 7 of ``deframer_directed`` were also run once and passed.
+Seeds 1 to 8 of these four tests were also run once and passed. Run against the deframer and strip of the RTL
+before the bind rule, with the new inputs added to a copy and left unused, every bind case that must count less
+failed at both widths and speeds (28 sections in each directed test), and in every section the count observed
+was the one that the testbench gives for the rule before the bind. ``deframer_wide_random`` failed in five of its
+six phases and ``deframer_directed`` in both random sections. ``link_loopback`` passed, because it sends no
+failed header. Two deliberate errors in a copy of the eight-lane testbench were also caught: ``bind_accept_i``
+tied high failed both tests, and ``ignore_set_i`` tied low failed the sequence error case.
 Each of the following deliberate faults, applied to a copy of the RTL, made the eight-lane tests fail. These are
 test bugs, not switches in the design.
 
@@ -452,7 +485,10 @@ next. It is equivalent, because a record cycle holds at most one word and nothin
 and the rule exists for timing only.
 
 The testbench does not check the timing of ``dpp_bad_o`` pulses, only their count, and does not send more than two
-stray framing sets a cycle for long enough to fill the three pulses that can wait.
+stray framing sets a cycle for long enough to fill the three pulses that can wait. The sequence error case sends
+its stray SDPSTART only after ``ignore_set_i``, so a DPP dropped in the cycles between a record and its
+``ignore_set_i``, which is counted, is not exercised. The bind always comes three cycles after the record as in
+the hub, and a stale ``accept`` of a tag that no bind has refreshed is never presented.
 
 Transmit framer at eight lanes
 ------------------------------

@@ -3,6 +3,9 @@ module lnh_link_tb;
 
   localparam int unsigned WatchdogCycles = 400_000;
 
+  // lnh_rx_ack binds a record three cycles after the deframer issues it, with its LBAD pulse in the same cycle
+  localparam int unsigned BindLag = 3;
+
   typedef struct packed {
     lnh_kind_e  kind;
     logic [7:0] data;
@@ -27,11 +30,12 @@ module lnh_link_tb;
   int unsigned cycle = 0;
   int unsigned errors = 0;
   string first_error;
+  string section = "";
 
   always #1 clk = !clk;
 
   task automatic fail(string msg);
-    if (errors == 0) first_error = msg;
+    if (errors == 0) first_error = (section == "") ? msg : {section, ": ", msg};
     errors++;
   endtask
 
@@ -125,6 +129,40 @@ module lnh_link_tb;
   logic dpp_bad;
   logic hdr_busy;
 
+  // binds of lnh_rx_ack
+  typedef struct packed {
+    logic                 valid;
+    logic [LNH_TAG_W-1:0] tag;
+    logic                 accept;
+    logic                 ignore;
+  } tb_bind_t;
+
+  typedef struct {
+    bit accept;
+    bit ignore;
+  } tb_verdict_t;
+
+  tb_verdict_t verdict_q[$];
+  tb_bind_t bind_pipe[BindLag];
+  logic ignore_set;
+
+  initial foreach (bind_pipe[i]) bind_pipe[i] = '0;
+
+  always @(posedge clk) begin
+    tb_bind_t b;
+    b = '0;
+    if (rst_n && hdr_valid) begin
+      tb_verdict_t v;
+      v = '{accept: 1'b0, ignore: 1'b0};
+      if (verdict_q.size() != 0) v = verdict_q.pop_front();
+      b = '{valid: 1'b1, tag: hdr.tag, accept: v.accept, ignore: v.ignore};
+    end
+    for (int i = BindLag - 1; i > 0; i--) bind_pipe[i] <= bind_pipe[i-1];
+    bind_pipe[0] <= b;
+  end
+
+  assign ignore_set = bind_pipe[BindLag-1].valid && bind_pipe[BindLag-1].ignore;
+
   lnh_rx_deframer u_deframer (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -132,6 +170,10 @@ module lnh_link_tb;
       .u0_entry_i  (u0_entry),
       .speed_i     (speed),
       .sym_i       (rx_sym),
+      .bind_valid_i (bind_pipe[BindLag-1].valid),
+      .bind_tag_i   (bind_pipe[BindLag-1].tag),
+      .bind_accept_i(bind_pipe[BindLag-1].accept),
+      .ignore_set_i (ignore_set),
       .hdr_o       (hdr),
       .hdr_valid_o (hdr_valid),
       .lc_o        (lc),
@@ -168,7 +210,33 @@ module lnh_link_tb;
   tb_stream_t exp_stream[$];
   int unsigned exp_lcmd_drop = 0;
   int unsigned exp_dpp_bad = 0;
+  int unsigned old_dpp_bad = 0;
   int unsigned exp_tag = 0;
+
+  // receiver model: waiting for LRTY after a header that failed a check, and the verdict on the last header
+  bit rx_waiting = 1'b0;
+  bit hdr_accepted = 1'b0;
+  bit seq_error_next = 1'b0;
+
+  // the count before the bind rule (old_dpp_bad) is kept to show which cases tell the two rules apart
+  function automatic void expect_bad_ending();
+    old_dpp_bad++;
+    if (hdr_accepted) exp_dpp_bad++;
+  endfunction
+
+  function automatic void expect_drop();
+    old_dpp_bad++;
+    if (!rx_waiting) exp_dpp_bad++;
+  endfunction
+
+  function automatic void note_header(bit checks_ok);
+    tb_verdict_t v;
+    hdr_accepted = checks_ok && !rx_waiting && !seq_error_next;
+    v = '{accept: hdr_accepted, ignore: seq_error_next};
+    verdict_q.push_back(v);
+    seq_error_next = 1'b0;
+    if (!checks_ok) rx_waiting = 1'b1;
+  endfunction
 
   lnh_rx_hdr_t got_hdr[$];
   lnh_lc_info_t got_lc[$];
@@ -303,11 +371,17 @@ module lnh_link_tb;
     else if (ok_a && !ok_b) exp_lc.push_back(a[10:0]);
     else if (!ok_a && ok_b) exp_lc.push_back(b[10:0]);
     else exp_lcmd_drop++;
+    if ((ok_a || ok_b) && exp_lc[$] == LNH_LC_LRTY) rx_waiting = 1'b0;
+  endfunction
+
+  function automatic void send_lrty();
+    send_lcmd(LNH_LC_LRTY, LNH_LC_LRTY, -1, -1);
   endfunction
 
   typedef struct {
     bit dph_start;
     bit is_dph;
+    lnh_type_e type_field;
     int len_field;
     int corrupt_set;
     int flip_bit;
@@ -322,6 +396,7 @@ module lnh_link_tb;
     tb_hdr_opts_t o;
     o.dph_start = dph_start;
     o.is_dph = is_dph;
+    o.type_field = is_dph ? LNH_TYPE_DPH : LNH_TYPE_TP;
     o.len_field = len;
     o.corrupt_set = -1;
     o.flip_bit = -1;
@@ -343,7 +418,7 @@ module lnh_link_tb;
     logic [15:0] rep_b;
     lnh_rx_hdr_t r;
     for (int i = 0; i < 12; i++) body[i] = 8'(($urandom));
-    body[0][4:0] = o.is_dph ? LNH_TYPE_DPH : LNH_TYPE_TP;
+    body[0][4:0] = o.type_field;
     if (o.is_dph) begin
       body[6] = 8'(o.len_field);
       body[7] = 8'(o.len_field >> 8);
@@ -372,6 +447,7 @@ module lnh_link_tb;
     r.replica_len = '0;
     r.tag = LNH_TAG_W'(exp_tag);
     exp_tag++;
+    note_header(r.crc16_ok && r.crc5_ok && !r.k_err);
     if (o.dph_start && o.replica) begin
       rep_a = tb_word5(11'(o.len_field));
       rep_b = rep_a;
@@ -428,7 +504,7 @@ module lnh_link_tb;
     for (int i = 0; i < 4; i++) put_byte(crc[8*i+:8]);
     put_set((fault == DppAbort) ? LNH_K_EDB : LNH_K_END, corrupt_set >= 0 ? 3 - corrupt_set : -1);
     if (!expect_stream) begin
-      exp_dpp_bad++;
+      expect_drop();
       return;
     end
     if (skip_expected) e.data.delete();
@@ -437,7 +513,7 @@ module lnh_link_tb;
     e.check_data = (fault != DppKind);
     e.tag = 0;
     // the dpp of a header that failed is skipped and not counted
-    if (e.bad && !skip_expected) exp_dpp_bad++;
+    if (e.bad && !skip_expected) expect_bad_ending();
     exp_stream.push_back(e);
   endfunction
 
@@ -448,7 +524,7 @@ module lnh_link_tb;
     e.check_data = 1'b1;
     e.tag = 0;
     exp_stream.push_back(e);
-    exp_dpp_bad++;
+    expect_bad_ending();
   endfunction
 
   // the skip after a header that failed with a valid replica gives an empty bad stream and no count
@@ -816,6 +892,7 @@ module lnh_link_tb;
     r.replica_len = dph_start ? LNH_LEN_W'(len) : '0;
     r.tag = LNH_TAG_W'(exp_tag);
     exp_tag++;
+    note_header(1'b1);
     exp_hdr.push_back(r);
     if (has_dpp) begin
       for (int i = 0; i < len; i++) data.push_back(8'(($urandom)));
@@ -824,7 +901,7 @@ module lnh_link_tb;
       e.bad = stall && len > 4;
       e.check_data = !e.bad;
       e.tag = 0;
-      if (e.bad) exp_dpp_bad++;
+      if (e.bad) expect_bad_ending();
       exp_stream.push_back(e);
     end
   endfunction
@@ -834,8 +911,9 @@ module lnh_link_tb;
   task automatic compare_all();
     if ($test$plusargs("stats")) begin
       $display(
-          "stats: %0d records, %0d link commands, %0d streams, %0d drops, %0d bad events, cycle %0d",
-          got_hdr.size(), got_lc.size(), got_stream.size(), got_lcmd_drop, got_dpp_bad, cycle);
+          "stats %s: %0d records, %0d link commands, %0d streams, %0d drops, %0d bad events (%0d by the old rule), cycle %0d",
+          section, got_hdr.size(), got_lc.size(), got_stream.size(), got_lcmd_drop, got_dpp_bad,
+          old_dpp_bad, cycle);
     end
     if (got_hdr.size() != exp_hdr.size()) begin
       fail($sformatf("%0d header records, expected %0d", got_hdr.size(), exp_hdr.size()));
@@ -911,8 +989,10 @@ module lnh_link_tb;
     got_lc.delete();
     got_stream.delete();
     dph_tags.delete();
+    verdict_q.delete();
     exp_lcmd_drop = 0;
     exp_dpp_bad = 0;
+    old_dpp_bad = 0;
     got_lcmd_drop = 0;
     got_dpp_bad = 0;
     dph_records = 0;

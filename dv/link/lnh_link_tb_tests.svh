@@ -31,7 +31,7 @@ function automatic void send_long_dpp(int len);
   e.check_data = 1'b0;
   e.tag = 0;
   exp_stream.push_back(e);
-  exp_dpp_bad++;
+  expect_bad_ending();
 endfunction
 
 // data symbols that look like a header start, only a length-based skip gets past them
@@ -65,6 +65,11 @@ function automatic logic [10:0] random_info(int ch);
     info[10:9] = 2'(ch);
   end while (info == LNH_LC_LDN || info == LNH_LC_LUP);
   return info;
+endfunction
+
+// the partner answers a failed header with LRTY after most packets, so a wait may span a few packets
+function automatic void partner_retry();
+  if (rx_waiting && $urandom_range(3) != 0) send_lrty();
 endfunction
 
 task automatic random_deframer_traffic(int count);
@@ -102,6 +107,7 @@ task automatic random_deframer_traffic(int count);
         r = send_hdr(o);
         if (r.dph) expect_empty_bad();
         void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+        partner_retry();
         continue;
       end
       begin
@@ -113,6 +119,7 @@ task automatic random_deframer_traffic(int count);
         if (pick_fault == 1 && len > 0) fault = DppKind;
         if (pick_fault == 2) fault = DppAbort;
         packet(o, len, fault, ($urandom_range(4) == 0) ? int'($urandom_range(3)) : -1);
+        partner_retry();
       end
     end
     if (line_q.size() > 4000) while (line_q.size() > 500) @(posedge clk);
@@ -124,6 +131,17 @@ task automatic pulse_u0_entry();
   u0_entry <= 1'b1;
   @(posedge clk);
   u0_entry <= 1'b0;
+  rx_waiting = 1'b0;
+endtask
+
+task automatic check_section(string name, bit rules_differ = 1'b0);
+  section = name;
+  wait_line_empty();
+  compare_all();
+  if (rules_differ && old_dpp_bad == exp_dpp_bad)
+    fail($sformatf("dpp_bad %0d by either rule, the case does not tell them apart", exp_dpp_bad));
+  clear_all();
+  section = "";
 endtask
 
 // start set with only the lanes in keep of the expected kinds, then 16 data bytes
@@ -163,6 +181,7 @@ task automatic run_directed();
   o = clean_opts(1'b0, 1'b0, 0);
   void'(send_hdr(o));
   send_lcmd(a, a, -1, -1);
+  send_lrty();
 
   // replica fails too
   o = clean_opts(1'b1, 1'b1, 40);
@@ -173,6 +192,7 @@ task automatic run_directed();
   o.flip_bit = 3;
   o.replica_flip = 14;
   packet(o, 41, DppClean);
+  send_lrty();
 
   // good header, hit replica
   o = clean_opts(1'b1, 1'b1, 17);
@@ -219,6 +239,7 @@ task automatic run_directed();
   o = clean_opts(1'b1, 1'b1, 12);
   o.k_byte = 15;
   packet(o, 12, DppClean);
+  send_lrty();
 
   // sdp without a dph, dph without an sdp
   send_dpp(30, DppClean, -1, 1'b0, 1'b0);
@@ -234,16 +255,14 @@ task automatic run_directed();
   packet(clean_opts(1'b1, 1'b1, 0), 0, DppClean);
   void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
 
-  wait_line_empty();
-  compare_all();
-  clear_all();
+  check_section("directed");
+
+  bind_cases();
 
   // random traffic with skp and corruption
   skp_percent = 25;
   random_deframer_traffic(400);
-  wait_line_empty();
-  compare_all();
-  clear_all();
+  check_section("random gen 2");
 
   // link reset in mid-dpp
   skp_percent = 10;
@@ -254,6 +273,7 @@ task automatic run_directed();
   link_reset <= 1'b1;
   repeat (10) @(posedge clk);
   link_reset <= 1'b0;
+  rx_waiting = 1'b0;
   begin
     tb_stream_t e;
     e.data.delete();
@@ -265,9 +285,7 @@ task automatic run_directed();
   exp_tag = 0;
   packet(clean_opts(1'b1, 1'b1, 100), 100, DppClean);
   send_lcmd(a, a, -1, -1);
-  wait_line_empty();
-  compare_all();
-  clear_all();
+  check_section("link reset");
 
   // packets cut off by the exit from U0
   put_set(LNH_K_SLC, -1);
@@ -289,27 +307,27 @@ task automatic run_directed();
     e.check_data = 1'b0;
     e.tag = 0;
     exp_stream.push_back(e);
-    exp_dpp_bad++;
+    expect_bad_ending();
   end
   void'(send_hdr(clean_opts(1'b1, 1'b0, 30)));
   pulse_u0_entry();
   expect_empty_bad();
   packet(clean_opts(1'b1, 1'b1, 70), 70, DppClean);
   send_lcmd(b, b, -1, -1);
-  wait_line_empty();
-  compare_all();
-  clear_all();
+  check_section("u0 entry");
 
   // gen 1
   link_reset <= 1'b1;
   repeat (4) @(posedge clk);
   speed <= LNH_GEN1;
   link_reset <= 1'b0;
+  rx_waiting = 1'b0;
   exp_tag = 0;
   @(posedge clk);
   o = clean_opts(1'b1, 1'b1, 50);
   o.flip_bit = 9;
   packet(o, 50, DppClean);
+  send_lrty();
 
   // gen 1 dphstart without a replica, the next set follows the header directly
   o = clean_opts(1'b1, 1'b1, 37);
@@ -331,13 +349,12 @@ task automatic run_directed();
   o = clean_opts(1'b1, 1'b1, 5);
   o.replica = 1'b0;
   packet(o, 5, DppClean);
-  wait_line_empty();
-  compare_all();
-  clear_all();
+  check_section("gen 1");
+
+  bind_cases();
 
   random_deframer_traffic(200);
-  wait_line_empty();
-  compare_all();
+  check_section("random gen 1");
 endtask
 
 // loopback
@@ -512,4 +529,92 @@ task automatic run_loopback();
   if (withdrawn == 0 || withdrawn_reads == 0)
     fail($sformatf("%0d headers and %0d reads withdrawn by LRTY, expected some of each", withdrawn, withdrawn_reads));
   compare_all();
+endtask
+
+// dpp counts around headers that failed a check or were not accepted, at the present speed
+task automatic bind_cases();
+  int lengths[4] = '{0, 4, 1024, 64};
+  tb_dpp_fault_e bad_faults[2] = '{DppFlip, DppAbort};
+  tb_hdr_opts_t o;
+  lnh_rx_hdr_t r;
+  string gen;
+  string what;
+  bit start;
+  gen = (speed == LNH_GEN1) ? "gen 1" : "gen 2";
+  start = (speed == LNH_GEN2);
+
+  // a dph whose type bit 2 or df is hit, its dpp right behind, then LRTY and the resend
+  for (int field = 0; field < 2; field++) begin
+    foreach (lengths[i]) begin
+      tb_dpp_fault_e fault;
+      fault = (i == 3) ? DppFlip : DppClean;
+      o = clean_opts(1'b1, 1'b0, lengths[i]);
+      o.flip_bit = (field == 0) ? 2 : 15 * 8 + 2;
+      r = send_hdr(o);
+      if (r.dph || (field == 0 && r.crc16_ok) || (field == 1 && r.crc5_ok))
+        fail("hit dph not read as another header with a failed check");
+      send_dpp(lengths[i], fault, -1, 1'b0, 1'b0);
+      send_lrty();
+      packet(clean_opts(1'b1, 1'b0, lengths[i]), lengths[i], DppClean);
+      what = (field == 0) ? "type bit 2" : "df";
+      what = $sformatf("%s, dph with %s hit, dpp of %0d bytes", gen, what, lengths[i]);
+      if (fault == DppFlip) what = {what, " with a bad crc-32"};
+      check_section(what, 1'b1);
+    end
+  end
+
+  // an itp or lmp hit so that it reads as a dph with df clear, and another header next
+  for (int kind = 0; kind < 2; kind++) begin
+    o = clean_opts(1'b0, 1'b0, 0);
+    o.type_field = (kind == 0) ? LNH_TYPE_ITP : LNH_TYPE_LMP;
+    o.flip_bit = (kind == 0) ? 2 : 3;
+    r = send_hdr(o);
+    if (!r.dph || r.crc16_ok) fail("hit header not read as a dph with a failed check");
+    expect_empty_bad();
+    void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+    send_lrty();
+    o.flip_bit = -1;
+    void'(send_hdr(o));
+    what = (kind == 0) ? "itp" : "lmp";
+    check_section($sformatf("%s, %s read as a dph", gen, what), 1'b1);
+  end
+
+  // a tp hit in dw2, then at once a good dph whose dpp is bad, then LRTY and the resend
+  foreach (bad_faults[i]) begin
+    o = clean_opts(1'b0, 1'b0, 0);
+    o.flip_bit = 2 * 32 + 6;
+    void'(send_hdr(o));
+    packet(clean_opts(1'b1, start, 40), 40, bad_faults[i]);
+    send_lrty();
+    void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+    packet(clean_opts(1'b1, start, 40), 40, DppClean);
+    what = (bad_faults[i] == DppFlip) ? "a bad crc-32" : "dppabort";
+    check_section($sformatf("%s, tp hit in dw2, then a dph whose dpp has %s", gen, what), 1'b1);
+  end
+
+  // controls that count
+  packet(clean_opts(1'b1, start, 40), 40, DppFlip);
+  check_section($sformatf("%s, bad dpp of an accepted header", gen));
+  send_dpp(30, DppClean, -1, 1'b0, 1'b0);
+  check_section($sformatf("%s, stray sdpstart outside the wait", gen));
+  o = clean_opts(1'b0, 1'b0, 0);
+  o.flip_bit = 2 * 32 + 6;
+  void'(send_hdr(o));
+  send_dpp(20, DppClean, -1, 1'b0, 1'b0);
+  send_lrty();
+  send_dpp(20, DppClean, -1, 1'b0, 1'b0);
+  check_section($sformatf("%s, stray sdpstart in the wait and after LRTY", gen), 1'b1);
+
+  // an LBAD for a sequence error rejects the header and starts the wait with its bind
+  seq_error_next = 1'b1;
+  packet(clean_opts(1'b1, 1'b0, 24), 24, DppFlip);
+  wait_line_empty();
+  rx_waiting = 1'b1;
+  send_dpp(16, DppClean, -1, 1'b0, 1'b0);
+  packet(clean_opts(1'b1, start, 24), 24, DppFlip);
+  send_dpp(0, DppClean, -1, 1'b0, 1'b0);
+  send_lrty();
+  send_dpp(16, DppClean, -1, 1'b0, 1'b0);
+  packet(clean_opts(1'b1, start, 24), 24, DppFlip);
+  check_section($sformatf("%s, sequence error LBAD", gen), 1'b1);
 endtask

@@ -35,6 +35,11 @@ function automatic void send_weak_start(lnh_kind_e lead, logic [3:0] keep);
   for (int i = 0; i < 16; i++) put_byte(8'(($urandom)));
 endfunction
 
+// the partner answers a failed header with LRTY after most packets, so a wait may span a few packets
+function automatic void partner_retry();
+  if (rx_waiting && $urandom_range(3) != 0) send_lrty();
+endfunction
+
 task automatic random_traffic(int count);
   for (int n = 0; n < count; n++) begin
     int pick;
@@ -72,6 +77,7 @@ task automatic random_traffic(int count);
         r = send_hdr(o);
         if (r.dph) expect_empty_bad();
         void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+        partner_retry();
         continue;
       end
       begin
@@ -86,6 +92,7 @@ task automatic random_traffic(int count);
         draw = int'($urandom_range(4));
         set_fault = (draw == 0) ? int'($urandom_range(3)) : -1;
         packet(o, len, fault, set_fault);
+        partner_retry();
       end
     end
     if (line_q.size() > 4000) while (line_q.size() > 500) @(posedge clk);
@@ -97,12 +104,14 @@ task automatic pulse_u0_entry();
   u0_entry <= 1'b1;
   @(posedge clk);
   u0_entry <= 1'b0;
+  rx_waiting = 1'b0;
 endtask
 
 task automatic pulse_link_reset();
   link_reset <= 1'b1;
   repeat (4) @(posedge clk);
   link_reset <= 1'b0;
+  rx_waiting = 1'b0;
   exp_tag = 0;
   @(posedge clk);
 endtask
@@ -207,6 +216,7 @@ task automatic run_directed();
       if (n % 5 == 2) o.flip_bit = n * 7;
       void'(send_hdr(o));
     end
+    send_lrty();
     wait_line_empty();
     check_alternation("back-to-back headers from lane 3", first, 16);
     first = got_lc.size();
@@ -242,6 +252,7 @@ task automatic run_directed();
     expect_empty_skipped();
     void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
     send_lcmd(a, a, -1, -1);
+    send_lrty();
   end
 
   // replica fails too
@@ -253,6 +264,7 @@ task automatic run_directed();
   o.flip_bit = 3;
   o.replica_flip = 14;
   packet(o, 41, DppClean);
+  send_lrty();
 
   // good header, hit replica
   for (int bit_index = 0; bit_index < 32; bit_index += 5) begin
@@ -282,6 +294,7 @@ task automatic run_directed();
         expect_empty_skipped();
       end
       send_lcmd(a, a, -1, -1);
+      send_lrty();
     end
   end
 
@@ -293,6 +306,7 @@ task automatic run_directed();
   o.k_byte = 3;
   packet(o, 1024, DppClean);
   send_lcmd(a, a, -1, -1);
+  send_lrty();
   check_section("replica");
 
   // dpp endings, the crc checked by the testbench's own bit-serial model
@@ -334,25 +348,26 @@ task automatic run_directed();
   o = clean_opts(1'b1, 1'b1, 12);
   o.k_byte = 15;
   packet(o, 12, DppClean);
+  send_lrty();
 
   // sdp without a dph, dph without an sdp, and two such sets in one word
   for (int lane = 0; lane < LANES; lane++) begin
     put_skp(lane);
     send_dpp(lane, DppClean, -1, 1'b0, 1'b0);
     put_set(LNH_K_SDP, -1);
-    exp_dpp_bad++;
+    expect_drop();
     put_set(LNH_K_SDP, -1);
-    exp_dpp_bad++;
+    expect_drop();
     put_set(LNH_K_END, -1);
     void'(send_hdr(clean_opts(1'b1, 1'b0, 9)));
     put_set(LNH_K_END, -1);
     expect_empty_bad();
     put_set(LNH_K_SDP, -1);
-    exp_dpp_bad++;
+    expect_drop();
     put_set(LNH_K_END, -1);
     packet(clean_opts(1'b1, 1'b1, 3 + lane), 3 + lane, DppFlip);
     put_set(LNH_K_SDP, -1);
-    exp_dpp_bad++;
+    expect_drop();
     put_set(LNH_K_EDB, -1);
   end
   send_lcmd(b, b, -1, -1);
@@ -378,6 +393,8 @@ task automatic run_directed();
   send_lcmd(a, a, -1, -1);
   check_section("link reset");
 
+  bind_cases();
+
   // packets cut off by the exit from U0
   put_set(LNH_K_SLC, -1);
   put_word16(tb_word5(b));
@@ -397,7 +414,7 @@ task automatic run_directed();
     e.bad = 1'b1;
     e.check_data = 1'b0;
     exp_stream.push_back(e);
-    exp_dpp_bad++;
+    expect_bad_ending();
   end
   void'(send_hdr(clean_opts(1'b1, 1'b0, 30)));
   pulse_u0_entry();
@@ -413,6 +430,7 @@ task automatic run_directed();
   o = clean_opts(1'b1, 1'b1, 50);
   o.flip_bit = 9;
   packet(o, 50, DppClean);
+  send_lrty();
   for (int lane = 0; lane < LANES; lane++) begin
     put_skp(lane);
     o = clean_opts(1'b1, 1'b1, 37 + lane);
@@ -430,6 +448,8 @@ task automatic run_directed();
   o.deferred = 1'b1;
   void'(send_hdr(o));
   check_section("gen 1");
+
+  bind_cases();
 endtask
 
 // random traffic in three line modes on both speeds
@@ -447,4 +467,106 @@ task automatic run_random();
     check_section(section);
     pulse_link_reset();
   end
+endtask
+
+// dpp counts around headers that failed a check or were not accepted, at the present speed
+task automatic bind_cases();
+  int lengths[4] = '{0, 4, 1024, 64};
+  tb_dpp_fault_e bad_faults[2] = '{DppFlip, DppAbort};
+  tb_hdr_opts_t o;
+  lnh_rx_hdr_t r;
+  string gen;
+  string what;
+  bit start;
+  int lane;
+  gen = (speed == LNH_GEN1) ? "gen 1" : "gen 2";
+  start = (speed == LNH_GEN2);
+  lane = 0;
+
+  // a dph whose type bit 2 or df is hit, its dpp right behind, then LRTY and the resend
+  for (int field = 0; field < 2; field++) begin
+    foreach (lengths[i]) begin
+      tb_dpp_fault_e fault;
+      fault = (i == 3) ? DppFlip : DppClean;
+      put_skp(lane % LANES);
+      lane++;
+      o = clean_opts(1'b1, 1'b0, lengths[i]);
+      o.flip_bit = (field == 0) ? 2 : 15 * 8 + 2;
+      r = send_hdr(o);
+      if (r.dph || (field == 0 && r.crc16_ok) || (field == 1 && r.crc5_ok))
+        fail("hit dph not read as another header with a failed check");
+      send_dpp(lengths[i], fault, -1, 1'b0, 1'b0);
+      send_lrty();
+      packet(clean_opts(1'b1, 1'b0, lengths[i]), lengths[i], DppClean);
+      what = (field == 0) ? "type bit 2" : "df";
+      what = $sformatf("%s, dph with %s hit, dpp of %0d bytes", gen, what, lengths[i]);
+      if (fault == DppFlip) what = {what, " with a bad crc-32"};
+      check_section(what, 1'b1);
+    end
+  end
+
+  // an itp or lmp hit so that it reads as a dph with df clear, and another header next
+  for (int kind = 0; kind < 2; kind++) begin
+    put_skp(lane % LANES);
+    lane++;
+    o = clean_opts(1'b0, 1'b0, 0);
+    o.type_field = (kind == 0) ? LNH_TYPE_ITP : LNH_TYPE_LMP;
+    o.flip_bit = (kind == 0) ? 2 : 3;
+    r = send_hdr(o);
+    if (!r.dph || r.crc16_ok) fail("hit header not read as a dph with a failed check");
+    expect_empty_bad();
+    void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+    send_lrty();
+    o.flip_bit = -1;
+    void'(send_hdr(o));
+    what = (kind == 0) ? "itp" : "lmp";
+    check_section($sformatf("%s, %s read as a dph", gen, what), 1'b1);
+  end
+
+  // a tp hit in dw2, then at once a good dph whose dpp is bad, then LRTY and the resend
+  foreach (bad_faults[i]) begin
+    put_skp(lane % LANES);
+    lane++;
+    o = clean_opts(1'b0, 1'b0, 0);
+    o.flip_bit = 2 * 32 + 6;
+    void'(send_hdr(o));
+    packet(clean_opts(1'b1, start, 40), 40, bad_faults[i]);
+    send_lrty();
+    void'(send_hdr(clean_opts(1'b0, 1'b0, 0)));
+    packet(clean_opts(1'b1, start, 40), 40, DppClean);
+    what = (bad_faults[i] == DppFlip) ? "a bad crc-32" : "dppabort";
+    check_section($sformatf("%s, tp hit in dw2, then a dph whose dpp has %s", gen, what), 1'b1);
+  end
+
+  // controls that count
+  packet(clean_opts(1'b1, start, 40), 40, DppFlip);
+  check_section($sformatf("%s, bad dpp of an accepted header", gen));
+  send_dpp(30, DppClean, -1, 1'b0, 1'b0);
+  check_section($sformatf("%s, stray sdpstart outside the wait", gen));
+
+  // stray sets next to the LRTY in every lane, the one before it in the wait and the one after it not
+  for (int offset = 0; offset < LANES; offset++) begin
+    o = clean_opts(1'b0, 1'b0, 0);
+    o.flip_bit = 2 * 32 + 6;
+    void'(send_hdr(o));
+    wait_line_empty();
+    put_skp(offset);
+    send_dpp(0, DppClean, -1, 1'b0, 1'b0);
+    send_lrty();
+    send_dpp(0, DppClean, -1, 1'b0, 1'b0);
+  end
+  check_section($sformatf("%s, stray sdpstart in the wait and after LRTY", gen), 1'b1);
+
+  // an LBAD for a sequence error rejects the header and starts the wait with its bind
+  seq_error_next = 1'b1;
+  packet(clean_opts(1'b1, 1'b0, 24), 24, DppFlip);
+  wait_line_empty();
+  rx_waiting = 1'b1;
+  send_dpp(16, DppClean, -1, 1'b0, 1'b0);
+  packet(clean_opts(1'b1, start, 24), 24, DppFlip);
+  send_dpp(0, DppClean, -1, 1'b0, 1'b0);
+  send_lrty();
+  send_dpp(16, DppClean, -1, 1'b0, 1'b0);
+  packet(clean_opts(1'b1, start, 24), 24, DppFlip);
+  check_section($sformatf("%s, sequence error LBAD", gen), 1'b1);
 endtask
