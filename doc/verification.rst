@@ -912,10 +912,8 @@ table in the design review document.
        its CRC-16 with a good replica runs from port 1 at Gen 2x1 and from the host at Gen 2x2. Every round must
        draw one LBAD and count one ``HDR_ERR`` and no ``DPP_BAD``, ``SEQ_ERR`` or ``RECOVERY``, and the resends
        must reach their egress once with a good DPP and no retry. A good DPH with a bad CRC-32 from each ingress
-       and mode must count exactly one ``DPP_BAD``. Listed in ``dv/known_failing.txt``, because on both builds the
-       present RTL counts one ``DPP_BAD`` in every DPH, ITP and TP round at Gen 1x1 and Gen 2x1 and in the ITP and
-       TP rounds at Gen 2x2. The DPH rounds at Gen 2x2 and the good-replica rounds count none, and every other
-       check passes.
+       and mode must count exactly one ``DPP_BAD``. At Gen 2x2 the DPH with its Type hit still starts with
+       DPHSTART and a good replica, so it takes the replica skip like the good-replica rounds.
      - No ``DPP_BAD`` for a DPP ignored after a failed header
    * - top_lr_pending, top_lr_pending_2x1, top_lr_pending_1x1
      - Both builds, port 0 at Gen 2x2, Gen 2x1 and Gen 1x1, ``US_CYCLES`` 45. PENDING_HP_TIMER of port 0 read
