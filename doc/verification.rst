@@ -1056,7 +1056,7 @@ table in the design review document.
        partner and sent by the hub to the partner, with the link reporting Recovery (40 cycles) or DOWN at every
        offset from 3 cycles before to 3 cycles after the cycle of the header's last symbol, and Recovery once more
        with the offset taken on the resend after an LBAD and LRTY. top_recovery_edges covers port 1 at Gen 1x1,
-       port 2 at Gen 2x1 and port 0 at Gen 2x1, the other two port 0 at Gen 1x1 and Gen 2x2 (126 rounds a port).
+       port 2 at Gen 2x1 and port 0 at Gen 2x1, the other two port 0 at Gen 1x1 and Gen 2x2.
        Toward the hub the partner's PCS delivers a word in every cycle without SKP, so offsets of 0 and less are
        found ahead in its queue and the hub sees a cut header. From the hub they are counted in words of the
        header, and an offset that falls between two of the hub's words is listed, not failed. The header must
@@ -1066,6 +1066,15 @@ table in the design review document.
        LGOOD_n and LCRD_x errors stay at zero. The LMP, which the scoreboard does not follow, is given 3,000
        cycles after the round settles to arrive and as long again for a second copy. Each round ends with the
        partner holding exactly the hub's buffers as credits.
+       ``make test-long`` runs all three cuts (Recovery, DOWN and Recovery on the resend) of every kind, direction
+       and offset, 126 rounds a port (top_recovery_edges_long, top_recovery_edges_1x1_long and
+       top_recovery_edges_2x2_long, each with the suffix of its build). ``make test`` runs 42 rounds a port
+       (``+cut_rotate``), in which each kind, direction and offset takes only the cut numbered (offset + 3 + kind +
+       direction + port) mod 3, with the kinds TP 0, DPH 1 and LMP 2, the direction 1 toward the hub and 0 from it,
+       and the cuts numbered as listed. Each port thus sees every kind at every offset in both directions, every
+       cut at every offset in both directions and every cut with every kind in both directions. The three ports of
+       top_recovery_edges together run each of the 126 combinations once, each on one port. With port 0 at Gen 1x1
+       and Gen 2x2 the other 84 rounds of the port run only in ``make test-long``.
      - Recovery and DOWN at a header's edges, on every kind of port and in each mode of port 0
 
 Every top-level test also runs two checks in the partner model. Each accepted LCRD_x raises the partner's count
@@ -3109,7 +3118,9 @@ three cores (``taskset -c 5,6,7``, so ``make -j3 ci``) took 55 minutes 25 second
 It was not timed on two cores (see Estimate for two cores). On the tree with the Recovery edge, power management entry and credit bound tests (194 tests), a clean-clone
 ``.ci/run`` on all eight cores of an otherwise idle machine took 52 minutes 6 seconds and 336 CPU minutes
 (19,763 s user, 399 s system) and passed, of which the top-level runs took 117 CPU minutes, as the Verilator
-lines of their logs give. Earlier, with port 0 at Gen 2x2 added, 135 tests, 27
+lines of their logs give. The six runs of top_recovery_edges, top_recovery_edges_1x1 and top_recovery_edges_2x2
+took 24 of those minutes at full length, which ``make test-long`` now holds, and ``make test`` runs their short
+form (Short form of the Recovery edge runs). Earlier, with port 0 at Gen 2x2 added, 135 tests, 27
 formal jobs and 126 mutant rows, a clean-clone run at eight jobs took 17 minutes and 126 CPU minutes.
 
 Parts of the run
@@ -3332,6 +3343,49 @@ The following were measured and not kept:
 * A shorter watchdog of the controller testbench for M045, which ended at the watchdog in an earlier tree. On
   the present tree ``make build/mutant_results/M045.rc`` kills it with ``pslverr`` on a read in 59 CPU s, so
   there is nothing to gain.
+
+Short form of the Recovery edge runs
+------------------------------------
+
+``make test`` runs top_recovery_edges, top_recovery_edges_1x1 and top_recovery_edges_2x2 with ``+cut_rotate``,
+42 rounds a port instead of 126, and ``make test-long`` runs them at full length. The test plan gives the rounds of
+each form. Each run below was made from the binaries of ``make -j2 build/test/top/small/sim
+build/test/top/large/sim`` on the present tree, with the plusargs of ``dv/top/rules.mk``, its own coverage data
+file and GNU time around it, two runs at a time. Other work trees built and ran their tests on the same machine at
+a load average between 9 and 12 on eight cores. The full length was run from the same binaries without
+``+cut_rotate``, which gives the rounds of the rule before the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Full length (CPU s)
+     - Short form (CPU s)
+   * - top_recovery_edges, small and large build
+     - 151.2, 341.8
+     - 55.1, 116.9
+   * - top_recovery_edges_1x1, small and large build
+     - 47.8, 104.3
+     - 17.3, 36.4
+   * - top_recovery_edges_2x2, small and large build
+     - 50.2, 106.9
+     - 16.9, 35.9
+   * - All six
+     - 802.2
+     - 278.6
+
+Every run passed in both forms. The six runs took 13.4 CPU minutes at full length and 4.6 in the short form. The
+eight-job run above gave 24 CPU minutes for the full length at another load, and the cause of the difference was
+not measured. Both forms listed the rounds from the hub on port 0 whose offset falls between two of the hub's words
+(see Not covered), 18 of 126 in each mode at full length, and 6 of 42 at Gen 1x1 and 7 of 42 at Gen 2x1 and Gen 2x2
+in the short form. Every round that the short form listed was listed at full length as well.
+
+The coverage data of the three runs of each build was compared, with a line or branch arm counted by file, line,
+column and arm and a cover statement by file and name, each over every instance. On the large build the short
+runs hit all 1,801 points that the full runs hit. On the small build they hit 1,790 of 1,791 and missed the then
+arm of the condition at line 249, column 62 of ``rtl/core/lnh_buf_bank.sv``. Whether another test of ``make ci``
+hits that arm was not checked.
 
 Formal engines and shared binaries
 ----------------------------------

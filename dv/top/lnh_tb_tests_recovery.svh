@@ -218,22 +218,30 @@ task automatic cut_round(int port, bit to_hub, int kind, bit down, bit replay, i
   if (egress != null) egress.watch_id = 0;
 endtask
 
-task automatic cut_sweep(int port);
+// Cut 0 is Recovery, 1 is DOWN and 2 is Recovery on the resend. With rotate each kind, direction and offset gets
+// one cut, which steps with the offset, the kind, the direction and the port, so that a port still sees every cut
+// at every offset and in each direction, and ports 0, 1 and 2 together run every round of the full sweep.
+task automatic cut_sweep(int port, bit rotate);
+  int chosen;
   for (int kind = CutTp; kind <= CutLmp; kind++) begin
     for (int to_hub = 1; to_hub >= 0; to_hub--) begin
       for (int offset = CutFirstOffset; offset <= CutLastOffset; offset++) begin
-        cut_round(port, 1'(to_hub), kind, 0, 0, offset);
-        cut_round(port, 1'(to_hub), kind, 1, 0, offset);
-        cut_round(port, 1'(to_hub), kind, 0, 1, offset);
+        chosen = (offset - CutFirstOffset + kind + to_hub + port) % 3;
+        for (int cut = 0; cut < 3; cut++) begin
+          if (!rotate || cut == chosen) cut_round(port, 1'(to_hub), kind, cut == 1, cut == 2, offset);
+        end
       end
     end
   end
 endtask
 
-// port 1 at Gen 1x1, port 2 at Gen 2x1 and port 0 in the mode of +up_mode, each chosen by +cut_ports
+// port 1 at Gen 1x1, port 2 at Gen 2x1 and port 0 in the mode of +up_mode, each chosen by +cut_ports, with
+// every round or with +cut_rotate one in three
 task automatic test_recovery_edges();
   bit [7:0] chosen = 8'b0000_0111;
+  bit rotate;
   void'($value$plusargs("cut_ports=%h", chosen));
+  rotate = $test$plusargs("cut_rotate");
   start_hub(8'b1111_1101);
   rules_answers(0);
   sb.clean = 0;
@@ -242,8 +250,8 @@ task automatic test_recovery_edges();
   cut_unreached = 0;
   cut_resent = 0;
   cut_missing = "";
-  for (int port = 1; port <= 2; port++) if (chosen[port]) cut_sweep(port);
-  if (chosen[0]) cut_sweep(0);
+  for (int port = 1; port <= 2; port++) if (chosen[port]) cut_sweep(port, rotate);
+  if (chosen[0]) cut_sweep(0, rotate);
   rules_answers(1);
   for (int port = 1; port <= 2; port++) begin
     host_to(port, 1, 64);

@@ -222,9 +222,10 @@ $(foreach test,top_ecc_load top_ecc_tail,$(eval $(call lnh_top_both,$(test))))
 -include $(DV_TOP_DIR)/rules_x2.mk
 -include $(DV_TOP_DIR)/rules_x2_perf.mk
 
-# the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick, top_random, top_idle_stall and
-# top_cut_idle at their full length, a longer cut-through stress and longer runs of top_forward_gen1 and
-# top_ack_loaded, outside make test. The last two miss their listed targets, so make test-long fails on them.
+# the full goodput run, CREDIT_HP_TIMER, the timers behind a DP at the reset tick, top_random, top_idle_stall,
+# top_cut_idle and the three runs of top_recovery_edges at their full length, a longer cut-through stress and longer
+# runs of top_forward_gen1 and top_ack_loaded, outside make test. The last two miss their listed targets, so make
+# test-long fails on them.
 .PHONY: test-long
 test-long: test-long-x2
 test-long: test-long-x2-perf
@@ -253,6 +254,13 @@ test-long: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 		$(DV_TOP_BUILD)/$$build/sim +name=top_ack_loaded_gen1_long_$$build +test=top_ack_loaded +speeds=aa \
 			+count=$(ACK_LOADED_LONG) +watchdog=40000000 $(DV_TOP_RUN) $(call cov_file,top_ack_loaded_gen1_long_$$build) \
 			|| status=1; \
+		$(DV_TOP_BUILD)/$$build/sim +name=top_recovery_edges_long_$$build +test=top_recovery_edges $(RECOVERY_EDGES_RUN) \
+			$(DV_TOP_RUN) $(call cov_file,top_recovery_edges_long_$$build) || status=1; \
+		for mode in 1x1 2x2; do \
+			$(DV_TOP_BUILD)/$$build/sim +name=top_recovery_edges_$${mode}_long_$$build +test=top_recovery_edges \
+				+up_mode=$$mode $(RECOVERY_EDGES_PORT0_RUN) $(DV_TOP_RUN) \
+				$(call cov_file,top_recovery_edges_$${mode}_long_$$build) || status=1; \
+		done; \
 	done; \
 	exit $$status
 
@@ -313,7 +321,10 @@ test-top_init_values: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 		echo "FAIL top_init_values: $${reason:-no result line, see $(DV_TOP_BUILD)/top_init_values_*.log}"; exit 1; fi
 
 # Recovery and DOWN from three cycles before to three after a header's last symbol, both ways on port 1 at Gen 1x1,
-# port 2 at Gen 2x1 and port 0 at Gen 2x1, then on port 0 alone at Gen 1x1 and Gen 2x2
+# port 2 at Gen 2x1 and port 0 at Gen 2x1, then on port 0 alone at Gen 1x1 and Gen 2x2. make test gives each kind,
+# direction and offset one of its three cuts on each port (+cut_rotate), and make test-long runs all three.
+RECOVERY_EDGES_RUN := +up_mode=2x1 +watchdog=40000000
+RECOVERY_EDGES_PORT0_RUN := +cut_ports=1 +watchdog=20000000
 TESTS += top_recovery_edges top_recovery_edges_1x1 top_recovery_edges_2x2
-$(eval $(call lnh_top_both,top_recovery_edges,,+up_mode=2x1 +watchdog=40000000))
-$(foreach mode,1x1 2x2,$(eval $(call lnh_top_both,top_recovery_edges_$(mode),top_recovery_edges,+up_mode=$(mode) +cut_ports=1 +watchdog=20000000)))
+$(eval $(call lnh_top_both,top_recovery_edges,,$(RECOVERY_EDGES_RUN) +cut_rotate))
+$(foreach mode,1x1 2x2,$(eval $(call lnh_top_both,top_recovery_edges_$(mode),top_recovery_edges,+up_mode=$(mode) $(RECOVERY_EDGES_PORT0_RUN) +cut_rotate)))

@@ -136,7 +136,7 @@ sharing the machine was not measured. It was not timed on two cores.
 | `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make test` | Every unit and top-level test, ending with a `N passed, M failed` line. Tests listed in `dv/known_failing.txt` are reported as KNOWN-FAIL and do not fail the run. |
 | `make test-NAME` | One test. `make test-top_perf_small` and `make test-top_perf_large` run the latency and throughput test on one build. |
-| `make test-long` | The goodput test at 20,000 transactions, the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 without its PM_LC_TIMER cases, the cut-through stress test with 100 DPs a stream and phase, at `IDLE_US` 1 with ten, and `top_random` at 250 transfers a round on both builds, and with port 0 at Gen 2x2 the goodput test at 20,000 transactions, PM_LC_TIMER and PM_ENTRY_TIMER at full length and `top_x2_cut_stress` and `top_x2_cut_idle` at ten DPs a stream and phase (`test-long-x2-perf`, `test-long-x2`). |
+| `make test-long` | The goodput test at 20,000 transactions, the timer test with CREDIT_HP_TIMER at `US_CYCLES` 450, `top_pm_timers` at `US_CYCLES` 450 without its PM_LC_TIMER cases, the cut-through stress test with 100 DPs a stream and phase, at `IDLE_US` 1 with ten, `top_random` at 250 transfers a round and `top_recovery_edges`, `top_recovery_edges_1x1` and `top_recovery_edges_2x2` with all three cuts of every header kind, direction and offset (126 rounds a port, 42 in `make test`) on both builds, and with port 0 at Gen 2x2 the goodput test at 20,000 transactions, PM_LC_TIMER and PM_ENTRY_TIMER at full length and `top_x2_cut_stress` and `top_x2_cut_idle` at ten DPs a stream and phase (`test-long-x2-perf`, `test-long-x2`). |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, a table of deliberate one-line test faults, run against its test on one schemata build per test group (`doc/verification.rst`, Mutants). |
 | `make mutants-copies` | Every row on a copy of `rtl/` of its own, the reference for `make mutants`. |
 | `make mutant-proofs` | Every proof of `dv/mutants/equivalent.txt` again on a fresh copy of its row, with the neighbour jobs of M059 and M138, and the unit proof of the waived row M084, one PASS or FAIL line per row. An undecided or timed-out proof, a row without a proof file and a proof file without a row all fail it. It passed in 44 minutes at `-j2` on two shared cores on the table before rows M129 to M164 were drawn, and has not been run as a whole on the present table (`doc/verification.rst`, Survivors). |
