@@ -78,7 +78,7 @@ NR = 2·NP + 2 release sources.
    * - ``port_down_i[NP]``
      - in
      - logic
-     - level, the link of the port is down
+     - level, the link of the port is down, acted on from the next cycle
    * - ``ecc_corr_o[NE]``, ``ecc_uncorr_o[NE]``
      - out
      - logic
@@ -182,12 +182,13 @@ because before that it can still show an earlier stream of the same slot. ``begu
 registers as the window, one cycle ahead of the length. A stream that ends in its first beat
 is never shown open and is read from the pool after the close.
 
-While ``port_down_i`` of the port is set, binds and beats at the inputs are dropped. Beats and binds that were
-already queued are not flushed. They are written out in order, and a stream whose last beat arrived before port
-down therefore closes with its full length and its own bad flag. Once the queued beats are used up, the stream
-that was cut off (if any) closes bad with the bytes it has, and every bind still queued without a stream closes its
-slot bad with length 0. A queued stream that has no queued bind is dropped. Beats and binds that arrive after port
-down wait behind this drain.
+``lnh_buf`` registers ``port_down_i`` once and gives the copy to the writers, the readers and the slot state, so
+the pool acts on a port down, and on its end, one cycle after the port. While the copy is set, binds and beats at
+the inputs are dropped. Beats and binds that were already queued are not flushed. They are written out in order,
+and a stream whose last beat arrived before port down therefore closes with its full length and its own bad flag.
+Once the queued beats are used up, the stream that was cut off (if any) closes bad with the bytes it has, and every
+bind still queued without a stream closes its slot bad with length 0. A queued stream that has no queued bind is
+dropped. Beats and binds that arrive after port down wait behind this drain.
 
 Readers
 -------
@@ -247,9 +248,9 @@ DPH that has one and 0 for one without a replica whose slot is open, which goes 
 reader has sent every byte and the stream then ends on a beat boundary, the final beat carries no data
 (count 0).
 
-``rd_abort_i`` or ``port_down_i`` ends the read, and the next read if one was taken behind it, and empties the
-two-beat output queue. Lines already granted a bank still return and are dropped, and ``rd_req_ready_o`` stays low
-until they have.
+``rd_abort_i``, or ``port_down_i`` from the cycle after it is set, ends the read, and the next read if one was
+taken behind it, and empties the two-beat output queue. Lines already granted a bank still return and are dropped,
+and ``rd_req_ready_o`` stays low until they have.
 
 Bank arbitration
 ----------------
@@ -429,7 +430,7 @@ Slot state and release
      - live[d] cleared
    * - last line or closing entry written
      - closed, writer closed, length final, bad from the stream
-   * - bind with accept and ``has_dpp`` set while ``port_down_i[p]`` is set
+   * - bind with accept and ``has_dpp`` set while the registered copy of ``port_down_i[p]`` is set
      - slot held, closed and bad with length 0, live[2s] set
    * - uncorrectable codeword of the stream read by a reader on the slot
      - bad
@@ -447,6 +448,12 @@ Pool slot state).
 ``port_down_i`` is a level. The writer closes every open slot of the port through its own queues as described
 under Writers, so a slot is never closed ahead of its writer. A beat that arrives after port down without
 ``first`` is dropped until the next stream starts. The reader of that port is stopped and accepts no request.
+
+Because the pool acts on port down a cycle late, a bind or beat in the first cycle of port down is still taken and
+then closed by the drain like any other queued record, and a read request the port withdraws in that cycle is
+not seen. A port must send no bind and no beat in the first cycle after its port down ends, which the pool
+still counts as port down (``a_quiet_at_up`` in ``lnh_buf``). A slot of the port is freed, and its reader gives up
+its requests, one cycle later than the port's own view of the link.
 
 ECC events
 ----------

@@ -11,7 +11,7 @@ Model
 
 Every clock edge the testbench first checks the outputs against the model state built from earlier edges, then
 applies the inputs sampled at that edge to the model, then drives the next inputs. The model keeps, per slot, the
-bytes written, the bytes delivered at ``dpp_i``, whether the stream has ended (or was cut by ``port_down_i``), the
+bytes written, the bytes delivered at ``dpp_i``, whether the stream has ended (or was cut by port down), the
 live bit of both descriptors, the active read and the ECC errors injected. The header store model keeps the last
 entry written per slot. Each slot follows a plan: a bind and its DPP, then a header store write (with or without
 ``copy``) or a router release, then zero to two reads on chosen egresses, then the releases of its descriptors
@@ -117,7 +117,9 @@ and some with an empty final beat. Binds come up to six cycles after the record,
 their bind. Rejected binds with and without a DPP are mixed in, some naming a slot that is in use. Reads start at
 cut_ready (cut-through) or at close, with random ``rd_ready_i`` and random ``rd_abort_i``. Ports go down at random
 in mid-DPP, on both the write and the read side, sometimes with a trailing bad beat and with stray beats after the
-port comes back. The random test resets the unit in mid-traffic and continues. Both RAMs are filled by
+port comes back. The model takes port down one cycle after ``port_down_i``, as the pool does, so a trailing bad beat
+sent with ``port_down_i`` reaches the pool and ends its stream as cut off, and it carries the stream's own bytes.
+A port sends nothing in the cycle after ``port_down_i`` falls. The random test resets the unit in mid-traffic and continues. Both RAMs are filled by
 ``fill_random`` and the simulation runs with ``+verilator+rand+reset+2``.
 
 In three reads out of ten the egress reads the slot's primary descriptor from the header store first, as the

@@ -60,6 +60,8 @@ module lnh_buf_tb;
   logic [NR-1:0][LNH_DESC_W-1:0] rel_desc_i;
   logic [NR-1:0] rel_valid_i;
   logic [NP-1:0] port_down_i;
+  // port down as the pool acts on it, one cycle after the port
+  logic [NP-1:0] pool_down = '0;
   logic [NE-1:0] ecc_corr_o;
   logic [NE-1:0] ecc_uncorr_o;
 
@@ -783,6 +785,8 @@ module lnh_buf_tb;
     if (slot >= 0) begin
       total = delivered[slot] + int'(b.count);
       if (total <= LNH_MAX_DPP && !truncated[slot]) beat_done(slot, delivered[slot], b);
+      // the bad last beat sent with the port going down reaches the pool, which acts on port down a cycle later
+      if (b.last && e < NP && port_down_i[e]) truncated[slot] = 1;
       if (gate_edge[slot] < 0 && (total >= GateBytes || b.last)) begin
         gate_edge[slot] = cycle;
         gate_closed[slot] = b.first && b.last;
@@ -1194,7 +1198,7 @@ module lnh_buf_tb;
     end
     if (desc % 2 == 0) primary_read_edge[slot] = cycle;
     if (desc % 2 == 0 && reader_state[e] == ReaderStream) stream_picked[e] = 1;
-    idle = reader_state[e] == ReaderIdle && !(e < NP && port_down_i[e]);
+    idle = reader_state[e] == ReaderIdle && !(e < NP && pool_down[e]);
     if (pick_valid[e] || !starts) return;
     if (!idle) begin
       pick_blocked[e] = 1;
@@ -1448,20 +1452,20 @@ module lnh_buf_tb;
 
     // ingress
     for (int p = 0; p < NP; p++) begin
-      if (port_down_i[p] && !down_seen[p]) on_port_down(p);
-      down_seen[p] = port_down_i[p];
+      if (pool_down[p] && !down_seen[p]) on_port_down(p);
+      down_seen[p] = pool_down[p];
     end
     for (int e = 0; e < NE; e++) begin
-      if (e < NP && port_down_i[e]) continue;
+      if (e < NP && pool_down[e]) continue;
       if (bind_valid_i[e]) on_bind(e, bind_i[e]);
       if (dpp_valid_i[e]) on_beat(e, dpp_i[e]);
     end
 
     // early starts that end without a request
     for (int e = 0; e < NE; e++) begin
-      if (e < NP && port_down_i[e]) idle_edge[e] = cycle;
+      if (e < NP && pool_down[e]) idle_edge[e] = cycle;
       if (pick_valid[e] && (!live[2*pick_slot[e]] && !live[2*pick_slot[e]+1] ||
-                            e < NP && port_down_i[e] || cycle - pick_edge[e] > EarlyGiveUp)) begin
+                            e < NP && pool_down[e] || cycle - pick_edge[e] > EarlyGiveUp)) begin
         pick_valid[e] = 0;
         pick_blocked[e] = 1;
       end
@@ -1555,12 +1559,11 @@ module lnh_buf_tb;
     lnh_dpp_beat_t beat;
     start = 0;
     down_start[p] = 0;
+    // the port sends nothing in the cycle its link comes up, which the pool still counts as port down
     if (down_timer[p] > 0) begin
       down_timer[p]--;
-      if (down_timer[p] == 0) begin
-        port_down_i[p] <= 1'b0;
-        junk_beats[p] = down_junk[p];
-      end
+      if (down_timer[p] <= 1) port_down_i[p] <= 1'b0;
+      if (down_timer[p] == 0) junk_beats[p] = down_junk[p];
       return;
     end
     if (down_request[p] > 0) begin
@@ -1584,6 +1587,12 @@ module lnh_buf_tb;
     if (down_trailing[p] && ingress_state[p] == IngressStream) begin
       beat.data = {$urandom, $urandom};
       beat.count = 4'(rnd(0, beat_bytes(p)));
+      // the pool still takes this beat, so it carries the stream's own bytes
+      for (int i = 0; i < int'(beat.count); i++) begin
+        if (current[p].slot >= 0 && stream_pos[p] + i < LNH_MAX_DPP) begin
+          beat.data[i] = wdata[current[p].slot][stream_pos[p]+i];
+        end
+      end
       beat.first = 1'b0;
       beat.last = 1'b1;
       beat.bad = 1'b1;
@@ -1887,6 +1896,7 @@ module lnh_buf_tb;
     end else begin
       monitor();
     end
+    pool_down = rst_ni ? port_down_i : '0;
     if (check_first_bind && cycle == release_edge) begin
       if (!bind_valid_i[0]) error("no bind reached the first edge after reset");
       check_first_bind = 0;

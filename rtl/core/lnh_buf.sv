@@ -41,9 +41,18 @@ module lnh_buf
   localparam int unsigned Banks = int'(CFG.pool_banks);
   localparam int unsigned BankWidth = $clog2(Banks);
 
-  logic [NE-1:0] down;
+  // The pool sees port down one cycle after the ports, so that no hub link input reaches the slot state or a
+  // reader in the cycle it changes. Writers, readers and the slot state all take this copy, so they agree on
+  // the cycle in which a bind counts as arriving during port down.
+  logic [NE-1:0] down_q;
 
-  assign down = {1'b0, port_down_i};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_q <= '0;
+    end else begin
+      down_q <= {1'b0, port_down_i};
+    end
+  end
 
   // writers
   logic [NE-1:0] wr_req;
@@ -73,7 +82,7 @@ module lnh_buf
     ) u_writer (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .down_i        (down[e]),
+        .down_i        (down_q[e]),
         .bind_i        (bind_i[e]),
         .bind_valid_i  (bind_valid_i[e]),
         .dpp_i         (dpp_i[e]),
@@ -181,7 +190,7 @@ module lnh_buf
     ) u_reader (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .down_i        (down[e]),
+        .down_i        (down_q[e]),
         .rd_req_i      (rd_req_i[e]),
         .rd_req_valid_i(rd_req_valid_i[e]),
         .rd_req_ready_o(rd_req_ready_o[e]),
@@ -285,7 +294,7 @@ module lnh_buf
       .hs_wr_valid_i    (hs_wr_valid_i),
       .rel_desc_i       (rel_desc_i),
       .rel_valid_i      (rel_valid_i),
-      .port_down_i      (port_down_i),
+      .port_down_i      (down_q[NP-1:0]),
       .read_busy_i      (read_busy),
       .read_slot_i      (read_slot),
       .read_start_i     (read_start),
@@ -401,6 +410,18 @@ module lnh_buf
     end
   end
 
+  // A port withdraws a request only at its own port down, which it sees a cycle before the pool. It sends
+  // no bind or beat in the cycle its link comes up, which the pool still takes for port down.
+  logic [NE-1:0] port_down;
+
+  assign port_down = {1'b0, port_down_i};
+
+  for (genvar p = 0; p < NP; p++) begin : g_down_checks
+    a_quiet_at_up :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        down_q[p] && !port_down_i[p] |-> !bind_valid_i[p] && !dpp_valid_i[p]);
+  end
+
   for (genvar e = 0; e < NE; e++) begin : g_handshake
     // a reader never waits ahead for a line whose write was granted in an earlier cycle, and
     // reads from the bank only lines already written
@@ -412,7 +433,7 @@ module lnh_buf
         rd_bank_req[e] && (!rd_ahead[e] || rd_late[e]) |-> written_q[rd_line[e]]);
     a_rd_req_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rd_req_valid_i[e] && !rd_req_ready_o[e] && !down[e] |=> down[e] ||
+        rd_req_valid_i[e] && !rd_req_ready_o[e] && !port_down[e] |=> port_down[e] ||
         (rd_req_valid_i[e] && $stable(
         rd_req_i[e]
     )));
