@@ -112,6 +112,9 @@ module lnh_rx_deframer_pair
       gold.u_strip.tail_valid_q == mutant.u_strip.tail_valid_q &&
       gold.u_strip.tail_q == mutant.u_strip.tail_q &&
       gold.u_strip.pending_q == mutant.u_strip.pending_q &&
+      gold.u_strip.verdict_q == mutant.u_strip.verdict_q &&
+      gold.u_strip.verdict_tag_q == mutant.u_strip.verdict_tag_q &&
+      gold.u_strip.accept_q == mutant.u_strip.accept_q &&
       gold.u_strip.dpp_o == mutant.u_strip.dpp_o &&
       gold.u_strip.dpp_valid_o == mutant.u_strip.dpp_valid_o &&
       gold.u_strip.dpp_bad_o == mutant.u_strip.dpp_bad_o;
@@ -129,6 +132,7 @@ module lnh_rx_deframer_pair
       gold.owed_tag_q == mutant.owed_tag_q &&
       gold.byte_count_q == mutant.byte_count_q &&
       gold.tag_q == mutant.tag_q &&
+      gold.ignore_q == mutant.ignore_q &&
       gold.hdr_q == mutant.hdr_q &&
       gold.replica_q == mutant.replica_q &&
       gold.lcmd_q == mutant.lcmd_q &&

@@ -91,7 +91,10 @@ module lnh_rx_dpp_strip_miter
       gold.hold_count_q == mutant.hold_count_q &&
       gold.tag_q == mutant.tag_q &&
       gold.tail_valid_q == mutant.tail_valid_q &&
-      gold.pending_q == mutant.pending_q;
+      gold.pending_q == mutant.pending_q &&
+      gold.verdict_q == mutant.verdict_q &&
+      gold.verdict_tag_q == mutant.verdict_tag_q &&
+      gold.accept_q == mutant.accept_q;
 
   always_comb begin
     same_held = 1'b1;
