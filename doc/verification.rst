@@ -915,6 +915,20 @@ table in the design review document.
        and mode must count exactly one ``DPP_BAD``. At Gen 2x2 the DPH with its Type hit still starts with
        DPHSTART and a good replica, so it takes the replica skip like the good-replica rounds.
      - No ``DPP_BAD`` for a DPP ignored after a failed header
+   * - top_dpp_bad_seq
+     - Both builds, from port 2 at Gen 1x1, port 1 at Gen 2x1 and the host at Gen 2x1 and Gen 2x2, reading the
+       ingress port's ``DPP_BAD``, ``HDR_ERR``, ``SEQ_ERR``, ``LBAD_SENT`` and ``RECOVERY`` over APB before and
+       after each round. A DPH of 16 or 1,024 bytes with good CRCs carries the sequence number after the expected
+       one and is followed by a DPP that fails its CRC-32. It must draw one LBAD and count one ``SEQ_ERR`` and no
+       ``DPP_BAD``, and its resend after LRTY must reach the egress once with a good DPP. In a further round of
+       200 bytes the partner holds its LRTY and sends a 64-byte DPP with no DPH in front of it, at least 20
+       cycles after the failed header's last symbol, which must not be counted. The same stray DPP with no wait
+       in progress must count one ``DPP_BAD``. A good DPH of 1,024 bytes is acknowledged while its DPP is still
+       arriving, and the partner then starts Recovery or takes the link down, once the DPH has reached its egress
+       where it may go cut-through. The DPP must count one ``DPP_BAD`` after Recovery and reach the egress with
+       DPPABORT, and none after DOWN, with the DPH at its egress once and its DPP not good. A good DPH with a bad
+       CRC-32 from each ingress and mode must count exactly one ``DPP_BAD``.
+     - ``DPP_BAD`` around a sequence error, a stray DPP and a DPP cut off by the link
    * - top_lr_pending, top_lr_pending_2x1, top_lr_pending_1x1
      - Both builds, port 0 at Gen 2x2, Gen 2x1 and Gen 1x1, ``US_CYCLES`` 45. PENDING_HP_TIMER of port 0 read
        from the wire. The host withholds the LGOOD_n of a header, and the Recovery request must follow the word

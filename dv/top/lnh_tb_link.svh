@@ -93,6 +93,7 @@ class lnh_tb_link;
   int tx_drop_lrty;
   int tx_damage_copies;
   int tx_corrupt_resend = -1;
+  int tx_seq_ahead;
   int hold_lgood;
   bit hold_acks;
   bit [10:0] held_acks[$];
@@ -291,6 +292,7 @@ class lnh_tb_link;
     byte unsigned bytes[16];
     lnh_kind_e kinds[16];
     bit [15:0] lcw;
+    bit [10:0] info;
     bit [15:0] replica;
     int fault;
     int unsigned crc;
@@ -302,7 +304,13 @@ class lnh_tb_link;
       if (tx_corrupt_resend == 0) fault = FaultHeaderCrc;
       tx_corrupt_resend--;
     end
-    lcw = lnh_tb_lc_word(packet.lcw_info());
+    info = packet.lcw_info();
+    // the next new header carries the sequence number after its own, with a good CRC-5
+    if (first && tx_seq_ahead > 0) begin
+      tx_seq_ahead--;
+      info[3:0] = seq_next(packet.seq);
+    end
+    lcw = lnh_tb_lc_word(info);
     words[0] = packet.dw0;
     words[1] = packet.dw1;
     words[2] = packet.dw2;

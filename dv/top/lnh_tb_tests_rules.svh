@@ -595,6 +595,235 @@ task automatic test_dpp_bad_ignore();
   check_partners("DPP_BAD around failed headers");
 endtask
 
+// 8: DPP_BAD around sequence errors, Recovery and link loss
+
+localparam int SeqStrayGap = 20;
+localparam int SeqStrayBytes = 64;
+localparam int SeqCutBytes = 1024;
+
+// SDPSTART, data, a good CRC-32 and DPPEND with no DPH in front, behind whatever the partner has queued
+function automatic void seq_push_stray(lnh_tb_link partner, int length);
+  int unsigned crc;
+  bit [31:0] field;
+  partner.push_set(LNH_K_SDP);
+  crc = lnh_ref_crc32_start();
+  for (int i = 0; i < length; i++) begin
+    crc = lnh_ref_crc32_byte(crc, 8'(i + 1));
+    partner.push_sym(LNH_K_DATA, 8'(i + 1));
+  end
+  field = lnh_ref_crc32_field(crc);
+  for (int i = 0; i < 4; i++) partner.push_sym(LNH_K_DATA, field[8*i+:8]);
+  partner.push_set(LNH_K_END);
+endfunction
+
+function automatic bit seq_unacked(lnh_tb_link partner, lnh_tb_packet packet);
+  foreach (partner.unacked[i]) if (partner.unacked[i].id() == packet.id()) return 1;
+  return 0;
+endfunction
+
+function automatic bit seq_dpp_queued(lnh_tb_link partner);
+  foreach (partner.txq[i]) if (partner.txq[i].kind == LNH_K_END) return 1;
+  return 0;
+endfunction
+
+// the counters of the ingress against the expected values, LBAD_SENT also against the LBADs its partner received
+task automatic seq_expect(int ingress, int lbads, int want_dpp_bad, int want_seq_err, int want_lbad, string where);
+  int dpp_bad;
+  int hdr_err;
+  int seq_err;
+  int lbad_sent;
+  int recovery;
+  int drawn;
+
+  counter(ingress, CntDppBad, dpp_bad);
+  counter(ingress, CntHdrErr, hdr_err);
+  counter(ingress, CntSeqErr, seq_err);
+  counter(ingress, CntLbadSent, lbad_sent);
+  counter(ingress, CntRecovery, recovery);
+  drawn = ports[ingress].link.lbad_received - lbads;
+  $display("%s: port %0d DPP_BAD %0d (expected %0d), HDR_ERR %0d, SEQ_ERR %0d, LBAD_SENT %0d, RECOVERY %0d, LBAD at the partner %0d",
+           where, ingress, dpp_bad, want_dpp_bad, hdr_err, seq_err, lbad_sent, recovery, drawn);
+
+  if (dpp_bad != want_dpp_bad) begin
+    fail($sformatf("%s: DPP_BAD of port %0d is %0d, expected %0d", where, ingress, dpp_bad, want_dpp_bad));
+  end
+  if (hdr_err != 0) fail($sformatf("%s: HDR_ERR of port %0d is %0d, expected 0", where, ingress, hdr_err));
+  if (seq_err != want_seq_err) begin
+    fail($sformatf("%s: SEQ_ERR of port %0d is %0d, expected %0d", where, ingress, seq_err, want_seq_err));
+  end
+  if (lbad_sent != want_lbad || drawn != want_lbad) begin
+    fail($sformatf("%s: LBAD_SENT of port %0d is %0d and its partner received %0d LBAD, expected %0d", where, ingress,
+                   lbad_sent, drawn, want_lbad));
+  end
+  if (recovery != 0) fail($sformatf("%s: RECOVERY of port %0d is %0d, expected 0", where, ingress, recovery));
+endtask
+
+// A DPH with a good CRC-16 and CRC-5 carries the sequence number after the expected one, and its DPP fails its
+// CRC-32. With stray set the partner then holds its LRTY, and a DPP with no DPH in front of it arrives while the
+// hub ignores until LRTY. The resend after LRTY is clean.
+task automatic seq_ahead_round(int ingress, int length, bit stray, string where);
+  lnh_tb_link partner;
+  lnh_tb_packet packet;
+  int egress;
+  int lbads;
+  int retries;
+  int resends;
+  int lrtys;
+  int unsigned stray_at;
+
+  partner = ports[ingress].link;
+  egress = ignore_dest(ingress);
+  where = $sformatf("%s, %0d bytes", where, length);
+  wait_idle(100_000, where);
+  ignore_before(ingress, lbads, retries);
+  resends = partner.resends;
+  lrtys = partner.lrty_sent;
+
+  packet = ports[ingress].agent.make_to(egress, TypeDph, SubData, length, '0);
+  packet.fault = FaultDppData;
+  ignore_watch(egress, packet);
+  partner.tx_seq_ahead = 1;
+  partner.queue(packet);
+
+  if (stray) begin
+    // the partner sends nothing after the DP until the stray DPP is out
+    for (int waited = 0; packet.sent_at == 0 && waited < 20_000; waited++) cycles(1);
+    partner.paused = 1;
+    for (int waited = 0; (partner.lbad_received == lbads || packet.in_at.size() == 0 || partner.txq.size() != 0) &&
+         waited < 20_000; waited++) begin
+      cycles(1);
+    end
+    if (partner.lbad_received == lbads || packet.in_at.size() == 0) begin
+      fail($sformatf("%s: case not reached, no LBAD for the DPH", where));
+    end else begin
+      while (lnh_tb_now < packet.in_at[0] + SeqStrayGap) cycles(1);
+      stray_at = lnh_tb_now;
+      seq_push_stray(partner, SeqStrayBytes);
+      for (int waited = 0; partner.txq.size() != 0 && waited < 20_000; waited++) cycles(1);
+      cycles(SeqStrayGap);
+      if (partner.lrty_sent != lrtys) fail($sformatf("%s: case not reached, LRTY left before the stray DPP", where));
+      $display("%s: stray DPP sent %0d cycles after the DPH's last symbol, LRTY held until %0d", where,
+               stray_at - packet.in_at[0], lnh_tb_now);
+    end
+    partner.paused = 0;
+  end
+
+  wait_idle(200_000, where);
+  if (packet.in_at.size() != 2 || partner.resends != resends + 1) begin
+    fail($sformatf("%s: the DPH reached the hub %0d times with %0d resends, expected 2 and 1", where,
+                   packet.in_at.size(), partner.resends - resends));
+  end
+  seq_expect(ingress, lbads, 0, 1, 1, where);
+  if (ports[egress].link.watch_headers != 1 || ports[egress].link.watch_dpp_status != DppGood) begin
+    fail($sformatf("%s: the DPH reached port %0d %0d times, DPP outcome %0d, expected once and good", where, egress,
+                   ports[egress].link.watch_headers, ports[egress].link.watch_dpp_status));
+  end
+  ports[egress].link.watch_id = 0;
+endtask
+
+// the same stray DPP with no wait in progress
+task automatic seq_stray_round(int ingress, string where);
+  lnh_tb_link partner;
+  int lbads;
+  int retries;
+
+  partner = ports[ingress].link;
+  wait_idle(100_000, where);
+  ignore_before(ingress, lbads, retries);
+  seq_push_stray(partner, SeqStrayBytes);
+  for (int waited = 0; partner.txq.size() != 0 && waited < 20_000; waited++) cycles(1);
+  cycles(2000);
+  seq_expect(ingress, lbads, 1, 0, 0, where);
+endtask
+
+// A good DPH is acknowledged while its DPP is still on the way, and the partner then starts Recovery or takes
+// the link down. The DPP counts once after Recovery and not after DOWN. Where the DPH may go cut-through, the cut
+// waits until it has reached its egress, because a DPH from port 0 still queued when port 0 goes down is
+// discarded.
+task automatic seq_cut_round(int ingress, bit down, string where);
+  lnh_tb_link partner;
+  lnh_tb_packet packet;
+  int egress;
+  int lbads;
+  int retries;
+  int left;
+  bit cut_through;
+  bit reached;
+
+  partner = ports[ingress].link;
+  egress = ignore_dest(ingress);
+  cut_through = ports[ingress].ltssm.gen2 || !ports[egress].ltssm.gen2;
+  wait_idle(100_000, where);
+  ignore_before(ingress, lbads, retries);
+  sb.clean = 0;
+
+  packet = ports[ingress].agent.make_to(egress, TypeDph, SubData, SeqCutBytes, '0);
+  ignore_watch(egress, packet);
+  partner.queue(packet);
+  for (int waited = 0; (packet.in_at.size() == 0 || seq_unacked(partner, packet) ||
+                        (cut_through && ports[egress].link.watch_headers == 0)) && waited < 20_000; waited++) begin
+    cycles(1);
+  end
+  reached = packet.in_at.size() != 0 && !seq_unacked(partner, packet) && seq_dpp_queued(partner) &&
+            (!cut_through || ports[egress].link.watch_headers != 0);
+  left = partner.txq.size();
+  if (down) ports[ingress].ltssm.hold_down = 1;
+  else ports[ingress].ltssm.partner_recovery = 1;
+  if (!reached) begin
+    fail($sformatf("%s: case not reached, the DPH %s, %s its egress, and its DPP %s", where,
+                   seq_unacked(partner, packet) ? string'("was not acknowledged") : string'("was acknowledged"),
+                   ports[egress].link.watch_headers != 0 ? string'("reached") : string'("had not reached"),
+                   seq_dpp_queued(partner) ? string'("was still queued") : string'("had left")));
+  end
+  $display("%s: the link left U0 %0d cycles after the DPH's last symbol, with %0d symbols of the DPP unsent and the DPH %s",
+           where, packet.in_at.size() != 0 ? lnh_tb_now - packet.in_at[0] : 0, left,
+           ports[egress].link.watch_headers != 0 ? string'("at its egress") : string'("not yet forwarded"));
+
+  if (down) begin
+    wait_state(ingress, LNH_LS_DOWN, 1000, where);
+    cycles(100);
+    ports[ingress].ltssm.hold_down = 0;
+  end
+  wait_ready(0, NumDs, 200_000);
+  wait_idle(200_000, where);
+  sb.clean = 1;
+  seq_expect(ingress, lbads, down ? 0 : 1, 0, 0, where);
+  if (ports[egress].link.watch_headers != 1 || ports[egress].link.watch_dpp_status == DppGood ||
+      (!down && ports[egress].link.watch_dpp_status != DppAbort)) begin
+    fail($sformatf("%s: the DPH reached port %0d %0d times, DPP outcome %0d, expected once and %s", where, egress,
+                   ports[egress].link.watch_headers, ports[egress].link.watch_dpp_status,
+                   down ? string'("not good") : string'("DPPABORT")));
+  end
+  ports[egress].link.watch_id = 0;
+endtask
+
+task automatic seq_rounds(int ingress, string mode);
+  int lengths[2] = '{16, 1024};
+  ignore_control(ingress, $sformatf("control, port %0d at %s", ingress, mode));
+  rules_answers(0);
+  foreach (lengths[i]) begin
+    seq_ahead_round(ingress, lengths[i], 0, $sformatf("case 1, sequence ahead, port %0d at %s", ingress, mode));
+  end
+  seq_ahead_round(ingress, 200, 1, $sformatf("case 2, stray DPP before LRTY, port %0d at %s", ingress, mode));
+  seq_stray_round(ingress, $sformatf("case 2, stray DPP after LRTY, port %0d at %s", ingress, mode));
+  seq_cut_round(ingress, 0, $sformatf("case 3, DPP cut by Recovery, port %0d at %s", ingress, mode));
+  seq_cut_round(ingress, 1, $sformatf("case 3, DPP cut by DOWN, port %0d at %s", ingress, mode));
+  rules_answers(1);
+endtask
+
+task automatic test_dpp_bad_seq();
+  // port 2 at Gen 1x1, every other port at Gen 2x1
+  start_hub(8'b1111_1011);
+  seq_rounds(2, "Gen 1x1");
+  seq_rounds(1, "Gen 2x1");
+  seq_rounds(0, "Gen 2x1");
+  x2_mode(1, 1, "host to Gen 2x2");
+  seq_rounds(0, "Gen 2x2");
+  wait_idle(100_000, "after the rounds");
+  sb.check_drained("DPP_BAD around sequence errors");
+  check_partners("DPP_BAD around sequence errors");
+endtask
+
 // rules group
 initial begin
   wait (tests_go);
@@ -637,6 +866,11 @@ initial begin
     "top_dpp_bad_ignore": begin
       test_claimed = 1'b1;
       test_dpp_bad_ignore();
+      tests_done = 1'b1;
+    end
+    "top_dpp_bad_seq": begin
+      test_claimed = 1'b1;
+      test_dpp_bad_seq();
       tests_done = 1'b1;
     end
     default: ;

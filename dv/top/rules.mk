@@ -262,7 +262,8 @@ test-top_perf_small test-top_perf_large: test-top_perf_%: $(DV_TOP_BUILD)/%/sim
 	@$< +name=top_perf_$* +test=top_perf $(DV_TOP_RUN) $(call cov_file,top_perf_$*)
 
 # single rules of the specification, on the builds each needs
-DV_TOP_RULES_BOTH := top_periodic_gen1 top_down_at_handover top_down_back_to_back top_dpp_bad_ignore
+DV_TOP_RULES_BOTH := top_periodic_gen1 top_down_at_handover top_down_back_to_back top_dpp_bad_ignore \
+	top_dpp_bad_seq
 DV_TOP_RULES_SMALL := top_skipped_dpp top_hub_depth top_lpm_hold top_speed_at_down
 TESTS += $(DV_TOP_RULES_BOTH) $(DV_TOP_RULES_SMALL)
 $(foreach test,$(DV_TOP_RULES_BOTH),$(eval $(call lnh_top_both,$(test))))
