@@ -189,6 +189,8 @@ Scoreboard checks
   checks of the test.
 * The hub never sends a new header to a partner without a free buffer in its class, so its remote credits stay
   within the advertisement.
+* In top_dpp_bad_random, top_errors and top_x2_errors ``DPP_BAD`` of every port must lie in the range that its
+  PCS model predicts (see below).
 * While ``rst_ni`` is low, ``tx_sym_o`` is not valid, ``link_req_o`` is ``RETRAIN``, and ``irq_o`` and
   ``pready`` are low (concurrent assertions).
 * At the end of each phase every expected header has arrived.
@@ -213,6 +215,21 @@ Scoreboard checks
   because the device may miss a transmission whose start set was hit. Every later transmission of a copy must
   carry DL and the Correction of the first, and on clean links the first transmission carries the DL of the
   host's accepted transmission.
+
+Each PCS model reads the stream toward the hub as the hub gets it, damage included, with a receiver of the
+interface specification. It recognizes framing sets by three of four symbols, checks each header's CRC-16, CRC-5,
+symbol kinds and sequence number, ignores every header and DPP from a refused header until it accepts an LRTY,
+reads the Gen 2 replica, and follows the link out of U0 and down. A DPP that follows an accepted DPH counts in
+``DPP_BAD`` when its CRC-32 fails, it ends with DPPABORT, it runs over 1,024 bytes, another set comes before its
+SDPSTART, or the link leaves U0 inside it and returns to U0 without going down. The DPP of a refused header, and
+every DPP that arrives while the receiver ignores, counts nothing. The prediction is a range, and three cases
+widen it by one each, because the specification leaves their count open: a control symbol inside a DPP whose
+CRC-32 checks over the bytes, a damaged replica of an accepted DPH, and an accepted DPH whose DPP has not begun
+when the link leaves U0. A hit that changes a symbol's kind can move a framing set, and a header accepted less
+than 100 cycles before the link leaves U0 may not have been taken by the hub. From either event until the link
+goes down the model bounds the count only by the number of DPPs sent. Header faults of the partner and flipped
+data bits therefore leave the range exact, but for a hit replica, while the corruption of top_errors, which also
+changes symbol kinds, gives a loose upper bound after its first such hit.
 
 Test plan
 =========
@@ -258,7 +275,8 @@ table in the design review document.
        (one LBAD, one ``HDR_ERR``), and a lost LRTY. Last, an LBAD from the hub during the host's replay: the
        host's TP fails its CRC-16 with two DPHs behind it, and in the replay the second resent header fails
        again. The host must meet the second LBAD with its oldest header already resent, replay twice, and port 0
-       must count two ``HDR_ERR`` and two ``LBAD_SENT`` and no ``RECOVERY``.
+       must count two ``HDR_ERR`` and two ``LBAD_SENT`` and no ``RECOVERY``. ``DPP_BAD`` of every port must lie
+       in the range the PCS models predict over the random corruption and its rounds of short headers.
      - Required corner cases 1 to 4, R7, R8, R12
    * - top_random
      - Random traffic on fixed seeds with random speeds, backpressure, SKP insertion and slow partner buffers,
@@ -972,6 +990,19 @@ table in the design review document.
        Recovery (``DPP_BAD`` 1) or goes down (``DPP_BAD`` 0). In both the DPH must reach the host once, with
        DPPABORT, and ``TX_EDB`` of port 0 must read 1.
      - Bad DPPs forwarded, ``DPP_BAD``, ``TX_EDB``
+   * - top_dpp_bad_random
+     - Both builds, ports 0, 2, 5 and 7 at Gen 2 and the other downstream ports at Gen 1. Two rounds of 120
+       random TPs and DPs of 0 to 1,024 bytes each way between port 0 and every downstream port, with port 0 at
+       Gen 2x1 and then, after every link has gone down and trained again, at Gen 1x1. On its first transmission
+       one header in three fails its CRC-16 or CRC-5 or carries a control symbol, and one other DP in six has a
+       bad CRC-32 or ends with DPPABORT. ``DPP_BAD`` of every port must equal the PCS model's prediction (see
+       Scoreboard checks) with no margin, and devices at Gen 1, devices at Gen 2 and the host must each have sent
+       DPPs that the hub had to ignore. Then 60 transfers each round with data bits flipped toward the hub at
+       1,000 ppm, checked against the predicted range, which stays exact unless a replica is hit or a link leaves
+       U0. With
+       ``+dpp_trace`` the models print each refused header, ignored DPP and predicted count, and the test reads
+       ``DPP_BAD`` every 64 cycles.
+     - ``DPP_BAD`` for the DPP of a refused or ignored header
    * - top_fwd_route
      - Both builds, port 0 at Gen 2x2, Hub Depth 1. A TP for every nibble from 1 to 15, a DP to every downstream
        port, a TP to the hub address and a DP to another address at nibble 0, a TP with a Route String from every
@@ -1350,7 +1381,8 @@ top_goodput gives a goodput ratio of 0.873 against its target of 0.80 on its red
 test-top_goodput``, 62 CPU s in 115 s of wall time on a loaded machine). top_stream's gen
 1 phase ended DPPs with DPPABORT while its PCS models exceeded the SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
 builds (240 DPPs small, 420 large), and top_cut_replay and top_ack_idle pass on both in ``make ci``. Neither is in
-``dv/known_failing.txt``. Every other top-level test passes in ``make ci`` on the present RTL. On the RTL before the last writer fix the goodput run of ``make test-long`` found bytes
+``dv/known_failing.txt``. top_dpp_bad_random fails on both builds and is listed there, because port 0 counts
+DPPs in ``DPP_BAD`` that it must ignore (README.md, Known issues). Every other top-level test passes in ``make ci`` on the present RTL. On the RTL before the last writer fix the goodput run of ``make test-long`` found bytes
 992 to 995 of a 1,024-byte DPP changed under a good CRC-32 eight times (review case W7). The lost-header phase of
 top_errors sends Type 2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP
 holds it. top_type2_wait runs on the large build and the others on the small build, top_random on both. The
@@ -3685,6 +3717,9 @@ Not covered
   PCS model delivering a word in every cycle and no SKP. Whether a DPP cut behind an unacknowledged DPH counts
   in ``DPP_BAD`` is not checked, because the specification does not say whether a DPH whose last symbol came in
   just before the cut was accepted.
+* ``DPP_BAD`` is predicted and checked only in top_dpp_bad_random, top_errors and top_x2_errors. top_goodput,
+  top_goodput_lpm, top_random_lpm and top_x2_perf_goodput corrupt symbols but do not read it, and the range of
+  top_errors is loose once a hit has changed a symbol's kind.
 * The partner model's credit bound counts an LMP against the hub until its LGOOD_n, although the hub releases its
   buffer on receipt. This holds while the hub sends that LGOOD_n ahead of the LCRD_x of the same buffer, which
   the order of link commands at a packet boundary gives whenever both wait together.

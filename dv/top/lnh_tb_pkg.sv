@@ -169,6 +169,7 @@ package lnh_tb_pkg;
 
   int unsigned lnh_tb_now;
   bit lnh_tb_debug;
+  bit lnh_tb_dpp_trace;
 
   // timer registers as last written, for the idle checks of the partners
   int lnh_tb_us_cycles = 450;
@@ -394,6 +395,306 @@ package lnh_tb_pkg;
     endfunction
   endclass
 
+  // DPP_BAD of the hub's ingress, predicted by a receiver of the interface specification that reads the stream
+  // as the hub gets it, after the PCS model's damage. A DPP counts when it follows an accepted DPH and its CRC-32
+  // fails, it ends with DPPABORT, its framing is lost or it runs over 1,024 bytes. The DPP of a refused header,
+  // or of any header while the receiver ignores until LRTY, counts nothing. Flipped data bits keep the count
+  // exact. Where the specification leaves the count open, the DPP goes into the margin instead: a control symbol
+  // inside the DPP, a damaged replica of an accepted DPH, and a DPH accepted but with no DPP begun when the link
+  // left U0. A hit that changes a symbol's kind can move a framing set, so from it until the link goes down
+  // every DPP that starts goes into the margin.
+  class lnh_tb_dpp_track;
+    localparam int Idle = 0;
+    localparam int Header = 1;
+    localparam int Replica = 2;
+    localparam int Command = 3;
+    localparam int Data = 4;
+    // a header accepted this close to a cut may not have been taken by the hub
+    localparam int CutMargin = 100;
+
+    int port;
+    bit gen2 = 1;
+    int state;
+    lnh_tb_sym_t window[$];
+    lnh_tb_sym_t body[$];
+    byte unsigned header_bytes[16];
+    bit dph_start;
+    bit [3:0] expect_seq;
+    bit ignoring;
+    bit owed;
+    bit owed_unsure;
+    bit counted;
+    bit counted_unsure;
+    int unsigned accepted_at;
+    bit doubt;
+    int clean_sdp;
+    bit cut_sure;
+    bit cut_unsure;
+
+    // DPP_BAD lies from sure to sure + unsure
+    int sure;
+    int unsure;
+    int dpps;
+    int ignored_dpps;
+    int refused;
+    int flips;
+    int kind_hits;
+
+    function void clear();
+      sure = 0;
+      unsure = 0;
+      dpps = 0;
+      ignored_dpps = 0;
+      refused = 0;
+      flips = 0;
+      kind_hits = 0;
+    endfunction
+
+    function int modulus();
+      return gen2 ? 16 : 8;
+    endfunction
+
+    function void note(string what);
+      if (lnh_tb_dpp_trace) $display("%0d DPP_BAD model, port %0d: %s", lnh_tb_now, port, what);
+    endfunction
+
+    function void count(bit certain);
+      if (doubt) note("count in doubt");
+      else if (certain) note("count one");
+      else note("count at most one");
+      if (doubt) return;
+      if (certain) sure++;
+      else unsure++;
+    endfunction
+
+    function void symbol(lnh_tb_sym_t clean, lnh_tb_sym_t sym);
+      if (sym.kind != clean.kind) begin
+        kind_hits++;
+        doubt = 1;
+      end else if (sym.data != clean.data) begin
+        flips++;
+      end
+
+      // in doubt the margin takes every DPP of the stream as sent
+      if (clean.kind == LNH_K_SDP) begin
+        clean_sdp++;
+      end else begin
+        if (clean.kind == LNH_K_EPF && clean_sdp == 3 && doubt) unsure++;
+        clean_sdp = 0;
+      end
+
+      case (state)
+        Idle: begin
+          window.push_back(sym);
+          if (window.size() > 4) void'(window.pop_front());
+          if (window.size() == 4) begin
+            int set;
+            set = match_set(window[0], window[1], window[2], window[3]);
+            if (set >= 0) begin
+              window.delete();
+              start_set(set);
+            end
+          end
+        end
+        Data: begin
+          int size;
+          int set;
+          body.push_back(sym);
+          size = body.size();
+          if (size >= 4) begin
+            set = match_set(body[size-4], body[size-3], body[size-2], body[size-1]);
+            if (set == int'(LNH_K_END) || set == int'(LNH_K_EDB)) data_end(set == int'(LNH_K_EDB));
+            else if (size > LNH_MAX_DPP + 8) overrun();
+          end
+        end
+        default: begin
+          body.push_back(sym);
+          if (state == Header && body.size() == 16) header_end();
+          else if (state == Replica && body.size() == 4) replica_end();
+          else if (state == Command && body.size() == 4) command_end();
+        end
+      endcase
+    endfunction
+
+    function int match_set(lnh_tb_sym_t s0, lnh_tb_sym_t s1, lnh_tb_sym_t s2, lnh_tb_sym_t s3);
+      lnh_kind_e sets[6] = '{LNH_K_SHP, LNH_K_DPHP, LNH_K_SDP, LNH_K_END, LNH_K_EDB, LNH_K_SLC};
+      foreach (sets[i]) begin
+        int hits;
+        hits = int'(s0.kind == sets[i]) + int'(s1.kind == sets[i]) + int'(s2.kind == sets[i]) +
+            int'(s3.kind == LNH_K_EPF);
+        if (hits >= 3) return int'(sets[i]);
+      end
+      return -1;
+    endfunction
+
+    function void start_set(int set);
+      // an accepted DPH whose DPP does not follow has lost its framing
+      if (owed && set != int'(LNH_K_SDP)) begin
+        owed = 0;
+        count(1);
+      end
+      body.delete();
+      case (set)
+        int'(LNH_K_SHP): begin
+          state = Header;
+          dph_start = 0;
+        end
+        int'(LNH_K_DPHP): begin
+          state = Header;
+          dph_start = gen2;
+        end
+        int'(LNH_K_SDP): begin
+          state = Data;
+          counted = owed;
+          counted_unsure = owed_unsure;
+          if (owed) dpps++;
+          else ignored_dpps++;
+          note(owed ? "DPP taken" : ignoring ? "DPP ignored" : "DPP with nothing owed");
+          owed = 0;
+        end
+        int'(LNH_K_SLC): state = Command;
+        default: state = Idle;
+      endcase
+    endfunction
+
+    function void header_end();
+      bit [31:0] words[4];
+      bit [15:0] lcw;
+      bit header_kerr;
+      header_kerr = 0;
+      foreach (header_bytes[i]) begin
+        header_bytes[i] = body[i].data;
+        if (body[i].kind != LNH_K_DATA) header_kerr = 1;
+      end
+      body.delete();
+      state = dph_start ? Replica : Idle;
+      foreach (words[i]) begin
+        words[i] = {header_bytes[4*i+3], header_bytes[4*i+2], header_bytes[4*i+1], header_bytes[4*i]};
+      end
+      lcw = words[3][31:16];
+      if (ignoring) return;
+      if (header_kerr || words[3][15:0] != 16'(lnh_ref_crc16(words[0], words[1], words[2])) || !lnh_tb_lc_ok(lcw) ||
+          lcw[3:0] != expect_seq) begin
+        refused++;
+        ignoring = 1;
+        note($sformatf("header %08h refused, sequence %0d against %0d, type %02h", words[2], lcw[3:0], expect_seq,
+                       words[0][4:0]));
+        return;
+      end
+      expect_seq = 4'((int'(expect_seq) + 1) % modulus());
+      accepted_at = lnh_tb_now;
+      owed = words[0][4:0] == TypeDph && !lcw[10];
+      owed_unsure = 0;
+    endfunction
+
+    // the replica of an accepted DPH forwards its length, and the specification does not say what a bad one does
+    function void replica_end();
+      bit [15:0] first;
+      bit [15:0] second;
+      bit kerr;
+      first = {body[1].data, body[0].data};
+      second = {body[3].data, body[2].data};
+      kerr = 0;
+      foreach (body[i]) if (body[i].kind != LNH_K_DATA) kerr = 1;
+      body.delete();
+      state = Idle;
+      if (owed && (kerr || first != second || !lnh_tb_lc_ok(first))) owed_unsure = 1;
+    endfunction
+
+    function void command_end();
+      bit [15:0] first;
+      bit [15:0] second;
+      bit first_ok;
+      bit second_ok;
+      bit [10:0] info;
+      first = {body[1].data, body[0].data};
+      second = {body[3].data, body[2].data};
+      first_ok = lnh_tb_lc_ok(first) && body[0].kind == LNH_K_DATA && body[1].kind == LNH_K_DATA;
+      second_ok = lnh_tb_lc_ok(second) && body[2].kind == LNH_K_DATA && body[3].kind == LNH_K_DATA;
+      body.delete();
+      state = Idle;
+      if (first_ok && second_ok && first != second) return;
+      if (!first_ok && !second_ok) return;
+      info = first_ok ? first[10:0] : second[10:0];
+      if (info == LcLrty && ignoring) note("LRTY");
+      if (info == LcLrty) ignoring = 0;
+    endfunction
+
+    function void data_end(bit aborted);
+      int size;
+      int unsigned crc;
+      bit [31:0] field;
+      bit kerr;
+      bit bad;
+      size = body.size() - 4;
+      state = Idle;
+      if (!counted) begin
+        body.delete();
+        return;
+      end
+      counted = 0;
+      kerr = 0;
+      for (int i = 0; i < size; i++) if (body[i].kind != LNH_K_DATA) kerr = 1;
+      bad = aborted || size < 4 || size - 4 > LNH_MAX_DPP;
+      if (!bad) begin
+        crc = lnh_ref_crc32_start();
+        for (int i = 0; i < size - 4; i++) crc = lnh_ref_crc32_byte(crc, body[i].data);
+        field = lnh_ref_crc32_field(crc);
+        for (int i = 0; i < 4; i++) if (body[size-4+i].data != field[8*i+:8]) bad = 1;
+      end
+      body.delete();
+      if (bad) count(1);
+      else if (kerr || counted_unsure) count(0);
+    endfunction
+
+    // a DPP without its end set, after which the hub's framing is not specified
+    function void overrun();
+      body.delete();
+      state = Idle;
+      if (counted) count(1);
+      counted = 0;
+      doubt = 1;
+    endfunction
+
+    // a cut packet is discarded, and the DPP of an accepted DPH is closed bad at the next entry to U0
+    function void leave_u0();
+      if (state == Data && counted) begin
+        if (doubt) unsure++;
+        else cut_sure = 1;
+      end else if (owed) begin
+        cut_unsure = 1;
+      end
+      if (lnh_tb_now - accepted_at < CutMargin) doubt = 1;
+      state = Idle;
+      window.delete();
+      body.delete();
+      owed = 0;
+      counted = 0;
+      clean_sdp = 0;
+    endfunction
+
+    function void enter_u0();
+      if (cut_sure) sure++;
+      if (cut_unsure) unsure++;
+      cut_sure = 0;
+      cut_unsure = 0;
+      ignoring = 0;
+    endfunction
+
+    function void link_down();
+      cut_sure = 0;
+      cut_unsure = 0;
+      ignoring = 0;
+      expect_seq = 0;
+      doubt = 0;
+      state = Idle;
+      window.delete();
+      body.delete();
+      owed = 0;
+      counted = 0;
+    endfunction
+  endclass
+
   class lnh_tb_pcs;
     lnh_tb_rng rng;
     int lanes = LNH_LANES;
@@ -405,6 +706,8 @@ package lnh_tb_pkg;
     int skp_ppm = 5000;
     int corrupt_rx_ppm;
     int corrupt_tx_ppm;
+    // a hit flips one bit of a data symbol and leaves every other symbol whole
+    bit flips_only;
     int backpressure_pct;
     int corrupted_rx;
     int corrupted_tx;
@@ -413,6 +716,7 @@ package lnh_tb_pkg;
     int carried_tx;
     lnh_tb_hit_track rx_hits = new();
     lnh_tb_hit_track tx_hits = new();
+    lnh_tb_dpp_track rx_dpp = new();
 
     function new(longint unsigned seed);
       rng = new(seed);
@@ -423,6 +727,8 @@ package lnh_tb_pkg;
       lanes = lnh_ref_lanes(port);
       rx_num = lnh_ref_rate(port, int'(gen2), int'(x2));
       tx_num = rx_num;
+      rx_dpp.gen2 = gen2;
+      rx_dpp.port = port;
     endfunction
 
     function void set_speed(bit gen2);
@@ -437,7 +743,12 @@ package lnh_tb_pkg;
     function lnh_tb_sym_t corrupt(lnh_tb_sym_t sym, int ppm, ref int counter);
       int kind;
       if (!rng.chance_ppm(ppm)) return sym;
+      if (flips_only && sym.kind != LNH_K_DATA) return sym;
       counter++;
+      if (flips_only) begin
+        sym.data ^= 8'(1 << rng.below(8));
+        return sym;
+      end
       if (sym.kind == LNH_K_DATA && rng.below(4) != 0) begin
         sym.data ^= 8'(1 << rng.below(8));
       end else begin
@@ -463,6 +774,7 @@ package lnh_tb_pkg;
       clean = source.pop_front();
       sym = corrupt(clean, corrupt_rx_ppm, corrupted_rx);
       rx_hits.symbol(clean, sym != clean);
+      rx_dpp.symbol(clean, sym);
       carried_rx++;
       if (sym.mark != 0) marks.push_back(sym.mark);
       return sym;

@@ -125,6 +125,8 @@ task automatic test_errors();
 
   // random header and link command corruption both ways
   for (int p = 0; p < NumPorts; p++) begin
+    counter(p, CntDppBad, value);
+    ports[p].pcs.rx_dpp.clear();
     ports[p].pcs.rx_hits.clear();
     ports[p].pcs.tx_hits.clear();
     ports[p].pcs.corrupt_rx_ppm = 300;
@@ -151,6 +153,7 @@ task automatic test_errors();
   end
   wait_idle(200_000, "random corruption");
   cycles(lnh_tb_hit_track::LbadAge);
+  dpp_bad_check("random corruption", 0, 0);
 
   // every refused header that opened its U0 period owes one LBAD
   owed_in = 0;

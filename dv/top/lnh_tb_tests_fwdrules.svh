@@ -537,6 +537,136 @@ task automatic test_fwd_down_queued();
   check_idle_credits("after the traffic");
 endtask
 
+// 6: DPP_BAD under random header errors
+
+// Random TPs and DPs of 0 to 1,024 bytes between the host and every device. With faults set, one header in
+// three fails its CRC-16 or its LCW CRC-5 or carries a control symbol, and one DP in six that does not has a bad
+// CRC-32 or ends with DPPABORT, each on its first transmission only.
+task automatic dpp_bad_traffic(lnh_tb_rng rng, int transfers, bit faults);
+  for (int i = 0; i < transfers; i++) begin
+    int port;
+    bit is_dp;
+    int length;
+    lnh_tb_packet packet;
+    while (open_transfers() > 4 * NumPorts) cycles(20);
+    port = 1 + rng.below(NumDs);
+    is_dp = rng.below(4) != 0;
+    length = rng.below(LNH_MAX_DPP + 1);
+    if (rng.below(2) == 0) packet = ports[0].agent.start(is_dp, port, length);
+    else packet = ports[port].agent.start(is_dp, 0, length);
+    if (faults) begin
+      case (rng.below(12))
+        0, 1: packet.fault = FaultHeaderCrc;
+        2: packet.fault = FaultLcwCrc;
+        3: packet.fault = FaultHeaderKind;
+        4: if (is_dp) packet.fault = FaultDppData;
+        5: if (is_dp) packet.fault = FaultDppAbort;
+        default: ;
+      endcase
+    end
+    if (rng.below(3) == 0) cycles(rng.below(300));
+  end
+endtask
+
+int dpp_bad_polled[MaxPorts];
+
+// DPP_BAD of every port against the range of its PCS model's receiver, which is then cleared with the counter
+task automatic dpp_bad_check(string where, bit exact, bit need_ignored = 1);
+  int value;
+  int ignored[2];
+  lnh_tb_dpp_track track;
+  ignored = '{0, 0};
+  for (int p = 0; p < NumPorts; p++) begin
+    track = ports[p].pcs.rx_dpp;
+    counter(p, CntDppBad, value);
+    value += dpp_bad_polled[p];
+    dpp_bad_polled[p] = 0;
+    $display("%s: port %0d at Gen %0d, %0d DPPs taken, %0d ignored, %0d headers refused, %0d bits flipped, %0d kinds changed, DPP_BAD %0d, expected %0d to %0d",
+             where, p, ports[p].ltssm.gen2 ? 2 : 1, track.dpps, track.ignored_dpps, track.refused, track.flips,
+             track.kind_hits, value, track.sure, track.sure + track.unsure);
+    if (value < track.sure || value > track.sure + track.unsure) begin
+      fail($sformatf("%s: DPP_BAD of port %0d is %0d after %0d DPPs taken and %0d ignored, expected %0d to %0d",
+                     where, p, value, track.dpps, track.ignored_dpps, track.sure, track.sure + track.unsure));
+    end
+    if (exact && track.unsure != 0) begin
+      fail($sformatf("%s: the count of port %0d is open by %0d, where only header and data bits were hit", where, p,
+                     track.unsure));
+    end
+    if (p > 0) ignored[int'(ports[p].ltssm.gen2)] += track.ignored_dpps;
+    track.clear();
+  end
+  if (need_ignored && (ignored[0] == 0 || ignored[1] == 0)) begin
+    fail($sformatf("%s: devices at Gen 1 sent %0d DPPs that the hub had to ignore, at Gen 2 %0d, expected some of each",
+                   where, ignored[0], ignored[1]));
+  end
+endtask
+
+// +dpp_trace polls DPP_BAD every 64 cycles, so that each count can be placed against the model's trace
+task automatic dpp_bad_poll();
+  int value;
+  forever begin
+    cycles(64);
+    for (int p = 0; p < NumPorts; p++) begin
+      counter(p, CntDppBad, value);
+      if (value != 0) $display("%0d DPP_BAD of port %0d read %0d", lnh_tb_now, p, value);
+      dpp_bad_polled[p] += value;
+    end
+  end
+endtask
+
+// Header errors from the partners, then bits flipped at random toward the hub, with port 0 at Gen 2x1 and then
+// at Gen 1x1. The partners' receive checks and the scoreboard stay on throughout.
+task automatic test_dpp_bad_random();
+  lnh_tb_rng rng = new(64'(seed) + 91);
+  int value;
+  int transfers;
+  string where;
+
+  transfers = count > 0 ? count : 120;
+  start_hub(8'b1010_0101);
+  sb.clean = 0;
+  for (int p = 0; p < NumPorts; p++) begin
+    counter(p, CntDppBad, value);
+    ports[p].pcs.rx_dpp.clear();
+  end
+  lnh_tb_dpp_trace = $test$plusargs("dpp_trace");
+  if (lnh_tb_dpp_trace) begin
+    fork
+      dpp_bad_poll();
+    join_none
+  end
+
+  for (int round = 0; round < 2; round++) begin
+    where = fwd_mode_name();
+    dpp_bad_traffic(rng, transfers, 1);
+    wait_idle(3_000_000, {where, ", header errors"});
+    if (ports[0].pcs.rx_dpp.ignored_dpps == 0) fail({where, ": the host sent no DPP that the hub had to ignore"});
+    dpp_bad_check({where, ", header errors"}, 1);
+
+    for (int p = 0; p < NumPorts; p++) begin
+      ports[p].pcs.flips_only = 1;
+      ports[p].pcs.corrupt_rx_ppm = 1000;
+    end
+    dpp_bad_traffic(rng, transfers / 2, 0);
+    for (int p = 0; p < NumPorts; p++) ports[p].pcs.corrupt_rx_ppm = 0;
+    wait_idle(3_000_000, {where, ", flipped bits"});
+    dpp_bad_check({where, ", flipped bits"}, 0, 0);
+    for (int p = 0; p < NumPorts; p++) ports[p].pcs.flips_only = 0;
+
+    // every link goes down, so that the next round starts from a known receive state on each
+    if (round == 0) begin
+      for (int p = 0; p < NumPorts; p++) ports[p].ltssm.hold_down = 1;
+      cycles(100);
+      if (!ports[0].set_mode(0, 0)) fail("port 0 did not take Gen 1x1 with its link down");
+      for (int p = 0; p < NumPorts; p++) ports[p].ltssm.hold_down = 0;
+      wait_ready(0, NumDs, 200_000);
+      cycles(2000);
+    end
+  end
+  sb.check_drained("DPP_BAD under header errors");
+  check_partners("DPP_BAD under header errors");
+endtask
+
 // forwarding rules group
 initial begin
   wait (tests_go);
@@ -559,6 +689,11 @@ initial begin
     "top_fwd_release": begin
       test_claimed = 1'b1;
       test_fwd_release();
+      tests_done = 1'b1;
+    end
+    "top_dpp_bad_random": begin
+      test_claimed = 1'b1;
+      test_dpp_bad_random();
       tests_done = 1'b1;
     end
     "top_fwd_down_queued": begin

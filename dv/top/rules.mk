@@ -317,3 +317,7 @@ test-top_init_values: $(DV_TOP_BUILD)/small/sim $(DV_TOP_BUILD)/large/sim
 TESTS += top_recovery_edges top_recovery_edges_1x1 top_recovery_edges_2x2
 $(eval $(call lnh_top_both,top_recovery_edges,,+up_mode=2x1 +watchdog=40000000))
 $(foreach mode,1x1 2x2,$(eval $(call lnh_top_both,top_recovery_edges_$(mode),top_recovery_edges,+up_mode=$(mode) +cut_ports=1 +watchdog=20000000)))
+
+# DPP_BAD against the PCS model's receiver under random header errors and flipped data bits
+TESTS += top_dpp_bad_random
+$(eval $(call lnh_top_both,top_dpp_bad_random))

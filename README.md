@@ -284,13 +284,20 @@ tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`,
 ## Known issues
 
 The block misses two targets of the requirements and the half hour of `make ci`, and `make pnr` is not passed,
-because no hub has been laid out whole. No fault of the RTL is shown by a listed test. `lnh_port` and the units
+because no hub has been laid out whole. Of the listed tests only `top_dpp_bad_random` shows a fault of the RTL. `lnh_port` and the units
 inside it changed after their layouts, which are not made again on the present RTL (see Sign-off status), so this
 is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
   writer's window (`doc/architecture.rst`, Cut-through forwarding).
+- `DPP_BAD` counts DPPs that the hub must ignore, because they belong to a header that failed its checks or
+  arrive while the receiver ignores until LRTY (`doc/interface.rst`, Receiving headers and Errors).
+  `make test-top_dpp_bad_random` reads one or two counts on port 0 above the prediction of its PCS model, at
+  Gen 2x1 9 against 8 (small build) and 9 against 7 (large), and on the large build at Gen 1x1 6 against 5 with
+  header errors and 16 against 15 with flipped data bits. Every downstream port matches exactly. In a run of the
+  small build with `+dpp_trace` the extra count came within 80 cycles of the start of a DPP that followed a
+  refused TP before LRTY. The test is listed in `dv/known_failing.txt`.
 - The acknowledgment latency with every port loaded misses 120 cycles, because link commands cannot interrupt a
   DP that is already leaving on the same link (review case R9). An LBAD waits for the packet in progress in the
   same way, so the loaded LBAD latency misses too. The bound, the time the longest DP on that link takes to
