@@ -436,6 +436,7 @@ package lnh_tb_pkg;
     int unsure;
     int dpps;
     int ignored_dpps;
+    int ignored_bad;
     int refused;
     int flips;
     int kind_hits;
@@ -445,6 +446,7 @@ package lnh_tb_pkg;
       unsure = 0;
       dpps = 0;
       ignored_dpps = 0;
+      ignored_bad = 0;
       refused = 0;
       flips = 0;
       kind_hits = 0;
@@ -628,11 +630,6 @@ package lnh_tb_pkg;
       bit bad;
       size = body.size() - 4;
       state = Idle;
-      if (!counted) begin
-        body.delete();
-        return;
-      end
-      counted = 0;
       kerr = 0;
       for (int i = 0; i < size; i++) if (body[i].kind != LNH_K_DATA) kerr = 1;
       bad = aborted || size < 4 || size - 4 > LNH_MAX_DPP;
@@ -643,6 +640,16 @@ package lnh_tb_pkg;
         for (int i = 0; i < 4; i++) if (body[size-4+i].data != field[8*i+:8]) bad = 1;
       end
       body.delete();
+      if (!counted) begin
+        if (bad) begin
+          ignored_bad++;
+          note($sformatf("ignored DPP of %0d bytes ends bad", size - 4));
+        end else begin
+          note($sformatf("ignored DPP of %0d bytes ends good", size - 4));
+        end
+        return;
+      end
+      counted = 0;
       if (bad) count(1);
       else if (kerr || counted_unsure) count(0);
     endfunction

@@ -153,7 +153,7 @@ task automatic test_errors();
   end
   wait_idle(200_000, "random corruption");
   cycles(lnh_tb_hit_track::LbadAge);
-  dpp_bad_check("random corruption", 0, 0);
+  dpp_bad_check("random corruption", 0);
 
   // every refused header that opened its U0 period owes one LBAD
   owed_in = 0;

@@ -541,18 +541,22 @@ endtask
 
 // Random TPs and DPs of 0 to 1,024 bytes between the host and every device. With faults set, one header in
 // three fails its CRC-16 or its LCW CRC-5 or carries a control symbol, and one DP in six that does not has a bad
-// CRC-32 or ends with DPPABORT, each on its first transmission only.
+// CRC-32 or ends with DPPABORT, each on its first transmission only. After one transfer in eight the same
+// partner also sends two DPs, the first with a bad CRC-16 and the second with a bad CRC-32, so that bad DPPs
+// also arrive while the hub ignores.
 task automatic dpp_bad_traffic(lnh_tb_rng rng, int transfers, bit faults);
   for (int i = 0; i < transfers; i++) begin
     int port;
+    bit from_host;
     bit is_dp;
     int length;
     lnh_tb_packet packet;
     while (open_transfers() > 4 * NumPorts) cycles(20);
     port = 1 + rng.below(NumDs);
+    from_host = rng.below(2) == 0;
     is_dp = rng.below(4) != 0;
     length = rng.below(LNH_MAX_DPP + 1);
-    if (rng.below(2) == 0) packet = ports[0].agent.start(is_dp, port, length);
+    if (from_host) packet = ports[0].agent.start(is_dp, port, length);
     else packet = ports[port].agent.start(is_dp, 0, length);
     if (faults) begin
       case (rng.below(12))
@@ -563,27 +567,33 @@ task automatic dpp_bad_traffic(lnh_tb_rng rng, int transfers, bit faults);
         5: if (is_dp) packet.fault = FaultDppAbort;
         default: ;
       endcase
+      if (rng.below(8) == 0) begin
+        for (int k = 0; k < 2; k++) begin
+          if (from_host) packet = ports[0].agent.start(1, port, rng.below(LNH_MAX_DPP + 1));
+          else packet = ports[port].agent.start(1, 0, rng.below(LNH_MAX_DPP + 1));
+          packet.fault = k == 0 ? FaultHeaderCrc : FaultDppData;
+        end
+      end
     end
     if (rng.below(3) == 0) cycles(rng.below(300));
   end
 endtask
 
 int dpp_bad_polled[MaxPorts];
+int dpp_bad_ignored[3];
 
 // DPP_BAD of every port against the range of its PCS model's receiver, which is then cleared with the counter
-task automatic dpp_bad_check(string where, bit exact, bit need_ignored = 1);
+task automatic dpp_bad_check(string where, bit exact);
   int value;
-  int ignored[2];
   lnh_tb_dpp_track track;
-  ignored = '{0, 0};
   for (int p = 0; p < NumPorts; p++) begin
     track = ports[p].pcs.rx_dpp;
     counter(p, CntDppBad, value);
     value += dpp_bad_polled[p];
     dpp_bad_polled[p] = 0;
-    $display("%s: port %0d at Gen %0d, %0d DPPs taken, %0d ignored, %0d headers refused, %0d bits flipped, %0d kinds changed, DPP_BAD %0d, expected %0d to %0d",
-             where, p, ports[p].ltssm.gen2 ? 2 : 1, track.dpps, track.ignored_dpps, track.refused, track.flips,
-             track.kind_hits, value, track.sure, track.sure + track.unsure);
+    $display("%s: port %0d at Gen %0d, %0d DPPs taken, %0d ignored (%0d of them bad), %0d headers refused, %0d bits flipped, %0d kinds changed, DPP_BAD %0d, expected %0d to %0d",
+             where, p, ports[p].ltssm.gen2 ? 2 : 1, track.dpps, track.ignored_dpps, track.ignored_bad, track.refused,
+             track.flips, track.kind_hits, value, track.sure, track.sure + track.unsure);
     if (value < track.sure || value > track.sure + track.unsure) begin
       fail($sformatf("%s: DPP_BAD of port %0d is %0d after %0d DPPs taken and %0d ignored, expected %0d to %0d",
                      where, p, value, track.dpps, track.ignored_dpps, track.sure, track.sure + track.unsure));
@@ -592,12 +602,9 @@ task automatic dpp_bad_check(string where, bit exact, bit need_ignored = 1);
       fail($sformatf("%s: the count of port %0d is open by %0d, where only header and data bits were hit", where, p,
                      track.unsure));
     end
-    if (p > 0) ignored[int'(ports[p].ltssm.gen2)] += track.ignored_dpps;
+    // the host, devices at Gen 1 and devices at Gen 2
+    dpp_bad_ignored[p == 0 ? 0 : ports[p].ltssm.gen2 ? 2 : 1] += track.ignored_bad;
     track.clear();
-  end
-  if (need_ignored && (ignored[0] == 0 || ignored[1] == 0)) begin
-    fail($sformatf("%s: devices at Gen 1 sent %0d DPPs that the hub had to ignore, at Gen 2 %0d, expected some of each",
-                   where, ignored[0], ignored[1]));
   end
 endtask
 
@@ -640,7 +647,6 @@ task automatic test_dpp_bad_random();
     where = fwd_mode_name();
     dpp_bad_traffic(rng, transfers, 1);
     wait_idle(3_000_000, {where, ", header errors"});
-    if (ports[0].pcs.rx_dpp.ignored_dpps == 0) fail({where, ": the host sent no DPP that the hub had to ignore"});
     dpp_bad_check({where, ", header errors"}, 1);
 
     for (int p = 0; p < NumPorts; p++) begin
@@ -650,7 +656,7 @@ task automatic test_dpp_bad_random();
     dpp_bad_traffic(rng, transfers / 2, 0);
     for (int p = 0; p < NumPorts; p++) ports[p].pcs.corrupt_rx_ppm = 0;
     wait_idle(3_000_000, {where, ", flipped bits"});
-    dpp_bad_check({where, ", flipped bits"}, 0, 0);
+    dpp_bad_check({where, ", flipped bits"}, 0);
     for (int p = 0; p < NumPorts; p++) ports[p].pcs.flips_only = 0;
 
     // every link goes down, so that the next round starts from a known receive state on each
@@ -662,6 +668,10 @@ task automatic test_dpp_bad_random();
       wait_ready(0, NumDs, 200_000);
       cycles(2000);
     end
+  end
+  if (dpp_bad_ignored[0] == 0 || dpp_bad_ignored[1] == 0 || dpp_bad_ignored[2] == 0) begin
+    fail($sformatf("bad DPPs that the hub had to ignore: %0d from the host, %0d from devices at Gen 1, %0d at Gen 2, expected some from each",
+                   dpp_bad_ignored[0], dpp_bad_ignored[1], dpp_bad_ignored[2]));
   end
   sb.check_drained("DPP_BAD under header errors");
   check_partners("DPP_BAD under header errors");

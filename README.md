@@ -292,12 +292,14 @@ is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
   writer's window (`doc/architecture.rst`, Cut-through forwarding).
 - `DPP_BAD` counts DPPs that the hub must ignore, because they belong to a header that failed its checks or
-  arrive while the receiver ignores until LRTY (`doc/interface.rst`, Receiving headers and Errors).
-  `make test-top_dpp_bad_random` reads one or two counts on port 0 above the prediction of its PCS model, at
-  Gen 2x1 9 against 8 (small build) and 9 against 7 (large), and on the large build at Gen 1x1 6 against 5 with
-  header errors and 16 against 15 with flipped data bits. Every downstream port matches exactly. In a run of the
-  small build with `+dpp_trace` the extra count came within 80 cycles of the start of a DPP that followed a
-  refused TP before LRTY. The test is listed in `dv/known_failing.txt`.
+  arrive while the receiver ignores until LRTY (`doc/interface.rst`, Receiving headers and Errors), when such a
+  DPP is itself bad (a bad CRC-32 or DPPABORT). `make test-top_dpp_bad_random` reads one or two counts above the
+  prediction of the PCS models on Gen 1 ports, Gen 2 ports and port 0, and on every port the excess equals the
+  number of ignored DPPs that were bad: 3 of 97 ignored DPPs on the small build and 5 of 95 on the large. Every
+  port without a bad ignored DPP matches exactly, so the ignored DPPs with a good CRC-32 are not counted. The
+  test is listed in `dv/known_failing.txt`. Its small-build run also fails its own stimulus check, because none
+  of the host's bad DPPs arrived while the hub ignored, so that check needs more such pairs from the host before
+  the test can pass after a mend.
 - The acknowledgment latency with every port loaded misses 120 cycles, because link commands cannot interrupt a
   DP that is already leaving on the same link (review case R9). An LBAD waits for the packet in progress in the
   same way, so the loaded LBAD latency misses too. The bound, the time the longest DP on that link takes to
