@@ -1010,7 +1010,9 @@ table in the design review document.
        Gen 2x1 and then, after every link has gone down and trained again, at Gen 1x1. On its first transmission
        one header in three fails its CRC-16 or CRC-5 or carries a control symbol, and one other DP in six has a
        bad CRC-32 or ends with DPPABORT. After one transfer in eight the same partner also sends two DPs, the
-       first with a bad CRC-16 and the second with a bad CRC-32. ``DPP_BAD`` of every port must equal the PCS
+       first with a bad CRC-16 and the second with a bad CRC-32, and each round ends with one such pair from
+       the host and from a device of each speed, sent with all their credits back. ``DPP_BAD`` of every port must
+       equal the PCS
        model's prediction (see Scoreboard checks) with no margin, and over the test devices at Gen 1, devices at
        Gen 2 and the host must each have sent bad DPPs that the hub had to ignore. Then 60 transfers each round
        with data bits flipped toward the hub at 1,000 ppm, checked against the predicted range, which stays exact
@@ -1404,9 +1406,8 @@ top_goodput gives a goodput ratio of 0.873 against its target of 0.80 on its red
 test-top_goodput``, 62 CPU s in 115 s of wall time on a loaded machine). top_stream's gen
 1 phase ended DPPs with DPPABORT while its PCS models exceeded the SKP margin of the Rates section. With the margin held it passes on both builds. top_cut_stress passes on both
 builds (240 DPPs small, 420 large), and top_cut_replay and top_ack_idle pass on both in ``make ci``. Neither is in
-``dv/known_failing.txt``. top_dpp_bad_random fails on both builds and is listed there, because every port counts
-in ``DPP_BAD`` the ignored DPPs that are themselves bad (README.md, Known issues). Its small-build run also
-fails its stimulus check, with no bad DPP from the host among those the hub ignored. Every other top-level test passes in ``make ci`` on the present RTL. On the RTL before the last writer fix the goodput run of ``make test-long`` found bytes
+``dv/known_failing.txt``. top_dpp_bad_ignore, top_dpp_bad_seq and top_dpp_bad_random pass on both builds. On the
+deframer before its count waited for the bind, top_dpp_bad_random counted every ignored DPP that was itself bad. On the RTL before the last writer fix the goodput run of ``make test-long`` found bytes
 992 to 995 of a 1,024-byte DPP changed under a good CRC-32 eight times (review case W7). The lost-header phase of
 top_errors sends Type 2 DPs behind the lost TP, because the hub advertises a single Type 1 credit and the lost TP
 holds it. top_type2_wait runs on the large build and the others on the small build, top_random on both. The

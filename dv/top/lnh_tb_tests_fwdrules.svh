@@ -543,7 +543,8 @@ endtask
 // three fails its CRC-16 or its LCW CRC-5 or carries a control symbol, and one DP in six that does not has a bad
 // CRC-32 or ends with DPPABORT, each on its first transmission only. After one transfer in eight the same
 // partner also sends two DPs, the first with a bad CRC-16 and the second with a bad CRC-32, so that bad DPPs
-// also arrive while the hub ignores.
+// also arrive while the hub ignores, and the phase ends with one such pair from the host and from a device of
+// each speed.
 task automatic dpp_bad_traffic(lnh_tb_rng rng, int transfers, bit faults);
   for (int i = 0; i < transfers; i++) begin
     int port;
@@ -576,6 +577,26 @@ task automatic dpp_bad_traffic(lnh_tb_rng rng, int transfers, bit faults);
       end
     end
     if (rng.below(3) == 0) cycles(rng.below(300));
+  end
+
+  // one such pair from the host and from a device of each speed, each with all its credits back, so that
+  // every kind of sender has a bad DPP arrive while the hub ignores
+  if (faults) begin
+    for (int source = 0; source < 3; source++) begin
+      int device;
+      lnh_tb_packet packet;
+      device = 0;
+      for (int p = NumDs; p >= 1; p--) begin
+        if (source != 0 && ports[p].ltssm.gen2 == (source == 2)) device = p;
+      end
+      if (source != 0 && device == 0) continue;
+      while (open_transfers() > 0) cycles(20);
+      for (int k = 0; k < 2; k++) begin
+        if (source == 0) packet = ports[0].agent.start(1, 1 + rng.below(NumDs), 1 + rng.below(LNH_MAX_DPP));
+        else packet = ports[device].agent.start(1, 0, 1 + rng.below(LNH_MAX_DPP));
+        packet.fault = k == 0 ? FaultHeaderCrc : FaultDppData;
+      end
+    end
   end
 endtask
 
