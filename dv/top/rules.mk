@@ -329,3 +329,7 @@ RECOVERY_EDGES_PORT0_RUN := +cut_ports=1 +watchdog=20000000
 TESTS += top_recovery_edges top_recovery_edges_1x1 top_recovery_edges_2x2
 $(eval $(call lnh_top_both,top_recovery_edges,,$(RECOVERY_EDGES_RUN) +cut_rotate))
 $(foreach mode,1x1 2x2,$(eval $(call lnh_top_both,top_recovery_edges_$(mode),top_recovery_edges,+up_mode=$(mode) $(RECOVERY_EDGES_PORT0_RUN) +cut_rotate)))
+
+# DPP_BAD against the PCS model's receiver under random header errors and flipped data bits
+TESTS += top_dpp_bad_random
+$(eval $(call lnh_top_both,top_dpp_bad_random))
