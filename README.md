@@ -507,6 +507,11 @@ Gen 2x2 on port 0:
   up to five DPs, about 15 cycles each. Copies stay in the hub for up to 635 cycles on the small build and 1,465
   on the large, about 1.6 and 3.7 DP times, which fits a copy that leaves behind the DPHs that `lnh_tx_replay`
   has already taken, as the ordering rules require. Neither `lnh_sched` nor `lnh_itp` was changed for this.
+- A DPP whose SDPSTART arrives with no DPH owed is counted in `DPP_BAD` unless the receiver waits for LRTY. The
+  deframer starts that wait itself for a header that fails CRC-16, CRC-5 or the K check, but learns of a sequence
+  error or a Recovery request from `lnh_rx_ack` with the record's bind, three cycles after the record. A stray DPP
+  dropped in those cycles after a header with a wrong sequence number is still counted. No test sends one there
+  (`doc/units/link_framing.rst`, Records and streams).
 - At eight lanes the deframer can report two bad DPP events in one cycle. The second pulse of `dpp_bad_o` follows
   a cycle later, up to three wait, and a run of two stray sets in every cycle loses pulses beyond that.
 - In the small build a downstream reader that falls back to the pool with a full buffer gets its line with 1 cycle
