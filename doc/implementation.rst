@@ -397,11 +397,9 @@ the flow buffers during placement, so its tree is timed here too. Besides the wo
 the 2,000 worst endpoints of each path group for paths that run through more than one kept unit or through the
 glue logic, and names the worst of them with the units it crosses.
 
-``make place BUILD=small`` was run once, on the tree before the changes to ``lnh_port``, ``lnh_hub`` and
-``lnh_sched`` that Layout names. Of these only ``lnh_hub`` lies on a failing path, and its change is three new
-inputs of ``lnh_port`` that the path does not pass through. Synthesis took 28
-minutes and the floorplan about 15 on a shared machine, and the steps from global placement to the end of the
-timing 73 minutes, with at most 4.4 GB. It failed setup at WC.
+``make place BUILD=small`` was run on the present RTL, on a shared machine beside unit layouts and test runs.
+Synthesis took 18 minutes with at most 2.6 GB, and the floorplan and placement with their timing 63 minutes with
+at most 4.4 GB. It fails setup and recovery at WC.
 
 .. list-table::
    :header-rows: 1
@@ -411,28 +409,35 @@ timing 73 minutes, with at most 4.4 GB. It failed setup at WC.
      - Slack (ps)
      - Path
    * - WC setup, every path
-     - -235.2
-     - From the hub port ``up_link_i`` through the glue logic of ``lnh_hub`` and port 0's ``lnh_buf_reader``
-       (its ``down_i``) to ``slot_free_o`` of ``lnh_buf_slots`` (25 cells). The 20 worst endpoints are all
-       ``slot_free_o`` and ``held_q`` registers of ``lnh_buf_slots``, the twentieth at -136.0 ps.
+     - -206.0
+     - From the hub port ``up_link_i`` through the glue logic of ``lnh_hub`` into the read stage of port 0's
+       ``lnh_tx_framer`` (``held_seq_q``, 30 cells, 444 ps of it the input delay and about 300 ps three wire
+       buffers that carry the link state across the die). The framer's ``held_q``, ``rd_req_o`` and
+       ``issue_seq_q`` registers follow at -192 to -182 ps.
    * - WC setup, register to register
-     - -35.3
-     - From the line queue read pointer of the writer of port 2 through its window to the ``fill_q`` of the
-       reader of port 4 (36 cells), the path that ``make synth BUILD=large`` names before placement.
+     - -204.4
+     - From the reset synchronizer to ``back_ptr_q`` of port 0's ``lnh_buf_reader``, which the reset clears
+       synchronously (25 cells, 24 of them buffers of the reset net).
    * - WC recovery, the reset tree
-     - 50.1
-     - From the reset synchronizer to the ``itp_patch`` registers of port 0.
+     - -174.0
+     - From the reset synchronizer to the staging FIFO of the pool writer of port 4 (24 buffers in a chain).
    * - BC setup, every path
-     - 734.8
-     - From ``up_link_i`` to ``slot_free_o`` of ``lnh_buf_slots`` (27 cells).
-   * - BC setup, register to register
-     - 777.3
-     - The reset tree into port 0's ``itp_patch``.
+     - 613.9
+     - The reset net into ``back_ptr_q`` of port 0's reader (24 cells).
 
-Of the 4,000 worst endpoints at WC, 3,916 end a path that crosses units. The hub has 452,360 cells after
-placement, 60,704 registers and 18 macros. The two failing paths want a change of the RTL, a register on the
-readers' ``down_i`` and a register between the writer's window and the reader's fill logic, and neither has been
-made. The large hub has not been placed.
+Of the 4,000 worst endpoints at WC, 3,707 end a path that crosses units. The hub has 452,771 cells after
+placement, 60,884 registers and 18 macros. The run before the pool took its port down from a register failed at
+-235.2 ps, from ``up_link_i`` through port 0's pool reader into the slot state, with recovery met by 50.1 ps,
+and that path no longer appears. Its worst path between registers, -35.3 ps, ran from a pool writer's line
+queue through its bank request and the bank arbiter's grant into another port's reader (``fill_q``). It is not
+among the 20 worst endpoints of the present run, whose slack below them was not read. No register was added on
+it, because a registered grant or bank request costs the writers and readers a cycle of every bank access.
+
+Both failing paths of the present run want a change of the RTL. The link state of every hub port can be
+registered once in ``lnh_hub`` before it fans out, at the cost of a cycle in every reaction to the LTSSM, and the
+synchronized reset wants either a tree built for it in the flow or a local copy of the reset in each unit. The
+flow buffers the reset net (8,464 loads) for wire length only, as a chain, so the reset's arrival varies from
+run to run with the placement. The large hub has not been placed.
 
 ``make pnr-unit UNIT=lnh_buf`` (the pool as one block, small build) was started once. It reached detailed
 routing after 2 hours 50 minutes on a shared machine (global placement 36 minutes, global routing 58) and used

@@ -427,16 +427,18 @@ is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
   check has not been rewritten, and the test is listed in `dv/known_failing.txt`.
 - `make pnr` is not passed, because no layout of a whole hub has been made (see Sign-off status). The glue
   logic of each hub, the hub ports and the reset tree are timed only after placement, in the small hub.
-- The small hub fails setup at WC after placement (`make place BUILD=small`, wires estimated from the placement,
-  ideal clock). The worst path, -235.2 ps, runs from the hub port `up_link_i` through the glue logic and port 0's
-  pool reader (`down_i`) into the slot state of `lnh_buf_slots` (25 cells), and the 20 worst endpoints are all
-  slot state registers. The worst path between two registers, -35.3 ps, runs from a pool writer's line queue
-  pointer through its window to another port's reader `fill_q` (36 cells). Both want a register in the RTL, and
-  neither has been added. The reset tree meets recovery with 50.1 ps, and BC has 734.8 ps to spare. The placement
-  was made on the tree before the present changes to `lnh_port`, `lnh_hub` and `lnh_sched`, and the large hub has
-  not been placed. The unit layouts do not time these paths, because each assumes 444 ps outside every port, and
-  `make unit-paths` lists the 20 outputs of 12 kept units that depend on an input of the same unit in the same
-  cycle (`doc/implementation.rst`, Paths between units, Hub placement).
+- The small hub fails setup and recovery at WC after placement (`make place BUILD=small`, wires estimated from
+  the placement, ideal clock), in both runs made. The present run fails setup by 206.0 ps on a path from the hub
+  port `up_link_i` through the glue logic into port 0's `lnh_tx_framer` (30 cells, about 300 ps of it wire
+  buffers that carry the link state across the die), by 204.4 ps between registers on the synchronized reset
+  into a pool reader's `back_ptr_q`, and recovery by 174.0 ps on the reset net, which the flow buffers as a chain
+  of 24 buffers. The run before the pool took its port down from a register failed by 235.2 ps on a path from
+  `up_link_i` into the pool's slot state, with recovery met by 50.1 ps. The fixes want RTL changes that have not
+  been made: the link state of each hub port registered once before it fans out, and a reset tree built by the
+  flow or a local copy of the reset in each unit. BC has 613.9 ps to spare. The large hub has not been placed.
+  The unit layouts do not time these paths, because each assumes 444 ps outside every port, and
+  `make unit-paths` lists the outputs of kept units that depend on an input of the same unit in the same cycle
+  (`doc/implementation.rst`, Paths between units, Hub placement).
 - A unit layout times the minimum delay of its inputs from a register clock of the unit, because inside the hub
   they are launched by registers on the same clock tree. With every input timed from the clock port,
   `lnh_router`, `lnh_itp` and `lnh_lmp` stopped in clock tree synthesis, since hold repair of the flops fed
@@ -445,8 +447,9 @@ is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
   not been made.
 - The timing of `make synth` treats the synchronized reset of a hub as ideal. Because each unit is a module of
   its own, the reset leaves the synchronizer on one unbuffered net (8,464 loads in the small hub), which gave
-  -44,970.6 ps of setup slack on earlier RTL. The buffer tree that placement gives it meets recovery with 50.1 ps
-  at WC in `make place BUILD=small`, with an ideal clock. The large hub's reset tree is not timed.
+  -44,970.6 ps of setup slack on earlier RTL. The buffers that placement gives it fail recovery by 174.0 ps at WC
+  in the present run of `make place BUILD=small`, with an ideal clock, and met it by 50.1 ps in the run before.
+  The large hub's reset tree is not timed.
 - `make ci` is above the requirements' half hour on two cores, at 76 minutes 35 seconds and 143 CPU minutes on
   two cores of a loaded machine for release 1.0, and at 336 CPU minutes on eight cores on the present RTL, which
   cannot fit an hour on two cores (see Building and testing). The runs of `top_recovery_edges` at their full
