@@ -377,12 +377,12 @@ through the row.
      - ``pkt_i``, ``speed_i``
      -
 
-The worst path of the large hub in ``make synth BUILD=large`` runs between pool units, from the read pointer of an
-``lnh_buf_writer`` line queue through the writer's window to the ``fill_q`` of a reader (39 cells, 391.6 ps of
-slack at WC), so no layout contains it. In the small hub the worst path lies inside port 0's deframer, and the
-run reports no path between units on its own. On the RTL of release 1.0 the worst internal path of the small hub
-ran from the line pointer of one reader to the ``fill_q`` of another (32 cells). These figures are taken before
-placement, with ideal clocks and no wire parasitics.
+The worst path of the large hub in ``make synth BUILD=large`` runs between pool units, from the read pointer of
+port 0's ``lnh_buf_writer`` line queue through its bank request, the bank arbiter of ``lnh_buf_bank`` and its
+grant to the ``fill_q`` of port 0's reader (43 cells, 312.9 ps of slack at WC), so no layout contains it. In the
+small hub the worst path lies inside port 0's deframer. On the RTL of release 1.0 the worst internal path of the
+small hub ran from the line pointer of one reader to the ``fill_q`` of another (32 cells). These figures are taken
+before placement, with ideal clocks and no wire parasitics.
 
 Hub placement
 -------------
@@ -456,12 +456,9 @@ fakeram macros.
 Hubs
 ----
 
-Both hubs were synthesized with the hierarchy described under Unit hierarchy, on the present RTL except for the
-later changes to ``lnh_port`` listed under Layout. The small hub
-took 36 minutes on two cores and the large hub 52 minutes on three, on a shared machine at a load average near
-30 with unit layouts beside them, timing included. The small hub was synthesized from the tree before port 0's
-writer of the large build was given its eighth line, a change that leaves the small build's parameters as they
-were.
+Both hubs were synthesized with the hierarchy described under Unit hierarchy, on the present RTL, on a shared
+machine beside unit layouts and test runs. The small hub took 18 minutes with at most 2.6 GB and the large hub
+32 minutes with at most 4.2 GB, timing included, on four cores each.
 
 .. list-table::
    :header-rows: 1
@@ -476,26 +473,27 @@ were.
      - WC internal (ps)
      - BC internal (ps)
    * - ``make synth BUILD=small``
-     - 425,458
-     - 61,140
+     - 426,101
+     - 61,250
      - 18
-     - 379.1
-     - 1,169.7
-     - 379.1
-     - 1,346.4
+     - 312.2
+     - 1,163.3
+     - 312.2
+     - 1,304.7
    * - ``make synth BUILD=large``
-     - 735,644
-     - 100,331
+     - 734,552
+     - 100,507
      - 36
-     - 391.6
-     - 1,143.8
-     - 391.6
-     - 1,335.2
+     - 312.9
+     - 1,145.3
+     - 312.9
+     - 1,309.4
 
-The worst path of the small hub at both corners runs inside port 0's deframer, from its ``index_q`` register to
-another of its registers (37 cells). In the large hub the worst path at both corners runs from the read pointer of
-a pool writer's line queue, through the writer's window, to the ``fill_q`` of a pool reader (39 cells), a path
-between two units. At BC the worst path of both hubs is a port path from ``link_i`` to ``link_req_o`` (8 cells).
+The worst path between registers of the small hub runs inside port 0's deframer at both corners, from its
+``index_q`` register to another of its registers (37 cells at WC). In the large hub it runs from the read
+pointer of port 0's pool writer's line queue, through its bank request and the bank arbiter, to the ``fill_q`` of
+port 0's reader (43 cells), a path between units. At BC the worst path of both hubs is a port path from
+``ds_link_i`` to ``ds_link_req_o`` (8 cells).
 
 The unit tables below were written by ``syn/lnh_units_fold.py`` from the ``lnh_units_synth.txt`` of each run,
 which the timing script counts in the netlist (``python3 syn/lnh_units_fold.py <reports>/lnh_units_synth.txt``).
@@ -518,21 +516,21 @@ The unit table of ``make synth BUILD=small``:
      - Registers
    * - ``u_hub.g_port[0].u_port.u_deframer``
      - 1
-     - 17,069
-     - 1,036
-     - 17,069
-     - 1,036
+     - 17,572
+     - 1,053
+     - 17,572
+     - 1,053
    * - ``u_hub.g_port[0].u_port.u_framer``
      - 1
-     - 12,475
+     - 12,444
      - 930
-     - 12,475
+     - 12,444
      - 930
    * - ``u_hub.g_port[0].u_port.u_itp_patch``
      - 1
-     - 1,313
+     - 1,296
      - 55
-     - 1,313
+     - 1,296
      - 55
    * - ``u_hub.g_port[0].u_port.u_lmp``
      - 1
@@ -548,39 +546,39 @@ The unit table of ``make synth BUILD=small``:
      - 59
    * - ``u_hub.g_port[0].u_port.u_rx_ack``
      - 1
-     - 3,068
+     - 3,038
      - 692
-     - 3,068
+     - 3,038
      - 692
    * - ``u_hub.g_port[0].u_port.u_sched``
      - 1
-     - 5,972
-     - 913
-     - 5,972
-     - 913
+     - 6,061
+     - 919
+     - 6,061
+     - 919
    * - ``u_hub.g_port[0].u_port.u_tx_replay``
      - 1
      - 20,206
-     - 3,449
+     - 3,451
      - 20,206
-     - 3,449
+     - 3,451
    * - ``u_hub.g_port[1-4].u_port.u_deframer``
      - 4
-     - 9,297 to 9,753
-     - 803
-     - 38,156
-     - 3,212
+     - 9,307 to 9,765
+     - 820
+     - 38,128
+     - 3,280
    * - ``u_hub.g_port[1-4].u_port.u_framer``
      - 4
-     - 7,755 to 8,146
+     - 7,909 to 8,145
      - 694
-     - 31,868
+     - 32,075
      - 2,776
    * - ``u_hub.g_port[1-4].u_port.u_itp_patch``
      - 4
-     - 898
+     - 1,024
      - 55
-     - 3,592
+     - 4,096
      - 220
    * - ``u_hub.g_port[1-4].u_port.u_lmp``
      - 4
@@ -596,33 +594,33 @@ The unit table of ``make synth BUILD=small``:
      - 248
    * - ``u_hub.g_port[1-4].u_port.u_rx_ack``
      - 4
-     - 2,947 to 3,090
+     - 3,073 to 3,204
      - 693 to 697
-     - 12,170
+     - 12,635
      - 2,782
    * - ``u_hub.g_port[1-4].u_port.u_sched``
      - 4
-     - 3,391 to 3,417
-     - 560
-     - 13,613
-     - 2,240
+     - 3,406 to 3,427
+     - 561
+     - 13,649
+     - 2,244
    * - ``u_hub.g_port[1-4].u_port.u_tx_replay``
      - 4
-     - 11,323 to 11,472
-     - 1,952
-     - 45,660
-     - 7,808
+     - 11,457 to 11,532
+     - 1,954
+     - 45,913
+     - 7,816
    * - ``u_hub.u_buf.g_bank[0-1].u_bank``
      - 2
-     - 10,379 to 10,412
+     - 10,399 to 10,743
      - 1,453
-     - 20,791
+     - 21,142
      - 2,906
    * - ``u_hub.u_buf.g_reader[0-5].u_reader``
      - 6
-     - 7,513 to 10,568
+     - 7,466 to 10,034
      - 1,040 to 1,377
-     - 49,134
+     - 47,468
      - 6,577
    * - ``u_hub.u_buf.g_writer[0-5].u_writer``
      - 6
@@ -632,21 +630,21 @@ The unit table of ``make synth BUILD=small``:
      - 13,433
    * - ``u_hub.u_buf.u_hstore``
      - 1
-     - 14,521
+     - 14,354
      - 2,588
-     - 14,521
+     - 14,354
      - 2,588
    * - ``u_hub.u_buf.u_slots``
      - 1
-     - 4,005
+     - 3,966
      - 400
-     - 4,005
+     - 3,966
      - 400
    * - ``u_hub.u_hubctl``
      - 1
-     - 18,627
+     - 18,682
      - 3,007
-     - 18,627
+     - 18,682
      - 3,007
    * - ``u_hub.u_itp``
      - 1
@@ -656,22 +654,22 @@ The unit table of ``make synth BUILD=small``:
      - 173
    * - ``u_hub.u_router``
      - 1
-     - 10,458
+     - 10,718
      - 2,087
-     - 10,458
+     - 10,718
      - 2,087
    * - ``lnh_hub_small``
      - 1
-     - 23,399
-     - 2,096
-     - 23,399
-     - 2,096
+     - 23,297
+     - 2,101
+     - 23,297
+     - 2,101
    * - total
      -
      -
      -
-     - 425,458
-     - 61,140
+     - 426,101
+     - 61,250
 
 The unit table of ``make synth BUILD=large``:
 
@@ -687,21 +685,21 @@ The unit table of ``make synth BUILD=large``:
      - Registers
    * - ``u_hub.g_port[0].u_port.u_deframer``
      - 1
-     - 17,469
-     - 1,036
-     - 17,469
-     - 1,036
+     - 17,466
+     - 1,053
+     - 17,466
+     - 1,053
    * - ``u_hub.g_port[0].u_port.u_framer``
      - 1
-     - 12,723
+     - 12,310
      - 930
-     - 12,723
+     - 12,310
      - 930
    * - ``u_hub.g_port[0].u_port.u_itp_patch``
      - 1
-     - 1,296
+     - 1,280
      - 55
-     - 1,296
+     - 1,280
      - 55
    * - ``u_hub.g_port[0].u_port.u_lmp``
      - 1
@@ -711,39 +709,39 @@ The unit table of ``make synth BUILD=large``:
      - 297
    * - ``u_hub.g_port[0].u_port.u_lpm``
      - 1
-     - 532
+     - 548
      - 59
-     - 532
+     - 548
      - 59
    * - ``u_hub.g_port[0].u_port.u_rx_ack``
      - 1
-     - 4,377
+     - 4,487
      - 953
-     - 4,377
+     - 4,487
      - 953
    * - ``u_hub.g_port[0].u_port.u_sched``
      - 1
-     - 11,064
-     - 1,562
-     - 11,064
-     - 1,562
+     - 11,207
+     - 1,571
+     - 11,207
+     - 1,571
    * - ``u_hub.g_port[0].u_port.u_tx_replay``
      - 1
-     - 20,267
-     - 3,449
-     - 20,267
-     - 3,449
+     - 20,105
+     - 3,451
+     - 20,105
+     - 3,451
    * - ``u_hub.g_port[1-7].u_port.u_deframer``
      - 7
-     - 9,310 to 9,586
-     - 803
-     - 66,362
-     - 5,621
+     - 9,212 to 9,488
+     - 820
+     - 65,496
+     - 5,740
    * - ``u_hub.g_port[1-7].u_port.u_framer``
      - 7
-     - 7,966 to 8,130
+     - 7,897 to 8,044
      - 694
-     - 56,186
+     - 55,804
      - 4,858
    * - ``u_hub.g_port[1-7].u_port.u_itp_patch``
      - 7
@@ -759,39 +757,39 @@ The unit table of ``make synth BUILD=large``:
      - 2,023
    * - ``u_hub.g_port[1-7].u_port.u_lpm``
      - 7
-     - 501
+     - 559
      - 62
-     - 3,507
+     - 3,913
      - 434
    * - ``u_hub.g_port[1-7].u_port.u_rx_ack``
      - 7
-     - 2,836 to 3,111
+     - 3,051 to 3,196
      - 693 to 701
-     - 21,187
+     - 21,578
      - 4,877
    * - ``u_hub.g_port[1-7].u_port.u_sched``
      - 7
-     - 4,087 to 4,163
-     - 623
-     - 28,942
-     - 4,361
+     - 4,109 to 4,125
+     - 624
+     - 28,798
+     - 4,368
    * - ``u_hub.g_port[1-7].u_port.u_tx_replay``
      - 7
-     - 11,402 to 11,491
-     - 1,952
-     - 80,197
-     - 13,664
+     - 11,374 to 11,797
+     - 1,954
+     - 80,666
+     - 13,678
    * - ``u_hub.u_buf.g_bank[0-3].u_bank``
      - 4
-     - 12,092 to 13,125
+     - 12,160 to 12,948
      - 1,455
-     - 50,471
+     - 50,184
      - 5,820
    * - ``u_hub.u_buf.g_reader[0-8].u_reader``
      - 9
-     - 11,051 to 14,808
+     - 11,028 to 15,189
      - 1,313 to 1,926
-     - 103,462
+     - 104,201
      - 12,430
    * - ``u_hub.u_buf.g_writer[0-8].u_writer``
      - 9
@@ -807,9 +805,9 @@ The unit table of ``make synth BUILD=large``:
      - 4,088
    * - ``u_hub.u_buf.u_slots``
      - 1
-     - 7,295
+     - 7,301
      - 675
-     - 7,295
+     - 7,301
      - 675
    * - ``u_hub.u_hubctl``
      - 1
@@ -825,22 +823,22 @@ The unit table of ``make synth BUILD=large``:
      - 182
    * - ``u_hub.u_router``
      - 1
-     - 15,844
+     - 14,873
      - 2,851
-     - 15,844
+     - 14,873
      - 2,851
    * - ``lnh_hub_large``
      - 1
-     - 49,394
-     - 3,109
-     - 49,394
-     - 3,109
+     - 49,266
+     - 3,117
+     - 49,266
+     - 3,117
    * - total
      -
      -
      -
-     - 735,644
-     - 100,331
+     - 734,552
+     - 100,507
 
 Units
 -----
