@@ -1233,8 +1233,9 @@ include its nine macros.
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
-package fields that it reads are those of the present RTL, and "1.0" that they are those of release 1.0 and have
-changed since. The runs of ``lnh_buf_writer`` in both builds (port 0's queue of eight lines in the large build),
+package fields that it reads are those of the present RTL, "1.0" that they are those of release 1.0 and have
+changed since, and "earlier" that they are of a later tree than release 1.0 and have changed since. The units
+marked 1.0 or earlier are laid out on the present RTL inside every run of ``lnh_port``. The runs of ``lnh_buf_writer`` in both builds (port 0's queue of eight lines in the large build),
 of ``lnh_buf_bank`` in the small build and of ``lnh_hubctl`` in the large build were stopped in global or detailed
 routing and resumed from their last finished step, and their times are the sums of both parts.
 
@@ -1250,14 +1251,14 @@ routing and resumed from their last finished step, and their times are the sums 
      - WC hold internal (ps)
      - BC hold internal (ps)
    * - ``lnh_rx_deframer``
-     - present
+     - earlier
      - 35.2
      - 223.0
      - 1,304.6
      - 88.7
      - 39.4
    * - ``lnh_rx_ack``
-     - present
+     - earlier
      - 10.1
      - 1,389.2
      - 1,851.5
@@ -1306,7 +1307,7 @@ routing and resumed from their last finished step, and their times are the sums 
      - 86.5
      - 42.6
    * - ``lnh_sched``
-     - present
+     - earlier
      - 17.7
      - 1,178.3
      - 1,734.4
@@ -1439,7 +1440,7 @@ routing and resumed from their last finished step, and their times are the sums 
      - 86.2
      - 39.1
    * - ``lnh_sched`` (large)
-     - present
+     - earlier
      - 24.8
      - 950.9
      - 1,629.1
@@ -1453,7 +1454,7 @@ routing and resumed from their last finished step, and their times are the sums 
      - 92.7
      - 44.3
    * - ``lnh_rx_ack`` (large)
-     - present
+     - earlier
      - 11.0
      - 1,329.2
      - 1,815.0
