@@ -3174,16 +3174,19 @@ The top-level tests cannot start before their builds, so make starts them after 
 first (``LATE_TESTS``). The long mutant groups and formal jobs are thus started early and the pool ends on the
 shorter top-level tests.
 
-On the present tree, with 188 tests, 28 formal jobs and 161 mutant rows, a clean-clone ``.ci/run`` restricted to
-three cores (``taskset -c 5,6,7``, so ``make -j3 ci``) took 55 minutes 25 seconds of wall time and 164 CPU minutes
-(9,539 s user, 329 s system) and passed, while a unit layout and a gate-level build ran on the other cores.
-It was not timed on two cores (see Estimate for two cores). On the tree with the Recovery edge, power management entry and credit bound tests (194 tests), a clean-clone
-``.ci/run`` on all eight cores of an otherwise idle machine took 52 minutes 6 seconds and 336 CPU minutes
-(19,763 s user, 399 s system) and passed, of which the top-level runs took 117 CPU minutes, as the Verilator
-lines of their logs give. The six runs of top_recovery_edges, top_recovery_edges_1x1 and top_recovery_edges_2x2
-took 24 of those minutes at full length, which ``make test-long`` now holds, and ``make test`` runs their short
-form (Short form of the Recovery edge runs). Earlier, with port 0 at Gen 2x2 added, 135 tests, 27
-formal jobs and 126 mutant rows, a clean-clone run at eight jobs took 17 minutes and 126 CPU minutes.
+On the present tree, with 197 tests, 28 formal jobs and 161 mutant rows, a clean-clone ``.ci/run`` restricted to
+five cores (``taskset -c 3-7``, so ``make -j5 ci``) took 54 minutes 58 seconds of wall time and 194 CPU minutes
+(11,228 s user, 420 s system) and passed, while a unit layout's detailed route, the large hub's synthesis and the
+gate-level run shared the machine. It was not timed on two cores (see Estimate for two cores). On the tree
+before it, with the full-length Recovery edge runs in ``make test`` (194 tests), a clean-clone ``.ci/run`` on
+all eight cores of an otherwise idle machine took 52 minutes 6 seconds and 336 CPU minutes (19,763 s user,
+399 s system) and passed, of which the top-level runs took 117 CPU minutes, as the Verilator lines of their logs
+give. The six runs of top_recovery_edges, top_recovery_edges_1x1 and top_recovery_edges_2x2 took 24 of those
+minutes at full length, which ``make test-long`` now holds, and ``make test`` runs their short form (Short form
+of the Recovery edge runs). A tree with 188 tests took 164 CPU minutes on three cores. How much of the spread of
+these CPU times comes from the number of jobs sharing the machine was not measured. Earlier, with port 0 at
+Gen 2x2 added, 135 tests, 27 formal jobs and 126 mutant rows, a clean-clone run at eight jobs took 17 minutes and
+126 CPU minutes.
 
 Parts of the run
 ----------------
@@ -3508,13 +3511,10 @@ The following were measured and not kept:
 Estimate for two cores
 ----------------------
 
-The clean-clone run on three cores on the present tree took 164 CPU minutes (Run time of make ci), which are 82
-minutes of two fully used cores. An hour on two cores needs the CPU time below about 100 CPU minutes, so about 64
-CPU minutes must go. The changes of Formal engines and shared binaries save about 400 CPU s of
-``buf_arb_large`` at the load of their side-by-side run, and less on a quieter machine, where the job took
-253 CPU s before the change, and about 5 CPU s of unit builds. That is under 7 CPU minutes, so ``make ci`` is still not expected to finish
-within an hour on two cores. These figures are estimates. No whole run of ``make ci`` was made with the
-changes, on two cores or on eight.
+The clean-clone run on five cores on the present tree took 194 CPU minutes (Run time of make ci), which are 97
+minutes of two fully used cores. An hour on two cores needs the CPU time below about 100 CPU minutes with the
+machine to itself, and a run on two cores was not made, so ``make ci`` is not expected to finish within an hour
+on two cores. This figure is an estimate.
 
 Parts of the run on release 1.0
 -------------------------------

@@ -123,12 +123,13 @@ test jobs at a load average near 15, and passed with the results of Sign-off sta
 around the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run time of make ci). An earlier tree
 with three fewer tests, two fewer formal jobs and the older build rule of the top-level testbench took 52 minutes
 41 seconds and 105 CPU minutes in the same way, with less load on the other cores. How much of the difference
-comes from the load was not measured. On the present RTL, with 194 tests, 28 formal jobs and 161 mutant rows, a
-clean-clone `.ci/run` on all eight cores of an otherwise idle machine (`make -j8 ci`) took 52 minutes 6 seconds
-and 336 CPU minutes (19,763 s user, 399 s system) and passed. The top-level runs took 117 of those CPU minutes,
-24 of them the six runs of `top_recovery_edges`, `top_recovery_edges_1x1` and `top_recovery_edges_2x2`. An
-earlier tree with 188 tests took 164 CPU minutes on three cores. How much of the difference comes from eight jobs
-sharing the machine was not measured. It was not timed on two cores.
+comes from the load was not measured. On the present RTL, with 197 tests, 28 formal jobs and 161 mutant rows, a
+clean-clone `.ci/run` on five cores (`taskset -c 3-7`, so `make -j5 ci`) took 54 minutes 58 seconds and
+194 CPU minutes (11,228 s user, 420 s system) and passed, while the other three cores ran a unit layout's
+detailed route, the large hub's synthesis and the gate-level run. The tree before it, with 194 tests and the
+full-length runs of `top_recovery_edges`, took 52 minutes 6 seconds and 336 CPU minutes on all eight cores of an
+otherwise idle machine (`make -j8 ci`). How much of the difference in CPU time comes from the shorter runs and
+how much from eight jobs sharing the machine was not measured. Neither was timed on two cores.
 
 | Target | What it does |
 |---|---|
@@ -451,10 +452,9 @@ is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
   in the present run of `make place BUILD=small`, with an ideal clock, and met it by 50.1 ps in the run before.
   The large hub's reset tree is not timed.
 - `make ci` is above the requirements' half hour on two cores, at 76 minutes 35 seconds and 143 CPU minutes on
-  two cores of a loaded machine for release 1.0, and at 336 CPU minutes on eight cores on the present RTL, which
-  cannot fit an hour on two cores (see Building and testing). The runs of `top_recovery_edges` at their full
-  length take 24 of those minutes and have no shorter form in `make test` yet. The top-level testbench builds, the top-level runs with coverage counters, the mutant groups and the formal
-  jobs take most of it (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a clean-clone
+  two cores of a loaded machine for release 1.0, and at 194 CPU minutes on five cores on the present RTL, which
+  cannot fit an hour on two cores (see Building and testing). The top-level testbench builds, the top-level
+  runs with coverage counters, the mutant groups and the formal jobs take most of it (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a clean-clone
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
 Gen 2x2 on port 0:
 
