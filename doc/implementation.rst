@@ -1119,19 +1119,19 @@ include its nine macros.
      - 16.8
      - 19.2
    * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=upstream``
-     - 120,406
-     - 7,155
-     - 234.3
-     - 992.0
-     - 14.4
-     - 15.5
+     - 120,919
+     - 7,180
+     - 208.6
+     - 967.2
+     - 21.1
+     - 23.1
    * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=downstream``
-     - 92,965
-     - 5,055
-     - 221.5
-     - 817.2
-     - 16.6
-     - 17.8
+     - 93,011
+     - 5,075
+     - 121.6
+     - 761.1
+     - 13.1
+     - 15.5
    * - ``make pnr-unit UNIT=lnh_hubctl_lmp``
      - 16,994
      - 998
@@ -1217,25 +1217,26 @@ include its nine macros.
      - 33.6
      - 31.1
    * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=upstream BUILD=large``
-     - 143,028
-     - 8,113
-     - 222.0
-     - 923.5
-     - 9.9
-     - 17.0
+     - 142,897
+     - 8,141
+     - 220.2
+     - 954.2
+     - 9.2
+     - 14.1
    * - ``make pnr-unit UNIT=lnh_port PORT_CONFIG=downstream BUILD=large``
-     - 94,610
-     - 5,122
-     - 233.2
-     - 798.4
-     - 16.9
-     - 17.5
+     - 94,531
+     - 5,142
+     - 168.6
+     - 760.1
+     - 20.8
+     - 21.4
 
 The second table gives the RTL of each run, its wall time on the shared machine, and the worst slack between
 two registers, as far as the summary of the run was kept. "Present" means that the unit's own sources and the
 package fields that it reads are those of the present RTL, "1.0" that they are those of release 1.0 and have
 changed since, and "earlier" that they are of a later tree than release 1.0 and have changed since. The units
-marked 1.0 or earlier are laid out on the present RTL inside every run of ``lnh_port``. The runs of ``lnh_buf_writer`` in both builds (port 0's queue of eight lines in the large build),
+marked 1.0 or earlier are laid out on the present RTL inside every run of ``lnh_port``. The runs of
+``lnh_buf_writer`` in both builds (port 0's queue of eight lines in the large build),
 of ``lnh_buf_bank`` in the small build and of ``lnh_hubctl`` in the large build were stopped in global or detailed
 routing and resumed from their last finished step, and their times are the sums of both parts.
 
@@ -1364,18 +1365,18 @@ routing and resumed from their last finished step, and their times are the sums 
      - 28.4
    * - ``lnh_port`` (upstream)
      - present
-     - about 74
-     - 234.3
-     - 1,330.2
-     - 52.8
-     - 22.1
+     - 93
+     - 208.6
+     - 1,301.7
+     - 61.0
+     - 29.1
    * - ``lnh_port`` (downstream)
      - present
-     - about 79
-     - 221.5
-     - 1,284.5
-     - 69.9
-     - 31.8
+     - 66
+     - 213.6
+     - 1,296.7
+     - 68.1
+     - 28.9
    * - ``lnh_hubctl_lmp``
      - present
      - not kept
@@ -1462,18 +1463,18 @@ routing and resumed from their last finished step, and their times are the sums 
      - 31.9
    * - ``lnh_port`` (upstream, large)
      - present
-     - 115
-     - 345.1
-     - 1,376.3
-     - 63.5
-     - 29.6
+     - 87
+     - 220.2
+     - 1,316.0
+     - 64.5
+     - 30.0
    * - ``lnh_port`` (downstream, large)
      - present
-     - about 60
-     - 233.2
-     - 1,304.7
-     - 72.4
-     - 32.9
+     - 57
+     - 226.6
+     - 1,316.1
+     - 62.5
+     - 27.1
 
 ``lnh_tx_replay``, ``lnh_buf_reader``, ``lnh_buf_bank``, ``lnh_buf_hstore``, ``lnh_hubctl`` (whole, with its
 counters, mailbox and ``lnh_hubctl_lmp``) were laid out again on the RTL with the check bits of the Tx header
@@ -1491,44 +1492,23 @@ Constraints, and clock tree synthesis of each of these four found no hold violat
 
 ``lnh_port`` contains every link unit of the port with its scheduler, so its runs also lay out
 ``lnh_rx_deframer`` at eight lanes (port 0) and ``lnh_tx_replay``, ``lnh_tx_framer``, ``lnh_rx_ack`` and
-``lnh_sched`` as each port has them. It is the largest block laid out here. As the upstream port
-(``PORT_CONFIG=upstream``, port 0) it has 120,406 cells after layout with the tap, filler and buffer cells, and
-143,028 in the large build, where port 0 has five receive buffers. In the small build its worst setup path at WC
-runs inside the eight-lane deframer, from ``index_q`` to ``skip_left_q`` (28 cells, 234.3 ps to spare), the path
-that is also the worst of ``make synth BUILD=small``. In the large build the worst setup path at WC runs from the
-``link_i`` input to the request register of ``lnh_sched`` (25 cells, 222.0 ps), and the worst internal path is
-again in the deframer (26 cells, 345.1 ps). As a downstream port (``PORT_CONFIG=downstream``, port 1) it has
-92,965 cells (94,610 in the large build), and its worst setup path at WC runs inside the four-lane deframer, from
-``index_q`` to ``skip_left_q`` (29 cells, 221.5 ps, and 27 cells, 233.2 ps, in the large build). At BC the worst
-setup paths of all four runs are port paths, from ``link_i`` to ``config_done_o``, ``link_req_o`` and
-``itp_ready_o``.
+``lnh_sched`` as each port has them, on the present RTL. It is the largest block laid out here. As the upstream
+port (``PORT_CONFIG=upstream``, port 0) it has 120,919 cells after layout with the tap, filler and buffer cells,
+and 142,897 in the large build, where port 0 has five receive buffers. In both builds its worst setup path at WC
+runs inside the eight-lane deframer, from ``index_q`` to ``skip_left_q`` (28 cells and 208.6 ps to spare in the
+small build, 27 cells and 220.2 ps in the large). As a downstream port (``PORT_CONFIG=downstream``, port 1) it
+has 93,011 cells (94,531 in the large build). Its worst setup path at WC runs from the ``link_i`` input to the
+``itp_ready_o`` output (14 cells, 121.6 ps, and 168.6 ps in the large build), so it carries both port delays, and
+its worst path between registers runs inside the four-lane deframer from ``index_q`` to ``skip_left_q``
+(213.6 ps and 226.6 ps). At BC the worst setup paths of all four runs are port paths, from ``link_i`` to
+``config_done_o`` and ``itp_ready_o``.
 
-The four runs were made on an earlier tree. The sources have changed since only in assertions, in reset inputs
-of ``lnh_tx_fr_tail`` and the RAM wrappers that only assertions read, and in the removed input ``tick_i`` of
-``lnh_rx_ack``, which drove no logic. Yosys proved the framer, the Tx header buffer, the header store and the
-bank equivalent before and after their reset inputs, and ``make synth-unit UNIT=lnh_port PORT_CONFIG=upstream``
-gave the same netlist before and after the removal of ``tick_i``. The reset inputs do change the mapping, though:
-the same target gives 47,930 cells on the present sources against 47,654 on the tree of the layouts. The layouts
-are therefore of a netlist with another cell mapping, and the present mapping has not been laid out. The logic
-of ``lnh_port`` has changed since as well. Its U1, U2 and U3 requests wait until every header of ``lnh_tx_replay``
-has been handed to the framer, its RETRAIN hold ends on the ``DOWN`` that the LTSSM reports, it passes on the
-ITP_MISS and UNCFG_DROP events of ``lnh_itp`` and ``lnh_router``, and the unused inputs ``tick_i`` of
-``lnh_rx_deframer`` and ``speed_i`` of ``lnh_tx_framer`` are removed. ``lnh_rx_ack`` discards the records still
-in its pipeline at U0 entry, ``lnh_tx_replay`` takes the partner's advertisement and LCRD_x during the drain after
-a link reset and keeps a resend's credit wait across an LBAD, ``lnh_tx_credit`` takes the lane count register of
-``lnh_port`` instead of a copy of its own, and ``lnh_sched`` counts a Type 1 pick against a Type 2 DPH that moves
-up behind a picked one. Neither the layouts, the hub syntheses nor the netlist of ``make gls`` have this logic.
-``make synth-unit UNIT=lnh_port`` on this logic, before ``lnh_tx_replay`` was given its handover output, gave
-47,765 cells and 679.7 ps of WC setup slack (760.6 ps between registers, inside the deframer). The tree with that
-output has not been synthesized.
-
-These runs shared the machine with test builds and with each other. The detailed route of ``lnh_port``
-takes 11 to 16 GB, so two of them at once exceeded the machine's 23 GB, and the kernel stopped the small upstream
-run's detailed route twice before a third finished alone. Its time in the table counts the steps that finished
-(27 minutes to global routing, 47 for the last detailed route and the final report). The small downstream run
-routed while a second copy of the same step ran for 40 minutes beside it, and resumed from its routed design for
-the final report after the copy was stopped. The downstream run of the large build routed alone once the others
-had ended.
+The four runs were made one after another in their detailed routes, with the steps up to global routing of the
+next run beside them, on a machine shared with test runs, the hub syntheses and placement and a run of
+``make ci``. Up to global routing each took 19 to 26 minutes with at most 1.7 GB. The detailed route and the
+final report took 68 minutes with at most 15.8 GB for the small upstream run, 61 minutes and 17.7 GB for the
+large upstream run, 44 minutes and 12.6 GB for the small downstream run and 38 minutes and 12.9 GB for the large
+downstream run. Two detailed routes of ``lnh_port`` at once do not fit the machine's 23 GB.
 
 The worst setup path of ``lnh_sched`` runs from its ``speed_i`` input to its ``lmp_ready_o`` output (9 cells),
 so it carries both port delays. The worst setup path of ``lnh_buf_bank`` (one bank with its arbiter
@@ -1579,9 +1559,10 @@ layout contains it. The worst setup path of ``lnh_buf_bank`` in the large build 
 ``grant_o`` (17 cells) with 25.4 ps to spare at WC, against the budget of 444 ps outside the unit at each end. The
 worst hold path of each run starts at ``rst_ni``.
 
-The run of ``lnh_rx_deframer`` lays it out at four lanes, its default, and its eight-lane instance is laid out
-inside the upstream ``lnh_port``. The separate runs of ``lnh_tx_replay`` and ``lnh_tx_framer`` in the table are
-of release 1.0 and were not repeated, because both units are laid out on the present RTL inside ``lnh_port``.
+The separate run of ``lnh_rx_deframer`` lays it out at four lanes, its default, on earlier RTL, and its
+eight-lane instance is laid out inside the upstream ``lnh_port``. The separate runs of ``lnh_rx_deframer``,
+``lnh_rx_ack``, ``lnh_sched``, ``lnh_tx_replay`` and ``lnh_tx_framer`` in the table were not repeated, because
+these units are laid out on the present RTL inside ``lnh_port``.
 
 Each hub has more than 40,000 cells, so its layout must be made at reduced sizes or unit by unit. In the
 configuration of the large build (``BUILD=large``), in which each bank arbitrates 18 requesters instead of 12, the
@@ -1589,9 +1570,9 @@ router, scheduler, ITP unit and controller serve eight ports, and port 0 has fiv
 ``lnh_router``, ``lnh_sched``, ``lnh_rx_ack``, ``lnh_buf_slots``, ``lnh_buf_hstore``, ``lnh_buf_reader`` (port
 0's), ``lnh_buf_writer`` (port 0's, with its queue of eight lines), ``lnh_buf_bank``, ``lnh_hubctl`` and
 ``lnh_hubctl_lmp`` are laid out, and ``lnh_port`` in both configurations. The units
-of the pool are laid out one by one, the glue logic of the hubs (23,399 cells in the small hub and 49,394 in the
-large) has no layout of its own, and the paths between units are not timed after placement (see Paths between
-units).
+of the pool are laid out one by one, the glue logic of the hubs (23,297 cells in the small hub and 49,266 in the
+large) has no layout of its own, and the paths between units are timed after placement only in the small hub
+(see Hub placement).
 
 Gate-level simulation
 ---------------------

@@ -26,8 +26,9 @@ an APB4 register block for the hub's embedded controller.
 ```
 
 This is release 1.0 of the block with Gen 2x2 on the upstream port added. Gen 2x2 is built, wired into both hubs
-and tested at the top level. Both hubs are synthesized on the present RTL but for later changes to `lnh_port`, and
-its unit layouts and gate-level run are done in part, as Sign-off status states row by row. The conditions the block does not yet meet are listed in Known issues. The
+and tested at the top level. Both hubs are synthesized on the present RTL, `lnh_port` is laid out on it in both
+configurations of both builds, and the small hub is placed whole, as Sign-off status states row by row. The
+conditions the block does not yet meet are listed in Known issues. The
 specification is `doc/interface.rst`.
 
 | Document | Contents |
@@ -284,10 +285,10 @@ tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`,
 
 ## Known issues
 
-The block misses two targets of the requirements and the half hour of `make ci`, and `make pnr` is not passed,
-because no hub has been laid out whole. No fault of the RTL is shown by a listed test. `lnh_port` and the units
-inside it changed after their layouts, which are not made again on the present RTL (see Sign-off status), so this
-is not a release. Gen 2x2 on port 0 adds the items at the end of this list.
+The block misses two targets of the requirements and the half hour of `make ci`, the small hub fails setup and
+recovery at WC after placement, and `make pnr` is not passed, because no hub has been laid out whole, so this is
+not a release. No fault of the RTL is shown by a listed test. Gen 2x2 on port 0 adds the items at the end of this
+list.
 
 - DPH forwarding latency from Gen 1 to Gen 2 misses 40 cycles, because the egress would drain the DPP faster
   than it arrives and the DPH waits for its whole DPP (review case R11). Every other pair cuts through from the
