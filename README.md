@@ -225,29 +225,21 @@ this tree. The models read no RTL.
 
 | Check | Make target | Result | Where it was run | RTL |
 |---|---|---|---|---|
-| Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone on eight cores | present |
-| Elaboration | `make elab` | pass, both builds | `.ci/run` on a clean clone on eight cores | present |
-| Tests | `make test` | pass, 189 tests, and the 5 tests listed in `dv/known_failing.txt` reported as KNOWN-FAIL | `.ci/run` on a clean clone on eight cores | present |
+| Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone on five cores of a shared machine | present |
+| Elaboration | `make elab` | pass, both builds | `.ci/run` on a clean clone on five cores of a shared machine | present |
+| Tests | `make test` | pass, 192 tests, and the 5 tests listed in `dv/known_failing.txt` reported as KNOWN-FAIL | `.ci/run` on a clean clone on five cores of a shared machine | present |
 | Long tests | `make test-long` | not finished as a whole. `make -j2 test-long` passed `test-long-x2` and the small build of `test-long-x2-perf` (0.828) and was stopped in its large build. Of the recipe's runs, made by hand from its binaries, top_timers_long, top_pm_timers_long and both top_cut_stress long runs pass, the four top_ack_loaded and top_ack_loaded_gen1 long runs and both top_forward_gen1 long runs fail as the listed misses of Known issues, and top_goodput_long was stopped before its end (`doc/verification.rst`, Results) | `make -j2 test-long` and hand runs on a shared machine at a load average of 13 to 38 | present |
-| Mutants | `make mutants` | pass, 161 rows: 139 killed, 21 proved equivalent, 1 waived | `.ci/run` on a clean clone on eight cores | present |
-| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.4 % of branch arms, 471 of 471 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` on a clean clone on eight cores | present |
-| Formal | `make formal`, its jobs in `make ci` | pass, 28 jobs: 21 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` on a clean clone on eight cores | present |
+| Mutants | `make mutants` | pass, 161 rows: 139 killed, 21 proved equivalent, 1 waived | `.ci/run` on a clean clone on five cores of a shared machine | present |
+| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.2 % of branch arms, 471 of 471 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` on a clean clone on five cores of a shared machine | present |
+| Formal | `make formal`, its jobs in `make ci` | pass, 28 jobs: 21 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` on a clean clone on five cores of a shared machine | present |
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
-| Synthesis, small build | `make synth BUILD=small` | pass, 425,458 cells, 61,140 registers and 18 RAM macros, setup slack 379.1 ps (WC) and 1,169.7 ps (BC) | two cores of a shared machine at a load average near 30, 36 minutes | present but for the later changes to `lnh_port` (`doc/implementation.rst`, Layout), on the tree before port 0's writer of the large build got its eighth line, which the small build does not read |
-| Synthesis, large build | `make synth BUILD=large` | pass, 735,644 cells, 100,331 registers and 36 RAM macros, setup slack 391.6 ps (WC) and 1,143.8 ps (BC) | three cores of a shared machine at a load average near 30, 52 minutes | present but for the later changes to `lnh_port` |
-| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit inside), `lnh_rx_deframer` (four lanes), `lnh_rx_ack`, `lnh_sched`, `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL with the present sources for the rest. The `lnh_port` runs are of a tree with an earlier cell mapping and with the logic before the changes to its link requests, its RETRAIN hold and its unused inputs (`doc/implementation.rst`, Layout) |
-| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | two or three cores each of a shared machine, 10 to 144 minutes | present, `lnh_port` with another cell mapping and earlier logic as in the small build |
-| Hub placement, small build | `make place` | fail, setup slack -235.2 ps (WC, a hub port path into the pool's slot state) and -35.3 ps between registers (a pool writer's window into another port's reader), recovery 50.1 ps (WC), setup 734.8 ps (BC), 452,360 cells (`doc/implementation.rst`, Hub placement) | shared machine, 73 minutes after synthesis and floorplan | earlier logic of `lnh_port`, `lnh_hub` and `lnh_sched` |
+| Synthesis, small build | `make synth BUILD=small` | pass, 426,101 cells, 61,250 registers and 18 RAM macros, setup slack 312.2 ps (WC) and 1,163.3 ps (BC) | four cores of a shared machine, 18 minutes | present |
+| Synthesis, large build | `make synth BUILD=large` | pass, 734,552 cells, 100,507 registers and 36 RAM macros, setup slack 312.9 ps (WC) and 1,145.3 ps (BC) | four cores of a shared machine, 32 minutes | present |
+| Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit and the scheduler inside), `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL for the separate runs of `lnh_rx_deframer` (four lanes), `lnh_rx_ack` and `lnh_sched`, earlier RTL with the present sources for the rest (`doc/implementation.rst`, Layout) |
+| Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, 10 to 144 minutes each | present, but earlier RTL for the separate runs of `lnh_sched` and `lnh_rx_ack`, which are laid out on the present RTL inside `lnh_port` |
+| Hub placement, small build | `make place` | fail, setup slack -206.0 ps (WC, from the hub port `up_link_i` into port 0's framer), -204.4 ps between registers (the synchronized reset into a pool reader) and recovery -174.0 ps (WC, the reset net), setup 613.9 ps (BC), 452,771 cells (`doc/implementation.rst`, Hub placement) | shared machine, 63 minutes after synthesis | present |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 2 hours after synthesis, most of it Verilator's conversion of the netlist | earlier logic of `lnh_port`, synthesized from the tree of the `lnh_port` layouts |
-
-The rows of synthesis, layout, hub placement and gate-level simulation came before the present changes to
-`lnh_port` and the units inside it, `lnh_hub` and `lnh_sched`: the discard of receive records at U0 entry, the
-advertisement taken during the drain after a link reset, the credit wait of a resend across an LBAD, the handover
-output of `lnh_tx_replay` that holds back U1, U2 and U3, the RETRAIN hold on the reported DOWN, the Type 2 count
-of the scheduler and the removal of unused inputs and of the lane count copy. `make synth-unit UNIT=lnh_port` on
-these changes, before the handover output, gave 47,765 cells and 679.7 ps of WC setup slack
-(`doc/implementation.rst`, Layout). None of them has been laid out.
 
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
@@ -256,26 +248,26 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 `doc/implementation.rst` (Results) are folded from the unit tables of these two runs by `syn/lnh_units_fold.py`.
 
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
-laid out that way, and twelve units in the configuration of the large build, `lnh_port` in both configurations. `make pnr` of a whole hub has not been
-run for either build. `make place BUILD=small` placed the small hub whole and timed the paths between units after
-placement, and it fails setup at WC by 235.2 ps (see Known issues). After synthesis
-the hubs have 425,458 (small) and 735,644 (large) cells. The largest block laid out here, the upstream `lnh_port`
-of the large build, has 143,028 cells after layout (tap, filler and buffer cells included), took 115 minutes and
-needed up to 16 GB in detailed routing (`doc/implementation.rst`, Layout). A whole-hub run was judged too long and
-too large in memory for this machine (8 cores, 23 GB) and was not tried, so how long it would take is not known. The unit runs in the
-tables took 4 to 144 minutes each on a shared machine (`doc/implementation.rst`, Layout).
+laid out that way, and twelve units in the configuration of the large build, `lnh_port` in both configurations.
+`make pnr` of a whole hub has not been run for either build. `make place BUILD=small` placed the small hub whole
+and timed the paths between units after placement, and it fails setup at WC by 206.0 ps (see Known issues). After
+synthesis the hubs have 426,101 (small) and 734,552 (large) cells. The largest block laid out here, the upstream
+`lnh_port` of the large build, has 142,897 cells after layout (tap, filler and buffer cells included), took 87
+minutes and needed up to 17.7 GB in detailed routing (`doc/implementation.rst`, Layout). A whole-hub run was
+judged too long and too large in memory for this machine (8 cores, 23 GB) and was not tried, so how long it would
+take is not known. The unit runs in the tables took 4 to 144 minutes each on a shared machine.
 
-- Laid out on the present RTL in the small build: `lnh_port` as the upstream port (120,406 cells, its worst path
-  inside the eight-lane deframer with 234.3 ps to spare at WC) and as a downstream port (92,965 cells), which
-  contain every link unit of a port (both with the present logic in the cell mapping of an earlier tree,
-  `doc/implementation.rst`, Layout), and `lnh_rx_deframer` (at four lanes), `lnh_rx_ack`, `lnh_sched`,
-  `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`.
-- Laid out on the present RTL in the large build (`BUILD=large`): `lnh_port` in both configurations, `lnh_itp`,
-  `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_reader` and
+- Laid out on the present RTL in the small build: `lnh_port` as the upstream port (120,919 cells, its worst path
+  inside the eight-lane deframer with 208.6 ps to spare at WC) and as a downstream port (93,011 cells, its worst
+  path from `link_i` to `itp_ready_o` with 121.6 ps), which contain every link unit of a port and its scheduler,
+  and `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`.
+- Laid out on the present RTL in the large build (`BUILD=large`): `lnh_port` in both configurations (142,897 and
+  94,531 cells), `lnh_itp`, `lnh_router`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_reader` and
   `lnh_buf_writer` (both port 0's, the writer with its eight lines), `lnh_buf_bank`, `lnh_hubctl` and
   `lnh_hubctl_lmp`.
-- Laid out on the RTL of release 1.0 in separate runs, and on the present RTL only inside `lnh_port`:
-  `lnh_tx_replay` and `lnh_tx_framer` in the small build.
+- Laid out in separate runs on earlier RTL, and on the present RTL only inside `lnh_port`: `lnh_tx_replay` and
+  `lnh_tx_framer` (release 1.0) and `lnh_rx_deframer` (four lanes), `lnh_rx_ack` and `lnh_sched` in the small
+  build, and `lnh_rx_ack` and `lnh_sched` in the large build.
 - Laid out on earlier RTL whose sources and package fields have not changed since: `lnh_buf_slots`, `lnh_itp`,
   `lnh_tx_itp_patch`, `lnh_lmp`, `lnh_hubctl_lmp`, `lnh_router` and `lnh_buf_hstore` in the small build.
 - Not laid out: the glue logic of each hub and the pool as one block. `make pnr-unit UNIT=lnh_buf` (small build)
