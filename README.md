@@ -228,7 +228,7 @@ this tree. The models read no RTL.
 | Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone on five cores of a shared machine | present |
 | Elaboration | `make elab` | pass, both builds | `.ci/run` on a clean clone on five cores of a shared machine | present |
 | Tests | `make test` | pass, 192 tests, and the 5 tests listed in `dv/known_failing.txt` reported as KNOWN-FAIL | `.ci/run` on a clean clone on five cores of a shared machine | present |
-| Long tests | `make test-long` | not finished as a whole. `make -j2 test-long` passed `test-long-x2` and the small build of `test-long-x2-perf` (0.828) and was stopped in its large build. Of the recipe's runs, made by hand from its binaries, top_timers_long, top_pm_timers_long and both top_cut_stress long runs pass, the four top_ack_loaded and top_ack_loaded_gen1 long runs and both top_forward_gen1 long runs fail as the listed misses of Known issues, and top_goodput_long was stopped before its end (`doc/verification.rst`, Results) | `make -j2 test-long` and hand runs on a shared machine at a load average of 13 to 38 | present |
+| Long tests | `make test-long` | not finished as a whole. `make -j2 test-long` passed `test-long-x2` and the small build of `test-long-x2-perf` (0.828) and was stopped in its large build. Of the recipe's runs, made by hand from its binaries, top_timers_long, top_pm_timers_long and both top_cut_stress long runs pass, the four top_ack_loaded and top_ack_loaded_gen1 long runs and both top_forward_gen1 long runs fail as the listed misses of Known issues, and top_goodput_long was stopped before its end (`doc/verification.rst`, Results). The full-length runs of `top_recovery_edges`, `top_recovery_edges_1x1` and `top_recovery_edges_2x2`, added to the recipe since, passed by hand on both builds on the tree before the present changes to the deframer and the pool | `make -j2 test-long` and hand runs on a shared machine at a load average of 13 to 38 | present |
 | Mutants | `make mutants` | pass, 161 rows: 139 killed, 21 proved equivalent, 1 waived | `.ci/run` on a clean clone on five cores of a shared machine | present |
 | Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.2 % of branch arms, 471 of 471 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` on a clean clone on five cores of a shared machine | present |
 | Formal | `make formal`, its jobs in `make ci` | pass, 28 jobs: 21 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` on a clean clone on five cores of a shared machine | present |
