@@ -18,7 +18,7 @@ LINK_TB_DIR := $(TEST_BUILD)/link
 
 # one binary serves both tests
 $(RESULTS)/deframer_directed.rc $(RESULTS)/link_loopback.rc: $(LINK_TB_DIR)/sim
-$(LINK_TB_DIR)/sim: $(LINK_TB_SRC) dv/link/lnh_link_tb_tests.svh lint/verilator.vlt
+$(LINK_TB_DIR)/sim: $(LINK_TB_SRC) dv/link/lnh_link_tb_tests.svh dv/link/lnh_link_tb_bind.svh lint/verilator.vlt
 	@mkdir -p $(LINK_TB_DIR)
 	@$(VERILATOR_TEST) $(VERILATOR_UNIT) $(COV_FLAGS) -Idv/link --top-module lnh_link_tb --Mdir $(LINK_TB_DIR) -o sim $(LINK_TB_SRC) \
 		> $(LINK_TB_DIR)/build.log 2>&1 \
@@ -44,7 +44,7 @@ TESTS += deframer_wide_directed deframer_wide_random
 WIDE_TB_DIR := $(TEST_BUILD)/link_wide
 
 $(RESULTS)/deframer_wide_directed.rc $(RESULTS)/deframer_wide_random.rc: $(WIDE_TB_DIR)/sim
-$(WIDE_TB_DIR)/sim: $(WIDE_TB_SRC) dv/link/lnh_rx_wide_tb_tests.svh lint/verilator.vlt
+$(WIDE_TB_DIR)/sim: $(WIDE_TB_SRC) dv/link/lnh_rx_wide_tb_tests.svh dv/link/lnh_link_tb_bind.svh lint/verilator.vlt
 	@mkdir -p $(WIDE_TB_DIR)
 	@$(VERILATOR_TEST) $(VERILATOR_UNIT) $(COV_FLAGS) -Idv/link --top-module lnh_rx_wide_tb --Mdir $(WIDE_TB_DIR) -o sim \
 		$(WIDE_TB_SRC) > $(WIDE_TB_DIR)/build.log 2>&1 \
