@@ -106,23 +106,27 @@ a framing set that cuts a DPP short are delivered with the bad last beat.
 ``dpp_bad_o`` pulses once for each bad stream ending whose header ``lnh_rx_ack`` accepted, except for a stream
 closed by ``link_reset_i`` and the skipped DPP of a bad header with a valid replica, and once for each dropped DPP
 that arrives while the receiver is not waiting for LRTY. When a bad ending and a drop come from the same framing
-set, one pulse is given, and only if the stream counts.
+set, one pulse is given, and only if the stream counts. The "yes" entries of the table above are subject to
+these two conditions.
 
-The "yes" entries of the table above are therefore subject to two conditions. A bad stream waits four cycles
-after its ending for the verdict, because ``lnh_rx_ack`` binds a record three cycles after ``hdr_valid_o`` and a
-stream can end in the cycle in which its record is issued, a cycle before ``hdr_valid_o``, at the earliest. The strip keeps the ``accept`` bit of the
-last bind of each tag (``bind_valid_i``, ``bind_tag_i``, ``bind_accept_i``) and counts the stream only if it is set, so the DPP of a
-header that failed a check, arrived while the receiver ignored headers, or was discarded at U0 entry is never
-counted. A dropped DPP has no header to ask, so the deframer keeps the wait for LRTY itself. It starts the wait in
-the cycle in which it issues a record that fails CRC-16, CRC-5 or the K check, and on ``ignore_set_i``, which
-``lnh_port`` drives from the LBAD and Recovery requests of ``lnh_rx_ack`` (for a sequence error and the other
-causes that only ``lnh_rx_ack`` sees). It ends the wait when it issues an LRTY, and at ``link_reset_i`` and
+A bad stream waits four cycles after its ending for the verdict, because ``lnh_rx_ack`` binds a record three
+cycles after ``hdr_valid_o``, and a stream can end as early as the cycle in which its record is issued, a cycle
+before ``hdr_valid_o``. The strip keeps the ``accept`` bit of the last bind of each tag (``bind_valid_i``,
+``bind_tag_i``, ``bind_accept_i``) and counts the stream only if it is set. The DPP of a header that failed a
+check, arrived while the receiver ignored headers, or was discarded at U0 entry is therefore not counted.
+
+A dropped DPP has no header to ask, so the deframer keeps the wait for LRTY itself. It starts the wait in the
+cycle in which it issues a record that fails CRC-16, CRC-5 or the K check, and on ``ignore_set_i``, which
+``lnh_port`` drives from the LBAD and Recovery requests of ``lnh_rx_ack`` for a sequence error and the other
+causes that only ``lnh_rx_ack`` sees. It ends the wait when it issues an LRTY, and at ``link_reset_i`` and
 ``u0_entry_i``. A drop in the cycle of the LRTY, after it, is counted. ``ignore_set_i`` arrives with the bind of
 the record that caused it, so a DPP dropped within the four cycles after a header with a wrong sequence number is
-still counted. At eight lanes the two sets of one cycle can each owe a pulse (a bad
-DPPEND followed by a stray SDPSTART, or two stray SDPSTARTs), and the second pulse is given in a later cycle. Up
-to three such pulses wait, and a longer run of stray sets, two in every cycle, loses the pulses beyond that. A
-DPPEND or DPPABORT with no DPP open is consumed and not counted.
+still counted.
+
+At eight lanes the two sets of one cycle can each owe a pulse (a bad DPPEND followed by a stray SDPSTART, or two
+stray SDPSTARTs), and the second pulse is given in a later cycle. Up to three such pulses wait, and a longer run
+of stray sets, two in every cycle, loses the pulses beyond that. A DPPEND or DPPABORT with no DPP open is
+consumed and not counted.
 
 Link commands
 ~~~~~~~~~~~~~
