@@ -1577,15 +1577,14 @@ large) has no layout of its own, and the paths between units are timed after pla
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the netlist of ``make synth BUILD=small`` (425,458 cells, 18 fakeram macros, present RTL)
+``make gls`` simulates the netlist of ``make synth BUILD=small`` (426,101 cells, 18 fakeram macros, present RTL)
 with the platform's cell models in Icarus, with the flip-flop and latch models of ``dv/gls/lnh_gls_seq.v`` in
 Verilator, and with the macro models of ``dv/gls``. The checks and their simulators are described in
 ``doc/verification.rst`` (Gate-level simulation). On the present netlist ``gls-cells`` and ``gls-xcheck``
 passed, and so did the three top-level tests on the netlist (``gls-top_smoke``, ``gls-top_errors`` and
-``gls-top_x2_smoke``), with the figures below. The netlist was synthesized from the tree of the ``lnh_port``
-layouts, so it has another cell mapping and the earlier logic of ``lnh_port`` (see Layout). Verilator's conversion of the netlist and
-its C++ build took 1 hour 45 minutes on one core beside two detailed routes, after a first conversion had been
-stopped by the kernel at 7.8 GB for lack of memory.
+``gls-top_x2_smoke``), with the figures below. Verilator's conversion of the netlist took 70 minutes on one core
+with at most 8.0 GB. Its C++ build runs at the job count of the make that starts it, and it took 7 minutes at
+five jobs after the same build at one job had been stopped a tenth of the way through.
 
 .. list-table::
    :header-rows: 1
@@ -1603,4 +1602,4 @@ stopped by the kernel at 7.8 GB for lack of memory.
    * - ``make gls-top_smoke``, ``make gls-top_errors``, ``make gls-top_x2_smoke``
      - ``PASS gls-top_smoke``, ``PASS gls-top_errors``, ``PASS gls-top_x2_smoke``
      - The netlist under the top-level testbench in Verilator, from random initial values (see
-       ``doc/verification.rst``), 7, 144 and 7 µs of simulated time, 1 to 26 s each.
+       ``doc/verification.rst``), 7, 144 and 7 µs of simulated time, 1 to 29 s each.

@@ -3175,9 +3175,10 @@ first (``LATE_TESTS``). The long mutant groups and formal jobs are thus started 
 shorter top-level tests.
 
 On the present tree, with 197 tests, 28 formal jobs and 161 mutant rows, a clean-clone ``.ci/run`` restricted to
-five cores (``taskset -c 3-7``, so ``make -j5 ci``) took 54 minutes 58 seconds of wall time and 194 CPU minutes
-(11,228 s user, 420 s system) and passed, while a unit layout's detailed route, the large hub's synthesis and the
-gate-level run shared the machine. It was not timed on two cores (see Estimate for two cores). On the tree
+five cores (``taskset -c 3-7``, so ``make -j5 ci``) took 39 minutes 25 seconds of wall time and 176 CPU minutes
+(10,157 s user, 403 s system) and passed, while the large hub's placement and the gate-level build shared the
+machine. A run of the same tree but for a testbench include took 54 minutes 58 seconds and 194 CPU minutes beside
+a unit layout's detailed route and the large hub's synthesis. It was not timed on two cores (see Estimate for two cores). On the tree
 before it, with the full-length Recovery edge runs in ``make test`` (194 tests), a clean-clone ``.ci/run`` on
 all eight cores of an otherwise idle machine took 52 minutes 6 seconds and 336 CPU minutes (19,763 s user,
 399 s system) and passed, of which the top-level runs took 117 CPU minutes, as the Verilator lines of their logs
@@ -3511,7 +3512,7 @@ The following were measured and not kept:
 Estimate for two cores
 ----------------------
 
-The clean-clone run on five cores on the present tree took 194 CPU minutes (Run time of make ci), which are 97
+The clean-clone run on five cores on the present tree took 176 CPU minutes (Run time of make ci), which are 88
 minutes of two fully used cores. An hour on two cores needs the CPU time below about 100 CPU minutes with the
 machine to itself, and a run on two cores was not made, so ``make ci`` is not expected to finish within an hour
 on two cores. This figure is an estimate.

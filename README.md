@@ -125,9 +125,10 @@ around the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run t
 with three fewer tests, two fewer formal jobs and the older build rule of the top-level testbench took 52 minutes
 41 seconds and 105 CPU minutes in the same way, with less load on the other cores. How much of the difference
 comes from the load was not measured. On the present RTL, with 197 tests, 28 formal jobs and 161 mutant rows, a
-clean-clone `.ci/run` on five cores (`taskset -c 3-7`, so `make -j5 ci`) took 54 minutes 58 seconds and
-194 CPU minutes (11,228 s user, 420 s system) and passed, while the other three cores ran a unit layout's
-detailed route, the large hub's synthesis and the gate-level run. The tree before it, with 194 tests and the
+clean-clone `.ci/run` on five cores (`taskset -c 3-7`, so `make -j5 ci`) took 39 minutes 25 seconds and
+176 CPU minutes (10,157 s user, 403 s system) and passed, while the other three cores ran the large hub's
+placement and the gate-level build. A run of the same tree but for a testbench include, beside a unit layout's
+detailed route and the large hub's synthesis, took 54 minutes 58 seconds and 194 CPU minutes. The tree before it, with 194 tests and the
 full-length runs of `top_recovery_edges`, took 52 minutes 6 seconds and 336 CPU minutes on all eight cores of an
 otherwise idle machine (`make -j8 ci`). How much of the difference in CPU time comes from the shorter runs and
 how much from eight jobs sharing the machine was not measured. Neither was timed on two cores.
@@ -239,7 +240,7 @@ this tree. The models read no RTL.
 | Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, 10 to 144 minutes each | present, but earlier RTL for the separate runs of `lnh_sched` and `lnh_rx_ack`, which are laid out on the present RTL inside `lnh_port` |
 | Hub placement, small build | `make place` | fail, setup slack -206.0 ps (WC, from the hub port `up_link_i` into port 0's framer), -204.4 ps between registers (the synchronized reset into a pool reader) and recovery -174.0 ps (WC, the reset net), setup 613.9 ps (BC), 452,771 cells (`doc/implementation.rst`, Hub placement) | shared machine, 63 minutes after synthesis | present |
 | Hub layout | `make pnr` | not run | | |
-| Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 2 hours after synthesis, most of it Verilator's conversion of the netlist | earlier logic of `lnh_port`, synthesized from the tree of the `lnh_port` layouts |
+| Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 80 minutes after synthesis, most of it Verilator's conversion of the netlist; the top-level tests ran after a parallel C++ build of the stopped run | present |
 
 The runs are described in `doc/verification.rst` (Results, Gate-level simulation, Coverage, Mutants, Run time of
 make ci), `doc/formal.rst` (Results), `doc/protocol_model.rst` (Results) and `doc/implementation.rst` (Results).
@@ -445,7 +446,7 @@ list.
   in the present run of `make place BUILD=small`, with an ideal clock, and met it by 50.1 ps in the run before.
   The large hub's reset tree is not timed.
 - `make ci` is above the requirements' half hour on two cores, at 76 minutes 35 seconds and 143 CPU minutes on
-  two cores of a loaded machine for release 1.0, and at 194 CPU minutes on five cores on the present RTL, which
+  two cores of a loaded machine for release 1.0, and at 176 CPU minutes on five cores on the present RTL, which
   cannot fit an hour on two cores (see Building and testing). The top-level testbench builds, the top-level
   runs with coverage counters, the mutant groups and the formal jobs take most of it (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a clean-clone
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
