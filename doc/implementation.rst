@@ -167,7 +167,7 @@ top. A unit run has no kept modules, and its table has one line.
 - ``lnh_router``, ``lnh_itp`` and ``lnh_hubctl`` (with its counters, mailbox and ``lnh_hubctl_lmp``).
 
 Logic is not optimized across the ports of a kept unit. Constant inputs are not propagated into it, and logic
-behind outputs that the hub leaves open stays in the netlist. The small hub has 425,458 cells this way. The last
+behind outputs that the hub leaves open stays in the netlist. The small hub has 426,101 cells this way. The last
 flat run had 301,107 on older RTL, so the cost of the hierarchy is not known exactly. Synthesis of the small hub
 took about 14 minutes on two cores with the hierarchy, against 43 minutes on three cores flat on older RTL. The
 hierarchy also leaves the synchronized reset on one net to every unit, which is handled under Exceptions.

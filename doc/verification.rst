@@ -1934,9 +1934,10 @@ between two simulators.
 Results
 -------
 
-On the netlist of the present RTL (``make synth BUILD=small``, 425,458 cells and 18 ``fakeram7_256x32`` macros)
+On the netlist of the present RTL (``make synth BUILD=small``, 426,101 cells and 18 ``fakeram7_256x32`` macros)
 ``gls-cells`` and ``gls-xcheck`` passed with the comparison count and the unknown outputs of the table below, and
-the top-level tests have not run (``doc/implementation.rst``, Gate-level simulation). Its netlist run of
+so did ``gls-top_smoke``, ``gls-top_errors`` and ``gls-top_x2_smoke`` (1.5, 29.5 and 1.3 CPU seconds,
+``doc/implementation.rst``, Gate-level simulation). Its netlist run of
 ``gls-xcheck`` reports 175 words sent by port 0, 116 by port 1 and 26 by port 2, and the mailbox DW0 23 times and
 the DPP word 46 times on port 0. On the netlist of release
 1.0 (361,853 cells) ``make -j2 gls`` passed all four checks in 80 minutes on shared cores at a load average near 15,
