@@ -437,7 +437,16 @@ Both failing paths of the present run want a change of the RTL. The link state o
 registered once in ``lnh_hub`` before it fans out, at the cost of a cycle in every reaction to the LTSSM, and the
 synchronized reset wants either a tree built for it in the flow or a local copy of the reset in each unit. The
 flow buffers the reset net (8,464 loads) for wire length only, as a chain, so the reset's arrival varies from
-run to run with the placement. The large hub has not been placed.
+run to run with the placement.
+
+``make place BUILD=large`` was run once on the present RTL, beside the gate-level build and a run of ``make ci``.
+The floorplan, placement and timing took 98 minutes with at most 7.2 GB. It fails setup at WC by 1,193.8 ps on
+the path from the read pointer of port 0's pool writer's line queue through its bank request, the arbiter of bank
+1 and its grant to the ``fill_q`` of port 0's reader (52 cells), the path that ``make synth BUILD=large`` gives
+312.9 ps before placement. The readers' ``fill_q`` registers are the 20 worst endpoints. Its reset tree meets
+recovery with 11.8 ps at WC, and BC setup has 536.3 ps to spare. The hub has 785,995 cells after placement,
+99,996 registers and 36 macros. The path wants the bank request or the grant registered, which costs the
+writers and readers a cycle of every bank access, and that change has not been made.
 
 ``make pnr-unit UNIT=lnh_buf`` (the pool as one block, small build) was started once. It reached detailed
 routing after 2 hours 50 minutes on a shared machine (global placement 36 minutes, global routing 58) and used

@@ -239,6 +239,7 @@ this tree. The models read no RTL.
 | Unit layout, small build | `make pnr-unit UNIT=name` | 17 units and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, unit by unit | present for `lnh_port` in both configurations (with the eight-lane deframer and every link unit and the scheduler inside), `lnh_buf_reader`, `lnh_buf_writer`, `lnh_buf_bank`, `lnh_lpm` and `lnh_hubctl`, 1.0 for the separate runs of `lnh_tx_replay` and `lnh_tx_framer`, earlier RTL for the separate runs of `lnh_rx_deframer` (four lanes), `lnh_rx_ack` and `lnh_sched`, earlier RTL with the present sources for the rest (`doc/implementation.rst`, Layout) |
 | Unit layout, large build | `make pnr-unit UNIT=name BUILD=large` | `lnh_itp`, `lnh_router`, `lnh_sched`, `lnh_rx_ack`, `lnh_buf_slots`, `lnh_buf_hstore`, `lnh_buf_writer`, `lnh_buf_reader`, `lnh_buf_bank`, `lnh_hubctl`, `lnh_hubctl_lmp` and `lnh_port` in both configurations routed with no DRC violation and positive setup and hold slack at both corners | shared machine, 10 to 144 minutes each | present, but earlier RTL for the separate runs of `lnh_sched` and `lnh_rx_ack`, which are laid out on the present RTL inside `lnh_port` |
 | Hub placement, small build | `make place` | fail, setup slack -206.0 ps (WC, from the hub port `up_link_i` into port 0's framer), -204.4 ps between registers (the synchronized reset into a pool reader) and recovery -174.0 ps (WC, the reset net), setup 613.9 ps (BC), 452,771 cells (`doc/implementation.rst`, Hub placement) | shared machine, 63 minutes after synthesis | present |
+| Hub placement, large build | `make place BUILD=large` | fail, setup slack -1,193.8 ps (WC, port 0's pool writer through a bank arbiter into port 0's reader), recovery 11.8 ps (WC), setup 536.3 ps (BC), 785,995 cells (`doc/implementation.rst`, Hub placement) | shared machine, 98 minutes after synthesis | present |
 | Hub layout | `make pnr` | not run | | |
 | Gate-level simulation | `make gls` | pass on the present netlist of the small build: `gls-cells`, `gls-xcheck` (from X in Icarus, every control output known after reset and equal to the RTL's), `gls-top_smoke`, `gls-top_errors` and `gls-top_x2_smoke` (`doc/implementation.rst`, Gate-level simulation) | `make gls` on a shared machine, about 80 minutes after synthesis, most of it Verilator's conversion of the netlist; the top-level tests ran after a parallel C++ build of the stopped run | present |
 
@@ -430,7 +431,11 @@ list.
   of 24 buffers. The run before the pool took its port down from a register failed by 235.2 ps on a path from
   `up_link_i` into the pool's slot state, with recovery met by 50.1 ps. The fixes want RTL changes that have not
   been made: the link state of each hub port registered once before it fans out, and a reset tree built by the
-  flow or a local copy of the reset in each unit. BC has 613.9 ps to spare. The large hub has not been placed.
+  flow or a local copy of the reset in each unit. BC has 613.9 ps to spare. The large hub, placed once
+  (`make place BUILD=large`), fails setup at WC by 1,193.8 ps on the path from port 0's pool writer's line queue
+  through its bank request, a bank arbiter and its grant into port 0's reader (`fill_q`, 52 cells), a path that
+  `make synth BUILD=large` gives 312.9 ps before placement. It wants the bank request or the grant registered,
+  which costs every bank access a cycle and has not been done. Its reset tree meets recovery with 11.8 ps.
   The unit layouts do not time these paths, because each assumes 444 ps outside every port, and
   `make unit-paths` lists the outputs of kept units that depend on an input of the same unit in the same cycle
   (`doc/implementation.rst`, Paths between units, Hub placement).
@@ -444,7 +449,7 @@ list.
   its own, the reset leaves the synchronizer on one unbuffered net (8,464 loads in the small hub), which gave
   -44,970.6 ps of setup slack on earlier RTL. The buffers that placement gives it fail recovery by 174.0 ps at WC
   in the present run of `make place BUILD=small`, with an ideal clock, and met it by 50.1 ps in the run before.
-  The large hub's reset tree is not timed.
+  The large hub's reset tree meets recovery with 11.8 ps after its one placement.
 - `make ci` is above the requirements' half hour on two cores, at 76 minutes 35 seconds and 143 CPU minutes on
   two cores of a loaded machine for release 1.0, and at 176 CPU minutes on five cores on the present RTL, which
   cannot fit an hour on two cores (see Building and testing). The top-level testbench builds, the top-level
