@@ -27,7 +27,7 @@ an APB4 register block for the hub's embedded controller.
 
 This is release 1.0 of the block with Gen 2x2 on the upstream port added. Gen 2x2 is built, wired into both hubs
 and tested at the top level. Both hubs are synthesized on the present RTL, `lnh_port` is laid out on it in both
-configurations of both builds, and the small hub is placed whole, as Sign-off status states row by row. The
+configurations of both builds, and both hubs are placed whole, as Sign-off status states row by row. The
 conditions the block does not yet meet are listed in Known issues. The
 specification is `doc/interface.rst`.
 
@@ -252,7 +252,8 @@ Synthesis timing is taken before placement with ideal clocks and reset and witho
 The requirements allow a design past 40,000 cells to be laid out unit by unit. The units of the small build are
 laid out that way, and twelve units in the configuration of the large build, `lnh_port` in both configurations.
 `make pnr` of a whole hub has not been run for either build. `make place BUILD=small` placed the small hub whole
-and timed the paths between units after placement, and it fails setup at WC by 206.0 ps (see Known issues). After
+and timed the paths between units after placement, and it fails setup at WC by 206.0 ps, and `make place
+BUILD=large` fails by 1,193.8 ps (see Known issues). After
 synthesis the hubs have 426,101 (small) and 734,552 (large) cells. The largest block laid out here, the upstream
 `lnh_port` of the large build, has 142,897 cells after layout (tap, filler and buffer cells included), took 87
 minutes and needed up to 17.7 GB in detailed routing (`doc/implementation.rst`, Layout). A whole-hub run was
@@ -279,8 +280,8 @@ take is not known. The unit runs in the tables took 4 to 144 minutes each on a s
 
 ## Known issues
 
-The block misses two targets of the requirements and the half hour of `make ci`, the small hub fails setup and
-recovery at WC after placement, and `make pnr` is not passed, because no hub has been laid out whole, so this is
+The block misses two targets of the requirements and the half hour of `make ci`, both hubs fail setup at WC
+after placement, and `make pnr` is not passed, because no hub has been laid out whole, so this is
 not a release. No fault of the RTL is shown by a listed test. Gen 2x2 on port 0 adds the items at the end of this
 list.
 
