@@ -685,17 +685,6 @@ class lnh_tb_link;
 
   // receive
 
-  function int match_set(lnh_tb_sym_t s0, lnh_tb_sym_t s1, lnh_tb_sym_t s2, lnh_tb_sym_t s3);
-    lnh_kind_e sets[6] = '{LNH_K_SHP, LNH_K_DPHP, LNH_K_SDP, LNH_K_END, LNH_K_EDB, LNH_K_SLC};
-    foreach (sets[i]) begin
-      int hits;
-      hits = int'(s0.kind == sets[i]) + int'(s1.kind == sets[i]) + int'(s2.kind == sets[i]) +
-          int'(s3.kind == LNH_K_EPF);
-      if (hits >= 3) return int'(sets[i]);
-    end
-    return -1;
-  endfunction
-
   function void rx_word(lnh_up_sym_word_t word, int count);
     for (int lane = 0; lane < count; lane++) begin
       if (word.kind[lane] != LNH_K_SKP) rx_sym('{kind: word.kind[lane], data: word.data[lane], mark: 5'd0});
@@ -722,7 +711,7 @@ class lnh_tb_link;
           void'(window_held.pop_front());
         end
         if (rx_window.size() == 4) begin
-          set = match_set(rx_window[0], rx_window[1], rx_window[2], rx_window[3]);
+          set = lnh_tb_match_set(rx_window[0], rx_window[1], rx_window[2], rx_window[3]);
           if (set >= 0) begin
             set_at = window_at[0];
             set_prev = window_prev[0];
@@ -739,7 +728,7 @@ class lnh_tb_link;
         rx_body.push_back(sym);
         size = rx_body.size();
         if (size >= 4) begin
-          set = match_set(rx_body[size-4], rx_body[size-3], rx_body[size-2], rx_body[size-1]);
+          set = lnh_tb_match_set(rx_body[size-4], rx_body[size-3], rx_body[size-2], rx_body[size-1]);
           if (set == int'(LNH_K_END) || set == int'(LNH_K_EDB)) data_done(set == int'(LNH_K_EDB));
           else if (size > LNH_MAX_DPP + 12) data_done(1);
         end

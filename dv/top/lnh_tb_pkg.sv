@@ -397,6 +397,18 @@ package lnh_tb_pkg;
     endfunction
   endclass
 
+  // the framing set that four symbols make, recognized with three of them, or -1
+  function automatic int lnh_tb_match_set(lnh_tb_sym_t s0, lnh_tb_sym_t s1, lnh_tb_sym_t s2, lnh_tb_sym_t s3);
+    lnh_kind_e sets[6] = '{LNH_K_SHP, LNH_K_DPHP, LNH_K_SDP, LNH_K_END, LNH_K_EDB, LNH_K_SLC};
+    foreach (sets[i]) begin
+      int hits;
+      hits = int'(s0.kind == sets[i]) + int'(s1.kind == sets[i]) + int'(s2.kind == sets[i]) +
+          int'(s3.kind == LNH_K_EPF);
+      if (hits >= 3) return int'(sets[i]);
+    end
+    return -1;
+  endfunction
+
   // DPP_BAD of the hub's ingress, predicted by a receiver of the interface specification that reads the stream
   // as the hub gets it, after the PCS model's damage. A DPP counts when it follows an accepted DPH and its CRC-32
   // fails, it ends with DPPABORT, its framing is lost or it runs over 1,024 bytes. The DPP of a refused header,
@@ -493,7 +505,7 @@ package lnh_tb_pkg;
           if (window.size() > 4) void'(window.pop_front());
           if (window.size() == 4) begin
             int set;
-            set = match_set(window[0], window[1], window[2], window[3]);
+            set = lnh_tb_match_set(window[0], window[1], window[2], window[3]);
             if (set >= 0) begin
               window.delete();
               start_set(set);
@@ -506,7 +518,7 @@ package lnh_tb_pkg;
           body.push_back(sym);
           size = body.size();
           if (size >= 4) begin
-            set = match_set(body[size-4], body[size-3], body[size-2], body[size-1]);
+            set = lnh_tb_match_set(body[size-4], body[size-3], body[size-2], body[size-1]);
             if (set == int'(LNH_K_END) || set == int'(LNH_K_EDB)) data_end(set == int'(LNH_K_EDB));
             else if (size > LNH_MAX_DPP + 8) overrun();
           end
@@ -518,17 +530,6 @@ package lnh_tb_pkg;
           else if (state == Command && body.size() == 4) command_end();
         end
       endcase
-    endfunction
-
-    function int match_set(lnh_tb_sym_t s0, lnh_tb_sym_t s1, lnh_tb_sym_t s2, lnh_tb_sym_t s3);
-      lnh_kind_e sets[6] = '{LNH_K_SHP, LNH_K_DPHP, LNH_K_SDP, LNH_K_END, LNH_K_EDB, LNH_K_SLC};
-      foreach (sets[i]) begin
-        int hits;
-        hits = int'(s0.kind == sets[i]) + int'(s1.kind == sets[i]) + int'(s2.kind == sets[i]) +
-            int'(s3.kind == LNH_K_EPF);
-        if (hits >= 3) return int'(sets[i]);
-      end
-      return -1;
     endfunction
 
     function void start_set(int set);
