@@ -3175,11 +3175,12 @@ The top-level tests cannot start before their builds, so make starts them after 
 first (``LATE_TESTS``). The long mutant groups and formal jobs are thus started early and the pool ends on the
 shorter top-level tests.
 
-On the present tree, with 197 tests, 28 formal jobs and 161 mutant rows, a clean-clone ``.ci/run`` restricted to
-five cores (``taskset -c 3-7``, so ``make -j5 ci``) took 39 minutes 25 seconds of wall time and 176 CPU minutes
-(10,157 s user, 403 s system) and passed, while the large hub's placement and the gate-level build shared the
-machine. A run of the same tree but for a testbench include took 54 minutes 58 seconds and 194 CPU minutes beside
-a unit layout's detailed route and the large hub's synthesis. It was not timed on two cores (see Estimate for two cores). On the tree
+On the present tree, with 197 tests, 28 formal jobs and 161 mutant rows, a clean-clone ``.ci/run`` on all eight
+cores of an otherwise idle machine (``make -j8 ci``) took 21 minutes 10 seconds of wall time and 160 CPU minutes
+(9,211 s user, 364 s system) and passed. The same tree but for two testbench changes took 39 minutes 25 seconds
+and 176 CPU minutes restricted to five cores (``taskset -c 3-7``) beside the large hub's placement and the
+gate-level build, and 54 minutes 58 seconds and 194 CPU minutes beside a unit layout's detailed route and the
+large hub's synthesis. It was not timed on two cores (see Estimate for two cores). On the tree
 before it, with the full-length Recovery edge runs in ``make test`` (194 tests), a clean-clone ``.ci/run`` on
 all eight cores of an otherwise idle machine took 52 minutes 6 seconds and 336 CPU minutes (19,763 s user,
 399 s system) and passed, of which the top-level runs took 117 CPU minutes, as the Verilator lines of their logs
@@ -3513,7 +3514,7 @@ The following were measured and not kept:
 Estimate for two cores
 ----------------------
 
-The clean-clone run on five cores on the present tree took 176 CPU minutes (Run time of make ci), which are 88
+The clean-clone run on eight cores on the present tree took 160 CPU minutes (Run time of make ci), which are 80
 minutes of two fully used cores. An hour on two cores needs the CPU time below about 100 CPU minutes with the
 machine to itself, and a run on two cores was not made, so ``make ci`` is not expected to finish within an hour
 on two cores. This figure is an estimate.

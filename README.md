@@ -125,10 +125,10 @@ around the whole of `.ci/run`, `apt-get` included (`doc/verification.rst`, Run t
 with three fewer tests, two fewer formal jobs and the older build rule of the top-level testbench took 52 minutes
 41 seconds and 105 CPU minutes in the same way, with less load on the other cores. How much of the difference
 comes from the load was not measured. On the present RTL, with 197 tests, 28 formal jobs and 161 mutant rows, a
-clean-clone `.ci/run` on five cores (`taskset -c 3-7`, so `make -j5 ci`) took 39 minutes 25 seconds and
-176 CPU minutes (10,157 s user, 403 s system) and passed, while the other three cores ran the large hub's
-placement and the gate-level build. A run of the same tree but for a testbench include, beside a unit layout's
-detailed route and the large hub's synthesis, took 54 minutes 58 seconds and 194 CPU minutes. The tree before it, with 194 tests and the
+clean-clone `.ci/run` on all eight cores of an otherwise idle machine (`make -j8 ci`) took 21 minutes
+10 seconds and 160 CPU minutes (9,211 s user, 364 s system) and passed. The same tree but for two testbench
+changes took 39 minutes 25 seconds and 176 CPU minutes on five cores (`taskset -c 3-7`) beside the large hub's
+placement and the gate-level build. The tree before it, with 194 tests and the
 full-length runs of `top_recovery_edges`, took 52 minutes 6 seconds and 336 CPU minutes on all eight cores of an
 otherwise idle machine (`make -j8 ci`). How much of the difference in CPU time comes from the shorter runs and
 how much from eight jobs sharing the machine was not measured. Neither was timed on two cores.
@@ -226,13 +226,13 @@ this tree. The models read no RTL.
 
 | Check | Make target | Result | Where it was run | RTL |
 |---|---|---|---|---|
-| Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone on five cores of a shared machine | present |
-| Elaboration | `make elab` | pass, both builds | `.ci/run` on a clean clone on five cores of a shared machine | present |
-| Tests | `make test` | pass, 192 tests, and the 5 tests listed in `dv/known_failing.txt` reported as KNOWN-FAIL | `.ci/run` on a clean clone on five cores of a shared machine | present |
+| Lint | `make lint` | pass, both builds | `.ci/run` on a clean clone on eight cores | present |
+| Elaboration | `make elab` | pass, both builds | `.ci/run` on a clean clone on eight cores | present |
+| Tests | `make test` | pass, 192 tests, and the 5 tests listed in `dv/known_failing.txt` reported as KNOWN-FAIL | `.ci/run` on a clean clone on eight cores | present |
 | Long tests | `make test-long` | not finished as a whole. `make -j2 test-long` passed `test-long-x2` and the small build of `test-long-x2-perf` (0.828) and was stopped in its large build. Of the recipe's runs, made by hand from its binaries, top_timers_long, top_pm_timers_long and both top_cut_stress long runs pass, the four top_ack_loaded and top_ack_loaded_gen1 long runs and both top_forward_gen1 long runs fail as the listed misses of Known issues, and top_goodput_long was stopped before its end (`doc/verification.rst`, Results). The full-length runs of `top_recovery_edges`, `top_recovery_edges_1x1` and `top_recovery_edges_2x2`, added to the recipe since, passed by hand on both builds on the tree before the present changes to the deframer and the pool | `make -j2 test-long` and hand runs on a shared machine at a load average of 13 to 38 | present |
-| Mutants | `make mutants` | pass, 161 rows: 139 killed, 21 proved equivalent, 1 waived | `.ci/run` on a clean clone on five cores of a shared machine | present |
-| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.2 % of branch arms, 471 of 471 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` on a clean clone on five cores of a shared machine | present |
-| Formal | `make formal`, its jobs in `make ci` | pass, 28 jobs: 21 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` on a clean clone on five cores of a shared machine | present |
+| Mutants | `make mutants` | pass, 161 rows: 139 killed, 21 proved equivalent, 1 waived | `.ci/run` on a clean clone on eight cores | present |
+| Coverage | `make coverage`, the coverage step of `make ci` | pass, 99.1 % of lines, 99.2 % of branch arms, 471 of 471 bins and cover statements not excluded (the requirements ask for 90 % of lines and branches) | `.ci/run` on a clean clone on eight cores | present |
+| Formal | `make formal`, its jobs in `make ci` | pass, 28 jobs: 21 proved unbounded, the six line queue jobs bounded to depth 30 and their cover job within depth 30 | `.ci/run` on a clean clone on eight cores | present |
 | Models | `make model` | pass, 7 runs, 365 s in all, each within 300 s | `make model` on a shared machine at a load average of 12 to 16 | none (the models do not read the RTL) |
 | Synthesis, small build | `make synth BUILD=small` | pass, 426,101 cells, 61,250 registers and 18 RAM macros, setup slack 312.2 ps (WC) and 1,163.3 ps (BC) | four cores of a shared machine, 18 minutes | present |
 | Synthesis, large build | `make synth BUILD=large` | pass, 734,552 cells, 100,507 registers and 36 RAM macros, setup slack 312.9 ps (WC) and 1,145.3 ps (BC) | four cores of a shared machine, 32 minutes | present |
@@ -452,7 +452,7 @@ list.
   in the present run of `make place BUILD=small`, with an ideal clock, and met it by 50.1 ps in the run before.
   The large hub's reset tree meets recovery with 11.8 ps after its one placement.
 - `make ci` is above the requirements' half hour on two cores, at 76 minutes 35 seconds and 143 CPU minutes on
-  two cores of a loaded machine for release 1.0, and at 176 CPU minutes on five cores on the present RTL, which
+  two cores of a loaded machine for release 1.0, and at 160 CPU minutes on eight cores on the present RTL, which
   cannot fit an hour on two cores (see Building and testing). The top-level testbench builds, the top-level
   runs with coverage counters, the mutant groups and the formal jobs take most of it (`doc/verification.rst`, Run time of make ci). Before the mutant schemata, a clean-clone
   `make ci` at eight jobs took 29 minutes and 214 CPU minutes.
